@@ -4,6 +4,7 @@
 
 module zb_chan_est
   import zb_pkg::*;
+  import zb_ce_pkg::*;
 (
     input  logic          clk_i,
     input  logic          rst_ni,
@@ -26,12 +27,233 @@ module zb_chan_est
     output zb_cell_beat_t cell_o
 );
 
-`include "zb_assert.svh"
+  `include "zb_assert.svh"
 
-  assign fd_ready_o = 1'b1;
-  assign diff_valid_o = 1'b0;
-  assign diff_o = '0;
-  assign cell_valid_o = 1'b0;
-  assign cell_o = '0;
+  // ===========================================================================
+  // Writer
+  // ===========================================================================
+  logic alloc;
+  logic alloc_marker;
+  zb_mark_e alloc_mark;
+  zb_sym_desc_t alloc_desc;
+  logic alloc_ok;
+  logic complete;
+  zb_ce_entry_idx_t wr_count;
+  zb_ce_entry_t [Slots-1:0] entry;
+  logic wr_req;
+  logic [WordW-1:0] wr_word;
+  logic [StoreWordW-1:0] wr_data;
+  logic wr_gnt;
+  logic diff_req;
+  zb_ce_slot_t diff_slot;
+  logic [WordW-1:0] diff_word;
+  logic diff_gnt;
+  logic diff_rvalid;
+  logic [StoreWordW-1:0] store_rdata;
+
+  zb_ce_writer u_writer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tbl_wr_valid_i(tbl_wr_valid_i),
+      .tbl_wr_i      (tbl_wr_i),
+      .fd_valid_i    (fd_valid_i),
+      .fd_ready_o    (fd_ready_o),
+      .fd_i          (fd_i),
+      .alloc_o       (alloc),
+      .alloc_marker_o(alloc_marker),
+      .alloc_mark_o  (alloc_mark),
+      .alloc_desc_o  (alloc_desc),
+      .alloc_ok_i    (alloc_ok),
+      .complete_o    (complete),
+      .wr_count_i    (wr_count),
+      .wr_req_o      (wr_req),
+      .wr_word_o     (wr_word),
+      .wr_data_o     (wr_data),
+      .wr_gnt_i      (wr_gnt),
+      .diff_req_o    (diff_req),
+      .diff_slot_o   (diff_slot),
+      .diff_word_o   (diff_word),
+      .diff_gnt_i    (diff_gnt),
+      .diff_rvalid_i (diff_rvalid),
+      .rdata_i       (store_rdata),
+      .diff_valid_o  (diff_valid_o),
+      .diff_o        (diff_o)
+  );
+
+  // ===========================================================================
+  // Cell store
+  // ===========================================================================
+  logic ti_req;
+  zb_ce_slot_t ti_slot;
+  logic [WordW-1:0] ti_word;
+  logic ti_gnt;
+  logic ti_rvalid;
+  logic walk_req;
+  zb_ce_slot_t walk_slot;
+  logic [WordW-1:0] walk_word;
+  logic walk_gnt;
+  logic walk_rvalid;
+  zb_ce_entry_idx_t rd_entry;
+  logic rd_started;
+  logic [WordW:0] rd_pos;
+
+  zb_ce_cell_store u_cell_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_i       (alloc),
+      .alloc_marker_i(alloc_marker),
+      .alloc_mark_i  (alloc_mark),
+      .alloc_desc_i  (alloc_desc),
+      .alloc_ok_o    (alloc_ok),
+      .complete_i    (complete),
+      .wr_count_o    (wr_count),
+      .wr_req_i      (wr_req),
+      .wr_word_i     (wr_word),
+      .wr_data_i     (wr_data),
+      .wr_gnt_o      (wr_gnt),
+      .diff_req_i    (diff_req),
+      .diff_slot_i   (diff_slot),
+      .diff_word_i   (diff_word),
+      .diff_gnt_o    (diff_gnt),
+      .diff_rvalid_o (diff_rvalid),
+      .ti_req_i      (ti_req),
+      .ti_slot_i     (ti_slot),
+      .ti_word_i     (ti_word),
+      .ti_gnt_o      (ti_gnt),
+      .ti_rvalid_o   (ti_rvalid),
+      .walk_req_i    (walk_req),
+      .walk_slot_i   (walk_slot),
+      .walk_word_i   (walk_word),
+      .walk_gnt_o    (walk_gnt),
+      .walk_rvalid_o (walk_rvalid),
+      .rdata_o       (store_rdata),
+      .cpe_valid_i   (cpe_valid_i),
+      .cpe_i         (cpe_i),
+      .rd_entry_i    (rd_entry),
+      .rd_started_i  (rd_started),
+      .rd_pos_i      (rd_pos),
+      .entry_o       (entry)
+  );
+
+  // ===========================================================================
+  // Reader sequence
+  // ===========================================================================
+  logic sym_start;
+  zb_ce_sym_t sym;
+  logic ti_done;
+  logic walk_done;
+  logic mark_req;
+  zb_mark_e mark;
+  zb_sym_desc_t mark_desc;
+  logic mark_ack;
+
+  zb_ce_reader_ctrl u_reader_ctrl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .entry_i     (entry),
+      .wr_count_i  (wr_count),
+      .rd_entry_o  (rd_entry),
+      .rd_started_o(rd_started),
+      .start_o     (sym_start),
+      .sym_o       (sym),
+      .ti_done_i   (ti_done),
+      .walk_done_i (walk_done),
+      .mark_req_o  (mark_req),
+      .mark_o      (mark),
+      .mark_desc_o (mark_desc),
+      .mark_ack_i  (mark_ack)
+  );
+
+  // ===========================================================================
+  // Time interpolation
+  // ===========================================================================
+  logic grid_valid;
+  logic grid_ready;
+  zb_ce_h_t grid;
+
+  zb_ce_time_interp u_time_interp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (sym_start),
+      .sym_i       (sym),
+      .done_o      (ti_done),
+      .rd_req_o    (ti_req),
+      .rd_slot_o   (ti_slot),
+      .rd_word_o   (ti_word),
+      .rd_gnt_i    (ti_gnt),
+      .rd_valid_i  (ti_rvalid),
+      .rdata_i     (store_rdata),
+      .grid_valid_o(grid_valid),
+      .grid_ready_i(grid_ready),
+      .grid_o      (grid)
+  );
+
+  // ===========================================================================
+  // Frequency interpolation and output
+  // ===========================================================================
+  logic [4:0] out_level;
+  logic res_valid;
+  zb_ce_cell_t res_cell;
+  zb_ce_h_t res_h;
+  logic [CarW-1:0] res_car;
+  logic res_first;
+  logic flush;
+
+  zb_ce_freq_interp u_freq_interp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tbl_wr_valid_i(tbl_wr_valid_i),
+      .tbl_wr_i      (tbl_wr_i),
+      .start_i       (sym_start),
+      .sym_i         (sym),
+      .done_o        (walk_done),
+      .rd_req_o      (walk_req),
+      .rd_slot_o     (walk_slot),
+      .rd_word_o     (walk_word),
+      .rd_gnt_i      (walk_gnt),
+      .rd_valid_i    (walk_rvalid),
+      .rdata_i       (store_rdata),
+      .rd_pos_o      (rd_pos),
+      .grid_valid_i  (grid_valid),
+      .grid_ready_o  (grid_ready),
+      .grid_i        (grid),
+      .out_level_i   (out_level),
+      .res_valid_o   (res_valid),
+      .res_cell_o    (res_cell),
+      .res_h_o       (res_h),
+      .res_car_o     (res_car),
+      .res_first_o   (res_first),
+      .flush_o       (flush)
+  );
+
+  zb_ce_cell_out u_cell_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sym_i       (sym),
+      .res_valid_i (res_valid),
+      .res_cell_i  (res_cell),
+      .res_h_i     (res_h),
+      .res_car_i   (res_car),
+      .res_first_i (res_first),
+      .flush_i     (flush),
+      .level_o     (out_level),
+      .mark_req_i  (mark_req),
+      .mark_i      (mark),
+      .mark_desc_i (mark_desc),
+      .mark_ack_o  (mark_ack),
+      .cell_valid_o(cell_valid_o),
+      .cell_ready_i(cell_ready_i),
+      .cell_o      (cell_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ZB_ASSERT_HOLD(ce_fd_hold, fd_valid_i, fd_ready_o, fd_i)
+  `ZB_ASSERT_HOLD(ce_cell_hold, cell_valid_o, cell_ready_i, cell_o)
+  `ZB_ASSERT(ce_cell_h2_zero, cell_valid_o |-> (cell_o.h2_re == '0) && (cell_o.h2_im == '0))
+  `ZB_ASSERT_KNOWN(ce_cell_valid_known, cell_valid_o)
+  `ZB_ASSERT_KNOWN(ce_fd_ready_known, fd_ready_o)
 
 endmodule

@@ -25,7 +25,7 @@ module zb_cordic_rot #(
   // 1/1.6468 in Q1.15
   localparam logic signed [GainW-1:0] InvGain = 16'sd19898;
 
-  localparam logic [15:0] AtanTable[16] = '{
+  localparam logic [PhaseW-1:0] AtanTable[16] = '{
       16'd8192, 16'd4836, 16'd2555, 16'd1297, 16'd651, 16'd326, 16'd163, 16'd81,
       16'd41, 16'd20, 16'd10, 16'd5, 16'd3, 16'd1, 16'd1, 16'd0
   };
@@ -74,11 +74,11 @@ module zb_cordic_rot #(
       if (!z_q[i][PhaseW-1]) begin
         x_q[i+1] <= x_q[i] - (y_q[i] >>> i);
         y_q[i+1] <= y_q[i] + (x_q[i] >>> i);
-        z_q[i+1] <= z_q[i] - PhaseW'(AtanTable[i]);
+        z_q[i+1] <= z_q[i] - AtanTable[i];
       end else begin
         x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
         y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
-        z_q[i+1] <= z_q[i] + PhaseW'(AtanTable[i]);
+        z_q[i+1] <= z_q[i] + AtanTable[i];
       end
     end
   end

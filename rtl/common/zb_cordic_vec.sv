@@ -22,7 +22,7 @@ module zb_cordic_vec #(
   localparam int IntW = Width + 2;
 
   // atan(2**-i) in units of 2**-16 turn
-  localparam logic [15:0] AtanTable[16] = '{
+  localparam logic [PhaseW-1:0] AtanTable[16] = '{
       16'd8192, 16'd4836, 16'd2555, 16'd1297, 16'd651, 16'd326, 16'd163, 16'd81,
       16'd41, 16'd20, 16'd10, 16'd5, 16'd3, 16'd1, 16'd1, 16'd0
   };
@@ -67,11 +67,11 @@ module zb_cordic_vec #(
       if (y_q[i] > 0) begin
         x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
         y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
-        z_q[i+1] <= z_q[i] + PhaseW'(AtanTable[i]);
+        z_q[i+1] <= z_q[i] + AtanTable[i];
       end else begin
         x_q[i+1] <= x_q[i] - (y_q[i] >>> i);
         y_q[i+1] <= y_q[i] + (x_q[i] >>> i);
-        z_q[i+1] <= z_q[i] - PhaseW'(AtanTable[i]);
+        z_q[i+1] <= z_q[i] - AtanTable[i];
       end
     end
   end

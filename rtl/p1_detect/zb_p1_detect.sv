@@ -7,7 +7,10 @@ module zb_p1_detect
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    // Only the P1 fields of the configuration are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  zb_cfg_t                  cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     tbl_wr_valid_i,
     input  zb_tbl_wr_t               tbl_wr_i,
     input  logic                     td_valid_i,
@@ -22,11 +25,311 @@ module zb_p1_detect
     output zb_p1_res_t               p1_o
 );
 
-`include "zb_assert.svh"
+  `include "zb_assert.svh"
 
-  assign frac_valid_o = 1'b0;
-  assign frac_o = '0;
-  assign p1_valid_o = 1'b0;
-  assign p1_o = '0;
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+  localparam int RW = 12;
+  localparam int SmpW = zb_fft_pkg::SmpW;
+  localparam int Log2N = 10;
+  localparam int MetricSumW = 29;
+  localparam int CdsBits = 1 << Log2N;
+  localparam int MssBits = 384;
+  localparam int S1Count = 8;
+  localparam int S1Bits = 64;
+  localparam int S2Count = 16;
+  localparam int S2Bits = 256;
+  // first sample of part A, counted back from the last sample of B
+  localparam int PartABack = 1505;
+  // history word address and half
+  localparam int HistoryIdxW = 11;
+
+  typedef enum logic [2:0] {
+    P1_IDLE,
+    P1_LOAD,
+    P1_XFORM,
+    P1_SEARCH,
+    P1_DECODE
+  } p1_state_e;
+
+  // ===========================================================================
+  // Tables
+  // ===========================================================================
+  logic [CdsBits-1:0] cds;
+  logic [MssBits-1:0] mss;
+  logic [S1Count-1:0][S1Bits-1:0] s1_table;
+  logic [S2Count-1:0][S2Bits-1:0] s2_table;
+
+  zb_p1_tables u_tables (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tbl_wr_valid_i(tbl_wr_valid_i),
+      .tbl_wr_i      (tbl_wr_i),
+      .cds_o         (cds),
+      .mss_o         (mss),
+      .s1_o          (s1_table),
+      .s2_o          (s2_table)
+  );
+
+  // ===========================================================================
+  // History
+  // ===========================================================================
+  logic r_valid;
+  logic [SidxW-1:0] r_idx;
+  logic signed [RW-1:0] r_re;
+  logic signed [RW-1:0] r_im;
+  logic signed [RW-1:0] lag_re;
+  logic signed [RW-1:0] lag_im;
+  logic load_start;
+  logic [HistoryIdxW-1:0] load_first;
+  logic signed [PhaseW-1:0] load_frac;
+  logic load_valid;
+  logic [Log2N-1:0] load_pos;
+  logic signed [1:0][SmpW-1:0] load_re;
+  logic signed [1:0][SmpW-1:0] load_im;
+  logic load_busy;
+
+  zb_p1_history u_history (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .td_valid_i  (td_valid_i),
+      .td_i        (td_i),
+      .r_valid_o   (r_valid),
+      .r_idx_o     (r_idx),
+      .r_re_o      (r_re),
+      .r_im_o      (r_im),
+      .lag_re_o    (lag_re),
+      .lag_im_o    (lag_im),
+      .load_start_i(load_start),
+      .load_first_i(load_first),
+      .load_frac_i (load_frac),
+      .load_valid_o(load_valid),
+      .load_pos_o  (load_pos),
+      .load_re_o   (load_re),
+      .load_im_o   (load_im),
+      .load_busy_o (load_busy)
+  );
+
+  // ===========================================================================
+  // Correlator and peak search
+  // ===========================================================================
+  logic corr_valid;
+  logic [SidxW-1:0] corr_idx;
+  logic [MetricSumW-1:0] corr_metric;
+  logic corr_above;
+  logic [PhaseW-1:0] corr_angle1;
+  logic [PhaseW-1:0] corr_angle2;
+  logic decide;
+  logic [SidxW-1:0] peak_idx;
+  logic signed [PhaseW-1:0] peak_frac;
+  logic decode_done;
+
+  zb_p1_corr u_corr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .threshold_i (cfg_i.p1_threshold),
+      .r_valid_i   (r_valid),
+      .r_idx_i     (r_idx),
+      .r_re_i      (r_re),
+      .r_im_i      (r_im),
+      .lag_re_i    (lag_re),
+      .lag_im_i    (lag_im),
+      .out_valid_o (corr_valid),
+      .out_idx_o   (corr_idx),
+      .out_metric_o(corr_metric),
+      .out_above_o (corr_above),
+      .out_angle1_o(corr_angle1),
+      .out_angle2_o(corr_angle2)
+  );
+
+  zb_p1_peak u_peak (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .search_en_i  (search_en_i),
+      .in_valid_i   (corr_valid),
+      .in_idx_i     (corr_idx),
+      .in_metric_i  (corr_metric),
+      .in_above_i   (corr_above),
+      .in_angle1_i  (corr_angle1),
+      .in_angle2_i  (corr_angle2),
+      .decode_done_i(decode_done),
+      .decide_o     (decide),
+      .peak_idx_o   (peak_idx),
+      .frac_o       (peak_frac)
+  );
+
+  // ===========================================================================
+  // Decode sequencing
+  // ===========================================================================
+  p1_state_e state_q;
+  logic aux_start;
+  logic aux_done;
+  logic aux_busy;
+  logic search_start;
+  logic search_done;
+  logic signed [7:0] search_shift;
+  logic decode_start;
+  logic signed [7:0] int_off_q;
+
+  assign load_start   = decide;
+  assign aux_start    = (state_q == P1_LOAD) && !load_busy;
+  assign search_start = (state_q == P1_XFORM) && aux_done;
+  assign decode_start = (state_q == P1_SEARCH) && search_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= P1_IDLE;
+      int_off_q <= '0;
+    end else begin
+      case (state_q)
+        P1_IDLE: begin
+          if (decide) begin
+            state_q <= P1_LOAD;
+          end
+        end
+        P1_LOAD: begin
+          if (aux_start) begin
+            state_q <= P1_XFORM;
+          end
+        end
+        P1_XFORM: begin
+          if (search_start) begin
+            state_q <= P1_SEARCH;
+          end
+        end
+        P1_SEARCH: begin
+          if (decode_start) begin
+            state_q   <= P1_DECODE;
+            int_off_q <= search_shift;
+          end
+        end
+        default: begin
+          if (decode_done) begin
+            state_q <= P1_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // the decision fields are registered in the peak search and used here
+  assign load_first = peak_idx[HistoryIdxW-1:0] - HistoryIdxW'(PartABack);
+  assign load_frac  = peak_frac;
+
+  // ===========================================================================
+  // Aux transform, integer search and decode
+  // ===========================================================================
+  logic aux_rd_valid_in;
+  logic [Log2N-1:0] aux_rd_bin;
+  logic aux_rd_valid;
+  logic signed [SmpW-1:0] aux_rd_re;
+  logic signed [SmpW-1:0] aux_rd_im;
+  logic search_rd_valid;
+  logic [Log2N-1:0] search_rd_bin;
+  logic decode_rd_valid;
+  logic [Log2N-1:0] decode_rd_bin;
+
+  assign aux_rd_valid_in = search_rd_valid || decode_rd_valid;
+  assign aux_rd_bin      = search_rd_valid ? search_rd_bin : decode_rd_bin;
+
+  zb_p1_aux u_aux (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (decide),
+      .load_valid_i(load_valid),
+      .load_pos_i  (load_pos),
+      .load_re_i   (load_re),
+      .load_im_i   (load_im),
+      .start_i     (aux_start),
+      .done_o      (aux_done),
+      .busy_o      (aux_busy),
+      .rd_valid_i  (aux_rd_valid_in),
+      .rd_bin_i    (aux_rd_bin),
+      .rd_valid_o  (aux_rd_valid),
+      .rd_re_o     (aux_rd_re),
+      .rd_im_o     (aux_rd_im)
+  );
+
+  zb_p1_int_search u_search (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (search_start),
+      .range_i   (cfg_i.p1_range),
+      .cds_i     (cds),
+      .rd_valid_o(search_rd_valid),
+      .rd_bin_o  (search_rd_bin),
+      .rd_valid_i(aux_rd_valid && (state_q == P1_SEARCH)),
+      .rd_re_i   (aux_rd_re),
+      .rd_im_i   (aux_rd_im),
+      .done_o    (search_done),
+      .shift_o   (search_shift)
+  );
+
+  logic [2:0] s1_value;
+  logic [3:0] s2_value;
+  logic [MetricW-1:0] s1_metric;
+  logic [MetricW-1:0] s2_metric;
+
+  zb_p1_decode u_decode (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (decode_start),
+      .shift_i    (search_shift),
+      .cds_i      (cds),
+      .mss_i      (mss),
+      .s1_i       (s1_table),
+      .s2_i       (s2_table),
+      .rd_valid_o (decode_rd_valid),
+      .rd_bin_o   (decode_rd_bin),
+      .rd_valid_i (aux_rd_valid && (state_q == P1_DECODE)),
+      .rd_re_i    (aux_rd_re),
+      .rd_im_i    (aux_rd_im),
+      .done_o     (decode_done),
+      .s1_o       (s1_value),
+      .s2_o       (s2_value),
+      .s1_metric_o(s1_metric),
+      .s2_metric_o(s2_metric)
+  );
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  logic p1_valid_q;
+  zb_p1_res_t p1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p1_q       <= '0;
+    end else begin
+      p1_valid_q <= decode_done;
+      if (decode_done) begin
+        p1_q.end_idx  <= peak_idx + 1'b1;
+        p1_q.s1       <= s1_value;
+        p1_q.s2       <= s2_value;
+        p1_q.int_off  <= int_off_q;
+        p1_q.frac_off <= peak_frac;
+        p1_q.metric   <= (s1_metric < s2_metric) ? s1_metric : s2_metric;
+        p1_q.ok       <= (s1_metric >= cfg_i.s_threshold) && (s2_metric >= cfg_i.s_threshold);
+      end
+    end
+  end
+
+  assign frac_valid_o = decide;
+  assign frac_o       = peak_frac;
+  assign p1_valid_o   = p1_valid_q;
+  assign p1_o         = p1_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ZB_ASSERT(td_strobe_gap, td_valid_i |=> !td_valid_i [* 4])
+  `ZB_ASSERT(decide_only_when_idle, decide |-> state_q == P1_IDLE)
+  `ZB_ASSERT(one_result_per_decision, decode_done |-> state_q == P1_DECODE)
+  `ZB_ASSERT(aux_idle_at_start, aux_start |-> !aux_busy)
+  `ZB_ASSERT(bin_readers_exclusive, !(search_rd_valid && decode_rd_valid))
+  `ZB_ASSERT_KNOWN(frac_valid_known, frac_valid_o)
+  `ZB_ASSERT_KNOWN(p1_valid_known, p1_valid_o)
 
 endmodule

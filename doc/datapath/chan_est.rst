@@ -1,0 +1,612 @@
+======================================
+Zabrze-OFDM Channel Estimator Datapath
+======================================
+
+1 Design
+========
+
+The channel estimator (``zb_chan_est``) takes the carrier stream from the FFT,
+classifies every active carrier, stores the symbol in a four-slot cell store
+and delivers the data cells of each symbol, in carrier order, together with
+an estimate of the channel at that carrier. The estimate is formed in three
+steps: least-squares (LS) values at the pilots, linear or recursive time
+interpolation on the Dx grid, and an 8-tap programmable frequency
+interpolator between grid carriers.
+
+The unit is split into a writer side and a reader side around the cell store.
+The writer classifies and quantizes carriers, writes them into the slot of
+their symbol and forms the differential phase sums. The reader walks the
+stored symbols strictly in order, interpolates in time at the grid carriers
+with the help of the pilot store, interpolates in frequency and emits the
+cells. Values from different symbols are combined only after each one has been
+derotated by the common phase of its own symbol.
+
+The modules are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Function
+   * - ``zb_chan_est``
+     - Unit top, table write decode and ring bookkeeping
+   * - ``zb_car_class``
+     - Carrier classifier and pilot reference bit (common module)
+   * - ``zb_ce_writer``
+     - Quantization, pilot sign removal, slot writes and differential sums
+   * - ``zb_ce_cell_store``
+     - Cell store RAM, access schedule, slot records and interlock
+   * - ``zb_ce_reader_ctrl``
+     - Reader entry order, start rule, runs and marker hand-off
+   * - ``zb_ce_recip``
+     - Reciprocal of the pilot amplitude
+   * - ``zb_ce_time_interp``
+     - LS, derotation, pilot store and time interpolation
+   * - ``zb_ce_freq_interp``
+     - Carrier walk, interpolation window and tap table
+   * - ``zb_ce_cell_out``
+     - Cell stream framing, markers and output FIFO
+   * - ``zb_ce_pkg``
+     - Types and geometry helpers of the unit
+
+2 Ports
+=======
+
+The unit ports are given in the table below. Stream beat types are those of
+``zb_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 25 45
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - Clock and active-low asynchronous reset
+   * - ``cfg_i``
+     - in
+     - ``zb_cfg_t``
+     - Bank fields ``boost_sp``, ``boost_p2`` and ``ti_weight`` are read
+   * - ``tbl_wr_valid_i``, ``tbl_wr_i``
+     - in
+     - ``zb_tbl_wr_t``
+     - Table write bus (tables 5, 6, 7, 8 and 9 are kept)
+   * - ``fd_valid_i``, ``fd_ready_o``, ``fd_i``
+     - in/out
+     - ``zb_fd_beat_t``
+     - Carrier stream, one active carrier or one marker per beat
+   * - ``diff_valid_o``, ``diff_o``
+     - out
+     - ``zb_diff_t``
+     - Differential phase sum, one pulse per qualifying symbol
+   * - ``cpe_valid_i``, ``cpe_i``
+     - in
+     - ``zb_cpe_t``
+     - Common phase of a symbol, keyed by ``seq``
+   * - ``cell_valid_o``, ``cell_ready_i``, ``cell_o``
+     - out/in
+     - ``zb_cell_beat_t``
+     - Cell stream, one data cell or one marker per beat
+
+3 Carrier Classification
+========================
+
+3.1 Rules
+---------
+
+Every active carrier ``k`` (0 to K-1, K from ``fft_carriers``) of a symbol is
+given one class from the symbol type, the symbol index ``l`` (``sym_idx``) and
+the geometry of its descriptor. The first rule that matches decides, in the
+order given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Symbol
+     - Class
+     - Condition
+   * - P2
+     - ``CAR_P2``
+     - k mod 3 = 0, or k = K-1
+   * - P2
+     - ``CAR_DATA``
+     - every other carrier
+   * - Data
+     - ``CAR_SCAT``
+     - k mod (Dx Dy) = Dx (l mod Dy)
+   * - Data
+     - ``CAR_EDGE``
+     - k = 0 or k = K-1
+   * - Data
+     - ``CAR_CONT``
+     - k is in the continual pilot table ``TBL_CP_POS``
+   * - Data
+     - ``CAR_RES``
+     - k is in the reserved carrier table ``TBL_RES_POS``
+   * - Data
+     - ``CAR_DATA``
+     - every other carrier
+   * - Frame-closing
+     - ``CAR_SCAT``
+     - k mod Dx = 0
+   * - Frame-closing
+     - ``CAR_EDGE``
+     - k = K-1
+   * - Frame-closing
+     - ``CAR_DATA``
+     - every other carrier
+
+Reserved and continual positions apply to data symbols only. ``CAR_SCAT``,
+``CAR_EDGE`` and ``CAR_P2`` are called estimation pilots below. Their
+amplitude A is ``boost_p2`` in P2 symbols and ``boost_sp`` otherwise, taken
+from the bank ``desc.bank``. The pilot reference bit of carrier k in symbol l
+is ``ref = TBL_CAR_REF[k] xor TBL_SYM_REF[l]``, and the transmitted pilot is
+A (1 - 2 ref).
+
+3.2 Table Walk
+--------------
+
+The continual and reserved tables are sorted lists. The classifier keeps one
+pointer per list that advances with the carrier index, so each carrier costs
+one comparison. An entry whose carrier is passed without being equal is
+skipped. The list ends at the first word without its valid bit or after 1,024
+(continual) and 512 (reserved) entries. The first entry of each list and bank
+is captured from the table write bus, so the walk needs no RAM read at the
+start of a symbol.
+
+The classifier accepts one carrier per clock and gives the class and reference
+bit one clock later. It expects the carriers of a symbol in ascending order,
+starting at 0 on the beat with ``sos``, and this is asserted.
+
+4 Writer
+========
+
+4.1 Quantization
+----------------
+
+A carrier-stream component y (16 bits) is reduced to the 12-bit stored value
+
+  q = clamp((y + 8) >>> 4, -2047, 2047)
+
+The range is symmetric so that the code -2048 is free to mark carriers that
+hold no useful value. Estimation pilots are stored with their reference sign
+removed (q is negated when ``ref`` = 1). Continual pilots and reserved
+carriers are stored as re = -2048, im = 0. Data carriers are stored as q.
+No value is derotated before it is stored.
+
+4.2 Cell Store Word
+-------------------
+
+The cell store holds four slots of ``KMax`` carriers, two carriers per 48-bit
+word. Slot s starts at word s W, with W = ceil(KMax / 2) (13,921 in Large and
+6,817 in Small). Carrier k of a slot is in word k >> 1. The word layout is
+given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Field
+   * - 11:0
+     - re of the even carrier 2j
+   * - 23:12
+     - im of the even carrier 2j
+   * - 35:24
+     - re of the odd carrier 2j+1
+   * - 47:36
+     - im of the odd carrier 2j+1
+
+The upper half of the last word is not written when K is odd.
+
+4.3 Slot Ring
+-------------
+
+Symbols and marker beats each take the next entry of a ring of four, in the
+order they arrive. Entry n uses slot n mod 4. A marker entry writes no
+carrier. Each entry keeps a record of its descriptor, its marker kind,
+whether all its carriers are written, and its common phase with a valid flag.
+A ``cpe_i`` event sets the phase of every symbol entry whose ``desc.seq``
+equals ``cpe_i.seq``. Events that match no entry are ignored.
+
+4.4 Differential Phase Sum
+--------------------------
+
+Symbols are chained by ``desc.seq`` in the same way as in pilot tracking.
+Symbol s is chained when an earlier symbol has been written since reset and
+the latest one, p, has ``p.seq`` = ``s.seq`` - 1 modulo 256. Marker entries
+between them do not break the chain. A sum is sent for every chained symbol,
+except a data symbol whose previous symbol is a data symbol of the same bank,
+because that pair has continual pilots. The sum is taken against the slot of
+p when p is fewer than four ring entries back and both symbols have the same
+FFT size and carrier set. Otherwise the sum is zero. It runs over every
+carrier that is an estimation pilot in both s and p (each classified by its
+own descriptor), using the stored values c of s and v of p:
+
+  re = sat32((sum(c.re v.re + c.im v.im) + 8) >>> 4)
+
+  im = sat32((sum(c.im v.re - c.re v.im) + 8) >>> 4)
+
+The sums are accumulated exactly and saturated once to the full 32-bit range.
+``diff_valid_o`` pulses once with ``diff_o.seq`` = ``s.seq`` a few clocks
+after the last carrier of s is written, in symbol order and before the first
+carrier of the next symbol is written.
+
+5 Reader
+========
+
+5.1 Order and Start Rule
+------------------------
+
+The reader takes ring entries strictly in order. A marker entry is sent on
+the cell stream after every cell of the entries before it and ends the
+current interpolation run (5.4). A symbol entry m with index l starts when
+its own carriers are all written and its phase is known, and, for a data
+symbol with Dy of 2 or 4, when every entry that may give a future occurrence
+is decided. Entries m+1 to m+Dy-1 are examined in order. The walk stops at
+once if entry m has ``desc.last``. Entry m+j is then one of the following:
+
+* usable data, when it is a data symbol of the same run with index l+j. It
+  must be complete with a known phase. The walk stops after it if it has
+  ``desc.last``.
+* usable frame-closing, when it is a frame-closing symbol of the same run. It
+  must be complete with a known phase, and the walk stops after it.
+* a stop, when it is a marker or a symbol of another run. It need not be
+  complete.
+
+An entry that has not yet been allocated keeps the reader waiting. The
+reader therefore waits for the phase of every symbol it uses.
+
+5.2 Reciprocal of the Amplitude
+-------------------------------
+
+At the start of each symbol the reciprocal of its pilot amplitude A (unsigned
+Q2.14, 3.1) is computed without a divider. Amplitudes below 8,192 are taken
+as 8,192, so the valid range is 0.5 to just under 4.0.
+
+1. s = 15 - msb(A), so s is 0, 1 or 2, and m = A << s lies in
+   [32768, 65535].
+2. Seed r = floor(2^32 / (32768 + 512 i + 256)) with i = (m >> 9) & 63.
+3. Two Newton steps, each t = 2^33 - m r, then r = (r t) >> 32.
+
+The result r is a 17-bit unsigned value within one unit of 2^32 / m.
+
+5.3 LS and Derotation
+---------------------
+
+The LS value of a stored pilot q (sign already removed) is
+
+  L = sat16((q r + 2^(13-s)) >>> (14-s))
+
+applied to re and im alike, which equals 16 q 16384 / A in carrier-stream
+units.
+L is then derotated by the common phase phi of the symbol it was stored with,
+using the rotation CORDIC with angle (65536 - phi) mod 65536. The CORDIC works
+on integers and its steps are exact:
+
+1. Quadrant fold. If bits 15 and 14 of the angle z differ, x = -re,
+   y = -im and z = z + 32768 modulo 65536. Otherwise x = re, y = im.
+2. Fourteen steps i = 0 to 13. If bit 15 of z is 0, x' = x - (y >>> i),
+   y' = y + (x >>> i) and z' = z - a_i, else x' = x + (y >>> i),
+   y' = y - (x >>> i) and z' = z + a_i, with z modulo 65536 and a_i from the
+   list 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1.
+3. Gain. re = sat16((x 19898 + 16384) >>> 15), and im likewise from y.
+
+The derotated value is called O for a pilot of the symbol itself and F for a
+pilot of a later symbol. With an ideal channel of unit gain, O equals the
+carrier-stream value of a unit-amplitude cell (the fixed scale of the FFT for
+the size), and so does every estimate H derived from it.
+
+5.4 Runs and the Pilot Store
+----------------------------
+
+The pilot store holds one entry per Dx-grid carrier g (carrier k = g Dx) with
+a derotated value P (2x16 bits) and the index t of the symbol it came from.
+Only the reader writes it. A run is a sequence of symbols read with the same
+frame index, bank, FFT size, carrier set, Dx and Dy and no marker between
+them. A run starts after reset, after a marker, and at a symbol that differs
+from the previous one in any of these fields. Let r be the index of the first
+symbol of the run. A P2 symbol writes every grid carrier, so once a P2 symbol
+of the run has been read the run is seeded.
+
+For a data symbol l the store entry of carrier g is usable when the run is
+seeded, or when r + ((g - r) mod Dy) < l, which means a pilot of this run has
+already been written there. Nothing else about the stored tag is assumed.
+
+5.5 Time Interpolation
+----------------------
+
+Time interpolation yields one value T(g) per grid point. The grid spacing S
+is 3 for P2 symbols and Dx otherwise, and there are G = floor((K-1)/S) + 1
+grid points. Carrier g S is a pilot of the symbol itself in P2 and
+frame-closing symbols always, and in a data symbol when g - l is a multiple
+of Dy, when g = 0, or when g S = K-1.
+
+P2 and frame-closing symbols use their own pilots, so T(g) = O. A P2 symbol
+also writes (O, l) into the store entry k / Dx for each k = g S that is a
+multiple of Dx. A frame-closing symbol writes nothing.
+
+For a data symbol with Dy of 2 or 4, a grid point that is a pilot gives
+T(g) = O and writes (O, l) into the store. At any other grid point the future
+occurrence comes from entry m+j with j = (g - l) mod Dy, if that entry is
+usable data, or else from a usable frame-closing entry found at or before
+j (5.1). Its index is f. With the past entry (P, t) the result is given in
+the table below, where D = f - t and d = l - t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Past usable
+     - Future found
+     - T(g)
+   * - yes
+     - yes
+     - P + ((F - P) w + 8192) >>> 14 saturated to 16 bits, if 1 <= d < D <= 4;
+       P otherwise
+   * - yes
+     - no
+     - P
+   * - no
+     - yes
+     - F
+   * - no
+     - no
+     - 0
+
+The weight w is round-half-up of 16384 d / D, as given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - D
+     - d = 1
+     - d = 2
+     - d = 3
+   * - 2
+     - 8192
+     -
+     -
+   * - 3
+     - 5461
+     - 10923
+     -
+   * - 4
+     - 4096
+     - 8192
+     - 12288
+
+For Dy = 16 each grid carrier keeps a first-order recursive average with the
+weight u = ``ti_weight`` (unsigned Q0.16) of the bank. At a pilot,
+T(g) = P + ((O - P) u + 32768) >>> 16 saturated to 16 bits when the past is
+usable, and T(g) = O otherwise, and (T(g), l) is written into the store. At
+any other grid point T(g) = P when the past is usable, and 0 otherwise.
+
+All differences, products and sums are exact, re and im are treated alike,
+and saturation is to the full 16-bit range.
+
+5.6 Frequency Interpolation
+---------------------------
+
+Each data cell at carrier k gets H from the eight grid values around it. With
+c = floor(k / S) and p = k mod S, the window is v_i = T(clamp(c - 3 + i, 0,
+G-1)) for i = 0 to 7, and
+
+  H = sat16((sum over i of a_i v_i + 8192) >>> 14)
+
+as a complex product and sum, where a_i is tap i of interpolation phase p' of
+``TBL_FI_TAPS`` (bank ``desc.bank``, word 8 p' + i, signed Q1.14, with re
+in bits 15:0 and im in bits 31:16). The phase index p' is p for data and
+frame-closing symbols and 24 + p for P2 symbols, so the table holds 27
+phases. A phase 0 tap set of 1.0 at i = 3 reproduces the grid values.
+
+5.7 Cell Stream
+---------------
+
+Only ``CAR_DATA`` carriers leave, in ascending k, one per beat. The fields
+are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``re``, ``im``
+     - Stored value q << 4, not derotated
+   * - ``h1_re``, ``h1_im``
+     - H of 5.6, in the common phase reference
+   * - ``h2_re``, ``h2_im``
+     - 0
+   * - ``phase``
+     - Common phase of the cell's own symbol
+   * - ``car``
+     - Active carrier index k
+   * - ``sos``, ``eos``
+     - First and last data cell of the symbol
+   * - ``mark``
+     - ``MARK_NONE``
+   * - ``desc``
+     - Descriptor of the symbol
+
+The equalizer derotates the cell by ``phase`` and divides by H. A marker
+beat carries the marker kind and the descriptor of its carrier-stream beat,
+with ``sos`` and ``eos`` set and every other field zero.
+
+6 Scheduling and Interlock
+==========================
+
+The cell store is one single-port RAM whose cycles alternate between writing
+and reading. Every write cycle serves the writer, which stores one word per
+two carriers, so the writer can take one carrier per clock. Read cycles are
+given, in order of priority, to the differential sum (one read of the
+previous slot per word that holds a shared pilot), to time interpolation
+(one read per grid point, of the own slot or of the future slot) and to the
+carrier walk (one read per word of the own slot). The carrier walk sustains
+one data cell per four clocks.
+
+A symbol starts in the reader six clocks after its start rule holds, once
+the reciprocal is ready. Time interpolation delivers a grid value 19 clocks
+after its read is granted, and the frequency interpolator delivers a cell six
+clocks after its four tap cycles begin. The last cell of a symbol is held
+until the carrier walk ends, so that it can carry ``eos``. The first cell of
+a symbol therefore leaves about 40 clocks after the symbol starts.
+
+The writer allocates ring entry n only after the reader has started entry
+n-4. While the reader is still on entry n-4, the writer may write word a of
+that slot only when the carrier walk has already read word a. The carrier
+walk is the slowest reader of the slot, because time interpolation reads only
+grid words ahead of it and readers of earlier entries have finished. The
+differential sum reads slot n-1, which is not written again before entry n+3.
+
+7 Memories
+==========
+
+Every memory sits behind the RAM wrappers, and none is read before it has
+been written in the current run or table load. The memories are listed in the
+table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 30 15 15
+
+   * - Memory
+     - Wrapper
+     - Organisation
+     - Large
+     - Small
+   * - Cell store
+     - ``zb_ram_sp``
+     - 4 slots, 48-bit words
+     - 2.67 Mbit
+     - 1.31 Mbit
+   * - Pilot store
+     - ``zb_ram_2p``
+     - one 44-bit word per grid carrier
+     - 408 Kbit
+     - 200 Kbit
+   * - Carrier reference bits
+     - ``zb_ram_2p``
+     - 2 banks, 32-bit words
+     - 64 Kbit
+     - 32 Kbit
+   * - Symbol reference bits
+     - ``zb_ram_2p``
+     - 2 banks x 128 words x 32 bits
+     - 8 Kbit
+     - 8 Kbit
+   * - Continual pilot positions
+     - ``zb_ram_2p``
+     - 2 banks x 1,024 x 16 bits
+     - 32 Kbit
+     - 32 Kbit
+   * - Reserved carrier positions
+     - ``zb_ram_2p``
+     - 2 banks x 512 x 16 bits
+     - 16 Kbit
+     - 16 Kbit
+   * - Interpolation taps
+     - ``zb_ram_2p``
+     - even and odd taps, 2 x 256 x 32 bits
+     - 16 Kbit
+     - 16 Kbit
+
+8 Reset
+=======
+
+``fd_ready_o`` is low while ``rst_ni`` is low and in the first clock after it
+rises, so a beat offered then waits. ``cell_valid_o`` and ``diff_valid_o`` are
+low in reset. A reset empties the ring, the input and output FIFOs and every
+interpolation run, so the next symbol read starts a new run. The tables
+(including the first entry of each position list) keep their contents, and
+no RAM content is relied on, because a store entry is used only when the
+run rules of 5.4 say it was written.
+
+9 Special Cases
+===============
+
+Frames end at a symbol with ``desc.last`` or at a marker, and in both cases no
+future occurrence is taken past that point. Without a frame-closing symbol
+the last Dy-1 data symbols of a frame keep the latest past occurrence. A
+symbol of a new frame, a bank change or a geometry change starts a new run,
+and an unseeded run uses a past value only where its own pilots have already
+been written. The reader of a data symbol with Dy of 2 or 4 waits until the
+later symbols of 5.1 arrive, so the last symbol of a stream must carry
+``desc.last`` or be followed by a marker.
+
+The first symbol after the unit has been idle shares the read cycles with a
+writer that may run at one carrier per clock and read the previous slot for
+the differential sum, so it can take up to about 6.3 clocks per data cell.
+Once the ring is full the writer is held by the interlock to the pace of the
+reader and the rate is one data cell per four clocks.
+
+In MISO the grid values will be split into H1 and H2 from sums and
+differences of neighbouring grid values before frequency interpolation. The
+present unit gives H2 = 0 for every cell.
+
+10 Unit Test
+============
+
+The unit testbench drives carrier-stream symbols through a known two-path
+channel that turns slowly from symbol to symbol, with a random common phase
+per symbol. Common phase events are sent after each symbol has passed, and
+after its differential sum for symbols that need one. The carrier stream is
+offered with random gaps and the cell stream is taken with random
+backpressure. Every cell (carrier, stored value, H, phase, sos, eos and
+markers) and every differential sum is compared bit for bit with a reference
+written from this document, and every data cell must leave once, in order.
+The cases are listed in the table below, with their results at the time of
+writing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Case
+     - Content
+     - Result
+   * - ``dy4_1k``
+     - 1K, Dx 3, Dy 4, 4 P2 and 12 data symbols
+     - 11,302 cells, 4 sums, pass
+   * - ``dy2_fc_1k``
+     - 1K, Dx 6, Dy 2, 16 P2, 8 data and a frame-closing symbol
+     - 15,830 cells, 17 sums, pass
+   * - ``dy16_marker_1k``
+     - 1K, Dx 12, Dy 16, a frame cut by ``MARK_EOF``, then a frame on bank 1
+       with Dx 3, Dy 4
+     - 16,609 cells, 5 sums, pass
+   * - ``unseeded_1k``
+     - ``MARK_DROP``, then data symbols without P2 (Dx 3, Dy 4, bank 1),
+       then a frame of Dy 16 data symbols on bank 0
+     - 23,024 cells, 1 sum, pass
+   * - ``dy2_2k``
+     - 2K, Dx 6, Dy 2, 8 P2 and 4 data symbols
+     - 15,120 cells, 8 sums, pass
+   * - ``dy4_4k_fc``
+     - 4K, Dx 12, Dy 4, 4 P2, 5 data and a frame-closing symbol
+     - 28,310 cells, 5 sums, pass
+   * - ``dy4_8k``
+     - 8K, Dx 6, Dy 4, 2 P2, 6 data and a frame-closing symbol
+     - 52,574 cells, 3 sums, pass
+   * - ``dy4_16k_ext``
+     - 16K extended, Dx 24, Dy 4, 1 P2, 5 data and a frame-closing symbol
+     - 89,074 cells, 2 sums, pass
+   * - ``dy2_32k_ext``
+     - 32K extended, Dx 24, Dy 2, 1 P2 and 4 data symbols
+     - 123,726 cells, 1 sum, pass
+
+Further runs take ``dy4_1k`` and ``dy4_8k`` with the source and sink always
+ready, where every symbol after the first must take no more than 4.00 clocks
+per data cell (measured 4.00), ``dy2_fc_1k`` with the sink ready 15% of the
+time, and ``dy4_1k`` and ``dy16_marker_1k`` with a reset in mid-traffic
+followed by the whole case again without reloading the tables. The cases
+``dy4_1k``, ``dy4_8k`` and ``dy16_marker_1k`` also pass in the Small build,
+which is not part of the make target. MISO and table writes during traffic
+are not covered by the unit test.

@@ -1,0 +1,391 @@
+===========
+P1 Detector
+===========
+
+1 Design
+========
+
+The P1 detector (``zb_p1_detect``) finds the P1 symbol in the time-domain
+stream (TD), measures its fractional carrier offset and end position, and
+decodes its S1 and S2 fields. A delay correlator matched to the C-A-B
+structure runs on every TD sample. When its normalised output crosses the
+threshold, a peak search follows the correlation to its maximum and gives
+the P1 end and the fractional offset. Part A is then read back from a
+2K-sample history, derotated by the fractional offset and transformed by a
+1K aux transform. The integer carrier offset is found from the bin powers,
+and S1 and S2 are decoded by DBPSK demodulation and correlation against the
+loaded patterns.
+
+The correlator never stops. While a P1 is being decoded, no new peak is
+searched. The history keeps the samples as they arrived, before the
+fractional correction that pilot tracking applies to the NCO after the peak.
+
+The submodules are listed below in data order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Function
+   * - ``zb_p1_history``
+     - 2K-sample history, lag-1024 read for the correlator, part A read-back
+       and derotation
+   * - ``zb_p1_corr``
+     - Products, moving sums, magnitude and phase, threshold test
+   * - ``zb_p1_peak``
+     - Peak search, P1 end, fractional offset
+   * - ``zb_p1_aux``
+     - Four-bank 1K transform with the FFT butterfly, address and twiddle
+       modules, bin reads
+   * - ``zb_p1_int_search``
+     - Bin power stream, shift accumulators, best shift
+   * - ``zb_p1_decode``
+     - DBPSK demodulation, descrambling, S1 and S2 correlation, metrics
+   * - ``zb_p1_tables``
+     - P1 tables from the table write bus
+
+2 Ports
+=======
+
+The ports are listed in the table below. ``rst_ni`` is the datapath reset.
+A reset abandons a running search or decode without a result, and the
+correlator then starts again with empty windows. The P1 tables are not
+reset and keep their contents through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - 64 MHz clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - Datapath reset, active low, asynchronous
+   * - ``cfg_i``
+     - in
+     - ``zb_cfg_t``
+     - Fields used: ``p1_threshold``, ``s_threshold``, ``p1_range``
+   * - ``tbl_wr_valid_i``, ``tbl_wr_i``
+     - in
+     - ``zb_tbl_wr_t``
+     - Table write bus, tables 1 to 4
+   * - ``td_valid_i``, ``td_i``
+     - in
+     - ``zb_td_t``
+     - TD stream, strobes at least 5 clocks apart
+   * - ``search_en_i``
+     - in
+     - logic
+     - A new peak is searched only while high
+   * - ``frac_valid_o``, ``frac_o``
+     - out
+     - signed ``[15:0]``
+     - Fractional offset, one-cycle strobe at the peak decision
+   * - ``p1_valid_o``, ``p1_o``
+     - out
+     - ``zb_p1_res_t``
+     - Decode result, one-cycle strobe, one per peak decision
+
+3 Correlator
+============
+
+3.1 Notation
+------------
+
+``i`` is the TD index of a sample. ``rnd(v, s)`` is ``(v + 2^(s-1)) >>> s``.
+``satN`` clamps to the N-bit signed range. Angles are in units of 2^-16
+turn. ``rot(v, a)`` is ``zb_cordic_rot`` with ``Width = 16`` and
+``Iter = 14`` (input conditioning document, section 4.2), rotating by ``+a``.
+``vec(v)`` is ``zb_cordic_vec`` with ``Width = 27`` and ``Iter = 14``, whose
+magnitude carries the CORDIC gain. It works as follows, with the angle table
+of the rotation CORDIC:
+
+1. Fold: when ``re < 0`` the input is negated and the angle starts at 2^15,
+   otherwise at 0.
+2. For ``i = 0 .. 13``: when ``y > 0``, ``x' = x + (y >>> i)``,
+   ``y' = y - (x >>> i)`` and ``atan(i)`` is added to the angle, otherwise
+   ``x' = x - (y >>> i)``, ``y' = y + (x >>> i)`` and ``atan(i)`` is
+   subtracted.
+3. The magnitude is the final ``x`` (28 bits) and the angle is taken modulo
+   2^16.
+
+A sample that would come from before the first TD sample after reset counts
+as zero in every sum and product below.
+
+3.2 Products and sums
+---------------------
+
+Each TD sample is reduced to 12 bits, ``r(i) = sat12(rnd(td(i), 2))`` per
+component, and this value is stored in the history. The correlator forms::
+
+   p(i)  = r(i) * conj(r(i-1024))                    25 bits
+   ps(i) = sat16(rnd(p(i), 8))
+   w(i)  = (r.re^2 + r.im^2 + 2^7) >> 8              unsigned 16 bits
+   rho   = i[9:0] * 64
+   q1(i) = rot(ps(i), +rho)
+   q2(i) = rot(ps(i), -rho)
+
+and three moving sums::
+
+   Q1(i) = sum of q1(n) for n = i-1023 .. i-482      27 bits
+   Q2(i) = sum of q2(n) for n = i-481 .. i           27 bits
+   E(i)  = sum of w(n)  for n = i-1023 .. i          unsigned 26 bits
+
+``rho`` removes the 1/1024 frequency shift of C and B. For a P1 whose last
+sample is ``pk``, ``Q1`` covers the C-A products and ``Q2`` the B-A products
+at ``i = pk``, so both peak at the last sample of B. ``E`` is the power of
+the 1024 later samples of those products. The sums are kept exactly, by
+adding each new term and subtracting the one that leaves the window.
+
+3.3 Magnitude, phase and threshold
+----------------------------------
+
+``vec(Q1(i))`` gives ``m1`` and ``a1``, and ``vec(Q2(i))`` gives ``m2`` and
+``a2``. The correlation metric and the scaled power are::
+
+   c(i)  = m1 + m2                                   29 bits
+   Eg(i) = (E(i) * 26981 + 2^13) >> 14
+
+where 26981 stands for the CORDIC gain 1.64676 at 2^14. Sample ``i`` is
+above the threshold when all of the following hold:
+
+- ``c(i) * 2^16 >= p1_threshold * Eg(i)``,
+- ``c(i)`` is not zero,
+- at least 2,048 TD samples have arrived since reset, counting sample ``i``.
+
+``p1_threshold`` is the normalised correlation in Q0.16. A clean P1 gives
+``c / Eg`` of 1.0 at its peak and noise alone about 0.04. The same P1 also
+gives side lobes of up to about 0.2 some 700 samples before and after the
+peak, where one window holds the other part's products at the wrong
+rotation. The threshold must therefore be set above 0.25, because a side
+lobe that crosses it would be decided as a peak of its own.
+
+4 Peak Search and Fractional Offset
+===================================
+
+4.1 Search rule
+---------------
+
+The search is idle until a sample is above the threshold while
+``search_en_i`` is high and the search is armed. That sample becomes the
+best sample ``pk``. For every later sample ``i``, if ``c(i) > c(pk)`` then
+``pk = i``, and otherwise a hold count is increased. The count restarts at
+zero on every new best sample. When it reaches 64, the peak is decided.
+Equal values keep the earlier sample. If ``search_en_i`` is low at a sample
+during the search, the search is abandoned without a result.
+
+After a decision the search stays disarmed until the decode result has been
+given and a sample that reaches the search after the result has been below
+the threshold. This keeps the falling edge of the same P1 from being taken
+as a second one. A sample reaches the search 38 clocks after its TD strobe,
+and the result follows the decision by the steps of section 11.
+
+4.2 Outputs of the decision
+---------------------------
+
+The P1 end index is ``pk + 1``, the index of the first sample after B. The
+fractional offset comes from the angles of the best sample. With
+``phi = ((pk + 1) mod 1024) * 64``::
+
+   a    = a1(pk) - phi                 mod 2^16
+   b    = a2(pk) + phi                 mod 2^16
+   d    = b - a                        as signed 16 bits
+   frac = a + (d >>> 1)                mod 2^16, as signed 16 bits
+
+``frac`` is the angle that the carrier offset turns over 1024 samples, so
+the NCO word that corrects it is ``frac << 6`` sign-extended. Its range is
+half a P1 carrier on either side. ``frac_valid_o`` pulses with ``frac_o``
+in the clock of the decision.
+
+5 History and Part A
+====================
+
+The history is a two-port RAM of 1024 words of 48 bits. Word ``(i >> 1) mod
+1024`` holds ``r(i)`` for even ``i`` in bits 23:0 and for odd ``i`` in bits
+47:24, each with ``re`` in the low 12 bits. The pair is written when the odd
+sample arrives. The correlator reads ``r(i-1024)`` in the clock of each TD
+strobe, and the read-back of part A uses the clocks between strobes.
+
+Part A is ``A(k) = r(pk - 1505 + k)`` for ``k = 0 .. 1023``. It is read two
+samples per clock, starting at the decision, and derotated by the
+fractional offset::
+
+   F      = sign-extended frac * 64          32 bits
+   ph(k)  = k * F                            mod 2^32
+   a(k)   = rot(8 * A(k), -ph(k)[31:16])
+
+``a(k)`` is 2x16 bits and is written to position ``k`` of the aux transform.
+At the decision the oldest sample of part A is at most about 1,600 samples
+old, well inside the 2,048 that the history holds.
+
+6 Aux Transform
+===============
+
+The aux transform is a 1024-point transform with the FFT unit's arithmetic
+(FFT document, section 4, with its rounding and the rules of 4.2 to 4.5) at
+L = 10: five radix-4 decimation-in-frequency passes, twiddles from the same
+table, and the block floating point pass shift of section 4.5 computed over
+the aux data. Before pass 0 the block is the 1024 loaded values ``a(k)``.
+The block exponent is not used, because the search and the decode do not
+depend on the scale. Bin ``f`` of the result, ``X(f)``, sits at position
+``pos(f)`` of the FFT document, section 4.2.
+
+The data sit in four two-port banks of 256 words of 32 bits (``re`` in bits
+31:16). Position ``n`` is in bank ``n[9:8] ^ n[7:6] ^ n[5:4] ^ n[3:2] ^
+n[1:0]`` at address ``n >> 2``. The four positions of every butterfly and
+any two positions ``2m`` and ``2m+1`` fall in four and two different banks.
+One butterfly is read and one written back per clock, and a pass starts
+when the previous one has been written completely.
+
+7 Integer Offset Search
+=======================
+
+The bins are read once in ascending order ``f = 0 .. 1023``, and their
+powers are accumulated for all 65 shifts ``s = -32 .. 32`` in parallel::
+
+   Pw(f) = (X.re^2 + X.im^2 + 2^7) >> 8            unsigned 24 bits
+   C(s)  = sum over k = 0 .. 852 with CDS(k) = 1 of Pw((k - 426 + s) mod 1024)
+
+``C(s)`` is 34 bits. With ``R = min(p1_range, 32)``, the integer offset is
+the shift in ``-R .. R`` with the largest ``C(s)``, and equal values keep
+the smaller shift. A positive shift means that the signal lies higher in
+frequency, so the NCO word that corrects it is ``int_off << 22``. Because
+part A has been derotated by ``frac``, the residual offset is close to a
+whole number of carriers, even when the true offset lies on a half carrier
+or a carrier boundary.
+
+8 S1 and S2 Decode
+==================
+
+The active carriers are taken in ascending ``k`` at the found shift ``s``,
+and the i-th of them (``i`` from 0) is ``X_i = X((k - 426 + s) mod 1024)``.
+For ``i = 1 .. 383``::
+
+   y_i = X_i.re * X_(i-1).re + X_i.im * X_(i-1).im     33 bits
+   z_i = rnd(y_i, 8)                                   25 bits
+   u_i = -z_i when MSS(i) = 1, otherwise z_i
+
+Carrier 0 has no reference and is not used. Carriers 1 to 63 carry S1 bits
+1 to 63, carriers 64 to 319 carry S2 bits 0 to 255, and carriers 320 to 383
+carry S1 bits 0 to 63 again. Active carriers past 383 are ignored. For every
+pattern ``p`` (8 for S1, 16 for S2) the decoder accumulates over the
+carriers of its field::
+
+   corr(p) = sum of u_i * (1 - 2 bit(p, j))            36 bits
+   den     = sum of |u_i|                              36 bits
+
+The decoded value is the pattern with the largest ``corr``, equal values
+keeping the lower index. Its metric, for S1 and S2 alone, is::
+
+   m = 0                                   when corr <= 0 or den = 0
+   m = min(65535, floor(corr * 2^16 / den)) otherwise
+
+The metric is 65535 when every used carrier agrees with the pattern. The
+quotient comes from a shift-and-subtract sequence of 17 steps.
+
+The differential decode needs the channel phase to change little from one
+active carrier to the next. A carrier map whose active carriers come in runs
+of adjacent carriers keeps the metric near 0.7 with a 0 dB echo of 230
+samples, while a map of isolated carriers loses S1 under the same echo.
+
+9 Result
+========
+
+Each decision gives exactly one result, whatever ``search_en_i`` does during
+the decode, unless the datapath is reset before the result. The fields of ``p1_o`` are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``end_idx``
+     - ``pk + 1``
+   * - ``s1``
+     - Decoded S1 pattern, 0 to 7
+   * - ``s2``
+     - Decoded S2 pattern, 0 to 15
+   * - ``int_off``
+     - Integer offset in P1 carriers, -32 to 32
+   * - ``frac_off``
+     - ``frac`` of section 4.2
+   * - ``metric``
+     - The smaller of the S1 and S2 metrics
+   * - ``ok``
+     - Both metrics at least ``s_threshold``
+
+10 Tables
+=========
+
+The detector keeps its four tables in flops, with the layouts listed in the
+table below. Word address ``a`` of a table write sets 32 bits at once, and a
+write beyond the table is ignored. The bank bit of the bus is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Table
+     - Words
+     - Content
+   * - 1 ``TBL_P1_CDS``
+     - 27
+     - Bit ``k mod 32`` of word ``k / 32`` is ``CDS(k)``, ``k = 0 .. 852``
+   * - 2 ``TBL_P1_MSS``
+     - 12
+     - Bit ``i mod 32`` of word ``i / 32`` is ``MSS(i)``, ``i = 0 .. 383``
+   * - 3 ``TBL_P1_S1``
+     - 16
+     - Word ``2p + j / 32``, bit ``j mod 32`` is bit ``j`` of S1 pattern ``p``
+   * - 4 ``TBL_P1_S2``
+     - 128
+     - Word ``8p + j / 32``, bit ``j mod 32`` is bit ``j`` of S2 pattern ``p``
+
+The tables must not be written while a decode runs, because a decode would
+then mix old and new contents.
+
+11 Latency
+==========
+
+The figures below are in clocks at 5 clocks per TD sample, counted from the
+TD strobe of the last sample of B. The steps follow one another, and only
+the peak decision depends on the sample rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Clocks
+   * - Correlator pipeline, TD strobe to peak search
+     - 38
+   * - Peak decision, 64 samples of hold
+     - 321
+   * - Part A read-back, 512 words on 4 clocks of 5, and derotation
+     - 658
+   * - Aux transform, five passes of 265 clocks
+     - 1,325
+   * - Integer search, 1,024 bins and up to 65 shifts
+     - 1,093
+   * - S1 and S2 decode, 853 carriers, pattern choice and metrics
+     - 892
+   * - Result after the last sample of B
+     - 4,323 measured, 5,000 allowed
+
+At the input conditioning rate of 1.25 input samples per TD sample (6.25
+clocks per TD sample) the result comes 4,375 clocks after the last sample
+of B.
+
+The module asserts that TD strobes are at least 5 clocks apart, that the
+writer never comes within 16 words of the history word being read back,
+that every result belongs to a decision and that ``p1_valid_o`` and
+``frac_valid_o`` are never unknown.

@@ -1,0 +1,37 @@
+# =============================================================================
+# chan_est.mk : channel estimator unit test
+# =============================================================================
+
+CHAN_EST_DIR   := $(BUILD)/chan_est
+CHAN_EST_CASES := dy4_1k dy2_fc_1k dy16_marker_1k unseeded_1k dy2_2k dy4_4k_fc dy4_8k \
+                  dy4_16k_ext dy2_32k_ext
+CHAN_EST_RTL   := rtl/common/zb_pkg.sv rtl/common/zb_fifo.sv rtl/common/zb_ram_sp.sv \
+                  rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_rot.sv \
+                  rtl/common/zb_car_class.sv rtl/chan_est/zb_ce_pkg.sv \
+                  rtl/chan_est/zb_ce_cell_store.sv rtl/chan_est/zb_ce_writer.sv \
+                  rtl/chan_est/zb_ce_recip.sv rtl/chan_est/zb_ce_reader_ctrl.sv \
+                  rtl/chan_est/zb_ce_time_interp.sv rtl/chan_est/zb_ce_freq_interp.sv \
+                  rtl/chan_est/zb_ce_cell_out.sv rtl/chan_est/zb_chan_est.sv
+CHAN_EST_BIN   := $(CHAN_EST_DIR)/obj/Vzb_chan_est_tb
+
+.PHONY: test-chan_est
+
+$(CHAN_EST_BIN): $(CHAN_EST_RTL) dv/chan_est/zb_chan_est_tb.sv
+	@mkdir -p $(CHAN_EST_DIR)/obj
+	$(VERILATOR) --binary --build-jobs 2 --timing --assert -O2 -CFLAGS -O2 \
+	  --x-initial unique --x-assign unique +incdir+rtl/common \
+	  --top-module zb_chan_est_tb --Mdir $(CHAN_EST_DIR)/obj \
+	  $(CHAN_EST_RTL) dv/chan_est/zb_chan_est_tb.sv
+
+test-chan_est: $(CHAN_EST_BIN)
+	@set -e; for c in $(CHAN_EST_CASES); do \
+	  $(PYTHON) dv/chan_est/chan_est_ref.py $$c $(CHAN_EST_DIR)/cases/$$c; \
+	  $(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/$$c +verilator+rand+reset+2 \
+	    +verilator+seed+$$(( $$(echo $$c | cksum | cut -d' ' -f1) % 1000 + 1 )); \
+	done
+	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy4_1k +fd_pct=100 +ready_pct=100 +rate_max=400
+	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy4_8k +fd_pct=100 +ready_pct=100 +rate_max=400
+	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy2_fc_1k +fd_pct=100 +ready_pct=15
+	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy4_1k +reset_at=21000 +verilator+rand+reset+2
+	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy16_marker_1k +reset_at=9000 +verilator+rand+reset+2
+	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy16_marker_1k +late_bank +cpe_delay_max=4000

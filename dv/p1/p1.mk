@@ -1,0 +1,40 @@
+# =============================================================================
+# p1.mk : P1 detector unit test
+# =============================================================================
+
+P1_DIR     := dv/p1
+P1_BUILD   := $(BUILD)/p1
+P1_CASES   := main noise echo false reset chain chain_loads
+P1_RTL     := rtl/common/zb_pkg.sv rtl/fft/zb_fft_pkg.sv rtl/common/zb_fifo.sv \
+              rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_vec.sv rtl/common/zb_cordic_rot.sv \
+              rtl/fft/zb_fft_addr.sv rtl/fft/zb_fft_twiddle_rom.sv rtl/fft/zb_fft_twiddle.sv \
+              rtl/fft/zb_fft_bfly.sv rtl/input_cond/zb_input_cond.sv \
+              rtl/p1_detect/zb_p1_tables.sv rtl/p1_detect/zb_p1_history.sv \
+              rtl/p1_detect/zb_p1_corr.sv rtl/p1_detect/zb_p1_peak.sv \
+              rtl/p1_detect/zb_p1_aux.sv rtl/p1_detect/zb_p1_int_search.sv \
+              rtl/p1_detect/zb_p1_decode.sv rtl/p1_detect/zb_p1_detect.sv
+P1_VFLAGS  := --binary --timing --assert -Wall --top-module tb_p1_detect \
+              --x-initial unique --x-assign unique --timescale 1ns/1ps -O2 -CFLAGS -O2 --build-jobs 2 \
+              +incdir+rtl/common
+
+.PHONY: test-p1
+
+$(P1_BUILD)/Vtb_p1_detect: $(P1_RTL) $(P1_DIR)/tb_p1_detect.sv $(P1_DIR)/p1.vlt \
+                           rtl/common/zb_assert.svh
+	@mkdir -p $(@D)
+	$(VERILATOR) $(P1_VFLAGS) -Mdir $(@D)/obj $(P1_DIR)/p1.vlt $(P1_RTL) \
+	  $(P1_DIR)/tb_p1_detect.sv > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	cp $(@D)/obj/Vtb_p1_detect $@
+
+test-p1: $(P1_BUILD)/Vtb_p1_detect
+	@fails=0; \
+	for c in $(P1_CASES); do \
+	  d=$(P1_BUILD)/$$c; \
+	  $(PYTHON) $(P1_DIR)/p1_gen.py gen $$d --case $$c || exit 1; \
+	  if $(P1_BUILD)/Vtb_p1_detect +dir=$$d +verilator+rand+reset+2 \
+	       > $$d/sim.log 2>&1 && ! grep -q "assertion" $$d/sim.log && \
+	     $(PYTHON) $(P1_DIR)/p1_gen.py check $$d; then :; \
+	  else tail -5 $$d/sim.log; echo "$$c: FAIL"; fails=$$((fails + 1)); fi; \
+	done; \
+	echo "test-p1: $$fails of $(words $(P1_CASES)) cases failed"; \
+	test $$fails -eq 0

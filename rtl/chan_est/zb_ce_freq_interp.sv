@@ -1,0 +1,458 @@
+// =============================================================================
+// zb_ce_freq_interp.sv : carrier walk and programmable-tap interpolation
+// =============================================================================
+
+module zb_ce_freq_interp
+  import zb_pkg::*;
+  import zb_ce_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         tbl_wr_valid_i,
+    input  zb_tbl_wr_t                   tbl_wr_i,
+    input  logic                         start_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  zb_ce_sym_t                   sym_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                         done_o,
+    // stored store read port
+    output logic                         rd_req_o,
+    output zb_ce_slot_t                  rd_slot_o,
+    output logic        [     WordW-1:0] rd_word_o,
+    input  logic                         rd_gnt_i,
+    input  logic                         rd_valid_i,
+    input  logic        [StoreWordW-1:0] rdata_i,
+    output logic        [       WordW:0] rd_pos_o,
+    // grid values from time interpolation
+    input  logic                         grid_valid_i,
+    output logic                         grid_ready_o,
+    input  zb_ce_h_t                     grid_i,
+    // cells to the output stage
+    input  logic        [           4:0] out_level_i,
+    output logic                         res_valid_o,
+    output zb_ce_cell_t                  res_cell_o,
+    output zb_ce_h_t                     res_h_o,
+    output logic        [      CarW-1:0] res_car_o,
+    output logic                         res_first_o,
+    output logic                         flush_o
+);
+
+  `include "zb_assert.svh"
+
+  localparam int Taps = FiTaps;
+  localparam int FillCount = Taps / 2 + 1;
+  localparam int OutDepth = 8;
+  localparam int TapDepth = 2 * 32 * (Taps / 2);
+  localparam int TapAddrW = $clog2(TapDepth);
+  localparam int ProdW = 2 * HW;
+  localparam int AccW = ProdW + 4;
+  localparam int ModW = 9;
+
+  typedef zb_ce_h_t [Taps-1:0] window_t;
+
+  typedef struct packed {
+    zb_ce_cell_t     stored;
+    logic [CarW-1:0] car;
+    logic            first;
+  } info_t;
+
+  // ===========================================================================
+  // Tap table
+  // ===========================================================================
+  logic tap_wr;
+  logic [TapAddrW-1:0] tap_wr_addr;
+  logic [TapAddrW-1:0] tap_rd_addr;
+  logic tap_rd;
+  logic [31:0] tap_even;
+  logic [31:0] tap_odd;
+
+  assign tap_wr = tbl_wr_valid_i && (tbl_wr_i.tbl == TBL_FI_TAPS) &&
+      (tbl_wr_i.addr < TblAddrW'(TapPhases * Taps));
+  assign tap_wr_addr = {tbl_wr_i.bank, tbl_wr_i.addr[7:3], tbl_wr_i.addr[2:1]};
+
+  zb_ram_2p #(
+      .Depth(TapDepth),
+      .Width(32)
+  ) u_tap_even (
+      .clk_i    (clk_i),
+      .wr_en_i  (tap_wr && !tbl_wr_i.addr[0]),
+      .wr_addr_i(tap_wr_addr),
+      .wr_data_i(tbl_wr_i.data),
+      .rd_en_i  (tap_rd),
+      .rd_addr_i(tap_rd_addr),
+      .rd_data_o(tap_even)
+  );
+
+  zb_ram_2p #(
+      .Depth(TapDepth),
+      .Width(32)
+  ) u_tap_odd (
+      .clk_i    (clk_i),
+      .wr_en_i  (tap_wr && tbl_wr_i.addr[0]),
+      .wr_addr_i(tap_wr_addr),
+      .wr_data_i(tbl_wr_i.data),
+      .rd_en_i  (tap_rd),
+      .rd_addr_i(tap_rd_addr),
+      .rd_data_o(tap_odd)
+  );
+
+  // ===========================================================================
+  // Walk state
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    WK_IDLE  = 2'd0,
+    WK_FILL  = 2'd1,
+    WK_WALK  = 2'd2,
+    WK_FLUSH = 2'd3
+  } walk_state_e;
+
+  walk_state_e state_q;
+
+  // ===========================================================================
+  // Word buffer
+  // ===========================================================================
+  logic [WordW:0] rd_pos_q;
+  logic [WordW-1:0] last_word;
+  logic [1:0] word_count;
+  logic word_inflight_q;
+  logic word_valid;
+  logic word_pop;
+  logic [StoreWordW-1:0] word;
+  logic walking;
+  logic word_room;
+
+  assign last_word = WordW'(sym_i.last_car >> 1);
+  assign rd_req_o = walking && !word_inflight_q && (word_count < 2'd2) &&
+      (rd_pos_q <= {1'b0, last_word});
+  assign rd_slot_o = sym_i.slot;
+  assign rd_word_o = rd_pos_q[WordW-1:0];
+  assign rd_pos_o = rd_pos_q;
+
+  zb_fifo #(
+      .Width(StoreWordW),
+      .Depth(2)
+  ) u_words (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (1'b0),
+      .in_valid_i (rd_valid_i),
+      .in_ready_o (word_room),
+      .in_data_i  (rdata_i),
+      .out_valid_o(word_valid),
+      .out_ready_i(word_pop),
+      .out_data_o (word),
+      .count_o    (word_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pos_q        <= '0;
+      word_inflight_q <= 1'b0;
+    end else begin
+      // Clear the position once the walk ends, so that the interlock never
+      // sees a finished walk's position against the next symbol of the slot.
+      if (start_i || (state_q == WK_FLUSH)) begin
+        rd_pos_q <= '0;
+      end else if (rd_gnt_i) begin
+        rd_pos_q <= rd_pos_q + 1'b1;
+      end
+      word_inflight_q <= rd_gnt_i;
+    end
+  end
+
+  // ===========================================================================
+  // Carrier walk
+  // ===========================================================================
+  logic [CarW-1:0] car_q;
+  logic [4:0] phase_q;
+  logic [ModW-1:0] scat_q;
+  logic [ModW-1:0] scat_period;
+  logic [ModW-1:0] scat_offset;
+  logic [GridW:0] fed_q;
+  logic [2:0] fill_q;
+  logic first_q;
+  window_t window_q;
+  zb_ce_cell_t stored;
+  logic last_carrier;
+  logic pilot;
+  logic data_cell;
+  logic shift;
+  logic grid_pop;
+  logic job_ready;
+  logic go;
+  logic job;
+  logic [2:0] jobs_q;
+  logic mac_busy;
+
+  assign walking = (state_q == WK_FILL) || (state_q == WK_WALK);
+  assign stored = car_q[0] ? word[StoreWordW-1:CellBits] : word[CellBits-1:0];
+  assign last_carrier = (car_q == sym_i.last_car);
+  assign scat_period = ModW'(dx_value(sym_i.desc.dx)) << dy_shift(sym_i.desc.dy);
+  assign scat_offset = ModW'(dx_value(
+      sym_i.desc.dx
+  )) * ModW'(sym_i.desc.sym_idx[3:0] & sym_i.dy_mask);
+
+  function automatic logic [2:0] dy_shift(input zb_dy_e dy);
+    case (dy)
+      DY_2:    return 3'd1;
+      DY_4:    return 3'd2;
+      default: return 3'd4;
+    endcase
+  endfunction
+
+  always_comb begin
+    if (sym_i.desc.slot == SLOT_DATA) begin
+      pilot = (scat_q == scat_offset) || (car_q == '0) || last_carrier;
+    end else begin
+      pilot = (phase_q == '0) || last_carrier;
+    end
+  end
+
+  assign data_cell = !pilot && (stored.re != CsFlag);
+  assign shift = (phase_q == sym_i.spacing - 1'b1);
+  assign grid_pop = shift && (fed_q <= {1'b0, sym_i.grid_last});
+  assign job_ready = !mac_busy && ((32'(out_level_i) + 32'(jobs_q)) < OutDepth - 1);
+  assign go = (state_q == WK_WALK) && word_valid && (!grid_pop || grid_valid_i) &&
+      (!data_cell || job_ready);
+  assign job = go && data_cell;
+  assign word_pop = go && (car_q[0] || last_carrier);
+  assign grid_ready_o = ((state_q == WK_FILL) && grid_valid_i) || (go && grid_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= WK_IDLE;
+      car_q    <= '0;
+      phase_q  <= '0;
+      scat_q   <= '0;
+      fed_q    <= '0;
+      fill_q   <= '0;
+      first_q  <= 1'b0;
+      window_q <= '0;
+    end else begin
+      case (state_q)
+        WK_IDLE: begin
+          if (start_i) begin
+            car_q   <= '0;
+            phase_q <= '0;
+            scat_q  <= '0;
+            fed_q   <= '0;
+            fill_q  <= '0;
+            first_q <= 1'b1;
+            state_q <= WK_FILL;
+          end
+        end
+        WK_FILL: begin
+          if (grid_valid_i) begin
+            if (fill_q == '0) begin
+              window_q <= {Taps{grid_i}};
+            end else begin
+              window_q <= {grid_i, window_q[Taps-1:1]};
+            end
+            fed_q  <= fed_q + 1'b1;
+            fill_q <= fill_q + 1'b1;
+            if (32'(fill_q) == FillCount - 1) begin
+              state_q <= WK_WALK;
+            end
+          end
+        end
+        WK_WALK: begin
+          if (go) begin
+            if (shift) begin
+              window_q <= {grid_pop ? grid_i : window_q[Taps-1], window_q[Taps-1:1]};
+              phase_q  <= '0;
+            end else begin
+              phase_q <= phase_q + 1'b1;
+            end
+            if (grid_pop) begin
+              fed_q <= fed_q + 1'b1;
+            end
+            scat_q <= (scat_q == scat_period - 1'b1) ? '0 : scat_q + 1'b1;
+            car_q  <= car_q + 1'b1;
+            if (job) begin
+              first_q <= 1'b0;
+            end
+            if (last_carrier) begin
+              state_q <= WK_FLUSH;
+            end
+          end
+        end
+        default: begin
+          if ((jobs_q == '0) && !mac_busy) begin
+            state_q <= WK_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign flush_o = (state_q == WK_FLUSH) && (jobs_q == '0) && !mac_busy;
+  assign done_o  = (state_q == WK_IDLE);
+
+  // ===========================================================================
+  // Multiply-accumulate, two taps per clock
+  // ===========================================================================
+  logic [1:0] step_q;
+  logic [TapPhaseW-1:0] tap_phase_q;
+  logic [TapPhaseW-1:0] tap_phase;
+  window_t snap_q;
+  window_t snap;
+  info_t job_info_q;
+  zb_ce_h_t pair_low_q;
+  zb_ce_h_t pair_high_q;
+  logic read_valid_q;
+  logic read_first_q;
+  logic read_last_q;
+  info_t read_info_q;
+  logic [1:0] step;
+
+  assign tap_phase = (sym_i.desc.slot == SLOT_P2) ? TapPhaseW'(TapP2Base) + phase_q : phase_q;
+  assign step = job ? 2'd0 : step_q;
+  assign snap = job ? window_q : snap_q;
+  assign tap_rd = job || mac_busy;
+  assign tap_rd_addr = {sym_i.desc.bank, job ? tap_phase : tap_phase_q, step};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mac_busy     <= 1'b0;
+      step_q       <= '0;
+      tap_phase_q  <= '0;
+      snap_q       <= '0;
+      job_info_q   <= '0;
+      read_valid_q <= 1'b0;
+      read_first_q <= 1'b0;
+      read_last_q  <= 1'b0;
+      read_info_q  <= '0;
+      pair_low_q   <= '0;
+      pair_high_q  <= '0;
+    end else begin
+      if (job) begin
+        mac_busy    <= 1'b1;
+        step_q      <= 2'd1;
+        tap_phase_q <= tap_phase;
+        snap_q      <= window_q;
+        job_info_q  <= '{stored: stored, car: car_q, first: first_q};
+      end else if (mac_busy) begin
+        step_q <= step_q + 1'b1;
+        if (step_q == 2'd3) begin
+          mac_busy <= 1'b0;
+        end
+      end
+      read_valid_q <= tap_rd;
+      read_first_q <= job;
+      read_last_q  <= mac_busy && (step_q == 2'd3);
+      read_info_q  <= job_info_q;
+      pair_low_q   <= snap[2*step];
+      pair_high_q  <= snap[2*step+1];
+    end
+  end
+
+  // products
+  zb_ce_h_t tap_low;
+  zb_ce_h_t tap_high;
+  logic signed [ProdW:0] sum_re;
+  logic signed [ProdW:0] sum_im;
+  logic signed [ProdW:0] sum_re_q;
+  logic signed [ProdW:0] sum_im_q;
+  logic sum_valid_q;
+  logic sum_first_q;
+  logic sum_last_q;
+  info_t sum_info_q;
+
+  assign tap_low  = tap_even;
+  assign tap_high = tap_odd;
+
+  function automatic logic signed [ProdW:0] mul_re(input zb_ce_h_t a, input zb_ce_h_t b);
+    return (ProdW + 1)'(a.re) * (ProdW + 1)'(b.re) - (ProdW + 1)'(a.im) * (ProdW + 1)'(b.im);
+  endfunction
+
+  function automatic logic signed [ProdW:0] mul_im(input zb_ce_h_t a, input zb_ce_h_t b);
+    return (ProdW + 1)'(a.re) * (ProdW + 1)'(b.im) + (ProdW + 1)'(a.im) * (ProdW + 1)'(b.re);
+  endfunction
+
+  assign sum_re = mul_re(tap_low, pair_low_q) + mul_re(tap_high, pair_high_q);
+  assign sum_im = mul_im(tap_low, pair_low_q) + mul_im(tap_high, pair_high_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+      sum_first_q <= 1'b0;
+      sum_last_q  <= 1'b0;
+      sum_info_q  <= '0;
+      sum_re_q    <= '0;
+      sum_im_q    <= '0;
+    end else begin
+      sum_valid_q <= read_valid_q;
+      sum_first_q <= read_first_q;
+      sum_last_q  <= read_valid_q && read_last_q;
+      sum_info_q  <= read_info_q;
+      sum_re_q    <= sum_re;
+      sum_im_q    <= sum_im;
+    end
+  end
+
+  // accumulate
+  logic signed [AccW-1:0] acc_re_q;
+  logic signed [AccW-1:0] acc_im_q;
+  logic signed [AccW-1:0] acc_re;
+  logic signed [AccW-1:0] acc_im;
+  logic res_valid_q;
+  info_t res_info_q;
+
+  assign acc_re = (sum_first_q ? '0 : acc_re_q) + AccW'(sum_re_q);
+  assign acc_im = (sum_first_q ? '0 : acc_im_q) + AccW'(sum_im_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_re_q    <= '0;
+      acc_im_q    <= '0;
+      res_valid_q <= 1'b0;
+      res_info_q  <= '0;
+    end else begin
+      if (sum_valid_q) begin
+        acc_re_q <= acc_re;
+        acc_im_q <= acc_im;
+      end
+      res_valid_q <= sum_last_q;
+      if (sum_last_q) begin
+        res_info_q <= sum_info_q;
+      end
+    end
+  end
+
+  function automatic logic signed [HW-1:0] tap_round(input logic signed [AccW-1:0] value);
+    logic signed [AccW-1:0] rounded;
+    rounded = (value + AccW'(1 << 13)) >>> 14;
+    if (rounded > AccW'((1 << (HW - 1)) - 1)) begin
+      return HW'((1 << (HW - 1)) - 1);
+    end else if (rounded < -AccW'(1 << (HW - 1))) begin
+      return HW'(-(1 << (HW - 1)));
+    end
+    return rounded[HW-1:0];
+  endfunction
+
+  assign res_valid_o = res_valid_q;
+  assign res_cell_o  = res_info_q.stored;
+  assign res_car_o   = res_info_q.car;
+  assign res_first_o = res_info_q.first;
+  assign res_h_o.re  = tap_round(acc_re_q);
+  assign res_h_o.im  = tap_round(acc_im_q);
+
+  // jobs between acceptance and result
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jobs_q <= '0;
+    end else begin
+      jobs_q <= jobs_q + 3'(job) - 3'(res_valid_q);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ZB_ASSERT(fi_word_room, rd_valid_i |-> word_room)
+  `ZB_ASSERT(fi_start_idle, start_i |-> state_q == WK_IDLE)
+  `ZB_ASSERT(fi_job_when_free, job |-> !mac_busy)
+  `ZB_ASSERT(fi_jobs_bound, jobs_q <= 3'd2)
+  `ZB_ASSERT(fi_all_grid_used, (state_q == WK_FLUSH) |-> fed_q == {1'b0, sym_i.grid_last} + 1'b1)
+
+endmodule

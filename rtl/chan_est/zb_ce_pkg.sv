@@ -1,0 +1,127 @@
+// =============================================================================
+// zb_ce_pkg.sv : channel estimator types and geometry helpers
+// =============================================================================
+
+package zb_ce_pkg;
+
+  import zb_pkg::*;
+
+  // ===========================================================================
+  // Cell store
+  // ===========================================================================
+  localparam int Slots = 4;
+  localparam int EntryW = 3;  // ring entry count, twice the slot count
+  localparam int SlotWords = (KMax + 1) / 2;
+  localparam int StoreWords = Slots * SlotWords;
+  localparam int WordW = $clog2(SlotWords);
+  localparam int StoreAddrW = $clog2(StoreWords);
+  localparam int CellBits = 2 * CsW;
+  localparam int StoreWordW = 2 * CellBits;
+  localparam logic signed [CsW-1:0] CsFlag = -(CsW'(1) << (CsW - 1));
+  localparam int CsShift = FdW - CsW;
+
+  // ===========================================================================
+  // Pilot store and grid
+  // ===========================================================================
+  localparam int GridMax = (KMax - 1) / 3 + 1;
+  localparam int GridW = $clog2(GridMax);
+  localparam int PilotWordW = 2 * HW + SymW;
+  localparam int RecipW = 17;
+  localparam int TapPhases = 27;
+  localparam int TapP2Base = 24;
+  localparam int TapPhaseW = 5;
+
+  typedef logic [1:0] zb_ce_slot_t;
+  typedef logic [EntryW-1:0] zb_ce_entry_idx_t;
+
+  typedef struct packed {
+    logic signed [CsW-1:0] im;
+    logic signed [CsW-1:0] re;
+  } zb_ce_cell_t;
+
+  typedef struct packed {
+    logic signed [HW-1:0] im;
+    logic signed [HW-1:0] re;
+  } zb_ce_h_t;
+
+  typedef struct packed {
+    zb_ce_h_t        value;
+    logic [SymW-1:0] sym;
+  } zb_ce_pilot_t;
+
+  // one ring entry as the writer left it
+  typedef struct packed {
+    logic              marker;
+    zb_mark_e          mark;
+    logic              complete;
+    logic              phase_valid;
+    logic [PhaseW-1:0] phase;
+    zb_sym_desc_t      desc;
+  } zb_ce_entry_t;
+
+  // where a grid carrier finds its future occurrence
+  typedef struct packed {
+    logic              valid;
+    zb_ce_slot_t       slot;
+    logic [SymW-1:0]   sym;
+    logic [PhaseW-1:0] phase;
+  } zb_ce_future_t;
+
+  // symbol context latched by the reader for time and frequency interpolation
+  typedef struct packed {
+    zb_ce_slot_t         slot;
+    zb_sym_desc_t        desc;
+    logic [PhaseW-1:0]   phase;
+    logic [CarW-1:0]     last_car;
+    logic [GridW-1:0]    grid_last;
+    logic                last_on_grid;
+    logic [4:0]          spacing;
+    logic [1:0]          spacing_log2;  // log2 of spacing / 3
+    logic [1:0]          dx_log2;       // log2 of Dx / 3
+    logic [3:0]          dy_mask;
+    logic                recursive;
+    logic [RecipW-1:0]   recip;
+    logic [1:0]          recip_shift;
+    logic                seeded;
+    logic [SymW-1:0]     run_start;
+    logic [15:0]         ti_weight;
+    zb_ce_future_t [3:0] future;        // indexed by (g - l) mod Dy
+  } zb_ce_sym_t;
+
+  // ===========================================================================
+  // Geometry helpers
+  // ===========================================================================
+  // (K - 1) / 3 is an integer for every carrier set
+  function automatic logic [GridW-1:0] grid_last_p2(zb_fft_size_e size, logic ext);
+    case (size)
+      FFT_1K:  return GridW'(284);
+      FFT_2K:  return GridW'(568);
+      FFT_4K:  return GridW'(1136);
+      FFT_8K:  return ext ? GridW'(2304) : GridW'(2272);
+      FFT_16K: return ext ? GridW'(4640) : GridW'(4544);
+      default: return ext ? GridW'(9280) : GridW'(9088);
+    endcase
+  endfunction
+
+  function automatic logic [1:0] dx_log2(zb_dx_e dx);
+    case (dx)
+      DX_3:    return 2'd0;
+      DX_6:    return 2'd1;
+      DX_12:   return 2'd2;
+      default: return 2'd3;
+    endcase
+  endfunction
+
+  function automatic logic [3:0] dy_mask(zb_dy_e dy);
+    case (dy)
+      DY_2:    return 4'd1;
+      DY_4:    return 4'd3;
+      default: return 4'd15;
+    endcase
+  endfunction
+
+  function automatic logic [4:0] dx_value(zb_dx_e dx);
+    return 5'd3 << dx_log2(dx);
+  endfunction
+
+endpackage

@@ -1,0 +1,508 @@
+// =============================================================================
+// zb_ce_writer.sv : carrier classing, slot writes, differential sums
+// =============================================================================
+
+module zb_ce_writer
+  import zb_pkg::*;
+  import zb_ce_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              tbl_wr_valid_i,
+    input  zb_tbl_wr_t                        tbl_wr_i,
+    // carrier stream
+    input  logic                              fd_valid_i,
+    output logic                              fd_ready_o,
+    input  zb_fd_beat_t                       fd_i,
+    // ring allocation
+    output logic                              alloc_o,
+    output logic                              alloc_marker_o,
+    output zb_mark_e                          alloc_mark_o,
+    output zb_sym_desc_t                      alloc_desc_o,
+    input  logic                              alloc_ok_i,
+    output logic                              complete_o,
+    input  zb_ce_entry_idx_t                  wr_count_i,
+    // cell store ports
+    output logic                              wr_req_o,
+    output logic             [     WordW-1:0] wr_word_o,
+    output logic             [StoreWordW-1:0] wr_data_o,
+    input  logic                              wr_gnt_i,
+    output logic                              diff_req_o,
+    output zb_ce_slot_t                       diff_slot_o,
+    output logic             [     WordW-1:0] diff_word_o,
+    input  logic                              diff_gnt_i,
+    input  logic                              diff_rvalid_i,
+    input  logic             [StoreWordW-1:0] rdata_i,
+    // differential sums
+    output logic                              diff_valid_o,
+    output zb_diff_t                          diff_o
+);
+
+  `include "zb_assert.svh"
+
+  localparam int InDepth = 4;
+  localparam int InCountW = $clog2(InDepth + 1);
+  localparam int ModW = 9;
+  localparam int ProdW = 2 * CsW;
+  localparam int AccW = 40;
+  localparam int DiffShift = 4;
+
+  typedef struct packed {
+    zb_mark_e              mark;
+    logic                  sos;
+    logic                  eos;
+    logic [CarW-1:0]       car;
+    zb_car_class_e         car_class;
+    logic                  ref_bit;
+    logic signed [FdW-1:0] re;
+    logic signed [FdW-1:0] im;
+    zb_sym_desc_t          desc;
+  } item_t;
+
+  // ===========================================================================
+  // Classification stage
+  // ===========================================================================
+  logic accept;
+  logic class_valid;
+  zb_car_class_e class_out;
+  logic ref_out;
+  logic stage_valid_q;
+  zb_fd_beat_t stage_q;
+  item_t stage_item;
+  logic in_ready;
+  logic [InCountW-1:0] in_count;
+  logic head_valid;
+  logic head_pop;
+  item_t head;
+
+  logic running_q;
+
+  // No beat is taken before the first clock edge after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign fd_ready_o = running_q && ((32'(in_count) + 32'(stage_valid_q)) < InDepth);
+  assign accept = fd_valid_i && fd_ready_o;
+
+  zb_car_class u_class (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tbl_wr_valid_i(tbl_wr_valid_i),
+      .tbl_wr_i      (tbl_wr_i),
+      .in_valid_i    (accept && (fd_i.mark == MARK_NONE)),
+      .in_car_i      (fd_i.car),
+      .in_sos_i      (fd_i.sos),
+      .in_desc_i     (fd_i.desc),
+      .out_valid_o   (class_valid),
+      .out_class_o   (class_out),
+      .out_ref_o     (ref_out)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_q       <= '0;
+    end else begin
+      stage_valid_q <= accept;
+      if (accept) begin
+        stage_q <= fd_i;
+      end
+    end
+  end
+
+  always_comb begin
+    stage_item.mark      = stage_q.mark;
+    stage_item.sos       = stage_q.sos;
+    stage_item.eos       = stage_q.eos;
+    stage_item.car       = stage_q.car;
+    stage_item.car_class = class_out;
+    stage_item.ref_bit   = ref_out;
+    stage_item.re        = stage_q.re;
+    stage_item.im        = stage_q.im;
+    stage_item.desc      = stage_q.desc;
+  end
+
+  zb_fifo #(
+      .Width($bits(item_t)),
+      .Depth(InDepth)
+  ) u_in_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (1'b0),
+      .in_valid_i (stage_valid_q),
+      .in_ready_o (in_ready),
+      .in_data_i  (stage_item),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (head),
+      .count_o    (in_count)
+  );
+
+  // ===========================================================================
+  // Quantization and pilot sign
+  // ===========================================================================
+  function automatic logic signed [CsW-1:0] quantize(input logic signed [FdW-1:0] value);
+    logic signed [FdW:0] rounded;
+    rounded = ($signed({value[FdW-1], value}) + (FdW + 1)'(1 << (CsShift - 1))) >>> CsShift;
+    if (rounded > (FdW + 1)'((1 << (CsW - 1)) - 1)) begin
+      return CsW'((1 << (CsW - 1)) - 1);
+    end else if (rounded < -(FdW + 1)'((1 << (CsW - 1)) - 1)) begin
+      return -CsW'((1 << (CsW - 1)) - 1);
+    end
+    return rounded[CsW-1:0];
+  endfunction
+
+  zb_ce_cell_t head_cell;
+  logic head_pilot;
+  logic head_flagged;
+
+  assign head_pilot = (head.car_class == CAR_SCAT) || (head.car_class == CAR_EDGE) ||
+      (head.car_class == CAR_P2);
+  assign head_flagged = (head.car_class == CAR_CONT) || (head.car_class == CAR_RES);
+
+  always_comb begin
+    head_cell.re = quantize(head.re);
+    head_cell.im = quantize(head.im);
+    if (head_flagged) begin
+      head_cell.re = CsFlag;
+      head_cell.im = '0;
+    end else if (head_pilot && head.ref_bit) begin
+      head_cell.re = -quantize(head.re);
+      head_cell.im = -quantize(head.im);
+    end
+  end
+
+  // ===========================================================================
+  // Symbol control
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    WR_IDLE = 2'd0,
+    WR_SYM  = 2'd1,
+    WR_END  = 2'd2
+  } wr_state_e;
+
+  wr_state_e state_q;
+  wr_state_e state_d;
+  // verilator lint_off UNUSEDSIGNAL
+  logic prev_exists_q;
+  zb_sym_desc_t prev_desc_q;
+  zb_ce_entry_idx_t prev_index_q;
+  zb_ce_entry_idx_t prev_age;
+  logic head_marker;
+  logic head_odd_or_end;
+  logic diff_wanted;
+  logic diff_usable;
+  logic diff_busy;
+  logic carrier_go;
+  logic write_word;
+  logic sym_alloc;
+
+  assign head_marker = head.mark != MARK_NONE;
+  assign head_odd_or_end = head.car[0] || head.eos;
+  assign prev_age = wr_count_i - prev_index_q;
+
+  // Every symbol chained to the previous one by seq gets a sum, except a data
+  // symbol after a data symbol of the same bank, which has continual pilots.
+  // The previous slot must not be the one being written.
+  assign diff_wanted = prev_exists_q && (prev_desc_q.seq == head.desc.seq - 1'b1) &&
+      !((head.desc.slot == SLOT_DATA) && (prev_desc_q.slot == SLOT_DATA) &&
+        (prev_desc_q.bank == head.desc.bank));
+  assign diff_usable = (prev_age < EntryW'(Slots)) &&
+      (prev_desc_q.fft_size == head.desc.fft_size) && (prev_desc_q.ext == head.desc.ext);
+
+  assign sym_alloc = (state_q == WR_IDLE) && head_valid && !diff_busy && alloc_ok_i;
+  assign write_word = (state_q == WR_SYM) && head_valid && head_odd_or_end;
+  assign carrier_go = (state_q == WR_SYM) && head_valid && (!head_odd_or_end || wr_gnt_i);
+
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      WR_IDLE: begin
+        if (sym_alloc && !head_marker) begin
+          state_d = WR_SYM;
+        end
+      end
+      WR_SYM: begin
+        if (carrier_go && head.eos) begin
+          state_d = WR_IDLE;
+        end
+      end
+      default: state_d = WR_IDLE;
+    endcase
+  end
+
+  assign head_pop = (sym_alloc && head_marker) || carrier_go;
+  assign alloc_o = sym_alloc;
+  assign alloc_marker_o = head_marker;
+  assign alloc_mark_o = head.mark;
+  assign alloc_desc_o = head.desc;
+  assign complete_o = carrier_go && head.eos;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= WR_IDLE;
+      prev_exists_q <= 1'b0;
+      prev_desc_q   <= '0;
+      prev_index_q  <= '0;
+    end else begin
+      state_q <= state_d;
+      if (sym_alloc && !head_marker) begin
+        prev_exists_q <= 1'b1;
+        prev_desc_q   <= head.desc;
+        prev_index_q  <= wr_count_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Word assembly
+  // ===========================================================================
+  zb_ce_cell_t low_q;
+  logic low_shared_q;
+  zb_ce_cell_t word_low;
+  zb_ce_cell_t word_high;
+
+  always_comb begin
+    if (head.car[0]) begin
+      word_low  = low_q;
+      word_high = head_cell;
+    end else begin
+      word_low  = head_cell;
+      word_high = '0;
+    end
+  end
+
+  assign wr_req_o  = write_word;
+  assign wr_word_o = WordW'(head.car >> 1);
+  assign wr_data_o = {word_high, word_low};
+
+  // ===========================================================================
+  // Previous-symbol pilot grid
+  // ===========================================================================
+  logic [ModW-1:0] prev_mod_q;
+  logic [ModW-1:0] prev_period_q;
+  logic [ModW-1:0] prev_offset_q;
+  logic [CarW-1:0] last_car_q;
+  logic diff_active_q;
+  logic diff_emit_q;
+  zb_ce_slot_t prev_slot_q;
+  logic prev_pilot;
+  logic shared;
+  logic [ModW-1:0] prev_period;
+  logic [ModW-1:0] prev_offset;
+  logic [ModW-1:0] prev_dx;
+
+  always_comb begin
+    prev_dx = ModW'(dx_value(prev_desc_q.dx));
+    case (prev_desc_q.slot)
+      SLOT_P2: begin
+        prev_period = ModW'(3);
+        prev_offset = '0;
+      end
+      SLOT_FC: begin
+        prev_period = prev_dx;
+        prev_offset = '0;
+      end
+      default: begin
+        prev_period = prev_dx << dy_mask_log2(prev_desc_q.dy);
+        prev_offset = prev_dx * ModW'(prev_desc_q.sym_idx[3:0] & dy_mask(prev_desc_q.dy));
+      end
+    endcase
+  end
+
+  function automatic logic [2:0] dy_mask_log2(zb_dy_e dy);
+    case (dy)
+      DY_2:    return 3'd1;
+      DY_4:    return 3'd2;
+      default: return 3'd4;
+    endcase
+  endfunction
+
+  assign prev_pilot = (prev_mod_q == prev_offset_q) || (head.car == '0) || (head.car == last_car_q);
+  assign shared = diff_active_q && head_pilot && prev_pilot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_mod_q    <= '0;
+      prev_period_q <= ModW'(3);
+      prev_offset_q <= '0;
+      last_car_q    <= '0;
+      diff_active_q <= 1'b0;
+      diff_emit_q   <= 1'b0;
+      prev_slot_q   <= '0;
+      low_q         <= '0;
+      low_shared_q  <= 1'b0;
+    end else begin
+      if (sym_alloc && !head_marker) begin
+        prev_mod_q    <= '0;
+        prev_period_q <= prev_period;
+        prev_offset_q <= prev_offset;
+        last_car_q    <= CarW'(fft_carriers(head.desc.fft_size, head.desc.ext) - 1'b1);
+        diff_active_q <= diff_wanted && diff_usable;
+        diff_emit_q   <= diff_wanted;
+        prev_slot_q   <= prev_index_q[1:0];
+      end else if (carrier_go) begin
+        prev_mod_q <= (prev_mod_q == prev_period_q - 1'b1) ? '0 : prev_mod_q + 1'b1;
+        if (!head.car[0]) begin
+          low_q        <= head_cell;
+          low_shared_q <= shared;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Differential sum
+  // ===========================================================================
+  logic rd_pend_q;
+  logic [WordW-1:0] rd_word_q;
+  zb_ce_cell_t cur_low_q;
+  zb_ce_cell_t cur_high_q;
+  logic use_low_q;
+  logic use_high_q;
+  logic prod_valid_q;
+  logic signed [ProdW:0] prod_re_q;
+  logic signed [ProdW:0] prod_im_q;
+  logic signed [AccW-1:0] acc_re_q;
+  logic signed [AccW-1:0] acc_im_q;
+  logic sym_done_q;
+  logic emit;
+  zb_ce_cell_t prev_low;
+  zb_ce_cell_t prev_high;
+  logic signed [ProdW:0] term_re;
+  logic signed [ProdW:0] term_im;
+  logic word_shared;
+  logic high_shared;
+
+  assign high_shared = head.car[0] && shared;
+  assign word_shared = head.car[0] ? (low_shared_q || high_shared) : shared;
+
+  assign diff_req_o = rd_pend_q;
+  assign diff_slot_o = prev_slot_q;
+  assign diff_word_o = rd_word_q;
+  assign prev_low = rdata_i[CellBits-1:0];
+  assign prev_high = rdata_i[StoreWordW-1:CellBits];
+
+  function automatic logic signed [ProdW:0] dot_term(input zb_ce_cell_t a, input zb_ce_cell_t b);
+    return (ProdW + 1)'(a.re) * (ProdW + 1)'(b.re) + (ProdW + 1)'(a.im) * (ProdW + 1)'(b.im);
+  endfunction
+
+  function automatic logic signed [ProdW:0] cross_term(input zb_ce_cell_t a, input zb_ce_cell_t b);
+    return (ProdW + 1)'(a.im) * (ProdW + 1)'(b.re) - (ProdW + 1)'(a.re) * (ProdW + 1)'(b.im);
+  endfunction
+
+  always_comb begin
+    term_re = '0;
+    term_im = '0;
+    if (use_low_q) begin
+      term_re = term_re + dot_term(cur_low_q, prev_low);
+      term_im = term_im + cross_term(cur_low_q, prev_low);
+    end
+    if (use_high_q) begin
+      term_re = term_re + dot_term(cur_high_q, prev_high);
+      term_im = term_im + cross_term(cur_high_q, prev_high);
+    end
+  end
+
+  assign diff_busy = rd_pend_q || diff_rvalid_i || prod_valid_q || sym_done_q;
+  assign emit = sym_done_q && !rd_pend_q && !diff_rvalid_i && !prod_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pend_q    <= 1'b0;
+      rd_word_q    <= '0;
+      cur_low_q    <= '0;
+      cur_high_q   <= '0;
+      use_low_q    <= 1'b0;
+      use_high_q   <= 1'b0;
+      prod_valid_q <= 1'b0;
+      prod_re_q    <= '0;
+      prod_im_q    <= '0;
+      acc_re_q     <= '0;
+      acc_im_q     <= '0;
+      sym_done_q   <= 1'b0;
+    end else begin
+      if (write_word && wr_gnt_i && word_shared) begin
+        rd_pend_q  <= 1'b1;
+        rd_word_q  <= wr_word_o;
+        cur_low_q  <= word_low;
+        cur_high_q <= word_high;
+        use_low_q  <= head.car[0] ? low_shared_q : shared;
+        use_high_q <= high_shared;
+      end else if (diff_gnt_i) begin
+        rd_pend_q <= 1'b0;
+      end
+
+      prod_valid_q <= diff_rvalid_i;
+      if (diff_rvalid_i) begin
+        prod_re_q <= term_re;
+        prod_im_q <= term_im;
+      end
+
+      if (sym_alloc && !head_marker) begin
+        acc_re_q <= '0;
+        acc_im_q <= '0;
+      end else if (prod_valid_q) begin
+        acc_re_q <= acc_re_q + AccW'(prod_re_q);
+        acc_im_q <= acc_im_q + AccW'(prod_im_q);
+      end
+
+      if (complete_o && diff_emit_q) begin
+        sym_done_q <= 1'b1;
+      end else if (emit) begin
+        sym_done_q <= 1'b0;
+      end
+    end
+  end
+
+  localparam logic signed [AccW-1:0] SumMax = AccW'((64'sd1 <<< (PowW - 1)) - 1);
+  localparam logic signed [AccW-1:0] SumMin = -SumMax - 1'b1;
+
+  function automatic logic signed [PowW-1:0] scale_sum(input logic signed [AccW-1:0] sum);
+    logic signed [AccW-1:0] shifted;
+    shifted = (sum + AccW'(1 << (DiffShift - 1))) >>> DiffShift;
+    if (shifted > SumMax) begin
+      return PowW'(SumMax);
+    end else if (shifted < SumMin) begin
+      return PowW'(SumMin);
+    end
+    return shifted[PowW-1:0];
+  endfunction
+
+  logic [SeqW-1:0] sym_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sym_seq_q    <= '0;
+      diff_valid_o <= 1'b0;
+      diff_o       <= '0;
+    end else begin
+      if (sym_alloc && !head_marker) begin
+        sym_seq_q <= head.desc.seq;
+      end
+      diff_valid_o <= emit;
+      if (emit) begin
+        diff_o.re  <= scale_sum(acc_re_q);
+        diff_o.im  <= scale_sum(acc_im_q);
+        diff_o.seq <= sym_seq_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ZB_ASSERT(wr_in_fifo_room, stage_valid_q |-> in_ready)
+  `ZB_ASSERT(wr_class_aligned, stage_valid_q && (stage_q.mark == MARK_NONE) |-> class_valid)
+  `ZB_ASSERT(wr_sos_in_idle, head_valid && (state_q == WR_IDLE) && !head_marker |-> head.sos)
+  `ZB_ASSERT(wr_no_marker_in_symbol, head_valid && (state_q == WR_SYM) |-> !head_marker)
+  `ZB_ASSERT(wr_diff_read_once, rd_pend_q |-> diff_gnt_i)
+  `ZB_ASSERT_HOLD(wr_word_hold, wr_req_o, wr_gnt_i, {wr_word_o, wr_data_o})
+  `ZB_ASSERT_KNOWN(wr_diff_valid_known, diff_valid_o)
+
+endmodule

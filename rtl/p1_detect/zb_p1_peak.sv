@@ -1,0 +1,161 @@
+// =============================================================================
+// zb_p1_peak.sv : P1 peak search and fractional offset
+// =============================================================================
+
+module zb_p1_peak
+  import zb_pkg::*;
+#(
+    localparam int MetricSumW = 29
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         search_en_i,
+    // correlator results
+    input  logic                         in_valid_i,
+    input  logic        [     SidxW-1:0] in_idx_i,
+    input  logic        [MetricSumW-1:0] in_metric_i,
+    input  logic                         in_above_i,
+    input  logic        [    PhaseW-1:0] in_angle1_i,
+    input  logic        [    PhaseW-1:0] in_angle2_i,
+    // decode of the last decision has finished
+    input  logic                         decode_done_i,
+    // decision
+    output logic                         decide_o,
+    output logic        [     SidxW-1:0] peak_idx_o,
+    output logic signed [    PhaseW-1:0] frac_o
+);
+
+  `include "zb_assert.svh"
+
+  localparam int Hold = 64;
+  localparam int HoldW = $clog2(Hold);
+  localparam int PeriodLog2 = 10;
+
+  typedef enum logic [1:0] {
+    PEAK_IDLE,
+    PEAK_TRACK,
+    PEAK_DECODE,
+    PEAK_REARM
+  } peak_state_e;
+
+  peak_state_e state_q;
+  peak_state_e state_d;
+  logic [HoldW-1:0] hold_q;
+  logic [HoldW-1:0] hold_d;
+  logic [SidxW-1:0] best_idx_q;
+  logic [MetricSumW-1:0] best_metric_q;
+  logic [PhaseW-1:0] best_angle1_q;
+  logic [PhaseW-1:0] best_angle2_q;
+  logic take_best;
+  logic decide;
+
+  // ===========================================================================
+  // Search state
+  // ===========================================================================
+  always_comb begin
+    state_d   = state_q;
+    hold_d    = hold_q;
+    take_best = 1'b0;
+    decide    = 1'b0;
+    case (state_q)
+      PEAK_IDLE: begin
+        if (in_valid_i && in_above_i && search_en_i) begin
+          state_d   = PEAK_TRACK;
+          take_best = 1'b1;
+          hold_d    = '0;
+        end
+      end
+      PEAK_TRACK: begin
+        if (in_valid_i) begin
+          if (!search_en_i) begin
+            state_d = PEAK_IDLE;
+          end else if (in_metric_i > best_metric_q) begin
+            take_best = 1'b1;
+            hold_d    = '0;
+          end else if (hold_q == HoldW'(Hold - 1)) begin
+            state_d = PEAK_DECODE;
+            decide  = 1'b1;
+          end else begin
+            hold_d = hold_q + 1'b1;
+          end
+        end
+      end
+      PEAK_DECODE: begin
+        if (decode_done_i) begin
+          state_d = PEAK_REARM;
+        end
+      end
+      default: begin
+        if (in_valid_i && !in_above_i) begin
+          state_d = PEAK_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PEAK_IDLE;
+      hold_q  <= '0;
+    end else begin
+      state_q <= state_d;
+      hold_q  <= hold_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_best) begin
+      best_idx_q    <= in_idx_i;
+      best_metric_q <= in_metric_i;
+      best_angle1_q <= in_angle1_i;
+      best_angle2_q <= in_angle2_i;
+    end
+  end
+
+  // ===========================================================================
+  // Fractional offset
+  // ===========================================================================
+  // The C-A angle carries +2*pi*P/1024 and the B-A angle the opposite, with
+  // P the first P1 sample, so both are corrected before they are averaged.
+  logic [PhaseW-1:0] start_phase;
+  logic [PhaseW-1:0] angle_ca;
+  logic [PhaseW-1:0] angle_ba;
+  logic signed [PhaseW-1:0] angle_diff;
+  logic [PhaseW-1:0] frac;
+
+  assign start_phase = {best_idx_q[PeriodLog2-1:0] + 1'b1, (PhaseW - PeriodLog2)'(0)};
+  assign angle_ca    = best_angle1_q - start_phase;
+  assign angle_ba    = best_angle2_q + start_phase;
+  assign angle_diff  = $signed(angle_ba - angle_ca);
+  assign frac        = angle_ca + $unsigned(angle_diff >>> 1);
+
+  logic decide_q;
+  logic [SidxW-1:0] peak_idx_q;
+  logic signed [PhaseW-1:0] frac_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_q   <= 1'b0;
+      peak_idx_q <= '0;
+      frac_q     <= '0;
+    end else begin
+      decide_q <= decide;
+      if (decide) begin
+        peak_idx_q <= best_idx_q;
+        frac_q     <= $signed(frac);
+      end
+    end
+  end
+
+  assign decide_o   = decide_q;
+  assign peak_idx_o = peak_idx_q;
+  assign frac_o     = frac_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ZB_ASSERT(decide_in_track, decide |-> state_q == PEAK_TRACK)
+  `ZB_ASSERT(no_decode_done_unless_waiting, decode_done_i |-> state_q == PEAK_DECODE)
+  `ZB_ASSERT_KNOWN(decide_known, decide_o)
+
+endmodule
