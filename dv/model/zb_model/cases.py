@@ -1,0 +1,366 @@
+# =============================================================================
+# cases.py : case files for the top-level testbench
+# =============================================================================
+
+import os
+import re
+import sys
+
+import numpy as np
+import yaml
+
+from . import CONST_CODE, DX_CODE, DY_CODE, FFT_CODE, GUARD_CODE, SLOT_CODE
+from . import channel, eq_demap, float_rx, tables, tx
+
+HEADER = os.path.join(os.path.dirname(__file__), "..", "..", "..", "sw", "zb_ofdm_regs.h")
+
+DEFAULT_LEVEL = -14.0
+CYCLE_MARGIN = 1.3
+
+# =============================================================================
+# Register map
+# =============================================================================
+
+
+def read_header(path=HEADER):
+    """Plain numeric defines of the register header."""
+    defines = {}
+    pattern = re.compile(r"^#define\s+(ZB_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u?\s*$")
+    with open(path) as handle:
+        for line in handle:
+            match = pattern.match(line.strip())
+            if match:
+                defines[match.group(1)] = int(match.group(2), 0)
+    if "ZB_REG_CTRL" not in defines:
+        raise RuntimeError("register header has no ZB_REG_CTRL")
+    return defines
+
+
+class HostScript:
+    def __init__(self, regs):
+        self.regs = regs
+        self.lines = []
+
+    def comment(self, text):
+        self.lines.append("# " + text)
+
+    def write(self, addr, data):
+        self.lines.append("W %05x %08x" % (addr, data & 0xFFFFFFFF))
+
+    def read(self, addr, data, mask):
+        self.lines.append("R %05x %08x %08x" % (addr, data & 0xFFFFFFFF, mask & 0xFFFFFFFF))
+
+    def wait_samples(self, count):
+        self.lines.append("WAITSMP %d" % count)
+
+    def wait_clocks(self, count):
+        self.lines.append("WAITCLK %d" % count)
+
+    def text(self):
+        return "\n".join(self.lines) + "\n"
+
+
+def field(regs, name, value):
+    mask = regs[name + "_MASK"]
+    shift = regs.get(name + "_SHIFT", 0)
+    if value << shift & ~mask:
+        raise ValueError("%s does not fit: %d" % (name, value))
+    return (value << shift) & mask
+
+
+def bank_writes(host, cfg, case_host):
+    regs = host.regs
+    counts = tx.data_cells_per_symbol(cfg)
+    plan = cfg.symbol_plan()
+    c_p2 = next((c for (s, _), c in zip(plan, counts) if s == "P2"), 0)
+    c_data = max((c for (s, _), c in zip(plan, counts) if s == "DATA"), default=0)
+    c_fc = next((c for (s, _), c in zip(plan, counts) if s == "FC"), 0)
+
+    host.comment("shadow bank tables")
+    for addr, data in tables.table_writes(tables.bank_images(cfg.size, cfg.guard, cfg.dx, cfg.dy, cfg.ext)):
+        host.write(addr, data)
+
+    host.comment("shadow bank parameters")
+    mode = (field(regs, "ZB_MODE_FFT", FFT_CODE[cfg.size])
+            | field(regs, "ZB_MODE_GUARD", GUARD_CODE[cfg.guard])
+            | (regs["ZB_MODE_MISO"] if cfg.miso else 0)
+            | (regs["ZB_MODE_EXT"] if cfg.ext else 0)
+            | field(regs, "ZB_MODE_DX", DX_CODE[cfg.dx])
+            | field(regs, "ZB_MODE_DY", DY_CODE[cfg.dy])
+            | (regs["ZB_MODE_FC"] if cfg.fc_present else 0)
+            | field(regs, "ZB_MODE_NSEG", len(cfg.segments)))
+    host.write(regs["ZB_REG_BANK_MODE"], mode)
+    host.write(regs["ZB_REG_BANK_LEN"],
+               field(regs, "ZB_LEN_LDATA", cfg.l_data) | field(regs, "ZB_LEN_NP2", cfg.n_p2))
+    host.write(regs["ZB_REG_BANK_CELLS0"],
+               field(regs, "ZB_CELLS0_P2", c_p2) | field(regs, "ZB_CELLS0_DATA", c_data))
+    host.write(regs["ZB_REG_BANK_CELLS1"], field(regs, "ZB_CELLS1_FC", c_fc))
+    host.write(regs["ZB_REG_BANK_FEF_LEN"], case_host.get("fef_len", 0))
+    host.write(regs["ZB_REG_BANK_FEF_INT"], case_host.get("fef_interval", 0))
+    host.write(regs["ZB_REG_BANK_BOOST0"],
+               field(regs, "ZB_BOOST0_SP", cfg.boost_sp) | field(regs, "ZB_BOOST0_CP", cfg.boost_cp))
+    host.write(regs["ZB_REG_BANK_BOOST1"],
+               field(regs, "ZB_BOOST1_P2", cfg.boost_p2)
+               | field(regs, "ZB_BOOST1_TI", case_host.get("ti_weight", 0x4000)))
+    stride = regs["ZB_SEG_STRIDE"]
+    for index, seg in enumerate(cfg.segments):
+        cons = CONST_CODE["CELL"] if seg.cell_form else CONST_CODE[seg.cons]
+        host.write(regs["ZB_REG_SEG_START0"] + stride * index, seg.start & regs["ZB_SEG_START_MASK"])
+        host.write(regs["ZB_REG_SEG_FORM0"] + stride * index,
+                   field(regs, "ZB_SEG_CONS", cons)
+                   | (regs["ZB_SEG_ROTATED"] if seg.rotated else 0)
+                   | field(regs, "ZB_SEG_FEC", seg.fec_cells))
+    host.write(regs["ZB_REG_BANK_COMMIT"], regs["ZB_BANK_COMMIT_GO"])
+
+
+def host_script(case, frames, regs, input_samples=0, tx_out=None):
+    host = HostScript(regs)
+    case_host = case.get("host", {})
+    dc = case.get("downconverter", {})
+
+    # Pilot tracking loads RATIO and NCO_FREQ only when the datapath leaves
+    # reset or at a slot tick, so both are written first and a soft reset
+    # pulse makes them count before the source has sent its lead samples.
+    host.comment("front end, loaded by a datapath reset")
+    ratio = int(round(dc.get("ratio", 1.4) * (1 << 28)))
+    host.write(regs["ZB_REG_RATIO"], ratio)
+    host.write(regs["ZB_REG_NCO_FREQ"], case_host.get("nco_freq", 0))
+    host.write(regs["ZB_REG_CTRL"], regs["ZB_CTRL_SOFT_RST"])
+    host.write(regs["ZB_REG_CTRL"], 0)
+
+    host.comment("identity")
+    host.read(regs["ZB_REG_ID"], regs["ZB_ID_MAGIC"] << regs["ZB_ID_MAGIC_SHIFT"],
+              regs["ZB_ID_MAGIC_MASK"])
+
+    host.comment("P1 tables, receiver stopped")
+    for addr, data in tables.table_writes(tables.p1_images()):
+        host.write(addr, data)
+
+    host.comment("equalizer and acquisition")
+    if "noise_var" in case_host:
+        host.write(regs["ZB_REG_NOISE_VAR"], noise_var_word(case, frames[0]))
+    if "p1_thresh" in case_host:
+        host.write(regs["ZB_REG_P1_THRESH"], case_host["p1_thresh"])
+    if "p1_range" in case_host:
+        host.write(regs["ZB_REG_P1_RANGE"], case_host["p1_range"])
+    host.write(regs["ZB_REG_IRQ_MASK"], case_host.get("irq_mask", 0))
+
+    if case_host.get("commit_before_p1", True) and not case.get("noise_only", False):
+        bank_writes(host, frames[0], case_host)
+        host.read(regs["ZB_REG_BANK_STATUS"], regs["ZB_BANK_COMMITTED"],
+                  regs["ZB_BANK_COMMITTED"] | regs["ZB_BANK_REJECTED"])
+
+    host.comment("start")
+    ctrl = regs["ZB_CTRL_RUN"]
+    for key, name in (("hold_loops", "ZB_CTRL_HOLD_LOOPS"), ("hold_noise", "ZB_CTRL_HOLD_NOISE"),
+                      ("hold_window", "ZB_CTRL_HOLD_WINDOW"), ("cell_form", "ZB_CTRL_CELL_FORM")):
+        if case_host.get(key, False):
+            ctrl |= regs[name]
+    host.write(regs["ZB_REG_CTRL"], ctrl)
+
+    # A host that reads L1 from a received P2 commits once that P2 is in.
+    if "commit_after_p2_of_frame" in case_host and tx_out is not None:
+        frame = tx_out.frames[case_host["commit_after_p2_of_frame"]]
+        p2_end = [s for s in frame.symbols if s.slot == "P2"][-1]
+        ratio = dc.get("ratio", 1.4)
+        count = int((p2_end.useful + p2_end.n) * ratio) + case_host.get("commit_delay_samples", 0)
+        host.comment("commit after the P2 of frame %d" % frame.frame_idx)
+        host.wait_samples(count)
+        bank_writes(host, frames[0], case_host)
+        host.read(regs["ZB_REG_BANK_STATUS"], regs["ZB_BANK_COMMITTED"],
+                  regs["ZB_BANK_COMMITTED"] | regs["ZB_BANK_REJECTED"])
+
+    if case_host.get("expect_no_lock", False):
+        host.comment("no lock and no lock event over the whole input")
+        host.wait_samples(input_samples)
+        host.read(regs["ZB_REG_STATUS"], 0, regs["ZB_STATUS_LOCK"])
+        host.read(regs["ZB_REG_IRQ_STATUS"], 0, regs["ZB_IRQ_LOCK_GAINED"])
+    return host
+
+
+def cell_amplitude(cfg, level_dbfs, power):
+    """FFT output LSBs of a unit-amplitude cell under a unit channel."""
+    gain = 2048 * 10 ** (level_dbfs / 20) / np.sqrt(power)
+    scale = 4 * cfg.n / np.sqrt(cfg.k_total) / 2 ** ((cfg.n.bit_length()) // 2)
+    return gain * scale
+
+
+def noise_var_word(case, cfg):
+    """NOISE_VAR in cell LSBs squared; auto derives it from the SNR."""
+    value = case["host"]["noise_var"]
+    if value != "auto":
+        return int(value)
+    snr = case.get("channel", {}).get("snr_db")
+    if snr is None:
+        snr = case["host"].get("snr_for_noise_var", 40.0)
+    paths = case.get("channel", {}).get("paths", [[0, 1]])
+    path_power = sum(abs(gain_of(g)) ** 2 for _, g in paths)
+    amplitude = cell_amplitude(cfg, case.get("downconverter", {}).get("level_dbfs", DEFAULT_LEVEL),
+                               tx.data_symbol_power(cfg) * path_power)
+    return max(1, int(round(amplitude ** 2 / 10 ** (snr / 10))))
+
+
+# =============================================================================
+# Case construction
+# =============================================================================
+
+
+def frame_configs(case):
+    base = dict(case.get("frame", {}))
+    count = case.get("frames", 1)
+    configs = []
+    overrides = case.get("frame_overrides", {})
+    for index in range(count):
+        params = dict(base)
+        params.update(overrides.get(index, {}))
+        configs.append(tx.FrameConfig(**params))
+    return configs
+
+
+def gain_of(value):
+    if isinstance(value, (list, tuple)):
+        return complex(value[0], value[1])
+    return complex(value)
+
+
+def build(case):
+    """Transmitter, channel and down-converter for one case."""
+    seed = case.get("seed", 1)
+    rng = np.random.default_rng(seed + 1000)
+    frames = frame_configs(case)
+    ch = case.get("channel", {})
+    dc = case.get("downconverter", {})
+
+    out = tx.transmit(frames, seed=seed, lead=case.get("lead", 4000), tail=case.get("tail", 4000))
+    samples = out.samples
+    if case.get("noise_only", False):
+        samples = np.zeros_like(samples)
+
+    paths = [(float(d), gain_of(g)) for d, g in ch.get("paths", [[0, 1]])]
+    if paths != [(0.0, 1 + 0j)]:
+        samples = channel.multipath(samples, paths)
+    cfo = ch.get("cfo_carriers", 0.0) / frames[0].n
+    if cfo or ch.get("cfo_ramp", 0.0):
+        samples = channel.carrier_offset(samples, cfo, ch.get("cfo_ramp", 0.0))
+
+    noise_var = 0.0
+    if ch.get("snr_db") is not None:
+        noise_var = out.power / 10 ** (ch["snr_db"] / 10)
+        samples = channel.awgn(samples, ch["snr_db"], out.power, rng)
+    if ch.get("bursts"):
+        burst = ch["bursts"]
+        samples, _ = channel.impulse_bursts(samples, burst["count"], burst["length"],
+                                            out.power * 10 ** (burst.get("level_db", 10) / 10), rng)
+
+    resampled, _ = channel.downconvert(samples, dc.get("ratio", 1.4), dc.get("ppm", 0.0))
+    level = dc.get("level_dbfs", DEFAULT_LEVEL)
+    if case.get("noise_only", False):
+        re_q, im_q, gain, clipped = channel.quantize(resampled, level)
+    else:
+        path_power = sum(abs(g) ** 2 for _, g in paths)
+        re_q, im_q, gain, clipped = channel.quantize(resampled, level, out.power * path_power)
+    ratio = dc.get("ratio", 1.4)
+    front_end = float_rx.farrow_resample(resampled, ratio, len(samples))
+    return dict(frames=frames, tx=out, rx=front_end, noise_var=noise_var, cfo=cfo,
+                input=channel.pack_input(re_q, im_q), gain=gain, clipped=clipped)
+
+
+def write_case(case, outdir):
+    os.makedirs(outdir, exist_ok=True)
+    regs = read_header()
+    built = build(case)
+    frames = built["frames"]
+    tb = case.get("tb", {})
+
+    with open(os.path.join(outdir, "input.hex"), "w") as handle:
+        handle.write("".join("%06x\n" % v for v in built["input"]))
+
+    host = host_script(case, frames, regs, len(built["input"]), built["tx"])
+    for line in case.get("host_tail", []):
+        host.lines.append(line)
+    with open(os.path.join(outdir, "host.txt"), "w") as handle:
+        handle.write(host.text())
+
+    spacing = tb.get("spacing", 5)
+    samples = len(built["input"])
+    cfg_lines = {
+        "spacing": spacing,
+        "ready_pct": tb.get("ready_pct", 100),
+        "seed": case.get("seed", 1),
+        "mode": case.get("mode", "metric"),
+        "max_cycles": tb.get("max_cycles", int(samples * spacing * CYCLE_MARGIN) + 200000),
+        "tail_cycles": tb.get("tail_cycles", 200000),
+    }
+    with open(os.path.join(outdir, "case.cfg"), "w") as handle:
+        for key, value in cfg_lines.items():
+            handle.write("%s = %s\n" % (key, value))
+
+    save_model(case, built, outdir)
+    if case.get("mode", "metric") == "bittrue" or case.get("bittrue_expect", False):
+        write_expect(case, built, outdir)
+    return built
+
+
+def write_expect(case, built, outdir):
+    """expect.hex from the bit-true chain."""
+    from . import rx_chain
+    values = np.asarray(built["input"], dtype=np.int64)
+    in_re = (values & 0xFFF) - ((values & 0x800) << 1)
+    in_im = ((values >> 12) & 0xFFF) - (((values >> 12) & 0x800) << 1)
+    dc = case.get("downconverter", {})
+    ratio = int(round(dc.get("ratio", 1.4) * (1 << 28)))
+    noise_var = noise_var_word(case, built["frames"][0]) if "noise_var" in case.get("host", {}) else 0
+    case_host = case.get("host", {})
+    result = rx_chain.run(in_re, in_im, built["frames"], ratio, case_host.get("nco_freq", 0), noise_var,
+                          cell_form=case_host.get("cell_form", False),
+                          hold_noise=case_host.get("hold_noise", False))
+    if result["note"]:
+        raise RuntimeError("bit-true chain: " + result["note"])
+    with open(os.path.join(outdir, "expect.hex"), "w") as handle:
+        for llr_i, llr_q, user, last in result["beats"]:
+            handle.write(eq_demap.beat_line(llr_i, llr_q, user, last) + "\n")
+
+
+def save_model(case, built, outdir):
+    """Expected symbols and float-model results for the checker."""
+    out = built["tx"]
+    expect = dict(case=np.array(yaml.safe_dump(case)), noise_only=int(case.get("noise_only", False)))
+    symbols = out.symbols()
+    table = np.array([[s.frame_idx, SLOT_CODE[s.slot], s.sym_idx, s.cell_base, s.cells] for s in symbols],
+                     dtype=np.int64).reshape(-1, 5)
+    expect["symbols"] = table
+    expect["data_carriers"] = (np.concatenate([np.flatnonzero(s.cls == tx.CAR_DATA) for s in symbols])
+                               if symbols else np.zeros(0, np.int64))
+
+    if not case.get("noise_only", False):
+        result = float_rx.receive(built["rx"], out, built["noise_var"], cfo=built["cfo"],
+                                  window_offset=case.get("float_window_offset", 0))
+        for frame, cells, llrs in zip(out.frames, result.cells, result.llr):
+            index = frame.frame_idx
+            expect["tx%d" % index] = frame.cells
+            expect["eq%d" % index] = cells
+            flat = np.full((len(frame.cells), 8), np.nan)
+            starts = [s.start for s in frame.cfg.segments] + [len(frame.cells)]
+            for seg_index, llr in enumerate(llrs):
+                if llr is None:
+                    continue
+                low = min(starts[seg_index], len(frame.cells))
+                flat[low:low + llr.shape[0], :llr.shape[1]] = llr
+            expect["llr%d" % index] = flat
+    np.savez_compressed(os.path.join(outdir, "model.npz"), **expect)
+
+
+def main(argv):
+    if len(argv) != 3:
+        print("usage: python3 -m zb_model.cases <case.yaml> <outdir>")
+        return 2
+    with open(argv[1]) as handle:
+        case = yaml.safe_load(handle)
+    built = write_case(case, argv[2])
+    print("%s: %d input samples, %d frames, %d clipped" % (
+        case.get("name", argv[1]), len(built["input"]), len(built["frames"]), built["clipped"]))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

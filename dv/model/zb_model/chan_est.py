@@ -1,0 +1,332 @@
+# =============================================================================
+# chan_est.py : bit-true channel estimator
+# =============================================================================
+"""Bit-true model of the channel estimator.
+
+Follows the Channel Estimator datapath document: classification (3.1),
+quantization and pilot sign removal (4.1), slot ring (4.3), differential sum
+(4.4), reader order (5.1), amplitude reciprocal (5.2), LS and derotation
+(5.3), runs and pilot store (5.4), time interpolation (5.5), frequency
+interpolation (5.6) and the cell stream (5.7). MISO is not modelled, as in
+the document.
+
+A symbol is a dict with the keys slot ("P2", "DATA", "FC"), sym_idx,
+frame_idx, bank, size, ext, dx, dy, seq, last and the carrier-stream values
+re and im (K each). A marker is a dict with the key mark. Bank tables are a
+dict per bank index: car_ref, sym_ref, cp, res (carrier arrays), taps_re,
+taps_im (27 x 8), boost_sp, boost_p2, ti_weight.
+"""
+
+import numpy as np
+
+from . import carriers
+from . import cordic
+from .tx import CAR_CONT, CAR_DATA, CAR_EDGE, CAR_P2, CAR_RES, CAR_SCAT
+
+STORE_MARK = -2048
+W_TABLE = {(2, 1): 8192, (3, 1): 5461, (3, 2): 10923, (4, 1): 4096, (4, 2): 8192, (4, 3): 12288}
+
+# =============================================================================
+# Classification and writer
+# =============================================================================
+
+
+def classify(symbol, bank):
+    k_total = carriers(symbol["size"], symbol["ext"])
+    k = np.arange(k_total)
+    cls = np.full(k_total, CAR_DATA, dtype=np.int64)
+    if symbol["slot"] == "P2":
+        cls[(k % 3 == 0) | (k == k_total - 1)] = CAR_P2
+        return cls
+    if symbol["slot"] == "FC":
+        cls[k == k_total - 1] = CAR_EDGE
+        cls[k % symbol["dx"] == 0] = CAR_SCAT
+        return cls
+    dx = symbol["dx"]
+    dy = symbol["dy"]
+    res = np.asarray(bank["res"], dtype=np.int64)
+    cls[res[res < k_total]] = CAR_RES
+    cp = np.asarray(bank["cp"], dtype=np.int64)
+    cls[cp[cp < k_total]] = CAR_CONT
+    cls[[0, k_total - 1]] = CAR_EDGE
+    cls[k % (dx * dy) == dx * (symbol["sym_idx"] % dy)] = CAR_SCAT
+    return cls
+
+
+def estimation_pilot(cls):
+    return (cls == CAR_SCAT) | (cls == CAR_EDGE) | (cls == CAR_P2)
+
+
+def write_symbol(symbol, bank):
+    """Stored 12-bit values and classes of one symbol."""
+    cls = classify(symbol, bank)
+    k_total = len(cls)
+    q_re = np.clip((np.asarray(symbol["re"], np.int64) + 8) >> 4, -2047, 2047)
+    q_im = np.clip((np.asarray(symbol["im"], np.int64) + 8) >> 4, -2047, 2047)
+    ref = np.asarray(bank["car_ref"][:k_total], np.int64) ^ int(bank["sym_ref"][symbol["sym_idx"]])
+    pilot = estimation_pilot(cls)
+    flip = pilot & (ref == 1)
+    q_re = np.where(flip, -q_re, q_re)
+    q_im = np.where(flip, -q_im, q_im)
+    blank = (cls == CAR_CONT) | (cls == CAR_RES)
+    q_re = np.where(blank, STORE_MARK, q_re)
+    q_im = np.where(blank, 0, q_im)
+    return dict(symbol, q_re=q_re, q_im=q_im, cls=cls)
+
+
+def sat32(value):
+    return max(-(1 << 31), min((1 << 31) - 1, value))
+
+
+def diff_sum(current, previous):
+    """Differential sum of 4.4, or None when no sum is formed."""
+    both = estimation_pilot(current["cls"]) & estimation_pilot(previous["cls"])
+    c_re = current["q_re"][both].astype(object)
+    c_im = current["q_im"][both].astype(object)
+    v_re = previous["q_re"][both].astype(object)
+    v_im = previous["q_im"][both].astype(object)
+    re = sat32((int(np.sum(c_re * v_re + c_im * v_im)) + 8) >> 4)
+    im = sat32((int(np.sum(c_im * v_re - c_re * v_im)) + 8) >> 4)
+    return re, im
+
+
+def diff_sums(entries):
+    """Sums per seq for every chained symbol that needs one (4.4)."""
+    sums = {}
+    previous = None
+    previous_index = None
+    for index, entry in enumerate(entries):
+        if "mark" in entry:
+            continue
+        chained = previous is not None and previous["seq"] == (entry["seq"] - 1) % 256
+        cp_pair = (chained and entry["slot"] == "DATA" and previous["slot"] == "DATA"
+                   and previous["bank"] == entry["bank"])
+        if chained and not cp_pair:
+            if (index - previous_index < 4 and previous["size"] == entry["size"]
+                    and previous["ext"] == entry["ext"]):
+                sums[entry["seq"]] = diff_sum(entry, previous)
+            else:
+                sums[entry["seq"]] = (0, 0)
+        previous = entry
+        previous_index = index
+    return sums
+
+
+# =============================================================================
+# Reader arithmetic
+# =============================================================================
+
+
+def amplitude_recip(amplitude):
+    amplitude = max(int(amplitude), 8192)
+    shift = 15 - (amplitude.bit_length() - 1)
+    m = amplitude << shift
+    i = (m >> 9) & 63
+    r = (1 << 32) // (32768 + 512 * i + 256)
+    for _ in range(2):
+        t = (1 << 33) - m * r
+        r = (r * t) >> 32
+    return r, shift
+
+
+def sat16(value):
+    return np.clip(value, -32768, 32767)
+
+
+def ls_value(q_re, q_im, amplitude):
+    r, shift = amplitude_recip(amplitude)
+    q_re = np.asarray(q_re, np.int64)
+    q_im = np.asarray(q_im, np.int64)
+    add = 1 << (13 - shift)
+    return sat16((q_re * r + add) >> (14 - shift)), sat16((q_im * r + add) >> (14 - shift))
+
+
+def derotate(re, im, phase):
+    return cordic.rotate(re, im, (65536 - int(phase)) % 65536)
+
+
+def amplitude_of(entry, bank):
+    return bank["boost_p2"] if entry["slot"] == "P2" else bank["boost_sp"]
+
+
+def pilot_values(entry, bank, phase, carriers_k):
+    """Derotated LS values of stored pilots at the given carriers."""
+    re, im = ls_value(entry["q_re"][carriers_k], entry["q_im"][carriers_k], amplitude_of(entry, bank))
+    return derotate(re, im, phase)
+
+
+# =============================================================================
+# Reader
+# =============================================================================
+
+
+class ChanEst:
+    def __init__(self, banks):
+        self.banks = banks
+        self.run_key = None
+        self.run_first = 0
+        self.seeded = False
+        self.store_re = None
+        self.store_im = None
+        self.store_tag = None
+
+    def run_of(self, entry):
+        return (entry["frame_idx"], entry["bank"], entry["size"], entry["ext"], entry["dx"], entry["dy"])
+
+    def start_run(self, entry):
+        k_total = carriers(entry["size"], entry["ext"])
+        grid = (k_total - 1) // entry["dx"] + 1
+        self.run_key = self.run_of(entry)
+        self.run_first = entry["sym_idx"]
+        self.seeded = False
+        self.store_re = np.zeros(grid, np.int64)
+        self.store_im = np.zeros(grid, np.int64)
+        self.store_tag = np.zeros(grid, np.int64)
+
+    def read(self, entries, phases):
+        """Cell beats for a written ring sequence; phases maps seq to phase."""
+        out = []
+        for index, entry in enumerate(entries):
+            if "mark" in entry:
+                self.run_key = None
+                out.append(dict(mark=entry["mark"]))
+                continue
+            if self.run_key != self.run_of(entry):
+                self.start_run(entry)
+            out.append(self.read_symbol(entries, index, phases))
+        return out
+
+    def walk(self, entries, index):
+        """Usable later entries of 5.1 as (offset, entry)."""
+        entry = entries[index]
+        found = []
+        if entry["last"]:
+            return found
+        for j in range(1, entry["dy"]):
+            if index + j >= len(entries):
+                break
+            later = entries[index + j]
+            if "mark" in later or self.run_of(later) != self.run_key:
+                break
+            if later["slot"] == "DATA" and later["sym_idx"] == entry["sym_idx"] + j:
+                found.append((j, later))
+                if later["last"]:
+                    break
+                continue
+            if later["slot"] == "FC":
+                found.append((j, later))
+            break
+        return found
+
+    def read_symbol(self, entries, index, phases):
+        entry = entries[index]
+        bank = self.banks[entry["bank"]]
+        k_total = len(entry["cls"])
+        l = entry["sym_idx"]
+        phase = phases[entry["seq"]]
+        dx = entry["dx"]
+        dy = entry["dy"]
+        step = 3 if entry["slot"] == "P2" else dx
+        grid = (k_total - 1) // step + 1
+        grid_k = np.arange(grid) * step
+        t_re = np.zeros(grid, np.int64)
+        t_im = np.zeros(grid, np.int64)
+
+        if entry["slot"] in ("P2", "FC"):
+            t_re, t_im = pilot_values(entry, bank, phase, grid_k)
+            if entry["slot"] == "P2":
+                on_dx = grid_k % dx == 0
+                self.store_re[grid_k[on_dx] // dx] = t_re[on_dx]
+                self.store_im[grid_k[on_dx] // dx] = t_im[on_dx]
+                self.store_tag[grid_k[on_dx] // dx] = l
+                self.seeded = True
+        else:
+            g = np.arange(grid)
+            own = ((g - l) % dy == 0) | (g == 0) | (grid_k == k_total - 1)
+            o_re, o_im = pilot_values(entry, bank, phase, grid_k)
+            usable = self.seeded | (self.run_first + ((g - self.run_first) % dy) < l)
+            p_re = self.store_re[:grid]
+            p_im = self.store_im[:grid]
+            if dy == 16:
+                weight = bank["ti_weight"]
+                blend_re = sat16(p_re + (((o_re - p_re) * weight + 32768) >> 16))
+                blend_im = sat16(p_im + (((o_im - p_im) * weight + 32768) >> 16))
+                t_re = np.where(own, np.where(usable, blend_re, o_re), np.where(usable, p_re, 0))
+                t_im = np.where(own, np.where(usable, blend_im, o_im), np.where(usable, p_im, 0))
+                w_re, w_im = t_re, t_im
+            else:
+                later = self.walk(entries, index)
+                fc = [(j, e) for j, e in later if e["slot"] == "FC"]
+                data = {j: e for j, e in later if e["slot"] == "DATA"}
+                offset = (g - l) % dy
+                f_re = np.zeros(grid, np.int64)
+                f_im = np.zeros(grid, np.int64)
+                f_idx = np.zeros(grid, np.int64)
+                future = np.zeros(grid, dtype=bool)
+                for j in range(1, dy):
+                    source = data.get(j)
+                    if source is None and fc and fc[0][0] <= j:
+                        source = fc[0][1]
+                    sel = np.flatnonzero((offset == j) & ~own)
+                    if source is None or len(sel) == 0:
+                        continue
+                    values = pilot_values(source, bank, phases[source["seq"]], grid_k[sel])
+                    f_re[sel], f_im[sel] = values
+                    f_idx[sel] = source["sym_idx"]
+                    future[sel] = True
+                span = f_idx - self.store_tag[:grid]
+                d = l - self.store_tag[:grid]
+                weights = np.zeros(grid, np.int64)
+                for (s, dd), w in W_TABLE.items():
+                    weights[(span == s) & (d == dd)] = w
+                inside = (d >= 1) & (d < span) & (span <= 4)
+                lerp_re = sat16(p_re + (((f_re - p_re) * weights + 8192) >> 14))
+                lerp_im = sat16(p_im + (((f_im - p_im) * weights + 8192) >> 14))
+                both = usable & future
+                t_re = np.where(both, np.where(inside, lerp_re, p_re),
+                                np.where(usable, p_re, np.where(future, f_re, 0)))
+                t_im = np.where(both, np.where(inside, lerp_im, p_im),
+                                np.where(usable, p_im, np.where(future, f_im, 0)))
+                t_re = np.where(own, o_re, t_re)
+                t_im = np.where(own, o_im, t_im)
+                w_re, w_im = o_re, o_im
+            own_write = own
+            self.store_re[own_write] = w_re[own_write]
+            self.store_im[own_write] = w_im[own_write]
+            self.store_tag[own_write] = l
+
+        h_re, h_im = self.freq_interp(entry, bank, t_re, t_im, step, grid)
+        data = np.flatnonzero(entry["cls"] == CAR_DATA)
+        return dict(desc=entry, car=data, re=entry["q_re"][data] << 4, im=entry["q_im"][data] << 4,
+                    h_re=h_re[data], h_im=h_im[data], phase=phase, t_re=t_re, t_im=t_im)
+
+    def freq_interp(self, entry, bank, t_re, t_im, step, grid):
+        k_total = len(entry["cls"])
+        k = np.arange(k_total)
+        base = k // step
+        phase = k % step + (24 if entry["slot"] == "P2" else 0)
+        acc_re = np.zeros(k_total, dtype=np.int64)
+        acc_im = np.zeros(k_total, dtype=np.int64)
+        taps_re = np.asarray(bank["taps_re"], np.int64)
+        taps_im = np.asarray(bank["taps_im"], np.int64)
+        for i in range(8):
+            index = np.clip(base - 3 + i, 0, grid - 1)
+            a_re = taps_re[phase, i]
+            a_im = taps_im[phase, i]
+            v_re = t_re[index]
+            v_im = t_im[index]
+            acc_re += a_re * v_re - a_im * v_im
+            acc_im += a_re * v_im + a_im * v_re
+        return sat16((acc_re + 8192) >> 14), sat16((acc_im + 8192) >> 14)
+
+
+def bank_from_tables(size, guard, dx, dy, ext=False, boost_sp=None, boost_p2=None, ti_weight=0x4000):
+    """Bank tables in the form used here, from the team tables."""
+    from . import tables
+    re, im = tables.fi_table(dx, size, guard)
+    return dict(car_ref=tables.car_ref(carriers(size, ext)), sym_ref=tables.sym_ref(),
+                cp=tables.cp_positions(size, ext, dx, dy), res=tables.res_positions(size, ext),
+                taps_re=re, taps_im=im,
+                boost_sp=tables.BOOST_SP if boost_sp is None else boost_sp,
+                boost_p2=tables.BOOST_P2 if boost_p2 is None else boost_p2,
+                ti_weight=ti_weight)

@@ -1,0 +1,372 @@
+# =============================================================================
+# check.py : metric checker for testbench output
+# =============================================================================
+
+import os
+import sys
+
+import numpy as np
+import yaml
+
+from . import SLOT_CODE
+from .cases import frame_configs
+from .eq_demap import unpack_user
+from .float_rx import mer_db
+from .tx import BITS_PER_CELL
+
+LLR_UNIT = 16.0          # LLR LSBs per nat
+DEFAULT_MER_MARGIN = 0.5
+DEFAULT_AGREE = 0.999
+DEFAULT_LLR_MARGIN = 1.0  # nats; float LLRs closer to zero are not compared
+DEFAULT_BPSK_MARGIN = 0.05  # equalized amplitude for cells demapped with the defaults
+DEFAULT_L1PRE = 0x730
+
+SLOT_NAME = {v: k for k, v in SLOT_CODE.items()}
+
+
+class Miss(Exception):
+    pass
+
+
+# =============================================================================
+# Input
+# =============================================================================
+
+
+def read_cfg(path):
+    cfg = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            if "=" not in line:
+                raise Miss("%s:%d: unparsed line" % (path, number))
+            key, value = (part.strip() for part in line.split("=", 1))
+            cfg[key] = value
+    return cfg
+
+
+def read_beats(path):
+    beats = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text:
+                continue
+            parts = text.split()
+            if len(parts) != 3 or len(parts[0]) != 8 or len(parts[1]) != 16 or parts[2] not in ("0", "1"):
+                raise Miss("%s:%d: unparsed line '%s'" % (path, number, text))
+            try:
+                data = int(parts[0], 16)
+                user = int(parts[1], 16)
+            except ValueError:
+                raise Miss("%s:%d: unparsed line '%s'" % (path, number, text))
+            llr_i = data & 0xFFFF
+            llr_q = (data >> 16) & 0xFFFF
+            llr_i -= (llr_i & 0x8000) << 1
+            llr_q -= (llr_q & 0x8000) << 1
+            beats.append((llr_i, llr_q, unpack_user(user), int(parts[2])))
+    return beats
+
+
+def group_symbols(beats):
+    symbols = []
+    current = []
+    for beat in beats:
+        current.append(beat)
+        if beat[3]:
+            symbols.append(current)
+            current = []
+    if current:
+        raise Miss("%d beats after the last tlast" % len(current))
+    return symbols
+
+
+# =============================================================================
+# Checks
+# =============================================================================
+
+
+def cell_beats(symbol_beats):
+    """Split the beats of one symbol into cells (a list of beat lists)."""
+    cells = []
+    for beat in symbol_beats:
+        user = beat[2]
+        if user["pair"] == 0:
+            cells.append([beat])
+        else:
+            if not cells or cells[-1][-1][2]["pair"] != user["pair"] - 1:
+                raise Miss("bit pair %d out of order at carrier %d" % (user["pair"], user["car"]))
+            cells[-1].append(beat)
+    return cells
+
+
+class Checker:
+    def __init__(self, outdir):
+        self.outdir = outdir
+        self.model = np.load(os.path.join(outdir, "model.npz"), allow_pickle=False)
+        self.case = yaml.safe_load(str(self.model["case"]))
+        self.frames = frame_configs(self.case)
+        self.check = self.case.get("check", {})
+        self.table = self.model["symbols"]
+        offsets = np.concatenate([[0], np.cumsum(self.table[:, 4])]) if len(self.table) else [0]
+        self.carrier_offsets = offsets
+        self.report = []
+
+    def expected_symbol(self, frame, sym_idx):
+        rows = np.flatnonzero((self.table[:, 0] == frame) & (self.table[:, 2] == sym_idx))
+        if len(rows) != 1:
+            return None
+        row = rows[0]
+        cars = self.model["data_carriers"][self.carrier_offsets[row]:self.carrier_offsets[row + 1]]
+        return self.table[row], cars
+
+    def segment(self, frame, cell):
+        cfg = self.frames[frame]
+        found = cfg.segments[0]
+        for seg in cfg.segments:
+            if seg.start <= cell:
+                found = seg
+        return found
+
+    def expected_forms(self, frame, row, count):
+        """Constellation or CELL per cell, for the bank and for the defaults."""
+        host = self.case.get("host", {})
+        forced = host.get("cell_form", False)
+        bank = []
+        default = []
+        l1pre = host.get("l1pre_cells", DEFAULT_L1PRE)
+        for index in range(count):
+            cell = int(row[3]) + index
+            seg = self.segment(frame, cell)
+            bank.append("CELL" if forced or seg.cell_form else seg.cons)
+            if SLOT_NAME[int(row[1])] == "P2" and cell < l1pre and not forced:
+                default.append("BPSK")
+            else:
+                default.append("CELL")
+        forms = {"bank": bank}
+        if SLOT_NAME[int(row[1])] == "P2":
+            forms["default"] = default
+        return forms
+
+    def pick_mode(self, forms, cells, key, slot):
+        """Segment set that the beats of a symbol follow."""
+        reason = None
+        for mode, expected in forms.items():
+            problem = None
+            for index, (cons, cell) in enumerate(zip(expected, cells)):
+                want_form = int(cons == "CELL")
+                pairs = 1 if cons == "CELL" else max(1, BITS_PER_CELL[cons] // 2)
+                if cell[0][2]["cell_form"] != want_form or len(cell) != pairs:
+                    problem = ("frame %d symbol %d carrier %d: %d beats, cell form %d; expected %d, %d (%s)"
+                               % (key + (cell[0][2]["car"], len(cell), cell[0][2]["cell_form"], pairs,
+                                         want_form, mode)))
+                    break
+            if problem is None:
+                return mode
+            reason = reason or problem
+        raise Miss(reason)
+
+    def align_frames(self, symbols):
+        """TX frame of the first delivered frame, matched on content."""
+        first = symbols[0]
+        user = first[0][2]
+        best = None
+        for frame in range(len(self.frames)):
+            expected = self.expected_symbol(frame, user["sym_idx"])
+            if expected is None:
+                continue
+            row, cars = expected
+            tx_cells = self.model["tx%d" % frame][row[3]:row[3] + row[4]]
+            cells = cell_beats(first)
+            count = min(len(cells), len(tx_cells))
+            got = np.array([c[0][0] + 1j * c[0][1] for c in cells[:count]], dtype=complex)
+            score = np.mean(np.sign(got.real) == np.sign(tx_cells[:count].real)) if count else 0
+            if best is None or score > best[0]:
+                best = (score, frame)
+        if best is None:
+            raise Miss("first delivered symbol %d matches no transmitted symbol" % user["sym_idx"])
+        return best[1] - user["frame_idx"]
+
+    def run(self):
+        beats = read_beats(os.path.join(self.outdir, "out.hex"))
+        if int(self.model["noise_only"]):
+            if beats:
+                raise Miss("%d beats delivered without a signal" % len(beats))
+            self.report.append("no beat delivered")
+            return
+
+        symbols = group_symbols(beats)
+        if not symbols:
+            raise Miss("no symbol delivered")
+        frame_shift = self.align_frames(symbols)
+        seen = set()
+        mer_rtl = []
+        mer_ref = []
+        mer_float = []
+        agree = 0
+        compared = 0
+        llr_margin = self.check.get("llr_margin", DEFAULT_LLR_MARGIN)
+
+        beyond = 0
+        data_frames = set()
+        for symbol in symbols:
+            user = symbol[0][2]
+            frame = user["frame_idx"] + frame_shift
+            key = (frame, user["sym_idx"])
+
+            # The receiver flywheels over the missing P1 after the last frame
+            # and may deliver symbols of the tail, which carries no frame.
+            if frame >= len(self.frames):
+                beyond += 1
+                continue
+            for beat in symbol:
+                tag = beat[2]
+                if (tag["frame_idx"], tag["sym_idx"], tag["slot"]) != (user["frame_idx"], user["sym_idx"], user["slot"]):
+                    raise Miss("frame %d symbol %d: tags change inside the symbol" % key)
+                if tag["erased"] or tag["aborted"]:
+                    raise Miss("frame %d symbol %d: erased or aborted beat" % key)
+            if key in seen:
+                raise Miss("frame %d symbol %d delivered twice" % key)
+            if seen and key < max(seen):
+                raise Miss("frame %d symbol %d out of order" % key)
+            seen.add(key)
+            expected = self.expected_symbol(*key)
+            if expected is None:
+                raise Miss("frame %d symbol %d was not transmitted" % key)
+            row, cars = expected
+            if SLOT_NAME[int(row[1])] != SLOT_NAME.get(user["slot"], "?"):
+                raise Miss("frame %d symbol %d: slot %d, expected %d" % (key + (user["slot"], row[1])))
+
+            cells = cell_beats(symbol)
+            got_cars = np.array([c[0][2]["car"] for c in cells])
+            if len(got_cars) != len(cars):
+                raise Miss("frame %d symbol %d: %d cells, expected %d" % (key + (len(got_cars), len(cars))))
+            if np.any(got_cars != cars):
+                first = int(np.flatnonzero(got_cars != cars)[0])
+                raise Miss("frame %d symbol %d: cell %d on carrier %d, expected %d"
+                           % (key + (first, got_cars[first], cars[first])))
+
+            tx_cells = self.model["tx%d" % frame][row[3]:row[3] + row[4]]
+            eq_cells = self.model["eq%d" % frame][row[3]:row[3] + row[4]]
+            llr_ref = self.model["llr%d" % frame][row[3]:row[3] + row[4]]
+            forms = self.expected_forms(frame, row, len(cells))
+            mode = self.pick_mode(forms, cells, key, user["slot"])
+            for index, cell in enumerate(cells):
+                cons = forms[mode][index]
+                tag = cell[0][2]
+                if cons == "CELL":
+                    mer_rtl.append((cell[0][0] + 1j * cell[0][1]) / 4096.0)
+                    mer_ref.append(tx_cells[index])
+                    mer_float.append(eq_cells[index])
+                    continue
+                bits = BITS_PER_CELL[cons]
+                got = []
+                for beat in cell:
+                    got += [beat[0], beat[1]]
+                got = np.array(got[:bits], dtype=float) / LLR_UNIT
+                if mode == "bank":
+                    ref = llr_ref[index, :bits]
+                    if np.any(np.isnan(ref)):
+                        raise Miss("frame %d symbol %d carrier %d: no model LLR" % (key + (tag["car"],)))
+                    sure = np.abs(ref) >= llr_margin
+                else:
+                    ref = np.array([eq_cells[index].real])
+                    sure = np.abs(ref) >= DEFAULT_BPSK_MARGIN
+                compared += 1
+                if np.all((got[sure] >= 0) == (ref[sure] >= 0)):
+                    agree += 1
+            if user["slot"] == SLOT_CODE["DATA"]:
+                data_frames.add(frame)
+
+        if "data_by_frame" in self.check:
+            if not any(f <= self.check["data_by_frame"] for f in data_frames):
+                raise Miss("no data symbol delivered by frame %d" % self.check["data_by_frame"])
+        self.check_complete(seen, frame_shift)
+        self.report.append("%d symbols, %d beats" % (len(symbols), len(beats)))
+        if beyond:
+            self.report.append("%d symbols after the last transmitted frame not compared" % beyond)
+
+        if mer_rtl:
+            rtl = mer_db(np.array(mer_rtl), np.array(mer_ref))
+            ref = mer_db(np.array(mer_float), np.array(mer_ref))
+            margin = self.check.get("mer_margin", DEFAULT_MER_MARGIN)
+            self.report.append("MER %.2f dB, float model %.2f dB, %d cells" % (rtl, ref, len(mer_rtl)))
+            if rtl < ref - margin:
+                raise Miss("MER %.2f dB is more than %.2f dB below the float model (%.2f dB)" % (rtl, margin, ref))
+        if compared:
+            rate = agree / compared
+            need = self.check.get("llr_agree", DEFAULT_AGREE)
+            self.report.append("LLR signs agree on %.5f of %d cells" % (rate, compared))
+            if rate < need:
+                raise Miss("LLR sign agreement %.5f below %.5f" % (rate, need))
+        if not mer_rtl and not compared:
+            raise Miss("no cell compared")
+
+    def check_complete(self, seen, frame_shift):
+        """Every symbol of the frames after the partial ones leaves."""
+        first = min(f for f, _ in seen)
+        partial = self.check.get("partial_frames", 1)
+        start = max(first + partial, self.check.get("complete_from_frame", 0))
+        last = self.check.get("complete_to_frame", len(self.frames) - 1)
+        for frame in range(start, last + 1):
+            rows = self.table[self.table[:, 0] == frame]
+            missing = [int(r[2]) for r in rows if (frame, int(r[2])) not in seen]
+            if missing:
+                raise Miss("frame %d: symbols %s not delivered" % (frame, missing[:8]))
+        if partial == 1:
+            first_rows = self.table[self.table[:, 0] == first]
+            delivered = sorted(s for f, s in seen if f == first)
+            expected = sorted(int(r[2]) for r in first_rows if int(r[2]) >= delivered[0])
+            if delivered != expected:
+                raise Miss("frame %d: gap in delivered symbols" % first)
+
+
+def compare_exact(outdir, report):
+    """Beat-for-beat comparison with expect.hex."""
+    path = os.path.join(outdir, "expect.hex")
+    if not os.path.exists(path):
+        raise Miss("bit-true case without expect.hex")
+    with open(path) as handle:
+        expected = [line.split() for line in handle if line.strip()]
+    got = [(b[0], b[1], b[2], b[3]) for b in read_beats(os.path.join(outdir, "out.hex"))]
+    with open(os.path.join(outdir, "out.hex")) as handle:
+        lines = [line.split() for line in handle if line.strip()]
+    for index, (want, seen) in enumerate(zip(expected, lines)):
+        if want != seen:
+            raise Miss("beat %d: expected '%s', seen '%s'" % (index, " ".join(want), " ".join(seen)))
+    if len(expected) != len(got):
+        raise Miss("%d beats, expected %d" % (len(got), len(expected)))
+    report.append("%d beats equal to expect.hex" % len(expected))
+
+
+def main(argv):
+    if len(argv) != 2:
+        print("usage: python3 -m zb_model.check <case-outdir>")
+        return 2
+    outdir = argv[1]
+    checker = None
+    try:
+        for name in ("model.npz", "out.hex", "case.cfg"):
+            if not os.path.exists(os.path.join(outdir, name)):
+                raise Miss("missing %s" % name)
+        cfg = read_cfg(os.path.join(outdir, "case.cfg"))
+        checker = Checker(outdir)
+        if cfg.get("mode") == "bittrue":
+            compare_exact(outdir, checker.report)
+        checker.run()
+    except Miss as miss:
+        if checker:
+            for line in checker.report:
+                print("  " + line)
+        print("FAIL %s: %s" % (outdir, miss))
+        return 1
+    for line in checker.report:
+        print("  " + line)
+    print("PASS %s" % outdir)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,289 @@
+# =============================================================================
+# float_rx.py : floating-point receiver with ideal timing
+# =============================================================================
+
+import numpy as np
+
+from . import carrier_bin
+from . import tables
+from .tx import (CAR_DATA, CAR_EDGE, CAR_P2, CAR_SCAT, constellation, labels_to_bits,
+                 pilot_values, rotated_constellation)
+
+# =============================================================================
+# Front end
+# =============================================================================
+
+
+def farrow_resample(x, ratio, count=None):
+    """Cubic Lagrange interpolation at input positions k * ratio.
+
+    This is the floating-point form of the input-conditioning resampler, so
+    the float receiver sees the same interpolation error as the design.
+    """
+    x = np.asarray(x, dtype=complex)
+    if count is None:
+        count = int(np.floor((len(x) - 3) / ratio))
+    position = np.arange(count) * ratio
+    base = np.floor(position).astype(np.int64)
+    mu = position - base
+    padded = np.concatenate([np.zeros(1, complex), x, np.zeros(3, complex)])
+    xm1 = padded[base]
+    x0 = padded[base + 1]
+    x1 = padded[base + 2]
+    x2 = padded[base + 3]
+    d3 = (-xm1 + 3 * x0 - 3 * x1 + x2) / 6
+    d2 = (3 * xm1 - 6 * x0 + 3 * x1) / 6
+    d1 = (-2 * xm1 - 3 * x0 + 6 * x1 - x2) / 6
+    return x0 + mu * (d1 + mu * (d2 + mu * d3))
+
+
+# =============================================================================
+# Demodulation
+# =============================================================================
+
+
+def fft_symbol(samples, first, cfg):
+    """Active carriers of the N samples from first, at the transmitter scale."""
+    block = samples[first:first + cfg.n]
+    spectrum = np.fft.fft(block) * np.sqrt(cfg.k_total) / cfg.n
+    return spectrum[carrier_bin(np.arange(cfg.k_total), cfg.size, cfg.ext)]
+
+
+def pilot_grid(cls):
+    return (cls == CAR_SCAT) | (cls == CAR_EDGE) | (cls == CAR_P2)
+
+
+def freq_interpolate(grid_values, dx, taps, first_tap, k_total):
+    """Every carrier from values on carriers 0, dx, 2dx, ...
+
+    Grid indices outside the band take the nearest grid value.
+    """
+    k = np.arange(k_total)
+    base = k // dx
+    phase = k % dx
+    out = np.zeros(k_total, dtype=complex)
+    last = len(grid_values) - 1
+    for tap in range(taps.shape[1]):
+        index = np.clip(base + first_tap + tap, 0, last)
+        out += taps[phase, tap] * grid_values[index]
+    return out
+
+
+# =============================================================================
+# Channel estimation
+# =============================================================================
+
+
+class FrameEstimator:
+    """LS pilots, linear time interpolation and tap-based frequency interpolation."""
+
+    def __init__(self, cfg, taps_by_dx, first_tap=-3):
+        self.cfg = cfg
+        self.taps = taps_by_dx
+        self.first_tap = first_tap
+
+    def ls(self, slot, sym_idx, carriers_rx):
+        cls, values = pilot_values(self.cfg, slot, sym_idx)
+        mask = pilot_grid(cls)
+        ls = np.zeros(self.cfg.k_total, dtype=complex)
+        ls[mask] = carriers_rx[mask] / values[mask]
+        return ls, mask
+
+    def own_pilots(self, ls, mask, dx):
+        grid = np.arange(0, self.cfg.k_total, dx)
+        values = ls[grid]
+        if not np.all(mask[grid]):
+            raise ValueError("grid carrier without a pilot")
+        return freq_interpolate(values, dx, self.taps[dx], self.first_tap, self.cfg.k_total)
+
+    def estimate(self, symbols_rx):
+        """symbols_rx: list of (slot, sym_idx, carriers) for one frame in order."""
+        cfg = self.cfg
+        dx = cfg.dx
+        grid = np.arange(0, cfg.k_total, dx)
+        count = len(symbols_rx)
+        ls_list = [self.ls(slot, l, y) for slot, l, y in symbols_rx]
+        slots = [slot for slot, _, _ in symbols_rx]
+
+        # pilot occurrences on the Dx grid, seeded by the last P2 and closed by FC
+        values = np.array([ls[0][grid] for ls in ls_list])
+        present = np.array([ls[1][grid] for ls in ls_list])
+        rows = np.arange(count)[:, None]
+        is_data = np.array([s == "DATA" for s in slots])
+        past_ok = present & is_data[:, None]
+        future_ok = past_ok.copy()
+        p2_rows = [i for i, s in enumerate(slots) if s == "P2"]
+        fc_rows = [i for i, s in enumerate(slots) if s == "FC"]
+        if p2_rows:
+            past_ok[p2_rows[-1]] = True
+        if fc_rows:
+            future_ok[fc_rows[0]] = True
+        past = np.maximum.accumulate(np.where(past_ok, rows, -1), axis=0)
+        future = np.minimum.accumulate(np.where(future_ok, rows, count)[::-1], axis=0)[::-1]
+
+        estimates = []
+        for index, (slot, l, _) in enumerate(symbols_rx):
+            ls, mask = ls_list[index]
+            if slot == "P2":
+                estimates.append(self.own_pilots(ls, mask, 3))
+                continue
+            if slot == "FC":
+                estimates.append(self.own_pilots(ls, mask, dx))
+                continue
+            p = past[index].copy()
+            f = future[index].copy()
+            f = np.where(f >= count, p, f)
+            p = np.where(p < 0, f, p)
+            column = np.arange(len(grid))
+            h_past = values[p, column]
+            h_future = values[f, column]
+            span = np.where(f == p, 1, f - p)
+            weight = np.where(f == p, 0.0, (index - p) / span)
+            grid_values = h_past + (h_future - h_past) * weight
+            estimate = freq_interpolate(grid_values, dx, self.taps[dx], self.first_tap, cfg.k_total)
+            edge = cfg.k_total - 1
+            estimate[edge] = ls[edge]
+            estimates.append(estimate)
+        return estimates
+
+
+# =============================================================================
+# Equalizer and demapper
+# =============================================================================
+
+
+def mmse(y, h, noise_var):
+    """MMSE point, unbiased point and CSI (|H|^2 / noise)."""
+    power = np.abs(h) ** 2
+    product = np.conj(h) * y
+    point = product / (power + noise_var)
+    unbiased = product / np.maximum(power, 1e-30)
+    csi = power / max(noise_var, 1e-30)
+    return point, unbiased, csi
+
+
+def maxlog_llr(x, csi_i, csi_q, cons, rotated=False):
+    """Exhaustive max-log LLRs, positive for a 0 bit.
+
+    x holds the equalized (I, Q) pairs already realigned for rotation, and
+    each component carries its own CSI.
+    """
+    points = rotated_constellation(cons) if rotated and cons != "BPSK" else constellation(cons)
+    bits = labels_to_bits(np.arange(len(points)), cons)
+    llr = np.zeros((len(x), bits.shape[1]))
+    for first in range(0, len(x), 4096):
+        part = slice(first, first + 4096)
+        dist = (csi_i[part, None] * (x.real[part, None] - points.real[None, :]) ** 2
+                + csi_q[part, None] * (x.imag[part, None] - points.imag[None, :]) ** 2)
+        for b in range(bits.shape[1]):
+            one = bits[:, b] == 1
+            llr[part, b] = np.min(dist[:, one], axis=1) - np.min(dist[:, ~one], axis=1)
+    return llr
+
+
+def realign_rotated(equalized, csi, fec_cells):
+    """Pair the I of cell i with the Q of cell i + 1, cyclic in each block."""
+    count = len(equalized)
+    block = fec_cells if fec_cells > 0 else count
+    x = np.zeros(count, dtype=complex)
+    csi_q = np.zeros(count)
+    for first in range(0, count, block):
+        part = equalized[first:first + block]
+        part_csi = csi[first:first + block]
+        x[first:first + block] = part.real + 1j * np.roll(part.imag, -1)
+        csi_q[first:first + block] = np.roll(part_csi, -1)
+    return x, csi.copy(), csi_q
+
+
+def mer_db(received, reference):
+    error = np.sum(np.abs(received - reference) ** 2)
+    return 10 * np.log10(np.sum(np.abs(reference) ** 2) / max(error, 1e-30))
+
+
+# =============================================================================
+# Receiver
+# =============================================================================
+
+
+class FloatResult:
+    def __init__(self):
+        self.symbols = []   # dicts per delivered symbol
+        self.cells = []     # per frame: MMSE points
+        self.unbiased = []  # per frame: unbiased points
+        self.csi = []
+        self.llr = []       # per frame: list of arrays per segment
+
+
+def receive(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3,
+            taps_by_dx=None, frames=None):
+    """Run the floating-point receiver over the elementary-rate samples.
+
+    samples must be time-aligned with the transmitter output. window_offset
+    moves every FFT window from the start of the useful part, and cfo (cycles
+    per sample) is removed before the FFT. noise_var is per sample.
+    """
+    if cfo:
+        samples = samples * np.exp(-2j * np.pi * cfo * np.arange(len(samples)))
+    result = FloatResult()
+
+    for frame in tx_out.frames:
+        if frames is not None and frame.frame_idx not in frames:
+            continue
+        cfg = frame.cfg
+        if not frame.symbols:
+            continue
+        taps = taps_by_dx
+        if taps is None:
+            taps = {}
+            for dx in sorted({3, cfg.dx}):
+                re, im = tables.fi_taps(dx, cfg.size, cfg.guard, first_tap)
+                taps[dx] = (re + 1j * im) / tables.Q14
+        carrier_noise = noise_var * cfg.k_total / cfg.n
+
+        received = []
+        for sym in frame.symbols:
+            y = fft_symbol(samples, sym.useful + window_offset, cfg)
+            if window_offset:
+                bins = carrier_bin(np.arange(cfg.k_total), cfg.size, cfg.ext)
+                signed = np.where(bins >= cfg.n // 2, bins - cfg.n, bins)
+                y = y * np.exp(-2j * np.pi * signed * window_offset / cfg.n)
+            received.append((sym.slot, sym.sym_idx, y))
+        estimates = FrameEstimator(cfg, taps, first_tap).estimate(received)
+
+        cells = []
+        unbiased = []
+        csi = []
+        for sym, (_, _, y), h in zip(frame.symbols, received, estimates):
+            data = sym.cls == CAR_DATA
+            point, plain, cell_csi = mmse(y[data], h[data], carrier_noise)
+            cells.append(point)
+            unbiased.append(plain)
+            csi.append(cell_csi)
+            result.symbols.append(dict(frame=frame.frame_idx, slot=sym.slot, sym_idx=sym.sym_idx,
+                                       mer=mer_db(point, sym.carriers[data]),
+                                       h=h, y=y))
+        cells = np.concatenate(cells) if cells else np.zeros(0, complex)
+        unbiased = np.concatenate(unbiased) if unbiased else np.zeros(0, complex)
+        csi = np.concatenate(csi) if csi else np.zeros(0)
+        result.cells.append(cells)
+        result.unbiased.append(unbiased)
+        result.csi.append(csi)
+        result.llr.append(frame_llrs(cfg, unbiased, csi))
+    return result
+
+
+def frame_llrs(cfg, cells, csi):
+    llrs = []
+    starts = [s.start for s in cfg.segments] + [len(cells)]
+    for index, seg in enumerate(cfg.segments):
+        low = min(seg.start, len(cells))
+        high = min(starts[index + 1], len(cells))
+        if high <= low or seg.cell_form:
+            llrs.append(None)
+            continue
+        if seg.rotated and seg.cons != "BPSK":
+            x, csi_i, csi_q = realign_rotated(cells[low:high], csi[low:high], seg.fec_cells)
+        else:
+            x, csi_i, csi_q = cells[low:high], csi[low:high], csi[low:high]
+        llrs.append(maxlog_llr(x, csi_i, csi_q, seg.cons, seg.rotated))
+    return llrs

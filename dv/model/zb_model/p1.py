@@ -1,0 +1,195 @@
+# =============================================================================
+# p1.py : bit-true P1 detector
+# =============================================================================
+"""Bit-true model of the P1 detector.
+
+Follows the P1 Detector datapath document: correlator (3.2, 3.3), peak
+search and fractional offset (4), part A read-back (5), aux transform (6),
+integer offset search (7), S1 and S2 decode (8) and result (9). The document
+gives the decode latency only as a bound, so the model re-arms the search
+RESULT_SAMPLES samples after a decision.
+"""
+
+import numpy as np
+
+from . import cordic, fft
+
+HOLD = 64
+RESULT_SAMPLES = 1000
+GAIN_Q14 = 26981
+
+
+def rnd(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def sat(value, bits):
+    return np.clip(value, -(1 << (bits - 1)), (1 << (bits - 1)) - 1)
+
+
+# =============================================================================
+# Correlator
+# =============================================================================
+
+
+def window_sum(values, first, last):
+    """sum of values[n] for n = i-first .. i-last, for every i."""
+    total = np.concatenate([[0], np.cumsum(values)])
+    i = np.arange(len(values))
+    high = np.clip(i - last + 1, 0, len(values))
+    low = np.clip(i - first, 0, len(values))
+    return total[high] - total[low]
+
+
+def correlate(td_re, td_im):
+    r_re = sat(rnd(np.asarray(td_re, np.int64), 2), 12)
+    r_im = sat(rnd(np.asarray(td_im, np.int64), 2), 12)
+    count = len(r_re)
+    lag_re = np.concatenate([np.zeros(1024, np.int64), r_re[:-1024]])[:count]
+    lag_im = np.concatenate([np.zeros(1024, np.int64), r_im[:-1024]])[:count]
+    p_re = r_re * lag_re + r_im * lag_im
+    p_im = r_im * lag_re - r_re * lag_im
+    ps_re = sat(rnd(p_re, 8), 16)
+    ps_im = sat(rnd(p_im, 8), 16)
+    w = (r_re * r_re + r_im * r_im + 128) >> 8
+    rho = (np.arange(count) & 1023) * 64
+    q1_re, q1_im = cordic.rotate(ps_re, ps_im, rho)
+    q2_re, q2_im = cordic.rotate(ps_re, ps_im, (-rho) & 0xFFFF)
+
+    big_q1_re = window_sum(q1_re, 1023, 482)
+    big_q1_im = window_sum(q1_im, 1023, 482)
+    big_q2_re = window_sum(q2_re, 481, 0)
+    big_q2_im = window_sum(q2_im, 481, 0)
+    energy = window_sum(w, 1023, 0)
+
+    m1, a1 = cordic.vector_array(big_q1_re, big_q1_im, 27, 14)
+    m2, a2 = cordic.vector_array(big_q2_re, big_q2_im, 27, 14)
+    metric = m1 + m2
+    scaled = (energy * GAIN_Q14 + (1 << 13)) >> 14
+    return dict(r_re=r_re, r_im=r_im, c=metric, eg=scaled, a1=a1, a2=a2)
+
+
+# =============================================================================
+# Peak search
+# =============================================================================
+
+
+def peaks(corr, threshold, search_en=None):
+    """Decided peak samples pk in order."""
+    c = corr["c"]
+    above = c.astype(object) * 65536 >= int(threshold) * corr["eg"].astype(object)
+    above = np.asarray(above, dtype=bool) & (c != 0) & (np.arange(len(c)) >= 2047)
+    count = len(c)
+    found = []
+    armed = True
+    i = 0
+    rearm_at = 0
+    while i < count:
+        if not armed:
+            if i >= rearm_at and not above[i]:
+                armed = True
+            i += 1
+            continue
+        if not above[i] or (search_en is not None and not search_en[i]):
+            i += 1
+            continue
+        best = i
+        hold = 0
+        j = i + 1
+        while j < count and hold < HOLD:
+            if search_en is not None and not search_en[j]:
+                best = None
+                break
+            if c[j] > c[best]:
+                best = j
+                hold = 0
+            else:
+                hold += 1
+            j += 1
+        if best is None or hold < HOLD:
+            i = j
+            continue
+        found.append(best)
+        armed = False
+        rearm_at = j + RESULT_SAMPLES
+        i = j
+    return found
+
+
+def frac_offset(corr, pk):
+    phi = ((pk + 1) % 1024) * 64
+    a = (int(corr["a1"][pk]) - phi) & 0xFFFF
+    b = (int(corr["a2"][pk]) + phi) & 0xFFFF
+    d = ((b - a + 32768) & 0xFFFF) - 32768
+    frac = (a + (d >> 1)) & 0xFFFF
+    return frac - 65536 if frac >= 32768 else frac
+
+
+# =============================================================================
+# Decode
+# =============================================================================
+
+
+def decode(corr, pk, tables, p1_range=8, s_threshold=0x8000):
+    """Result of one decision; tables holds cds, mss, s1 and s2 bit arrays."""
+    frac = frac_offset(corr, pk)
+    k = np.arange(1024)
+    a_re = corr["r_re"][pk - 1505 + k]
+    a_im = corr["r_im"][pk - 1505 + k]
+    step = (frac << 6) & 0xFFFFFFFF
+    ph = (k * step) & 0xFFFFFFFF
+    x_re, x_im = cordic.rotate(8 * a_re, 8 * a_im, (-(ph >> 16)) & 0xFFFF)
+
+    re, im, _ = fft.passes(x_re, x_im, 10)
+    pos = fft.bin_position(10)
+    bins_re = re[pos]
+    bins_im = im[pos]
+
+    power = (bins_re * bins_re + bins_im * bins_im + 128) >> 8
+    active = np.flatnonzero(np.asarray(tables["cds"]) == 1)
+    limit = min(int(p1_range), 32)
+    best_shift = None
+    best_value = None
+    for shift in range(-limit, limit + 1):
+        value = int(np.sum(power[(active - 426 + shift) % 1024]))
+        if best_value is None or value > best_value:
+            best_shift, best_value = shift, value
+
+    x_i_re = bins_re[(active - 426 + best_shift) % 1024][:384]
+    x_i_im = bins_im[(active - 426 + best_shift) % 1024][:384]
+    y = x_i_re[1:] * x_i_re[:-1] + x_i_im[1:] * x_i_im[:-1]
+    z = rnd(y, 8)
+    mss = np.asarray(tables["mss"][1:384], np.int64)
+    u = np.where(mss == 1, -z, z)
+    index = np.arange(1, 384)
+
+    s1_sel = (index < 64) | (index >= 320)
+    s1_bit = np.where(index < 64, index, index - 320)
+    s2_sel = (index >= 64) & (index < 320)
+    s2_bit = index - 64
+
+    def best_pattern(patterns, select, bit):
+        used = u[select]
+        den = int(np.sum(np.abs(used)))
+        best = None
+        for p, pattern in enumerate(patterns):
+            signs = 1 - 2 * np.asarray(pattern, np.int64)[bit[select]]
+            corr_p = int(np.sum(used * signs))
+            if best is None or corr_p > best[1]:
+                best = (p, corr_p)
+        if best[1] <= 0 or den == 0:
+            metric = 0
+        else:
+            metric = min(65535, (best[1] << 16) // den)
+        return best[0], metric
+
+    s1, m1 = best_pattern(tables["s1"], s1_sel, s1_bit)
+    s2, m2 = best_pattern(tables["s2"], s2_sel, s2_bit)
+    metric = min(m1, m2)
+    return dict(end_idx=pk + 1, s1=s1, s2=s2, int_off=best_shift, frac_off=frac, metric=metric,
+                ok=int(m1 >= s_threshold and m2 >= s_threshold))
+
+
+def team_tables():
+    from . import tables
+    return dict(cds=tables.p1_cds(), mss=tables.p1_mss(), s1=tables.p1_s1(), s2=tables.p1_s2())
