@@ -4,6 +4,7 @@
 
 module zb_eq_demap
   import zb_pkg::*;
+  import zb_eq_pkg::*;
 (
     input  logic          clk_i,
     input  logic          rst_ni,
@@ -23,14 +24,317 @@ module zb_eq_demap
     output zb_err_t       err_o
 );
 
-`include "zb_assert.svh"
+  `include "zb_assert.svh"
 
-  assign cell_ready_o = 1'b1;
-  assign out_valid_o = 1'b0;
-  assign out_data_o = '0;
-  assign out_user_o = '0;
-  assign out_last_o = 1'b0;
-  assign err_valid_o = 1'b0;
-  assign err_o = '0;
+  localparam int CellRecW = $bits(zb_eq_cell_t);
+  localparam int BeatW = $bits(zb_eq_beat_t);
+
+  // input side
+  logic                         marker;
+  logic                         accept;
+  logic                         enter;
+  logic                         closes;
+  logic                         open_q;
+  logic                         pending_q;
+  zb_eq_tag_t                   last_tag_q;
+  logic                         settled;
+  zb_const_e                    seg_cons;
+  logic                         seg_form;
+  logic                         seg_rotated;
+  zb_eq_tag_t                   tag;
+  logic                         cell_slot_free;
+
+  // input register
+  logic                         in_valid_q;
+  logic signed [       FdW-1:0] in_re_q;
+  logic signed [       FdW-1:0] in_im_q;
+  logic        [    PhaseW-1:0] in_phase_q;
+  logic signed [        HW-1:0] in_h_re_q;
+  logic signed [        HW-1:0] in_h_im_q;
+  zb_eq_tag_t                   in_tag_q;
+
+  // derotated
+  logic                         rot_valid;
+  logic signed [      RotW-1:0] rot_re;
+  logic signed [      RotW-1:0] rot_im;
+  logic signed [        HW-1:0] rot_h_re;
+  logic signed [        HW-1:0] rot_h_im;
+  zb_eq_tag_t                   rot_tag;
+
+  // equalized
+  logic                         eq_valid;
+  zb_eq_cell_t                  eq_cell;
+  logic signed [    LevelW-1:0] eq_level_re;
+  logic signed [    LevelW-1:0] eq_level_im;
+  logic signed [      RotW-1:0] eq_re;
+  logic signed [      RotW-1:0] eq_im;
+  logic signed [        HW-1:0] eq_h_re;
+  logic signed [        HW-1:0] eq_h_im;
+
+  // noise
+  logic        [      PowW-1:0] noise_var;
+  logic        [RecipMantW-1:0] noise_mant;
+  logic        [ RecipExpW-1:0] noise_exp;
+  logic                         noise_busy;
+  logic                         noise_done;
+  logic                         quiet;
+
+  // cell FIFO and demapper
+  logic                         head_valid;
+  zb_eq_cell_t                  head;
+  logic                         head_pop;
+  logic                         beat_slot_free;
+  logic                         beat_slot_take;
+  logic                         beat_valid;
+  zb_eq_beat_t                  beat;
+  zb_eq_beat_t                  out_beat;
+
+  // ===========================================================================
+  // Segment walk
+  // ===========================================================================
+  zb_eq_seg_walk u_seg_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .cell_valid_i(cell_valid_i),
+      .cell_i      (cell_i),
+      .accept_i    (accept),
+      .settled_o   (settled),
+      .cons_o      (seg_cons),
+      .form_o      (seg_form),
+      .rotated_o   (seg_rotated)
+  );
+
+  // ===========================================================================
+  // Acceptance
+  // ===========================================================================
+  // A symbol is open from its sos cell to its eos cell. After a symbol
+  // closes no cell is taken until the noise variance for the next one is
+  // ready, because every cell of a symbol must see the same variance.
+  assign marker = cell_i.mark != MARK_NONE;
+  assign cell_ready_o = !pending_q && !noise_busy && cell_slot_free && (marker || settled);
+  assign accept = cell_valid_i && cell_ready_o;
+  assign enter = accept && (!marker || open_q);
+  assign closes = accept && (marker ? open_q : cell_i.eos);
+  assign quiet = !open_q && !pending_q && !cell_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q    <= 1'b0;
+      pending_q <= 1'b0;
+    end else begin
+      if (accept && marker) begin
+        open_q <= 1'b0;
+      end else if (accept) begin
+        open_q <= !cell_i.eos;
+      end
+      if (closes) begin
+        pending_q <= 1'b1;
+      end else if (noise_done) begin
+        pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    tag.car       = cell_i.car;
+    tag.sym_idx   = cell_i.desc.sym_idx;
+    tag.frame_idx = cell_i.desc.frame_idx;
+    tag.slot      = cell_i.desc.slot;
+    tag.cons      = seg_cons;
+    tag.form      = seg_form;
+    tag.rotated   = seg_rotated;
+    tag.eos       = cell_i.eos;
+    tag.close     = 1'b0;
+    if (marker) begin
+      // closing beat repeats the tags of the last cell
+      tag       = last_tag_q;
+      tag.cons  = CONST_CELL;
+      tag.form  = 1'b1;
+      tag.eos   = 1'b1;
+      tag.close = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_tag_q <= '0;
+    end else if (accept && !marker) begin
+      last_tag_q <= tag;
+    end
+  end
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= enter;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enter) begin
+      in_re_q    <= marker ? '0 : cell_i.re;
+      in_im_q    <= marker ? '0 : cell_i.im;
+      in_phase_q <= cell_i.phase;
+      in_h_re_q  <= marker ? '0 : cell_i.h1_re;
+      in_h_im_q  <= marker ? '0 : cell_i.h1_im;
+      in_tag_q   <= tag;
+    end
+  end
+
+  // ===========================================================================
+  // Derotation
+  // ===========================================================================
+  zb_eq_derot u_derot (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_q),
+      .in_re_i    (in_re_q),
+      .in_im_i    (in_im_q),
+      .in_phase_i (in_phase_q),
+      .in_h_re_i  (in_h_re_q),
+      .in_h_im_i  (in_h_im_q),
+      .in_tag_i   (in_tag_q),
+      .out_valid_o(rot_valid),
+      .out_re_o   (rot_re),
+      .out_im_o   (rot_im),
+      .out_h_re_o (rot_h_re),
+      .out_h_im_o (rot_h_im),
+      .out_tag_o  (rot_tag)
+  );
+
+  // ===========================================================================
+  // MMSE and CSI
+  // ===========================================================================
+  // MISO symbols pass here as SISO with H1. The modified-Alamouti combiner
+  // for cell pairs takes the place of this stage.
+  zb_eq_mmse u_mmse (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .noise_var_i   (noise_var),
+      .noise_mant_i  (noise_mant),
+      .noise_exp_i   (noise_exp),
+      .in_valid_i    (rot_valid),
+      .in_re_i       (rot_re),
+      .in_im_i       (rot_im),
+      .in_h_re_i     (rot_h_re),
+      .in_h_im_i     (rot_h_im),
+      .in_tag_i      (rot_tag),
+      .out_valid_o   (eq_valid),
+      .out_cell_o    (eq_cell),
+      .out_level_re_o(eq_level_re),
+      .out_level_im_o(eq_level_im),
+      .out_re_o      (eq_re),
+      .out_im_o      (eq_im),
+      .out_h_re_o    (eq_h_re),
+      .out_h_im_o    (eq_h_im)
+  );
+
+  // ===========================================================================
+  // Error power and noise variance
+  // ===========================================================================
+  zb_eq_err_power u_err_power (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hold_noise_i   (cfg_i.hold_noise),
+      .cfg_noise_var_i(cfg_i.noise_var),
+      .quiet_i        (quiet),
+      .in_valid_i     (eq_valid),
+      .in_cons_i      (eq_cell.tag.cons),
+      .in_close_i     (eq_cell.tag.eos),
+      .in_empty_i     (eq_cell.tag.close),
+      .in_sym_idx_i   (eq_cell.tag.sym_idx),
+      .in_frame_idx_i (eq_cell.tag.frame_idx),
+      .in_y_re_i      (eq_cell.y_re),
+      .in_y_im_i      (eq_cell.y_im),
+      .in_level_re_i  (eq_level_re),
+      .in_level_im_i  (eq_level_im),
+      .in_re_i        (eq_re),
+      .in_im_i        (eq_im),
+      .in_h_re_i      (eq_h_re),
+      .in_h_im_i      (eq_h_im),
+      .err_valid_o    (err_valid_o),
+      .err_o          (err_o),
+      .noise_var_o    (noise_var),
+      .noise_mant_o   (noise_mant),
+      .noise_exp_o    (noise_exp),
+      .busy_o         (noise_busy),
+      .done_o         (noise_done)
+  );
+
+  // ===========================================================================
+  // Cell FIFO
+  // ===========================================================================
+  zb_eq_reserve_fifo #(
+      .Width(CellRecW),
+      .Depth(CellFifoDepth)
+  ) u_cell_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .slot_free_o(cell_slot_free),
+      .slot_take_i(enter),
+      .in_valid_i (eq_valid),
+      .in_data_i  (eq_cell),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (head)
+  );
+
+  // ===========================================================================
+  // Demapper
+  // ===========================================================================
+  // The rotated-constellation pairing and its Q-delay go between the cell
+  // FIFO and the demapper, which then takes I and Q from different cells.
+  zb_eq_demapper u_demapper (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cell_valid_i(head_valid),
+      .cell_i      (head),
+      .cell_pop_o  (head_pop),
+      .slot_free_i (beat_slot_free),
+      .slot_take_o (beat_slot_take),
+      .beat_valid_o(beat_valid),
+      .beat_o      (beat)
+  );
+
+  // ===========================================================================
+  // Output FIFO
+  // ===========================================================================
+  zb_eq_reserve_fifo #(
+      .Width(BeatW),
+      .Depth(BeatFifoDepth)
+  ) u_beat_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .slot_free_o(beat_slot_free),
+      .slot_take_i(beat_slot_take),
+      .in_valid_i (beat_valid),
+      .in_data_i  (beat),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_beat)
+  );
+
+  assign out_data_o = out_beat.data;
+  assign out_user_o = out_beat.user;
+  assign out_last_o = out_beat.last;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ZB_ASSERT_HOLD(eq_cell_hold, cell_valid_i, cell_ready_o, cell_i)
+  `ZB_ASSERT_HOLD(eq_out_hold, out_valid_o, out_ready_i, {out_data_o, out_user_o, out_last_o})
+  `ZB_ASSERT_NEVER(eq_sos_while_open, accept && !marker && cell_i.sos && open_q)
+  `ZB_ASSERT_NEVER(eq_cell_while_closed, accept && !marker && !cell_i.sos && !open_q)
+  `ZB_ASSERT_NEVER(eq_marker_flags, cell_valid_i && marker && !(cell_i.sos && cell_i.eos))
+  `ZB_ASSERT_NEVER(eq_cell_in_flight_at_close, noise_done && in_valid_q)
+  `ZB_ASSERT_KNOWN(eq_ready_known, cell_ready_o)
+  `ZB_ASSERT_KNOWN(eq_out_valid_known, out_valid_o)
+  `ZB_COVER(eq_marker_closes_symbol, accept && marker && open_q)
+  `ZB_COVER(eq_out_stall, out_valid_o && !out_ready_i)
 
 endmodule

@@ -1,0 +1,567 @@
+===========================
+Equalizer and Demapper
+===========================
+
+1 Design
+========
+
+The equalizer and demapper (``zb_eq_demap``) takes one data cell per beat
+from the channel estimator, removes the symbol's common phase, equalizes the
+cell with its channel estimate and turns it into max-log soft bits weighted
+by channel state. Every cell leaves as one or more beats on the output
+stream, in the order the cells arrived. A per-frame segment table gives each
+cell its constellation and whether it leaves as soft bits or as an equalized
+cell. The unit also measures the error power of every symbol, which feeds the
+noise variance of the next symbol and the per-symbol MER of the frame
+controller.
+
+The unit is an equalizer pipeline, a cell FIFO, a demapper pipeline and an
+output FIFO. Neither pipeline stalls. A cell is accepted only when a slot is
+reserved for it in the cell FIFO, and the demapper issues a beat only when a
+slot is reserved for it in the output FIFO, so backpressure from ``m_axis``
+reaches the cell stream without any stage holding data.
+
+The submodules are listed below in data order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Function
+   * - ``zb_eq_seg_walk``
+     - Frame cell index, segment walk, constellation and output form per cell
+   * - ``zb_eq_derot``
+     - Removal of the symbol's common phase
+   * - ``zb_eq_mmse``
+     - MMSE point, unbiased point, CSI, hard decision
+   * - ``zb_eq_err_power``
+     - Error and signal power per symbol, noise variance for the next symbol
+   * - ``zb_eq_demapper``
+     - One bit pair per clock from the cell FIFO, max-log LLRs
+   * - ``zb_eq_reserve_fifo``
+     - Cell FIFO and output FIFO, with slots reserved ahead of the push
+   * - ``zb_recip``
+     - Reciprocal from a seed table and one Newton step (shared module)
+
+2 Ports
+=======
+
+The ports are listed in the table below. The cell stream and the output
+stream are valid/ready interfaces. The output stream is the unit side of
+``m_axis``, which the top passes through its output register stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 22 50
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - 64 MHz clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - Datapath reset, active low, asynchronous
+   * - ``cfg_i``
+     - in
+     - ``zb_cfg_t``
+     - Fields used: ``hold_noise``, ``noise_var``, ``cell_form``,
+       ``l1pre_cells``, ``bank[b].n_seg``, ``bank[b].seg``
+   * - ``cell_valid_i``, ``cell_ready_o``, ``cell_i``
+     - in, out, in
+     - ``zb_cell_beat_t``
+     - Cell stream, one data cell or one marker per beat
+   * - ``out_valid_o``, ``out_ready_i``
+     - out, in
+     - logic
+     - Output stream handshake
+   * - ``out_data_o``
+     - out
+     - ``zb_out_data_t``
+     - Bit-pair LLRs or one equalized cell (section 7)
+   * - ``out_user_o``
+     - out
+     - ``zb_out_user_t``
+     - Cell tags (section 7)
+   * - ``out_last_o``
+     - out
+     - logic
+     - Last beat of a symbol
+   * - ``err_valid_o``, ``err_o``
+     - out
+     - ``zb_err_t``
+     - Error power of one symbol, one-cycle strobe (section 5)
+
+``cell_ready_o`` and ``out_valid_o`` are low while ``rst_ni`` is low. The
+``h2`` fields of the cell beat are not used by the SISO datapath.
+
+3 Constellations
+================
+
+3.1 Gray Mapping
+----------------
+
+A cell of a square QAM carries ``2k`` bits ``b0 .. b(2k-1)`` in the order
+in which they leave the unit. The even bits ``b0, b2, ..`` select the I
+level and the odd bits ``b1, b3, ..`` select the Q level. Within one
+dimension the ``k`` bits ``c0 .. c(k-1)`` (``c(j)`` is ``b(2j)`` for I and
+``b(2j+1)`` for Q) select an odd integer level ``a`` from ``-(2^k - 1)`` to
+``2^k - 1``. The mapping is defined by the fold sequence of a level::
+
+   g0   = a
+   g(j) = |g(j-1)| - 2^(k-j)        for j = 1 .. k-1
+   c(j) = 0 when g(j) > 0, 1 when g(j) < 0
+
+For every level ``|g(k-1)| = 1``, so the level follows from its bits by
+running the folds backwards: start with ``m = 1``, for ``j = k-1`` down to
+``1`` set ``m = (1 - 2 c(j)) m + 2^(k-j)``, and finish with
+``a = (1 - 2 c0) m``.
+
+The table below gives the resulting levels for one dimension of 16QAM and
+64QAM, with the bits written ``c0 c1 ..``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 10 10 10 10 10 10 10
+
+   * - Levels
+     - -7
+     - -5
+     - -3
+     - -1
+     - +1
+     - +3
+     - +5
+     - +7
+   * - 16QAM
+     -
+     -
+     - 10
+     - 11
+     - 01
+     - 00
+     -
+     -
+   * - 64QAM
+     - 100
+     - 101
+     - 111
+     - 110
+     - 010
+     - 011
+     - 001
+     - 000
+
+BPSK uses one bit ``b0`` on I only, with level ``a = 1 - 2 b0`` and a Q level
+of zero.
+
+3.2 Normalization
+-----------------
+
+A transmitted cell is ``x = (aI + j aQ) / sqrt(E)``, which gives unit mean
+power. The constants that the datapath uses for each constellation are
+listed in the table below. ``sqrt(E)`` is held as an unsigned value with 12
+fractional bits, ``1/E`` with 20 fractional bits and the level step
+``1/sqrt(E)`` with 16 fractional bits, each rounded to nearest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 8 10 14 14 14 16
+
+   * - Constellation
+     - k
+     - Beats
+     - E
+     - sqrt(E) x 2^12
+     - 2^20 / E
+     - 2^16 / sqrt(E)
+     - ``zb_const_e``
+   * - BPSK
+     - 1 (I)
+     - 1
+     - 1
+     - 4096
+     - 1048576
+     - 65536
+     - ``CONST_BPSK``
+   * - QPSK
+     - 1
+     - 1
+     - 2
+     - 5793
+     - 524288
+     - 46341
+     - ``CONST_QPSK``
+   * - 16QAM
+     - 2
+     - 2
+     - 10
+     - 12953
+     - 104858
+     - 20724
+     - ``CONST_16QAM``
+   * - 64QAM
+     - 3
+     - 3
+     - 42
+     - 26545
+     - 24966
+     - 10112
+     - ``CONST_64QAM``
+   * - 256QAM
+     - 4
+     - 4
+     - 170
+     - 53405
+     - 6168
+     - 5026
+     - ``CONST_256QAM``
+
+3.3 Bit Pairs on the Output
+---------------------------
+
+A cell leaves as ``k`` beats, one per bit pair. Beat ``p`` (``p = 0 .. k-1``,
+given in ``tuser.pair``) carries ``b(2p)`` in ``llr_i`` and ``b(2p+1)`` in
+``llr_q``, so the first beat of a cell holds the two sign bits. A 256QAM cell
+gives four beats and a QPSK cell one. A BPSK cell gives one beat with
+``llr_q`` at zero.
+
+4 Arithmetic
+============
+
+Rounding is half up (add ``2^(s-1)``, then shift right arithmetically by
+``s``) and saturation is to the full two's complement range of the stated
+width, unless a step says otherwise.
+
+4.1 Derotation
+--------------
+
+The cell ``r`` (2x16 bits) is rotated by ``-phase``, where ``phase`` is
+``cell_i.phase`` in units of ``2^-16`` turn. The rotation is exact in its
+quarter turns and uses two 128-entry tables for the rest:
+
+1. The top two phase bits remove whole quarter turns exactly. One quarter
+   turn maps ``(re, im)`` to ``(im, -re)``.
+2. ``C1 = Tc[phase[13:7]]``, ``S1 = Ts[phase[13:7]]``,
+   ``C2 = Fc[phase[6:0]]``, ``S2 = Fs[phase[6:0]]``, with
+   ``Tc[i] = round(2^19 cos(2 pi i / 512))``, ``Ts[i] = round(2^19 sin(2 pi i / 512))``,
+   ``Fc[i] = round(2^19 cos(2 pi i / 65536))`` and
+   ``Fs[i] = round(2^19 sin(2 pi i / 65536))``.
+3. ``c = round((C1 C2 - S1 S2) / 2^19)`` and
+   ``s = round((S1 C2 + C1 S2) / 2^19)``.
+4. ``r' = round((re c + im s) / 2^15) + j round((im c - re s) / 2^15)``.
+
+``r'`` has 21 bits per component with 4 fractional bits and never
+saturates. The channel estimate ``H`` is used as received, because the
+channel estimator derotates the pilots by their own symbol phase.
+
+The channel estimate must have the scale of the cell: a transmitted point
+``x`` of section 3.2 arrives as ``r = H x + n`` with ``r`` and ``H`` in the
+same units (cell LSBs per unit amplitude). The noise variance ``s2`` is
+``E|n|^2`` in cell LSBs squared.
+
+4.2 Reciprocal
+--------------
+
+``zb_recip`` takes an unsigned 32-bit ``v`` and returns an 18-bit mantissa
+``rm`` and a 5-bit exponent ``re`` with ``1/v = rm 2^-18 2^-re``. An input of
+zero is treated as one. The steps are:
+
+1. ``re = 31 - lzc(v)`` and ``vn = v << lzc(v)``, so that ``vn[31]`` is set.
+2. The seed ``s = T[vn[30:23]]`` comes from a 256-entry table with
+   ``T[i] = round(2^21 / (513 + 2i))``, the reciprocal of the centre of the
+   interval with 12 fractional bits.
+3. ``m = vn[31:12]`` (1.19), ``t = m s`` (1.31, exact),
+   ``d = 2^32 - t`` (exact) and ``q = s d`` (1.43, exact).
+4. ``rm = round(q / 2^25)``, clamped to ``2^18 - 1``.
+
+The relative error of ``rm 2^-18 2^-re`` is below ``2^-17``. The latency is 4
+clocks and one value is accepted every clock.
+
+4.3 MMSE and Unbiased Points
+----------------------------
+
+The equalizer forms ``P = conj(H) r'`` exactly (38-bit components, 4
+fractional bits) and ``A = |H|^2`` exactly (unsigned 32 bits). Two
+reciprocals are taken per cell, ``1/(A + s2) = rmD 2^-18 2^-reD`` (the sum
+saturated to 32 bits) and ``1/A = rmA 2^-18 2^-reA``.
+
+The MMSE point ``y = P / (A + s2)`` is ``round(P rmD / 2^(reD + 10))``,
+saturated to 16 bits, with 12 fractional bits (1.0 is 4096). It is the cell
+sent in equalized-cell form and the point measured by the error power.
+
+The demapper works on the unbiased point ``z = P / A`` rather than ``y``,
+because the max-log metric with CSI weighting assumes that the received
+point is centred on the transmitted one, and the MMSE point is shrunk by
+``A/(A + s2)``. The unbiased point is put directly on the level grid of
+section 3.1 as ``u = z sqrt(E)``:
+
+1. ``K = round(rmA sqrt(E) / 2^14)``, unsigned 20 bits, using the sqrt(E)
+   constant of section 3.2.
+2. ``u = round(P K / 2^(reA + 6))``, saturated to 22 bits with 14
+   fractional bits (range +-128).
+
+The hard decision in each dimension is the nearest odd integer to ``u``,
+``a = 2 floor(u/2) + 1``, clamped to ``+-(2^k - 1)``. The Q decision of BPSK
+is zero.
+
+4.4 CSI
+-------
+
+The noise reciprocal ``1/s2 = nm 2^-18 2^-ne`` is taken once per symbol
+(section 5). The channel state ``CSI = A/s2`` is held as
+``round(A nm / 2^(ne + 8))``, unsigned, 26 bits with 10 fractional bits,
+saturated. ``tuser.csi`` carries ``round(CSI / 2^6)``, unsigned 16 bits with
+4 fractional bits (1.0 is 16), saturated at 65535.
+
+4.5 Max-Log LLRs
+----------------
+
+The LLR of a bit is ``L = ln(P(b = 0) / P(b = 1))`` under the max-log
+approximation, so a positive LLR means that bit 0 is more likely. For square
+Gray QAM the metric splits into one PAM metric per dimension, and each bit
+has the closed form below, which equals the exhaustive max-log search over
+the constellation::
+
+   L(c(j)) = sign(g(j)) (CSI / E) ((|g(j)| + 1)^2 - e^2)
+   e = | |g(k-1)| - 1 |
+
+where ``g(j)`` are the folds of section 3.1 applied to ``u`` instead of a
+level. ``|g(j)|`` is the distance from ``u`` to the nearest decision boundary
+of bit ``j``, so ``|g(j)| + 1`` is the distance to the nearest level with the
+other bit value, and ``e`` is the distance to the nearest level.
+
+The fixed-point steps are:
+
+1. ``w = round(CSI_int (2^20/E) / 2^16)``, unsigned 30 bits with 14
+   fractional bits, saturated.
+2. The folds are exact on the 22-bit ``u``.
+   ``D = round(((|g(j)| + 1)^2 - e^2) / 2^18)`` is taken on the 14-bit
+   fractions, giving an unsigned 25-bit value with 10 fractional bits.
+3. ``|L| = round(w D / 2^20)``, saturated to 32767, then given the sign of
+   ``g(j)`` (``g(j) = 0`` counts as positive).
+
+The LLR is therefore a 16-bit signed value in units of ``1/16`` nat, in the
+symmetric range ``+-32767``, and ``L(-u) = -L(u)``.
+
+4.6 Equalized-Cell Form
+-----------------------
+
+In equalized-cell form a cell leaves as one beat with ``llr_i = Re(y)`` and
+``llr_q = Im(y)`` (section 4.3, 1.0 is 4096), ``tuser.pair = 0`` and
+``tuser.cell_form = 1``.
+
+5 Noise Variance and Error Power
+================================
+
+Every cell whose constellation is BPSK to 256QAM is a decided cell, whatever
+its output form. For each decided cell the unit forms the hard point
+``xh = (aI + j aQ) c``, with ``c`` the level step of section 3.2 (16
+fractional bits), and the three terms in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - Term
+     - Value
+     - Units
+   * - err
+     - ``round(|16 y - xh|^2 / 2^16)``
+     - ``2^-16`` of unit power
+   * - sig
+     - ``round(|xh|^2 / 2^16)``
+     - ``2^-16`` of unit power
+   * - noise
+     - ``round(|r' - round(H xh / 2^12)|^2 / 2^8)``
+     - cell LSBs squared
+
+The sums over a symbol are reported on ``err_o`` with a one-cycle
+``err_valid_o`` strobe when the symbol closes, either at its ``eos`` cell or
+at a marker that closes it (section 7.3). ``err`` and ``sig`` saturate at
+``2^32 - 1``. ``cells`` counts the decided cells, and ``sym_idx`` and
+``frame_idx`` come from the symbol's descriptor. A symbol with no decided
+cell reports zero sums.
+
+The noise variance ``s2`` is updated after reset and each time a symbol
+closes, and it stays fixed while the cells of a symbol pass. It is chosen
+as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - ``s2``
+   * - ``cfg.hold_noise`` set
+     - ``cfg.noise_var``
+   * - no symbol with a decided cell closed since reset
+     - ``cfg.noise_var``
+   * - otherwise
+     - ``round(N rm / 2^(18 + re))`` saturated to 32 bits, where ``N`` is the
+       noise sum and ``1/cells = rm 2^-18 2^-re`` (section 4.2) of the
+       latest closed symbol that had a decided cell
+
+The first symbol after reset therefore uses ``cfg.noise_var``. While
+``cfg.noise_var`` is the source, a new value written between symbols is also
+taken as soon as no symbol is open and no cell is presented, so that the
+value at the first cell of a symbol is the one used. A value of zero is
+treated as one by the reciprocal, so CSI then saturates. After a symbol
+closes, the unit takes no further cell until the new ``s2`` and its
+reciprocal are ready, which costs 26 clocks per symbol, or 31 when ``s2`` is
+measured.
+
+6 Cell Segments
+===============
+
+Every cell has an index in its frame. The first cell of a symbol has index
+``desc.cell_base`` and each following cell of the symbol adds one. A
+segment pointer walks the sorted table ``cfg.bank[desc.bank].seg[0 ..
+n_seg-1]`` (a count above 16 is taken as 16). The pointer starts at entry 0
+whenever the frame index, the bank or ``bank_valid`` differs from the
+previous cell, when the cell index falls below the current entry's
+``start``, after every marker and after reset. It moves to the next entry
+while the next entry's ``start`` is at most the cell index. Each move takes
+one clock in which no cell is accepted, so no search is needed. The segment rules are listed below in order of
+priority.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Constellation and form
+   * - ``desc.bank_valid`` clear, P2 symbol, index below ``cfg.l1pre_cells``
+     - BPSK
+   * - ``desc.bank_valid`` clear, any other cell
+     - Equalized-cell form, not decided
+   * - ``n_seg`` zero, or index below ``seg[0].start``
+     - Equalized-cell form, not decided
+   * - otherwise
+     - ``seg[i].cons`` of the current entry (codes above ``CONST_CELL``
+       count as ``CONST_CELL``)
+
+``cfg.cell_form`` sends every cell in equalized-cell form without changing
+its constellation, so the error power still uses it. The segment's
+``rotated`` flag travels with the cell but does not yet change the
+demapping, and ``fec_cells`` is not yet used (section 10).
+
+7 Output Stream
+===============
+
+7.1 Beats
+---------
+
+Beats leave in cell order and, within a cell, in bit-pair order. ``tlast`` is
+set on the last beat of the cell that carries ``eos``, or on a closing beat.
+The unit does not read ``desc.deliver``, because the channel estimator sends
+only the symbols that are delivered.
+
+7.2 User Field
+--------------
+
+The ``zb_out_user_t`` fields are set as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``csi``
+     - Section 4.4, zero on a closing beat
+   * - ``car``, ``sym_idx``, ``frame_idx``, ``slot``
+     - From the cell and its descriptor
+   * - ``pair``
+     - Bit-pair position, zero in equalized-cell form
+   * - ``cell_form``
+     - Set when ``tdata`` holds an equalized cell
+   * - ``erased``
+     - Set on a closing beat
+   * - ``aborted``, ``rsvd``
+     - Zero (``aborted`` is set by the top's output stage)
+
+7.3 Markers
+-----------
+
+A marker beat (``MARK_EOF`` or ``MARK_DROP``) ends the open symbol. If a
+symbol has started (a cell with ``sos`` was taken and no cell with ``eos``
+followed), the unit sends one closing beat after that symbol's last cell:
+``tdata`` zero, ``csi`` zero, ``erased`` set, the tags of the last cell, and
+``tlast``. The symbol's error power is reported at the same point. A marker
+with no open symbol leaves no beat. Both markers restart the segment walk.
+
+8 Flow Control and Latency
+==========================
+
+A cell or a closing marker is accepted only when one of the 8 cell FIFO
+slots is free of reservations, the segment pointer has settled and no noise
+update is pending. A slot is reserved when the cell is accepted and freed
+when the demapper has issued the cell's last beat, 16 clocks later at the
+earliest, so cells of one beat can be taken at up to 8 per 17 clocks. The
+demapper issues a beat only when one of the 8 output FIFO slots is free of
+reservations, and it issues one beat per clock while the output is ready.
+Cells of ``k`` beats are therefore taken at one per ``k`` clocks when the
+output is always ready, which meets the one cell per 4 clocks of the cell
+stream for every constellation.
+
+The first beat of a cell is presented on the output 21 clocks after the cell
+is accepted, when the unit is otherwise idle.
+
+9 Accuracy
+==========
+
+The accuracy figures below hold against a floating-point evaluation of the
+same definitions on the same input cell, channel estimate and phase, with
+``s2`` as in section 5. For the LLR the reference is the exhaustive max-log
+search over all points of the constellation, and every bit meets::
+
+   |L - Lref| <= |Lref| / 64 + CSI / 64 + 1/8 nat
+
+where both values are in nats and ``Lref`` is saturated to the LLR range as
+in section 4.5. The bound holds while ``|u| < 128`` in both dimensions and
+``|H|`` is at least 256 cell LSBs. The remaining figures are listed in the
+table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Quantity
+     - Bound
+   * - LLR sign
+     - Agrees on at least 99.9% of cells while CSI is below 4096 (every bit
+       of the cell agrees, and a zero LLR agrees only with ``|Lref| < 1/32``
+       nat). Where the magnitude bound holds, a sign can differ only if
+       ``|Lref|`` is within the bound.
+   * - Equalized cell ``y``, per component
+     - ``2^-12 + 2^-16 |yref| + 0.25 / |H|``, outside saturation
+   * - ``tuser.csi``
+     - 1 LSB plus ``2^-12`` of the value with ``cfg.hold_noise`` set, and
+       plus ``2^-9`` of the value when ``s2`` is measured
+   * - ``err_o.sig``
+     - ``2^-9`` of the value plus one unit per decided cell
+   * - ``err_o.err``
+     - 2% of the value plus one unit per decided cell
+   * - ``err_o.cells``, tags, beat order, ``tlast``
+     - Exact
+
+With an ideal channel and ``s2`` of one, ``yref`` is the transmitted point
+to within ``1/|H|`` per component, so the equalized-cell bound above applies
+to the transmitted point as well.
+
+10 Rotated Constellations and MISO
+==================================
+
+Rotated constellations and modified-Alamouti combining are not yet
+implemented. The rotated flag of each segment is carried with the cell to
+the cell FIFO. The Q-delay realignment and the
+16-candidate two-dimensional search will be placed between the cell FIFO and
+the bit-pair demapper, which then takes the I part and its CSI from one cell
+and the Q part and its CSI from the next, and the Alamouti combiner will
+replace the MMSE stage for MISO symbols.

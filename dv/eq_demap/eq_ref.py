@@ -1,0 +1,727 @@
+# =============================================================================
+# eq_ref.py : equalizer and demapper reference, case writer and checker
+# =============================================================================
+import argparse
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+# =============================================================================
+# Constellations
+# =============================================================================
+BPSK, QPSK, QAM16, QAM64, QAM256, CELL = range(6)
+DIM_BITS = {BPSK: 1, QPSK: 1, QAM16: 2, QAM64: 3, QAM256: 4}
+ENERGY = {BPSK: 1.0, QPSK: 2.0, QAM16: 10.0, QAM64: 42.0, QAM256: 170.0}
+
+SLOT_P2, SLOT_DATA, SLOT_FC = 1, 2, 3
+MARK_NONE, MARK_EOF, MARK_DROP = 0, 1, 2
+
+LLR_LSB = 1.0 / 16.0
+LLR_MAX = 32767
+Y_SCALE = 4096.0
+CSI_SCALE = 16.0
+POWER_SCALE = 65536.0
+LATENCY_MAX = 21
+CSI_MAX = (2 ** 26 - 1) / 1024.0
+Y_MAX = 32767 / Y_SCALE
+POWER_MAX = 2 ** 32 - 1
+
+
+def level_of(bits):
+    """Level of one dimension from its bits c0..c(k-1), by the backward folds."""
+    k = len(bits)
+    m = 1
+    for j in range(k - 1, 0, -1):
+        m = (1 - 2 * bits[j]) * m + 2 ** (k - j)
+    return (1 - 2 * bits[0]) * m
+
+
+def points(cons):
+    """All points of a constellation as (complex point, list of cell bits)."""
+    k = DIM_BITS[cons]
+    scale = 1.0 / math.sqrt(ENERGY[cons])
+    result = []
+    if cons == BPSK:
+        for b0 in (0, 1):
+            result.append((complex(1 - 2 * b0, 0) * scale, [b0]))
+        return result
+    for word in range(2 ** (2 * k)):
+        bits = [(word >> (2 * k - 1 - n)) & 1 for n in range(2 * k)]
+        a_i = level_of(bits[0::2])
+        a_q = level_of(bits[1::2])
+        result.append((complex(a_i, a_q) * scale, bits))
+    return result
+
+
+POINTS = {c: points(c) for c in DIM_BITS}
+POINT_ARRAYS = {
+    c: (np.array([p for p, _ in POINTS[c]]), np.array([b for _, b in POINTS[c]]))
+    for c in DIM_BITS
+}
+
+
+def maxlog(z, csi, cons):
+    """Exhaustive max-log LLRs in nats, positive when the bit is more likely 0."""
+    values, labels = POINT_ARRAYS[cons]
+    dist = np.abs(z - values) ** 2
+    llrs = []
+    for n in range(labels.shape[1]):
+        d0 = dist[labels[:, n] == 0].min()
+        d1 = dist[labels[:, n] == 1].min()
+        llrs.append(csi * (d1 - d0))
+    return llrs
+
+
+def hard_point(z, cons):
+    values, _ = POINT_ARRAYS[cons]
+    return values[np.argmin(np.abs(z - values))]
+
+
+# =============================================================================
+# Case files
+# =============================================================================
+class Cfg:
+    def __init__(self):
+        self.hold_noise = 1
+        self.noise_var = 0
+        self.cell_form = 0
+        self.l1pre_cells = 0
+        self.n_seg = [0, 0]
+        self.seg = [[], []]  # (start, cons, rotated, fec_cells)
+        self.ready_pct = 70
+        self.seed = 1
+        self.min_rate = 0.0
+        self.noise_change = None  # (line, value)
+        self.min_agree = 0.999
+
+    def write(self, path):
+        lines = [
+            f"hold_noise {self.hold_noise}",
+            f"noise_var {self.noise_var}",
+            f"cell_form {self.cell_form}",
+            f"l1pre_cells {self.l1pre_cells}",
+            f"ready_pct {self.ready_pct}",
+            f"seed {self.seed}",
+        ]
+        for bank in (0, 1):
+            lines.append(f"n_seg {bank} {self.n_seg[bank]}")
+            for i, (start, cons, rot, fec) in enumerate(self.seg[bank]):
+                lines.append(f"seg {bank} {i} {start} {cons} {rot} {fec}")
+        lines.append(f"min_rate {self.min_rate}")
+        lines.append(f"min_agree {self.min_agree}")
+        if self.noise_change:
+            lines.append(f"noise_change {self.noise_change[0]} {self.noise_change[1]}")
+        lines.append("end 0")
+        pathlib.Path(path).write_text("\n".join(lines) + "\n")
+
+    @staticmethod
+    def read(path):
+        cfg = Cfg()
+        cfg.seg = [[None] * 16, [None] * 16]
+        for line in pathlib.Path(path).read_text().splitlines():
+            words = line.split()
+            if not words:
+                continue
+            key = words[0]
+            if key == "seg":
+                bank, i, start, cons, rot, fec = map(int, words[1:])
+                cfg.seg[bank][i] = (start, cons, rot, fec)
+            elif key == "n_seg":
+                cfg.n_seg[int(words[1])] = int(words[2])
+            elif key == "min_rate":
+                cfg.min_rate = float(words[1])
+            elif key == "min_agree":
+                cfg.min_agree = float(words[1])
+            elif key == "noise_change":
+                cfg.noise_change = (int(words[1]), int(words[2]))
+            elif key != "end":
+                setattr(cfg, key, int(words[1]))
+        return cfg
+
+
+CELL_FIELDS = [
+    "re", "im", "h_re", "h_im", "phase", "car", "sos", "eos", "mark", "slot",
+    "sym", "frame", "bank", "bank_valid", "cell_base", "gap", "reset",
+]
+
+
+def write_cells(path, cells):
+    with open(path, "w") as f:
+        for c in cells:
+            f.write(" ".join(str(int(c[k])) for k in CELL_FIELDS) + "\n")
+
+
+def read_cells(path):
+    cells = []
+    for line in pathlib.Path(path).read_text().splitlines():
+        cells.append(dict(zip(CELL_FIELDS, map(int, line.split()))))
+    return cells
+
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+def sat16(v):
+    return int(max(-32768, min(32767, round(v))))
+
+
+class Source:
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+        self.cells = []
+
+    def symbol(self, n, cons_of, sym, frame, slot, cell_base, h_scale, snr_db,
+               bank=0, bank_valid=1, cut=None, fade_min=0.3, gap_max=3,
+               h_fixed=None):
+        """Append one symbol of n cells; cut ends it early without eos."""
+        rng = self.rng
+        phase = int(rng.integers(0, 65536))
+        rot = np.exp(2j * np.pi * phase / 65536.0)
+        sigma2 = h_scale ** 2 * 10 ** (-snr_db / 10.0) if snr_db is not None else 0.0
+        count = n if cut is None else cut
+        for i in range(count):
+            index = cell_base + i
+            cons = cons_of(index)
+            if cons in DIM_BITS:
+                vals, _ = POINT_ARRAYS[cons]
+                x = vals[rng.integers(0, len(vals))]
+            else:
+                vals, _ = POINT_ARRAYS[QAM64]
+                x = vals[rng.integers(0, len(vals))]
+            if h_fixed is not None:
+                h = h_fixed
+            else:
+                h = (rng.normal() + 1j * rng.normal()) / math.sqrt(2)
+                if abs(h) < fade_min:
+                    h = h / abs(h) * fade_min
+                h = h * h_scale
+            h = complex(round(h.real), round(h.imag))
+            noise = (rng.normal() + 1j * rng.normal()) * math.sqrt(sigma2 / 2)
+            r = (h * x + noise) * rot
+            self.cells.append(dict(
+                re=sat16(r.real), im=sat16(r.imag), h_re=int(h.real), h_im=int(h.imag),
+                phase=phase, car=i * 3 + 1, sos=int(i == 0),
+                eos=int(i == n - 1 and cut is None), mark=MARK_NONE, slot=slot,
+                sym=sym, frame=frame, bank=bank, bank_valid=bank_valid,
+                cell_base=cell_base, gap=int(rng.integers(0, gap_max + 1)), reset=0))
+        return sigma2
+
+    def marker(self, kind, sym, frame):
+        self.cells.append(dict(
+            re=0, im=0, h_re=0, h_im=0, phase=0, car=0, sos=1, eos=1, mark=kind,
+            slot=SLOT_DATA, sym=sym, frame=frame, bank=0, bank_valid=0, cell_base=0,
+            gap=0, reset=0))
+
+
+def segment_lookup(cfg, bank):
+    table = [s for s in cfg.seg[bank][:cfg.n_seg[bank]]]
+
+    def cons_of(index):
+        chosen = None
+        for start, cons, _, _ in table:
+            if start <= index:
+                chosen = cons
+        if chosen is None:
+            return CELL
+        return CELL if chosen > CELL else chosen
+    return cons_of
+
+
+def random_case(cfg, src):
+    """Random tables, frames, cut symbols, markers, noise and backpressure."""
+    rng = src.rng
+    kinds = [BPSK, QPSK, QAM16, QAM64, QAM256, CELL, 6]
+    for bank in (0, 1):
+        count = int(rng.integers(0, 17))
+        starts = sorted(int(v) for v in rng.integers(0, 800, size=count))
+        cfg.seg[bank] = [(st, int(rng.choice(kinds, p=[.1, .2, .2, .2, .2, .05, .05])),
+                          int(rng.integers(0, 2)), 0) for st in starts]
+        cfg.n_seg[bank] = count
+        if rng.random() < 0.2:
+            # a count above the table size reads a full, still sorted table
+            cfg.seg[bank] += [(800 + 50 * i, QAM16, 0, 0) for i in range(16 - count)]
+            cfg.n_seg[bank] = int(rng.integers(16, 32))
+    cfg.l1pre_cells = int(rng.integers(0, 200))
+    cfg.hold_noise = int(rng.random() < 0.5)
+    cfg.cell_form = int(rng.random() < 0.15)
+    cfg.noise_var = int(4096 ** 2 * 10 ** (-rng.uniform(1.5, 3.5)))
+    cfg.ready_pct = int(rng.integers(10, 101))
+    for frame in range(int(rng.integers(3, 9))):
+        bank = int(rng.integers(0, 2))
+        bank_valid = int(rng.random() < 0.7)
+        length = int(rng.integers(20, 400))
+        base = 0
+        for sym in range(int(rng.integers(1, 7))):
+            slot = SLOT_P2 if sym == 0 else SLOT_DATA
+            valid = bank_valid if sym > 0 else int(rng.random() < 0.5) * bank_valid
+            if valid:
+                cons_of = segment_lookup(cfg, bank)
+            else:
+                def cons_of(index, slot=slot):
+                    return BPSK if (slot == SLOT_P2 and index < cfg.l1pre_cells) else CELL
+            cut = int(rng.integers(1, length)) if rng.random() < 0.15 else None
+            src.symbol(length, cons_of, sym, frame, slot, base, 4096.0,
+                       float(rng.uniform(15.0, 35.0)), bank=bank, bank_valid=valid,
+                       cut=cut, fade_min=0.05, gap_max=int(rng.integers(0, 6)))
+            base += length + int(rng.integers(0, 3)) * length
+            if cut is not None:
+                src.marker(MARK_DROP, 0, 0)
+                break
+        if rng.random() < 0.5:
+            src.marker(MARK_EOF, 0, 0)
+
+
+def gen_case(name, outdir):
+    out = pathlib.Path(outdir)
+    out.mkdir(parents=True, exist_ok=True)
+    cfg = Cfg()
+    seeds = {"sweep": 11, "adaptive": 12, "defaults": 13, "markers": 14,
+             "ideal": 15, "rate": 16, "reset": 17, "stall": 18, "walk": 19, "fade": 20,
+             "bulk": 21, "extreme": 22}
+    seeds.update({f"random{n}": 30 + n for n in range(1, 7)})
+    src = Source(seeds[name])
+    cfg.seed = seeds[name]
+    h_scale = 4096.0
+
+    if name in ("sweep", "stall"):
+        # every constellation, segment changes inside symbols, one empty segment
+        cfg.n_seg[0] = 7
+        cfg.seg[0] = [(0, BPSK, 0, 0), (40, QPSK, 0, 0), (150, QAM16, 0, 0),
+                      (300, QAM64, 0, 0), (500, QAM256, 0, 0), (500, QAM64, 0, 0),
+                      (800, QAM256, 0, 0)]
+        cfg.n_seg[1] = 1
+        cfg.seg[1] = [(0, QAM16, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        sigma2 = 0.0
+        for sym in range(4):
+            sigma2 = src.symbol(250, cons_of, sym, 0, SLOT_DATA, sym * 250, h_scale, 24.0,
+                                gap_max=3)
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(sigma2))
+        cfg.ready_pct = 70 if name == "sweep" else 15
+        if name == "sweep":
+            cfg.noise_change = (500, 2 * cfg.noise_var)
+    elif name == "adaptive":
+        cfg.n_seg[0] = 2
+        cfg.seg[0] = [(0, QAM64, 0, 0), (1200, QAM256, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        for sym, snr in enumerate((22.0, 22.0, 28.0, 28.0, 28.0, 18.0)):
+            src.symbol(300, cons_of, sym + 2, 3, SLOT_DATA, 200 + sym * 300, h_scale, snr)
+        cfg.hold_noise = 0
+        cfg.noise_var = int(round(4 * h_scale ** 2 * 10 ** -2.2))
+        cfg.ready_pct = 70
+    elif name == "defaults":
+        cfg.l1pre_cells = 100
+        cfg.n_seg[1] = 1
+        cfg.seg[1] = [(0, QAM256, 0, 0)]
+
+        def p2_default(index):
+            return BPSK if index < 100 else CELL
+        src.symbol(160, p2_default, 0, 5, SLOT_P2, 0, h_scale, 25.0, bank_valid=0)
+        src.symbol(160, p2_default, 1, 5, SLOT_P2, 160, h_scale, 25.0, bank_valid=0)
+        src.symbol(200, segment_lookup(cfg, 1), 2, 5, SLOT_DATA, 320, h_scale, 25.0,
+                   bank=1, bank_valid=1)
+        cfg.hold_noise = 0
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.5))
+        cfg.ready_pct = 60
+    elif name == "markers":
+        cfg.n_seg[0] = 1
+        cfg.seg[0] = [(0, QAM16, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        cfg.n_seg[1] = 2
+        cfg.seg[1] = [(0, QPSK, 0, 0), (100, QAM64, 0, 0)]
+        src.symbol(120, cons_of, 4, 7, SLOT_DATA, 0, h_scale, 25.0)
+        src.symbol(120, cons_of, 5, 7, SLOT_DATA, 120, h_scale, 25.0, cut=70)
+        src.marker(MARK_DROP, 0, 0)
+        src.marker(MARK_EOF, 0, 0)
+        src.symbol(150, segment_lookup(cfg, 1), 0, 8, SLOT_DATA, 0, h_scale, 25.0, bank=1)
+        src.symbol(150, segment_lookup(cfg, 1), 1, 8, SLOT_DATA, 150, h_scale, 25.0, bank=1,
+                   cut=1)
+        src.marker(MARK_EOF, 0, 0)
+        src.symbol(90, cons_of, 0, 9, SLOT_DATA, 0, h_scale, 25.0)
+        cfg.hold_noise = 0
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.5))
+        cfg.ready_pct = 50
+    elif name == "ideal":
+        cfg.n_seg[0] = 3
+        cfg.seg[0] = [(0, QPSK, 0, 0), (100, QAM256, 0, 0), (300, QAM64, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        h = complex(3000, -2500)
+        for sym in range(2):
+            src.symbol(200, cons_of, sym, 1, SLOT_DATA, sym * 200, h_scale, None,
+                       h_fixed=h)
+        cfg.hold_noise = 1
+        cfg.noise_var = 1
+        cfg.cell_form = 1
+        cfg.ready_pct = 80
+    elif name == "rate":
+        # sink always ready and cells back to back
+        cfg.n_seg[0] = 2
+        cfg.seg[0] = [(0, QPSK, 0, 0), (1000, QAM256, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        for sym in range(2):
+            src.symbol(1000, cons_of, sym, 0, SLOT_DATA, sym * 1000, h_scale, 25.0,
+                       gap_max=0)
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.5))
+        cfg.ready_pct = 100
+        cfg.min_rate = 0.25
+    elif name == "reset":
+        cfg.n_seg[0] = 1
+        cfg.seg[0] = [(0, QAM64, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        src.symbol(200, cons_of, 0, 2, SLOT_DATA, 0, h_scale, 25.0)
+        src.symbol(200, cons_of, 1, 2, SLOT_DATA, 200, h_scale, 25.0)
+        first = len(src.cells)
+        src.symbol(200, cons_of, 0, 3, SLOT_DATA, 0, h_scale, 25.0)
+        src.symbol(200, cons_of, 1, 3, SLOT_DATA, 200, h_scale, 25.0)
+        src.cells[first]["reset"] = 1
+        # reset lands in mid-traffic of the second symbol
+        src.cells[300]["reset"] = 2
+        cfg.hold_noise = 0
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.5))
+        cfg.ready_pct = 70
+    elif name == "walk":
+        # full table with a count above it, cells before the first entry,
+        # empty and invalid entries, a rotated entry, a mid-frame commit
+        starts = [30, 60, 60, 90, 130, 131, 170, 200, 240, 240, 260, 300, 330, 360, 400, 430]
+        kinds = [QPSK, QAM16, QAM64, 7, QAM256, BPSK, QAM64, QPSK, QAM16, QAM16, 6,
+                 QAM256, QPSK, QAM64, QAM16, QAM256]
+        cfg.n_seg[1] = 20
+        cfg.seg[1] = [(st, k, int(i == 4), 96) for i, (st, k) in enumerate(zip(starts, kinds))]
+        cfg.n_seg[0] = 0
+        cfg.l1pre_cells = 50
+        table = segment_lookup(cfg, 1)
+
+        def p2_default(index):
+            return BPSK if index < 50 else CELL
+        src.symbol(120, p2_default, 0, 6, SLOT_P2, 0, h_scale, 25.0, bank=1, bank_valid=0)
+        for sym in range(1, 5):
+            src.symbol(120, table, sym, 6, SLOT_DATA, sym * 120, h_scale, 25.0, bank=1)
+        src.symbol(60, segment_lookup(cfg, 0), 5, 6, SLOT_FC, 600, h_scale, 25.0, bank=0)
+        src.symbol(100, table, 0, 7, SLOT_DATA, 0, h_scale, 25.0, bank=1)
+        src.symbol(100, table, 1, 7, SLOT_DATA, 350, h_scale, 25.0, bank=1)
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.5))
+        cfg.ready_pct = 90
+    elif name == "fade":
+        # deep fades down to a twentieth of the mean channel
+        cfg.n_seg[0] = 3
+        cfg.seg[0] = [(0, QPSK, 0, 0), (400, QAM16, 0, 0), (800, QAM256, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        fade_scale = 1024.0
+        for sym in range(6):
+            sigma2 = src.symbol(200, cons_of, sym, 0, SLOT_DATA, sym * 200, fade_scale, 25.0,
+                                fade_min=0.05)
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(sigma2))
+        cfg.ready_pct = 70
+    elif name == "bulk":
+        # many 256QAM cells at the SFN use-case SNR for the sign statistic
+        cfg.n_seg[0] = 1
+        cfg.seg[0] = [(0, QAM256, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        for sym in range(8):
+            src.symbol(2500, cons_of, sym, 0, SLOT_DATA, sym * 2500, h_scale, 25.0)
+        cfg.hold_noise = 0
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.5))
+        cfg.ready_pct = 70
+    elif name == "extreme":
+        # full-scale and zero channels and cells, zero and huge noise variance
+        cfg.n_seg[0] = 5
+        cfg.seg[0] = [(0, BPSK, 0, 0), (12, QPSK, 0, 0), (24, QAM16, 0, 0), (36, QAM64, 0, 0),
+                      (48, QAM256, 0, 0)]
+        corners = [-32768, -32767, -1, 0, 1, 32767]
+        rng = src.rng
+        for sym in range(2):
+            for i in range(60):
+                src.cells.append(dict(
+                    re=int(rng.choice(corners)), im=int(rng.choice(corners)),
+                    h_re=int(rng.choice(corners)), h_im=int(rng.choice(corners)),
+                    phase=int(rng.integers(0, 65536)), car=i, sos=int(i == 0), eos=int(i == 59),
+                    mark=MARK_NONE, slot=SLOT_DATA, sym=sym, frame=0, bank=0, bank_valid=1,
+                    cell_base=0, gap=int(rng.integers(0, 3)), reset=0))
+        cfg.hold_noise = 1
+        cfg.noise_var = 0
+        cfg.noise_change = (60, 2 ** 31 - 1)
+        cfg.ready_pct = 50
+        # saturated CSI on cells far below one level step, no sign statistic
+        cfg.min_agree = 0.0
+    elif name.startswith("random"):
+        random_case(cfg, src)
+    else:
+        raise SystemExit(f"unknown case {name}")
+
+    cfg.write(out / "cfg.txt")
+    write_cells(out / "cells.txt", src.cells)
+
+
+# =============================================================================
+# Expected stream
+# =============================================================================
+def expected(cfg, cells, first_line=0):
+    """Expected beats and symbol reports for the cells after the last reset."""
+    beats = []
+    reports = []
+    s2 = float(cfg.noise_var)
+    measured = False
+    open_symbol = False
+    last_tags = None
+    acc = None
+    next_index = 0
+
+    def new_acc():
+        return {"err": 0.0, "sig": 0.0, "noise": 0.0, "cells": 0}
+
+    acc = new_acc()
+
+    def close(tags):
+        nonlocal s2, measured, acc
+        reports.append(dict(err=acc["err"], sig=acc["sig"], cells=acc["cells"],
+                            sym=tags["sym"], frame=tags["frame"],
+                            noise=acc["noise"] / max(1, acc["cells"])))
+        if cfg.hold_noise:
+            s2 = float(cfg.noise_var)
+        elif acc["cells"] > 0:
+            s2 = acc["noise"] / acc["cells"]
+            measured = True
+        elif not measured:
+            s2 = float(cfg.noise_var)
+        acc = new_acc()
+
+    for line, c in enumerate(cells, start=first_line):
+        if cfg.noise_change and line == cfg.noise_change[0]:
+            cfg.noise_var = cfg.noise_change[1]
+            if cfg.hold_noise or not measured:
+                s2 = float(cfg.noise_var)
+        if c["mark"] != MARK_NONE:
+            if open_symbol:
+                beats.append(dict(kind="close", tags=last_tags, pair=0, last=1))
+                close(last_tags)
+            open_symbol = False
+            continue
+        index = c["cell_base"] if c["sos"] else next_index
+        next_index = index + 1
+        if not c["bank_valid"]:
+            cons = BPSK if (c["slot"] == SLOT_P2 and index < cfg.l1pre_cells) else CELL
+        else:
+            cons = segment_lookup(cfg, c["bank"])(index)
+        form = cfg.cell_form or cons == CELL
+        tags = dict(car=c["car"], sym=c["sym"], frame=c["frame"], slot=c["slot"])
+        last_tags = tags
+        open_symbol = not c["eos"]
+
+        r = complex(c["re"], c["im"]) * np.exp(-2j * np.pi * c["phase"] / 65536.0)
+        h = complex(c["h_re"], c["h_im"])
+        a = abs(h) ** 2
+        s2_eff = s2 if s2 > 0 else 1.0
+        y = np.conj(h) * r / (a + s2_eff) if a + s2_eff > 0 else 0j
+        z = r / h if a > 0 else 0j
+        csi = min(a / s2_eff, CSI_MAX)
+        info = dict(cons=cons, y=y, z=z, csi=csi, h=a, tags=tags)
+        if cons in DIM_BITS:
+            xh = hard_point(z, cons)
+            y_sat = complex(max(-8.0, min(Y_MAX, y.real)), max(-8.0, min(Y_MAX, y.imag)))
+            acc["err"] += abs(y_sat - xh) ** 2
+            acc["sig"] += abs(xh) ** 2
+            acc["noise"] += abs(r - h * xh) ** 2
+            acc["cells"] += 1
+        if form:
+            beats.append(dict(kind="cell", pair=0, last=c["eos"], **info))
+        else:
+            llrs = maxlog(z, csi, cons)
+            k = DIM_BITS[cons]
+            for p in range(k):
+                li = llrs[2 * p] if cons != BPSK else llrs[0]
+                lq = llrs[2 * p + 1] if cons != BPSK else None
+                beats.append(dict(kind="llr", pair=p, last=int(c["eos"] and p == k - 1),
+                                  llr_i=li, llr_q=lq, **info))
+        if c["eos"]:
+            close(tags)
+    return beats, reports
+
+
+# =============================================================================
+# Checker
+# =============================================================================
+def read_out(path):
+    beats, reports, resets = [], [], 0
+    for line in pathlib.Path(path).read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "R":
+            beats, reports = [], []
+            resets += 1
+        elif words[0] == "B":
+            keys = ["llr_i", "llr_q", "csi", "car", "sym", "frame", "slot", "pair",
+                    "form", "erased", "aborted", "last"]
+            beats.append(dict(zip(keys, map(int, words[1:]))))
+        elif words[0] == "E":
+            keys = ["err", "sig", "cells", "sym", "frame"]
+            reports.append(dict(zip(keys, map(int, words[1:]))))
+        elif words[0] == "S":
+            pass
+    return beats, reports, resets
+
+
+def llr_bound(ref, csi):
+    return abs(ref) / 64.0 + csi / 64.0 + 0.125
+
+
+def check(outdir):
+    out = pathlib.Path(outdir)
+    cfg = Cfg.read(out / "cfg.txt")
+    cells = read_cells(out / "cells.txt")
+    starts = [i for i, c in enumerate(cells) if c["reset"] == 1]
+    first_line = starts[-1] if starts else 0
+    want, want_reports = expected(cfg, cells[first_line:], first_line)
+    got, got_reports, resets = read_out(out / "out.txt")
+    errors = []
+
+    def fail(msg):
+        if len(errors) < 20:
+            print("FAIL", msg)
+        errors.append(msg)
+
+    if starts and resets == 0:
+        fail("reset case saw no reset")
+    if len(got) != len(want):
+        fail(f"beat count {len(got)}, expected {len(want)}")
+
+    bits = 0
+    bit_agree = 0
+    cells_total = 0
+    cells_agree = 0
+    cell_ok = True
+    worst = 0.0
+    bound_checked = 0
+    for n, (g, w) in enumerate(zip(got, want)):
+        where = f"beat {n} car {w['tags']['car']} sym {w['tags']['sym']}"
+        for key in ("car", "sym", "frame", "slot"):
+            if g[key] != w["tags"][key]:
+                fail(f"{where}: {key} {g[key]} expected {w['tags'][key]}")
+        if g["pair"] != w["pair"] or g["last"] != w["last"] or g["aborted"] != 0:
+            fail(f"{where}: pair/last/aborted {g['pair']}/{g['last']}/{g['aborted']}"
+                 f" expected {w['pair']}/{w['last']}/0")
+        if g["form"] != int(w["kind"] == "cell") or g["erased"] != int(w["kind"] == "close"):
+            fail(f"{where}: form/erased {g['form']}/{g['erased']} for {w['kind']}")
+            continue
+        if w["kind"] == "close":
+            if g["llr_i"] or g["llr_q"] or g["csi"]:
+                fail(f"{where}: closing beat not zero")
+            continue
+
+        csi_ref = w["csi"] * CSI_SCALE
+        csi_tol = 1.0 + csi_ref * (2.0 ** -12 if cfg.hold_noise else 2.0 ** -9)
+        if csi_ref >= 65535:
+            if g["csi"] != 65535:
+                fail(f"{where}: csi {g['csi']} expected saturation")
+        elif abs(g["csi"] - csi_ref) > csi_tol:
+            fail(f"{where}: csi {g['csi']} expected {csi_ref:.2f}")
+
+        if w["kind"] == "cell":
+            h = math.sqrt(w["h"])
+            for got_v, ref in ((g["llr_i"], w["y"].real), (g["llr_q"], w["y"].imag)):
+                if abs(ref) >= 7.99:
+                    continue
+                tol = 2.0 ** -12 + 2.0 ** -16 * abs(ref) + 0.25 / h
+                if abs(got_v / Y_SCALE - ref) > tol:
+                    fail(f"{where}: equalized {got_v / Y_SCALE:.5f} expected {ref:.5f}")
+            continue
+
+        # soft bits
+        if w["pair"] == 0:
+            if n > 0:
+                cells_total += 1
+                cells_agree += int(cell_ok)
+            cell_ok = True
+        scale = math.sqrt(ENERGY[w["cons"]])
+        in_range = max(abs(w["z"].real), abs(w["z"].imag)) * scale < 127.0
+        checked_bound = in_range and math.sqrt(w["h"]) >= 256.0
+        pairs = [(g["llr_i"], w["llr_i"])]
+        if w["llr_q"] is None:
+            if g["llr_q"] != 0:
+                fail(f"{where}: BPSK llr_q {g['llr_q']}")
+        else:
+            pairs.append((g["llr_q"], w["llr_q"]))
+        for got_v, ref in pairs:
+            ref_clip = max(-LLR_MAX * LLR_LSB, min(LLR_MAX * LLR_LSB, ref))
+            value = got_v * LLR_LSB
+            bound = llr_bound(ref_clip, w["csi"])
+            bits += 1
+            agree = (value * ref_clip > 0) or (value == 0 and abs(ref_clip) < LLR_LSB / 2)
+            bit_agree += int(agree)
+            cell_ok = cell_ok and agree
+            if checked_bound:
+                bound_checked += 1
+                excess = abs(value - ref_clip) / bound
+                worst = max(worst, excess)
+                if excess > 1.0:
+                    fail(f"{where}: llr {value:.3f} expected {ref_clip:.3f} "
+                         f"(bound {bound:.3f}, {w['cons']})")
+    if bits:
+        cells_total += 1
+        cells_agree += int(cell_ok)
+
+    # symbol reports
+    if len(got_reports) != len(want_reports):
+        fail(f"report count {len(got_reports)}, expected {len(want_reports)}")
+    for n, (g, w) in enumerate(zip(got_reports, want_reports)):
+        where = f"report {n} sym {w['sym']} frame {w['frame']}"
+        if g["cells"] != w["cells"] or g["sym"] != w["sym"] or g["frame"] != w["frame"]:
+            fail(f"{where}: cells/sym/frame {g['cells']}/{g['sym']}/{g['frame']}")
+        err_ref = min(w["err"] * POWER_SCALE, POWER_MAX)
+        sig_ref = min(w["sig"] * POWER_SCALE, POWER_MAX)
+        if abs(g["err"] - err_ref) > 0.02 * err_ref + w["cells"]:
+            fail(f"{where}: err {g['err']} expected {err_ref:.0f}")
+        if abs(g["sig"] - sig_ref) > 2.0 ** -9 * sig_ref + w["cells"]:
+            fail(f"{where}: sig {g['sig']} expected {sig_ref:.0f}")
+
+    agreement = cells_agree / cells_total if cells_total else 1.0
+    print(f"{out.name}: {len(got)} beats, {len(got_reports)} reports, "
+          f"{bits} soft bits, sign agreement {100.0 * agreement:.3f}% of "
+          f"{cells_total} cells and {100.0 * bit_agree / max(1, bits):.3f}% of bits, "
+          f"worst llr error {worst:.3f} of bound over {bound_checked} bits")
+    if cells_total and agreement < cfg.min_agree:
+        fail(f"sign agreement {agreement:.5f} below {cfg.min_agree}")
+
+    rate = None
+    latency = None
+    for line in (out / "out.txt").read_text().splitlines():
+        if line.startswith("S "):
+            _, cells_in, clocks, first = line.split()
+            rate = int(cells_in) / max(1, int(clocks))
+            latency = int(first)
+    if latency is None:
+        fail("no statistics line")
+    elif not starts and latency > LATENCY_MAX:
+        fail(f"first beat {latency} clocks after the first cell, above {LATENCY_MAX}")
+    if cfg.min_rate > 0:
+        if rate is None or rate < cfg.min_rate:
+            fail(f"input rate {rate} cells per clock below {cfg.min_rate}")
+        else:
+            print(f"{out.name}: input rate {rate:.3f} cells per clock")
+    if errors:
+        print(f"{out.name}: FAIL, {len(errors)} mismatches")
+        return 1
+    print(f"{out.name}: PASS")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=["gen", "check"])
+    parser.add_argument("case_dir")
+    parser.add_argument("--case")
+    args = parser.parse_args()
+    if args.command == "gen":
+        gen_case(args.case, args.case_dir)
+        return 0
+    return check(args.case_dir)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

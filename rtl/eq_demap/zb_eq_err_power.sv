@@ -1,0 +1,362 @@
+// =============================================================================
+// zb_eq_err_power.sv : symbol error power and noise variance
+// =============================================================================
+
+module zb_eq_err_power
+  import zb_pkg::*;
+  import zb_eq_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         hold_noise_i,
+    input  logic        [      PowW-1:0] cfg_noise_var_i,
+    // no symbol open and no cell presented
+    input  logic                         quiet_i,
+    // equalized cell
+    input  logic                         in_valid_i,
+    input  zb_const_e                    in_cons_i,
+    input  logic                         in_close_i,       // last cell or closing beat
+    input  logic                         in_empty_i,       // closing beat, no cell
+    input  logic        [      SymW-1:0] in_sym_idx_i,
+    input  logic        [      FrmW-1:0] in_frame_idx_i,
+    input  logic signed [        YW-1:0] in_y_re_i,
+    input  logic signed [        YW-1:0] in_y_im_i,
+    input  logic signed [    LevelW-1:0] in_level_re_i,
+    input  logic signed [    LevelW-1:0] in_level_im_i,
+    input  logic signed [      RotW-1:0] in_re_i,
+    input  logic signed [      RotW-1:0] in_im_i,
+    input  logic signed [        HW-1:0] in_h_re_i,
+    input  logic signed [        HW-1:0] in_h_im_i,
+    // symbol report
+    output logic                         err_valid_o,
+    output zb_err_t                      err_o,
+    // noise for the next symbol
+    output logic        [      PowW-1:0] noise_var_o,
+    output logic        [RecipMantW-1:0] noise_mant_o,
+    output logic        [ RecipExpW-1:0] noise_exp_o,
+    output logic                         busy_o,
+    output logic                         done_o
+);
+
+  `include "zb_assert.svh"
+
+  localparam int Stages = 3;  // terms are final in stage 3
+  localparam int YAlign = XhFracW - YFracW;
+  localparam int DyW = YW + YAlign + 1;
+  localparam int PowerShift = 2 * XhFracW - PowerTermFracW;
+  localparam int TermW = 2 * DyW + 1 - PowerShift;
+  localparam int HxFullW = HW + XhW + 1;
+  localparam int HxShift = XhFracW - RotFracW;
+  localparam int HxW = HxFullW - HxShift;
+  localparam int DiffW = HxW + 1;
+  localparam int SquareW = 2 * DiffW + 1;
+  localparam int NoiseShift = 2 * RotFracW;
+  localparam int NoiseTermW = SquareW - NoiseShift;
+  localparam int MeanFullW = NoiseAccW + RecipMantW;
+
+  typedef enum logic [2:0] {
+    ST_IDLE   = 3'd0,
+    ST_SELECT = 3'd1,
+    ST_COUNT  = 3'd2,
+    ST_MEAN   = 3'd3,
+    ST_START  = 3'd4,
+    ST_NOISE  = 3'd5
+  } state_e;
+
+  typedef struct packed {
+    logic            decided;
+    logic            close;
+    logic [SymW-1:0] sym_idx;
+    logic [FrmW-1:0] frame_idx;
+  } mark_t;
+
+  logic        [    Stages-1:0] valid_q;
+  mark_t                        mark_q         [Stages];
+
+  // stage 1
+  logic        [LevelStepW-1:0] step;
+  logic signed [       XhW-1:0] xh_re_q;
+  logic signed [       XhW-1:0] xh_im_q;
+  logic signed [        YW-1:0] y_re_q;
+  logic signed [        YW-1:0] y_im_q;
+  logic signed [      RotW-1:0] re_q           [   1:2];
+  logic signed [      RotW-1:0] im_q           [   1:2];
+  logic signed [        HW-1:0] h_re_q;
+  logic signed [        HW-1:0] h_im_q;
+
+  // stage 2
+  logic signed [       DyW-1:0] dy_re;
+  logic signed [       DyW-1:0] dy_im;
+  logic signed [   HxFullW-1:0] hx_re_full;
+  logic signed [   HxFullW-1:0] hx_im_full;
+  logic        [     TermW-1:0] err_term_q     [   2:3];
+  logic        [     TermW-1:0] sig_term_q     [   2:3];
+  logic signed [       HxW-1:0] hx_re_q;
+  logic signed [       HxW-1:0] hx_im_q;
+
+  // stage 3
+  logic signed [     DiffW-1:0] d_re;
+  logic signed [     DiffW-1:0] d_im;
+  logic        [   SquareW-1:0] d_square;
+  logic        [NoiseTermW-1:0] noise_term_q;
+
+  // stage 4, sums
+  logic        [        PowW:0] err_next;
+  logic        [        PowW:0] sig_next;
+  logic        [   NoiseAccW:0] noise_next;
+  logic        [    CountW-1:0] count_next;
+  logic        [      PowW-1:0] err_acc_q;
+  logic        [      PowW-1:0] sig_acc_q;
+  logic        [ NoiseAccW-1:0] noise_acc_q;
+  logic        [    CountW-1:0] count_acc_q;
+
+  // noise sequencer
+  state_e                       state_q;
+  logic        [ NoiseAccW-1:0] noise_total_q;
+  logic        [    CountW-1:0] count_total_q;
+  logic                         measured_q;
+  logic        [      PowW-1:0] noise_var_q;
+  logic        [RecipMantW-1:0] noise_mant_q;
+  logic        [ RecipExpW-1:0] noise_exp_q;
+  logic        [ MeanFullW-1:0] mean_full_q;
+  logic        [ RecipExpW-1:0] mean_exp_q;
+  logic        [   MeanFullW:0] mean_shifted;
+  logic                         recip_in_valid;
+  logic        [  RecipInW-1:0] recip_in_value;
+  logic                         recip_valid;
+  logic        [RecipMantW-1:0] recip_mant;
+  logic        [ RecipExpW-1:0] recip_exp;
+  logic                         use_count;
+  logic                         close;
+  logic                         reselect;
+
+  function automatic logic [TermW-1:0] power_term(input logic signed [DyW-1:0] re,
+                                                  input logic signed [DyW-1:0] im);
+    logic [2*DyW:0] power;
+    power = (2 * DyW + 1)'((2 * DyW)'(re) * (2 * DyW)'(re) + (2 * DyW)'(im) * (2 * DyW)'(im));
+    return TermW'((power + (2 * DyW + 1)'(1 << (PowerShift - 1))) >> PowerShift);
+  endfunction
+
+  // ===========================================================================
+  // Valid and markers
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], in_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mark_q[0] <= '{
+        decided: decided(in_cons_i) && !in_empty_i,
+        close: in_close_i,
+        sym_idx: in_sym_idx_i,
+        frame_idx: in_frame_idx_i
+    };
+    for (int i = 1; i < Stages; i++) begin
+      mark_q[i] <= mark_q[i-1];
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: hard point
+  // ===========================================================================
+  assign step = level_step(in_cons_i);
+
+  always_ff @(posedge clk_i) begin
+    xh_re_q <= XhW'(in_level_re_i) * $signed(XhW'(step));
+    xh_im_q <= XhW'(in_level_im_i) * $signed(XhW'(step));
+    y_re_q  <= in_y_re_i;
+    y_im_q  <= in_y_im_i;
+    re_q[1] <= in_re_i;
+    im_q[1] <= in_im_i;
+    h_re_q  <= in_h_re_i;
+    h_im_q  <= in_h_im_i;
+  end
+
+  // ===========================================================================
+  // Stage 2: error and signal terms, channel times hard point
+  // ===========================================================================
+  assign dy_re = (DyW'(y_re_q) <<< YAlign) - DyW'(xh_re_q);
+  assign dy_im = (DyW'(y_im_q) <<< YAlign) - DyW'(xh_im_q);
+  assign hx_re_full = HxFullW'(h_re_q) * HxFullW'(xh_re_q) - HxFullW'(h_im_q) * HxFullW'(xh_im_q)
+                    + HxFullW'(1 << (HxShift - 1));
+  assign hx_im_full = HxFullW'(h_re_q) * HxFullW'(xh_im_q) + HxFullW'(h_im_q) * HxFullW'(xh_re_q)
+                    + HxFullW'(1 << (HxShift - 1));
+
+  always_ff @(posedge clk_i) begin
+    err_term_q[2] <= power_term(dy_re, dy_im);
+    sig_term_q[2] <= power_term(DyW'(xh_re_q), DyW'(xh_im_q));
+    hx_re_q       <= HxW'(hx_re_full >>> HxShift);
+    hx_im_q       <= HxW'(hx_im_full >>> HxShift);
+    re_q[2]       <= re_q[1];
+    im_q[2]       <= im_q[1];
+  end
+
+  // ===========================================================================
+  // Stage 3: noise term
+  // ===========================================================================
+  assign d_re = DiffW'(re_q[2]) - DiffW'(hx_re_q);
+  assign d_im = DiffW'(im_q[2]) - DiffW'(hx_im_q);
+  assign d_square = SquareW'(d_re) * SquareW'(d_re) + SquareW'(d_im) * SquareW'(d_im)
+                  + SquareW'(1 << (NoiseShift - 1));
+
+  always_ff @(posedge clk_i) begin
+    noise_term_q  <= NoiseTermW'(d_square >> NoiseShift);
+    err_term_q[3] <= err_term_q[2];
+    sig_term_q[3] <= sig_term_q[2];
+  end
+
+  // ===========================================================================
+  // Stage 4: symbol sums
+  // ===========================================================================
+  assign close = valid_q[Stages-1] && mark_q[Stages-1].close;
+
+  always_comb begin
+    err_next   = (PowW + 1)'(err_acc_q);
+    sig_next   = (PowW + 1)'(sig_acc_q);
+    noise_next = (NoiseAccW + 1)'(noise_acc_q);
+    count_next = count_acc_q;
+    if (valid_q[Stages-1] && mark_q[Stages-1].decided) begin
+      err_next   = err_next + (PowW + 1)'(err_term_q[3]);
+      sig_next   = sig_next + (PowW + 1)'(sig_term_q[3]);
+      noise_next = noise_next + (NoiseAccW + 1)'(noise_term_q);
+      count_next = count_next + 1'b1;
+    end
+    if (err_next[PowW]) begin
+      err_next = {1'b0, {PowW{1'b1}}};
+    end
+    if (sig_next[PowW]) begin
+      sig_next = {1'b0, {PowW{1'b1}}};
+    end
+    if (noise_next[NoiseAccW]) begin
+      noise_next = {1'b0, {NoiseAccW{1'b1}}};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_acc_q     <= '0;
+      sig_acc_q     <= '0;
+      noise_acc_q   <= '0;
+      count_acc_q   <= '0;
+      err_valid_o   <= 1'b0;
+      err_o         <= '0;
+      noise_total_q <= '0;
+      count_total_q <= '0;
+    end else begin
+      err_valid_o <= close;
+      if (close) begin
+        err_acc_q       <= '0;
+        sig_acc_q       <= '0;
+        noise_acc_q     <= '0;
+        count_acc_q     <= '0;
+        err_o.err       <= err_next[PowW-1:0];
+        err_o.sig       <= sig_next[PowW-1:0];
+        err_o.cells     <= count_next;
+        err_o.sym_idx   <= mark_q[Stages-1].sym_idx;
+        err_o.frame_idx <= mark_q[Stages-1].frame_idx;
+        noise_total_q   <= noise_next[NoiseAccW-1:0];
+        count_total_q   <= count_next;
+      end else begin
+        err_acc_q   <= err_next[PowW-1:0];
+        sig_acc_q   <= sig_next[PowW-1:0];
+        noise_acc_q <= noise_next[NoiseAccW-1:0];
+        count_acc_q <= count_next;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Noise sequencer
+  // ===========================================================================
+  // Between symbols a changed host value is taken at once while the host
+  // value is in use, so the first symbol never runs on a stale register.
+  assign reselect = quiet_i && (hold_noise_i || !measured_q) && (cfg_noise_var_i != noise_var_q);
+  assign use_count = !hold_noise_i && (count_total_q != '0);
+  assign recip_in_valid = (state_q == ST_SELECT && use_count) || (state_q == ST_START);
+  assign recip_in_value = (state_q == ST_SELECT) ? RecipInW'(count_total_q) : noise_var_q;
+
+  zb_recip u_recip (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (recip_in_valid),
+      .in_value_i (recip_in_value),
+      .out_valid_o(recip_valid),
+      .out_mant_o (recip_mant),
+      .out_exp_o  (recip_exp)
+  );
+
+  assign mean_shifted = ((MeanFullW + 1)'(mean_full_q)
+                      + ((MeanFullW + 1)'(1) << (RecipMantW + int'(mean_exp_q) - 1)))
+                      >> (RecipMantW + int'(mean_exp_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= ST_SELECT;
+      measured_q   <= 1'b0;
+      noise_var_q  <= '0;
+      noise_mant_q <= '0;
+      noise_exp_q  <= '0;
+      mean_full_q  <= '0;
+      mean_exp_q   <= '0;
+      done_o       <= 1'b0;
+    end else begin
+      done_o <= 1'b0;
+      case (state_q)
+        ST_IDLE: begin
+          if (close || reselect) begin
+            state_q <= ST_SELECT;
+          end
+        end
+        ST_SELECT: begin
+          if (use_count) begin
+            state_q <= ST_COUNT;
+          end else begin
+            if (hold_noise_i || !measured_q) begin
+              noise_var_q <= cfg_noise_var_i;
+            end
+            state_q <= ST_START;
+          end
+        end
+        ST_COUNT: begin
+          if (recip_valid) begin
+            mean_full_q <= MeanFullW'(noise_total_q) * MeanFullW'(recip_mant);
+            mean_exp_q  <= recip_exp;
+            state_q     <= ST_MEAN;
+          end
+        end
+        ST_MEAN: begin
+          noise_var_q <= (mean_shifted > (MeanFullW + 1)'({PowW{1'b1}})) ? {PowW{1'b1}} :
+              mean_shifted[PowW-1:0];
+          measured_q <= 1'b1;
+          state_q <= ST_START;
+        end
+        ST_START: begin
+          state_q <= ST_NOISE;
+        end
+        ST_NOISE: begin
+          if (recip_valid) begin
+            noise_mant_q <= recip_mant;
+            noise_exp_q  <= recip_exp;
+            done_o       <= 1'b1;
+            state_q      <= ST_IDLE;
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign busy_o       = (state_q != ST_IDLE);
+  assign noise_var_o  = noise_var_q;
+  assign noise_mant_o = noise_mant_q;
+  assign noise_exp_o  = noise_exp_q;
+
+  `ZB_ASSERT_NEVER(err_power_close_busy, close && busy_o)
+  `ZB_ASSERT_NEVER(err_power_cell_busy, in_valid_i && state_q inside {ST_COUNT, ST_MEAN})
+  `ZB_ASSERT_KNOWN(err_power_valid_known, err_valid_o)
+
+endmodule

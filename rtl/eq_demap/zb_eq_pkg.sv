@@ -1,0 +1,125 @@
+// =============================================================================
+// zb_eq_pkg.sv : equalizer and demapper widths, records and constants
+// =============================================================================
+
+package zb_eq_pkg;
+
+  import zb_pkg::*;
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+  localparam int RecipInW = 32;
+  localparam int RecipMantW = 18;
+  localparam int RecipExpW = 5;
+  localparam int RotW = FdW + 5;  // derotated cell, 4 fractional bits
+  localparam int RotFracW = 4;
+  localparam int ProdW = RotW + HW + 1;  // conj(H) r', 4 fractional bits
+  localparam int YW = 16;  // MMSE point, 12 fractional bits
+  localparam int YFracW = 12;
+  localparam int UW = 22;  // level grid, 14 fractional bits
+  localparam int UFracW = 14;
+  localparam int KW = 20;  // 1/|H|^2 mantissa times sqrt(E)
+  localparam int CsiIntW = 26;  // CSI, 10 fractional bits
+  localparam int CsiIntFracW = 10;
+  localparam int CsiOutFracW = 4;
+  localparam int WW = 30;  // CSI / E, 14 fractional bits
+  localparam int WFracW = 14;
+  localparam int DW = 25;  // distance difference, 10 fractional bits
+  localparam int DFracW = 10;
+  localparam int LevelW = 5;  // odd level, +-15
+  localparam int SqrtEW = 16;  // sqrt(E), 12 fractional bits
+  localparam int SqrtEFracW = 12;
+  localparam int InvEW = 21;  // 1/E, 20 fractional bits
+  localparam int InvEFracW = 20;
+  localparam int LevelStepW = 17;  // 1/sqrt(E), 16 fractional bits
+  localparam int XhW = 19;  // hard point component, 16 fractional bits
+  localparam int XhFracW = 16;
+  localparam int PowerTermFracW = 16;
+  localparam int NoiseAccW = 52;
+  localparam int CountW = 16;
+  localparam int FoldMax = 4;
+  localparam int PairW = 2;
+
+  localparam int CellFifoDepth = 8;
+  localparam int BeatFifoDepth = 8;
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+  typedef struct packed {
+    logic [CarW-1:0] car;
+    logic [SymW-1:0] sym_idx;
+    logic [FrmW-1:0] frame_idx;
+    zb_slot_e        slot;
+    zb_const_e       cons;       // decision constellation, CONST_CELL if none
+    logic            form;       // leaves as an equalized cell
+    logic            rotated;
+    logic            eos;
+    logic            close;      // closing beat of a cut symbol, no cell
+  } zb_eq_tag_t;
+
+  typedef struct packed {
+    zb_eq_tag_t           tag;
+    logic signed [YW-1:0] y_re;
+    logic signed [YW-1:0] y_im;
+    logic signed [UW-1:0] u_re;
+    logic signed [UW-1:0] u_im;
+    logic [WW-1:0]        w;
+    logic [CsiW-1:0]      csi;
+  } zb_eq_cell_t;
+
+  typedef struct packed {
+    zb_out_data_t data;
+    zb_out_user_t user;
+    logic         last;
+  } zb_eq_beat_t;
+
+  // ===========================================================================
+  // Constellation constants
+  // ===========================================================================
+  function automatic logic decided(zb_const_e cons);
+    return cons inside {CONST_BPSK, CONST_QPSK, CONST_16QAM, CONST_64QAM, CONST_256QAM};
+  endfunction
+
+  // bits per dimension
+  function automatic logic [2:0] dim_bits(zb_const_e cons);
+    case (cons)
+      CONST_16QAM:  return 3'd2;
+      CONST_64QAM:  return 3'd3;
+      CONST_256QAM: return 3'd4;
+      default:      return 3'd1;
+    endcase
+  endfunction
+
+  function automatic logic [SqrtEW-1:0] sqrt_e(zb_const_e cons);
+    case (cons)
+      CONST_QPSK:   return SqrtEW'(5793);
+      CONST_16QAM:  return SqrtEW'(12953);
+      CONST_64QAM:  return SqrtEW'(26545);
+      CONST_256QAM: return SqrtEW'(53405);
+      default:      return SqrtEW'(4096);
+    endcase
+  endfunction
+
+  function automatic logic [InvEW-1:0] inv_e(zb_const_e cons);
+    case (cons)
+      CONST_QPSK:   return InvEW'(524288);
+      CONST_16QAM:  return InvEW'(104858);
+      CONST_64QAM:  return InvEW'(24966);
+      CONST_256QAM: return InvEW'(6168);
+      default:      return InvEW'(1048576);
+    endcase
+  endfunction
+
+  function automatic logic [LevelStepW-1:0] level_step(zb_const_e cons);
+    case (cons)
+      CONST_QPSK:   return LevelStepW'(46341);
+      CONST_16QAM:  return LevelStepW'(20724);
+      CONST_64QAM:  return LevelStepW'(10112);
+      CONST_256QAM: return LevelStepW'(5026);
+      default:      return LevelStepW'(65536);
+    endcase
+  endfunction
+
+endpackage

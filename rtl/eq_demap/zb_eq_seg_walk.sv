@@ -1,0 +1,126 @@
+// =============================================================================
+// zb_eq_seg_walk.sv : frame cell index and segment table walk
+// =============================================================================
+
+module zb_eq_seg_walk
+  import zb_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    // Only the segment fields of the configuration and the descriptor are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  zb_cfg_t       cfg_i,
+    // presented cell and its acceptance
+    input  logic          cell_valid_i,
+    input  zb_cell_beat_t cell_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          accept_i,
+    // segment of the presented cell
+    output logic          settled_o,
+    output zb_const_e     cons_o,
+    output logic          form_o,
+    output logic          rotated_o
+);
+
+  `include "zb_assert.svh"
+
+  localparam int SegIdxW = $clog2(SegMax);
+  localparam int SegCountW = $clog2(SegMax + 1);
+
+  typedef struct packed {
+    logic [FrmW-1:0] frame_idx;
+    logic            bank;
+    logic            bank_valid;
+  } walk_key_t;
+
+  logic                      marker;
+  logic      [    CellW-1:0] index;
+  logic      [    CellW-1:0] next_index_q;
+  walk_key_t                 key;
+  walk_key_t                 key_q;
+  logic                      walk_valid_q;
+  logic      [  SegIdxW-1:0] seg_q;
+  logic      [  SegIdxW-1:0] current;
+  logic      [SegCountW-1:0] seg_count;
+  // FEC block length waits for the rotated Q-delay
+  /* verilator lint_off UNUSEDSIGNAL */
+  zb_seg_t                   seg_current;
+  zb_seg_t                   seg_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      has_next;
+  logic                      advance;
+  logic                      restart;
+  zb_const_e                 seg_cons;
+  zb_const_e                 cons;
+
+  assign marker = cell_i.mark != MARK_NONE;
+  assign index = cell_i.sos ? cell_i.desc.cell_base : next_index_q;
+
+  assign key.frame_idx = cell_i.desc.frame_idx;
+  assign key.bank = cell_i.desc.bank;
+  assign key.bank_valid = cell_i.desc.bank_valid;
+
+  // ===========================================================================
+  // Walk
+  // ===========================================================================
+  // a count above the table size is taken as a full table
+  assign seg_count = (cfg_i.bank[cell_i.desc.bank].n_seg > 5'(SegMax)) ?
+      SegCountW'(SegMax) : cfg_i.bank[cell_i.desc.bank].n_seg;
+  assign restart = !walk_valid_q || (key != key_q)
+                 || (index < cfg_i.bank[cell_i.desc.bank].seg[seg_q].start);
+  assign current = restart ? '0 : seg_q;
+  assign seg_current = cfg_i.bank[cell_i.desc.bank].seg[current];
+  assign seg_next = cfg_i.bank[cell_i.desc.bank].seg[current+1'b1];
+  assign has_next = (SegCountW'(current) + 1'b1) < seg_count;
+
+  // one entry per clock, so a zero-length segment costs one idle clock
+  assign advance = cell_valid_i && !marker && cell_i.desc.bank_valid && has_next
+                 && (index >= seg_next.start);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_valid_q <= 1'b0;
+      seg_q        <= '0;
+      key_q        <= '0;
+      next_index_q <= '0;
+    end else if (accept_i && marker) begin
+      walk_valid_q <= 1'b0;
+    end else if (advance) begin
+      walk_valid_q <= 1'b1;
+      seg_q        <= current + 1'b1;
+      key_q        <= key;
+    end else if (accept_i) begin
+      walk_valid_q <= 1'b1;
+      seg_q        <= current;
+      key_q        <= key;
+      next_index_q <= index + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Segment rules
+  // ===========================================================================
+  assign seg_cons = (seg_current.cons > CONST_CELL) ? CONST_CELL : seg_current.cons;
+
+  always_comb begin
+    if (!cell_i.desc.bank_valid) begin
+      if (cell_i.desc.slot == SLOT_P2 && index < CellW'(cfg_i.l1pre_cells)) begin
+        cons = CONST_BPSK;
+      end else begin
+        cons = CONST_CELL;
+      end
+    end else if (seg_count == '0 || index < seg_current.start) begin
+      cons = CONST_CELL;
+    end else begin
+      cons = seg_cons;
+    end
+  end
+
+  assign settled_o = !advance;
+  assign cons_o    = cons;
+  assign form_o    = cfg_i.cell_form || (cons == CONST_CELL);
+  assign rotated_o = cell_i.desc.bank_valid && seg_current.rotated && (cons != CONST_CELL);
+
+  `ZB_ASSERT_NEVER(seg_walk_accept_unsettled, accept_i && advance)
+
+endmodule
