@@ -7,13 +7,18 @@ module zb_pilot_track
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    // only the NCO word and the ratio of the configuration are used
+    /* verilator lint_off UNUSEDSIGNAL */
     input  zb_cfg_t                  cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     tbl_wr_valid_i,
     input  zb_tbl_wr_t               tbl_wr_i,
     // carrier stream tap, never stalls the stream
     input  logic                     fd_valid_i,
     input  logic                     fd_ready_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  zb_fd_beat_t              fd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // differential sums of symbols without continual pilots
     input  logic                     diff_valid_i,
     input  zb_diff_t                 diff_i,
@@ -24,24 +29,88 @@ module zb_pilot_track
     input  logic                     frac_valid_i,
     input  logic signed [PhaseW-1:0] frac_i,
     input  logic                     int_valid_i,
-    input  logic signed [7:0]        int_off_i,
+    input  logic signed [       7:0] int_off_i,
     // slot boundaries
     input  logic                     tick_valid_i,
+    // boundaries matter here, not their descriptors
+    /* verilator lint_off UNUSEDSIGNAL */
     input  zb_tick_t                 tick_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // steering of input conditioning
-    output logic [RatioW-1:0]        ratio_o,
+    output logic        [RatioW-1:0] ratio_o,
     output logic                     ratio_load_o,
-    output logic signed [NcoW-1:0]   nco_freq_o,
+    output logic signed [  NcoW-1:0] nco_freq_o,
     output logic                     nco_load_o
 );
 
-`include "zb_assert.svh"
+  `include "zb_assert.svh"
 
-  assign cpe_valid_o = 1'b0;
-  assign cpe_o = '0;
-  assign ratio_o = '0;
-  assign ratio_load_o = 1'b0;
-  assign nco_freq_o = '0;
-  assign nco_load_o = 1'b0;
+  import zb_pilot_track_pkg::*;
+
+  // ===========================================================================
+  // Continual pilot sum
+  // ===========================================================================
+  logic                    rec_valid;
+  zb_cpe_kind_e            rec_kind;
+  logic         [SeqW-1:0] rec_seq;
+  logic signed  [PowW-1:0] rec_re;
+  logic signed  [PowW-1:0] rec_im;
+
+  zb_cp_sum u_cp_sum (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tbl_wr_valid_i(tbl_wr_valid_i),
+      .tbl_wr_i      (tbl_wr_i),
+      .fd_valid_i    (fd_valid_i),
+      .fd_ready_i    (fd_ready_i),
+      .fd_i          (fd_i),
+      .rec_valid_o   (rec_valid),
+      .rec_kind_o    (rec_kind),
+      .rec_seq_o     (rec_seq),
+      .rec_re_o      (rec_re),
+      .rec_im_o      (rec_im)
+  );
+
+  // ===========================================================================
+  // Common phase
+  // ===========================================================================
+  zb_cpe_phase u_cpe_phase (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rec_valid_i (rec_valid),
+      .rec_kind_i  (rec_kind),
+      .rec_seq_i   (rec_seq),
+      .rec_re_i    (rec_re),
+      .rec_im_i    (rec_im),
+      .diff_valid_i(diff_valid_i),
+      .diff_i      (diff_i),
+      .cpe_valid_o (cpe_valid_o),
+      .cpe_o       (cpe_o)
+  );
+
+  // ===========================================================================
+  // Steering
+  // ===========================================================================
+  zb_loop_steer u_loop_steer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_nco_freq_i(cfg_i.nco_freq),
+      .cfg_ratio_i   (cfg_i.ratio),
+      .frac_valid_i  (frac_valid_i),
+      .frac_i        (frac_i),
+      .int_valid_i   (int_valid_i),
+      .int_off_i     (int_off_i),
+      .tick_valid_i  (tick_valid_i),
+      .ratio_o       (ratio_o),
+      .ratio_load_o  (ratio_load_o),
+      .nco_freq_o    (nco_freq_o),
+      .nco_load_o    (nco_load_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ZB_ASSERT_KNOWN(cpe_valid_known, cpe_valid_o)
+  `ZB_ASSERT_KNOWN(nco_load_known, nco_load_o)
 
 endmodule

@@ -1,0 +1,291 @@
+==============
+Pilot Tracking
+==============
+
+1 Design
+========
+
+Pilot tracking (``zb_pilot_track``) measures the common phase of every
+symbol that leaves the FFT and steers the NCO and the resampler of input
+conditioning. It taps the carrier stream, counting a beat only when
+``fd_valid_i`` and ``fd_ready_i`` are both high, and it never stalls the
+stream. A beat can arrive in every clock.
+
+The common phase of symbol n is the phase of the previous symbol plus the
+angle of a differential sum ``sum X_n[k] conj(X_{n-1}[k])``. When both symbols
+are data symbols of one bank, the unit forms the sum itself over the
+continual pilots (CPs), with the previous symbol's CP values held in a store.
+For a P2 or frame-closing symbol, and for the first data symbol after a P2,
+the channel estimator forms the sum over the pilot positions that both
+symbols share and sends it on ``diff_valid_i``. The result is published on
+``cpe_valid_o`` once the symbol has passed.
+
+The submodules are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Function
+   * - ``zb_cp_sum``
+     - CP and symbol reference tables, CP walk, CP store, differential sum
+   * - ``zb_cpe_phase``
+     - Angle of the sums, phase accumulation, phase history
+   * - ``zb_loop_steer``
+     - NCO frequency word and resampler ratio
+   * - ``zb_cordic_vec``
+     - Angle of a sum (shared module)
+
+2 Ports
+=======
+
+The ports are listed in the table below. All strobes are one clock long and
+have no backpressure. Data ports hold their last value between strobes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 22 46
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - 64 MHz clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - Datapath reset, active low, asynchronous
+   * - ``cfg_i``
+     - in
+     - ``zb_cfg_t``
+     - Fields used: ``nco_freq``, ``ratio``
+   * - ``tbl_wr_valid_i``, ``tbl_wr_i``
+     - in
+     - ``zb_tbl_wr_t``
+     - Table write strobe. Tables used: ``TBL_CP_POS``, ``TBL_SYM_REF``
+   * - ``fd_valid_i``, ``fd_ready_i``, ``fd_i``
+     - in
+     - ``zb_fd_beat_t``
+     - Carrier stream tap
+   * - ``diff_valid_i``, ``diff_i``
+     - in
+     - ``zb_diff_t``
+     - Differential sum of a symbol without CPs, keyed by ``seq``
+   * - ``cpe_valid_o``, ``cpe_o``
+     - out
+     - ``zb_cpe_t``
+     - Common phase of one symbol
+   * - ``frac_valid_i``, ``frac_i``
+     - in
+     - 16 bits signed
+     - Fractional offset from the P1 correlator
+   * - ``int_valid_i``, ``int_off_i``
+     - in
+     - 8 bits signed
+     - Integer offset in P1 carriers
+   * - ``tick_valid_i``, ``tick_i``
+     - in
+     - ``zb_tick_t``
+     - Slot boundaries of the window timer
+   * - ``ratio_o``, ``ratio_load_o``
+     - out
+     - unsigned Q4.28
+     - Resampler ratio and its load strobe
+   * - ``nco_freq_o``, ``nco_load_o``
+     - out
+     - 32 bits signed
+     - NCO frequency word and its load strobe
+
+3 Tables
+========
+
+The unit keeps its own copy of two per-frame tables, each in two banks. A
+table write goes to bank ``tbl_wr_i.bank``, and a symbol reads bank
+``desc.bank`` of its first beat. The storage is listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Table
+     - Storage
+     - Content
+   * - ``TBL_CP_POS``
+     - 2 x 1024 x 16 bits
+     - Word i: bit 15 valid (bit 31 of the table word), bits 14:0 carrier
+   * - ``TBL_SYM_REF``
+     - 2 x 128 x 32 bits
+     - Bit l mod 32 of word l/32 is the reference bit of symbol l
+
+Writes to other tables, and CP words at addresses of 1024 or more, are
+ignored. The CP list of a bank is its words from address 0 up to the first
+word without the valid bit, at most 1024 entries, and its carriers must
+ascend.
+
+4 Continual Pilot Sum
+=====================
+
+4.1 Symbols and Their Kind
+--------------------------
+
+Marker beats (``mark`` not ``MARK_NONE``) are ignored. A symbol begins with
+its ``sos`` beat, whose descriptor gives ``seq``, ``slot``, ``sym_idx`` and
+``bank``, and ends with its ``eos`` beat. The symbol is chained if a symbol
+has passed the tap since reset and its ``seq`` is one more (modulo 256) than
+the ``seq`` of that previous symbol. Each symbol has one of three kinds,
+decided at its ``sos`` beat:
+
+- first: the symbol is not chained,
+- CP: the symbol is chained, both it and the previous symbol are
+  ``SLOT_DATA``, and both use the same bank,
+- differential: every other chained symbol.
+
+4.2 CP Walk and Store
+---------------------
+
+In a ``SLOT_DATA`` symbol, the j-th entry of the CP list (j from 0) is matched
+by the beat whose ``car`` equals the entry's carrier. Its value is written to
+entry j of the CP store (1024 words of ``{im, re}``, 2 x 16 bits), whatever
+the kind of the symbol. A CP of a symbol of kind CP also reads entry j as it
+was left by the previous symbol (value Y) and adds the term below to the sum
+S, with X the value of the current beat::
+
+   P.re = X.re Y.re + X.im Y.im        (33 bits signed, exact)
+   P.im = X.im Y.re - X.re Y.im
+   S   += (P + 2^10) >>> 11            (each component)
+
+The store is split into two banks by the parity of j, because a CP is read
+in the clock in which it is taken and written one clock later. A CP with an
+even index taken on the last beat of a symbol, followed in the next clock by
+a CP on carrier 0 of the next symbol, would meet in one bank, and the tables
+must not be set up that way.
+
+S has 32 bits per component and starts from 0 in every symbol. It cannot
+overflow, because a term lies within plus and minus 2^20 and there are at
+most 1024 terms.
+
+4.3 Pilot Sign
+--------------
+
+Pilots of data symbol l carry the sign of ``car_ref[k] XOR sym_ref[l]``, so
+the CP products of two symbols share the sign of
+``sym_ref[l_n] XOR sym_ref[l_(n-1)]``. Both reference bits are read from
+``TBL_SYM_REF`` of the symbol's bank at ``desc.sym_idx``. If the two bits
+differ, S is negated (both components). The channel estimator must remove the
+pilot signs from its own sums in the same way.
+
+5 Common Phase
+==============
+
+5.1 Angle of a Sum
+------------------
+
+The angle ``delta`` of a sum (S for kind CP, ``diff_i`` for kind differential)
+is 0 if both components are zero. Otherwise it is the ``out_phase`` result of
+``zb_cordic_vec`` with Width 32 and Iter 14, whose arithmetic is given in
+Window Control, section 4.4. The result is in units of 2^-16 turn.
+
+5.2 Differential Sums
+---------------------
+
+A ``diff_i`` must hold ``sum X_n[k] conj(X_(n-1)[k])`` with the pilot signs
+removed, in two 32-bit signed components at any scale. The unit keeps the
+latest ``diff_i`` that has arrived. A symbol of kind differential waits after
+its ``eos`` beat until the kept sum has its ``seq``, which may already be the
+case, and then uses it. A kept sum whose ``seq`` differs from the waiting
+symbol is replaced by the next one that arrives. The channel estimator must
+send a sum for every symbol of kind differential, and must send it before
+the ``eos`` beat of the next symbol.
+
+5.3 Accumulation and Publishing
+-------------------------------
+
+The phase of symbol n is::
+
+   phi(n) = 0                              kind first
+   phi(n) = phi(n-1) + delta(n) mod 2^16   kind CP or differential
+
+The unit publishes ``cpe_o.phase = phi(n)`` with ``cpe_o.seq`` equal to the
+symbol's ``seq`` on ``cpe_valid_o``. Symbols are published in the order in
+which they pass the tap. Latencies are counted in clocks from the clock in
+which the ``eos`` beat is taken (or ``diff_valid_i`` is high) to the clock in
+which ``cpe_valid_o`` is high, and are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Kind
+     - Latency
+   * - First, CP
+     - 21 after the ``eos`` beat
+   * - Differential
+     - 22 after the ``eos`` beat or 17 after the matching ``diff_valid_i``,
+       whichever is later
+
+The last 32 published phases are kept in a history addressed by ``seq mod
+32`` for the timing loop of a later release.
+
+6 NCO and Resampler Steering
+============================
+
+6.1 NCO
+-------
+
+The NCO frequency word is::
+
+   nco_freq_o = cfg_i.nco_freq + F + I          (modulo 2^32)
+
+F is the fractional correction. Every ``frac_valid_i`` adds the
+sign-extended ``frac_i << 6`` to F at once. The P1 detector measures the
+fraction on samples that the NCO has already corrected, and it reports it
+only while the receiver searches, so each new measurement is a residual on
+top of the earlier correction. I is the integer correction. ``int_valid_i``
+keeps ``int_off_i`` pending (a later value replaces one still pending), and
+the first ``tick_valid_i`` in a later clock adds the sign-extended
+``int_off << 22`` to I. F and I are cleared only by reset.
+
+The word is loaded, with a one-clock ``nco_load_o`` strobe in the clock after
+the event and ``nco_freq_o`` changing with it, on the events below:
+
+- the first clock after reset,
+- ``frac_valid_i``,
+- ``tick_valid_i`` with an integer offset pending,
+- ``tick_valid_i`` when ``cfg_i.nco_freq`` differs from the value used in
+  the last load.
+
+Outside these events ``nco_freq_o`` does not follow ``cfg_i.nco_freq``, so
+the host sets it before the datapath leaves reset. ``cfg_i.hold_loops`` has
+no effect here, because the carrier and timing loops are not part of this
+release, and acquisition alone changes the NCO.
+
+6.2 Resampler
+-------------
+
+``ratio_o`` is loaded from ``cfg_i.ratio``, with a one-clock
+``ratio_load_o`` strobe, in the first clock after reset and in the clock
+after any ``tick_valid_i`` where ``cfg_i.ratio`` differs from ``ratio_o``.
+
+7 Assertions
+============
+
+The unit checks the properties below with concurrent assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - Property
+   * - ``fd_hold``
+     - A carrier beat that is offered and not taken stays unchanged
+   * - ``wait_overrun``
+     - No symbol ends while an earlier one still waits for its sum
+   * - ``cp_store_port0``, ``cp_store_port1``
+     - The CP store never sees a read and a write to one bank in one clock
+   * - ``cordic_overlap``
+     - A sum never enters the CORDIC while the previous one is still in it

@@ -1,0 +1,503 @@
+// =============================================================================
+// tb_window_ctrl.sv : guard search, symbol timer and plan handshake test
+// =============================================================================
+
+module tb_window_ctrl;
+  import zb_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+  localparam int MaxSamples = 262144;
+  localparam int StartIdx = 32'hFFFF_8AD0;
+  localparam int FefLen0 = 3001;
+  localparam int FefLen1 = 777;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+  logic          clk;
+  logic          rst_n;
+  zb_cfg_t       cfg;
+  logic          td_valid;
+  zb_td_t        td;
+  logic          acq_start;
+  zb_p1_res_t    acq_p1;
+  logic          timer_stop;
+  logic          guard_valid;
+  zb_guard_res_t guard;
+  logic          plan_valid;
+  logic          plan_ready;
+  zb_sym_desc_t  plan;
+  logic          tick_valid;
+  zb_tick_t      tick;
+  logic          win_valid;
+  zb_win_cmd_t   win;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  zb_window_ctrl u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .td_valid_i   (td_valid),
+      .td_i         (td),
+      .acq_start_i  (acq_start),
+      .acq_p1_i     (acq_p1),
+      .timer_stop_i (timer_stop),
+      .guard_valid_o(guard_valid),
+      .guard_o      (guard),
+      .plan_valid_i (plan_valid),
+      .plan_ready_o (plan_ready),
+      .plan_i       (plan),
+      .tick_valid_o (tick_valid),
+      .tick_o       (tick),
+      .win_valid_o  (win_valid),
+      .win_o        (win)
+  );
+
+  // ===========================================================================
+  // Scoreboard state
+  // ===========================================================================
+  int                   errors;
+  int                   checks;
+  int                   ticks_seen;
+  int                   wins_seen;
+  logic          [31:0] next_idx;
+  logic          [31:0] last_sent;
+  logic          [31:0] exp_bound;
+  logic          [ 7:0] exp_seq;
+  logic                 timer_armed;
+  logic                 guard_seen;
+  int                   guards_seen;
+  zb_guard_res_t        guard_seen_res;
+  zb_sym_desc_t         plan_q         [         $];
+  zb_tick_t             exp_ticks      [         $];
+  zb_win_cmd_t          exp_wins       [         $];
+  logic          [27:0] samples        [MaxSamples];
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("FAIL %0t %s", $time, msg);
+  endtask
+
+  function automatic logic [31:0] slot_len(zb_sym_desc_t d);
+    case (d.slot)
+      SLOT_P1:  return 32'(P1Len);
+      SLOT_FEF: return d.bank ? 32'(FefLen1) : 32'(FefLen0);
+      default:  return (32'd1 << fft_log2(d.fft_size)) + 32'(guard_len(d.fft_size, d.guard));
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Plan source
+  // ===========================================================================
+  logic plan_taken;
+
+  always @(negedge clk) begin
+    if (!rst_n || timer_stop || acq_start) begin
+      plan_valid <= 1'b0;
+    end else if (plan_taken) begin
+      plan_valid <= 1'b0;
+    end else if (!plan_valid && plan_q.size() > 0 && ($urandom_range(0, 1) == 1)) begin
+      plan_valid <= 1'b1;
+      plan       <= plan_q[0];
+    end
+    plan_taken = 1'b0;
+  end
+
+  // ===========================================================================
+  // Expected ticks and windows
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (rst_n && plan_valid && plan_ready) begin
+      zb_tick_t    t;
+      zb_win_cmd_t w;
+      checks++;
+      if (!timer_armed) begin
+        fail("descriptor taken before the timer was armed");
+      end
+      if (last_sent != exp_bound) begin
+        fail($sformatf("boundary at sample %0d, expected %0d", last_sent, exp_bound));
+      end
+      t.start = exp_bound;
+      t.desc = plan_q[0];
+      t.desc.seq = exp_seq;
+      exp_ticks.push_back(t);
+      if (t.desc.deliver && t.desc.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC}) begin
+        w.start = exp_bound + 32'(guard_len(t.desc.fft_size, t.desc.guard));
+        w.move  = '0;
+        w.desc  = t.desc;
+        exp_wins.push_back(w);
+        exp_seq++;
+      end
+      exp_bound += slot_len(plan_q[0]);
+      void'(plan_q.pop_front());
+      plan_taken = 1'b1;
+    end
+    if (rst_n && tick_valid) begin
+      ticks_seen++;
+      checks++;
+      if (exp_ticks.size() == 0) begin
+        fail("unexpected tick");
+      end else begin
+        zb_tick_t t;
+        t = exp_ticks.pop_front();
+        if (tick !== t) begin
+          fail($sformatf(
+               "tick start %0d slot %0d seq %0d, expected start %0d slot %0d seq %0d",
+               tick.start,
+               tick.desc.slot,
+               tick.desc.seq,
+               t.start,
+               t.desc.slot,
+               t.desc.seq
+               ));
+        end
+      end
+    end
+    if (rst_n && win_valid) begin
+      wins_seen++;
+      checks++;
+      if (exp_wins.size() == 0) begin
+        fail("unexpected window");
+      end else begin
+        zb_win_cmd_t w;
+        w = exp_wins.pop_front();
+        if (win !== w) begin
+          fail($sformatf(
+               "window start %0d seq %0d, expected start %0d seq %0d",
+               win.start,
+               win.desc.seq,
+               w.start,
+               w.desc.seq
+               ));
+        end
+      end
+    end
+    if (rst_n && guard_valid) begin
+      guard_seen = 1'b1;
+      guard_seen_res = guard;
+      guards_seen++;
+    end
+  end
+
+  // ===========================================================================
+  // Sample source
+  // ===========================================================================
+  task automatic send_sample(input logic [27:0] value);
+    repeat (4 + $urandom_range(0, 2)) @(negedge clk);
+    td_valid <= 1'b1;
+    td.re    <= value[13:0];
+    td.im    <= value[27:14];
+    td.idx   <= next_idx;
+    last_sent = next_idx;
+    next_idx  = next_idx + 1;
+    @(negedge clk);
+    td_valid <= 1'b0;
+  endtask
+
+  task automatic pulse_stop();
+    @(negedge clk);
+    timer_stop <= 1'b1;
+    plan_q.delete();
+    @(negedge clk);
+    timer_stop <= 1'b0;
+    timer_armed = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // One guard case
+  // ===========================================================================
+  task automatic run_case(input string dir, input string name, input int count, input int end_off,
+                          input int mode, input int log2n, input int true_guard, input int delay,
+                          input int model_found, input int model_guard, input int model_first);
+    int fd;
+    int n;
+    int slots;
+    logic [31:0] base;
+    logic [31:0] end_idx;
+    logic [13:0] re;
+    logic [13:0] im;
+    zb_sym_desc_t d;
+    zb_slot_e pattern[10];
+    logic abort_mid;
+    int guards_before_abort;
+
+    fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", name});
+      return;
+    end
+    if (count > MaxSamples) begin
+      fail({name, ": too many samples"});
+      count = MaxSamples;
+    end
+    for (int i = 0; i < count; i++) begin
+      void'($fscanf(fd, "%h %h", re, im));
+      samples[i] = {im, re};
+    end
+    $fclose(fd);
+
+    n = 1 << log2n;
+    base = next_idx;
+    end_idx = base + 32'(end_off);
+    guard_seen = 1'b0;
+    guards_seen = 0;
+    abort_mid = (log2n == 10) && (true_guard % 2 == 1) && (delay < n);
+
+    // plan for the slots after the guard
+    pattern = '{
+        SLOT_DATA,
+        SLOT_DATA,
+        SLOT_DATA,
+        SLOT_FC,
+        SLOT_P1,
+        SLOT_FEF,
+        SLOT_P2,
+        SLOT_DATA,
+        SLOT_P1,
+        SLOT_FEF
+    };
+    slots = (log2n == 10) ? 10 : 3;
+    for (int k = 0; k < slots; k++) begin
+      d = '0;
+      d.slot = (log2n == 10) ? pattern[k] : (k == 1 ? SLOT_P1 : SLOT_DATA);
+      d.sym_idx = SymW'(k + model_first);
+      d.frame_idx = FrmW'(k);
+      d.fft_size = zb_fft_size_e'(log2n - 10);
+      d.guard = zb_guard_e'(true_guard);
+      d.deliver = (k != 2);
+      d.bank = (k == 5);
+      d.seq = 8'hA5;
+      plan_q.push_back(d);
+    end
+
+    for (int i = 0; i < count; i++) begin
+      send_sample(samples[i]);
+      if (i == end_off + delay) begin
+        acq_start      <= 1'b1;
+        acq_p1         <= '0;
+        acq_p1.end_idx <= end_idx;
+        acq_p1.s2      <= {3'(mode), 1'b0};
+        acq_p1.ok      <= 1'b1;
+        @(negedge clk);
+        acq_start <= 1'b0;
+      end
+      if (guard_seen && !timer_armed && guard_seen_res.found) begin
+        timer_armed = 1'b1;
+        exp_bound = end_idx + 32'(model_first) *
+            (32'(n) + 32'(guard_len(zb_fft_size_e'(log2n - 10), guard_seen_res.guard)));
+      end
+      // the plan must not run dry while the timer is armed
+      if (timer_armed && plan_q.size() <= (abort_mid ? 4 : 0)) begin
+        break;
+      end
+    end
+
+    // run the timer through the planned slots on an idle stream
+    while (plan_q.size() > (abort_mid ? 4 : 0) && guard_seen && guard_seen_res.found) begin
+      send_sample('0);
+      if (!timer_armed) begin
+        timer_armed = 1'b1;
+        exp_bound = end_idx + 32'(model_first) *
+            (32'(n) + 32'(guard_len(zb_fft_size_e'(log2n - 10), guard_seen_res.guard)));
+      end
+    end
+    repeat (10) @(negedge clk);
+    guards_before_abort = guards_seen;
+
+    // a new acquisition in mid-frame stops the timer, and its late P1 ends the search
+    if (abort_mid) begin
+      @(negedge clk);
+      acq_start      <= 1'b1;
+      acq_p1         <= '0;
+      acq_p1.end_idx <= next_idx - 32'd3000;
+      acq_p1.s2      <= {3'(mode), 1'b0};
+      plan_q.delete();
+      @(negedge clk);
+      acq_start <= 1'b0;
+      timer_armed = 1'b0;
+      repeat (4) @(negedge clk);
+      exp_ticks.delete();
+      exp_wins.delete();
+    end
+
+    // guard result against the model and the transmitted guard
+    checks++;
+    if (!guard_seen) begin
+      fail($sformatf("%s: no guard result", name));
+    end else begin
+      if (guard_seen_res.found !== 1'(model_found) ||
+          guard_seen_res.guard !== zb_guard_e'(model_guard)) begin
+        fail($sformatf(
+             "%s: found %0d guard %0d, model found %0d guard %0d",
+             name,
+             guard_seen_res.found,
+             guard_seen_res.guard,
+             model_found,
+             model_guard
+             ));
+      end
+      if (delay < n && true_guard < 7 && guard_seen_res.guard !== zb_guard_e'(true_guard)) begin
+        fail($sformatf("%s: guard %0d, transmitted %0d", name, guard_seen_res.guard, true_guard));
+      end
+      if (guard_seen_res.grid_start !== end_idx) begin
+        fail($sformatf("%s: grid start %0d, expected %0d", name, guard_seen_res.grid_start, end_idx
+             ));
+      end
+      if (guard_seen_res.first_sym !== SymW'(model_first)) begin
+        fail($sformatf(
+             "%s: first symbol %0d, model %0d", name, guard_seen_res.first_sym, model_first));
+      end
+    end
+    if (exp_ticks.size() != 0 || exp_wins.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d ticks and %0d windows missing", name, exp_ticks.size(), exp_wins.size()));
+    end
+
+    // stop the timer before the plan runs dry, then check that it stays quiet
+    if (!abort_mid) begin
+      pulse_stop();
+    end
+    begin
+      int quiet_ticks;
+      quiet_ticks = ticks_seen;
+      for (int i = 0; i < 3000; i++) begin
+        send_sample('0);
+      end
+      checks++;
+      if (ticks_seen != quiet_ticks) begin
+        fail($sformatf("%s: ticks after stop", name));
+      end
+    end
+    checks++;
+    if (guards_before_abort != 1 || guards_seen != (abort_mid ? 2 : 1)) begin
+      fail($sformatf(
+           "%s: %0d guard results before the abort and %0d in all",
+           name,
+           guards_before_abort,
+           guards_seen
+           ));
+    end
+    if (abort_mid && guard_seen_res.found) begin
+      fail($sformatf("%s: late search reported a guard", name));
+    end
+    if (abort_mid) begin
+      pulse_stop();
+    end
+    $display("case %s: mode %0d N %0d guard %0d found %0d", name, mode, n, guard_seen_res.guard,
+             guard_seen_res.found);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    string dir;
+    int index;
+    string name;
+    int count, end_off, mode, log2n, true_guard, delay, model_found, model_guard, model_first;
+
+    if (!$value$plusargs("vec=%s", dir)) begin
+      dir = "build/window/vec";
+    end
+    errors = 0;
+    checks = 0;
+    ticks_seen = 0;
+    wins_seen = 0;
+    next_idx = StartIdx;
+    last_sent = '0;
+    exp_seq = '0;
+    exp_bound = '0;
+    timer_armed = 1'b0;
+    td_valid = 1'b0;
+    td = '0;
+    acq_start = 1'b0;
+    acq_p1 = '0;
+    timer_stop = 1'b0;
+    plan_taken = 1'b0;
+    plan = '0;
+    cfg = '0;
+    cfg.bank[0].fef_len = 24'(FefLen0);
+    cfg.bank[1].fef_len = 24'(FefLen1);
+    cfg.guard_syms = 8'd3;
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    index = $fopen({dir, "/guard_cases.txt"}, "r");
+    if (index == 0) begin
+      $fatal(1, "no case index in %s", dir);
+    end
+    while ($fscanf(
+        index,
+        "%s %d %d %d %d %d %d %d %d %d",
+        name,
+        count,
+        end_off,
+        mode,
+        log2n,
+        true_guard,
+        delay,
+        model_found,
+        model_guard,
+        model_first
+    ) == 10) begin
+      run_case(dir, name, count, end_off, mode, log2n, true_guard, delay, model_found, model_guard,
+               model_first);
+    end
+    $fclose(index);
+
+    // reset in mid-traffic, then a full case from the first clock after it
+    plan_q.delete();
+    fork
+      begin
+        for (int i = 0; i < 400; i++) begin
+          send_sample(28'(i));
+        end
+      end
+      begin
+        repeat (700) @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        checks++;
+        if (plan_ready || tick_valid || win_valid || guard_valid) begin
+          fail("outputs active in reset");
+        end
+        rst_n   = 1'b1;
+        exp_seq = '0;
+      end
+    join
+    index = $fopen({dir, "/guard_cases.txt"}, "r");
+    void'($fscanf(
+        index,
+        "%s %d %d %d %d %d %d %d %d %d",
+        name,
+        count,
+        end_off,
+        mode,
+        log2n,
+        true_guard,
+        delay,
+        model_found,
+        model_guard,
+        model_first
+    ));
+    $fclose(index);
+    run_case(dir, name, count, end_off, mode, log2n, true_guard, delay, model_found, model_guard,
+             model_first);
+
+    $display("tb_window_ctrl: %0d checks, %0d ticks, %0d windows, %0d errors", checks, ticks_seen,
+             wins_seen, errors);
+    if (errors != 0) begin
+      $fatal(1, "tb_window_ctrl FAILED");
+    end
+    $display("tb_window_ctrl PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,51 @@
+# =============================================================================
+# window.mk : unit tests of window control and pilot tracking
+# =============================================================================
+
+WINDOW_BUILD := $(BUILD)/window
+WINDOW_VEC   := $(WINDOW_BUILD)/vec
+WINDOW_VFLAGS := --binary --timing --assert -O2 -CFLAGS -O2 -Wall \
+  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Wno-UNUSEDSIGNAL -Wno-BLKSEQ \
+  -Irtl/common \
+  --x-assign unique --x-initial unique
+
+WINDOW_WC_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv rtl/common/zb_cordic_vec.sv \
+  rtl/window_ctrl/zb_guard_metric.sv rtl/window_ctrl/zb_guard_corr.sv \
+  rtl/window_ctrl/zb_symbol_timer.sv \
+  rtl/window_ctrl/zb_window_ctrl.sv dv/window/tb_window_ctrl.sv
+WINDOW_PT_SRC := rtl/common/zb_pkg.sv rtl/pilot_track/zb_pilot_track_pkg.sv \
+  rtl/common/zb_ram_sp.sv rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_vec.sv \
+  rtl/pilot_track/zb_cp_sum.sv rtl/pilot_track/zb_cpe_phase.sv \
+  rtl/pilot_track/zb_loop_steer.sv rtl/pilot_track/zb_pilot_track.sv \
+  dv/window/tb_pilot_track.sv
+
+.PHONY: test-window
+
+test-window: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_BUILD)/wcs/Vtb_window_ctrl \
+             $(WINDOW_BUILD)/pt/Vtb_pilot_track $(WINDOW_VEC)/guard_cases.txt \
+             $(WINDOW_VEC)_small/guard_cases.txt
+	$(WINDOW_BUILD)/wc/Vtb_window_ctrl +vec=$(WINDOW_VEC) +verilator+rand+reset+2 \
+	  +verilator+seed+7
+	$(WINDOW_BUILD)/wcs/Vtb_window_ctrl +vec=$(WINDOW_VEC)_small +verilator+rand+reset+2 \
+	  +verilator+seed+9
+	$(WINDOW_BUILD)/pt/Vtb_pilot_track +vec=$(WINDOW_VEC) +verilator+rand+reset+2 \
+	  +verilator+seed+11
+
+$(WINDOW_VEC)/guard_cases.txt: dv/window/gen_window_vectors.py
+	$(PYTHON) dv/window/gen_window_vectors.py $(WINDOW_VEC)
+
+$(WINDOW_VEC)_small/guard_cases.txt: dv/window/gen_window_vectors.py
+	$(PYTHON) dv/window/gen_window_vectors.py $(WINDOW_VEC)_small --small
+
+$(WINDOW_BUILD)/wc/Vtb_window_ctrl: $(WINDOW_WC_SRC) rtl/common/zb_assert.svh
+	$(VERILATOR) $(WINDOW_VFLAGS) --top-module tb_window_ctrl --Mdir $(WINDOW_BUILD)/wc \
+	  $(WINDOW_WC_SRC) > $(WINDOW_BUILD)/wc.log 2>&1 || (cat $(WINDOW_BUILD)/wc.log; false)
+
+$(WINDOW_BUILD)/wcs/Vtb_window_ctrl: $(WINDOW_WC_SRC) rtl/common/zb_assert.svh
+	$(VERILATOR) $(WINDOW_VFLAGS) +define+ZB_SMALL --top-module tb_window_ctrl \
+	  --Mdir $(WINDOW_BUILD)/wcs $(WINDOW_WC_SRC) > $(WINDOW_BUILD)/wcs.log 2>&1 \
+	  || (cat $(WINDOW_BUILD)/wcs.log; false)
+
+$(WINDOW_BUILD)/pt/Vtb_pilot_track: $(WINDOW_PT_SRC) rtl/common/zb_assert.svh
+	$(VERILATOR) $(WINDOW_VFLAGS) --top-module tb_pilot_track --Mdir $(WINDOW_BUILD)/pt \
+	  $(WINDOW_PT_SRC) > $(WINDOW_BUILD)/pt.log 2>&1 || (cat $(WINDOW_BUILD)/pt.log; false)

@@ -1,0 +1,456 @@
+// =============================================================================
+// zb_cp_sum.sv : continual pilot walk, store and differential sum
+// =============================================================================
+
+module zb_cp_sum
+  import zb_pkg::*;
+  import zb_pilot_track_pkg::*;
+#(
+    localparam int SumW = PowW
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    tbl_wr_valid_i,
+    input  zb_tbl_wr_t              tbl_wr_i,
+    input  logic                    fd_valid_i,
+    input  logic                    fd_ready_i,
+    // the tap reads the carrier fields and four descriptor fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  zb_fd_beat_t             fd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    rec_valid_o,
+    output zb_cpe_kind_e            rec_kind_o,
+    output logic         [SeqW-1:0] rec_seq_o,
+    output logic signed  [SumW-1:0] rec_re_o,
+    output logic signed  [SumW-1:0] rec_im_o
+);
+
+  `include "zb_assert.svh"
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+  localparam int CpMax = 1024;
+  localparam int CpIdxW = $clog2(CpMax);
+  localparam int CpWordW = CarW + 1;
+  localparam int StoreW = 2 * FdW;
+  localparam int ProdW = 2 * FdW + 1;
+  localparam int ProdShift = 11;
+  localparam int TermW = ProdW - ProdShift;
+  localparam int RefWords = 128;
+  localparam int RefAddrW = $clog2(RefWords);
+
+  // ===========================================================================
+  // Tables
+  // ===========================================================================
+  logic               cp_wr;
+  logic               ref_wr;
+  logic [CpWordW-1:0] cp_first_q  [2];
+  logic               cp_rd;
+  logic [   CpIdxW:0] cp_rd_addr;
+  logic [CpWordW-1:0] cp_rdata;
+  logic               ref_rd;
+  logic [ RefAddrW:0] ref_rd_addr;
+  logic [       31:0] ref_rdata;
+
+  assign cp_wr = tbl_wr_valid_i && (tbl_wr_i.tbl == TBL_CP_POS)
+      && (tbl_wr_i.addr < TblAddrW'(CpMax));
+  assign ref_wr = tbl_wr_valid_i && (tbl_wr_i.tbl == TBL_SYM_REF)
+      && (tbl_wr_i.addr < TblAddrW'(RefWords));
+
+  // entry 0 of each list sits in flops, so a CP on the first beat of a
+  // symbol can match before the list RAM has been read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cp_first_q[0] <= '0;
+      cp_first_q[1] <= '0;
+    end else if (cp_wr && tbl_wr_i.addr == '0) begin
+      cp_first_q[tbl_wr_i.bank] <= {tbl_wr_i.data[31], tbl_wr_i.data[CarW-1:0]};
+    end
+  end
+
+  zb_ram_2p #(
+      .Depth(2 * CpMax),
+      .Width(CpWordW)
+  ) u_cp_pos (
+      .clk_i    (clk_i),
+      .wr_en_i  (cp_wr),
+      .wr_addr_i({tbl_wr_i.bank, tbl_wr_i.addr[CpIdxW-1:0]}),
+      .wr_data_i({tbl_wr_i.data[31], tbl_wr_i.data[CarW-1:0]}),
+      .rd_en_i  (cp_rd),
+      .rd_addr_i(cp_rd_addr),
+      .rd_data_o(cp_rdata)
+  );
+
+  zb_ram_2p #(
+      .Depth(2 * RefWords),
+      .Width(32)
+  ) u_sym_ref (
+      .clk_i    (clk_i),
+      .wr_en_i  (ref_wr),
+      .wr_addr_i({tbl_wr_i.bank, tbl_wr_i.addr[RefAddrW-1:0]}),
+      .wr_data_i(tbl_wr_i.data),
+      .rd_en_i  (ref_rd),
+      .rd_addr_i(ref_rd_addr),
+      .rd_data_o(ref_rdata)
+  );
+
+  // ===========================================================================
+  // Tap register
+  // ===========================================================================
+  logic                   t1_valid_q;
+  logic                   t1_sos_q;
+  logic                   t1_eos_q;
+  logic        [CarW-1:0] t1_car_q;
+  logic signed [ FdW-1:0] t1_re_q;
+  logic signed [ FdW-1:0] t1_im_q;
+  logic        [SeqW-1:0] t1_seq_q;
+  logic                   t1_data_q;
+  logic                   t1_bank_q;
+  logic        [SymW-1:0] t1_sym_q;
+  logic                   tap;
+
+  assign tap = fd_valid_i && fd_ready_i && (fd_i.mark == MARK_NONE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_valid_q <= 1'b0;
+    end else begin
+      t1_valid_q <= tap;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tap) begin
+      t1_sos_q  <= fd_i.sos;
+      t1_eos_q  <= fd_i.eos;
+      t1_car_q  <= fd_i.car;
+      t1_re_q   <= fd_i.re;
+      t1_im_q   <= fd_i.im;
+      t1_seq_q  <= fd_i.desc.seq;
+      t1_data_q <= fd_i.desc.slot == SLOT_DATA;
+      t1_bank_q <= fd_i.desc.bank;
+      t1_sym_q  <= fd_i.desc.sym_idx;
+    end
+  end
+
+  // ===========================================================================
+  // Symbol kind
+  // ===========================================================================
+  logic                    prev_valid_q;
+  logic         [SeqW-1:0] prev_seq_q;
+  logic                    prev_data_q;
+  logic                    prev_bank_q;
+  logic                    cur_data_q;
+  logic                    cur_bank_q;
+  zb_cpe_kind_e            cur_kind_q;
+  logic         [SeqW-1:0] cur_seq_q;
+  logic                    sos;
+  logic                    chained;
+  zb_cpe_kind_e            kind;
+  logic                    is_data;
+  logic                    bank;
+  logic         [SeqW-1:0] seq;
+
+  assign sos = t1_valid_q && t1_sos_q;
+  assign chained = prev_valid_q && (t1_seq_q == prev_seq_q + 1'b1);
+
+  always_comb begin
+    if (!sos) begin
+      kind = cur_kind_q;
+    end else if (!chained) begin
+      kind = KIND_FIRST;
+    end else if (t1_data_q && prev_data_q && (prev_bank_q == t1_bank_q)) begin
+      kind = KIND_CP;
+    end else begin
+      kind = KIND_DIFF;
+    end
+  end
+
+  assign is_data = sos ? t1_data_q : cur_data_q;
+  assign bank = sos ? t1_bank_q : cur_bank_q;
+  assign seq = sos ? t1_seq_q : cur_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+      prev_seq_q   <= '0;
+      prev_data_q  <= 1'b0;
+      prev_bank_q  <= 1'b0;
+      cur_data_q   <= 1'b0;
+      cur_bank_q   <= 1'b0;
+      cur_kind_q   <= KIND_FIRST;
+      cur_seq_q    <= '0;
+    end else if (sos) begin
+      prev_valid_q <= 1'b1;
+      prev_seq_q   <= t1_seq_q;
+      prev_data_q  <= t1_data_q;
+      prev_bank_q  <= t1_bank_q;
+      cur_data_q   <= t1_data_q;
+      cur_bank_q   <= t1_bank_q;
+      cur_kind_q   <= kind;
+      cur_seq_q    <= t1_seq_q;
+    end
+  end
+
+  // symbol reference bit
+  assign ref_rd = sos;
+  assign ref_rd_addr = {t1_bank_q, t1_sym_q[SymW-1-:RefAddrW]};
+
+  // ===========================================================================
+  // CP walk
+  // ===========================================================================
+  logic [CpWordW-1:0] head_q;
+  logic               pend_q;
+  logic [   CpIdxW:0] idx_q;
+  logic [CpWordW-1:0] head;
+  logic [   CpIdxW:0] idx;
+  logic               match;
+  logic [   CpIdxW:0] idx_next;
+
+  always_comb begin
+    if (sos) begin
+      head = cp_first_q[t1_bank_q];
+      idx  = '0;
+    end else begin
+      head = pend_q ? cp_rdata : head_q;
+      idx  = idx_q;
+    end
+  end
+
+  assign match = t1_valid_q && is_data && head[CarW] && !idx[CpIdxW] && (head[CarW-1:0] == t1_car_q);
+  assign idx_next = idx + 1'b1;
+  assign cp_rd = match && !idx_next[CpIdxW];
+  assign cp_rd_addr = {bank, idx_next[CpIdxW-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      pend_q <= 1'b0;
+      idx_q  <= '0;
+    end else if (match) begin
+      head_q <= '0;
+      pend_q <= cp_rd;
+      idx_q  <= idx_next;
+    end else if (sos || pend_q) begin
+      head_q <= head;
+      pend_q <= 1'b0;
+      idx_q  <= idx;
+    end
+  end
+
+  // ===========================================================================
+  // CP store
+  // ===========================================================================
+  logic                      t2_valid_q;
+  logic                      t2_match_q;
+  logic                      t2_sos_q;
+  logic                      t2_eos_q;
+  logic                      t2_odd_q;
+  logic         [CpIdxW-2:0] t2_addr_q;
+  logic signed  [   FdW-1:0] t2_re_q;
+  logic signed  [   FdW-1:0] t2_im_q;
+  zb_cpe_kind_e              t2_kind_q;
+  logic         [  SeqW-1:0] t2_seq_q;
+  logic         [       4:0] t2_bit_q;
+  logic                      store_rd   [2];
+  logic                      store_wr   [2];
+  logic         [StoreW-1:0] store_rdata[2];
+  logic                      use_store;
+
+  assign use_store = match && (kind == KIND_CP);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t2_valid_q <= 1'b0;
+      t2_match_q <= 1'b0;
+      t2_sos_q   <= 1'b0;
+      t2_eos_q   <= 1'b0;
+    end else begin
+      t2_valid_q <= t1_valid_q;
+      t2_match_q <= match;
+      t2_sos_q   <= sos;
+      t2_eos_q   <= t1_valid_q && t1_eos_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t1_valid_q) begin
+      t2_odd_q  <= idx[0];
+      t2_addr_q <= idx[CpIdxW-1:1];
+      t2_re_q   <= t1_re_q;
+      t2_im_q   <= t1_im_q;
+      t2_kind_q <= kind;
+      t2_seq_q  <= seq;
+      t2_bit_q  <= t1_sym_q[4:0];
+    end
+  end
+
+  // A CP is read in its own clock and written back one clock later, so the
+  // store is split by index parity and consecutive CPs never meet in a bank.
+  for (genvar b = 0; b < 2; b++) begin : g_store
+    assign store_rd[b] = use_store && (idx[0] == b[0]);
+    assign store_wr[b] = t2_match_q && (t2_odd_q == b[0]);
+
+    zb_ram_sp #(
+        .Depth(CpMax / 2),
+        .Width(StoreW)
+    ) u_store (
+        .clk_i  (clk_i),
+        .en_i   (store_rd[b] || store_wr[b]),
+        .we_i   (store_wr[b]),
+        .addr_i (store_wr[b] ? t2_addr_q : idx[CpIdxW-1:1]),
+        .wmask_i('1),
+        .wdata_i({t2_im_q, t2_re_q}),
+        .rdata_o(store_rdata[b])
+    );
+  end
+
+  // ===========================================================================
+  // Pilot sign
+  // ===========================================================================
+  logic prev_ref_q;
+  logic flip_q;
+  logic ref_bit;
+  logic flip;
+
+  assign ref_bit = ref_rdata[t2_bit_q];
+  assign flip = t2_sos_q ? (ref_bit ^ prev_ref_q) : flip_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_ref_q <= 1'b0;
+      flip_q     <= 1'b0;
+    end else if (t2_sos_q) begin
+      prev_ref_q <= ref_bit;
+      flip_q     <= flip;
+    end
+  end
+
+  // ===========================================================================
+  // Products
+  // ===========================================================================
+  logic                      t3_term_q;
+  logic                      t3_eos_q;
+  zb_cpe_kind_e              t3_kind_q;
+  logic         [  SeqW-1:0] t3_seq_q;
+  logic                      t3_flip_q;
+  logic signed  [ ProdW-1:0] t3_re_q;
+  logic signed  [ ProdW-1:0] t3_im_q;
+  logic         [StoreW-1:0] prev;
+  logic signed  [ ProdW-1:0] x_re;
+  logic signed  [ ProdW-1:0] x_im;
+  logic signed  [ ProdW-1:0] y_re;
+  logic signed  [ ProdW-1:0] y_im;
+
+  assign prev = store_rdata[t2_odd_q];
+  assign x_re = ProdW'(t2_re_q);
+  assign x_im = ProdW'(t2_im_q);
+  assign y_re = ProdW'(signed'(prev[FdW-1:0]));
+  assign y_im = ProdW'(signed'(prev[StoreW-1:FdW]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t3_term_q <= 1'b0;
+      t3_eos_q  <= 1'b0;
+    end else begin
+      t3_term_q <= t2_match_q && (t2_kind_q == KIND_CP);
+      t3_eos_q  <= t2_valid_q && t2_eos_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t2_valid_q) begin
+      t3_kind_q <= t2_kind_q;
+      t3_seq_q  <= t2_seq_q;
+      t3_flip_q <= flip;
+      t3_re_q   <= x_re * y_re + x_im * y_im;
+      t3_im_q   <= x_im * y_re - x_re * y_im;
+    end
+  end
+
+  // ===========================================================================
+  // Sum
+  // ===========================================================================
+  localparam logic signed [ProdW-1:0] Half = ProdW'(1) <<< (ProdShift - 1);
+
+  logic signed  [TermW-1:0] term_re;
+  logic signed  [TermW-1:0] term_im;
+  logic signed  [ SumW-1:0] sum_re_q;
+  logic signed  [ SumW-1:0] sum_im_q;
+  logic                     t4_eos_q;
+  zb_cpe_kind_e             t4_kind_q;
+  logic         [ SeqW-1:0] t4_seq_q;
+  logic                     t4_flip_q;
+  logic signed  [ SumW-1:0] base_re;
+  logic signed  [ SumW-1:0] base_im;
+
+  assign term_re = TermW'((t3_re_q + Half) >>> ProdShift);
+  assign term_im = TermW'((t3_im_q + Half) >>> ProdShift);
+
+  // the close of one symbol and the first term of the next can meet
+  assign base_re = t4_eos_q ? '0 : sum_re_q;
+  assign base_im = t4_eos_q ? '0 : sum_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_re_q  <= '0;
+      sum_im_q  <= '0;
+      t4_eos_q  <= 1'b0;
+      t4_kind_q <= KIND_FIRST;
+      t4_seq_q  <= '0;
+      t4_flip_q <= 1'b0;
+    end else begin
+      sum_re_q <= base_re + (t3_term_q ? SumW'(term_re) : '0);
+      sum_im_q <= base_im + (t3_term_q ? SumW'(term_im) : '0);
+      t4_eos_q <= t3_eos_q;
+      if (t3_eos_q) begin
+        t4_kind_q <= t3_kind_q;
+        t4_seq_q  <= t3_seq_q;
+        t4_flip_q <= t3_flip_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Symbol record
+  // ===========================================================================
+  logic                    rec_valid_q;
+  zb_cpe_kind_e            rec_kind_q;
+  logic         [SeqW-1:0] rec_seq_q;
+  logic signed  [SumW-1:0] rec_re_q;
+  logic signed  [SumW-1:0] rec_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= 1'b0;
+      rec_kind_q  <= KIND_FIRST;
+      rec_seq_q   <= '0;
+      rec_re_q    <= '0;
+      rec_im_q    <= '0;
+    end else begin
+      rec_valid_q <= t4_eos_q;
+      if (t4_eos_q) begin
+        rec_kind_q <= t4_kind_q;
+        rec_seq_q  <= t4_seq_q;
+        rec_re_q   <= t4_flip_q ? -sum_re_q : sum_re_q;
+        rec_im_q   <= t4_flip_q ? -sum_im_q : sum_im_q;
+      end
+    end
+  end
+
+  assign rec_valid_o = rec_valid_q;
+  assign rec_kind_o  = rec_kind_q;
+  assign rec_seq_o   = rec_seq_q;
+  assign rec_re_o    = rec_re_q;
+  assign rec_im_o    = rec_im_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ZB_ASSERT_HOLD(fd_hold, fd_valid_i, fd_ready_i, fd_i)
+  `ZB_ASSERT_NEVER(cp_store_port0, store_rd[0] && store_wr[0])
+  `ZB_ASSERT_NEVER(cp_store_port1, store_rd[1] && store_wr[1])
+  `ZB_ASSERT_KNOWN(rec_valid_known, rec_valid_o)
+
+endmodule

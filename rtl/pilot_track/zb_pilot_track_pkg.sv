@@ -1,0 +1,14 @@
+// =============================================================================
+// zb_pilot_track_pkg.sv : pilot tracking types
+// =============================================================================
+
+package zb_pilot_track_pkg;
+
+  // how the common phase of a symbol is formed
+  typedef enum logic [1:0] {
+    KIND_FIRST = 2'd0,  // no previous symbol, phase 0
+    KIND_CP    = 2'd1,  // continual pilot sum against the previous symbol
+    KIND_DIFF  = 2'd2   // differential sum from the channel estimator
+  } zb_cpe_kind_e;
+
+endpackage

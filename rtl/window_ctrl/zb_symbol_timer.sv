@@ -1,0 +1,150 @@
+// =============================================================================
+// zb_symbol_timer.sv : slot boundaries, plan handshake and FFT windows
+// =============================================================================
+
+module zb_symbol_timer
+  import zb_pkg::*;
+#(
+    localparam int SlotW = 17
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // only the FEF lengths of the configuration are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  zb_cfg_t                  cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     td_valid_i,
+    input  logic         [SidxW-1:0] td_idx_i,
+    input  logic                     start_i,
+    input  logic         [SidxW-1:0] first_start_i,
+    input  logic         [SlotW-1:0] symbol_len_i,
+    input  logic                     stop_i,
+    input  logic                     plan_valid_i,
+    output logic                     plan_ready_o,
+    input  zb_sym_desc_t             plan_i,
+    output logic                     tick_valid_o,
+    output zb_tick_t                 tick_o,
+    output logic                     win_valid_o,
+    output zb_win_cmd_t              win_o
+);
+
+  `include "zb_assert.svh"
+
+  localparam int FefLenW = 24;
+
+  // ===========================================================================
+  // Slot length
+  // ===========================================================================
+  function automatic logic [SidxW-1:0] slot_len(zb_slot_e slot, zb_fft_size_e size,
+                                                zb_guard_e guard, logic [FefLenW-1:0] fef_samples);
+    case (slot)
+      SLOT_P1:  return P1Len;
+      SLOT_FEF: return SidxW'(fef_samples);
+      default:  return (32'd1 << fft_log2(size)) + SidxW'(guard_len(size, guard));
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Boundary detection
+  // ===========================================================================
+  logic               run_q;
+  logic [  SidxW-1:0] bound_q;
+  logic [  SlotW-1:0] miss_len_q;
+  logic               hit_q;
+  logic               missed_q;
+  logic [  SidxW-1:0] due;
+  logic               take;
+  logic               miss;
+  logic [FefLenW-1:0] fef_len;
+
+  assign due = td_idx_i - bound_q;
+  assign take = plan_ready_o && plan_valid_i;
+  assign miss = plan_ready_o && !plan_valid_i;
+  assign fef_len = cfg_i.bank[plan_i.bank].fef_len;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q      <= 1'b0;
+      bound_q    <= '0;
+      miss_len_q <= '0;
+      hit_q      <= 1'b0;
+      missed_q   <= 1'b0;
+    end else if (stop_i) begin
+      run_q <= 1'b0;
+      hit_q <= 1'b0;
+    end else if (start_i) begin
+      run_q      <= 1'b1;
+      bound_q    <= first_start_i;
+      miss_len_q <= symbol_len_i;
+      hit_q      <= 1'b0;
+    end else begin
+      hit_q <= run_q && td_valid_i && !due[SidxW-1] && !hit_q;
+      if (take) begin
+        bound_q <= bound_q + slot_len(plan_i.slot, plan_i.fft_size, plan_i.guard, fef_len);
+      end else if (miss) begin
+        bound_q  <= bound_q + SidxW'(miss_len_q);
+        missed_q <= 1'b1;
+      end
+    end
+  end
+
+  // no descriptor is taken in the cycle of an abort
+  assign plan_ready_o = hit_q && !stop_i && !start_i;
+
+  // ===========================================================================
+  // Ticks and windows
+  // ===========================================================================
+  logic         [SeqW-1:0] seq_q;
+  logic                    tick_valid_q;
+  zb_tick_t                tick_q;
+  logic                    win_valid_q;
+  zb_win_cmd_t             win_q;
+  zb_sym_desc_t            stamped;
+  logic                    window;
+
+  assign window = plan_i.deliver && (plan_i.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC});
+
+  always_comb begin
+    stamped = plan_i;
+    stamped.seq = seq_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q        <= '0;
+      tick_valid_q <= 1'b0;
+      tick_q       <= '0;
+      win_valid_q  <= 1'b0;
+      win_q        <= '0;
+    end else begin
+      tick_valid_q <= take;
+      win_valid_q  <= take && window;
+      if (take) begin
+        tick_q.start <= bound_q;
+        tick_q.desc  <= stamped;
+        if (window) begin
+          seq_q       <= seq_q + 1'b1;
+          win_q.start <= bound_q + SidxW'(guard_len(plan_i.fft_size, plan_i.guard));
+          win_q.move  <= '0;
+          win_q.desc  <= stamped;
+        end
+      end
+    end
+  end
+
+  assign tick_valid_o = tick_valid_q;
+  assign tick_o = tick_q;
+  assign win_valid_o = win_valid_q;
+  assign win_o = win_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ZB_ASSERT_NEVER(plan_missed, miss)
+  `ZB_ASSERT_NEVER(plan_missed_sticky, missed_q)
+  `ZB_ASSERT_NEVER(fef_len_nonzero, take && plan_i.slot == SLOT_FEF && fef_len == '0)
+  `ZB_ASSERT(plan_ready_pulse, plan_ready_o |=> !plan_ready_o)
+  `ZB_ASSERT_KNOWN(tick_valid_known, tick_valid_o)
+  `ZB_ASSERT_KNOWN(win_valid_known, win_valid_o)
+
+endmodule
