@@ -1,0 +1,1265 @@
+===================================
+Zabrze-OFDM Interface Specification
+===================================
+
+1 Design
+========
+
+Zabrze-OFDM is an OFDM inner receiver for second-generation terrestrial
+frames. It takes complex baseband samples from the down-converter on an
+AXI4-Stream slave, finds each frame by its P1 symbol, tracks timing and
+carrier, transforms and equalizes every P2, data and frame-closing symbol, and
+delivers soft bits with channel state on an AXI4-Stream master. The host
+configures it over APB4, loads its pilot and P1 tables, and writes the frame
+parameters that it reads from L1 signalling into a parameter bank.
+
+Two builds are made from one source. The Large build supports FFT sizes up to
+32K, MISO and extended carriers. The Small build supports up to 16K, SISO and
+normal carriers only. Register ID tells them apart.
+
+2 Ports
+=======
+
+The ports of zb_ofdm_top are listed below. Every port is synchronous to clk_i.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk_i
+     - in
+     - 1
+     - Clock, 64 MHz
+   * - rst_ni
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - s_axis_tvalid_i
+     - in
+     - 1
+     - Input sample strobe
+   * - s_axis_tready_o
+     - out
+     - 1
+     - High while the datapath is out of reset
+   * - s_axis_tdata_i
+     - in
+     - 24
+     - Sample, I in bits 11:0 and Q in bits 23:12, signed
+   * - m_axis_tvalid_o
+     - out
+     - 1
+     - Output beat valid
+   * - m_axis_tready_i
+     - in
+     - 1
+     - Output beat accepted
+   * - m_axis_tdata_o
+     - out
+     - 32
+     - I-bit LLR in bits 15:0 and Q-bit LLR in bits 31:16, or an equalized cell
+   * - m_axis_tuser_o
+     - out
+     - 64
+     - Beat tags (section 5)
+   * - m_axis_tlast_o
+     - out
+     - 1
+     - Last beat of a symbol
+   * - psel_i, penable_i, pwrite_i
+     - in
+     - 1
+     - APB4 control
+   * - paddr_i
+     - in
+     - 20
+     - APB4 byte address
+   * - pwdata_i
+     - in
+     - 32
+     - APB4 write data
+   * - pstrb_i
+     - in
+     - 4
+     - APB4 byte strobes
+   * - pprot_i
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - pready_o
+     - out
+     - 1
+     - APB4 ready
+   * - prdata_o
+     - out
+     - 32
+     - APB4 read data
+   * - pslverr_o
+     - out
+     - 1
+     - APB4 error (section 6.1)
+   * - irq_o
+     - out
+     - 1
+     - Interrupt, active high, level (section 6.4)
+
+3 Clock and Reset
+=================
+
+3.1 Reset
+---------
+
+The block has one clock. rst_ni asserts asynchronously and is released through
+a two-stage synchronizer. While the synchronized reset is low, s_axis_tready_o,
+m_axis_tvalid_o and pready_o are low and irq_o is low. Every register, counter,
+bank and interrupt bit then takes its reset value (section 6.2). The tables
+hold no defined content after reset and must be loaded before CTRL.RUN is set.
+
+An APB transfer that is presented while the reset is in effect is held with
+pready_o low and completes with one wait state after the release. A transfer
+whose setup phase falls in the first cycle after the release completes without
+wait states, like every later transfer.
+
+3.2 Soft Reset
+--------------
+
+Writing CTRL.SOFT_RST = 1 resets every datapath unit and the frame state
+machine at once and holds them until the bit is cleared. The datapath leaves
+reset two clocks after the clearing write.
+STATUS.SOFT_RST is 1 while the datapath reset is in effect. During a soft reset
+the following hold.
+
+* APB keeps working. Registers, counters, interrupt bits, both parameter banks
+  and all tables keep their contents.
+* s_axis_tready_o is low. Samples strobed while it is low are lost.
+* A beat already presented on m_axis stays until it is accepted. If a symbol
+  was open (beats were sent without tlast), one terminating beat follows it
+  with tlast = 1, tuser.aborted = 1, tdata = 0, CSI = 0 and the other tags of
+  the symbol it closes. No further beat of the old traffic is sent.
+* P1 results, error-power reports and FFT events from the datapath are
+  ignored, so P1_LAST and the MER registers are not updated.
+* STATUS.SHADOW_BUSY is 0, because no descriptor is in flight.
+
+After the bit is cleared, the state machine starts in IDLE and enters SEARCH
+in the next cycle if CTRL.RUN is 1.
+
+4 Sample Input
+==============
+
+s_axis carries one complex sample per transfer at the down-converter rate.
+The front end cannot be held, so s_axis_tready_o is only a status and
+s_axis_tvalid_i is a strobe. Two strobes must be at least 5 clocks apart.
+RATIO sets the nominal number of input samples per elementary sample as
+unsigned Q4.28, between 1.001 and 8.0, and NCO_FREQ adds a host carrier offset
+in cycles per sample times 2^32.
+
+5 Cell Output
+=============
+
+m_axis carries one bit pair per beat, in carrier order within a symbol and in
+symbol order within a frame. Every data cell leaves exactly once under any
+backpressure. A BPSK cell gives one beat with the Q LLR at 0. A QPSK, 16QAM,
+64QAM or 256QAM cell gives one, two, three or four beats, numbered by
+tuser.pair from 0. A cell of a segment in equalized-cell form, and every cell
+while CTRL.CELL_FORM is 1, gives one beat whose tdata holds the equalized cell
+(I in bits 15:0, Q in bits 31:16). tlast marks the last beat of each delivered
+symbol. The fields of tuser are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - csi
+     - Channel state of the cell, unsigned
+   * - 30:16
+     - car
+     - Active carrier index of the cell
+   * - 42:31
+     - sym_idx
+     - Symbol index in the frame, the first P2 symbol is 0
+   * - 50:43
+     - frame_idx
+     - Frame index, counting frames started since the datapath reset, modulo 256
+   * - 53:51
+     - slot
+     - Symbol type (1 P2, 2 data, 3 frame-closing)
+   * - 55:54
+     - pair
+     - Bit-pair position within the cell
+   * - 56
+     - cell_form
+     - tdata holds an equalized cell
+   * - 57
+     - erased
+     - One component of a rotated cell was missing and was demapped at zero CSI
+   * - 58
+     - aborted
+     - Terminating beat after a soft reset
+   * - 63:59
+     - reserved
+     - 0
+
+A symbol that ends early (frame ended at a mode change, or rest of the frame
+dropped after an input overflow) is closed with tlast on its last delivered
+beat. Cells of the symbols dropped after an overflow never appear.
+
+6 Register Map
+==============
+
+6.1 Access
+----------
+
+Registers are 32 bits wide and sit at word addresses in the window with
+PADDR[19:16] = 0. PADDR[1:0] is ignored. Every transfer completes with no
+wait state, except a transfer held across a reset (section 3.1). Register
+writes honour PSTRB byte by byte, and bits that a register does not define
+read as 0 and ignore writes. The access types are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Type
+     - Behaviour
+   * - RO
+     - Read-only. A write gets PSLVERR and has no effect.
+   * - RW
+     - Read and write.
+   * - W1C
+     - Reads the sticky bits. Writing 1 to a bit clears it.
+   * - WO
+     - Write-only command. A read returns 0 without error.
+
+A transfer that ends with PSLVERR has no effect, returns PRDATA = 0, sets
+IRQ_STATUS.APB_ERR and counts in CNT_APB_ERR. The table below lists every
+case that gives PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Access
+     - Condition
+   * - Read or write
+     - PADDR[19:16] above 10, or a register offset that the map does not list.
+   * - Read
+     - Any table window (tables are write-only).
+   * - Write
+     - A RO register.
+   * - Write to a table window
+     - PSTRB other than 0xF, or a word index at or above the table size.
+   * - Write to tables 1 to 4
+     - CTRL.RUN is 1.
+   * - Write to BANK_* or SEG_* registers, to BANK_COMMIT or to tables 5 to 10
+     - STATUS.SHADOW_BUSY is 1 (section 6.6).
+
+6.2 Register Summary
+--------------------
+
+The registers are listed below with their byte offsets. Reset values are those
+after rst_ni. A soft reset changes no register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 16 44
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x5A4201F1 (Large), 0x5A4201E0 (Small)
+     - Identification and build
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x00000000
+     - Run, soft reset, holds, cell form
+   * - 0x008
+     - STATUS
+     - RO
+     - 0x00000000
+     - Lock, state, banks, current mode
+   * - 0x00C
+     - IRQ_STATUS
+     - W1C
+     - 0x00000000
+     - Sticky event bits
+   * - 0x010
+     - IRQ_MASK
+     - RW
+     - 0x00000000
+     - Interrupt enables
+   * - 0x014
+     - CNT_CLEAR
+     - WO
+     - 0x00000000
+     - Bit 0 = 1 clears every counter
+   * - 0x018
+     - BANK_STATUS
+     - RO
+     - 0x00000000
+     - Committed bank and last commit outcome
+   * - 0x020
+     - P1_THRESH
+     - RW
+     - 0x80004000
+     - P1 detection and decode thresholds
+   * - 0x024
+     - P1_RANGE
+     - RW
+     - 0x00000008
+     - Integer offset search range
+   * - 0x028
+     - P1_LAST0
+     - RO
+     - 0x00000000
+     - Last P1 result: S1, S2, integer offset, metric
+   * - 0x02C
+     - P1_LAST1
+     - RO
+     - 0x00000000
+     - Last P1 result: fractional offset, ok, valid
+   * - 0x030
+     - P1_LAST2
+     - RO
+     - 0x00000000
+     - Last P1 result: end sample index
+   * - 0x040
+     - RATIO
+     - RW
+     - 0x10041893
+     - Resampler nominal ratio, unsigned Q4.28
+   * - 0x044
+     - NCO_FREQ
+     - RW
+     - 0x00000000
+     - Host carrier offset, signed NCO frequency word
+   * - 0x048
+     - NOISE_VAR
+     - RW
+     - 0x00000000
+     - Noise variance used while CTRL.HOLD_NOISE is 1
+   * - 0x04C
+     - L1PRE
+     - RW
+     - 0x00000730
+     - BPSK cells at the start of P2 while no bank matches
+   * - 0x050
+     - ACQ
+     - RW
+     - 0x00000304
+     - Guard search symbols and missing-P1 tolerance
+   * - 0x080 to 0x0A4
+     - CNT_*
+     - RO
+     - 0x00000000
+     - Event counters (section 6.5)
+   * - 0x0C0
+     - MER_LAST
+     - RO
+     - 0x00000000
+     - Newest MER
+   * - 0x0C4
+     - MER_PTR
+     - RO
+     - 0x00000000
+     - Next history entry to be written
+   * - 0x100 to 0x13C
+     - MER_HIST0 to 15
+     - RO
+     - 0x00000000
+     - MER history
+   * - 0x200 to 0x21C
+     - BANK_*
+     - RW
+     - 0x00000000
+     - Shadow bank frame parameters
+   * - 0x220
+     - BANK_COMMIT
+     - WO
+     - 0x00000000
+     - Bit 0 = 1 commits the shadow bank
+   * - 0x280 to 0x2FC
+     - SEG_START0 to SEG_FORM15
+     - RW
+     - 0x00000000
+     - Shadow bank cell segments, 8 bytes per segment
+
+6.3 Control and Status
+----------------------
+
+ID holds the fields below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Description
+   * - 31:16
+     - MAGIC
+     - 0x5A42
+   * - 15:8
+     - VERSION
+     - 0x01
+   * - 7:4
+     - FFTMAX
+     - log2 of the largest FFT size (15 Large, 14 Small)
+   * - 0
+     - LARGE
+     - 1 in the Large build, 0 in the Small build
+
+CTRL holds the fields below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - RUN
+     - 1 starts the frame search. Clearing it stops the symbol timer, ends an
+       open frame and returns the state machine to IDLE.
+   * - 1
+     - SOFT_RST
+     - 1 holds every datapath unit and the frame state machine in reset.
+       The register file and the tables keep their contents.
+   * - 2
+     - HOLD_LOOPS
+     - 1 freezes the carrier and timing loop filters.
+   * - 3
+     - HOLD_NOISE
+     - 1 makes the equalizer use NOISE_VAR instead of its own estimate.
+   * - 4
+     - HOLD_WINDOW
+     - 1 freezes the FFT window position after the guard is found.
+   * - 5
+     - CELL_FORM
+     - 1 delivers every cell in equalized-cell form (section 5).
+
+STATUS holds the fields below. FFT, GUARD and MISO describe the frame being
+sequenced and are valid from GUARD (FFT, MISO) or TRACK (GUARD) on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - LOCK
+     - Receiver locked (section 9.4).
+   * - 2:1
+     - STATE
+     - 0 IDLE, 1 SEARCH, 2 GUARD, 3 TRACK.
+   * - 3
+     - PARAM_NEEDED
+     - In TRACK with no committed bank matching the frame.
+   * - 4
+     - SOFT_RST
+     - The datapath reset is in effect.
+   * - 5
+     - ACTIVE_BANK
+     - Bank used by the frame being sequenced.
+   * - 6
+     - ACTIVE_VALID
+     - ACTIVE_BANK is in use (0 in the parameters-needed state).
+   * - 7
+     - SHADOW_BANK
+     - Bank that the BANK_* and SEG_* registers and tables 5 to 10 address.
+   * - 8
+     - SHADOW_BUSY
+     - The shadow bank is still in use, so writes to it get PSLVERR.
+   * - 14:12
+     - FFT
+     - FFT size code of the current frame.
+   * - 18:16
+     - GUARD
+     - Guard code of the current frame.
+   * - 19
+     - MISO
+     - The current frame is MISO.
+   * - 31:24
+     - FRAME
+     - Frame index of the last symbol descriptor issued.
+
+6.4 Interrupts
+--------------
+
+IRQ_STATUS and IRQ_MASK share the bit layout below. A bit of IRQ_STATUS is set
+by its event and stays set until software writes 1 to it. An event in the same
+cycle as the clear of its bit leaves the bit set. The output irq_o is high
+while any bit is set in both registers. It is registered, so it rises in the
+same cycle as the status bit and follows a write to IRQ_MASK one cycle later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - OVERFLOW
+     - The FFT reported an input overflow.
+   * - 1
+     - P1_LOW
+     - A P1 decode fell below its threshold.
+   * - 2
+     - P1_MISS
+     - An expected P1 was not found.
+   * - 3
+     - GUARD_FAIL
+     - The guard search ended without a guard.
+   * - 4
+     - UNSUPPORTED
+     - A T2 P1 signalled a mode that the build does not support.
+   * - 5
+     - SAT
+     - The FFT reported saturation.
+   * - 6
+     - COMMIT_REJECT
+     - A commit was rejected.
+   * - 7
+     - PARAM_NEEDED
+     - A frame started with no matching committed bank.
+   * - 8
+     - APB_ERR
+     - A transfer ended with PSLVERR.
+   * - 9
+     - LOCK_GAINED
+     - STATUS.LOCK rose.
+   * - 10
+     - LOCK_LOST
+     - STATUS.LOCK fell.
+   * - 11
+     - COMMIT_DONE
+     - A commit was accepted.
+
+6.5 Counters and Results
+------------------------
+
+Every counter is 32 bits, counts one per event cycle and saturates at
+0xFFFFFFFF. Writing 1 to CNT_CLEAR bit 0 clears all of them, and a clear wins
+over an event in the same cycle. The counters are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x080
+     - CNT_OVERFLOW
+     - Cycles with overflow_i from the FFT
+   * - 0x084
+     - CNT_P1_LOW
+     - P1 results with ok = 0
+   * - 0x088
+     - CNT_P1_MISS
+     - Expected P1s not found
+   * - 0x08C
+     - CNT_GUARD_FAIL
+     - Guard searches that failed
+   * - 0x090
+     - CNT_UNSUPPORTED
+     - T2 P1s with a mode outside the build
+   * - 0x094
+     - CNT_SAT
+     - Cycles with sat_i from the FFT
+   * - 0x098
+     - CNT_COMMIT_REJECT
+     - Rejected commits
+   * - 0x09C
+     - CNT_PARAM_NEEDED
+     - Frames started with no matching bank
+   * - 0x0A0
+     - CNT_APB_ERR
+     - Transfers ended with PSLVERR
+   * - 0x0A4
+     - CNT_FRAMES
+     - Frames started in TRACK
+
+P1_LAST0 to P1_LAST2 capture every P1 result, whether or not it passed its
+thresholds. Their fields are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 54
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - P1_LAST0
+     - 2:0
+     - S1
+     - Decoded S1 value
+   * - P1_LAST0
+     - 7:4
+     - S2
+     - Decoded S2 value
+   * - P1_LAST0
+     - 15:8
+     - INT
+     - Integer carrier offset, signed, P1 carriers
+   * - P1_LAST0
+     - 31:16
+     - METRIC
+     - Decode metric
+   * - P1_LAST1
+     - 15:0
+     - FRAC
+     - Fractional offset angle, signed, 16 bits per turn
+   * - P1_LAST1
+     - 16
+     - OK
+     - Both decodes passed their thresholds
+   * - P1_LAST1
+     - 31
+     - VALID
+     - A result has been captured since reset
+   * - P1_LAST2
+     - 31:0
+     - END
+     - Sample index of the first sample after P1
+
+P1_THRESH holds the correlator threshold in bits 15:0 and the S1/S2 decode
+threshold in bits 31:16, both unsigned Q0.16. P1_RANGE bits 5:0 set the integer
+offset search to plus and minus that many P1 carriers. A written value above 32
+is stored as 32. ACQ bits 7:0 give the number of symbols that the guard search
+tries, and bits 11:8 the number of consecutive missing P1s that are tolerated
+(section 9.3).
+
+The equalizer reports signal power S and error power E once per symbol, and
+the MER of the symbol is stored as unsigned Q8.8 dB. MER_LAST and each history
+entry have the layout below. The entry at MER_PTR is written and MER_PTR then
+advances by one, wrapping after 15, so MER_LAST equals the entry just before
+MER_PTR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - MER
+     - 10 log10(S/E) in dB, unsigned Q8.8
+   * - 27:16
+     - SYM
+     - Symbol index of the measured symbol
+   * - 31:28
+     - FRAME
+     - Bits 3:0 of its frame index
+
+The MER is computed without a divider, and the model must follow these steps
+exactly.
+
+1. For x > 0, let p be the position of the leading one of x (0 to 31), and i
+   the 7 bits that follow it, taken as (x << (31 - p)) bits 30:24.
+   L(x) = 4096 p + T[i], where T[i] = round(4096 log2(1 + i/128)) for
+   i = 0 to 127.
+2. If S = 0, the MER is 0. Otherwise, if E = 0, the MER is 0xFFFF.
+3. Otherwise d = L(S) - L(E). If d is 0 or less, the MER is 0, else
+   MER = (197283 d + 2^19) >> 20, saturated at 0xFFFF.
+
+6.6 Parameter Banks
+-------------------
+
+The frame parameters live in two banks. Software writes the shadow bank
+through BANK_* and SEG_* and tables 5 to 10, and then writes BANK_COMMIT. A
+commit is checked in the cycle of its write. An accepted commit makes the
+shadow bank the committed bank, flips STATUS.SHADOW_BANK to the other bank and
+sets COMMIT_DONE. A rejected commit leaves both banks as they were, sets
+BANK_STATUS.REJECTED with its reason and raises COMMIT_REJECT. The BANK_* and
+SEG_* registers always show the shadow bank, so after an accepted commit they
+show the other bank with the contents it had when it was last written.
+
+The shadow bank is busy while the frame being sequenced uses it
+(STATUS.ACTIVE_VALID and ACTIVE_BANK equal to SHADOW_BANK), and for 8 slot
+ticks of the window timer after the last tick whose symbol used it. While it
+is busy, every write to it gets PSLVERR. The ticks stop while the receiver
+searches, so after a lock loss the bank becomes free when the receiver tracks
+again or when a soft reset is applied.
+
+The shadow bank registers hold the fields below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 16 58
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - BANK_MODE
+     - 2:0
+     - FFT
+     - FFT size code (0 1K, 1 2K, 2 4K, 3 8K, 4 16K, 5 32K)
+   * - BANK_MODE
+     - 6:4
+     - GUARD
+     - Guard code (0 1/128, 1 1/32, 2 1/16, 3 19/256, 4 1/8, 5 19/128, 6 1/4)
+   * - BANK_MODE
+     - 8
+     - MISO
+     - Two transmitter groups
+   * - BANK_MODE
+     - 9
+     - EXT
+     - Extended carriers
+   * - BANK_MODE
+     - 13:12
+     - DX
+     - Scattered pilot spacing (0 3, 1 6, 2 12, 3 24)
+   * - BANK_MODE
+     - 17:16
+     - DY
+     - Scattered pilot period (0 2, 1 4, 2 16)
+   * - BANK_MODE
+     - 20
+     - FC
+     - A frame-closing symbol ends the frame
+   * - BANK_MODE
+     - 28:24
+     - NSEG
+     - Number of cell segments used (1 to 16)
+   * - BANK_LEN
+     - 11:0
+     - LDATA
+     - Data symbols per frame
+   * - BANK_LEN
+     - 23:16
+     - NP2
+     - P2 symbols per frame
+   * - BANK_CELLS0
+     - 15:0
+     - P2
+     - Data cells per P2 symbol
+   * - BANK_CELLS0
+     - 31:16
+     - DATA
+     - Data cells per data symbol
+   * - BANK_CELLS1
+     - 15:0
+     - FC
+     - Data cells per frame-closing symbol
+   * - BANK_FEF_LEN
+     - 23:0
+     - LEN
+     - FEF length in samples
+   * - BANK_FEF_INT
+     - 7:0
+     - INT
+     - T2 frames between FEFs, 0 for none
+   * - BANK_BOOST0
+     - 15:0
+     - SP
+     - Scattered and edge pilot amplitude, unsigned Q2.14
+   * - BANK_BOOST0
+     - 31:16
+     - CP
+     - Continual pilot amplitude, unsigned Q2.14
+   * - BANK_BOOST1
+     - 15:0
+     - P2
+     - P2 pilot amplitude, unsigned Q2.14
+   * - BANK_BOOST1
+     - 31:16
+     - TI
+     - Recursive time-interpolation weight for Dy 16, Q0.16
+   * - SEG_STARTn
+     - 21:0
+     - START
+     - First frame cell of segment n
+   * - SEG_FORMn
+     - 2:0
+     - CONS
+     - Constellation (0 BPSK, 1 QPSK, 2 16QAM, 3 64QAM, 4 256QAM, 5 cell form)
+   * - SEG_FORMn
+     - 4
+     - ROT
+     - Rotated constellation
+   * - SEG_FORMn
+     - 31:16
+     - FEC
+     - FEC block length in cells
+
+A commit is rejected with the first reason of the table below that applies.
+The allowed pilot geometries are (Dx, Dy) = (3, 4), (6, 2), (6, 4), (12, 2),
+(12, 4), (24, 2), (24, 4) and (6, 16).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Name
+     - Condition
+   * - 1
+     - FFT
+     - FFT code above 5, or 32K in the Small build
+   * - 2
+     - GUARD
+     - Guard code 7
+   * - 3
+     - MISO
+     - MISO in the Small build
+   * - 4
+     - EXT
+     - EXT set in the Small build or with an FFT size below 8K
+   * - 5
+     - PILOTS
+     - Dx and Dy not an allowed geometry, or DY code 3
+   * - 6
+     - N_P2
+     - NP2 not the P2 count of the FFT size (section 8)
+   * - 7
+     - CELLS
+     - P2 or DATA cell count 0, or FC count 0 with FC set
+   * - 8
+     - SEG_NUM
+     - NSEG 0 or above 16
+   * - 9
+     - SEG_FORM
+     - SEG_START0 not 0, starts of the used segments not strictly rising, or a
+       constellation code above 5
+
+BANK_STATUS holds the fields below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - COMMITTED
+     - A bank has been committed since reset
+   * - 1
+     - COMMITTED_IDX
+     - Index of the committed bank
+   * - 2
+     - REJECTED
+     - The last commit was rejected
+   * - 7:4
+     - REASON
+     - Reject code of the last commit, 0 when accepted
+   * - 10:8
+     - FFT
+     - FFT code of the committed bank
+   * - 14:12
+     - GUARD
+     - Guard code of the committed bank
+   * - 15
+     - MISO
+     - MISO flag of the committed bank
+
+7 Table Windows
+===============
+
+Tables are written one 32-bit word per APB write at
+PADDR = (table id << 16) + 4 x word. They are write-only, and a write must have
+PSTRB = 0xF. Every accepted word is broadcast to the units as a one-cycle
+strobe in the cycle after the APB access, carrying the table id, the bank, the
+word index and the data. Tables 1 to 4 have one bank and are written only while
+CTRL.RUN is 0. Tables 5 to 10 have two banks, and a write always goes to the
+shadow bank (STATUS.SHADOW_BANK). The windows are listed below, with the
+number of words that each accepts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 12 66
+
+   * - Id
+     - Table
+     - Words
+     - Layout
+   * - 1
+     - P1_CDS
+     - 27
+     - Bit k mod 32 of word k/32 is 1 when P1 carrier k (0 to 852) is active
+   * - 2
+     - P1_MSS
+     - 12
+     - Bit i mod 32 of word i/32 is the scrambling bit of the i-th active P1
+       carrier
+   * - 3
+     - P1_S1
+     - 16
+     - Pattern p (0 to 7), bit j (0 to 63) in word 2p + j/32, bit j mod 32
+   * - 4
+     - P1_S2
+     - 128
+     - Pattern p (0 to 15), bit j (0 to 255) in word 8p + j/32, bit j mod 32
+   * - 5
+     - CAR_REF
+     - 871 (Large), 427 (Small)
+     - Bit k mod 32 of word k/32 is the reference bit of active carrier k
+   * - 6
+     - SYM_REF
+     - 128
+     - Bit l mod 32 of word l/32 is the reference bit of symbol l (l below 4096)
+   * - 7
+     - CP_POS
+     - 1024
+     - Word i is {bit 31 valid, bits 14:0 carrier}, rising carriers, and the
+       first word without valid ends the list
+   * - 8
+     - RES_POS
+     - 512
+     - Same layout as CP_POS
+   * - 9
+     - FI_TAPS
+     - 256
+     - Word 8p + t is tap t of interpolation phase p, {im 31:16, re 15:0},
+       signed Q1.14
+   * - 10
+     - MISO_REF
+     - 871 (Large), 427 (Small)
+     - Reserved for the second group's pilot signs, accepted and broadcast
+
+Software must wait 5,000 clocks after clearing CTRL.RUN before writing tables 1
+to 4, because a P1 decode that started before the clear can still read them.
+
+8 Frame Structure
+=================
+
+8.1 Symbols
+-----------
+
+The receiver expects the frame below. No conformance with any standard is
+claimed, and every sequence comes from the tables.
+
+1. P1 of 2,048 samples at the elementary rate, ordered C, A, B. A is the
+   1,024-sample inverse transform of the 1K P1 symbol. C is A[482..1023]
+   (542 samples) and B is A[0..481] (482 samples), each multiplied by
+   exp(+j 2 pi n / 1024), where n is the position within the whole P1 (0 to
+   2047). C takes positions 0 to 541, A 542 to 1565 and B 1566 to 2047.
+2. N_P2 P2 symbols, set by the FFT size as in the table below.
+3. L_data data symbols, then one frame-closing symbol when the bank sets FC.
+
+Every symbol after P1 is a cyclic prefix of G samples followed by N samples.
+The P2 count per FFT size is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 10 10 10 10
+
+   * - FFT size
+     - 1K
+     - 2K
+     - 4K
+     - 8K
+     - 16K
+     - 32K
+   * - N_P2
+     - 16
+     - 8
+     - 4
+     - 2
+     - 1
+     - 1
+
+8.2 P1 Signalling
+-----------------
+
+P1 carriers k = 0 to 852 sit at FFT bin (k - 426) mod 1024, and the 384
+carriers whose P1_CDS bit is set are active. The 384-bit sequence
+S1 (64 bits), S2 (256 bits), S1 (64 bits) is taken from the tables with the
+signalled values as pattern indices, XORed bit by bit with P1_MSS and
+modulated differentially over the active carriers in rising k, with
+c_0 = 1 - 2 b_0 and c_i = c_(i-1) (1 - 2 b_i). The P1 A part has the same power
+per sample as a data symbol. The S1 and S2 values have the meanings below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Value
+     - Meaning
+   * - S1 = 0
+     - T2, SISO
+   * - S1 = 1
+     - T2, MISO
+   * - S1 = 2
+     - Future-extension frame (not T2)
+   * - S1 = 3 to 7
+     - Not T2
+   * - S2 bits 3:1
+     - FFT size and guard group: 0 2K, 1 8K (1/32, 1/16, 1/8, 1/4, 19/128),
+       2 4K, 3 1K, 4 16K, 5 32K (1/32, 1/16, 1/8), 6 and 7 8K or 32K
+       (1/128, 19/256, 19/128). Codes 0 to 4 allow every guard.
+   * - S2 bit 0
+     - Mixed frames, ignored
+
+8.3 Pilots
+----------
+
+Every pilot is real and BPSK. Its value is A (1 - 2 (car_ref[k] XOR
+sym_ref[l])), where A is the amplitude from the bank as unsigned Q2.14. Pilots
+sit at the carriers below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Symbol
+     - Pilot carriers
+     - Amplitude
+   * - Data symbol l
+     - Scattered at k mod (Dx Dy) = Dx (l mod Dy), edge at k = 0 and k = K - 1
+     - BOOST0.SP
+   * - Data symbol l
+     - Continual at the CP_POS carriers that are not scattered in that symbol
+     - BOOST0.CP
+   * - P2 symbol
+     - k mod 3 = 0 and k = K - 1
+     - BOOST1.P2
+   * - Frame-closing
+     - k mod Dx = 0 and k = K - 1
+     - BOOST0.SP
+
+Reserved carriers (RES_POS) carry 0 in data symbols. Every other carrier is a
+data cell, Gray-mapped square QAM with unit mean power.
+
+9 Frame Sequencing
+==================
+
+9.1 States
+----------
+
+The frame state machine has the states below. STATUS.STATE shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - State
+     - Behaviour
+   * - IDLE
+     - CTRL.RUN is 0. Nothing is searched or sequenced.
+   * - SEARCH
+     - The P1 detector correlates continuously. A P1 result with both decodes
+       above threshold, a T2 S1 and a mode that the build supports starts
+       acquisition and moves to GUARD.
+   * - GUARD
+     - Window control tests the guard lengths that S2 allows, for up to
+       ACQ.GUARD_SYMS symbols. When a guard is found the integer carrier
+       offset of the P1 is applied and the state moves to TRACK. Otherwise it
+       returns to SEARCH and GUARD_FAIL is raised.
+   * - TRACK
+     - Symbols are sequenced frame after frame and every expected P1 is
+       checked.
+
+Clearing CTRL.RUN returns the state machine to IDLE from any state, ends an
+open frame and stops the symbol timer. P1 results in SEARCH are handled as
+below. In every state a P1 result that failed a threshold counts in CNT_P1_LOW
+and is otherwise ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - P1 result in SEARCH
+     - Outcome
+   * - Thresholds passed, S1 = 0 or 1, mode supported
+     - Acquisition starts from this P1
+   * - Thresholds passed, S1 = 0 or 1, 32K or MISO in the Small build
+     - Ignored, UNSUPPORTED raised and counted
+   * - Thresholds passed, S1 = 2 to 7
+     - Ignored
+   * - A threshold failed
+     - Ignored, P1_LOW raised and counted
+
+9.2 Symbol Plan
+---------------
+
+In TRACK, the symbols of each frame are sequenced as N_P2 P2 symbols, L_data
+data symbols and a frame-closing symbol when the bank sets FC, followed by a
+P1 slot of 2,048 samples, and then the next frame. After acquisition the plan
+starts at the first symbol index that window control can still window, so the
+first P2 symbols of the acquisition frame can be missing. Frame indices count
+from 0 after the datapath reset and advance at every frame start.
+
+A committed bank matches a frame when its FFT size, guard and MISO flag equal
+those of the frame. A frame takes the committed bank when it starts, if it
+matches. While no committed bank matches (STATUS.PARAM_NEEDED), the P2 symbols
+are delivered with the default segments (L1PRE cells of BPSK, then equalized
+cells), data symbols are sequenced without end and not delivered, the P1
+detector searches continuously, and the next T2 P1 of the same mode re-times
+the grid and starts the next frame. PARAM_NEEDED is raised and counted at
+every frame start without a match. A commit that matches the current frame
+and is accepted in that state takes effect from the next symbol whose
+descriptor has not been generated, as long as the index of that symbol is at
+most N_P2 + L_data of the bank, plus one with FC (the index of its P1 slot).
+Otherwise it takes effect at the next frame start.
+
+9.3 P1 Checks in TRACK
+----------------------
+
+With a matching bank, the P1 detector is armed from the start of the last
+symbol of a frame. The P1 is predicted to end 2,048 samples after the start of
+the P1 slot, and a detected P1 is in the window when its end lies within half
+a guard (G/2 samples, rounded down) of that point. The compute of the symbols
+after the P1 slot is held until the P1 is resolved. The outcomes are listed
+below. A mode is the S2 FFT and guard code together with SISO or MISO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - P1 result in TRACK
+     - Outcome
+   * - T2, in the window, same mode
+     - Confirmed. The frame goes on and the missing-P1 count is cleared.
+   * - T2, in the window, new mode
+     - The frame ends (end-of-frame to the FFT, symbols collected after the
+       P1 dropped), lock is lost and acquisition restarts from this P1.
+   * - T2, outside the window, with a matching bank
+     - As for a new mode.
+   * - T2, same mode, in the parameters-needed state or in a FEF
+     - Re-time. The frame ends, the grid restarts from this P1 through the
+       guard search, and lock is kept.
+   * - T2, new mode, in the parameters-needed state or in a FEF
+     - As for a new mode.
+   * - T2, mode not supported by the build
+     - Ignored, UNSUPPORTED raised.
+   * - FEF (S1 = 2), in the window
+     - FEF interval. The symbol timer stops, symbols collected after the P1
+       are dropped, no cells are made and lock is kept. The receiver searches
+       until the next T2 P1, which re-times the grid.
+   * - FEF outside the window, or S1 = 3 to 7
+     - Ignored.
+   * - No P1 by the start of the second slot after the P1 slot
+     - Missing. P1_MISS is raised and counted, and the frame sequence goes on
+       as predicted (flywheel). After ACQ.MISS_MAX consecutive missing P1s,
+       the next one drops lock and returns to SEARCH.
+
+A P1 result that arrives in the same cycle as the decision that its P1 is
+missing is taken as found.
+
+9.4 Lock
+--------
+
+STATUS.LOCK rises when window control accepts the first delivered symbol after
+a guard detection that followed a valid T2 P1. It falls on a return to SEARCH
+or IDLE, at a restart of acquisition from a new mode or from a P1 outside the
+window, and at a soft reset. It is kept through a re-time and a FEF interval.
+Noise and FEF P1s never start acquisition, so they never raise lock.
+LOCK_GAINED and LOCK_LOST follow its edges.
+
+9.5 Frame Controller Signals
+----------------------------
+
+The frame controller drives window control, the P1 detector, pilot tracking
+and the FFT with the signals below. Every pulse lasts one clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Signal
+     - Meaning
+   * - search_en
+     - The P1 detector may report P1s. High in SEARCH, in the
+       parameters-needed state, in a FEF interval, and from the last symbol of
+       a frame until its P1 is resolved.
+   * - acq_start, acq_p1
+     - Window control drops every queued descriptor, starts the guard search
+       from the P1 in acq_p1 and answers with one guard result.
+   * - timer_stop
+     - Window control drops every queued descriptor and stops the symbol timer.
+   * - plan_valid, plan_ready, plan
+     - One descriptor per slot, valid/ready. Window control takes no
+       descriptor in a cycle where acq_start or timer_stop is high. An offered
+       descriptor stays until it is accepted, or until the cycle after
+       acq_start or timer_stop, when it is withdrawn. A descriptor with
+       deliver = 0 only moves the timer and gets no FFT window. seq counts
+       accepted descriptors with deliver = 1 from 0 after the datapath reset,
+       without gaps.
+   * - tick
+     - Window control reports the start of every slot, P1 slots included, with
+       the sample index of its first sample and its descriptor.
+   * - int_valid, int_off
+     - Integer carrier offset of the P1 that started the last guard search, in
+       P1 carriers, to be added to the NCO at the next symbol boundary. Sent
+       at every guard result that was found.
+   * - fft_hold
+     - The FFT computes no symbol collected after a P1 slot while it is high.
+   * - fft_drop
+     - The FFT discards the symbols it has collected but not computed.
+   * - fft_eof
+     - The frame has ended early. An end-of-frame marker follows the last
+       computed symbol.
+
+10 Concurrent Requests
+======================
+
+The table below gives the outcome wherever two requests can meet on one
+register, table or resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - APB write to tables 5 to 10 while units read tables
+     - Order is free. Units read only the bank named by the symbol being
+       processed, and writes reach only the shadow bank, which is refused
+       while busy (section 6.6).
+   * - APB write to tables 1 to 4 while the P1 detector runs
+     - Refused with PSLVERR while CTRL.RUN is 1 (section 7 gives the wait
+       after the clear).
+   * - Commit and a frame start in the same cycle
+     - The frame start sees the bank state from before the commit. The commit
+       then acts as a commit made during that frame.
+   * - Commit and a P1 result
+     - A frame takes its bank when its first symbol descriptor is generated,
+       which is at the guard result or right after the P1 slot descriptor of
+       the previous frame, ahead of the P1 itself. A commit accepted later
+       applies from the next frame, or at once in the parameters-needed state.
+   * - Shadow bank write and its use by the datapath
+     - Refused with PSLVERR while the shadow bank is busy.
+   * - Soft reset and a presented m_axis beat
+     - The beat stays until accepted, then one terminating beat with tlast and
+       aborted closes the open symbol (section 3.2).
+   * - Soft reset and an APB transfer
+     - The transfer completes normally, and the registers keep their contents.
+   * - Interrupt event and its W1C clear in the same cycle
+     - The bit stays set.
+   * - Counter event and CNT_CLEAR in the same cycle
+     - The counter is cleared.
+   * - P1 result and its missing-P1 decision in the same cycle
+     - The P1 is taken as found.
+   * - Guard result or P1 result and CTRL.RUN cleared in the same cycle
+     - The state machine goes to IDLE.
+   * - Delay-profile job and a P1
+     - The auxiliary transform is lent to window control only between P1s.
+       No job starts within the window where a P1 is expected, and a P1
+       detected during a job aborts the job. The window stays where the last
+       completed profile placed it.
+   * - Input overflow and the frame sequence
+     - The FFT drops the rest of the frame, and the plan and the P1 check go
+       on, so delivery resumes with the next frame.

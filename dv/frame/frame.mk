@@ -1,0 +1,33 @@
+# =============================================================================
+# frame.mk : frame controller unit testbench
+# =============================================================================
+
+FRAME_BUILDS  := large small
+FRAME_RTL     := rtl/common/zb_pkg.sv rtl/common/zb_rst_sync.sv \
+                 rtl/frame_ctrl/zb_frame_regs_pkg.sv rtl/frame_ctrl/zb_frame_log2_table.sv \
+                 rtl/frame_ctrl/zb_frame_apb.sv rtl/frame_ctrl/zb_frame_bank.sv \
+                 rtl/frame_ctrl/zb_frame_tbl.sv rtl/frame_ctrl/zb_frame_fsm.sv \
+                 rtl/frame_ctrl/zb_frame_mer.sv rtl/frame_ctrl/zb_frame_cnt.sv \
+                 rtl/frame_ctrl/zb_frame_irq.sv rtl/frame_ctrl/zb_frame_ctrl.sv
+FRAME_TB      := dv/frame/tb_frame_apb_if.sv dv/frame/tb_frame_pkg.sv dv/frame/tb_frame.sv
+FRAME_VFLAGS  := --binary --timing --assert --top-module tb_frame --timescale 1ns/1ps \
+                 --x-initial unique --x-assign unique \
+                 +incdir+rtl/common \
+                 -CFLAGS -O2 --build-jobs 2
+
+.PHONY: test-frame
+
+$(BUILD)/frame/%/Vtb_frame: $(FRAME_RTL) $(FRAME_TB) rtl/common/zb_assert.svh
+	@mkdir -p $(@D)
+	$(VERILATOR) $(FRAME_VFLAGS) $(if $(filter small,$*),+define+ZB_SMALL) -Mdir $(@D) \
+	  $(FRAME_RTL) $(FRAME_TB) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+test-frame: $(addsuffix /Vtb_frame,$(addprefix $(BUILD)/frame/,$(FRAME_BUILDS)))
+	@for build in $(FRAME_BUILDS); do \
+	  $(BUILD)/frame/$$build/Vtb_frame +header=sw/zb_ofdm_regs.h +verilator+rand+reset+2 \
+	    > $(BUILD)/frame/$$build/run.log 2>&1; code=$$?; \
+	  grep -E 'FAIL|Assertion' $(BUILD)/frame/$$build/run.log | head -40; \
+	  grep -q '^TB RESULT: PASS' $(BUILD)/frame/$$build/run.log && [ $$code -eq 0 ] \
+	    || { echo "FAIL  frame_$$build"; exit 1; }; \
+	  echo "PASS  frame_$$build"; \
+	done

@@ -1,0 +1,532 @@
+// =============================================================================
+// zb_frame_fsm.sv : frame state machine, P1 checks and symbol plan
+// =============================================================================
+
+module zb_frame_fsm
+  import zb_pkg::*;
+  import zb_frame_regs_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       run_i,
+    input  logic            [     3:0] p1_miss_max_i,
+    // banks
+    input  zb_bank_t        [     1:0] bank_i,
+    input  logic                       committed_valid_i,
+    input  logic                       committed_idx_i,
+    input  logic                       commit_done_i,
+    // P1 detector
+    output logic                       search_en_o,
+    input  logic                       p1_valid_i,
+    input  zb_p1_res_t                 p1_i,
+    // window control
+    output logic                       acq_start_o,
+    output zb_p1_res_t                 acq_p1_o,
+    output logic                       timer_stop_o,
+    input  logic                       guard_valid_i,
+    input  zb_guard_res_t              guard_i,
+    output logic                       plan_valid_o,
+    input  logic                       plan_ready_i,
+    output zb_sym_desc_t               plan_o,
+    input  logic                       tick_valid_i,
+    input  zb_tick_t                   tick_i,
+    // pilot tracking and FFT
+    output logic                       int_valid_o,
+    output logic signed     [     7:0] int_off_o,
+    output logic                       fft_hold_o,
+    output logic                       fft_drop_o,
+    output logic                       fft_eof_o,
+    // status
+    output zb_frame_state_e            state_o,
+    output logic                       lock_o,
+    output logic                       param_needed_o,
+    output logic                       active_bank_o,
+    output logic                       active_valid_o,
+    output logic            [     1:0] bank_busy_o,
+    output zb_fft_size_e               fft_o,
+    output zb_guard_e                  guard_o,
+    output logic                       miso_o,
+    output logic            [FrmW-1:0] frame_idx_o,
+    // events
+    output logic                       ev_p1_low_o,
+    output logic                       ev_p1_miss_o,
+    output logic                       ev_guard_fail_o,
+    output logic                       ev_unsupported_o,
+    output logic                       ev_param_needed_o,
+    output logic                       ev_frame_o
+);
+
+  `include "zb_assert.svh"
+
+  localparam int LenW = SymW + 1;
+  localparam logic [3:0] BankDrainTicks = 4'd8;
+  localparam logic [SymW-1:0] SymLast = '1;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  zb_frame_state_e             state_q;
+  zb_fft_size_e                fft_q;
+  logic            [      2:0] s2_mode_q;
+  logic                        miso_q;
+  zb_guard_e                   guard_q;
+  logic                        fef_q;
+  logic                        lock_q;
+  logic                        active_valid_q;
+  logic                        active_q;
+  logic            [      3:0] drain_q        [2];
+
+  logic                        p1_window_q;
+  logic                        p1_wait_q;
+  logic            [      1:0] ticks_after_q;
+  logic            [SidxW-1:0] pred_end_q;
+  logic            [      3:0] miss_q;
+
+  logic                        plan_valid_q;
+  zb_sym_desc_t                plan_q;
+  logic            [ SymW-1:0] next_sym_q;
+  logic            [ FrmW-1:0] frame_count_q;
+  logic            [ FrmW-1:0] frame_idx_q;
+  logic            [ SeqW-1:0] seq_q;
+
+  logic                        p1_valid_q;
+  zb_p1_res_t                  p1_q;
+
+  logic                        acq_start_q;
+  zb_p1_res_t                  acq_p1_q;
+  logic                        timer_stop_q;
+  logic                        int_valid_q;
+  logic                        fft_drop_q;
+  logic                        fft_eof_q;
+
+  // ===========================================================================
+  // P1 result, registered once before it is judged
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p1_q       <= '0;
+    end else begin
+      p1_valid_q <= p1_valid_i;
+      if (p1_valid_i) begin
+        p1_q <= p1_i;
+      end
+    end
+  end
+
+  zb_s1_kind_e              p1_kind;
+  zb_fft_size_e             p1_fft;
+  logic                     p1_miso;
+  logic                     p1_t2;
+  logic                     p1_supported;
+  logic                     p1_same_mode;
+  logic signed  [SidxW-1:0] p1_dev;
+  logic         [SidxW-1:0] half_guard;
+  logic         [SidxW-1:0] p1_dev_abs;
+  logic                     p1_in_window;
+
+  assign p1_kind = s1_kind(p1_q.s1);
+  assign p1_fft = s2_fft(p1_q.s2[3:1]);
+  assign p1_miso = (p1_kind == S1_T2_MISO);
+  assign p1_t2 = (p1_kind == S1_T2_SISO) || (p1_kind == S1_T2_MISO);
+  assign p1_supported = BuildLarge || (!p1_miso && p1_fft != FFT_32K);
+  assign p1_same_mode = (p1_q.s2[3:1] == s2_mode_q) && (p1_miso == miso_q);
+  assign p1_dev = p1_q.end_idx - pred_end_q;
+  assign half_guard = SidxW'(guard_len(fft_q, guard_q) >> 1);
+  assign p1_dev_abs = p1_dev[SidxW-1] ? $unsigned(-p1_dev) : $unsigned(p1_dev);
+  assign p1_in_window = p1_wait_q && (p1_dev_abs <= half_guard);
+
+  // ===========================================================================
+  // Bank matching
+  // ===========================================================================
+  zb_bank_t committed_bank;
+  zb_bank_t active_bank;
+  logic     committed_match;
+  logic     guard_match;
+
+  assign committed_bank = bank_i[committed_idx_i];
+  assign active_bank    = bank_i[active_q];
+
+  // the plan reads a few fields of each bank, the datapath units read the rest
+  logic unused_bank_fields;
+  assign unused_bank_fields = ^{committed_bank, active_bank, guard_i.grid_start};
+
+  assign committed_match = committed_valid_i && (committed_bank.fft_size == fft_q) &&
+      (committed_bank.guard == guard_q) && (committed_bank.miso == miso_q);
+
+  // at the guard result the guard register is not loaded yet
+  assign guard_match = committed_valid_i && (committed_bank.fft_size == fft_q) &&
+      (committed_bank.guard == guard_i.guard) && (committed_bank.miso == miso_q);
+
+  // ===========================================================================
+  // Symbol plan
+  // ===========================================================================
+  logic         [LenW-1:0] n_p2;
+  logic         [LenW-1:0] frame_len;
+  logic         [LenW-1:0] committed_len;
+  logic         [LenW-1:0] sym;
+  zb_sym_desc_t            next_desc;
+  logic                    next_is_p1;
+  logic                    plan_take;
+  logic                    plan_load;
+
+  assign n_p2          = LenW'(n_p2_of(fft_q));
+  assign frame_len     = n_p2 + LenW'(active_bank.l_data) + LenW'(active_bank.fc_present);
+  assign committed_len = n_p2 + LenW'(committed_bank.l_data) + LenW'(committed_bank.fc_present);
+  assign sym           = LenW'(next_sym_q);
+
+  always_comb begin
+    next_desc            = '0;
+    next_desc.sym_idx    = next_sym_q;
+    next_desc.frame_idx  = frame_idx_q;
+    next_desc.fft_size   = fft_q;
+    next_desc.guard      = guard_q;
+    next_desc.miso       = miso_q;
+    next_desc.bank       = active_q;
+    next_desc.bank_valid = active_valid_q;
+    // seq counts accepted descriptors, so a withdrawn one leaves no gap
+    next_desc.seq        = seq_q + SeqW'(plan_take && plan_q.deliver);
+    if (active_valid_q) begin
+      next_desc.dx  = active_bank.dx;
+      next_desc.dy  = active_bank.dy;
+      next_desc.ext = active_bank.ext;
+    end
+    next_is_p1 = 1'b0;
+    if (sym < n_p2) begin
+      next_desc.slot    = SLOT_P2;
+      next_desc.deliver = 1'b1;
+    end else if (!active_valid_q) begin
+      // open-ended until the next P1, never delivered
+      next_desc.slot = SLOT_DATA;
+    end else if (sym < frame_len - LenW'(active_bank.fc_present)) begin
+      next_desc.slot    = SLOT_DATA;
+      next_desc.deliver = 1'b1;
+    end else if (sym < frame_len) begin
+      next_desc.slot    = SLOT_FC;
+      next_desc.deliver = 1'b1;
+    end else begin
+      next_desc.slot = SLOT_P1;
+      next_is_p1     = 1'b1;
+    end
+    next_desc.last = active_valid_q && (sym + 1'b1 == frame_len);
+  end
+
+  assign plan_take = plan_valid_q && plan_ready_i;
+  assign plan_load = (state_q == FS_TRACK) && !fef_q && (!plan_valid_q || plan_ready_i);
+
+  // ===========================================================================
+  // Control decisions
+  // ===========================================================================
+  typedef enum logic [2:0] {
+    ACT_NONE,
+    ACT_ACQUIRE,  // acquisition from a P1, lock dropped
+    ACT_RETIME,   // new grid from a P1 of the same mode, lock kept
+    ACT_CONFIRM,  // expected P1 found
+    ACT_FEF,      // expected slot held a FEF P1
+    ACT_MISS,     // expected P1 missing, flywheel
+    ACT_LOST,     // back to SEARCH
+    ACT_STOP      // back to IDLE
+  } zb_action_e;
+
+  zb_action_e action;
+  logic       miss_due;
+  logic       frame_start;
+  logic       start_match;
+
+  assign miss_due = p1_wait_q && (ticks_after_q == 2'd2);
+
+  always_comb begin
+    action = ACT_NONE;
+    if (!run_i) begin
+      action = (state_q != FS_IDLE) ? ACT_STOP : ACT_NONE;
+    end else if (state_q == FS_SEARCH) begin
+      if (p1_valid_q && p1_q.ok && p1_t2 && p1_supported) begin
+        action = ACT_ACQUIRE;
+      end
+    end else if (state_q == FS_GUARD) begin
+      if (guard_valid_i && !guard_i.found) begin
+        action = ACT_LOST;
+      end
+    end else if (state_q == FS_TRACK) begin
+      if (p1_valid_q && p1_q.ok && p1_t2 && p1_supported) begin
+        if (p1_in_window && p1_same_mode) begin
+          action = ACT_CONFIRM;
+        end else if ((!active_valid_q || fef_q) && p1_same_mode) begin
+          action = ACT_RETIME;
+        end else begin
+          action = ACT_ACQUIRE;
+        end
+      end else if (p1_valid_q && p1_q.ok && (p1_kind == S1_FEF) && p1_in_window) begin
+        action = ACT_FEF;
+      end else if (miss_due) begin
+        action = (miss_q >= p1_miss_max_i) ? ACT_LOST : ACT_MISS;
+      end
+    end
+  end
+
+  // a frame starts at the guard result or once the P1 slot of the last frame is issued
+  assign frame_start = ((state_q == FS_GUARD) && guard_valid_i && guard_i.found && run_i) ||
+      (plan_load && next_is_p1);
+  assign start_match = (state_q == FS_GUARD) ? guard_match : committed_match;
+
+  // ===========================================================================
+  // State register
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= FS_IDLE;
+      fft_q         <= FFT_1K;
+      s2_mode_q     <= '0;
+      miso_q        <= 1'b0;
+      guard_q       <= GI_1_128;
+      fef_q         <= 1'b0;
+      acq_start_q   <= 1'b0;
+      acq_p1_q      <= '0;
+      timer_stop_q  <= 1'b0;
+      int_valid_q   <= 1'b0;
+      fft_drop_q    <= 1'b0;
+      fft_eof_q     <= 1'b0;
+      p1_window_q   <= 1'b0;
+      p1_wait_q     <= 1'b0;
+      ticks_after_q <= '0;
+      pred_end_q    <= '0;
+      miss_q        <= '0;
+    end else begin
+      acq_start_q  <= 1'b0;
+      timer_stop_q <= 1'b0;
+      int_valid_q  <= 1'b0;
+      fft_drop_q   <= 1'b0;
+      fft_eof_q    <= 1'b0;
+
+      // slot ticks of the window timer
+      if (tick_valid_i && state_q == FS_TRACK) begin
+        if (tick_i.desc.last) begin
+          p1_window_q <= 1'b1;
+        end
+        if (tick_i.desc.slot == SLOT_P1) begin
+          p1_window_q   <= 1'b1;
+          p1_wait_q     <= 1'b1;
+          ticks_after_q <= '0;
+          pred_end_q    <= tick_i.start + P1Len;
+        end else if (p1_wait_q && ticks_after_q != 2'd2) begin
+          ticks_after_q <= ticks_after_q + 1'b1;
+        end
+      end
+
+      case (action)
+        ACT_ACQUIRE, ACT_RETIME: begin
+          state_q     <= FS_GUARD;
+          fef_q       <= 1'b0;
+          acq_start_q <= 1'b1;
+          acq_p1_q    <= p1_q;
+          fft_q       <= p1_fft;
+          s2_mode_q   <= p1_q.s2[3:1];
+          miso_q      <= p1_miso;
+          p1_window_q <= 1'b0;
+          p1_wait_q   <= 1'b0;
+          if (state_q == FS_TRACK) begin
+            fft_drop_q <= 1'b1;
+            fft_eof_q  <= !fef_q;
+          end
+        end
+        ACT_CONFIRM: begin
+          p1_window_q <= 1'b0;
+          p1_wait_q   <= 1'b0;
+          miss_q      <= '0;
+        end
+        ACT_FEF: begin
+          fef_q        <= 1'b1;
+          p1_window_q  <= 1'b0;
+          p1_wait_q    <= 1'b0;
+          miss_q       <= '0;
+          timer_stop_q <= 1'b1;
+          fft_drop_q   <= 1'b1;
+        end
+        ACT_MISS: begin
+          p1_window_q <= 1'b0;
+          p1_wait_q   <= 1'b0;
+          miss_q      <= miss_q + 1'b1;
+        end
+        ACT_LOST, ACT_STOP: begin
+          state_q      <= (action == ACT_STOP) ? FS_IDLE : FS_SEARCH;
+          fef_q        <= 1'b0;
+          p1_window_q  <= 1'b0;
+          p1_wait_q    <= 1'b0;
+          miss_q       <= '0;
+          timer_stop_q <= 1'b1;
+          if (state_q == FS_TRACK) begin
+            fft_drop_q <= 1'b1;
+            fft_eof_q  <= !fef_q;
+          end
+        end
+        default: begin
+          if (state_q == FS_IDLE && run_i) begin
+            state_q <= FS_SEARCH;
+          end else if (state_q == FS_GUARD && guard_valid_i && guard_i.found) begin
+            state_q     <= FS_TRACK;
+            guard_q     <= guard_i.guard;
+            miss_q      <= '0;
+            int_valid_q <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Plan register, frame counters and banks
+  // ===========================================================================
+  logic leave_plan;
+
+  assign leave_plan = (action != ACT_NONE) && (action != ACT_CONFIRM) && (action != ACT_MISS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_valid_q   <= 1'b0;
+      plan_q         <= '0;
+      next_sym_q     <= '0;
+      frame_count_q  <= '0;
+      frame_idx_q    <= '0;
+      seq_q          <= '0;
+      active_valid_q <= 1'b0;
+      active_q       <= 1'b0;
+    end else begin
+      if (plan_take && plan_q.deliver) begin
+        seq_q <= seq_q + 1'b1;
+      end
+      if (plan_take) begin
+        plan_valid_q <= 1'b0;
+      end
+      if (leave_plan) begin
+        active_valid_q <= 1'b0;
+      end else begin
+        if (frame_start) begin
+          frame_idx_q    <= frame_count_q;
+          frame_count_q  <= frame_count_q + 1'b1;
+          active_valid_q <= start_match;
+          active_q       <= committed_idx_i;
+        end else if (commit_done_i && state_q == FS_TRACK && !fef_q && !active_valid_q &&
+                     committed_match && (sym <= committed_len)) begin
+          // a matching commit in the parameters-needed state takes the next symbol
+          active_valid_q <= 1'b1;
+          active_q       <= committed_idx_i;
+        end
+        if (state_q == FS_GUARD && guard_valid_i && guard_i.found) begin
+          next_sym_q <= guard_i.first_sym;
+        end else if (plan_load) begin
+          plan_valid_q <= 1'b1;
+          plan_q       <= next_desc;
+          if (next_is_p1) begin
+            next_sym_q <= '0;
+          end else if (next_sym_q != SymLast) begin
+            next_sym_q <= next_sym_q + 1'b1;
+          end
+        end
+      end
+      // window control flushes its slot in the cycle of the pulse, so the
+      // offered descriptor is withdrawn one cycle after the decision
+      if (acq_start_q || timer_stop_q) begin
+        plan_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Bank drain after the last tick that used it
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q[0] <= BankDrainTicks;
+      drain_q[1] <= BankDrainTicks;
+    end else if (tick_valid_i) begin
+      for (int b = 0; b < 2; b++) begin
+        if (tick_i.desc.bank_valid && tick_i.desc.bank == 1'(b)) begin
+          drain_q[b] <= '0;
+        end else if (drain_q[b] != BankDrainTicks) begin
+          drain_q[b] <= drain_q[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_busy_o[b] = (active_valid_q && active_q == 1'(b)) || (drain_q[b] != BankDrainTicks);
+    end
+  end
+
+  // ===========================================================================
+  // Lock
+  // ===========================================================================
+  logic lock_next;
+
+  always_comb begin
+    lock_next = lock_q;
+    if (action == ACT_ACQUIRE || action == ACT_LOST || action == ACT_STOP) begin
+      lock_next = 1'b0;
+    end else if (state_q == FS_TRACK && plan_take && plan_q.deliver) begin
+      lock_next = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= 1'b0;
+    end else begin
+      lock_q <= lock_next;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign search_en_o = (state_q == FS_SEARCH) ||
+      ((state_q == FS_TRACK) && (!active_valid_q || fef_q || p1_window_q));
+
+  assign acq_start_o = acq_start_q;
+  assign acq_p1_o = acq_p1_q;
+  assign timer_stop_o = timer_stop_q;
+  assign plan_valid_o = plan_valid_q;
+  assign plan_o = plan_q;
+  assign int_valid_o = int_valid_q;
+  assign int_off_o = acq_p1_q.int_off;
+  assign fft_hold_o = p1_wait_q && (ticks_after_q != '0);
+  assign fft_drop_o = fft_drop_q;
+  assign fft_eof_o = fft_eof_q;
+
+  assign state_o = state_q;
+  assign lock_o = lock_q;
+  assign param_needed_o = (state_q == FS_TRACK) && !active_valid_q && !fef_q;
+  assign active_bank_o = active_q;
+  assign active_valid_o = active_valid_q;
+  assign fft_o = fft_q;
+  assign guard_o = guard_q;
+  assign miso_o = miso_q;
+  assign frame_idx_o = frame_idx_q;
+
+  assign ev_p1_low_o = p1_valid_q && !p1_q.ok;
+  assign ev_p1_miss_o = (action == ACT_MISS) || ((action == ACT_LOST) && state_q == FS_TRACK);
+  assign ev_guard_fail_o = (action == ACT_LOST) && (state_q == FS_GUARD);
+  assign ev_unsupported_o  = p1_valid_q && p1_q.ok && p1_t2 && !p1_supported &&
+      (state_q == FS_SEARCH || state_q == FS_TRACK);
+  assign ev_param_needed_o = frame_start && !start_match;
+  assign ev_frame_o = frame_start;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  // a descriptor may be withdrawn only when window control is flushed
+  `ZB_ASSERT(
+      plan_hold,
+      plan_valid_o && !plan_ready_i && !acq_start_o && !timer_stop_o |=> plan_valid_o && $stable
+      (plan_o))
+  `ZB_ASSERT(plan_only_in_track,
+             plan_valid_o |-> state_q == FS_TRACK || acq_start_o || timer_stop_o)
+  `ZB_ASSERT_NEVER(plan_take_in_flush, plan_take && (acq_start_o || timer_stop_o))
+  `ZB_ASSERT(plan_no_p1_without_bank, plan_valid_o && plan_o.slot == SLOT_P1 |-> plan_o.bank_valid)
+  `ZB_ASSERT(plan_deliver_not_p1, plan_valid_o && plan_o.deliver |-> plan_o.slot != SLOT_P1)
+  `ZB_ASSERT(lock_only_in_frame, lock_o |-> state_q == FS_GUARD || state_q == FS_TRACK)
+  `ZB_ASSERT_NEVER(acq_and_stop, acq_start_o && timer_stop_o)
+  `ZB_ASSERT_KNOWN(plan_valid_known, plan_valid_o)
+
+endmodule
