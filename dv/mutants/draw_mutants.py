@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw_mutants.py : draw mutant lines with shuf and pick their faults
+# =============================================================================
+"""Append drawn one-line RTL faults to the mutant table.
+
+Lines are drawn with shuf from the unit folders, half from control logic and
+half from datapath logic. Each line gets the first operator of the fixed list
+that applies to it, counted from a position given by the draw seed. Rows that
+already exist are never redrawn, so a later draw only adds rows.
+"""
+
+import argparse
+import csv
+import hashlib
+import pathlib
+import re
+import subprocess
+
+UNITS = ["input_cond", "p1_detect", "window_ctrl", "fft", "pilot_track",
+         "chan_est", "eq_demap", "frame_ctrl"]
+
+# fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("add-to-sub", r" \+ ", " - "),
+    ("sub-to-add", r" - ", " + "),
+    ("lt-to-le", r" < ", " <= "),
+    ("gt-to-ge", r" > ", " >= "),
+    ("ge-to-gt", r" >= ", " > "),
+    ("true-to-false", r"1'b1", "1'b0"),
+    ("false-to-true", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[a-z(])", ""),
+    ("asr-to-lsr", r">>>", ">>"),
+    ("inc-constant", r"(?<![\w'])1(?![\w'])", "2"),
+]
+
+SKIP = re.compile(r"^\s*(//|`|logic|input|output|localparam|parameter|typedef|"
+                  r"module|endmodule|import|end|begin|case|endcase|default:|"
+                  r"\)|\(|\.|for|generate|endgenerate|always|assign\s+\w+\s*=\s*'0;)")
+CONTROL = re.compile(r"(state|valid|ready|start|done|busy|hold|drop|count|cnt|ptr|"
+                     r"slot|sel|en_|_en\b|if \(|last|sos|eos|mark|lock|irq|err)")
+
+
+def candidates(root):
+    rows = []
+    for unit in UNITS:
+        for path in sorted((root / "rtl" / unit).glob("*.sv")):
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                if SKIP.match(text) or "ZB_" in text or not text.strip():
+                    continue
+                if not any(re.search(op[1], text) for op in OPERATORS):
+                    continue
+                kind = "control" if CONTROL.search(text) else "data"
+                rows.append((unit, kind, str(path.relative_to(root)), number, text))
+    return rows
+
+
+def shuf(items, count, seed):
+    if not items:
+        return []
+    keys = "\n".join(str(index) for index in range(len(items))) + "\n"
+    source = pathlib.Path("/tmp") / f"zb_mutant_seed_{seed}"
+    source.write_bytes(hashlib.sha256(seed.encode()).digest() * 4096)
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                         input=keys, capture_output=True, text=True, check=True)
+    return [items[int(line)] for line in out.stdout.split()]
+
+
+def fault(text, seed):
+    start = int(hashlib.sha256((seed + text).encode()).hexdigest(), 16) % len(OPERATORS)
+    for step in range(len(OPERATORS)):
+        name, pattern, replacement = OPERATORS[(start + step) % len(OPERATORS)]
+        if re.search(pattern, text):
+            return name, re.sub(pattern, replacement, text, count=1)
+    raise ValueError(text)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="zabrze")
+    args = parser.parse_args()
+
+    root = pathlib.Path(__file__).resolve().parents[2]
+    table = root / args.table
+    existing = []
+    if table.exists():
+        with table.open() as handle:
+            existing = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], row["line"]) for row in existing}
+
+    pool = [row for row in candidates(root) if (row[2], str(row[3])) not in taken]
+    half = args.count // 2
+    drawn = (shuf([r for r in pool if r[1] == "control"], half, args.seed + "-c") +
+             shuf([r for r in pool if r[1] == "data"], args.count - half, args.seed + "-d"))
+
+    fields = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
+    next_id = 1 + max((int(row["id"]) for row in existing), default=0)
+    with table.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t")
+        writer.writeheader()
+        for row in existing:
+            writer.writerow({key: row[key] for key in fields})
+        for unit, kind, path, number, text in drawn:
+            name, new = fault(text, args.seed)
+            writer.writerow({"id": next_id, "unit": unit, "kind": kind, "file": path,
+                             "line": number, "operator": name, "old": text.strip(),
+                             "new": new.strip(), "test": f"test-{unit}"})
+            next_id += 1
+
+
+if __name__ == "__main__":
+    main()

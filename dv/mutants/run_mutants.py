@@ -1,0 +1,94 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : apply each mutant to a copy and run its test
+# =============================================================================
+"""Run the mutant table.
+
+Each row is applied to its own copy of rtl/, dv/, sw/ and the Makefile, and
+the row's make target runs there. A failing test kills the mutant. A build
+error, a line that no longer matches and a wall-clock time-out are reported
+as such and never count as a kill. The exit code is non-zero when a selected
+mutant survives or cannot be decided.
+"""
+
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+
+def run_one(root, build, row, timeout):
+    copy = build / f"m{int(row['id']):03d}"
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for item in ("rtl", "dv", "sw", "Makefile"):
+        source = root / item
+        if source.is_dir():
+            shutil.copytree(source, copy / item)
+        elif source.exists():
+            shutil.copy(source, copy / item)
+
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "line-gone", ""
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+
+    try:
+        result = subprocess.run(["make", "-C", str(copy), row["test"], "BUILD=build"],
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", ""
+    log = result.stdout + result.stderr
+    (copy / "mutant.log").write_text(log)
+    if result.returncode == 0:
+        return row, "survived", ""
+    if "%Error" in log and "Verilator" in log and "Exiting due to" in log and "FAIL" not in log:
+        return row, "build-error", ""
+    return row, "killed", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--units", default="", help="comma-separated units, empty for all")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    root = pathlib.Path(__file__).resolve().parents[2]
+    table = root / args.table
+    if not table.exists():
+        print(f"mutant table {args.table} missing")
+        return 1
+    with table.open() as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    units = {unit for unit in args.units.split(",") if unit}
+    rows = [row for row in rows if not units or row["unit"] in units]
+    if not rows:
+        print("no mutant selected")
+        return 1
+
+    build = (root / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(root, build, row, args.timeout), rows))
+
+    killed = 0
+    for row, status, _ in results:
+        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<14} {status}")
+        killed += status == "killed"
+    print(f"{killed} killed, {len(results) - killed} not killed")
+    return 0 if killed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
