@@ -290,13 +290,14 @@ L is then derotated by the common phase phi of the symbol it was stored with,
 using the rotation CORDIC with angle (65536 - phi) mod 65536. The CORDIC works
 on integers and its steps are exact:
 
-1. Quadrant fold. If bits 15 and 14 of the angle z differ, x = -re,
-   y = -im and z = z + 32768 modulo 65536. Otherwise x = re, y = im.
+1. Quadrant fold. If bits 15 and 14 of the angle z differ, x = -16 re,
+   y = -16 im and z = z + 32768 modulo 65536. Otherwise x = 16 re,
+   y = 16 im. The factor 16 gives four guard bits.
 2. Fourteen steps i = 0 to 13. If bit 15 of z is 0, x' = x - (y >>> i),
    y' = y + (x >>> i) and z' = z - a_i, else x' = x + (y >>> i),
    y' = y - (x >>> i) and z' = z + a_i, with z modulo 65536 and a_i from the
    list 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1.
-3. Gain. re = sat16((x 19898 + 16384) >>> 15), and im likewise from y.
+3. Gain. re = sat16((x 19898 + 2^18) >>> 19), and im likewise from y.
 
 The derotated value is called O for a pilot of the symbol itself and F for a
 pilot of a later symbol. With an ideal channel of unit gain, O equals the

@@ -144,16 +144,16 @@ Its input is ``(4 y_re, 4 y_im)`` (the resampler output shifted left by two
 bits) and its angle is ``-P(k)[31:16]`` modulo 2^16, in units of 2^-16 turn.
 The TD components are ``sat14(rnd(out, 2))`` of the CORDIC outputs.
 
-The CORDIC arithmetic is as follows, with ``W = 16``, internal values of
-``W + 3`` bits and angles in units of 2^-16 turn:
+The CORDIC arithmetic is as follows, with ``W = 16``, four guard bits,
+internal values of ``W + 7`` bits and angles in units of 2^-16 turn:
 
-1. Fold: when bits 15 and 14 of the angle differ, the input is negated and
-   2^15 is added to the angle.
+1. Fold: the input is shifted left by the four guard bits. When bits 15 and
+   14 of the angle differ, it is negated and 2^15 is added to the angle.
 2. For ``i = 0 .. 13``: when the angle is not negative (bit 15 clear),
    ``x' = x - (y >>> i)``, ``y' = y + (x >>> i)`` and ``atan(i)`` is
    subtracted from the angle, otherwise ``x' = x + (y >>> i)``,
    ``y' = y - (x >>> i)`` and ``atan(i)`` is added.
-3. Gain: each component becomes ``sat16((v * 19898 + 2^14) >>> 15)``.
+3. Gain: each component becomes ``sat16((v * 19898 + 2^18) >>> 19)``.
 
 The angle table ``atan(i)`` for ``i = 0 .. 13`` is 8192, 4836, 2555, 1297,
 651, 326, 163, 81, 41, 20, 10, 5, 3, 1. The P1 detector uses the same module

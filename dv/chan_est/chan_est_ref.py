@@ -60,7 +60,7 @@ def least_squares(value, recip, shift):
 
 
 def rotate(value, angle):
-    x, y = value
+    x, y = value[0] << 4, value[1] << 4
     z = angle & 0xFFFF
     if ((z >> 15) & 1) != ((z >> 14) & 1):
         x, y, z = -x, -y, (z + 32768) & 0xFFFF
@@ -69,7 +69,7 @@ def rotate(value, angle):
             x, y, z = x - (y >> i), y + (x >> i), (z - step) & 0xFFFF
         else:
             x, y, z = x + (y >> i), y - (x >> i), (z + step) & 0xFFFF
-    return sat((x * 19898 + 16384) >> 15, 16), sat((y * 19898 + 16384) >> 15, 16)
+    return sat((x * 19898 + (1 << 18)) >> 19, 16), sat((y * 19898 + (1 << 18)) >> 19, 16)
 
 
 def blend(past, value, weight, shift):

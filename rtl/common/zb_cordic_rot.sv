@@ -5,6 +5,7 @@
 module zb_cordic_rot #(
     parameter int Width = 16,
     parameter int Iter = 14,
+    parameter int Guard = 4,
     localparam int PhaseW = zb_pkg::PhaseW
 ) (
     input  logic                    clk_i,
@@ -20,7 +21,7 @@ module zb_cordic_rot #(
 
 `include "zb_assert.svh"
 
-  localparam int IntW = Width + 3;
+  localparam int IntW = Width + 3 + Guard;
   localparam int GainW = 16;
   // 1/1.6468 in Q1.15
   localparam logic signed [GainW-1:0] InvGain = 16'sd19898;
@@ -39,6 +40,9 @@ module zb_cordic_rot #(
   logic signed [Width-1:0] re_q;
   logic signed [Width-1:0] im_q;
 
+  // Guard bits below the input LSB keep the truncation of the shifted terms
+  // from piling up over the iterations.
+
   // quadrant fold: rotations beyond +-90 degrees start from the negated input
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -50,12 +54,12 @@ module zb_cordic_rot #(
 
   always_ff @(posedge clk_i) begin
     if (in_phase_i[PhaseW-1] != in_phase_i[PhaseW-2]) begin
-      x_q[0] <= -IntW'(in_re_i);
-      y_q[0] <= -IntW'(in_im_i);
+      x_q[0] <= -(IntW'(in_re_i) <<< Guard);
+      y_q[0] <= -(IntW'(in_im_i) <<< Guard);
       z_q[0] <= in_phase_i + (PhaseW'(1) << (PhaseW - 1));
     end else begin
-      x_q[0] <= IntW'(in_re_i);
-      y_q[0] <= IntW'(in_im_i);
+      x_q[0] <= IntW'(in_re_i) <<< Guard;
+      y_q[0] <= IntW'(in_im_i) <<< Guard;
       z_q[0] <= in_phase_i;
     end
   end
@@ -84,12 +88,12 @@ module zb_cordic_rot #(
   end
 
   // gain correction, round half up, saturate
-  assign re_scaled = x_q[Iter] * InvGain + (IntW + GainW)'(1 << (GainW - 2));
-  assign im_scaled = y_q[Iter] * InvGain + (IntW + GainW)'(1 << (GainW - 2));
+  assign re_scaled = x_q[Iter] * InvGain + (IntW + GainW)'(1 << (GainW - 2 + Guard));
+  assign im_scaled = y_q[Iter] * InvGain + (IntW + GainW)'(1 << (GainW - 2 + Guard));
 
   function automatic logic signed [Width-1:0] sat(input logic signed [IntW+GainW-1:0] value);
     logic signed [IntW+GainW-1:0] shifted;
-    shifted = value >>> (GainW - 1);
+    shifted = value >>> (GainW - 1 + Guard);
     if (shifted > (IntW + GainW)'((1 << (Width - 1)) - 1)) begin
       return Width'((1 << (Width - 1)) - 1);
     end else if (shifted < -(IntW + GainW)'(1 << (Width - 1))) begin

@@ -14,10 +14,10 @@ ATAN = [8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0]
 GAIN_INV = 19898
 
 
-def rotate(x, y, angle, width=16, iterations=14):
+def rotate(x, y, angle, width=16, iterations=14, guard=4):
     """Rotate (x, y) by +angle; gain removed, rounded, saturated to width."""
-    x = np.asarray(x, dtype=np.int64).copy()
-    y = np.asarray(y, dtype=np.int64).copy()
+    x = np.asarray(x, dtype=np.int64) << guard
+    y = np.asarray(y, dtype=np.int64) << guard
     angle = np.asarray(angle, dtype=np.int64) & 0xFFFF
     x, y, angle = np.broadcast_arrays(x, y, angle)
     x = x.copy()
@@ -39,8 +39,8 @@ def rotate(x, y, angle, width=16, iterations=14):
         angle = np.where(positive, angle - ATAN[i], angle + ATAN[i]) & 0xFFFF
 
     limit = 1 << (width - 1)
-    x = np.clip((x * GAIN_INV + (1 << 14)) >> 15, -limit, limit - 1)
-    y = np.clip((y * GAIN_INV + (1 << 14)) >> 15, -limit, limit - 1)
+    x = np.clip((x * GAIN_INV + (1 << (14 + guard))) >> (15 + guard), -limit, limit - 1)
+    y = np.clip((y * GAIN_INV + (1 << (14 + guard))) >> (15 + guard), -limit, limit - 1)
     return x, y
 
 
