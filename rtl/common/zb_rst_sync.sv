@@ -20,6 +20,8 @@ module zb_rst_sync #(
     end
   end
 
-  assign rst_no = sync_q[Stages-1];
+  // The input is ANDed in so that reset asserts at once, even before the first
+  // clock edge of a power-up, while release stays synchronous.
+  assign rst_no = sync_q[Stages-1] && rst_ni;
 
 endmodule
