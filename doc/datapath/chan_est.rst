@@ -411,8 +411,13 @@ phases. A phase 0 tap set of 1.0 at i = 3 reproduces the grid values.
 5.7 Cell Stream
 ---------------
 
-Only ``CAR_DATA`` carriers leave, in ascending k, one per beat. The fields
-are given in the table below.
+Only ``CAR_DATA`` carriers leave, in ascending k, one per beat. The cell and
+its channel estimate are in the same units, so that a transmitted point x of
+unit mean power arrives as r = H x + n. The cell is in carrier-stream LSBs. H
+is formed from the LS values of 5.3, which are already divided by the pilot
+amplitude, so it is in carrier-stream LSBs per unit amplitude. With an ideal
+channel of unit gain, |H| is the carrier-stream magnitude of a unit-amplitude
+cell. The fields are given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -435,7 +440,8 @@ are given in the table below.
    * - ``mark``
      - ``MARK_NONE``
    * - ``desc``
-     - Descriptor of the symbol
+     - Descriptor of the symbol, as received on the carrier stream
+       (``cell_base`` included)
 
 The equalizer derotates the cell by ``phase`` and divides by H. A marker
 beat carries the marker kind and the descriptor of its carrier-stream beat,
@@ -560,9 +566,10 @@ channel that turns slowly from symbol to symbol, with a random common phase
 per symbol. Common phase events are sent after each symbol has passed, and
 after its differential sum for symbols that need one. The carrier stream is
 offered with random gaps and the cell stream is taken with random
-backpressure. Every cell (carrier, stored value, H, phase, sos, eos and
-markers) and every differential sum is compared bit for bit with a reference
-written from this document, and every data cell must leave once, in order.
+backpressure. Every cell (carrier, stored value, H, phase, sos, eos, the
+whole descriptor and markers) and every differential sum is compared bit for
+bit with a reference written from this document, and every data cell must
+leave once, in order. Each symbol carries its own nonzero ``cell_base``.
 The cases are listed in the table below, with their results at the time of
 writing.
 
@@ -607,7 +614,10 @@ Further runs take ``dy4_1k`` and ``dy4_8k`` with the source and sink always
 ready, where every symbol after the first must take no more than 4.00 clocks
 per data cell (measured 4.00), ``dy2_fc_1k`` with the sink ready 15% of the
 time, and ``dy4_1k`` and ``dy16_marker_1k`` with a reset in mid-traffic
-followed by the whole case again without reloading the tables. The cases
-``dy4_1k``, ``dy4_8k`` and ``dy16_marker_1k`` also pass in the Small build,
-which is not part of the make target. MISO and table writes during traffic
-are not covered by the unit test.
+followed by the whole case again without reloading the tables. A further run
+of ``dy4_1k`` resets the unit after the tables are loaded and before the first
+cell leaves, so every continual pilot and reserved carrier must still be
+recognized from the tables written before the reset. The cases ``dy4_1k``,
+``dy4_8k`` and ``dy16_marker_1k`` also pass in the Small build, which is not
+part of the make target. MISO and table writes during traffic are not covered
+by the unit test.

@@ -16,7 +16,8 @@ noise variance of the next symbol and the per-symbol MER of the frame
 controller.
 
 The unit is an equalizer pipeline, a cell FIFO, a demapper pipeline and an
-output FIFO. Neither pipeline stalls. A cell is accepted only when a slot is
+output FIFO. Neither pipeline stalls, and the equalizer pipeline takes one
+cell every four clocks (section 8). A cell is accepted only when a slot is
 reserved for it in the cell FIFO, and the demapper issues a beat only when a
 slot is reserved for it in the output FIFO, so backpressure from ``m_axis``
 reaches the cell stream without any stage holding data.
@@ -416,6 +417,12 @@ closes, the unit takes no further cell until the new ``s2`` and its
 reciprocal are ready, which costs 26 clocks per symbol, or 31 when ``s2`` is
 measured.
 
+The hard point comes from the constellation of the cell's segment, so the
+frame-cell index of section 6 must be right for the noise sum to hold noise
+only. A QPSK cell decided as BPSK, for example, adds about 0.59 ``|H|^2`` of
+constellation error, which at 20 dB SNR makes ``s2`` about 30 times too
+large.
+
 6 Cell Segments
 ===============
 
@@ -499,18 +506,24 @@ with no open symbol leaves no beat. Both markers restart the segment walk.
 8 Flow Control and Latency
 ==========================
 
-A cell or a closing marker is accepted only when one of the 8 cell FIFO
-slots is free of reservations, the segment pointer has settled and no noise
-update is pending. A slot is reserved when the cell is accepted and freed
-when the demapper has issued the cell's last beat, 16 clocks later at the
-earliest, so cells of one beat can be taken at up to 8 per 17 clocks. The
-demapper issues a beat only when one of the 8 output FIFO slots is free of
-reservations, and it issues one beat per clock while the output is ready.
-Cells of ``k`` beats are therefore taken at one per ``k`` clocks when the
-output is always ready, which meets the one cell per 4 clocks of the cell
-stream for every constellation.
+The equalizer pipeline works in windows of four clocks. A cell or a closing
+marker is accepted only in the last clock of a window, so at most one cell
+enters every four clocks. Each stage holds one cell for a whole window, and
+its multipliers form a different product in each of the four clocks, so one
+multiplier serves up to four products. The arithmetic of section 4 is
+unchanged by this sharing.
 
-The first beat of a cell is presented on the output 21 clocks after the cell
+A cell or a closing marker is accepted only when one of the 8 cell FIFO slots
+is free of reservations, the segment pointer has settled and no noise update
+is pending. A slot is reserved when the cell is accepted and freed when the
+demapper has issued the cell's last beat. The demapper issues a beat only when
+one of the 8 output FIFO slots is free of reservations, and it issues one beat
+per clock while the output is ready. Within a symbol, cells of up to four
+beats are therefore taken at one per 4 clocks when the output is always ready,
+which meets the one cell per 4 clocks of the cell stream for every
+constellation.
+
+The first beat of a cell is presented on the output 31 clocks after the cell
 is accepted, when the unit is otherwise idle.
 
 9 Accuracy

@@ -32,6 +32,7 @@ test-chan_est: $(CHAN_EST_BIN)
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy4_1k +fd_pct=100 +ready_pct=100 +rate_max=400
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy4_8k +fd_pct=100 +ready_pct=100 +rate_max=400
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy2_fc_1k +fd_pct=100 +ready_pct=15
+	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy4_1k +reset_at=2 +verilator+rand+reset+2
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy4_1k +reset_at=21000 +verilator+rand+reset+2
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy16_marker_1k +reset_at=9000 +verilator+rand+reset+2
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy16_marker_1k +late_bank +cpe_delay_max=4000

@@ -88,6 +88,7 @@ module zb_chan_est_tb;
   cell_exp_t cells_exp[$];
   diff_exp_t diffs_exp[$];
   int phase_of[int];
+  zb_sym_desc_t desc_of[int];
   bit diff_expected[int];
   bit diff_seen[int];
 
@@ -159,6 +160,11 @@ module zb_chan_est_tb;
       beat.desc.bank_valid = 1'b1;
       beat.desc.deliver = 1'b1;
       beat.desc.seq = SeqW'(seq);
+      // a frame-cell index per symbol, so that the descriptor check sees it
+      beat.desc.cell_base = CellW'(seq * 613 + 11);
+      if (beat.sos && (beat.mark == MARK_NONE)) begin
+        desc_of[seq] = beat.desc;
+      end
       beats.push_back(beat);
     end
     $fclose(handle);
@@ -382,7 +388,7 @@ module zb_chan_est_tb;
         (int'(out_cell.car) == e.car) && (int'(out_cell.re) == e.re) && (int'(out_cell.im) == e.im) &&
         (int'(out_cell.h1_re) == e.h_re) && (int'(out_cell.h1_im) == e.h_im) &&
         (int'(out_cell.phase) == e.phase) && (int'(out_cell.desc.seq) == e.seq) &&
-        (out_cell.h2_re == '0) && (out_cell.h2_im == '0);
+        (out_cell.desc == desc_of[e.seq]) && (out_cell.h2_re == '0) && (out_cell.h2_im == '0);
   endfunction
 
   always @(posedge clk) begin

@@ -4,7 +4,7 @@
 
 EQ_DEMAP_DIR     := dv/eq_demap
 EQ_DEMAP_BUILD   := $(BUILD)/eq_demap
-EQ_DEMAP_CASES   := sweep adaptive defaults markers ideal rate reset stall walk fade bulk extreme \
+EQ_DEMAP_CASES   := sweep adaptive defaults markers ideal rate reset stall walk fade bulk extreme frame_1k \
                     random1 random2 random3 random4 random5 random6
 EQ_DEMAP_RTL     := rtl/common/zb_pkg.sv rtl/common/zb_fifo.sv \
                     rtl/common/zb_recip.sv rtl/eq_demap/zb_eq_pkg.sv \

@@ -23,7 +23,7 @@ LLR_MAX = 32767
 Y_SCALE = 4096.0
 CSI_SCALE = 16.0
 POWER_SCALE = 65536.0
-LATENCY_MAX = 21
+LATENCY_MAX = 31
 CSI_MAX = (2 ** 26 - 1) / 1024.0
 Y_MAX = 32767 / Y_SCALE
 POWER_MAX = 2 ** 32 - 1
@@ -279,7 +279,7 @@ def gen_case(name, outdir):
     cfg = Cfg()
     seeds = {"sweep": 11, "adaptive": 12, "defaults": 13, "markers": 14,
              "ideal": 15, "rate": 16, "reset": 17, "stall": 18, "walk": 19, "fade": 20,
-             "bulk": 21, "extreme": 22}
+             "bulk": 21, "extreme": 22, "frame_1k": 23}
     seeds.update({f"random{n}": 30 + n for n in range(1, 7)})
     src = Source(seeds[name])
     cfg.seed = seeds[name]
@@ -449,6 +449,21 @@ def gen_case(name, outdir):
         cfg.ready_pct = 50
         # saturated CSI on cells far below one level step, no sign statistic
         cfg.min_agree = 0.0
+    elif name == "frame_1k":
+        # 1K frame at the carrier-stream scale of the top level and 20 dB SNR.
+        # Each symbol starts at its own frame-cell index. A counter that
+        # restarted at zero would demap the P2 QPSK cells as BPSK and count
+        # the missing Q component as noise.
+        cfg.n_seg[0] = 3
+        cfg.seg[0] = [(0, BPSK, 0, 0), (600, QPSK, 0, 0), (9088, QAM16, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        for sym in (0, 1, 2, 3, 15):
+            src.symbol(568, cons_of, sym, 1, SLOT_P2, sym * 568, 1650.0, 20.0)
+        for sym in (16, 17, 18):
+            src.symbol(765, cons_of, sym, 1, SLOT_DATA, 9088 + (sym - 16) * 765, 1650.0, 20.0)
+        cfg.hold_noise = 0
+        cfg.noise_var = 0
+        cfg.ready_pct = 90
     elif name.startswith("random"):
         random_case(cfg, src)
     else:
@@ -562,7 +577,7 @@ def read_out(path):
         elif words[0] == "E":
             keys = ["err", "sig", "cells", "sym", "frame"]
             reports.append(dict(zip(keys, map(int, words[1:]))))
-        elif words[0] == "S":
+        elif words[0] in ("S", "T"):
             pass
     return beats, reports, resets
 
@@ -693,8 +708,12 @@ def check(outdir):
     for line in (out / "out.txt").read_text().splitlines():
         if line.startswith("S "):
             _, cells_in, clocks, first = line.split()
-            rate = int(cells_in) / max(1, int(clocks))
             latency = int(first)
+        elif line.startswith("T "):
+            # cells per clock within the slowest symbol, leaving out the noise
+            # update between symbols as the cell-stream figure does
+            _, clocks, intervals = line.split()
+            rate = int(intervals) / max(1, int(clocks))
     if latency is None:
         fail("no statistics line")
     elif not starts and latency > LATENCY_MAX:

@@ -46,7 +46,7 @@ module tb_eq_demap;
   logic          err_valid;
   zb_err_t       err;
 
-  line_t         lines        [$];
+  line_t         lines           [$];
   string         dir;
   int            out_fd;
   int            ready_pct;
@@ -59,6 +59,11 @@ module tb_eq_demap;
   longint        last_accept;
   longint        first_beat;
   int            idle;
+  // slowest symbol, as clocks over cell intervals from its first to last cell
+  longint        sym_first;
+  int            sym_cells;
+  longint        worst_clocks;
+  int            worst_intervals;
 
   zb_eq_demap u_dut (
       .clk_i       (clk),
@@ -267,6 +272,10 @@ module tb_eq_demap;
     first_accept = 0;
     last_accept = 0;
     first_beat = 0;
+    sym_first = 0;
+    sym_cells = 0;
+    worst_clocks = 0;
+    worst_intervals = 0;
     rst_n = 1'b0;
     cell_valid = 1'b0;
     cell_beat = '0;
@@ -313,6 +322,19 @@ module tb_eq_demap;
       end
       last_accept = clock_count;
       accepted++;
+      if (lines[index].mark == int'(MARK_NONE)) begin
+        if (lines[index].sos != 0) begin
+          sym_first = clock_count;
+          sym_cells = 0;
+        end
+        sym_cells++;
+        if ((lines[index].eos != 0) && (sym_cells > 1) &&
+            (((clock_count - sym_first) * longint'(worst_intervals) >
+              worst_clocks * (longint'(sym_cells) - 1)) || (worst_intervals == 0))) begin
+          worst_clocks = clock_count - sym_first;
+          worst_intervals = sym_cells - 1;
+        end
+      end
       @(negedge clk);
       index++;
     end
@@ -321,6 +343,7 @@ module tb_eq_demap;
     wait (idle > IdleClocks);
     $fdisplay(out_fd, "S %0d %0d %0d", accepted, last_accept - first_accept + 1,
               first_beat - first_accept);
+    $fdisplay(out_fd, "T %0d %0d", worst_clocks, worst_intervals);
     $fclose(out_fd);
     $display("tb_eq_demap: %0d cells driven", accepted);
     $finish;

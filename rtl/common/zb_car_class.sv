@@ -403,6 +403,7 @@ module zb_car_class
   end
 
   `ZB_ASSERT(car_class_sos_at_zero, in_valid_i && in_sos_i |-> in_car_i == '0)
+  `ZB_ASSERT(car_class_zero_has_sos, in_valid_i && (in_car_i == '0) |-> in_sos_i)
   `ZB_ASSERT(car_class_ascending, in_valid_i && !in_sos_i |-> in_car_i == next_car_q)
   `ZB_ASSERT(car_class_in_range, in_valid_i |-> in_car_i <= last_car)
   `ZB_ASSERT_KNOWN(car_class_valid_known, out_valid_o)

@@ -29,6 +29,10 @@ module zb_eq_demap
   localparam int CellRecW = $bits(zb_eq_cell_t);
   localparam int BeatW = $bits(zb_eq_beat_t);
 
+  // step within the four-clock window of every stage
+  logic        [     StepW-1:0] step_q;
+  logic                         tick;
+
   // input side
   logic                         marker;
   logic                         accept;
@@ -106,13 +110,27 @@ module zb_eq_demap
   );
 
   // ===========================================================================
+  // Window steps
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else begin
+      step_q <= step_q + 1'b1;
+    end
+  end
+
+  assign tick = (step_q == StepLast);
+
+  // ===========================================================================
   // Acceptance
   // ===========================================================================
   // A symbol is open from its sos cell to its eos cell. After a symbol
   // closes no cell is taken until the noise variance for the next one is
-  // ready, because every cell of a symbol must see the same variance.
+  // ready, because every cell of a symbol must see the same variance. Cells
+  // are taken in the last step of a window only, one per four clocks.
   assign marker = cell_i.mark != MARK_NONE;
-  assign cell_ready_o = !pending_q && !noise_busy && cell_slot_free && (marker || settled);
+  assign cell_ready_o = tick && !pending_q && !noise_busy && cell_slot_free && (marker || settled);
   assign accept = cell_valid_i && cell_ready_o;
   assign enter = accept && (!marker || open_q);
   assign closes = accept && (marker ? open_q : cell_i.eos);
@@ -170,7 +188,7 @@ module zb_eq_demap
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
-    end else begin
+    end else if (tick) begin
       in_valid_q <= enter;
     end
   end
@@ -192,6 +210,7 @@ module zb_eq_demap
   zb_eq_derot u_derot (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .step_i     (step_q),
       .in_valid_i (in_valid_q),
       .in_re_i    (in_re_q),
       .in_im_i    (in_im_q),
@@ -215,6 +234,7 @@ module zb_eq_demap
   zb_eq_mmse u_mmse (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .step_i        (step_q),
       .noise_var_i   (noise_var),
       .noise_mant_i  (noise_mant),
       .noise_exp_i   (noise_exp),
@@ -240,6 +260,7 @@ module zb_eq_demap
   zb_eq_err_power u_err_power (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .step_i         (step_q),
       .hold_noise_i   (cfg_i.hold_noise),
       .cfg_noise_var_i(cfg_i.noise_var),
       .quiet_i        (quiet),
@@ -277,7 +298,7 @@ module zb_eq_demap
       .rst_ni     (rst_ni),
       .slot_free_o(cell_slot_free),
       .slot_take_i(enter),
-      .in_valid_i (eq_valid),
+      .in_valid_i (eq_valid && (step_q == '0)),
       .in_data_i  (eq_cell),
       .out_valid_o(head_valid),
       .out_ready_i(head_pop),

@@ -1,5 +1,5 @@
 // =============================================================================
-// zb_eq_derot.sv : common phase removal with aligned side data
+// zb_eq_derot.sv : common phase removal on shared multipliers
 // =============================================================================
 
 module zb_eq_derot
@@ -8,6 +8,7 @@ module zb_eq_derot
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic        [ StepW-1:0] step_i,
     input  logic                     in_valid_i,
     input  logic signed [   FdW-1:0] in_re_i,
     input  logic signed [   FdW-1:0] in_im_i,
@@ -25,7 +26,6 @@ module zb_eq_derot
 
   `include "zb_assert.svh"
 
-  localparam int Stages = 4;
   localparam int IndexW = 7;  // phase bits per table
   localparam int CoefW = 20;  // unsigned, 19 fractional bits
   localparam int CoefFracW = 19;
@@ -128,108 +128,191 @@ module zb_eq_derot
     zb_eq_tag_t           tag;
   } side_t;
 
-  logic        [  Stages-1:0] valid_q;
-  side_t                      side_q       [Stages];
-  logic signed [   TurnW-1:0] turn_re_q    [   1:2];
-  logic signed [   TurnW-1:0] turn_im_q    [   1:2];
-  logic        [   CoefW-1:0] coarse_cos_q;
-  logic        [   CoefW-1:0] coarse_sin_q;
-  logic        [   CoefW-1:0] fine_cos_q;
-  logic        [   CoefW-1:0] fine_sin_q;
-  logic        [    MixW-1:0] mix_cos;
-  logic        [    MixW-1:0] mix_sin;
-  logic signed [  SCoefW-1:0] cos_q;
-  logic signed [  SCoefW-1:0] sin_q;
-  logic signed [RotFullW-1:0] rot_re_q;
-  logic signed [RotFullW-1:0] rot_im_q;
-  logic signed [    RotW-1:0] out_re_q;
-  logic signed [    RotW-1:0] out_im_q;
+  logic tick;
+
+  assign tick = (step_i == StepLast);
 
   // ===========================================================================
-  // Valid and side data
+  // Window 1: quarter turns and angle sum
   // ===========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[Stages-2:0], in_valid_i};
-    end
-  end
+  // One multiplier forms the four products of the angle sum, one per step:
+  // cos(a) cos(b), sin(a) sin(b), sin(a) cos(b) and cos(a) sin(b).
+  logic        [ CoefW-1:0] coarse_cos;
+  logic        [ CoefW-1:0] coarse_sin;
+  logic        [ CoefW-1:0] fine_cos;
+  logic        [ CoefW-1:0] fine_sin;
+  logic        [ CoefW-1:0] mix_left;
+  logic        [ CoefW-1:0] mix_right;
+  logic        [  MixW-1:0] mix_product;
+  logic        [  MixW-1:0] mix_first_q;
+  logic        [  MixW-1:0] mix_cos;
+  logic        [  MixW-1:0] mix_sin;
+  logic signed [SCoefW-1:0] cos_early_q;
+  logic signed [ TurnW-1:0] turn_re;
+  logic signed [ TurnW-1:0] turn_im;
 
-  always_ff @(posedge clk_i) begin
-    side_q[0] <= '{h_re: in_h_re_i, h_im: in_h_im_i, tag: in_tag_i};
-    for (int i = 1; i < Stages; i++) begin
-      side_q[i] <= side_q[i-1];
-    end
-  end
+  assign coarse_cos = CoarseCos[in_phase_i[2*IndexW-1-:IndexW]];
+  assign coarse_sin = CoarseSin[in_phase_i[2*IndexW-1-:IndexW]];
+  assign fine_cos   = FineCos[in_phase_i[IndexW-1:0]];
+  assign fine_sin   = FineSin[in_phase_i[IndexW-1:0]];
 
-  // ===========================================================================
-  // Stage 1: quarter turns and table reads
-  // ===========================================================================
-  // Removing a quarter turn multiplies by -j, so (re, im) becomes (im, -re).
-  always_ff @(posedge clk_i) begin
-    case (in_phase_i[PhaseW-1-:2])
+  always_comb begin
+    case (step_i)
       2'd0: begin
-        turn_re_q[1] <= TurnW'(in_re_i);
-        turn_im_q[1] <= TurnW'(in_im_i);
+        mix_left  = coarse_cos;
+        mix_right = fine_cos;
       end
       2'd1: begin
-        turn_re_q[1] <= TurnW'(in_im_i);
-        turn_im_q[1] <= -TurnW'(in_re_i);
+        mix_left  = coarse_sin;
+        mix_right = fine_sin;
       end
       2'd2: begin
-        turn_re_q[1] <= -TurnW'(in_re_i);
-        turn_im_q[1] <= -TurnW'(in_im_i);
+        mix_left  = coarse_sin;
+        mix_right = fine_cos;
       end
       default: begin
-        turn_re_q[1] <= -TurnW'(in_im_i);
-        turn_im_q[1] <= TurnW'(in_re_i);
+        mix_left  = coarse_cos;
+        mix_right = fine_sin;
       end
     endcase
-    coarse_cos_q <= CoarseCos[in_phase_i[2*IndexW-1-:IndexW]];
-    coarse_sin_q <= CoarseSin[in_phase_i[2*IndexW-1-:IndexW]];
-    fine_cos_q   <= FineCos[in_phase_i[IndexW-1:0]];
-    fine_sin_q   <= FineSin[in_phase_i[IndexW-1:0]];
   end
 
-  // ===========================================================================
-  // Stage 2: angle sum
-  // ===========================================================================
-  assign mix_cos = MixW'(coarse_cos_q) * MixW'(fine_cos_q) - MixW'(coarse_sin_q) * MixW'(fine_sin_q)
-                 + MixW'(1 << (CoefFracW - 1));
-  assign mix_sin = MixW'(coarse_sin_q) * MixW'(fine_cos_q) + MixW'(coarse_cos_q) * MixW'(fine_sin_q)
-                 + MixW'(1 << (CoefFracW - 1));
+  assign mix_product = MixW'(mix_left) * MixW'(mix_right);
+  assign mix_cos = mix_first_q - mix_product + MixW'(1 << (CoefFracW - 1));
+  assign mix_sin = mix_first_q + mix_product + MixW'(1 << (CoefFracW - 1));
+
+  // Removing a quarter turn multiplies by -j, so (re, im) becomes (im, -re).
+  always_comb begin
+    case (in_phase_i[PhaseW-1-:2])
+      2'd0: begin
+        turn_re = TurnW'(in_re_i);
+        turn_im = TurnW'(in_im_i);
+      end
+      2'd1: begin
+        turn_re = TurnW'(in_im_i);
+        turn_im = -TurnW'(in_re_i);
+      end
+      2'd2: begin
+        turn_re = -TurnW'(in_re_i);
+        turn_im = -TurnW'(in_im_i);
+      end
+      default: begin
+        turn_re = -TurnW'(in_im_i);
+        turn_im = TurnW'(in_re_i);
+      end
+    endcase
+  end
 
   always_ff @(posedge clk_i) begin
-    cos_q        <= SCoefW'(mix_cos >> CoefFracW);
-    sin_q        <= SCoefW'(mix_sin >> CoefFracW);
-    turn_re_q[2] <= turn_re_q[1];
-    turn_im_q[2] <= turn_im_q[1];
+    if (step_i == 2'd0 || step_i == 2'd2) begin
+      mix_first_q <= mix_product;
+    end
+    if (step_i == 2'd1) begin
+      cos_early_q <= SCoefW'(mix_cos >> CoefFracW);
+    end
   end
 
   // ===========================================================================
-  // Stage 3: rotation by minus the remaining angle
+  // Window 2: rotation by minus the remaining angle
   // ===========================================================================
+  logic                       rot_valid_q;
+  side_t                      rot_side_q;
+  logic signed [   TurnW-1:0] rot_turn_re_q;
+  logic signed [   TurnW-1:0] rot_turn_im_q;
+  logic signed [  SCoefW-1:0] cos_q;
+  logic signed [  SCoefW-1:0] sin_q;
+  logic signed [   TurnW-1:0] rot_left;
+  logic signed [  SCoefW-1:0] rot_right;
+  logic signed [RotFullW-1:0] rot_product;
+  logic signed [RotFullW-1:0] rot_first_q;
+  logic signed [RotFullW-1:0] rot_re;
+  logic signed [RotFullW-1:0] rot_im;
+  logic signed [    RotW-1:0] re_early_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rot_valid_q <= 1'b0;
+    end else if (tick) begin
+      rot_valid_q <= in_valid_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    rot_re_q <= RotFullW'(turn_re_q[2]) * RotFullW'(cos_q) + RotFullW'(turn_im_q[2]) * RotFullW'(sin_q);
-    rot_im_q <= RotFullW'(turn_im_q[2]) * RotFullW'(cos_q) - RotFullW'(turn_re_q[2]) * RotFullW'(sin_q);
+    if (tick) begin
+      rot_side_q    <= '{h_re: in_h_re_i, h_im: in_h_im_i, tag: in_tag_i};
+      rot_turn_re_q <= turn_re;
+      rot_turn_im_q <= turn_im;
+      cos_q         <= cos_early_q;
+      sin_q         <= SCoefW'(mix_sin >> CoefFracW);
+    end
   end
 
-  // ===========================================================================
-  // Stage 4: round to the output grid
-  // ===========================================================================
+  always_comb begin
+    case (step_i)
+      2'd0: begin
+        rot_left  = rot_turn_re_q;
+        rot_right = cos_q;
+      end
+      2'd1: begin
+        rot_left  = rot_turn_im_q;
+        rot_right = sin_q;
+      end
+      2'd2: begin
+        rot_left  = rot_turn_im_q;
+        rot_right = cos_q;
+      end
+      default: begin
+        rot_left  = rot_turn_re_q;
+        rot_right = sin_q;
+      end
+    endcase
+  end
+
+  assign rot_product = RotFullW'(rot_left) * RotFullW'(rot_right);
+  assign rot_re = rot_first_q + rot_product + RotFullW'(1 << (RotShift - 1));
+  assign rot_im = rot_first_q - rot_product + RotFullW'(1 << (RotShift - 1));
+
   always_ff @(posedge clk_i) begin
-    out_re_q <= RotW'((rot_re_q + RotFullW'(1 << (RotShift - 1))) >>> RotShift);
-    out_im_q <= RotW'((rot_im_q + RotFullW'(1 << (RotShift - 1))) >>> RotShift);
+    if (step_i == 2'd0 || step_i == 2'd2) begin
+      rot_first_q <= rot_product;
+    end
+    if (step_i == 2'd1) begin
+      re_early_q <= RotW'(rot_re >>> RotShift);
+    end
   end
 
-  assign out_valid_o = valid_q[Stages-1];
+  // ===========================================================================
+  // Window 3: output
+  // ===========================================================================
+  logic                   out_valid_q;
+  side_t                  out_side_q;
+  logic signed [RotW-1:0] out_re_q;
+  logic signed [RotW-1:0] out_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (tick) begin
+      out_valid_q <= rot_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tick) begin
+      out_side_q <= rot_side_q;
+      out_re_q   <= re_early_q;
+      out_im_q   <= RotW'(rot_im >>> RotShift);
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
   assign out_re_o    = out_re_q;
   assign out_im_o    = out_im_q;
-  assign out_h_re_o  = side_q[Stages-1].h_re;
-  assign out_h_im_o  = side_q[Stages-1].h_im;
-  assign out_tag_o   = side_q[Stages-1].tag;
+  assign out_h_re_o  = out_side_q.h_re;
+  assign out_h_im_o  = out_side_q.h_im;
+  assign out_tag_o   = out_side_q.tag;
 
   `ZB_ASSERT_KNOWN(derot_valid_known, out_valid_o)
+  `ZB_ASSERT(derot_input_window, $changed(in_valid_i) |-> $past(tick))
 
 endmodule

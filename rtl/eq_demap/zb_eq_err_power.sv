@@ -8,6 +8,7 @@ module zb_eq_err_power
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    input  logic        [     StepW-1:0] step_i,
     input  logic                         hold_noise_i,
     input  logic        [      PowW-1:0] cfg_noise_var_i,
     // no symbol open and no cell presented
@@ -40,7 +41,6 @@ module zb_eq_err_power
 
   `include "zb_assert.svh"
 
-  localparam int Stages = 3;  // terms are final in stage 3
   localparam int YAlign = XhFracW - YFracW;
   localparam int DyW = YW + YAlign + 1;
   localparam int PowerShift = 2 * XhFracW - PowerTermFracW;
@@ -70,158 +70,231 @@ module zb_eq_err_power
     logic [FrmW-1:0] frame_idx;
   } mark_t;
 
-  logic        [    Stages-1:0] valid_q;
-  mark_t                        mark_q         [Stages];
+  logic tick;
 
-  // stage 1
-  logic        [LevelStepW-1:0] step;
+  assign tick = (step_i == StepLast);
+
+  // ===========================================================================
+  // Shared multipliers
+  // ===========================================================================
+  // The channel product takes window 1 steps 1 to 3 and window 2 step 0. The
+  // two squarers take window 1 steps 1 and 2 and window 2 step 3.
+  logic signed [     HW-1:0] chan_left;
+  logic signed [    XhW-1:0] chan_right;
+  logic signed [HxFullW-1:0] chan;
+  logic signed [  DiffW-1:0] square_a_in;
+  logic signed [  DiffW-1:0] square_b_in;
+  logic signed [SquareW-1:0] square_a;
+  logic signed [SquareW-1:0] square_b;
+
+  assign chan     = HxFullW'(chan_left) * HxFullW'(chan_right);
+  assign square_a = SquareW'(square_a_in) * SquareW'(square_a_in);
+  assign square_b = SquareW'(square_b_in) * SquareW'(square_b_in);
+
+  // ===========================================================================
+  // Window 1: hard point, error and signal terms, channel times hard point
+  // ===========================================================================
+  logic        [LevelStepW-1:0] level_step_value;
   logic signed [       XhW-1:0] xh_re_q;
   logic signed [       XhW-1:0] xh_im_q;
-  logic signed [        YW-1:0] y_re_q;
-  logic signed [        YW-1:0] y_im_q;
-  logic signed [      RotW-1:0] re_q           [   1:2];
-  logic signed [      RotW-1:0] im_q           [   1:2];
-  logic signed [        HW-1:0] h_re_q;
-  logic signed [        HW-1:0] h_im_q;
-
-  // stage 2
   logic signed [       DyW-1:0] dy_re;
   logic signed [       DyW-1:0] dy_im;
+  logic        [       2*DyW:0] pair_power;
+  logic        [     TermW-1:0] err_term_early_q;
+  logic        [     TermW-1:0] sig_term_early_q;
+  logic signed [   HxFullW-1:0] chan_first_q;
   logic signed [   HxFullW-1:0] hx_re_full;
-  logic signed [   HxFullW-1:0] hx_im_full;
-  logic        [     TermW-1:0] err_term_q     [   2:3];
-  logic        [     TermW-1:0] sig_term_q     [   2:3];
-  logic signed [       HxW-1:0] hx_re_q;
-  logic signed [       HxW-1:0] hx_im_q;
+  logic signed [       HxW-1:0] hx_re_early_q;
 
-  // stage 3
-  logic signed [     DiffW-1:0] d_re;
-  logic signed [     DiffW-1:0] d_im;
-  logic        [   SquareW-1:0] d_square;
-  logic        [NoiseTermW-1:0] noise_term_q;
+  assign level_step_value = level_step(in_cons_i);
+  assign dy_re = (DyW'(in_y_re_i) <<< YAlign) - DyW'(xh_re_q);
+  assign dy_im = (DyW'(in_y_im_i) <<< YAlign) - DyW'(xh_im_q);
+  assign pair_power = (2 * DyW + 1)'(square_a + square_b);
+  assign hx_re_full = chan_first_q - chan + HxFullW'(1 << (HxShift - 1));
 
-  // stage 4, sums
-  logic        [        PowW:0] err_next;
-  logic        [        PowW:0] sig_next;
-  logic        [   NoiseAccW:0] noise_next;
-  logic        [    CountW-1:0] count_next;
-  logic        [      PowW-1:0] err_acc_q;
-  logic        [      PowW-1:0] sig_acc_q;
-  logic        [ NoiseAccW-1:0] noise_acc_q;
-  logic        [    CountW-1:0] count_acc_q;
-
-  // noise sequencer
-  state_e                       state_q;
-  logic        [ NoiseAccW-1:0] noise_total_q;
-  logic        [    CountW-1:0] count_total_q;
-  logic                         measured_q;
-  logic        [      PowW-1:0] noise_var_q;
-  logic        [RecipMantW-1:0] noise_mant_q;
-  logic        [ RecipExpW-1:0] noise_exp_q;
-  logic        [ MeanFullW-1:0] mean_full_q;
-  logic        [ RecipExpW-1:0] mean_exp_q;
-  logic        [   MeanFullW:0] mean_shifted;
-  logic                         recip_in_valid;
-  logic        [  RecipInW-1:0] recip_in_value;
-  logic                         recip_valid;
-  logic        [RecipMantW-1:0] recip_mant;
-  logic        [ RecipExpW-1:0] recip_exp;
-  logic                         use_count;
-  logic                         close;
-  logic                         reselect;
-
-  function automatic logic [TermW-1:0] power_term(input logic signed [DyW-1:0] re,
-                                                  input logic signed [DyW-1:0] im);
-    logic [2*DyW:0] power;
-    power = (2 * DyW + 1)'((2 * DyW)'(re) * (2 * DyW)'(re) + (2 * DyW)'(im) * (2 * DyW)'(im));
-    return TermW'((power + (2 * DyW + 1)'(1 << (PowerShift - 1))) >> PowerShift);
-  endfunction
+  always_ff @(posedge clk_i) begin
+    case (step_i)
+      2'd0: begin
+        xh_re_q <= XhW'(in_level_re_i) * $signed(XhW'(level_step_value));
+        xh_im_q <= XhW'(in_level_im_i) * $signed(XhW'(level_step_value));
+      end
+      2'd1: begin
+        chan_first_q <= chan;
+        err_term_early_q <= TermW'((pair_power + (2 * DyW + 1)'(1 << (PowerShift - 1))) >> PowerShift);
+      end
+      2'd2: begin
+        hx_re_early_q <= HxW'(hx_re_full >>> HxShift);
+        sig_term_early_q <= TermW'((pair_power + (2 * DyW + 1)'(1 << (PowerShift - 1))) >> PowerShift);
+      end
+      default: ;
+    endcase
+  end
 
   // ===========================================================================
-  // Valid and markers
+  // Window 2: channel times hard point (imaginary part) and noise term
   // ===========================================================================
+  logic                      w2_valid_q;
+  mark_t                     w2_mark_q;
+  logic        [  TermW-1:0] w2_err_term_q;
+  logic        [  TermW-1:0] w2_sig_term_q;
+  logic signed [    XhW-1:0] w2_xh_re_q;
+  logic signed [     HW-1:0] w2_h_im_q;
+  logic signed [   RotW-1:0] w2_re_q;
+  logic signed [   RotW-1:0] w2_im_q;
+  logic signed [    HxW-1:0] w2_hx_re_q;
+  logic signed [HxFullW-1:0] w2_chan_first_q;
+  logic signed [HxFullW-1:0] hx_im_full;
+  logic signed [    HxW-1:0] hx_im_q;
+  logic signed [  DiffW-1:0] d_re;
+  logic signed [  DiffW-1:0] d_im;
+  logic        [SquareW-1:0] d_square;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      w2_valid_q <= 1'b0;
+    end else if (tick) begin
+      w2_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tick) begin
+      w2_mark_q <= '{
+          decided: decided(in_cons_i) && !in_empty_i,
+          close: in_close_i,
+          sym_idx: in_sym_idx_i,
+          frame_idx: in_frame_idx_i
+      };
+      w2_err_term_q <= err_term_early_q;
+      w2_sig_term_q <= sig_term_early_q;
+      w2_xh_re_q <= xh_re_q;
+      w2_h_im_q <= in_h_im_i;
+      w2_re_q <= in_re_i;
+      w2_im_q <= in_im_i;
+      w2_hx_re_q <= hx_re_early_q;
+      w2_chan_first_q <= chan;
+    end
+  end
+
+  assign hx_im_full = w2_chan_first_q + chan + HxFullW'(1 << (HxShift - 1));
+
+  always_ff @(posedge clk_i) begin
+    if (step_i == 2'd0) begin
+      hx_im_q <= HxW'(hx_im_full >>> HxShift);
+    end
+  end
+
+  assign d_re = DiffW'(w2_re_q) - DiffW'(w2_hx_re_q);
+  assign d_im = DiffW'(w2_im_q) - DiffW'(hx_im_q);
+  assign d_square = square_a + square_b + SquareW'(1 << (NoiseShift - 1));
+
+  always_comb begin
+    case (step_i)
+      2'd0: begin
+        chan_left  = w2_h_im_q;
+        chan_right = w2_xh_re_q;
+      end
+      2'd1: begin
+        chan_left  = in_h_re_i;
+        chan_right = xh_re_q;
+      end
+      2'd2: begin
+        chan_left  = in_h_im_i;
+        chan_right = xh_im_q;
+      end
+      default: begin
+        chan_left  = in_h_re_i;
+        chan_right = xh_im_q;
+      end
+    endcase
+  end
+
+  always_comb begin
+    case (step_i)
+      2'd1: begin
+        square_a_in = DiffW'(dy_re);
+        square_b_in = DiffW'(dy_im);
+      end
+      2'd2: begin
+        square_a_in = DiffW'(xh_re_q);
+        square_b_in = DiffW'(xh_im_q);
+      end
+      default: begin
+        square_a_in = d_re;
+        square_b_in = d_im;
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Window 3: terms of one cell, one clock
+  // ===========================================================================
+  logic                   term_valid_q;
+  mark_t                  term_mark_q;
+  logic  [     TermW-1:0] err_term_q;
+  logic  [     TermW-1:0] sig_term_q;
+  logic  [NoiseTermW-1:0] noise_term_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_valid_q <= 1'b0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], in_valid_i};
+      term_valid_q <= tick && w2_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    mark_q[0] <= '{
-        decided: decided(in_cons_i) && !in_empty_i,
-        close: in_close_i,
-        sym_idx: in_sym_idx_i,
-        frame_idx: in_frame_idx_i
-    };
-    for (int i = 1; i < Stages; i++) begin
-      mark_q[i] <= mark_q[i-1];
+    if (tick) begin
+      term_mark_q  <= w2_mark_q;
+      err_term_q   <= w2_err_term_q;
+      sig_term_q   <= w2_sig_term_q;
+      noise_term_q <= NoiseTermW'(d_square >> NoiseShift);
     end
   end
 
-  // ===========================================================================
-  // Stage 1: hard point
-  // ===========================================================================
-  assign step = level_step(in_cons_i);
+  // stage 4, sums
+  logic   [        PowW:0] err_next;
+  logic   [        PowW:0] sig_next;
+  logic   [   NoiseAccW:0] noise_next;
+  logic   [    CountW-1:0] count_next;
+  logic   [      PowW-1:0] err_acc_q;
+  logic   [      PowW-1:0] sig_acc_q;
+  logic   [ NoiseAccW-1:0] noise_acc_q;
+  logic   [    CountW-1:0] count_acc_q;
 
-  always_ff @(posedge clk_i) begin
-    xh_re_q <= XhW'(in_level_re_i) * $signed(XhW'(step));
-    xh_im_q <= XhW'(in_level_im_i) * $signed(XhW'(step));
-    y_re_q  <= in_y_re_i;
-    y_im_q  <= in_y_im_i;
-    re_q[1] <= in_re_i;
-    im_q[1] <= in_im_i;
-    h_re_q  <= in_h_re_i;
-    h_im_q  <= in_h_im_i;
-  end
-
-  // ===========================================================================
-  // Stage 2: error and signal terms, channel times hard point
-  // ===========================================================================
-  assign dy_re = (DyW'(y_re_q) <<< YAlign) - DyW'(xh_re_q);
-  assign dy_im = (DyW'(y_im_q) <<< YAlign) - DyW'(xh_im_q);
-  assign hx_re_full = HxFullW'(h_re_q) * HxFullW'(xh_re_q) - HxFullW'(h_im_q) * HxFullW'(xh_im_q)
-                    + HxFullW'(1 << (HxShift - 1));
-  assign hx_im_full = HxFullW'(h_re_q) * HxFullW'(xh_im_q) + HxFullW'(h_im_q) * HxFullW'(xh_re_q)
-                    + HxFullW'(1 << (HxShift - 1));
-
-  always_ff @(posedge clk_i) begin
-    err_term_q[2] <= power_term(dy_re, dy_im);
-    sig_term_q[2] <= power_term(DyW'(xh_re_q), DyW'(xh_im_q));
-    hx_re_q       <= HxW'(hx_re_full >>> HxShift);
-    hx_im_q       <= HxW'(hx_im_full >>> HxShift);
-    re_q[2]       <= re_q[1];
-    im_q[2]       <= im_q[1];
-  end
+  // noise sequencer
+  state_e                  state_q;
+  logic   [ NoiseAccW-1:0] noise_total_q;
+  logic   [    CountW-1:0] count_total_q;
+  logic                    measured_q;
+  logic   [      PowW-1:0] noise_var_q;
+  logic   [RecipMantW-1:0] noise_mant_q;
+  logic   [ RecipExpW-1:0] noise_exp_q;
+  logic   [ MeanFullW-1:0] mean_full_q;
+  logic   [ RecipExpW-1:0] mean_exp_q;
+  logic   [   MeanFullW:0] mean_shifted;
+  logic                    recip_in_valid;
+  logic   [  RecipInW-1:0] recip_in_value;
+  logic                    recip_valid;
+  logic   [RecipMantW-1:0] recip_mant;
+  logic   [ RecipExpW-1:0] recip_exp;
+  logic                    use_count;
+  logic                    close;
+  logic                    reselect;
 
   // ===========================================================================
-  // Stage 3: noise term
+  // Symbol sums
   // ===========================================================================
-  assign d_re = DiffW'(re_q[2]) - DiffW'(hx_re_q);
-  assign d_im = DiffW'(im_q[2]) - DiffW'(hx_im_q);
-  assign d_square = SquareW'(d_re) * SquareW'(d_re) + SquareW'(d_im) * SquareW'(d_im)
-                  + SquareW'(1 << (NoiseShift - 1));
-
-  always_ff @(posedge clk_i) begin
-    noise_term_q  <= NoiseTermW'(d_square >> NoiseShift);
-    err_term_q[3] <= err_term_q[2];
-    sig_term_q[3] <= sig_term_q[2];
-  end
-
-  // ===========================================================================
-  // Stage 4: symbol sums
-  // ===========================================================================
-  assign close = valid_q[Stages-1] && mark_q[Stages-1].close;
+  assign close = term_valid_q && term_mark_q.close;
 
   always_comb begin
     err_next   = (PowW + 1)'(err_acc_q);
     sig_next   = (PowW + 1)'(sig_acc_q);
     noise_next = (NoiseAccW + 1)'(noise_acc_q);
     count_next = count_acc_q;
-    if (valid_q[Stages-1] && mark_q[Stages-1].decided) begin
-      err_next   = err_next + (PowW + 1)'(err_term_q[3]);
-      sig_next   = sig_next + (PowW + 1)'(sig_term_q[3]);
+    if (term_valid_q && term_mark_q.decided) begin
+      err_next   = err_next + (PowW + 1)'(err_term_q);
+      sig_next   = sig_next + (PowW + 1)'(sig_term_q);
       noise_next = noise_next + (NoiseAccW + 1)'(noise_term_q);
       count_next = count_next + 1'b1;
     end
@@ -256,8 +329,8 @@ module zb_eq_err_power
         err_o.err       <= err_next[PowW-1:0];
         err_o.sig       <= sig_next[PowW-1:0];
         err_o.cells     <= count_next;
-        err_o.sym_idx   <= mark_q[Stages-1].sym_idx;
-        err_o.frame_idx <= mark_q[Stages-1].frame_idx;
+        err_o.sym_idx   <= term_mark_q.sym_idx;
+        err_o.frame_idx <= term_mark_q.frame_idx;
         noise_total_q   <= noise_next[NoiseAccW-1:0];
         count_total_q   <= count_next;
       end else begin

@@ -8,6 +8,7 @@ module zb_eq_mmse
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    input  logic        [     StepW-1:0] step_i,
     // noise of the current symbol
     input  logic        [      PowW-1:0] noise_var_i,
     input  logic        [RecipMantW-1:0] noise_mant_i,
@@ -32,10 +33,6 @@ module zb_eq_mmse
 
   `include "zb_assert.svh"
 
-  localparam int Stages = 10;
-  localparam int RecipStage = 2;  // reciprocal inputs are stage 2 registers
-  localparam int RecipLatency = 4;
-  localparam int ProductStage = RecipStage + RecipLatency;
   localparam int PowerW = 2 * HW;
   localparam int YFullW = ProdW + RecipMantW + 1;
   localparam int KFullW = RecipMantW + SqrtEW;
@@ -58,58 +55,9 @@ module zb_eq_mmse
     logic signed [HW-1:0]   h_im;
   } side_t;
 
-  logic        [    Stages-1:0] valid_q;
-  side_t                        side_q            [          Stages];
+  logic tick;
 
-  // stage 1
-  logic signed [     ProdW-1:0] prod_re_q         [1:ProductStage+1];
-  logic signed [     ProdW-1:0] prod_im_q         [1:ProductStage+1];
-  logic        [    PowerW-1:0] power_q;
-
-  // stage 2
-  logic        [      PowerW:0] denom_sum;
-  logic        [    PowerW-1:0] denom_q;
-  logic        [    PowerW-1:0] power2_q;
-  logic        [  CsiFullW-1:0] csi_full_q;
-
-  // stages 3 to 5, CSI and weight
-  logic        [    CsiFullW:0] csi_shifted;
-  logic        [   CsiIntW-1:0] csi_q;
-  logic        [    WFullW-1:0] w_full_q;
-  logic        [      WFullW:0] w_shifted;
-  logic        [        WW-1:0] w_q               [        5:Stages];
-  logic        [     CsiIntW:0] csi_out_shifted;
-  logic        [      CsiW-1:0] csi_out_q         [        4:Stages];
-
-  // reciprocals, valid at stage 6
-  logic                         recip_denom_valid;
-  logic        [RecipMantW-1:0] recip_denom_mant;
-  logic        [ RecipExpW-1:0] recip_denom_exp;
-  logic                         recip_power_valid;
-  logic        [RecipMantW-1:0] recip_power_mant;
-  logic        [ RecipExpW-1:0] recip_power_exp;
-
-  // stage 7
-  logic        [    KFullW-1:0] k_full;
-  logic signed [    YFullW-1:0] y_re_full_q;
-  logic signed [    YFullW-1:0] y_im_full_q;
-  logic        [        KW-1:0] k_q;
-  logic        [    ShiftW-1:0] y_shift_q;
-  logic        [    ShiftW-1:0] u_shift_q         [             7:8];
-
-  // stage 8
-  logic signed [        YW-1:0] y_re_q            [        8:Stages];
-  logic signed [        YW-1:0] y_im_q            [        8:Stages];
-  logic signed [    UFullW-1:0] u_re_full_q;
-  logic signed [    UFullW-1:0] u_im_full_q;
-
-  // stage 9
-  logic signed [        UW-1:0] u_re_q            [        9:Stages];
-  logic signed [        UW-1:0] u_im_q            [        9:Stages];
-
-  // stage 10
-  logic signed [    LevelW-1:0] level_re_q;
-  logic signed [    LevelW-1:0] level_im_q;
+  assign tick = (step_i == StepLast);
 
   // ===========================================================================
   // Rounding helpers
@@ -154,170 +102,358 @@ module zb_eq_mmse
   endfunction
 
   // ===========================================================================
-  // Valid and side data
+  // Shared multipliers
   // ===========================================================================
+  // Each multiplier serves one step of several windows, and no two uses share
+  // a step, so cells one window apart never meet on a multiplier.
+  //   cross    window 1 steps 0 to 2: conj(H) r' and |H|^2, two products a step
+  //   scale    window 1 step 3, window 2 step 1, window 3 step 2: CSI, weight, K
+  //   point    window 3 steps 0, 1 and 3, window 4 step 2: y and u
+  logic signed [   ProdW-1:0] cross_a_left;
+  logic signed [   ProdW-1:0] cross_a_right;
+  logic signed [   ProdW-1:0] cross_b_left;
+  logic signed [   ProdW-1:0] cross_b_right;
+  logic signed [   ProdW-1:0] cross_a;
+  logic signed [   ProdW-1:0] cross_b;
+  logic        [  PowerW-1:0] scale_left;
+  logic        [   InvEW-1:0] scale_right;
+  logic        [CsiFullW-1:0] scale;
+  logic signed [   ProdW-1:0] point_left;
+  logic        [      KW-1:0] point_right;
+  logic signed [  UFullW-1:0] point;
+
+  assign cross_a = cross_a_left * cross_a_right;
+  assign cross_b = cross_b_left * cross_b_right;
+  assign scale   = CsiFullW'(scale_left) * CsiFullW'(scale_right);
+  assign point   = UFullW'(point_left) * $signed(UFullW'(point_right));
+
+  // ===========================================================================
+  // Window 1: conj(H) r', |H|^2, denominator and CSI product
+  // ===========================================================================
+  logic signed [ ProdW-1:0] cross_a_first_q;
+  logic signed [ ProdW-1:0] cross_b_first_q;
+  logic signed [ ProdW-1:0] prod_re_early_q;
+  logic signed [ ProdW-1:0] prod_im_early_q;
+  logic        [PowerW-1:0] power_early_q;
+  logic        [  PowerW:0] denom_sum;
+
+  always_comb begin
+    case (step_i)
+      2'd0: begin
+        cross_a_left  = ProdW'(in_h_re_i);
+        cross_a_right = ProdW'(in_re_i);
+        cross_b_left  = ProdW'(in_h_re_i);
+        cross_b_right = ProdW'(in_im_i);
+      end
+      2'd1: begin
+        cross_a_left  = ProdW'(in_h_im_i);
+        cross_a_right = ProdW'(in_im_i);
+        cross_b_left  = ProdW'(in_h_im_i);
+        cross_b_right = ProdW'(in_re_i);
+      end
+      default: begin
+        cross_a_left  = ProdW'(in_h_re_i);
+        cross_a_right = ProdW'(in_h_re_i);
+        cross_b_left  = ProdW'(in_h_im_i);
+        cross_b_right = ProdW'(in_h_im_i);
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    case (step_i)
+      2'd0: begin
+        cross_a_first_q <= cross_a;
+        cross_b_first_q <= cross_b;
+      end
+      2'd1: begin
+        prod_re_early_q <= cross_a_first_q + cross_a;
+        prod_im_early_q <= cross_b_first_q - cross_b;
+      end
+      2'd2: begin
+        power_early_q <= PowerW'(cross_a + cross_b);
+      end
+      default: ;
+    endcase
+  end
+
+  assign denom_sum = (PowerW + 1)'(power_early_q) + (PowerW + 1)'(noise_var_i);
+
+  // ===========================================================================
+  // Window 2: reciprocals issued, CSI and its weight
+  // ===========================================================================
+  logic                         w2_valid_q;
+  side_t                        w2_side_q;
+  logic signed [     ProdW-1:0] w2_prod_re_q;
+  logic signed [     ProdW-1:0] w2_prod_im_q;
+  logic        [    PowerW-1:0] w2_power_q;
+  logic        [    PowerW-1:0] w2_denom_q;
+  logic        [  CsiFullW-1:0] w2_csi_full_q;
+  logic        [    CsiFullW:0] csi_shifted;
+  logic        [   CsiIntW-1:0] csi_early_q;
+  logic        [    WFullW-1:0] w_full_early_q;
+  logic                         recip_in_valid;
+  logic        [  RecipInW-1:0] recip_in_value;
+  logic                         recip_valid;
+  logic        [RecipMantW-1:0] recip_mant;
+  logic        [ RecipExpW-1:0] recip_exp;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[Stages-2:0], in_valid_i};
+      w2_valid_q <= 1'b0;
+    end else if (tick) begin
+      w2_valid_q <= in_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    side_q[0] <= '{tag: in_tag_i, re: in_re_i, im: in_im_i, h_re: in_h_re_i, h_im: in_h_im_i};
-    for (int i = 1; i < Stages; i++) begin
-      side_q[i] <= side_q[i-1];
+    if (tick) begin
+      w2_side_q <= '{tag: in_tag_i, re: in_re_i, im: in_im_i, h_re: in_h_re_i, h_im: in_h_im_i};
+      w2_prod_re_q  <= prod_re_early_q;
+      w2_prod_im_q  <= prod_im_early_q;
+      w2_power_q    <= power_early_q;
+      w2_denom_q    <= denom_sum[PowerW] ? {PowerW{1'b1}} : denom_sum[PowerW-1:0];
+      w2_csi_full_q <= scale;
     end
   end
 
-  // ===========================================================================
-  // Stage 1: conj(H) r' and |H|^2
-  // ===========================================================================
-  always_ff @(posedge clk_i) begin
-    prod_re_q[1] <= ProdW'(in_h_re_i) * ProdW'(in_re_i) + ProdW'(in_h_im_i) * ProdW'(in_im_i);
-    prod_im_q[1] <= ProdW'(in_h_re_i) * ProdW'(in_im_i) - ProdW'(in_h_im_i) * ProdW'(in_re_i);
-    power_q      <= PowerW'(ProdW'(in_h_re_i) * ProdW'(in_h_re_i)
-                  + ProdW'(in_h_im_i) * ProdW'(in_h_im_i));
-    for (int i = 2; i <= ProductStage + 1; i++) begin
-      prod_re_q[i] <= prod_re_q[i-1];
-      prod_im_q[i] <= prod_im_q[i-1];
-    end
-  end
+  // one reciprocal unit takes 1/(|H|^2 + s2) at step 0 and 1/|H|^2 at step 1
+  assign recip_in_valid = w2_valid_q && (step_i == 2'd0 || step_i == 2'd1);
+  assign recip_in_value = (step_i == 2'd0) ? w2_denom_q : w2_power_q;
 
-  // ===========================================================================
-  // Stage 2: denominator and CSI product
-  // ===========================================================================
-  assign denom_sum = (PowerW + 1)'(power_q) + (PowerW + 1)'(noise_var_i);
-
-  always_ff @(posedge clk_i) begin
-    denom_q    <= denom_sum[PowerW] ? {PowerW{1'b1}} : denom_sum[PowerW-1:0];
-    power2_q   <= power_q;
-    csi_full_q <= CsiFullW'(power_q) * CsiFullW'(noise_mant_i);
-  end
-
-  // ===========================================================================
-  // Reciprocals
-  // ===========================================================================
-  zb_recip u_recip_denom (
+  zb_recip u_recip (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (valid_q[RecipStage-1]),
-      .in_value_i (denom_q),
-      .out_valid_o(recip_denom_valid),
-      .out_mant_o (recip_denom_mant),
-      .out_exp_o  (recip_denom_exp)
+      .in_valid_i (recip_in_valid),
+      .in_value_i (recip_in_value),
+      .out_valid_o(recip_valid),
+      .out_mant_o (recip_mant),
+      .out_exp_o  (recip_exp)
   );
 
-  zb_recip u_recip_power (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (valid_q[RecipStage-1]),
-      .in_value_i (power2_q),
-      .out_valid_o(recip_power_valid),
-      .out_mant_o (recip_power_mant),
-      .out_exp_o  (recip_power_exp)
-  );
-
-  // ===========================================================================
-  // Stages 3 to 5: CSI and its weight
-  // ===========================================================================
-  assign csi_shifted = ((CsiFullW + 1)'(csi_full_q)
+  assign csi_shifted = ((CsiFullW + 1)'(w2_csi_full_q)
                      + ((CsiFullW + 1)'(1) << (CsiShift + int'(noise_exp_i) - 1)))
                      >> (CsiShift + int'(noise_exp_i));
 
   always_ff @(posedge clk_i) begin
-    csi_q <= (csi_shifted > (CsiFullW + 1)'({CsiIntW{1'b1}})) ? {CsiIntW{1'b1}} :
-        csi_shifted[CsiIntW-1:0];
-    w_full_q <= WFullW'(csi_q) * WFullW'(inv_e(side_q[2].tag.cons));
+    if (step_i == 2'd0) begin
+      csi_early_q <= (csi_shifted > (CsiFullW + 1)'({CsiIntW{1'b1}})) ? {CsiIntW{1'b1}} :
+          csi_shifted[CsiIntW-1:0];
+    end
+    if (step_i == 2'd1) begin
+      w_full_early_q <= WFullW'(scale);
+    end
   end
 
-  assign w_shifted = ((WFullW + 1)'(w_full_q) + ((WFullW + 1)'(1) << (WShift - 1))) >> WShift;
-  assign csi_out_shifted = ((CsiIntW + 1)'(csi_q) + ((CsiIntW + 1)'(1) << (CsiOutShift - 1)))
+  // ===========================================================================
+  // Window 3: MMSE point, level-grid scale, unbiased product (real part)
+  // ===========================================================================
+  logic                         w3_valid_q;
+  side_t                        w3_side_q;
+  logic signed [     ProdW-1:0] w3_prod_re_q;
+  logic signed [     ProdW-1:0] w3_prod_im_q;
+  logic        [        WW-1:0] w3_w_q;
+  logic        [      CsiW-1:0] w3_csi_q;
+  logic        [      WFullW:0] w_shifted;
+  logic        [     CsiIntW:0] csi_out_shifted;
+  logic        [RecipMantW-1:0] denom_mant_q;
+  logic        [RecipMantW-1:0] power_mant_q;
+  logic        [    ShiftW-1:0] y_shift_q;
+  logic        [    ShiftW-1:0] u_shift_early_q;
+  logic signed [    YFullW-1:0] y_full_q;
+  logic signed [        YW-1:0] y_re_early_q;
+  logic signed [        YW-1:0] y_im_early_q;
+  logic        [        KW-1:0] k_early_q;
+  logic        [    KFullW-1:0] k_full;
+
+  assign w_shifted = ((WFullW + 1)'(w_full_early_q) + ((WFullW + 1)'(1) << (WShift - 1))) >> WShift;
+  assign csi_out_shifted = ((CsiIntW + 1)'(csi_early_q) + ((CsiIntW + 1)'(1) << (CsiOutShift - 1)))
                          >> CsiOutShift;
 
-  always_ff @(posedge clk_i) begin
-    csi_out_q[4] <= (csi_out_shifted > (CsiIntW + 1)'({CsiW{1'b1}})) ? {CsiW{1'b1}} :
-        csi_out_shifted[CsiW-1:0];
-    w_q[5] <= (w_shifted > (WFullW + 1)'({WW{1'b1}})) ? {WW{1'b1}} : w_shifted[WW-1:0];
-    for (int i = 5; i <= Stages; i++) begin
-      csi_out_q[i] <= csi_out_q[i-1];
-    end
-    for (int i = 6; i <= Stages; i++) begin
-      w_q[i] <= w_q[i-1];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w3_valid_q <= 1'b0;
+    end else if (tick) begin
+      w3_valid_q <= w2_valid_q;
     end
   end
 
-  // ===========================================================================
-  // Stage 7: MMSE product and level-grid scale
-  // ===========================================================================
-  assign k_full = KFullW'(recip_power_mant) * KFullW'(sqrt_e(
-      side_q[ProductStage-1].tag.cons
-  )) + KFullW'(1 << (KShift - 1));
-
   always_ff @(posedge clk_i) begin
-    y_re_full_q  <= YFullW'(prod_re_q[ProductStage]) * $signed(YFullW'(recip_denom_mant));
-    y_im_full_q  <= YFullW'(prod_im_q[ProductStage]) * $signed(YFullW'(recip_denom_mant));
-    k_q          <= KW'(k_full >> KShift);
-    y_shift_q    <= ShiftW'(recip_denom_exp) + ShiftW'(YShift);
-    u_shift_q[7] <= ShiftW'(recip_power_exp) + ShiftW'(UShift);
-  end
-
-  // ===========================================================================
-  // Stage 8: MMSE point and unbiased product
-  // ===========================================================================
-  always_ff @(posedge clk_i) begin
-    y_re_q[8]    <= round_y(y_re_full_q, y_shift_q);
-    y_im_q[8]    <= round_y(y_im_full_q, y_shift_q);
-    u_re_full_q  <= UFullW'(prod_re_q[ProductStage+1]) * $signed(UFullW'(k_q));
-    u_im_full_q  <= UFullW'(prod_im_q[ProductStage+1]) * $signed(UFullW'(k_q));
-    u_shift_q[8] <= u_shift_q[7];
-    for (int i = 9; i <= Stages; i++) begin
-      y_re_q[i] <= y_re_q[i-1];
-      y_im_q[i] <= y_im_q[i-1];
+    if (tick) begin
+      w3_side_q <= w2_side_q;
+      w3_prod_re_q <= w2_prod_re_q;
+      w3_prod_im_q <= w2_prod_im_q;
+      w3_w_q <= (w_shifted > (WFullW + 1)'({WW{1'b1}})) ? {WW{1'b1}} : w_shifted[WW-1:0];
+      w3_csi_q     <= (csi_out_shifted > (CsiIntW + 1)'({CsiW{1'b1}})) ? {CsiW{1'b1}} :
+          csi_out_shifted[CsiW-1:0];
     end
   end
 
-  // ===========================================================================
-  // Stage 9: level grid
-  // ===========================================================================
+  assign k_full = KFullW'(scale) + KFullW'(1 << (KShift - 1));
+
   always_ff @(posedge clk_i) begin
-    u_re_q[9]  <= round_u(u_re_full_q, u_shift_q[8]);
-    u_im_q[9]  <= round_u(u_im_full_q, u_shift_q[8]);
-    u_re_q[10] <= u_re_q[9];
-    u_im_q[10] <= u_im_q[9];
+    case (step_i)
+      2'd0: begin
+        denom_mant_q <= recip_mant;
+        y_shift_q    <= ShiftW'(recip_exp) + ShiftW'(YShift);
+        y_full_q     <= YFullW'(point);
+      end
+      2'd1: begin
+        power_mant_q    <= recip_mant;
+        u_shift_early_q <= ShiftW'(recip_exp) + ShiftW'(UShift);
+        y_re_early_q    <= round_y(y_full_q, y_shift_q);
+        y_full_q        <= YFullW'(point);
+      end
+      2'd2: begin
+        y_im_early_q <= round_y(y_full_q, y_shift_q);
+        k_early_q    <= KW'(k_full >> KShift);
+      end
+      default: ;
+    endcase
   end
 
   // ===========================================================================
-  // Stage 10: hard decision
+  // Window 4: level grid
   // ===========================================================================
+  logic                     w4_valid_q;
+  side_t                    w4_side_q;
+  logic signed [ ProdW-1:0] w4_prod_im_q;
+  logic        [    WW-1:0] w4_w_q;
+  logic        [  CsiW-1:0] w4_csi_q;
+  logic signed [    YW-1:0] w4_y_re_q;
+  logic signed [    YW-1:0] w4_y_im_q;
+  logic        [    KW-1:0] w4_k_q;
+  logic        [ShiftW-1:0] w4_u_shift_q;
+  logic signed [UFullW-1:0] w4_u_re_full_q;
+  logic signed [    UW-1:0] u_re_early_q;
+  logic signed [LevelW-1:0] level_re_early_q;
+  logic signed [UFullW-1:0] u_im_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w4_valid_q <= 1'b0;
+    end else if (tick) begin
+      w4_valid_q <= w3_valid_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    level_re_q <= decide(u_re_q[9], dim_bits(side_q[8].tag.cons));
-    level_im_q <= (side_q[8].tag.cons == CONST_BPSK) ? '0 : decide(
-        u_im_q[9], dim_bits(side_q[8].tag.cons)
-    );
+    if (tick) begin
+      w4_side_q      <= w3_side_q;
+      w4_prod_im_q   <= w3_prod_im_q;
+      w4_w_q         <= w3_w_q;
+      w4_csi_q       <= w3_csi_q;
+      w4_y_re_q      <= y_re_early_q;
+      w4_y_im_q      <= y_im_early_q;
+      w4_k_q         <= k_early_q;
+      w4_u_shift_q   <= u_shift_early_q;
+      w4_u_re_full_q <= point;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    case (step_i)
+      2'd0: u_re_early_q <= round_u(w4_u_re_full_q, w4_u_shift_q);
+      2'd1: level_re_early_q <= decide(u_re_early_q, dim_bits(w4_side_q.tag.cons));
+      2'd2: u_im_full_q <= point;
+      default: ;
+    endcase
   end
 
   // ===========================================================================
-  // Outputs
+  // Scale and point multiplier operands
   // ===========================================================================
-  assign out_valid_o     = valid_q[Stages-1];
-  assign out_cell_o.tag  = side_q[Stages-1].tag;
-  assign out_cell_o.y_re = y_re_q[Stages];
-  assign out_cell_o.y_im = y_im_q[Stages];
-  assign out_cell_o.u_re = u_re_q[Stages];
-  assign out_cell_o.u_im = u_im_q[Stages];
-  assign out_cell_o.w    = w_q[Stages];
-  assign out_cell_o.csi  = csi_out_q[Stages];
-  assign out_level_re_o  = level_re_q;
-  assign out_level_im_o  = level_im_q;
-  assign out_re_o        = side_q[Stages-1].re;
-  assign out_im_o        = side_q[Stages-1].im;
-  assign out_h_re_o      = side_q[Stages-1].h_re;
-  assign out_h_im_o      = side_q[Stages-1].h_im;
+  always_comb begin
+    case (step_i)
+      2'd1: begin
+        scale_left  = PowerW'(csi_early_q);
+        scale_right = inv_e(w2_side_q.tag.cons);
+      end
+      2'd2: begin
+        scale_left  = PowerW'(power_mant_q);
+        scale_right = InvEW'(sqrt_e(w3_side_q.tag.cons));
+      end
+      default: begin
+        scale_left  = power_early_q;
+        scale_right = InvEW'(noise_mant_i);
+      end
+    endcase
+  end
 
-  `ZB_ASSERT(mmse_recip_aligned, recip_denom_valid == valid_q[ProductStage-1])
-  `ZB_ASSERT(mmse_recip_pair, recip_denom_valid == recip_power_valid)
+  always_comb begin
+    case (step_i)
+      2'd0: begin
+        point_left  = w3_prod_re_q;
+        point_right = KW'(recip_mant);
+      end
+      2'd1: begin
+        point_left  = w3_prod_im_q;
+        point_right = KW'(denom_mant_q);
+      end
+      2'd2: begin
+        point_left  = w4_prod_im_q;
+        point_right = w4_k_q;
+      end
+      default: begin
+        point_left  = w3_prod_re_q;
+        point_right = k_early_q;
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Window 5: outputs
+  // ===========================================================================
+  logic                     out_valid_q;
+  side_t                    out_side_q;
+  logic        [    WW-1:0] out_w_q;
+  logic        [  CsiW-1:0] out_csi_q;
+  logic signed [    YW-1:0] out_y_re_q;
+  logic signed [    YW-1:0] out_y_im_q;
+  logic signed [    UW-1:0] out_u_re_q;
+  logic signed [    UW-1:0] out_u_im_q;
+  logic signed [LevelW-1:0] out_level_re_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (tick) begin
+      out_valid_q <= w4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tick) begin
+      out_side_q     <= w4_side_q;
+      out_w_q        <= w4_w_q;
+      out_csi_q      <= w4_csi_q;
+      out_y_re_q     <= w4_y_re_q;
+      out_y_im_q     <= w4_y_im_q;
+      out_u_re_q     <= u_re_early_q;
+      out_u_im_q     <= round_u(u_im_full_q, w4_u_shift_q);
+      out_level_re_q <= level_re_early_q;
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_cell_o.tag = out_side_q.tag;
+  assign out_cell_o.y_re = out_y_re_q;
+  assign out_cell_o.y_im = out_y_im_q;
+  assign out_cell_o.u_re = out_u_re_q;
+  assign out_cell_o.u_im = out_u_im_q;
+  assign out_cell_o.w = out_w_q;
+  assign out_cell_o.csi = out_csi_q;
+  assign out_level_re_o = out_level_re_q;
+  assign out_level_im_o = (out_side_q.tag.cons == CONST_BPSK) ? '0 : decide(
+      out_u_im_q, dim_bits(out_side_q.tag.cons)
+  );
+  assign out_re_o = out_side_q.re;
+  assign out_im_o = out_side_q.im;
+  assign out_h_re_o = out_side_q.h_re;
+  assign out_h_im_o = out_side_q.h_im;
+
+  `ZB_ASSERT(mmse_recip_aligned, recip_valid == (w3_valid_q && (step_i inside {2'd0, 2'd1})))
+  `ZB_ASSERT(mmse_input_window, $changed(in_valid_i) |-> $past(tick))
   `ZB_ASSERT_KNOWN(mmse_valid_known, out_valid_o)
 
 endmodule

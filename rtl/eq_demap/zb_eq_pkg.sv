@@ -41,6 +41,11 @@ package zb_eq_pkg;
   localparam int FoldMax = 4;
   localparam int PairW = 2;
 
+  // A cell is taken every fourth clock at most, and each stage window of
+  // four steps shares its multipliers between the steps.
+  localparam int StepW = 2;
+  localparam logic [StepW-1:0] StepLast = '1;
+
   localparam int CellFifoDepth = 8;
   localparam int BeatFifoDepth = 8;
 
