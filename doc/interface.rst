@@ -157,6 +157,12 @@ RATIO sets the nominal number of input samples per elementary sample as
 unsigned Q4.28, between 1.001 and 8.0, and NCO_FREQ adds a host carrier offset
 in cycles per sample times 2^32.
 
+Both registers reach the datapath when CTRL.RUN rises, in the first clock
+after the datapath reset, and, while the receiver runs, at the next slot
+boundary after a write. A host therefore writes them before it sets
+CTRL.RUN, and no soft reset is needed. A rise of CTRL.RUN keeps the offset
+corrections that earlier P1s added to the NCO.
+
 5 Cell Output
 =============
 
@@ -361,6 +367,11 @@ after rst_ni. A soft reset changes no register.
      - RW
      - 0x00000304
      - Guard search symbols and missing-P1 tolerance
+   * - 0x054
+     - WIN_ADVANCE
+     - RW
+     - 0x00000004
+     - FFT window advance into the guard, samples
    * - 0x080 to 0x0A4
      - CNT_*
      - RO
@@ -598,7 +609,14 @@ over an event in the same cycle. The counters are listed below.
      - Frames started in TRACK
 
 P1_LAST0 to P1_LAST2 capture every P1 result, whether or not it passed its
-thresholds. Their fields are listed below.
+thresholds, so after a detection that failed its decode they show that
+detection. FRAC is the angle that the P1 detector measured over 1,024 samples
+on samples that the NCO had already corrected, so it is the residual of the
+carrier offset at the time of that P1 and not the total offset. With the
+offset cancelled by NCO_FREQ or by an earlier P1, a clean P1 reads 0 or a few
+LSBs either side of it, and 0xFFFF is -1. The total correction is NCO_FREQ
+plus the corrections applied since the datapath reset (section 9.1). The
+fields are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -647,6 +665,16 @@ offset search to plus and minus that many P1 carriers. A written value above 32
 is stored as 32. ACQ bits 7:0 give the number of symbols that the guard search
 tries, and bits 11:8 the number of consecutive missing P1s that are tolerated
 (section 9.3).
+
+WIN_ADVANCE bits 7:0 move the FFT window of every P2, data and frame-closing
+symbol into its guard. With G the guard length and G/2 rounded down, the
+window starts at slot start + G - min(WIN_ADVANCE, G/2). The advance keeps a
+P1 end detected a fraction of a sample late from putting the next symbol
+into the window. A constant advance only adds a phase slope across the
+carriers, which the channel estimate absorbs. The value is read for every
+window, so it should be changed only while CTRL.RUN is 0, because a change
+between two symbols whose pilots are interpolated together adds a phase
+step that the estimate does not remove.
 
 The equalizer reports signal power S and error power E once per symbol, and
 the MER of the symbol is stored as unsigned Q8.8 dB. MER_LAST and each history
@@ -1007,9 +1035,9 @@ per sample as a data symbol. The S1 and S2 values have the meanings below.
    * - S1 = 3 to 7
      - Not T2
    * - S2 bits 3:1
-     - FFT size and guard group: 0 2K, 1 8K (1/32, 1/16, 1/8, 1/4, 19/128),
-       2 4K, 3 1K, 4 16K, 5 32K (1/32, 1/16, 1/8), 6 and 7 8K or 32K
-       (1/128, 19/256, 19/128). Codes 0 to 4 allow every guard.
+     - FFT size and guard group: 0 2K, 1 8K (1/32, 1/16, 1/8, 1/4), 2 4K,
+       3 1K, 4 16K, 5 32K (1/32, 1/16, 1/8), 6 8K and 7 32K (1/128, 19/256,
+       19/128). Codes 0, 2, 3 and 4 allow every guard.
    * - S2 bit 0
      - Mixed frames, ignored
 
@@ -1060,9 +1088,10 @@ The frame state machine has the states below. STATUS.STATE shows it.
    * - IDLE
      - CTRL.RUN is 0. Nothing is searched or sequenced.
    * - SEARCH
-     - The P1 detector correlates continuously. A P1 result with both decodes
-       above threshold, a T2 S1 and a mode that the build supports starts
-       acquisition and moves to GUARD.
+     - The P1 detector correlates continuously, and the fractional offset
+       of every peak it decides is added to the NCO at once. A P1 result
+       with both decodes above threshold, a T2 S1 and a mode that the build
+       supports starts acquisition and moves to GUARD.
    * - GUARD
      - Window control tests the guard lengths that S2 allows, for up to
        ACQ.GUARD_SYMS symbols. When a guard is found the integer carrier
@@ -1115,15 +1144,60 @@ descriptor has not been generated, as long as the index of that symbol is at
 most N_P2 + L_data of the bank, plus one with FC (the index of its P1 slot).
 Otherwise it takes effect at the next frame start.
 
+Every descriptor carries cell_base, the frame-cell index of the first data
+cell of its symbol. Frame cells are counted from 0 at the first data cell of
+the first P2 symbol, through the P2 symbols, the data symbols and the
+frame-closing symbol, and the equalizer starts its segment count there. For
+symbol index l, with C_P2 and C_DATA the P2 and DATA cell counts of BANK_CELLS0
+in the bank that the descriptor names::
+
+   cell_base = min(l, N_P2) * C_P2 + max(l - N_P2, 0) * C_DATA
+
+The value depends only on l and the bank, so it is also exact for the first
+symbol sequenced after a guard search, which can be a later P2 symbol, and
+from the symbol where a commit takes effect in the parameters-needed state. While no bank matches, C_DATA is taken as 0 and
+C_P2 as the number of P2 data cells with normal carriers, given in the table
+below, so the default L1-pre segment can span several P2 symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 10 10 10 10
+
+   * - FFT size
+     - 1K
+     - 2K
+     - 4K
+     - 8K
+     - 16K
+     - 32K
+   * - P2 data cells without a bank
+     - 568
+     - 1,136
+     - 2,272
+     - 4,544
+     - 9,088
+     - 18,176
+
 9.3 P1 Checks in TRACK
 ----------------------
 
 With a matching bank, the P1 detector is armed from the start of the last
 symbol of a frame. The P1 is predicted to end 2,048 samples after the start of
-the P1 slot, and a detected P1 is in the window when its end lies within half
-a guard (G/2 samples, rounded down) of that point. The compute of the symbols
-after the P1 slot is held until the P1 is resolved. The outcomes are listed
-below. A mode is the S2 FFT and guard code together with SISO or MISO.
+the P1 slot. A detected P1 is in the window when its end lies within G + 32
+samples of that point, where G is the guard length. An echo inside the guard
+can move the correlation peak by up to G. The other 32 samples cover the
+timing error of the detector itself, for which the P1 detector document gives
+no figure. Off the flat part of the peak the correlation falls by two products
+per sample, while the noise on the difference grows only with the square root
+of the offset, so at 0 dB SNR the error stays within about 16 samples. The
+bound of 32 doubles that. An accepted P1 never moves the symbol grid, which
+stays where the timer of window control carries it.
+
+The compute of the symbols after the P1 slot is held until the P1 is resolved
+or the decode deadline passes. The deadline is 5,000 clocks after the first
+sample at or after the predicted P1 end, which is the decode time of the P1
+detector. The outcomes are listed below. A mode is the S2 FFT and guard code
+together with SISO or MISO.
 
 .. list-table::
    :header-rows: 1
@@ -1138,9 +1212,16 @@ below. A mode is the S2 FFT and guard code together with SISO or MISO.
        P1 dropped), lock is lost and acquisition restarts from this P1.
    * - T2, outside the window, with a matching bank
      - As for a new mode.
-   * - T2, same mode, in the parameters-needed state or in a FEF
-     - Re-time. The frame ends, the grid restarts from this P1 through the
-       guard search, and lock is kept.
+   * - T2, same mode, in the parameters-needed state
+     - Re-anchor. The frame ends and the symbol grid restarts at the P1
+       end, which the P1 detector knows at its peak decision, with the known
+       guard and carrier offset. No guard search is run, so the first P2
+       symbol is windowed. The FFT collects the symbols after the P1 with
+       the hold of this section until the decode confirms the mode. Lock is
+       kept.
+   * - T2, same mode, in a FEF
+     - Re-time. The grid restarts from this P1 through the guard search,
+       and lock is kept.
    * - T2, new mode, in the parameters-needed state or in a FEF
      - As for a new mode.
    * - T2, mode not supported by the build
@@ -1151,13 +1232,17 @@ below. A mode is the S2 FFT and guard code together with SISO or MISO.
        until the next T2 P1, which re-times the grid.
    * - FEF outside the window, or S1 = 3 to 7
      - Ignored.
-   * - No P1 by the start of the second slot after the P1 slot
-     - Missing. P1_MISS is raised and counted, and the frame sequence goes on
-       as predicted (flywheel). After ACQ.MISS_MAX consecutive missing P1s,
-       the next one drops lock and returns to SEARCH.
+   * - No valid P1 decoded by the decode deadline
+     - Missing. The hold is released, so the symbols after the P1 slot are
+       computed and delivered in the previous mode with the previous bank.
+       P1_MISS is raised and counted, and the frame sequence goes on as
+       predicted (flywheel). After ACQ.MISS_MAX consecutive missing P1s, the
+       next one drops lock and returns to SEARCH.
 
 A P1 result that arrives in the same cycle as the decision that its P1 is
-missing is taken as found.
+missing is taken as found. A P1 decoded after the deadline, with its end in
+the window and the same mode, confirms the frame and clears the count of
+consecutive missing P1s. It has already been counted in CNT_P1_MISS.
 
 9.4 Lock
 --------
@@ -1185,6 +1270,10 @@ and the FFT with the signals below. Every pulse lasts one clock.
      - The P1 detector may report P1s. High in SEARCH, in the
        parameters-needed state, in a FEF interval, and from the last symbol of
        a frame until its P1 is resolved.
+   * - frac_en
+     - Pilot tracking adds the fractional offset of a P1 peak to the NCO.
+       High in SEARCH only, so a P1 found while tracking never changes the
+       carrier in the middle of a symbol.
    * - acq_start, acq_p1
      - Window control drops every queued descriptor, starts the guard search
        from the P1 in acq_p1 and answers with one guard result.
@@ -1193,8 +1282,10 @@ and the FFT with the signals below. Every pulse lasts one clock.
    * - plan_valid, plan_ready, plan
      - One descriptor per slot, valid/ready. Window control takes no
        descriptor in a cycle where acq_start or timer_stop is high. An offered
-       descriptor stays until it is accepted, or until the cycle after
-       acq_start or timer_stop, when it is withdrawn. A descriptor with
+       descriptor stays, unchanged, until it is accepted, or until the cycle
+       after acq_start or timer_stop, when it is withdrawn. It is never
+       withdrawn in the cycle of the decision that leads to the pulse,
+       because window control could still take it there. A descriptor with
        deliver = 0 only moves the timer and gets no FFT window. seq counts
        accepted descriptors with deliver = 1 from 0 after the datapath reset,
        without gaps.
@@ -1207,6 +1298,8 @@ and the FFT with the signals below. Every pulse lasts one clock.
        at every guard result that was found.
    * - fft_hold
      - The FFT computes no symbol collected after a P1 slot while it is high.
+       It rises at the tick of the first slot after a P1 slot and falls when
+       the P1 is resolved or at the decode deadline (section 9.3).
    * - fft_drop
      - The FFT discards the symbols it has collected but not computed.
    * - fft_eof

@@ -27,6 +27,7 @@
 #define ZB_REG_NOISE_VAR    0x048u
 #define ZB_REG_L1PRE        0x04Cu
 #define ZB_REG_ACQ          0x050u
+#define ZB_REG_WIN_ADVANCE  0x054u
 #define ZB_REG_MER_LAST     0x0C0u
 #define ZB_REG_MER_PTR      0x0C4u
 #define ZB_REG_MER_HIST0    0x100u
@@ -212,6 +213,9 @@
 #define ZB_ACQ_MISS_MAX_MASK    0x00000F00u
 #define ZB_ACQ_MISS_MAX_SHIFT   8u
 #define ZB_ACQ_RESET            0x00000304u
+#define ZB_WIN_ADVANCE_MASK     0x000000FFu
+#define ZB_WIN_ADVANCE_SHIFT    0u
+#define ZB_WIN_ADVANCE_RESET    0x00000004u
 
 /* =============================================================================
  * MER (unsigned Q8.8 dB)

@@ -83,6 +83,10 @@ have no backpressure. Data ports hold their last value between strobes.
      - in
      - 16 bits signed
      - Fractional offset from the P1 correlator
+   * - ``frac_en_i``
+     - in
+     - logic
+     - The frame controller is in SEARCH, so ``frac_valid_i`` counts
    * - ``int_valid_i``, ``int_off_i``
      - in
      - 8 bits signed
@@ -241,34 +245,45 @@ The NCO frequency word is::
    nco_freq_o = cfg_i.nco_freq + F + I          (modulo 2^32)
 
 F is the fractional correction. Every ``frac_valid_i`` adds the
-sign-extended ``frac_i << 6`` to F at once. The P1 detector measures the
-fraction on samples that the NCO has already corrected, and it reports it
-only while the receiver searches, so each new measurement is a residual on
-top of the earlier correction. I is the integer correction. ``int_valid_i``
-keeps ``int_off_i`` pending (a later value replaces one still pending), and
-the first ``tick_valid_i`` in a later clock adds the sign-extended
-``int_off << 22`` to I. F and I are cleared only by reset.
+sign-extended ``frac_i << 6`` to F at once. A strobe counts only while
+``frac_en_i`` is high, which the frame controller drives in SEARCH. The P1
+detector also decides peaks while the receiver tracks, and a correction
+there would change the carrier in the middle of a symbol. The P1 detector
+measures the fraction on samples that the NCO has already corrected, so
+each counted measurement is a residual on top of the earlier correction.
+
+I is the integer correction. ``int_valid_i`` keeps ``int_off_i`` pending (a
+later value replaces one still pending), and the first ``tick_valid_i`` in a
+later clock adds the sign-extended ``int_off << 22`` to I. F and I are cleared only by reset, and a rise of
+``cfg_i.run`` keeps them.
 
 The word is loaded, with a one-clock ``nco_load_o`` strobe in the clock after
 the event and ``nco_freq_o`` changing with it, on the events below:
 
 - the first clock after reset,
-- ``frac_valid_i``,
+- a clock where ``cfg_i.run`` is 1 and was 0 in the clock before,
+- ``frac_valid_i`` with ``frac_en_i`` high,
 - ``tick_valid_i`` with an integer offset pending,
 - ``tick_valid_i`` when ``cfg_i.nco_freq`` differs from the value used in
   the last load.
 
 Outside these events ``nco_freq_o`` does not follow ``cfg_i.nco_freq``, so
-the host sets it before the datapath leaves reset. ``cfg_i.hold_loops`` has
-no effect here, because the carrier and timing loops are not part of this
-release, and acquisition alone changes the NCO.
+the host sets it before it sets ``cfg_i.run``. The run edge is taken from a
+register of ``cfg_i.run`` that resets to 0, so a datapath reset released
+with ``cfg_i.run`` at 1 gives the edge in its first clock, together with the
+reset load. ``cfg_i.hold_loops`` has no effect here, because the carrier and
+timing loops are not part of this release, and acquisition alone changes the
+NCO.
 
 6.2 Resampler
 -------------
 
 ``ratio_o`` is loaded from ``cfg_i.ratio``, with a one-clock
-``ratio_load_o`` strobe, in the first clock after reset and in the clock
-after any ``tick_valid_i`` where ``cfg_i.ratio`` differs from ``ratio_o``.
+``ratio_load_o`` strobe, in the clock after each of the events below:
+
+- the first clock after reset,
+- a rise of ``cfg_i.run``, as for the NCO,
+- ``tick_valid_i`` where ``cfg_i.ratio`` differs from ``ratio_o``.
 
 7 Assertions
 ============

@@ -67,7 +67,7 @@ value between strobes.
    * - ``cfg_i``
      - in
      - ``zb_cfg_t``
-     - Fields used: ``guard_syms``, ``bank[b].fef_len``
+     - Fields used: ``guard_syms``, ``win_advance``, ``bank[b].fef_len``
    * - ``td_valid_i``, ``td_i``
      - in
      - ``zb_td_t``
@@ -321,7 +321,8 @@ fields below.
    * - Field
      - Value
    * - ``start``
-     - ``B + guard_len(d.fft_size, d.guard)``, the first sample after the guard
+     - ``B + G - A``, with ``G = guard_len(d.fft_size, d.guard)`` and the
+       advance ``A = min(cfg_i.win_advance, G >> 1)``
    * - ``move``
      - 0
    * - ``desc``
@@ -331,8 +332,23 @@ The window count starts at 0 after reset, is stamped into every window, and
 then advances by one, wrapping at 256. The tick carries the same ``seq`` as
 the window of its slot, and a tick without a window carries the count of the
 next window. The count is not cleared by ``acq_start_i`` or
-``timer_stop_i``. Window start is always at least 8 samples after the tick,
-which is the lead time the FFT has to arm its collection.
+``timer_stop_i``. Window start is always at least ``G >> 1`` samples (4 at
+the shortest guard) after the boundary, so the command reaches the FFT before
+its start sample.
+
+6.3 Window Advance
+------------------
+
+The window is placed ``A`` samples into the guard rather than at its end. A
+P1 end detected a fraction of a sample late would otherwise move every
+window of the frame onto the first samples of the next symbol, and at 1K
+that costs more than 1 dB of MER in white noise. Inside the guard the window
+sees a cyclic shift of the symbol, which the FFT turns into the phase slope
+``-2 pi k A / N`` across carriers. The slope is the same in every symbol of
+a frame, so the channel estimate absorbs it and no ``move`` is signalled.
+The limit of half a guard keeps the advance clear of echoes that use the
+first part of the guard. ``cfg_i.win_advance`` is read for each window, so
+a change takes effect at the next window command.
 
 7 Restart and Stop
 ==================

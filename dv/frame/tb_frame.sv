@@ -25,6 +25,7 @@ module tb_frame;
   zb_tbl_wr_t tbl_wr;
   logic soft_rst;
   logic search_en;
+  logic frac_en;
   logic p1_valid;
   zb_p1_res_t p1;
   logic acq_start;
@@ -82,6 +83,7 @@ module tb_frame;
       .tbl_wr_o      (tbl_wr),
       .soft_rst_o    (soft_rst),
       .search_en_o   (search_en),
+      .frac_en_o     (frac_en),
       .p1_valid_i    (p1_valid),
       .p1_i          (p1),
       .acq_start_o   (acq_start),
@@ -110,6 +112,10 @@ module tb_frame;
   // ===========================================================================
   tb_frame_apb_if apb_if (.clk(clk));
   tb_apb_host host;
+
+  // figures from the interface specification
+  localparam int DecodeDeadline = 5000;  // clocks from the predicted P1 end
+  localparam int P1TimingErr = 32;  // samples beyond one guard
 
   function automatic void check(input bit cond, input string msg);
     tb_log::check(cond, msg);
@@ -215,6 +221,8 @@ module tb_frame;
     zb_dy_e       dy;
     bit           fc;
     int           l_data;
+    int           c_p2;
+    int           c_data;
   } bench_bank_t;
 
   bench_bank_t  b_bank              [2];
@@ -276,6 +284,38 @@ module tb_frame;
     return slot_samples(d) - (1024 << int'(size));
   endfunction
 
+  // P2 data cells with normal carriers, counted carrier by carrier
+  function automatic int p2_cells_default(zb_fft_size_e size);
+    int k_total;
+    int count;
+    case (size)
+      FFT_1K:  k_total = 853;
+      FFT_2K:  k_total = 1705;
+      FFT_4K:  k_total = 3409;
+      FFT_8K:  k_total = 6817;
+      FFT_16K: k_total = 13633;
+      default: k_total = 27265;
+    endcase
+    count = 0;
+    for (int k = 0; k < k_total; k++) begin
+      if (k % 3 != 0 && k != k_total - 1) count++;
+    end
+    return count;
+  endfunction
+
+  // frame cell index of the first data cell of symbol m_sym
+  function automatic int model_cell_base();
+    int n_p2;
+    int base;
+    n_p2 = n_p2_for(m_fft);
+    base = 0;
+    for (int s = 0; s < m_sym; s++) begin
+      if (s < n_p2) base += m_active ? b_bank[m_bank].c_p2 : p2_cells_default(m_fft);
+      else if (m_active) base += b_bank[m_bank].c_data;
+    end
+    return base;
+  endfunction
+
   function automatic bit bank_matches(int idx);
     return b_committed && b_bank[idx].fft == m_fft && b_bank[idx].gi == m_gi &&
         b_bank[idx].miso == m_miso;
@@ -308,6 +348,7 @@ module tb_frame;
     e.bank = m_bank[0];
     e.bank_valid = m_active;
     e.seq = SeqW'(m_seq);
+    e.cell_base = CellW'(model_cell_base());
     if (m_active) begin
       e.dx  = b_bank[m_bank].dx;
       e.dy  = b_bank[m_bank].dy;
@@ -340,17 +381,17 @@ module tb_frame;
     if (d.bank_valid != e.bank_valid || d.slot != e.slot || d.sym_idx != e.sym_idx ||
         d.frame_idx != e.frame_idx || d.fft_size != e.fft_size || d.guard != e.guard ||
         d.miso != e.miso || d.last != e.last || d.deliver != e.deliver || d.seq != e.seq ||
-        d.cell_base != '0 || (e.bank_valid && (d.bank != e.bank || d.dx != e.dx ||
+        d.cell_base != e.cell_base || (e.bank_valid && (d.bank != e.bank || d.dx != e.dx ||
         d.dy != e.dy || d.ext != e.ext))) begin
       tb_log::errors++;
       $display(
-          "%t FAIL [%s] plan %0d: got slot %0d sym %0d frame %0d fft %0d gi %0d last %0d bank %0d/%0d deliver %0d seq %0d",
+          "%t FAIL [%s] plan %0d: got slot %0d sym %0d frame %0d fft %0d gi %0d last %0d bank %0d/%0d deliver %0d seq %0d cells %0d",
           $time, tb_log::section, plan_count, d.slot, d.sym_idx, d.frame_idx, d.fft_size, d.guard,
-          d.last, d.bank, d.bank_valid, d.deliver, d.seq);
+          d.last, d.bank, d.bank_valid, d.deliver, d.seq, d.cell_base);
       $display(
-          "%t      expected slot %0d sym %0d frame %0d fft %0d gi %0d last %0d bank %0d/%0d deliver %0d seq %0d",
+          "%t      expected slot %0d sym %0d frame %0d fft %0d gi %0d last %0d bank %0d/%0d deliver %0d seq %0d cells %0d",
           $time, e.slot, e.sym_idx, e.frame_idx, e.fft_size, e.guard, e.last, e.bank, e.bank_valid,
-          e.deliver, e.seq);
+          e.deliver, e.seq, e.cell_base);
     end
     if (e.deliver) m_seq++;
     if (is_p1) begin
@@ -435,6 +476,23 @@ module tb_frame;
     zb_sym_desc_t d;
     logic [31:0] start;
     repeat (n) tick_one(d, start);
+  endtask
+
+  // Called right after the tick of the first slot after a P1 slot with no P1
+  // decoded. The hold must last until the decode deadline and end there.
+  task automatic wait_deadline(input bit check_hold);
+    logic [31:0] miss_before;
+    logic [31:0] miss_after;
+    host.rd(reg_addr("ZB_REG_CNT_P1_MISS"), miss_before);
+    if (check_hold) check(fft_hold, "FFT not held while the P1 is awaited");
+    clocks(DecodeDeadline - 120);
+    if (check_hold) check(fft_hold, "FFT hold released before the decode deadline");
+    host.rd_chk(reg_addr("ZB_REG_CNT_P1_MISS"), miss_before, '1,
+                "P1 missing before the decode deadline");
+    clocks(200);
+    check(!fft_hold, "FFT still held after the decode deadline");
+    host.rd(reg_addr("ZB_REG_CNT_P1_MISS"), miss_after);
+    check(miss_after == miss_before + 1, "no missing P1 at the decode deadline");
   endtask
 
   // ===========================================================================
@@ -590,6 +648,8 @@ module tb_frame;
       b_bank[b_shadow].dy = zb_dy_e'(b.dy);
       b_bank[b_shadow].fc = b.fc;
       b_bank[b_shadow].l_data = b.l_data;
+      b_bank[b_shadow].c_p2 = b.c_p2;
+      b_bank[b_shadow].c_data = b.c_data;
       b_committed = 1'b1;
       b_committed_idx = b_shadow;
       b_shadow = 1 - b_shadow;
@@ -681,6 +741,7 @@ module tb_frame;
     host.rd_chk(reg_addr("ZB_REG_NOISE_VAR"), tb_header::get("ZB_NOISE_VAR_RESET"));
     host.rd_chk(reg_addr("ZB_REG_L1PRE"), tb_header::get("ZB_L1PRE_RESET"));
     host.rd_chk(reg_addr("ZB_REG_ACQ"), tb_header::get("ZB_ACQ_RESET"));
+    host.rd_chk(reg_addr("ZB_REG_WIN_ADVANCE"), tb_header::get("ZB_WIN_ADVANCE_RESET"));
     host.rd_chk(reg_addr("ZB_REG_MER_LAST"), 0);
     host.rd_chk(reg_addr("ZB_REG_MER_PTR"), 0);
     host.rd_chk(reg_addr("ZB_REG_BANK_COMMIT"), 0);
@@ -691,7 +752,7 @@ module tb_frame;
     check(cfg.ratio == tb_header::get("ZB_RATIO_RESET"
           ) && cfg.l1pre_cells == 16'd1840 && cfg.guard_syms == 8'd4 && cfg.p1_miss_max == 4'd3 &&
               cfg.p1_range == 6'd8 && cfg.p1_threshold == 16'h4000 && cfg.s_threshold == 16'h8000 &&
-              !cfg.run,
+              cfg.win_advance == 8'd4 && !cfg.run,
           "cfg_o reset values");
     check(!search_en && !plan_valid && !irq && !soft_rst, "outputs after reset");
   endtask
@@ -727,6 +788,10 @@ module tb_frame;
     host.wr(reg_addr("ZB_REG_ACQ"), 32'hFFFF_F50A);
     host.rd_chk(reg_addr("ZB_REG_ACQ"), 32'h50A);
     check(cfg.guard_syms == 8'h0A && cfg.p1_miss_max == 4'h5, "ACQ on cfg_o");
+    host.wr(reg_addr("ZB_REG_WIN_ADVANCE"), 32'hFFFF_FF21);
+    host.rd_chk(reg_addr("ZB_REG_WIN_ADVANCE"), 32'h21, '1, "window advance");
+    check(cfg.win_advance == 8'h21, "window advance on cfg_o");
+    host.wr(reg_addr("ZB_REG_WIN_ADVANCE"), tb_header::get("ZB_WIN_ADVANCE_RESET"));
     host.wr(reg_addr("ZB_REG_IRQ_MASK"), 32'hFFFF_FFFF);
     host.rd_chk(reg_addr("ZB_REG_IRQ_MASK"), tb_header::get("ZB_IRQ_ALL"));
     host.wr(reg_addr("ZB_REG_IRQ_MASK"), 0);
@@ -1067,6 +1132,7 @@ module tb_frame;
     bank_prog_t b;
     zb_sym_desc_t d;
     logic [31:0] start;
+    int offset_p1;
 
     tb_log::section = "search";
     m_samp = 64'd100000;
@@ -1074,6 +1140,7 @@ module tb_frame;
     clocks(4);
     expect_state(int'(FS_SEARCH), "run");
     check(search_en, "search_en low in SEARCH");
+    check(frac_en, "P1 fraction not taken in SEARCH");
     for (int i = 0; i < 5; i++) p1_send(3'($urandom_range(0, 7)), 4'($urandom), 1'b0, $urandom);
     p1_send(3'd2, S2_8K, 1'b1, 32'd1000);
     p1_send(3'd3, S2_8K, 1'b1, 32'd2000);
@@ -1172,10 +1239,7 @@ module tb_frame;
     host.wr(reg_addr("ZB_REG_ACQ"), 32'h104);
     ticks_until_p1(p1_start);
     tick_one(d, start);
-    check(fft_hold, "FFT not held while the P1 is awaited");
-    tick_one(d, start);
-    clocks(2);
-    check(!fft_hold, "FFT held after the missing P1");
+    wait_deadline(1'b1);
     expect_cnt("P1_MISS", 1);
     expect_state(int'(FS_TRACK), "after one missing P1");
 
@@ -1188,6 +1252,7 @@ module tb_frame;
     check(n_stop == stop_before + 1 && n_drop == drop_before + 1, "FEF stop and drop");
     clocks(10);
     check(!plan_valid && search_en, "plan or search during the FEF");
+    check(!frac_en, "P1 fraction taken during the FEF");
     rd_status(status);
     check((status & tb_header::get("ZB_STATUS_LOCK")) != 0, "lock lost in the FEF");
     m_on   = 1'b0;
@@ -1201,8 +1266,7 @@ module tb_frame;
     for (int f = 0; f < 2; f++) begin
       ticks_until_p1(p1_start);
       tick_one(d, start);
-      tick_one(d, start);
-      clocks(2);
+      wait_deadline(f == 0);
     end
     expect_cnt("P1_MISS", 3);
     expect_state(int'(FS_SEARCH), "after the missing-P1 limit");
@@ -1211,15 +1275,33 @@ module tb_frame;
     host.rd_chk(reg_addr("ZB_REG_IRQ_STATUS"), tb_header::get("ZB_IRQ_LOCK_LOST"), tb_header::get(
                 "ZB_IRQ_LOCK_LOST"), "lock lost interrupt");
 
-    tb_log::section = "P1 outside the window";
+    tb_log::section = "P1 echo inside the guard";
     m_on = 1'b0;
     acquire(S2_8K, FFT_8K, GI_1_32, 0);
+    for (int f = 0; f < 3; f++) begin
+      ticks_until_p1(p1_start);
+      eof_before  = n_eof;
+      acq_before  = n_acq;
+      stop_before = n_stop;
+      tick_one(d, start);
+      // a 0 dB echo at 90 percent of the guard, early, late and at the range edge
+      offset_p1 = (f == 0) ? guard_samples(FFT_8K, GI_1_32) * 9 / 10 : (f == 1) ?
+          -guard_samples(FFT_8K, GI_1_32) * 9 / 10 : guard_samples(FFT_8K, GI_1_32) + P1TimingErr;
+      p1_send(3'd0, S2_8K, 1'b1, p1_start + 32'd2048 + 32'(offset_p1));
+      check(n_acq == acq_before && n_eof == eof_before && n_stop == stop_before, $sformatf(
+            "P1 %0d samples off the grid moved the timer", offset_p1));
+      check(!fft_hold, "FFT held after an accepted P1");
+      expect_state(int'(FS_TRACK), "after a P1 inside the range");
+    end
     ticks_until_p1(p1_start);
-    eof_before  = n_eof;
+
+    tb_log::section = "P1 outside the window";
+    eof_before = n_eof;
     drop_before = n_drop;
     tick_one(d, start);
     m_on = 1'b0;
-    p1_send(3'd0, S2_8K, 1'b1, p1_start + 32'd2048 + 32'(guard_samples(FFT_8K, GI_1_32) / 2 + 1));
+    p1_send(3'd0, S2_8K, 1'b1, p1_start + 32'd2048 + 32'(guard_samples(FFT_8K, GI_1_32
+            ) + P1TimingErr + 1));
     check(n_eof == eof_before + 1 && n_drop == drop_before + 1, "end of frame and drop");
     expect_state(int'(FS_GUARD), "after a P1 outside the window");
     rd_status(status);
@@ -1317,6 +1399,49 @@ module tb_frame;
     check(!search_en, "search with run cleared");
   endtask
 
+  // A re-time while window control holds an offered descriptor. The
+  // descriptor must stay unchanged up to the flush pulse and be gone after
+  // it, and none may be taken in the flush cycle (plan_hold_a).
+  task automatic test_flush_hold();
+    int acq_before;
+    int stop_before;
+    tb_log::section = "flush with a descriptor offered";
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
+    clocks(4);
+    m_on = 1'b0;
+    m_frame_next = 0;
+    m_seq = 0;
+    wq.delete();
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_RUN"));
+    clocks(4);
+    m_samp = m_samp + 64'd100000;
+    ready_enable = 1'b1;
+    acquire(S2_2K, FFT_2K, GI_1_128, 0);
+    for (int k = 0; k < 4; k++) begin
+      ticks(2 + k);
+      ready_enable = 1'b0;
+      wait (plan_valid);
+      clocks(k);
+      check(plan_valid && !plan_ready_bus, "no descriptor offered before the P1");
+      acq_before  = n_acq;
+      stop_before = n_stop;
+      m_on        = 1'b0;
+      m_samp      = m_samp + 64'd3000;
+      p1_send(3'd0, S2_2K, 1'b1, 32'(m_samp));
+      check(n_acq == acq_before + 1 && n_stop == stop_before, "re-time not started");
+      check(!plan_valid, "descriptor still offered after the flush");
+      expect_state(int'(FS_GUARD), "after the re-time");
+      m_samp = m_samp + 64'd7;
+      model_start(2);
+      guard_send(1'b1, GI_1_128, 32'(m_samp), 2);
+      ready_enable = 1'b1;
+    end
+    ticks(4);
+    host.wr(reg_addr("ZB_REG_CTRL"), 0);
+    clocks(4);
+    wq.delete();
+  endtask
+
   // random frame lengths, P1 offsets, noise P1s and commits on a fixed seed
   task automatic test_random();
     logic [31:0] status;
@@ -1324,7 +1449,7 @@ module tb_frame;
     logic [31:0] start;
     zb_sym_desc_t d;
     bank_prog_t b;
-    int half;
+    int range;
     int acq_before;
     int commits;
     int offset;
@@ -1344,7 +1469,7 @@ module tb_frame;
     m_samp = m_samp + 64'd100000;
     ready_pct = 50;
     acquire(S2_8K, FFT_8K, GI_1_32, $urandom_range(0, 1));
-    half = guard_samples(FFT_8K, GI_1_32) / 2;
+    range = guard_samples(FFT_8K, GI_1_32) + P1TimingErr;
     acq_before = n_acq;
     commits = 0;
     for (int f = 0; f < 12; f++) begin
@@ -1354,7 +1479,7 @@ module tb_frame;
         p1_send(3'($urandom_range(0, 7)), 4'($urandom), 1'b0, $urandom);
       end
       // both edges of the window first, then anywhere inside it
-      offset = (f == 0) ? half : (f == 1) ? -half : $urandom_range(0, 2 * half) - half;
+      offset = (f == 0) ? range : (f == 1) ? -range : $urandom_range(0, 2 * range) - range;
       p1_send(3'd0, S2_8K, 1'b1, p1_start + 32'd2048 + 32'(offset));
       rd_status(status);
       check((status & tb_header::get("ZB_STATUS_LOCK")) != 0 && tb_header::field(
@@ -1468,6 +1593,7 @@ module tb_frame;
     test_irq_counters();
     test_mer();
     test_fsm();
+    test_flush_hold();
     test_random();
     test_hard_reset();
 

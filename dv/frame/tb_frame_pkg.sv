@@ -111,6 +111,7 @@ package tb_frame_pkg;
       hchk("ZB_REG_NOISE_VAR", 64'(RegNoiseVar));
       hchk("ZB_REG_L1PRE", 64'(RegL1Pre));
       hchk("ZB_REG_ACQ", 64'(RegAcq));
+      hchk("ZB_REG_WIN_ADVANCE", 64'(RegWinAdvance));
       hchk("ZB_REG_MER_LAST", 64'(RegMerLast));
       hchk("ZB_REG_MER_PTR", 64'(RegMerPtr));
       hchk("ZB_REG_MER_HIST0", 64'(RegMerHist));
@@ -259,6 +260,9 @@ package tb_frame_pkg;
       hchk("ZB_ACQ_MISS_MAX_MASK", 64'(field_mask(AcqMissMaxLsb, 4)));
       hchk("ZB_ACQ_MISS_MAX_SHIFT", 64'(AcqMissMaxLsb));
       hchk("ZB_ACQ_RESET", 64'(ResetAcq));
+      hchk("ZB_WIN_ADVANCE_MASK", 64'(field_mask(0, 8)));
+      hchk("ZB_WIN_ADVANCE_SHIFT", 64'(0));
+      hchk("ZB_WIN_ADVANCE_RESET", 64'(ResetWinAdvance));
 
       // MER
       hchk("ZB_MER_VALUE_MASK", 64'(field_mask(MerValueLsb, 16)));

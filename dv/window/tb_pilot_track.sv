@@ -30,6 +30,7 @@ module tb_pilot_track;
   zb_cpe_t                  cpe;
   logic                     frac_valid;
   logic signed [PhaseW-1:0] frac;
+  logic                     frac_en;
   logic                     int_valid;
   logic signed [       7:0] int_off;
   logic                     tick_valid;
@@ -59,6 +60,7 @@ module tb_pilot_track;
       .cpe_o         (cpe),
       .frac_valid_i  (frac_valid),
       .frac_i        (frac),
+      .frac_en_i     (frac_en),
       .int_valid_i   (int_valid),
       .int_off_i     (int_off),
       .tick_valid_i  (tick_valid),
@@ -235,7 +237,9 @@ module tb_pilot_track;
   logic signed [31:0] m_nco;
   logic               m_ratio_load;
   logic        [31:0] m_ratio;
+  logic               m_run;
   int                 nco_loads;
+  int                 run_loads;
   int                 steer_checks;
 
   always @(posedge clk) begin
@@ -250,8 +254,9 @@ module tb_pilot_track;
       m_ratio_load = 1'b0;
       m_ratio = '0;
       m_nco = '0;
+      m_run = 1'b0;
     end else begin
-      logic frac_ev, int_ev, cfg_ev, ratio_ev;
+      logic frac_ev, int_ev, cfg_ev, ratio_ev, run_ev;
       steer_checks++;
       if (nco_load !== m_nco_load || (m_nco_load && nco_freq !== m_nco)) begin
         fail($sformatf(
@@ -264,10 +269,15 @@ module tb_pilot_track;
       if (nco_load) begin
         nco_loads++;
       end
-      frac_ev  = frac_valid;
+      // a P1 fraction counts only while the frame controller allows it
+      frac_ev  = frac_valid && frac_en;
       int_ev   = tick_valid && m_pend;
-      cfg_ev   = tick_valid && (cfg.nco_freq != m_cfg_used);
-      ratio_ev = m_init || (tick_valid && cfg.ratio != m_ratio);
+      // the host words also load when the receiver starts
+      run_ev   = cfg.run && !m_run;
+      cfg_ev   = run_ev || (tick_valid && (cfg.nco_freq != m_cfg_used));
+      ratio_ev = m_init || run_ev || (tick_valid && cfg.ratio != m_ratio);
+      m_run    = cfg.run;
+      if (run_ev) run_loads++;
       if (frac_ev) begin
         m_frac = m_frac + 32'(frac) * 64;
       end
@@ -297,6 +307,9 @@ module tb_pilot_track;
       @(negedge clk);
       frac_valid <= ($urandom_range(0, 49) == 0);
       frac <= PhaseW'($urandom);
+      if ($urandom_range(0, 99) == 0) begin
+        frac_en <= !frac_en;
+      end
       int_valid <= ($urandom_range(0, 79) == 0);
       int_off <= 8'($urandom_range(0, 64) - 32);
       tick_valid <= ($urandom_range(0, 19) == 0);
@@ -305,6 +318,9 @@ module tb_pilot_track;
       end
       if ($urandom_range(0, 199) == 0) begin
         cfg.ratio <= 32'h1004_0000 + 32'($urandom_range(0, 65535));
+      end
+      if ($urandom_range(0, 149) == 0) begin
+        cfg.run <= !cfg.run;
       end
     end
     @(negedge clk);
@@ -397,6 +413,7 @@ module tb_pilot_track;
     checks = 0;
     cpe_seen = 0;
     nco_loads = 0;
+    run_loads = 0;
     steer_checks = 0;
     cur_seq = -1;
     cur_car = 0;
@@ -412,6 +429,7 @@ module tb_pilot_track;
     diff = '0;
     frac_valid = 1'b0;
     frac = '0;
+    frac_en = 1'b1;
     int_valid = 1'b0;
     int_off = '0;
     tick_valid = 1'b0;
@@ -430,6 +448,22 @@ module tb_pilot_track;
       drive_steering();
     join
     repeat (400) @(negedge clk);
+
+    // words written while stopped are loaded when run rises, with no tick
+    cfg.run = 1'b0;
+    repeat (3) @(negedge clk);
+    cfg.nco_freq = 32'h7654_3210;
+    cfg.ratio = 32'h2000_0001;
+    repeat (3) @(negedge clk);
+    cfg.run = 1'b1;
+    repeat (3) @(negedge clk);
+    checks++;
+    if (ratio !== 32'h2000_0001 || nco_freq !== 32'h7654_3210 + m_frac + m_int) begin
+      fail("host words not loaded when run rose");
+    end
+    if (run_loads < 2) begin
+      fail($sformatf("only %0d run edges seen", run_loads));
+    end
 
     checks++;
     if (cpe_seen != num_expect) begin

@@ -64,6 +64,8 @@ module tb_window_ctrl;
   // ===========================================================================
   int                   errors;
   int                   checks;
+  int                   case_count;
+  logic          [ 7:0] advances       [         3] = '{8'd0, 8'd4, 8'd255};
   int                   ticks_seen;
   int                   wins_seen;
   logic          [31:0] next_idx;
@@ -90,6 +92,17 @@ module tb_window_ctrl;
       SLOT_FEF: return d.bank ? 32'(FefLen1) : 32'(FefLen0);
       default:  return (32'd1 << fft_log2(d.fft_size)) + 32'(guard_len(d.fft_size, d.guard));
     endcase
+  endfunction
+
+  // window start after the slot boundary: the guard less the advance, which
+  // is limited to half the guard
+  function automatic int window_offset(zb_sym_desc_t d);
+    int g;
+    int adv;
+    g   = int'(guard_len(d.fft_size, d.guard));
+    adv = int'(cfg.win_advance);
+    if (2 * adv > g) adv = g / 2;
+    return g - adv;
   endfunction
 
   // ===========================================================================
@@ -128,7 +141,7 @@ module tb_window_ctrl;
       t.desc.seq = exp_seq;
       exp_ticks.push_back(t);
       if (t.desc.deliver && t.desc.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC}) begin
-        w.start = exp_bound + 32'(guard_len(t.desc.fft_size, t.desc.guard));
+        w.start = exp_bound + 32'(window_offset(t.desc));
         w.move  = '0;
         w.desc  = t.desc;
         exp_wins.push_back(w);
@@ -244,6 +257,9 @@ module tb_window_ctrl;
 
     n = 1 << log2n;
     base = next_idx;
+    // no advance, the default, and one past half of every guard in turn
+    cfg.win_advance = advances[case_count%3];
+    case_count++;
     end_idx = base + 32'(end_off);
     guard_seen = 1'b0;
     guards_seen = 0;
@@ -407,6 +423,7 @@ module tb_window_ctrl;
     end
     errors = 0;
     checks = 0;
+    case_count = 0;
     ticks_seen = 0;
     wins_seen = 0;
     next_idx = StartIdx;

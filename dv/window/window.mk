@@ -38,14 +38,17 @@ $(WINDOW_VEC)_small/guard_cases.txt: dv/window/gen_window_vectors.py
 	$(PYTHON) dv/window/gen_window_vectors.py $(WINDOW_VEC)_small --small
 
 $(WINDOW_BUILD)/wc/Vtb_window_ctrl: $(WINDOW_WC_SRC) rtl/common/zb_assert.svh
+	@mkdir -p $(WINDOW_BUILD)
 	$(VERILATOR) $(WINDOW_VFLAGS) --top-module tb_window_ctrl --Mdir $(WINDOW_BUILD)/wc \
 	  $(WINDOW_WC_SRC) > $(WINDOW_BUILD)/wc.log 2>&1 || (cat $(WINDOW_BUILD)/wc.log; false)
 
 $(WINDOW_BUILD)/wcs/Vtb_window_ctrl: $(WINDOW_WC_SRC) rtl/common/zb_assert.svh
+	@mkdir -p $(WINDOW_BUILD)
 	$(VERILATOR) $(WINDOW_VFLAGS) +define+ZB_SMALL --top-module tb_window_ctrl \
 	  --Mdir $(WINDOW_BUILD)/wcs $(WINDOW_WC_SRC) > $(WINDOW_BUILD)/wcs.log 2>&1 \
 	  || (cat $(WINDOW_BUILD)/wcs.log; false)
 
 $(WINDOW_BUILD)/pt/Vtb_pilot_track: $(WINDOW_PT_SRC) rtl/common/zb_assert.svh
+	@mkdir -p $(WINDOW_BUILD)
 	$(VERILATOR) $(WINDOW_VFLAGS) --top-module tb_pilot_track --Mdir $(WINDOW_BUILD)/pt \
 	  $(WINDOW_PT_SRC) > $(WINDOW_BUILD)/pt.log 2>&1 || (cat $(WINDOW_BUILD)/pt.log; false)

@@ -332,6 +332,7 @@ package zb_pkg;
     logic [15:0]            l1pre_cells;   // default BPSK cells in P2
     logic [7:0]             guard_syms;    // symbols tried before giving up
     logic [3:0]             p1_miss_max;
+    logic [7:0]             win_advance;   // FFT window moved into the guard, samples
     zb_bank_t [1:0]         bank;
   } zb_cfg_t;
 

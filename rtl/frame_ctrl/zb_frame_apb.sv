@@ -71,6 +71,7 @@ module zb_frame_apb
     DEC_NOISE_VAR,
     DEC_L1PRE,
     DEC_ACQ,
+    DEC_WIN_ADVANCE,
     DEC_CNT,
     DEC_MER_LAST,
     DEC_MER_PTR,
@@ -108,6 +109,7 @@ module zb_frame_apb
   logic    [        15:0] l1pre_cells_q;
   logic    [         7:0] guard_syms_q;
   logic    [         3:0] p1_miss_max_q;
+  logic    [         7:0] win_advance_q;
   logic    [        31:0] ctrl_word;
   logic    [        31:0] ctrl_next;
   logic    [         5:0] range_next;
@@ -158,6 +160,7 @@ module zb_frame_apb
         RegNoiseVar:   dec = DEC_NOISE_VAR;
         RegL1Pre:      dec = DEC_L1PRE;
         RegAcq:        dec = DEC_ACQ;
+        RegWinAdvance: dec = DEC_WIN_ADVANCE;
         RegMerLast:    dec = DEC_MER_LAST;
         RegMerPtr:     dec = DEC_MER_PTR;
         RegBankCommit: dec = DEC_COMMIT;
@@ -272,6 +275,7 @@ module zb_frame_apb
       DEC_NOISE_VAR:   read_data = noise_var_q;
       DEC_L1PRE:       read_data = 32'(l1pre_cells_q);
       DEC_ACQ:         read_data = acq_word;
+      DEC_WIN_ADVANCE: read_data = 32'(win_advance_q);
       DEC_CNT:         read_data = cnt_i[dec_index];
       DEC_MER_LAST:    read_data = mer_last_i;
       DEC_MER_PTR:     read_data = mer_ptr_i;
@@ -345,6 +349,7 @@ module zb_frame_apb
       l1pre_cells_q  <= ResetL1Pre[15:0];
       guard_syms_q   <= ResetAcq[7:0];
       p1_miss_max_q  <= ResetAcq[11:8];
+      win_advance_q  <= ResetWinAdvance[7:0];
     end else if (write) begin
       case (dec)
         DEC_CTRL: begin
@@ -375,6 +380,9 @@ module zb_frame_apb
           guard_syms_q  <= acq_next[AcqGuardSymsLsb+:8];
           p1_miss_max_q <= acq_next[AcqMissMaxLsb+:4];
         end
+        DEC_WIN_ADVANCE: begin
+          win_advance_q <= 8'(merge(32'(win_advance_q), pwdata_i, byte_mask));
+        end
         default:       ;
       endcase
     end
@@ -397,6 +405,7 @@ module zb_frame_apb
     cfg_o.l1pre_cells  = l1pre_cells_q;
     cfg_o.guard_syms   = guard_syms_q;
     cfg_o.p1_miss_max  = p1_miss_max_q;
+    cfg_o.win_advance  = win_advance_q;
   end
 
   assign soft_rst_o       = soft_rst_q;

@@ -28,6 +28,7 @@ module zb_frame_ctrl
     output logic soft_rst_o,
     // P1 detector
     output logic search_en_o,
+    output logic frac_en_o,
     input logic p1_valid_i,
     input zb_p1_res_t p1_i,
     // window control
@@ -213,6 +214,7 @@ module zb_frame_ctrl
       .committed_idx_i  (committed_idx),
       .commit_done_i    (commit_done),
       .search_en_o      (search_en_o),
+      .frac_en_o        (frac_en_o),
       .p1_valid_i       (p1_valid_i),
       .p1_i             (p1_i),
       .acq_start_o      (acq_start_o),

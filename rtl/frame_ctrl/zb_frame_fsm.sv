@@ -17,6 +17,7 @@ module zb_frame_fsm
     input  logic                       commit_done_i,
     // P1 detector
     output logic                       search_en_o,
+    output logic                       frac_en_o,
     input  logic                       p1_valid_i,
     input  zb_p1_res_t                 p1_i,
     // window control
@@ -61,43 +62,51 @@ module zb_frame_fsm
   localparam int LenW = SymW + 1;
   localparam logic [3:0] BankDrainTicks = 4'd8;
   localparam logic [SymW-1:0] SymLast = '1;
+  localparam int CellCntW = 16;
+  localparam logic [CellCntW-1:0] P2CellsMin = 16'd568;  // 1K P2 data cells, normal carriers
+  localparam logic [SidxW-1:0] P1TimingErr = 32'd32;  // samples beyond the guard
+  localparam int DeadlineW = 13;
+  localparam logic [DeadlineW-1:0] DecodeDeadline = 13'd5000;  // clocks after the P1 end
+  localparam logic [DeadlineW-1:0] TickLatency = 13'd2;  // boundary strobe to tick
 
   // ===========================================================================
   // State
   // ===========================================================================
-  zb_frame_state_e             state_q;
-  zb_fft_size_e                fft_q;
-  logic            [      2:0] s2_mode_q;
-  logic                        miso_q;
-  zb_guard_e                   guard_q;
-  logic                        fef_q;
-  logic                        lock_q;
-  logic                        active_valid_q;
-  logic                        active_q;
-  logic            [      3:0] drain_q        [2];
+  zb_frame_state_e                 state_q;
+  zb_fft_size_e                    fft_q;
+  logic            [          2:0] s2_mode_q;
+  logic                            miso_q;
+  zb_guard_e                       guard_q;
+  logic                            fef_q;
+  logic                            lock_q;
+  logic                            active_valid_q;
+  logic                            active_q;
+  logic            [          3:0] drain_q        [2];
 
-  logic                        p1_window_q;
-  logic                        p1_wait_q;
-  logic            [      1:0] ticks_after_q;
-  logic            [SidxW-1:0] pred_end_q;
-  logic            [      3:0] miss_q;
+  logic                            p1_window_q;
+  logic                            p1_armed_q;
+  logic                            p1_wait_q;
+  logic                            p1_after_q;
+  logic            [DeadlineW-1:0] deadline_q;
+  logic            [    SidxW-1:0] pred_end_q;
+  logic            [          3:0] miss_q;
 
-  logic                        plan_valid_q;
-  zb_sym_desc_t                plan_q;
-  logic            [ SymW-1:0] next_sym_q;
-  logic            [ FrmW-1:0] frame_count_q;
-  logic            [ FrmW-1:0] frame_idx_q;
-  logic            [ SeqW-1:0] seq_q;
+  logic                            plan_valid_q;
+  zb_sym_desc_t                    plan_q;
+  logic            [     SymW-1:0] next_sym_q;
+  logic            [     FrmW-1:0] frame_count_q;
+  logic            [     FrmW-1:0] frame_idx_q;
+  logic            [     SeqW-1:0] seq_q;
 
-  logic                        p1_valid_q;
-  zb_p1_res_t                  p1_q;
+  logic                            p1_valid_q;
+  zb_p1_res_t                      p1_q;
 
-  logic                        acq_start_q;
-  zb_p1_res_t                  acq_p1_q;
-  logic                        timer_stop_q;
-  logic                        int_valid_q;
-  logic                        fft_drop_q;
-  logic                        fft_eof_q;
+  logic                            acq_start_q;
+  zb_p1_res_t                      acq_p1_q;
+  logic                            timer_stop_q;
+  logic                            int_valid_q;
+  logic                            fft_drop_q;
+  logic                            fft_eof_q;
 
   // ===========================================================================
   // P1 result, registered once before it is judged
@@ -121,7 +130,7 @@ module zb_frame_fsm
   logic                     p1_supported;
   logic                     p1_same_mode;
   logic signed  [SidxW-1:0] p1_dev;
-  logic         [SidxW-1:0] half_guard;
+  logic         [SidxW-1:0] p1_range;
   logic         [SidxW-1:0] p1_dev_abs;
   logic                     p1_in_window;
 
@@ -132,9 +141,10 @@ module zb_frame_fsm
   assign p1_supported = BuildLarge || (!p1_miso && p1_fft != FFT_32K);
   assign p1_same_mode = (p1_q.s2[3:1] == s2_mode_q) && (p1_miso == miso_q);
   assign p1_dev = p1_q.end_idx - pred_end_q;
-  assign half_guard = SidxW'(guard_len(fft_q, guard_q) >> 1);
+  // an echo inside the guard can move the detected end by up to a guard
+  assign p1_range = SidxW'(guard_len(fft_q, guard_q)) + P1TimingErr;
   assign p1_dev_abs = p1_dev[SidxW-1] ? $unsigned(-p1_dev) : $unsigned(p1_dev);
-  assign p1_in_window = p1_wait_q && (p1_dev_abs <= half_guard);
+  assign p1_in_window = p1_armed_q && (p1_dev_abs <= p1_range);
 
   // ===========================================================================
   // Bank matching
@@ -175,6 +185,23 @@ module zb_frame_fsm
   assign committed_len = n_p2 + LenW'(committed_bank.l_data) + LenW'(committed_bank.fc_present);
   assign sym           = LenW'(next_sym_q);
 
+  // ===========================================================================
+  // Frame cell index of the next symbol
+  // ===========================================================================
+  // The base is formed from the symbol index rather than accumulated, so a
+  // bank that takes effect in mid-frame gives the right value at once.
+  logic [    LenW-1:0] p2_before;
+  logic [    LenW-1:0] data_before;
+  logic [CellCntW-1:0] p2_cells;
+  logic [CellCntW-1:0] data_cells;
+  logic [   CellW-1:0] cell_base;
+
+  assign p2_before   = (sym < n_p2) ? sym : n_p2;
+  assign data_before = (sym > n_p2) ? (sym - n_p2) : '0;
+  assign p2_cells    = active_valid_q ? active_bank.c_p2 : (P2CellsMin << fft_q);
+  assign data_cells  = active_valid_q ? active_bank.c_data : '0;
+  assign cell_base   = CellW'(p2_before * p2_cells) + CellW'(data_before * data_cells);
+
   always_comb begin
     next_desc            = '0;
     next_desc.sym_idx    = next_sym_q;
@@ -184,6 +211,7 @@ module zb_frame_fsm
     next_desc.miso       = miso_q;
     next_desc.bank       = active_q;
     next_desc.bank_valid = active_valid_q;
+    next_desc.cell_base  = cell_base;
     // seq counts accepted descriptors, so a withdrawn one leaves no gap
     next_desc.seq        = seq_q + SeqW'(plan_take && plan_q.deliver);
     if (active_valid_q) begin
@@ -233,7 +261,7 @@ module zb_frame_fsm
   logic       frame_start;
   logic       start_match;
 
-  assign miss_due = p1_wait_q && (ticks_after_q == 2'd2);
+  assign miss_due = p1_wait_q && p1_after_q && (deadline_q == DecodeDeadline);
 
   always_comb begin
     action = ACT_NONE;
@@ -274,23 +302,25 @@ module zb_frame_fsm
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= FS_IDLE;
-      fft_q         <= FFT_1K;
-      s2_mode_q     <= '0;
-      miso_q        <= 1'b0;
-      guard_q       <= GI_1_128;
-      fef_q         <= 1'b0;
-      acq_start_q   <= 1'b0;
-      acq_p1_q      <= '0;
-      timer_stop_q  <= 1'b0;
-      int_valid_q   <= 1'b0;
-      fft_drop_q    <= 1'b0;
-      fft_eof_q     <= 1'b0;
-      p1_window_q   <= 1'b0;
-      p1_wait_q     <= 1'b0;
-      ticks_after_q <= '0;
-      pred_end_q    <= '0;
-      miss_q        <= '0;
+      state_q      <= FS_IDLE;
+      fft_q        <= FFT_1K;
+      s2_mode_q    <= '0;
+      miso_q       <= 1'b0;
+      guard_q      <= GI_1_128;
+      fef_q        <= 1'b0;
+      acq_start_q  <= 1'b0;
+      acq_p1_q     <= '0;
+      timer_stop_q <= 1'b0;
+      int_valid_q  <= 1'b0;
+      fft_drop_q   <= 1'b0;
+      fft_eof_q    <= 1'b0;
+      p1_window_q  <= 1'b0;
+      p1_armed_q   <= 1'b0;
+      p1_wait_q    <= 1'b0;
+      p1_after_q   <= 1'b0;
+      deadline_q   <= '0;
+      pred_end_q   <= '0;
+      miss_q       <= '0;
     end else begin
       acq_start_q  <= 1'b0;
       timer_stop_q <= 1'b0;
@@ -298,18 +328,25 @@ module zb_frame_fsm
       fft_drop_q   <= 1'b0;
       fft_eof_q    <= 1'b0;
 
+      // decode deadline, counted from the strobe of the first sample after the P1 slot
+      if (p1_wait_q && p1_after_q && deadline_q != DecodeDeadline) begin
+        deadline_q <= deadline_q + 1'b1;
+      end
+
       // slot ticks of the window timer
       if (tick_valid_i && state_q == FS_TRACK) begin
         if (tick_i.desc.last) begin
           p1_window_q <= 1'b1;
         end
         if (tick_i.desc.slot == SLOT_P1) begin
-          p1_window_q   <= 1'b1;
-          p1_wait_q     <= 1'b1;
-          ticks_after_q <= '0;
-          pred_end_q    <= tick_i.start + P1Len;
-        end else if (p1_wait_q && ticks_after_q != 2'd2) begin
-          ticks_after_q <= ticks_after_q + 1'b1;
+          p1_window_q <= 1'b1;
+          p1_armed_q  <= 1'b1;
+          p1_wait_q   <= 1'b1;
+          p1_after_q  <= 1'b0;
+          pred_end_q  <= tick_i.start + P1Len;
+        end else if (p1_wait_q && !p1_after_q) begin
+          p1_after_q <= 1'b1;
+          deadline_q <= TickLatency + 1'b1;
         end
       end
 
@@ -323,6 +360,7 @@ module zb_frame_fsm
           s2_mode_q   <= p1_q.s2[3:1];
           miso_q      <= p1_miso;
           p1_window_q <= 1'b0;
+          p1_armed_q  <= 1'b0;
           p1_wait_q   <= 1'b0;
           if (state_q == FS_TRACK) begin
             fft_drop_q <= 1'b1;
@@ -331,12 +369,14 @@ module zb_frame_fsm
         end
         ACT_CONFIRM: begin
           p1_window_q <= 1'b0;
+          p1_armed_q  <= 1'b0;
           p1_wait_q   <= 1'b0;
           miss_q      <= '0;
         end
         ACT_FEF: begin
           fef_q        <= 1'b1;
           p1_window_q  <= 1'b0;
+          p1_armed_q   <= 1'b0;
           p1_wait_q    <= 1'b0;
           miss_q       <= '0;
           timer_stop_q <= 1'b1;
@@ -351,6 +391,7 @@ module zb_frame_fsm
           state_q      <= (action == ACT_STOP) ? FS_IDLE : FS_SEARCH;
           fef_q        <= 1'b0;
           p1_window_q  <= 1'b0;
+          p1_armed_q   <= 1'b0;
           p1_wait_q    <= 1'b0;
           miss_q       <= '0;
           timer_stop_q <= 1'b1;
@@ -483,6 +524,9 @@ module zb_frame_fsm
   assign search_en_o = (state_q == FS_SEARCH) ||
       ((state_q == FS_TRACK) && (!active_valid_q || fef_q || p1_window_q));
 
+  // a P1 fraction steers the NCO only in SEARCH, later ones would move it in mid-symbol
+  assign frac_en_o = (state_q == FS_SEARCH);
+
   assign acq_start_o = acq_start_q;
   assign acq_p1_o = acq_p1_q;
   assign timer_stop_o = timer_stop_q;
@@ -490,7 +534,7 @@ module zb_frame_fsm
   assign plan_o = plan_q;
   assign int_valid_o = int_valid_q;
   assign int_off_o = acq_p1_q.int_off;
-  assign fft_hold_o = p1_wait_q && (ticks_after_q != '0);
+  assign fft_hold_o = p1_wait_q && p1_after_q;
   assign fft_drop_o = fft_drop_q;
   assign fft_eof_o = fft_eof_q;
 
@@ -527,6 +571,8 @@ module zb_frame_fsm
   `ZB_ASSERT(plan_deliver_not_p1, plan_valid_o && plan_o.deliver |-> plan_o.slot != SLOT_P1)
   `ZB_ASSERT(lock_only_in_frame, lock_o |-> state_q == FS_GUARD || state_q == FS_TRACK)
   `ZB_ASSERT_NEVER(acq_and_stop, acq_start_o && timer_stop_o)
+  // the shortest slot lasts longer than the decode deadline
+  `ZB_ASSERT_NEVER(slot_before_deadline, tick_valid_i && p1_wait_q && p1_after_q)
   `ZB_ASSERT_KNOWN(plan_valid_known, plan_valid_o)
 
 endmodule

@@ -28,6 +28,7 @@ package zb_frame_regs_pkg;
   localparam logic [RegAddrW-1:0] RegNoiseVar = 12'h048;
   localparam logic [RegAddrW-1:0] RegL1Pre = 12'h04C;
   localparam logic [RegAddrW-1:0] RegAcq = 12'h050;
+  localparam logic [RegAddrW-1:0] RegWinAdvance = 12'h054;
   localparam logic [RegAddrW-1:0] RegCntBase = 12'h080;
   localparam logic [RegAddrW-1:0] RegMerLast = 12'h0C0;
   localparam logic [RegAddrW-1:0] RegMerPtr = 12'h0C4;
@@ -199,6 +200,7 @@ package zb_frame_regs_pkg;
   localparam logic [31:0] ResetNoiseVar = 32'h0000_0000;
   localparam logic [31:0] ResetL1Pre = 32'h0000_0730;  // 1840 cells
   localparam logic [31:0] ResetAcq = 32'h0000_0304;
+  localparam logic [31:0] ResetWinAdvance = 32'h0000_0004;
 
   // ===========================================================================
   // Table windows

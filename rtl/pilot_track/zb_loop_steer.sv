@@ -7,6 +7,7 @@ module zb_loop_steer
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic                     run_i,
     input  logic signed [  NcoW-1:0] cfg_nco_freq_i,
     input  logic        [RatioW-1:0] cfg_ratio_i,
     input  logic                     frac_valid_i,
@@ -24,6 +25,24 @@ module zb_loop_steer
 
   localparam int FracShift = 6;
   localparam int IntShift = 22;
+
+  // ===========================================================================
+  // Run edge
+  // ===========================================================================
+  // Host words also load when the receiver starts, so a host need not pulse
+  // the soft reset after writing them.
+  logic run_q;
+  logic run_rise;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= run_i;
+    end
+  end
+
+  assign run_rise = run_i && !run_q;
 
   // ===========================================================================
   // Corrections
@@ -44,7 +63,7 @@ module zb_loop_steer
   assign frac_event = frac_valid_i;
   assign int_event  = tick_valid_i && int_pend_q;
   assign cfg_event  = tick_valid_i && (cfg_nco_freq_i != cfg_nco_q);
-  assign nco_event  = init_q || frac_event || int_event || cfg_event;
+  assign nco_event  = init_q || run_rise || frac_event || int_event || cfg_event;
   assign frac_next  = frac_acc_q + (frac_event ? (NcoW'(frac_i) <<< FracShift) : '0);
   assign int_next   = int_acc_q + (int_event ? (NcoW'(int_val_q) <<< IntShift) : '0);
 
@@ -82,7 +101,7 @@ module zb_loop_steer
   logic                     ratio_load_q;
   logic                     ratio_event;
 
-  assign ratio_event = init_q || (tick_valid_i && (cfg_ratio_i != ratio_q));
+  assign ratio_event = init_q || run_rise || (tick_valid_i && (cfg_ratio_i != ratio_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -28,6 +28,7 @@ module zb_pilot_track
     // acquisition offsets from the P1 detector
     input  logic                     frac_valid_i,
     input  logic signed [PhaseW-1:0] frac_i,
+    input  logic                     frac_en_i,
     input  logic                     int_valid_i,
     input  logic signed [       7:0] int_off_i,
     // slot boundaries
@@ -94,9 +95,10 @@ module zb_pilot_track
   zb_loop_steer u_loop_steer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .run_i         (cfg_i.run),
       .cfg_nco_freq_i(cfg_i.nco_freq),
       .cfg_ratio_i   (cfg_i.ratio),
-      .frac_valid_i  (frac_valid_i),
+      .frac_valid_i  (frac_valid_i && frac_en_i),
       .frac_i        (frac_i),
       .int_valid_i   (int_valid_i),
       .int_off_i     (int_off_i),

@@ -74,6 +74,7 @@ module zb_ofdm_top
   logic                     nco_load;
 
   logic                     search_en;
+  logic                     frac_en;
   logic                     frac_valid;
   logic signed [PhaseW-1:0] frac;
   logic                     p1_valid;
@@ -216,6 +217,7 @@ module zb_ofdm_top
       .cpe_o         (cpe),
       .frac_valid_i  (frac_valid),
       .frac_i        (frac),
+      .frac_en_i     (frac_en),
       .int_valid_i   (int_valid),
       .int_off_i     (int_off),
       .tick_valid_i  (tick_valid),
@@ -280,6 +282,7 @@ module zb_ofdm_top
       .tbl_wr_o      (tbl_wr),
       .soft_rst_o    (soft_rst),
       .search_en_o   (search_en),
+      .frac_en_o     (frac_en),
       .p1_valid_i    (p1_valid),
       .p1_i          (p1),
       .acq_start_o   (acq_start),

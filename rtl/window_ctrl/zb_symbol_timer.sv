@@ -9,7 +9,7 @@ module zb_symbol_timer
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
-    // only the FEF lengths of the configuration are used
+    // only the FEF lengths and the window advance of the configuration are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  zb_cfg_t                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -31,6 +31,7 @@ module zb_symbol_timer
   `include "zb_assert.svh"
 
   localparam int FefLenW = 24;
+  localparam int GuardW = 14;
 
   // ===========================================================================
   // Slot length
@@ -94,15 +95,24 @@ module zb_symbol_timer
   // ===========================================================================
   // Ticks and windows
   // ===========================================================================
-  logic         [SeqW-1:0] seq_q;
-  logic                    tick_valid_q;
-  zb_tick_t                tick_q;
-  logic                    win_valid_q;
-  zb_win_cmd_t             win_q;
-  zb_sym_desc_t            stamped;
-  logic                    window;
+  logic         [  SeqW-1:0] seq_q;
+  logic                      tick_valid_q;
+  zb_tick_t                  tick_q;
+  logic                      win_valid_q;
+  zb_win_cmd_t               win_q;
+  zb_sym_desc_t              stamped;
+  logic                      window;
+  logic         [GuardW-1:0] guard_samples;
+  logic         [GuardW-1:0] advance_max;
+  logic         [GuardW-1:0] advance;
 
   assign window = plan_i.deliver && (plan_i.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC});
+
+  // window advance into the guard, at most half the guard
+  assign guard_samples = guard_len(plan_i.fft_size, plan_i.guard);
+  assign advance_max = guard_samples >> 1;
+  assign advance = (GuardW'(cfg_i.win_advance) > advance_max) ? advance_max :
+      GuardW'(cfg_i.win_advance);
 
   always_comb begin
     stamped = plan_i;
@@ -124,7 +134,7 @@ module zb_symbol_timer
         tick_q.desc  <= stamped;
         if (window) begin
           seq_q       <= seq_q + 1'b1;
-          win_q.start <= bound_q + SidxW'(guard_len(plan_i.fft_size, plan_i.guard));
+          win_q.start <= bound_q + SidxW'(guard_samples - advance);
           win_q.move  <= '0;
           win_q.desc  <= stamped;
         end
