@@ -1,0 +1,13 @@
+=========================
+Zabrze-OFDM Documentation
+=========================
+
+.. toctree::
+   :maxdepth: 2
+   :numbered:
+
+   overview
+   interface
+   datapath/index
+   verification
+   design_review

@@ -1,0 +1,669 @@
+=============================
+Zabrze-OFDM Verification Plan
+=============================
+
+1 Testbench
+===========
+
+The top-level testbench is a module-based SystemVerilog bench around
+``zb_ofdm_top``. Bus-functional models stand in for the digital
+down-converter, the deinterleaver and the host, a scoreboard checks the order
+of the output stream, and concurrent assertions check the three port
+protocols. Stimulus and expected results come from the Python model as case
+files, so the bench holds no knowledge of the frame. It runs in Verilator with
+timing, assertions on and a random initial state.
+
+The modules of the bench are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Function
+   * - ``zb_tb_top``
+     - Clock, power-on reset, case configuration, design and models, cycle
+       watchdog, end-of-test report
+   * - ``zb_apb_bfm``
+     - APB4 requester with write, read and expect-error tasks
+   * - ``zb_src_bfm``
+     - Down-converter model, plays ``input.hex`` on ``s_axis``
+   * - ``zb_sink_bfm``
+     - Deinterleaver model, random ``m_axis`` backpressure, writes ``out.hex``
+   * - ``zb_host``
+     - Plays the host script ``host.txt`` on the APB requester
+   * - ``zb_tb_scoreboard``
+     - Cell, symbol and ``tlast`` order, bit-true comparison
+   * - ``zb_tb_protocol``
+     - Concurrent assertions and cover points on APB, ``s_axis`` and ``m_axis``
+   * - ``zb_tb_reset``
+     - Hard and soft reset tests under traffic (section 4)
+   * - ``zb_tb_apb_test``
+     - APB error outcomes and register access rules (section 4)
+
+The clock runs at 64 MHz. ``rst_ni`` starts high and falls 1 ns into the run,
+so every asynchronous reset sees a falling edge from any initial state. It is
+released on a falling clock edge after 10 cycles. The host script starts in
+the first cycle after the release and the input samples 16 cycles later.
+
+1.1 Case Files
+--------------
+
+Each case is defined by a YAML file in ``dv/tests/cases``. The model's case
+generator (``python3 -m zb_model.cases``) turns it into a case directory,
+which the bench reads through ``+case_dir``. The files of a case directory
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - File
+     - Written by
+     - Content
+   * - ``input.hex``
+     - Model
+     - One input sample per line, 6 hex digits of ``s_axis`` tdata (Q in
+       bits 23:12, I in bits 11:0)
+   * - ``host.txt``
+     - Model
+     - Host script, one command per line (table below)
+   * - ``case.cfg``
+     - Model
+     - ``key = value`` lines (table below)
+   * - ``expect.hex``
+     - Model
+     - Bit-true cases only. One line per ``m_axis`` beat:
+       ``<tdata 8 hex> <tuser 16 hex> <tlast 0/1>``
+   * - ``out.hex``
+     - Bench
+     - Every accepted ``m_axis`` beat, in the format of ``expect.hex``
+
+The keys of ``case.cfg`` are listed below. Every key must be present, and an
+unknown key, a missing key or an unparsed line fails the case before the
+simulation starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Key
+     - Meaning
+   * - ``spacing``
+     - Clocks between input strobes, at least 5
+   * - ``ready_pct``
+     - Probability in percent that the sink is ready in a cycle
+   * - ``seed``
+     - Seed of the sink's ready pattern and of the random initial state
+   * - ``mode``
+     - ``bittrue`` (compared with ``expect.hex`` in the bench) or ``metric``
+       (compared by the model's checker after the run)
+   * - ``max_cycles``
+     - Cycle watchdog. Reaching it fails the case.
+   * - ``tail_cycles``
+     - Cycles run after the last input sample and the last host command
+
+The host commands are listed below. A line starting with ``#`` is a comment.
+An unknown command or an unparsed line is an error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Command
+     - Action
+   * - ``W <addr> <data>``
+     - APB write, PSLVERR is an error
+   * - ``WE <addr> <data>``
+     - APB write, PSLVERR is expected
+   * - ``R <addr> <data> <mask>``
+     - APB read, compared with ``data`` under ``mask``
+   * - ``WAITCLK <n>``
+     - Wait ``n`` clocks
+   * - ``WAITSMP <n>``
+     - Wait until ``n`` input samples have been accepted
+   * - ``WAITIRQ``
+     - Wait until ``irq_o`` is high
+
+2 Bus-Functional Models
+=======================
+
+2.1 APB Requester
+-----------------
+
+The requester drives its pins on the falling clock edge and samples PREADY,
+PRDATA and PSLVERR on the rising edge. A task entered just after a rising
+edge puts its setup phase on the next rising edge, and consecutive accesses
+of one caller run back to back with no idle cycle, so an access can be placed
+in an exact cycle. Callers take the bus with ``lock`` and give it back with
+``unlock``, which keeps a reset test from cutting a host access in half.
+
+The tasks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Task
+     - Behaviour
+   * - ``write(addr, data)``
+     - Write, PSLVERR is an error
+   * - ``write_error(addr, data)``
+     - Write, a missing PSLVERR is an error
+   * - ``write_strobe(addr, data, strobe, error)``
+     - Write with the given PSTRB, PSLVERR must equal ``error``
+   * - ``read(addr, expected, mask)``
+     - Read and compare under mask, PSLVERR is an error
+   * - ``read_value(addr, data)``
+     - Read and return the data, PSLVERR is an error
+   * - ``read_error(addr)``
+     - Read, a missing PSLVERR is an error
+   * - ``transfer(write, addr, wdata, strobe, rdata, err)``
+     - One unchecked transfer
+
+Every access is also checked against the access rules of the register map.
+Only the first access after ``rst_ni`` releases may have wait states, and a
+read that ends with PSLVERR must return PRDATA = 0. An access that waits
+1,024 cycles is an error.
+
+2.2 Source
+----------
+
+The source plays ``input.hex`` with one strobe every ``spacing`` clocks.
+Outside a reset window a strobe must meet ``s_axis_tready`` high, because the
+front end cannot be held, and a strobe that does not is counted as a lost
+sample and fails the case. Inside a reset window the sample stays presented
+until it is accepted, as AXI4-Stream requires. A reset window covers the time
+``rst_ni`` is low, a soft reset (from the completed write of
+``CTRL.SOFT_RST`` until 8 cycles after the write that clears it) and the
+first-cycle transfers of the reset tests. The source counts accepted samples
+for ``WAITSMP``.
+
+2.3 Sink
+--------
+
+The sink is ready in a cycle with probability ``ready_pct`` percent, drawn
+from a xorshift32 generator seeded with the case seed, so a seed gives the
+same pattern on every run. It writes every accepted beat to ``out.hex`` and
+checks the AXI4-Stream rule that a presented beat stays, unchanged, until it
+is accepted. A reset test can hold it not ready.
+
+3 Checks
+========
+
+3.1 Port Assertions
+-------------------
+
+The concurrent assertions of ``zb_tb_protocol`` are listed below. Every
+assertion except the first is disabled while ``rst_ni`` is low. The first
+starts at the third clock edge, because simulation applies an asynchronous
+reset on its falling edge, and a synchronizer that starts at 0 from a random
+initial state resets the flops behind it only at the first clock edge. A
+failure is counted and the run continues, so one run reports every kind of
+failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Property
+   * - ``a_reset_idle``
+     - While ``rst_ni`` is low, PREADY, ``s_axis_tready``, ``m_axis_tvalid``
+       and ``irq_o`` are low (from the third clock edge of the run)
+   * - ``a_apb_enable_sel``
+     - PENABLE only with PSEL
+   * - ``a_apb_setup``
+     - A setup phase is followed by an access phase with stable address,
+       direction, data, strobes and protection
+   * - ``a_apb_wait``
+     - A wait state keeps the access phase and its signals stable
+   * - ``a_apb_ready_known``, ``a_apb_error_known``, ``a_apb_rdata_known``
+     - PREADY is known in an access phase, PSLVERR and read data are known
+       when it ends
+   * - ``a_irq_known``
+     - ``irq_o`` is known
+   * - ``a_s_known``
+     - ``s_axis_tready`` is known
+   * - ``a_s_no_loss``
+     - Outside a reset window no strobe meets ``s_axis_tready`` low
+   * - ``a_s_hold``
+     - A held input sample stays unchanged until accepted
+   * - ``a_m_valid_known``, ``a_m_payload_known``
+     - ``m_axis_tvalid`` is known, and the payload is known while it is high
+   * - ``a_m_hold``
+     - A presented output beat stays, unchanged, until accepted
+
+Assertions inside the design stop the simulation at their first failure. The
+run then has no result line and counts as failed.
+
+3.2 Output Order
+----------------
+
+The scoreboard checks every accepted beat against the ordering rules below.
+A beat with the abort flag is checked only as a terminating beat.
+
+1. Within a symbol (one frame index and symbol index) the carrier index rises
+   from cell to cell, so a cell that leaves twice or out of order is found.
+2. The beats of one cell carry bit-pair positions 0, 1, 2 and so on, and a
+   new cell starts at position 0. A closing beat (erased flag and ``tlast``)
+   may repeat the tags of the last cell.
+3. The slot type is constant within a symbol.
+4. Within a frame the symbol index rises from symbol to symbol.
+5. ``tlast`` is set exactly on the last beat of each symbol, so a change of
+   symbol without ``tlast`` and a symbol left open at the end are errors.
+6. A beat with the abort flag must have ``tlast``, and at most one may follow
+   each soft reset. Any other beat with the abort flag is an error.
+
+A reset restarts these checks, because the next frame and symbol indices are
+not related to the old ones.
+
+The order checks do not prove that every data cell left. In bit-true cases
+the comparison with ``expect.hex`` does, and in metric cases the model's
+checker compares the cell count of every symbol with the model.
+
+3.3 Comparison with the Model
+-----------------------------
+
+In a bit-true case the scoreboard compares each beat with the next line of
+``expect.hex`` in ``tdata``, ``tuser`` and ``tlast``. Extra beats and
+expected beats that never came are errors. In a metric case the bench writes
+``out.hex`` and ``python3 -m zb_model.check <case-dir>`` compares MER, LLR
+sign agreement, cell order and cell count against the model after the run.
+
+3.4 End of Test
+---------------
+
+A normal case ends ``tail_cycles`` after the last input sample and the last
+host command. A reset test ends after its quiet period and the APB test after
+its last check. The bench then prints a summary with the sample, beat, cell
+and symbol counts and the errors of every model, and one line
+``TB RESULT: PASS <case>`` or ``TB RESULT: FAIL <case> (<reason>)``. A failed
+run exits non-zero. Reaching ``max_cycles`` fails the case with the reason
+``watchdog``.
+
+4 Directed Tests of the Bench
+=============================
+
+Three tests are driven by the bench itself and need no expected file. They
+run on an existing case, the base case (``awgn_1k`` unless ``TB_BASE_CASE``
+names another), and are selected with ``+test=hard_reset``, ``+test=soft_reset`` or
+``+test=apb_errors``. Each reset test plays the base case, waits until
+``+reset_beats`` output beats (100 by default) have been accepted, stops the
+host script and takes the APB bus.
+
+4.1 Hard Reset
+--------------
+
+The steps of the hard reset test are listed below.
+
+1. ``rst_ni`` falls on a falling clock edge with input samples flowing. The
+   source keeps a sample that is in flight presented.
+2. After 8 cycles ``rst_ni`` rises on a falling edge. In the first cycle
+   after it rises, an APB read of ID is in its setup phase and an input
+   sample is presented.
+3. ``s_axis_tready`` must be low in that first cycle, and PREADY must be low
+   in the first access cycle, because a synchronizer of two or more stages
+   cannot have released by then. The read must then complete within 32
+   cycles with the ID reset value, and the sample must be accepted within 32
+   cycles.
+4. CTRL, STATUS, RATIO, P1_THRESH, IRQ_MASK and BANK_STATUS must read their
+   reset values, although the host wrote RATIO and committed a bank before
+   the reset.
+5. For 20,000 cycles (``+reset_quiet``) no output beat may appear, because
+   the register file is back at reset and nothing runs.
+
+4.2 Soft Reset
+--------------
+
+The steps of the soft reset test are listed below.
+
+1. The sink is held not ready until a beat is presented.
+2. CTRL is read and written back with ``SOFT_RST`` set. STATUS must show
+   ``SOFT_RST`` within 16 reads.
+3. For 256 cycles ``s_axis_tready`` must stay low and the presented beat
+   must stay unchanged. CTRL must read back with its other fields kept,
+   RATIO and BANK_STATUS must read as before the soft reset, and ID must read
+   correctly.
+4. The sink is released. The first accepted beat must be the presented one.
+   At most one more beat may follow. It must carry ``tlast``, the abort flag,
+   zero ``tdata`` and zero CSI, and the frame and symbol index of the
+   presented beat. If the presented beat had no ``tlast``, that terminating
+   beat is required, because the symbol is open.
+5. CTRL is written with ``SOFT_RST`` clear. In the next cycle an APB read of
+   ID is in its setup phase and an input sample is presented. Both must
+   complete within 32 cycles, and STATUS must clear ``SOFT_RST`` within 16
+   reads.
+6. The input stays paused, so for 20,000 cycles no further beat may appear.
+
+4.3 APB Errors
+--------------
+
+The APB test runs without input and without the host script. It enables only
+the APB_ERR interrupt and then makes the transfers below, each of which must
+end with PSLVERR.
+
+1. Writes to ID, STATUS, BANK_STATUS and CNT_APB_ERR (read-only).
+2. A read and a write of offset 0x038 and a read of offset 0x3FC (not in the
+   map).
+3. A read of table id 11 and a write of table id 15.
+4. A read of the TBL_P1_CDS window, a write to it with PSTRB 0x3, and writes
+   one word past the end of TBL_P1_CDS and TBL_P1_MSS.
+5. Writes to TBL_P1_CDS and TBL_P1_S2 while CTRL.RUN is 1.
+
+``irq_o`` must be low before the first error and high two cycles after it.
+ID must read unchanged. The test then checks the access rules that do not
+give an error: a write with PSTRB 0x2 changes only byte 1 of NCO_FREQ and a
+write with PSTRB 0 changes nothing, undefined CTRL bits read as 0, a
+P1_RANGE above 32 reads as 32, the write-only CNT_CLEAR and BANK_COMMIT read
+as 0 and STATUS reads as before the failed write. Finally CNT_APB_ERR must
+equal the number of failed transfers, IRQ_STATUS.APB_ERR must be set and
+clear on a write of 1 together with ``irq_o``, and CNT_CLEAR must clear the
+counter.
+
+5 Test List
+===========
+
+The cases that exist are listed below with what each one covers. The
+directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Case
+     - Mode
+     - Covers
+   * - ``p1_to_llr_1k_ideal``
+     - Bit-true
+     - 1K end to end on an ideal channel with loops and noise held, soft
+       bits in BPSK, QPSK and 16QAM segments
+   * - ``p2_segments_1k``
+     - Bit-true
+     - P2 and data cell segments of different constellations on an ideal
+       channel (DR-11)
+   * - ``cfo_boundary_1k_ideal``
+     - Bit-true
+     - Carrier offset on a half-carrier boundary, ideal channel
+   * - ``advance_clamp_1k``
+     - Bit-true
+     - Shortest guard with a window advance above half a guard
+   * - ``fc_backpressure_1k``
+     - Bit-true
+     - Frame-closing symbols under sink backpressure
+   * - ``awgn_1k``
+     - Metric
+     - 1K at 20 dB SNR in equalized-cell form, MER against the floating-
+       point model
+   * - ``backpressure_1k``
+     - Metric
+     - 1K soft bits with the sink ready half the time, order under
+       backpressure
+   * - ``cfo_boundary_1k``
+     - Metric
+     - Carrier offset on a half-carrier boundary with noise
+   * - ``guard_quarter_1k``
+     - Metric
+     - 1K soft bits at the longest guard
+   * - ``ratio_min_1k``
+     - Metric
+     - Lowest resampler ratio, equalized-cell MER (DR-10)
+   * - ``load_on_run_1k``
+     - Metric
+     - Front-end registers loaded by the rise of CTRL.RUN
+   * - ``random_init_1k``
+     - Metric
+     - Soft bits from a random initial state
+   * - ``search_mid_frame_1k``
+     - Metric
+     - Search started among data symbols
+   * - ``cold_start_1k``
+     - Metric
+     - 1K cold start with the bank committed after a received P2 (DR-1 at
+       1K)
+   * - ``two_path_1k``
+     - Metric
+     - 1K with a 0 dB echo inside the guard
+   * - ``noise_only``
+     - Metric
+     - Noise alone never raises lock and gives no beat
+   * - ``hard_reset_large``, ``hard_reset_small``
+     - Bench
+     - Hard reset in mid-traffic, APB access and input transfer in the first
+       cycle after the reset, on each build
+   * - ``soft_reset_large``, ``soft_reset_small``
+     - Bench
+     - Soft reset with the sink stalled on a presented beat, terminating beat,
+       APB access and input transfer in the first cycle after the reset, on
+       each build
+   * - ``apb_errors_large``, ``apb_errors_small``
+     - Bench
+     - Every PSLVERR case that can be provoked without traffic, with its
+       counter, sticky bit and interrupt, byte strobes and register field
+       rules
+
+The cases below are planned for the design-review findings and do not exist
+yet. Each is a case YAML for the model's case generator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Case
+     - Finding
+     - Covers
+   * - ``cold_start_commit_after_p2``, ``cold_start_commit_before_p1``
+     - DR-1
+     - First valid data cell within two frames of the first P1
+   * - ``cold_start_stale_defaults``
+     - DR-2
+     - Reset-default parameters that differ from the frame on air
+   * - ``sfn_echo_32k``
+     - DR-3
+     - 0 dB echo at 90% of the guard over several frames, window inside the
+       ISI-free zone
+   * - ``doppler_frame_end``, ``p2_16_sink_stall_1k``
+     - DR-4
+     - Time interpolation across frame ends, with and without a
+       frame-closing symbol
+   * - ``fft_size_change_stale_bank``
+     - DR-5
+     - FFT size change between frames with a stale bank
+   * - ``rotated_sink_stall``
+     - DR-6
+     - Sink stall longer than a symbol with rotated constellations, erased
+       cells flagged
+   * - ``miso_dx6_dx12``, ``miso_dx6_dy2_phase``
+     - DR-7, R2-5
+     - MISO seed and phase step with Dx of 6 and 12
+   * - ``fft_size_change_1k_gi128``, ``p1_during_profile_job``
+     - DR-9
+     - Mode change at 1K with the shortest guard, P1 during a delay-profile
+       job
+   * - ``ratio_min_track_max``
+     - DR-10
+     - Lowest resampler ratio with the largest tracking excursion (the
+       lowest ratio alone is in ``ratio_min_1k``)
+   * - ``mid_frame_commit_segments``
+     - R2-3
+     - Commit in mid-frame with cell segments
+   * - ``p1_late_path_32k``, ``p1_jitter_gi8``, ``sfn_late_lock_dx12``
+     - R2-1, R2-2
+     - P1 timing with equal paths far apart, late-path lock
+   * - ``cold_start_fef_every_frame``
+     - R2-4
+     - FEF after every frame with no committed bank
+   * - ``p1_lost_burst``
+     - R2-6
+     - A burst that hides one P1
+
+6 Cover Points
+==============
+
+The cover points of the block are listed below, each with the case or check
+that reaches it. A point is reached when a case that covers it passes. The
+``m_axis`` and APB points also exist as cover properties in
+``zb_tb_protocol``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Group
+     - Points
+     - Covered by
+   * - FFT size
+     - 1K, 2K, 4K, 8K, 16K, 32K (32K only in Large)
+     - 1K cases today, a cold acquisition sweep for the others
+   * - Guard
+     - 1/128, 1/32, 1/16, 19/256, 1/8, 19/128, 1/4, and 8 samples
+     - 1/128 (8 samples), 1/8 and 1/4 today, the sweep for the others
+   * - Pilot geometry
+     - (Dx, Dy) of (3, 4), (6, 2), (6, 4), (12, 2), (12, 4), (24, 2),
+       (24, 4), (6, 16)
+     - (3, 4) today, the sweep for the others
+   * - Constellation
+     - BPSK, QPSK, 16QAM, 64QAM, 256QAM, equalized-cell form
+     - All today (``p2_segments_1k``), more in the sweep
+   * - Rotated constellation
+     - Each QAM order, one component erased by a deep fade
+     - ``rotated_sink_stall`` and a fade case
+   * - MISO and extended carriers
+     - MISO at Dx 3, 6 and 12, extended carriers at 8K, 16K and 32K
+     - ``miso_dx6_dx12`` and the sweep (Large only)
+   * - Bandwidth
+     - 1.7, 5, 6, 7, 8 and 10 MHz (resampler ratio)
+     - The sweep
+   * - FEF
+     - FEF interval without lock gain, FEF after every frame
+     - ``cold_start_fef_every_frame``
+   * - Mode change
+     - FFT size change between frames, unsupported mode in Small
+     - ``fft_size_change_stale_bank``, ``fft_size_change_1k_gi128``
+   * - Overflow
+     - Sink stall longer than a symbol, overflow flagged, later cells intact
+     - ``rotated_sink_stall``, ``p2_16_sink_stall_1k``
+   * - Reset in mid-traffic
+     - Hard reset, soft reset with a presented beat, first-cycle APB access
+       and input transfer after each
+     - ``hard_reset_large``, ``soft_reset_large`` and the Small runs
+   * - APB error outcomes
+     - Unmapped address, write to RO, table read, table write with partial
+       PSTRB or word out of range, P1 table write with RUN set, shadow bank
+       write while busy, each giving PSLVERR and no effect
+     - ``apb_errors_large``, ``apb_errors_small`` (all but the shadow bank
+       write while busy, which needs a tracking case)
+   * - Output stream
+     - Backpressure, ``tlast``, closing beat, aborted beat, erased beat
+     - Cover properties in every case
+   * - Noise only
+     - No lock from noise alone
+     - ``noise_only``
+   * - Design review
+     - Every finding of the design review table
+     - Section 5
+
+7 Running
+=========
+
+The make targets below build the bench and run the cases. Each build is made
+with Verilator (``--binary --timing --assert``, ``--x-initial unique``,
+``--x-assign unique``, ``-CFLAGS -O2``), and each run passes
+``+verilator+rand+reset+2`` and the case seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Action
+   * - ``build-tb-large``
+     - Builds the bench on the Large file list into ``build/tb_large``
+   * - ``build-tb-small``
+     - Builds the bench on the Small file list into ``build/tb_small``
+   * - ``test-top``
+     - Generates every case into ``build/cases``, runs it, runs the metric
+       checker for metric cases, then runs the three directed tests of the
+       bench on both builds. It prints one
+       line per run and ``N passed, M failed``, and fails if any run failed.
+
+A run whose name appears in ``dv/tb/known_failing.txt`` (name, then a reason)
+is still run and printed with its reason but does not set the exit code. A
+case whose YAML contains ``build: small`` runs on the Small build. A case that
+cannot be generated, a simulation that crashes or exceeds ``TB_TIMEOUT``
+seconds (1,800 by default) and a run with no result line all fail.
+
+The variables ``TB_FILELIST_large`` and ``TB_FILELIST_small`` select other
+file lists than ``rtl/zb_large.f`` and ``rtl/zb_small.f``, and
+``TB_BASE_CASE`` selects the base case of the directed tests. Lint findings
+in the design are reported by the lint target and do not stop the bench
+build.
+
+The plusargs of the bench are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Plusarg
+     - Meaning
+   * - ``+case_dir=<dir>``
+     - Case directory (required)
+   * - ``+out=<file>``
+     - Output beat file, ``<dir>/out.hex`` by default
+   * - ``+test=<name>``
+     - ``case`` (default), ``hard_reset``, ``soft_reset`` or ``apb_errors``
+   * - ``+reset_beats=<n>``
+     - Output beats before the reset, 100 by default
+   * - ``+reset_quiet=<n>``
+     - Cycles checked for old traffic after the reset, 20,000 by default
+   * - ``+host_trace``
+     - Prints every host command with its time
+
+A single case is run by hand as follows::
+
+   make build-tb-large
+   PYTHONPATH=dv/model python3 -m zb_model.cases dv/tests/cases/awgn_1k.yaml build/cases/awgn_1k
+   build/tb_large/Vzb_tb_top +case_dir=build/cases/awgn_1k +verilator+rand+reset+2
+
+8 Status
+========
+
+The bench builds on both file lists and runs every case and directed test
+listed in section 5. The results of the latest run of ``test-top`` are listed
+below. In the five bit-true cases every beat matched ``expect.hex``. Both
+failing cases are in the known-failing list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Run
+     - Result
+     - Cause
+   * - 14 cases of section 5
+     - Pass
+     -
+   * - ``cold_start_1k``
+     - Fail
+     - Metric check: MER -0.04 dB against 22.5 dB from the floating-point
+       model. The bench checks pass.
+   * - ``two_path_1k``
+     - Fail
+     - Metric check: symbols 0, 1 and 16 to 21 of frame 1 are not delivered.
+       The bench checks pass.
+   * - ``hard_reset_large``, ``hard_reset_small``
+     - Pass
+     -
+   * - ``soft_reset_large``, ``soft_reset_small``
+     - Pass
+     -
+   * - ``apb_errors_large``, ``apb_errors_small``
+     - Pass
+     -
+
+Only 1K cases with (Dx, Dy) = (3, 4) exist, so the cover points of the other
+FFT sizes, guards and pilot geometries, FEF, overflow, mode change and the
+remaining design-review findings are not reached. Rotated constellations and MISO are
+not built in the design. Cover properties are compiled but not collected,
+because no run enables coverage yet.
