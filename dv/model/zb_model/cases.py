@@ -10,7 +10,7 @@ import numpy as np
 import yaml
 
 from . import CONST_CODE, DX_CODE, DY_CODE, FFT_CODE, GUARD_CODE, SLOT_CODE
-from . import channel, eq_demap, float_rx, tables, tx
+from . import channel, eq_demap, float_rx, rx_chain, tables, tx
 
 HEADER = os.path.join(os.path.dirname(__file__), "..", "..", "..", "sw", "zb_ofdm_regs.h")
 
@@ -72,8 +72,7 @@ def bank_writes(host, cfg, case_host):
     regs = host.regs
     counts = tx.data_cells_per_symbol(cfg)
     plan = cfg.symbol_plan()
-    c_p2 = next((c for (s, _), c in zip(plan, counts) if s == "P2"), 0)
-    c_data = max((c for (s, _), c in zip(plan, counts) if s == "DATA"), default=0)
+    c_p2, c_data = rx_chain.bank_cells(cfg)
     c_fc = next((c for (s, _), c in zip(plan, counts) if s == "FC"), 0)
 
     host.comment("shadow bank tables")
@@ -118,15 +117,17 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
     case_host = case.get("host", {})
     dc = case.get("downconverter", {})
 
-    # Pilot tracking loads RATIO and NCO_FREQ only when the datapath leaves
-    # reset or at a slot tick, so both are written first and a soft reset
-    # pulse makes them count before the source has sent its lead samples.
-    host.comment("front end, loaded by a datapath reset")
+    # The source plays from reset, so a soft reset pulse loads RATIO and
+    # NCO_FREQ before the first sample, which keeps the TD index of the
+    # bit-true model. With load_on_run the words reach the datapath only when
+    # CTRL.RUN rises, and the lead samples before it pass at the reset ratio.
+    host.comment("front end")
     ratio = int(round(dc.get("ratio", 1.4) * (1 << 28)))
     host.write(regs["ZB_REG_RATIO"], ratio)
     host.write(regs["ZB_REG_NCO_FREQ"], case_host.get("nco_freq", 0))
-    host.write(regs["ZB_REG_CTRL"], regs["ZB_CTRL_SOFT_RST"])
-    host.write(regs["ZB_REG_CTRL"], 0)
+    if not case_host.get("load_on_run", False):
+        host.write(regs["ZB_REG_CTRL"], regs["ZB_CTRL_SOFT_RST"])
+        host.write(regs["ZB_REG_CTRL"], 0)
 
     host.comment("identity")
     host.read(regs["ZB_REG_ID"], regs["ZB_ID_MAGIC"] << regs["ZB_ID_MAGIC_SHIFT"],
@@ -143,12 +144,20 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
         host.write(regs["ZB_REG_P1_THRESH"], case_host["p1_thresh"])
     if "p1_range" in case_host:
         host.write(regs["ZB_REG_P1_RANGE"], case_host["p1_range"])
+    if "win_advance" in case_host:
+        host.write(regs["ZB_REG_WIN_ADVANCE"], field(regs, "ZB_WIN_ADVANCE", case_host["win_advance"]))
+    if "l1pre_cells" in case_host:
+        host.write(regs["ZB_REG_L1PRE"], case_host["l1pre_cells"])
     host.write(regs["ZB_REG_IRQ_MASK"], case_host.get("irq_mask", 0))
 
     if case_host.get("commit_before_p1", True) and not case.get("noise_only", False):
         bank_writes(host, frames[0], case_host)
         host.read(regs["ZB_REG_BANK_STATUS"], regs["ZB_BANK_COMMITTED"],
                   regs["ZB_BANK_COMMITTED"] | regs["ZB_BANK_REJECTED"])
+
+    if "run_after_samples" in case_host:
+        host.comment("start in mid-frame")
+        host.wait_samples(case_host["run_after_samples"])
 
     host.comment("start")
     ctrl = regs["ZB_CTRL_RUN"]
@@ -296,24 +305,30 @@ def write_case(case, outdir):
             handle.write("%s = %s\n" % (key, value))
 
     save_model(case, built, outdir)
-    if case.get("mode", "metric") == "bittrue" or case.get("bittrue_expect", False):
+    if case.get("mode", "metric") == "bittrue":
         write_expect(case, built, outdir)
     return built
 
 
 def write_expect(case, built, outdir):
     """expect.hex from the bit-true chain."""
-    from . import rx_chain
     values = np.asarray(built["input"], dtype=np.int64)
     in_re = (values & 0xFFF) - ((values & 0x800) << 1)
     in_im = ((values >> 12) & 0xFFF) - (((values >> 12) & 0x800) << 1)
     dc = case.get("downconverter", {})
     ratio = int(round(dc.get("ratio", 1.4) * (1 << 28)))
-    noise_var = noise_var_word(case, built["frames"][0]) if "noise_var" in case.get("host", {}) else 0
     case_host = case.get("host", {})
+    regs = read_header()
+    noise_var = noise_var_word(case, built["frames"][0]) if "noise_var" in case_host else 0
+    threshold = case_host.get("p1_thresh", regs["ZB_P1_THRESH_RESET"])
     result = rx_chain.run(in_re, in_im, built["frames"], ratio, case_host.get("nco_freq", 0), noise_var,
+                          p1_threshold=threshold & 0xFFFF, s_threshold=threshold >> 16,
+                          p1_range=min(case_host.get("p1_range", regs["ZB_P1_RANGE_RESET"]), 32),
                           cell_form=case_host.get("cell_form", False),
-                          hold_noise=case_host.get("hold_noise", False))
+                          hold_noise=case_host.get("hold_noise", False),
+                          spacing=case.get("tb", {}).get("spacing", 5),
+                          advance=case_host.get("win_advance", regs["ZB_WIN_ADVANCE_RESET"]),
+                          l1pre_cells=case_host.get("l1pre_cells", regs["ZB_L1PRE_RESET"]))
     if result["note"]:
         raise RuntimeError("bit-true chain: " + result["note"])
     with open(os.path.join(outdir, "expect.hex"), "w") as handle:
@@ -333,7 +348,13 @@ def save_model(case, built, outdir):
                                if symbols else np.zeros(0, np.int64))
 
     if not case.get("noise_only", False):
-        result = float_rx.receive(built["rx"], out, built["noise_var"], cfo=built["cfo"],
+        # A receiver held to NOISE_VAR weights its LLRs by that variance, so
+        # the float model takes the same one when the channel adds no noise.
+        noise_var = built["noise_var"]
+        host = case.get("host", {})
+        if not noise_var and host.get("hold_noise", False) and "snr_for_noise_var" in host:
+            noise_var = out.power / 10 ** (host["snr_for_noise_var"] / 10)
+        result = float_rx.receive(built["rx"], out, noise_var, cfo=built["cfo"],
                                   window_offset=case.get("float_window_offset", 0))
         for frame, cells, llrs in zip(out.frames, result.cells, result.llr):
             index = frame.frame_idx

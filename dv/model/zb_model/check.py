@@ -283,24 +283,44 @@ class Checker:
         if "data_by_frame" in self.check:
             if not any(f <= self.check["data_by_frame"] for f in data_frames):
                 raise Miss("no data symbol delivered by frame %d" % self.check["data_by_frame"])
-        self.check_complete(seen, frame_shift)
-        self.report.append("%d symbols, %d beats" % (len(symbols), len(beats)))
+            self.report.append("first data symbol in frame %d, target frame %d or earlier: ok"
+                               % (min(data_frames), self.check["data_by_frame"]))
+        first, last = self.check_complete(seen, frame_shift)
+        cells = sum(len(cell_beats(s)) for s in symbols)
+        self.report.append("cell order and count: %d symbols, %d cells, %d beats, every symbol of frames "
+                           "%d to %d in carrier order, target every cell once: ok"
+                           % (len(symbols) - beyond, cells, len(beats), first, last))
         if beyond:
             self.report.append("%d symbols after the last transmitted frame not compared" % beyond)
 
+        margin = self.check.get("mer_margin", DEFAULT_MER_MARGIN)
         if mer_rtl:
             rtl = mer_db(np.array(mer_rtl), np.array(mer_ref))
             ref = mer_db(np.array(mer_float), np.array(mer_ref))
-            margin = self.check.get("mer_margin", DEFAULT_MER_MARGIN)
-            self.report.append("MER %.2f dB, float model %.2f dB, %d cells" % (rtl, ref, len(mer_rtl)))
-            if rtl < ref - margin:
+            verdict = "ok" if rtl >= ref - margin else "MISS"
+            self.report.append("MER %.2f dB over %d cells, float model %.2f dB, target %.2f dB or more "
+                               "(model - %.2f dB): %s"
+                               % (rtl, len(mer_rtl), ref, ref - margin, margin, verdict))
+            if verdict != "ok":
                 raise Miss("MER %.2f dB is more than %.2f dB below the float model (%.2f dB)" % (rtl, margin, ref))
+        elif "mer_margin" in self.check:
+            raise Miss("MER target set but no equalized cell delivered")
+        else:
+            self.report.append("MER not measured, no equalized cell (target model - %.2f dB)" % margin)
+
+        need = self.check.get("llr_agree", DEFAULT_AGREE)
         if compared:
             rate = agree / compared
-            need = self.check.get("llr_agree", DEFAULT_AGREE)
-            self.report.append("LLR signs agree on %.5f of %d cells" % (rate, compared))
-            if rate < need:
+            verdict = "ok" if rate >= need else "MISS"
+            self.report.append("LLR signs agree on %.5f of %d cells (float LLRs within %.1f nat of 0 "
+                               "skipped), target %.5f or more: %s"
+                               % (rate, compared, llr_margin, need, verdict))
+            if verdict != "ok":
                 raise Miss("LLR sign agreement %.5f below %.5f" % (rate, need))
+        elif "llr_agree" in self.check:
+            raise Miss("LLR target set but no LLR cell delivered")
+        else:
+            self.report.append("LLR signs not measured, no LLR cell (target %.5f)" % need)
         if not mer_rtl and not compared:
             raise Miss("no cell compared")
 
@@ -321,6 +341,7 @@ class Checker:
             expected = sorted(int(r[2]) for r in first_rows if int(r[2]) >= delivered[0])
             if delivered != expected:
                 raise Miss("frame %d: gap in delivered symbols" % first)
+        return start, last
 
 
 def compare_exact(outdir, report):
@@ -328,17 +349,32 @@ def compare_exact(outdir, report):
     path = os.path.join(outdir, "expect.hex")
     if not os.path.exists(path):
         raise Miss("bit-true case without expect.hex")
-    with open(path) as handle:
-        expected = [line.split() for line in handle if line.strip()]
-    got = [(b[0], b[1], b[2], b[3]) for b in read_beats(os.path.join(outdir, "out.hex"))]
-    with open(os.path.join(outdir, "out.hex")) as handle:
-        lines = [line.split() for line in handle if line.strip()]
-    for index, (want, seen) in enumerate(zip(expected, lines)):
-        if want != seen:
-            raise Miss("beat %d: expected '%s', seen '%s'" % (index, " ".join(want), " ".join(seen)))
+    expected = read_beats(path)
+    got = read_beats(os.path.join(outdir, "out.hex"))
+    if not expected:
+        raise Miss("expect.hex holds no beat")
+    raw = []
+    for name in (path, os.path.join(outdir, "out.hex")):
+        with open(name) as handle:
+            raw.append([line.split() for line in handle if line.strip()])
+    differ = [i for i, (want, seen) in enumerate(zip(*raw))
+              if [v.lower() for v in want] != [v.lower() for v in seen]]
+    if differ:
+        first = differ[0]
+        llr = max(max(abs(expected[i][0] - got[i][0]), abs(expected[i][1] - got[i][1])) for i in differ)
+        csi = max(abs(expected[i][2]["csi"] - got[i][2]["csi"]) for i in differ)
+        tags = sum(dict(expected[i][2], csi=0) != dict(got[i][2], csi=0) or expected[i][3] != got[i][3]
+                   for i in differ)
+        report.append("bit-true: %d of %d compared beats differ, largest LLR difference %d, CSI %d, "
+                      "%d with other tags, target every beat equal: MISS"
+                      % (len(differ), min(len(expected), len(got)), llr, csi, tags))
+        user = expected[first][2]
+        raise Miss("beat %d (frame %d symbol %d carrier %d) differs from expect.hex"
+                   % (first, user["frame_idx"], user["sym_idx"], user["car"]))
     if len(expected) != len(got):
         raise Miss("%d beats, expected %d" % (len(got), len(expected)))
-    report.append("%d beats equal to expect.hex" % len(expected))
+    report.append("bit-true: %d of %d beats equal to expect.hex, target every beat: ok"
+                  % (len(expected), len(expected)))
 
 
 def main(argv):

@@ -223,7 +223,37 @@ def test_checker():
             expect(check.main(["check", outdir]) == 0, "checker passes model-made output (%s)" % name)
             fake_output(outdir, drop=(1, 20))
             expect(check.main(["check", outdir]) == 1, "checker fails on a missing beat (%s)" % name)
-        os.remove(os.path.join(outdir, "out.hex"))
+
+        # short and empty output, and the bit-true comparison
+        fake_output(outdir)
+        out_path = os.path.join(outdir, "out.hex")
+        with open(out_path) as handle:
+            lines = handle.readlines()
+        ends = [i for i, line in enumerate(lines) if line.split()[2] == "1"]
+        with open(os.path.join(outdir, "expect.hex"), "w") as handle:
+            handle.writelines(lines)
+        with open(out_path, "w") as handle:
+            handle.writelines(lines[:ends[-2] + 1])
+        expect(check.main(["check", outdir]) == 1, "checker fails on an out.hex short by one symbol")
+        open(out_path, "w").close()
+        expect(check.main(["check", outdir]) == 1, "checker fails on an empty out.hex")
+        cfg_path = os.path.join(outdir, "case.cfg")
+        with open(cfg_path) as handle:
+            cfg_text = handle.read()
+        with open(cfg_path, "w") as handle:
+            handle.write(cfg_text.replace("mode = metric", "mode = bittrue"))
+        with open(out_path, "w") as handle:
+            handle.writelines(lines)
+        expect(check.main(["check", outdir]) == 0, "bit-true checker passes an equal out.hex")
+        with open(out_path, "w") as handle:
+            handle.writelines(lines[:-1])
+        expect(check.main(["check", outdir]) == 1, "bit-true checker fails on a missing last beat")
+        changed = lines[0].split()
+        changed[0] = "%08x" % (int(changed[0], 16) ^ 1)
+        with open(out_path, "w") as handle:
+            handle.writelines([" ".join(changed) + "\n"] + lines[1:])
+        expect(check.main(["check", outdir]) == 1, "bit-true checker fails on one LLR bit")
+        os.remove(out_path)
         expect(check.main(["check", outdir]) == 1, "checker fails on a missing out.hex")
 
 

@@ -6,7 +6,8 @@
 Follows the Window Control datapath document: mode of a search and stride
 (3.1), late search (3.2), correlation (4.1), candidate metric (4.2),
 decision (4.3), vectoring CORDIC (4.4), guard result (5) and slot boundaries
-and window commands (6).
+and window commands (6). The window starts WIN_ADVANCE samples before the
+end of the guard, at most half a guard.
 """
 
 import numpy as np
@@ -75,14 +76,21 @@ def search(td_re, td_im, end, s2, start_offset, depth=4096):
     return dict(found=found, guard=best, late=False, metrics=metrics, size=size)
 
 
-def window_starts(end, size, guard_code, slots):
+def window_advance(size, guard_code, advance):
+    """Samples that the window moves into the guard, at most half of it."""
+    return min(int(advance), guard_len(size, guard_code) // 2)
+
+
+def window_starts(end, size, guard_code, slots, advance=4):
     """Window start per slot, first slot at symbol 2 after P1.
 
     slots is a list of slot names; each symbol slot advances by N + G, a P1
-    slot by 2048. Returns (slot, boundary, window start or None).
+    slot by 2048. advance is WIN_ADVANCE. Returns (slot, boundary, window
+    start or None).
     """
     n = 1 << FFT_LOG2[size]
     g = guard_len(size, guard_code)
+    offset = g - window_advance(size, guard_code, advance)
     boundary = end + 2 * (n + g)
     out = []
     for slot in slots:
@@ -90,6 +98,6 @@ def window_starts(end, size, guard_code, slots):
             out.append((slot, boundary, None))
             boundary += 2048
         else:
-            out.append((slot, boundary, boundary + g))
+            out.append((slot, boundary, boundary + offset))
             boundary += n + g
     return out
