@@ -52,6 +52,8 @@ rtl/eq_demap/zb_eq_mmse.sv
 rtl/eq_demap/zb_eq_err_power.sv
 rtl/eq_demap/zb_eq_demapper.sv
 rtl/eq_demap/zb_eq_reserve_fifo.sv
+rtl/eq_demap/zb_eq_qdelay.sv
+rtl/eq_demap/zb_eq_rot_search.sv
 rtl/eq_demap/zb_eq_demap.sv
 rtl/frame_ctrl/zb_frame_regs_pkg.sv
 rtl/frame_ctrl/zb_frame_log2_table.sv

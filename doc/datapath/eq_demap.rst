@@ -38,8 +38,12 @@ The submodules are listed below in data order.
      - MMSE point, unbiased point, CSI, hard decision
    * - ``zb_eq_err_power``
      - Error and signal power per symbol, noise variance for the next symbol
+   * - ``zb_eq_qdelay``
+     - Cyclic Q-delay realignment of rotated cells within each FEC block
+   * - ``zb_eq_rot_search``
+     - 16-candidate max-log search for rotated cells, with its output FIFO
    * - ``zb_eq_demapper``
-     - One bit pair per clock from the cell FIFO, max-log LLRs
+     - One bit pair per clock, max-log LLRs for unrotated cells
    * - ``zb_eq_reserve_fifo``
      - Cell FIFO and output FIFO, with slots reserved ahead of the push
    * - ``zb_recip``
@@ -223,7 +227,57 @@ fractional bits, ``1/E`` with 20 fractional bits and the level step
      - 5026
      - ``CONST_256QAM``
 
-3.3 Bit Pairs on the Output
+3.3 Rotated Constellations
+--------------------------
+
+A rotated point is the Gray point of section 3.1 rotated by the angle of its
+constellation, ``x = (aI + j aQ) exp(j theta) / sqrt(E)``. The angles are the
+team's own values and are listed in the table below together with the
+constants that the datapath holds. ``C``, ``S``, ``Sec`` and ``T`` are
+``cos theta``, ``sin theta``, ``1/cos theta`` and ``tan theta``, each with 16
+fractional bits and rounded to nearest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Constellation
+     - theta (degrees)
+     - C
+     - S
+     - Sec
+     - T
+   * - QPSK
+     - 29.0
+     - 57319
+     - 31772
+     - 74931
+     - 36327
+   * - 16QAM
+     - 16.8
+     - 62739
+     - 18942
+     - 68458
+     - 19786
+   * - 64QAM
+     - 8.6
+     - 64799
+     - 9800
+     - 66281
+     - 9911
+   * - 256QAM
+     - 3.6
+     - 65407
+     - 4115
+     - 65666
+     - 4123
+
+The transmitter delays the Q part cyclically by one cell within each FEC
+block, so the I part of cell ``i`` of a block and the Q part of cell ``i+1``
+belong to the same point, and the last cell of the block pairs with the Q
+part of the first. BPSK is never rotated.
+
+3.4 Bit Pairs on the Output
 ---------------------------
 
 A cell leaves as ``k`` beats, one per bit pair. Beat ``p`` (``p = 0 .. k-1``,
@@ -350,7 +404,67 @@ The fixed-point steps are:
 The LLR is therefore a 16-bit signed value in units of ``1/16`` nat, in the
 symmetric range ``+-32767``, and ``L(-u) = -L(u)``.
 
-4.6 Equalized-Cell Form
+4.6 Rotated Pairs
+-----------------
+
+The Q-delay stage takes the cells of a block in order and forms one pair
+per cell. The pair of cell ``i`` holds ``uI = u_re`` and ``wI = w`` of cell
+``i`` with ``uQ = u_im`` and ``wQ = w`` of cell ``i+1``, and the pair of the
+last cell takes the Q part of the first cell. It keeps the tags, ``y`` and
+``eos`` of cell ``i``. The stage holds the pending cell and the Q part, ``w``
+and CSI of the first cell of the open block.
+
+A block is cut when the cell that follows its pending cell opens a new
+block, is not rotated, or is a marker. The pending cell then leaves with
+``uQ = 0``, ``wQ = 0`` and a Q-part CSI of zero, and every beat of it has
+``tuser.erased`` set. Cells of the block before the pending one have
+already left with their partners.
+
+``tuser.csi`` of a rotated cell is the smaller of the two ``tuser.csi``
+values of section 4.4 (zero for a cut cell).
+
+4.7 Reduced Search
+------------------
+
+The search takes one pair and evaluates 16 candidates ``(aI, aQ)``. For
+QPSK and 16QAM the candidates are every point of the constellation, so the
+search is exhaustive (each QPSK point is evaluated four times). For 64QAM and
+256QAM the candidates come from the component with the larger weight, which
+is I when ``wI >= wQ`` and Q otherwise. Every level ``o`` of the other axis
+is taken, and the level of the dominant axis is estimated from the dominant
+component alone, so the set stays valid when the other component is erased
+or in a deep fade:
+
+1. ``b = round(uD Sec / 2^16)`` with ``uD`` the dominant component, 24 bits
+   with 14 fractional bits.
+2. ``t = b + round(o T / 4)`` when I dominates and ``t = b - round(o T / 4)``
+   when Q dominates, so ``t`` estimates the dominant level given ``o``.
+3. For 256QAM the dominant level is ``2 floor(t/2) + 1`` clamped to
+   ``+-15``, which gives 16 candidates.
+4. For 64QAM the two nearest levels are taken. The lower one is
+   ``2 floor((t - 1)/2) + 1`` clamped to ``-7 .. 5`` and the other is two
+   above it, which gives 8 x 2 candidates.
+
+Each candidate is evaluated as follows:
+
+1. ``xI = round((C aI - S aQ) / 4)`` and ``xQ = round((S aI + C aQ) / 4)``,
+   with 14 fractional bits.
+2. ``dI = uI - xI`` and ``dQ = uQ - xQ``, 23 bits with 14 fractional bits.
+3. ``DI = round(dI^2 / 2^18)`` and ``DQ = round(dQ^2 / 2^18)``, unsigned 25
+   bits with 10 fractional bits. They cannot saturate inside the range of
+   ``u``.
+4. ``M = wI DI + wQ DQ`` exactly, unsigned 56 bits with 24 fractional bits.
+
+The labels of a candidate come from its levels by the folds of section 3.1,
+``b(2j)`` from ``aI`` and ``b(2j+1)`` from ``aQ``. For each bit, ``M0`` and
+``M1`` are the smallest metrics among the candidates whose bit is 0 and 1.
+A bit value that no candidate carries takes the largest metric of the 16,
+so that a far hypothesis outside the set gives a finite LLR. Only the
+dominant axis of 64QAM and 256QAM can lack a value. Finally
+``|L| = round(|M1 - M0| / 2^20)``, saturated to 32767, and ``L`` is
+negative when ``M0 > M1``. The LLR has the units and range of section 4.5.
+
+4.8 Equalized-Cell Form
 -----------------------
 
 In equalized-cell form a cell leaves as one beat with ``llr_i = Re(y)`` and
@@ -361,7 +475,8 @@ In equalized-cell form a cell leaves as one beat with ``llr_i = Re(y)`` and
 ================================
 
 Every cell whose constellation is BPSK to 256QAM is a decided cell, whatever
-its output form. For each decided cell the unit forms the hard point
+its output form, except a rotated cell. A rotated cell is left out of the
+error power, because one received cell holds components of two points. For each decided cell the unit forms the hard point
 ``xh = (aI + j aQ) c``, with ``c`` the level step of section 3.2 (16
 fractional bits), and the three terms in the table below.
 
@@ -454,9 +569,25 @@ priority.
        count as ``CONST_CELL``)
 
 ``cfg.cell_form`` sends every cell in equalized-cell form without changing
-its constellation, so the error power still uses it. The segment's
-``rotated`` flag travels with the cell but does not yet change the
-demapping, and ``fec_cells`` is not yet used (section 10).
+its constellation, so the error power still uses it.
+
+A cell is rotated when its entry has ``rotated`` set, its constellation is
+QPSK to 256QAM, it leaves as soft bits and the entry's ``fec_cells`` is not
+zero. A rotated entry with ``fec_cells`` of zero is demapped unrotated.
+Rotated cells are grouped into FEC blocks as follows:
+
+* A rotated cell continues the open block when it follows the previous
+  cell directly, that is, with the next cell index, in the same table entry,
+  with the same frame index, bank and ``bank_valid`` and with no marker in
+  between. Any other rotated cell opens a new block at position zero.
+* The position in the block counts up by one per cell. A cell is the last
+  of its block at position ``fec_cells - 1``, or when the next table entry
+  starts at the following cell index.
+
+A block therefore starts at the first rotated cell after a restart of the
+walk, not at a multiple of ``fec_cells`` from the entry's ``start``, and the
+cell indices of a rotated segment must be contiguous across its symbols,
+as they are in a frame.
 
 7 Output Stream
 ===============
@@ -489,19 +620,26 @@ The ``zb_out_user_t`` fields are set as follows.
    * - ``cell_form``
      - Set when ``tdata`` holds an equalized cell
    * - ``erased``
-     - Set on a closing beat
+     - Set on a closing beat and on every beat of a cut rotated cell
    * - ``aborted``, ``rsvd``
      - Zero (``aborted`` is set by the top's output stage)
 
 7.3 Markers
 -----------
 
-A marker beat (``MARK_EOF`` or ``MARK_DROP``) ends the open symbol. If a
-symbol has started (a cell with ``sos`` was taken and no cell with ``eos``
-followed), the unit sends one closing beat after that symbol's last cell:
-``tdata`` zero, ``csi`` zero, ``erased`` set, the tags of the last cell, and
-``tlast``. The symbol's error power is reported at the same point. A marker
-with no open symbol leaves no beat. Both markers restart the segment walk.
+A marker beat (``MARK_EOF`` or ``MARK_DROP``) ends the open symbol and any
+open FEC block. The pending cell of an open block leaves first, cut as in
+section 4.6. If a symbol has started (a cell with ``sos`` was taken and no
+cell with ``eos`` followed), the unit then sends one closing beat after that
+symbol's last cell: ``tdata`` zero, ``csi`` zero, ``erased`` set, the tags
+of the last cell, and ``tlast``. The symbol's error power is reported at the
+same point. A marker with no open symbol leaves no closing beat. Both
+markers restart the segment walk.
+
+Because a block can span symbols, the last cell of a symbol can wait for
+the first cell of the next symbol, and so can its ``tlast`` beat. A stream
+that ends inside a block without a marker leaves the pending cell and the
+symbol's ``tlast`` waiting.
 
 8 Flow Control and Latency
 ==========================
@@ -523,8 +661,19 @@ beats are therefore taken at one per 4 clocks when the output is always ready,
 which meets the one cell per 4 clocks of the cell stream for every
 constellation.
 
-The first beat of a cell is presented on the output 31 clocks after the cell
-is accepted, when the unit is otherwise idle.
+Rotated pairs leave the Q-delay stage in order. The search takes one pair
+every 4 clocks and evaluates four candidates per clock, in a pipeline of 9
+clocks from the take to its output FIFO of 4 entries. A pair is taken only
+when an entry of that FIFO is free of reservations. The first cell of a block
+forms no pair and its last cell forms two, so the search keeps up with one
+cell per 4 clocks on average and the cell FIFO absorbs the difference. An
+unrotated cell passes the search only when no rotated pair is in it, which
+keeps the cell order.
+
+The first beat of an unrotated cell is presented on the output 31 clocks
+after the cell is accepted, when the unit is otherwise idle. The first beat
+of a rotated cell is presented 45 clocks after the first cell of its block
+is accepted, with the second cell following 4 clocks after the first.
 
 9 Accuracy
 ==========
@@ -568,13 +717,37 @@ With an ideal channel and ``s2`` of one, ``yref`` is the transmitted point
 to within ``1/|H|`` per component, so the equalized-cell bound above applies
 to the transmitted point as well.
 
-10 Rotated Constellations and MISO
-==================================
+For a rotated cell the reference is the exhaustive max-log search over all
+points of the rotated constellation, with the metric
+``CSI_I (zI - Re x)^2 + CSI_Q (zQ - Im x)^2``, where ``zI`` and ``CSI_I``
+belong to the cell and ``zQ`` and ``CSI_Q`` to its partner (zero for a cut
+cell). The figures for rotated cells are listed in the table below. A bit
+counts for the sign only where ``|Lref|`` exceeds 1 nat, because ``w`` has a
+resolution of ``2^-14`` and a component far outside the constellation can
+move the metric by up to about 0.6 nat through that rounding alone.
 
-Rotated constellations and modified-Alamouti combining are not yet
-implemented. The rotated flag of each segment is carried with the cell to
-the cell FIFO. The Q-delay realignment and the
-16-candidate two-dimensional search will be placed between the cell FIFO and
-the bit-pair demapper, which then takes the I part and its CSI from one cell
-and the Q part and its CSI from the next, and the Alamouti combiner will
-replace the MMSE stage for MISO symbols.
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Quantity
+     - Bound
+   * - LLR sign
+     - Agrees on at least 99.9% of cells (every counted bit of the cell
+       agrees), and on at least 99.9% of the cells in which one component's
+       CSI is below 1% of the other's
+   * - LLR magnitude, both reference winners among the candidates
+     - ``|L - Lref| <= |Lref| / 64 + (CSI_I + CSI_Q) / 64 + 1/8`` nat, where
+       the winners are the best points with the bit at 0 and at 1
+   * - LLR magnitude, a winner outside the candidates
+     - Not bounded. The counter hypothesis then comes from a subset or from
+       the largest candidate metric, so only the sign is specified
+   * - ``tuser.csi``
+     - As for unrotated cells, against the smaller of the two CSI values
+
+10 MISO
+=======
+
+Modified-Alamouti combining is not yet implemented. MISO symbols pass the
+MMSE stage as SISO with ``H1``, and the Alamouti combiner will replace the
+MMSE stage for MISO symbols.

@@ -5,12 +5,15 @@
 EQ_DEMAP_DIR     := dv/eq_demap
 EQ_DEMAP_BUILD   := $(BUILD)/eq_demap
 EQ_DEMAP_CASES   := sweep adaptive defaults markers ideal rate reset stall walk fade bulk extreme frame_1k \
-                    random1 random2 random3 random4 random5 random6
+                    random1 random2 random3 random4 random5 random6 \
+                    rot_qpsk rot_16qam rot_64qam rot_256qam rot_fade rot_marker rot_rate \
+                    rot_random rot_reset
 EQ_DEMAP_RTL     := rtl/common/zb_pkg.sv rtl/common/zb_fifo.sv \
                     rtl/common/zb_recip.sv rtl/eq_demap/zb_eq_pkg.sv \
                     rtl/eq_demap/zb_eq_seg_walk.sv rtl/eq_demap/zb_eq_derot.sv \
                     rtl/eq_demap/zb_eq_mmse.sv rtl/eq_demap/zb_eq_err_power.sv \
                     rtl/eq_demap/zb_eq_demapper.sv rtl/eq_demap/zb_eq_reserve_fifo.sv \
+                    rtl/eq_demap/zb_eq_qdelay.sv rtl/eq_demap/zb_eq_rot_search.sv \
                     rtl/eq_demap/zb_eq_demap.sv
 EQ_DEMAP_VFLAGS  := --binary --timing --assert -Wall --top-module tb_eq_demap \
                     --x-initial unique --x-assign unique --timescale 1ns/1ps -O2 -CFLAGS -O2 \

@@ -24,6 +24,7 @@ Y_SCALE = 4096.0
 CSI_SCALE = 16.0
 POWER_SCALE = 65536.0
 LATENCY_MAX = 31
+LATENCY_ROT_MAX = 45
 CSI_MAX = (2 ** 26 - 1) / 1024.0
 Y_MAX = 32767 / Y_SCALE
 POWER_MAX = 2 ** 32 - 1
@@ -55,7 +56,22 @@ def points(cons):
     return result
 
 
+# rotation angles in degrees, and the 16-bit constants the datapath holds
+ANGLE = {QPSK: 29.0, QAM16: 16.8, QAM64: 8.6, QAM256: 3.6}
+LLR_FLOOR = 1.0
+FADE_RATIO = 0.01
+
+
+def rotated_points(cons):
+    rot = np.exp(1j * np.radians(ANGLE[cons]))
+    return [(p * rot, bits) for p, bits in points(cons)]
+
+
 POINTS = {c: points(c) for c in DIM_BITS}
+ROT_ARRAYS = {
+    c: (np.array([p for p, _ in rotated_points(c)]), np.array([b for _, b in rotated_points(c)]))
+    for c in ANGLE
+}
 POINT_ARRAYS = {
     c: (np.array([p for p, _ in POINTS[c]]), np.array([b for _, b in POINTS[c]]))
     for c in DIM_BITS
@@ -72,6 +88,68 @@ def maxlog(z, csi, cons):
         d1 = dist[labels[:, n] == 1].min()
         llrs.append(csi * (d1 - d0))
     return llrs
+
+
+def maxlog_rotated(z_i, z_q, csi_i, csi_q, cons):
+    """Exhaustive max-log over the rotated points, one CSI per component."""
+    values, labels = ROT_ARRAYS[cons]
+    dist = csi_i * (z_i - values.real) ** 2 + csi_q * (z_q - values.imag) ** 2
+    llrs = []
+    winners = []
+    for n in range(labels.shape[1]):
+        zero = np.where(labels[:, n] == 0)[0]
+        one = np.where(labels[:, n] == 1)[0]
+        i0 = zero[np.argmin(dist[zero])]
+        i1 = one[np.argmin(dist[one])]
+        llrs.append(dist[i1] - dist[i0])
+        winners.append((i0, i1))
+    return llrs, winners
+
+
+def candidate_set(z_i, z_q, csi_i, csi_q, cons):
+    """Candidates certain under the rounding of the datapath: the intersection of
+    the sets for a level estimate moved by 2^-8 either way and, where the two
+    CSI values are within 2^-8 of each other, for either dominant component."""
+    sets = []
+    close = abs(csi_i - csi_q) <= 2.0 ** -8 * max(csi_i, csi_q)
+    for dominant_i in ((True, False) if close else (csi_i >= csi_q,)):
+        for nudge in (-2.0 ** -8, 0.0, 2.0 ** -8):
+            sets.append(candidate_set_one(z_i, z_q, dominant_i, nudge, cons))
+    return set.intersection(*sets)
+
+
+def candidate_set_one(z_i, z_q, dominant_i, nudge, cons):
+    """Indices into ROT_ARRAYS of the 16 candidates, in floating point."""
+    k = DIM_BITS[cons]
+    top = 2 ** k - 1
+    scale = math.sqrt(ENERGY[cons])
+    u_i, u_q = z_i * scale, z_q * scale
+    theta = math.radians(ANGLE[cons])
+    levels = list(range(-top, top + 1, 2))
+    chosen = set()
+    if cons in (QPSK, QAM16):
+        pairs = [(a, b) for a in levels for b in levels]
+    else:
+        pairs = []
+        for other in levels:
+            if dominant_i:
+                t = u_i / math.cos(theta) + other * math.tan(theta) + nudge
+            else:
+                t = u_q / math.cos(theta) - other * math.tan(theta) + nudge
+            if cons == QAM64:
+                low = 2 * math.floor((t - 1) / 2) + 1
+                low = max(-top, min(top - 2, low))
+                owns = [low, low + 2]
+            else:
+                owns = [max(-top, min(top, 2 * math.floor(t / 2) + 1))]
+            for own in owns:
+                pairs.append((own, other) if dominant_i else (other, own))
+    index = {(int(round((p / np.exp(1j * theta)).real * scale)),
+              int(round((p / np.exp(1j * theta)).imag * scale))): n
+             for n, p in enumerate(ROT_ARRAYS[cons][0])}
+    for a, b in pairs:
+        chosen.add(index[(a, b)])
+    return chosen
 
 
 def hard_point(z, cons):
@@ -95,6 +173,7 @@ class Cfg:
         self.min_rate = 0.0
         self.noise_change = None  # (line, value)
         self.min_agree = 0.999
+        self.min_faded = 0
 
     def write(self, path):
         lines = [
@@ -111,6 +190,8 @@ class Cfg:
                 lines.append(f"seg {bank} {i} {start} {cons} {rot} {fec}")
         lines.append(f"min_rate {self.min_rate}")
         lines.append(f"min_agree {self.min_agree}")
+        if self.min_faded:
+            lines.append(f"min_faded {self.min_faded}")
         if self.noise_change:
             lines.append(f"noise_change {self.noise_change[0]} {self.noise_change[1]}")
         lines.append("end 0")
@@ -174,7 +255,7 @@ class Source:
 
     def symbol(self, n, cons_of, sym, frame, slot, cell_base, h_scale, snr_db,
                bank=0, bank_valid=1, cut=None, fade_min=0.3, gap_max=3,
-               h_fixed=None):
+               h_fixed=None, x_of=None, h_of=None):
         """Append one symbol of n cells; cut ends it early without eos."""
         rng = self.rng
         phase = int(rng.integers(0, 65536))
@@ -184,13 +265,17 @@ class Source:
         for i in range(count):
             index = cell_base + i
             cons = cons_of(index)
-            if cons in DIM_BITS:
+            if x_of is not None:
+                x = x_of(index)
+            elif cons in DIM_BITS:
                 vals, _ = POINT_ARRAYS[cons]
                 x = vals[rng.integers(0, len(vals))]
             else:
                 vals, _ = POINT_ARRAYS[QAM64]
                 x = vals[rng.integers(0, len(vals))]
-            if h_fixed is not None:
+            if h_of is not None:
+                h = h_of(index) * h_scale
+            elif h_fixed is not None:
                 h = h_fixed
             else:
                 h = (rng.normal() + 1j * rng.normal()) / math.sqrt(2)
@@ -215,6 +300,19 @@ class Source:
             gap=0, reset=0))
 
 
+def rotated_cells(rng, cons, start, count, fec):
+    """Transmitted cells of a rotated segment, with the cyclic Q-delay per block."""
+    values, _ = ROT_ARRAYS[cons]
+    z = values[rng.integers(0, len(values), size=count)]
+    x = {}
+    for first in range(0, count, fec):
+        size = min(fec, count - first)
+        for n in range(size):
+            previous = first + (n - 1) % size
+            x[start + first + n] = complex(z[first + n].real, z[previous].imag)
+    return x
+
+
 def segment_lookup(cfg, bank):
     table = [s for s in cfg.seg[bank][:cfg.n_seg[bank]]]
 
@@ -227,6 +325,19 @@ def segment_lookup(cfg, bank):
             return CELL
         return CELL if chosen > CELL else chosen
     return cons_of
+
+
+def segment_entry(cfg, bank, index):
+    """Entry of the walk for a cell index, and whether the cell ends it."""
+    table = cfg.seg[bank][:min(cfg.n_seg[bank], 16)]
+    chosen = None
+    for n, entry in enumerate(table):
+        if entry[0] <= index:
+            chosen = n
+    if chosen is None:
+        return None, False
+    last = chosen + 1 < len(table) and index + 1 >= table[chosen + 1][0]
+    return chosen, last
 
 
 def random_case(cfg, src):
@@ -281,6 +392,9 @@ def gen_case(name, outdir):
              "ideal": 15, "rate": 16, "reset": 17, "stall": 18, "walk": 19, "fade": 20,
              "bulk": 21, "extreme": 22, "frame_1k": 23}
     seeds.update({f"random{n}": 30 + n for n in range(1, 7)})
+    seeds.update({"rot_qpsk": 41, "rot_16qam": 42, "rot_64qam": 43, "rot_256qam": 44,
+                  "rot_fade": 45, "rot_marker": 46, "rot_rate": 47, "rot_random": 48,
+                  "rot_reset": 49})
     src = Source(seeds[name])
     cfg.seed = seeds[name]
     h_scale = 4096.0
@@ -464,6 +578,117 @@ def gen_case(name, outdir):
         cfg.hold_noise = 0
         cfg.noise_var = 0
         cfg.ready_pct = 90
+    elif name.startswith("rot_") and name[4:] in ("qpsk", "16qam", "64qam", "256qam"):
+        # one rotated segment after an unrotated one, blocks across symbols
+        cons = {"qpsk": QPSK, "16qam": QAM16, "64qam": QAM64, "256qam": QAM256}[name[4:]]
+        snr = {QPSK: 8.0, QAM16: 14.0, QAM64: 20.0, QAM256: 26.0}[cons]
+        fec = {QPSK: 70, QAM16: 150, QAM64: 333, QAM256: 97}[cons]
+        cfg.n_seg[0] = 2
+        cfg.seg[0] = [(0, QAM16, 0, 0), (40, cons, 1, fec)]
+        x = rotated_cells(src.rng, cons, 40, 5 * 300 - 40, fec)
+        cons_of = segment_lookup(cfg, 0)
+        sigma2 = 0.0
+        for sym in range(5):
+            sigma2 = src.symbol(300, cons_of, sym, 0, SLOT_DATA, sym * 300, h_scale, snr,
+                                x_of=lambda i: x.get(i, POINT_ARRAYS[QAM16][0][i % 16]))
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(sigma2))
+        cfg.ready_pct = 60
+    elif name == "rot_fade":
+        # every fifth cell in a deep fade, so one component of two pairs is nearly erased
+        cfg.n_seg[0] = 3
+        cfg.seg[0] = [(0, QAM16, 1, 60), (600, QAM64, 1, 120), (1200, QAM256, 1, 200)]
+        x = {}
+        x.update(rotated_cells(src.rng, QAM16, 0, 600, 60))
+        x.update(rotated_cells(src.rng, QAM64, 600, 600, 120))
+        x.update(rotated_cells(src.rng, QAM256, 1200, 600, 200))
+        rng = src.rng
+
+        def fade(index):
+            h = (rng.normal() + 1j * rng.normal()) / math.sqrt(2)
+            h = h / abs(h) * max(abs(h), 0.5)
+            return h * (0.003 if index % 5 == 2 else 1.0)
+        cons_of = segment_lookup(cfg, 0)
+        sigma2 = 0.0
+        for sym in range(6):
+            sigma2 = src.symbol(300, cons_of, sym, 0, SLOT_DATA, sym * 300, h_scale, 30.0,
+                                x_of=x.get, h_of=fade)
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(sigma2))
+        cfg.ready_pct = 70
+        cfg.min_faded = 500
+    elif name == "rot_marker":
+        # markers inside open blocks, in and between symbols, and a frame change
+        cfg.n_seg[0] = 2
+        cfg.seg[0] = [(0, QAM64, 1, 500), (700, QPSK, 1, 3)]
+        x = {}
+        x.update(rotated_cells(src.rng, QAM64, 0, 700, 500))
+        x.update(rotated_cells(src.rng, QPSK, 700, 300, 3))
+        cons_of = segment_lookup(cfg, 0)
+        src.symbol(200, cons_of, 0, 4, SLOT_DATA, 0, h_scale, 24.0, x_of=x.get)
+        src.symbol(200, cons_of, 1, 4, SLOT_DATA, 200, h_scale, 24.0, x_of=x.get, cut=77)
+        src.marker(MARK_DROP, 0, 0)
+        src.symbol(200, cons_of, 0, 5, SLOT_DATA, 0, h_scale, 24.0, x_of=x.get)
+        src.marker(MARK_EOF, 0, 0)
+        src.symbol(200, cons_of, 0, 6, SLOT_DATA, 600, h_scale, 24.0, x_of=x.get)
+        src.symbol(100, cons_of, 0, 7, SLOT_DATA, 0, h_scale, 24.0, x_of=x.get)
+        src.symbol(200, cons_of, 1, 7, SLOT_DATA, 701, h_scale, 24.0, x_of=x.get, cut=4)
+        src.marker(MARK_EOF, 0, 0)
+        cfg.hold_noise = 0
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.4))
+        cfg.ready_pct = 40
+    elif name == "rot_rate":
+        # sink always ready and cells back to back, rotated 256QAM
+        cfg.n_seg[0] = 1
+        cfg.seg[0] = [(0, QAM256, 1, 240)]
+        x = rotated_cells(src.rng, QAM256, 0, 2000, 240)
+        cons_of = segment_lookup(cfg, 0)
+        for sym in range(2):
+            src.symbol(1000, cons_of, sym, 0, SLOT_DATA, sym * 1000, h_scale, 28.0,
+                       gap_max=0, x_of=x.get)
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.8))
+        cfg.ready_pct = 100
+        cfg.min_rate = 0.25
+    elif name == "rot_reset":
+        # reset in mid-traffic with a block open across the symbol boundary
+        cfg.n_seg[0] = 1
+        cfg.seg[0] = [(0, QAM64, 1, 150)]
+        x = rotated_cells(src.rng, QAM64, 0, 400, 150)
+        cons_of = segment_lookup(cfg, 0)
+        src.symbol(200, cons_of, 0, 2, SLOT_DATA, 0, h_scale, 25.0, x_of=x.get)
+        src.symbol(200, cons_of, 1, 2, SLOT_DATA, 200, h_scale, 25.0, x_of=x.get)
+        first = len(src.cells)
+        src.symbol(200, cons_of, 0, 3, SLOT_DATA, 0, h_scale, 25.0, x_of=x.get)
+        src.symbol(200, cons_of, 1, 3, SLOT_DATA, 200, h_scale, 25.0, x_of=x.get)
+        src.marker(MARK_EOF, 0, 0)
+        src.cells[first]["reset"] = 1
+        src.cells[230]["reset"] = 2
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.5))
+        cfg.ready_pct = 50
+    elif name == "rot_random":
+        # every rotated constellation, short blocks, segment ends and random backpressure
+        cfg.n_seg[0] = 6
+        cfg.seg[0] = [(0, QPSK, 1, 7), (100, QAM16, 1, 1), (130, QAM64, 1, 45),
+                      (400, QAM256, 1, 64), (700, QAM64, 0, 0), (760, QAM256, 1, 33)]
+        x = {}
+        bounds = [0, 100, 130, 400, 700, 760, 1200]
+        for (start, cons, rot, fec), end in zip(cfg.seg[0], bounds[1:]):
+            if rot:
+                x.update(rotated_cells(src.rng, cons, start, end - start, fec))
+            else:
+                values = POINT_ARRAYS[cons][0]
+                x.update({i: values[src.rng.integers(0, len(values))]
+                          for i in range(start, end)})
+        cons_of = segment_lookup(cfg, 0)
+        sigma2 = 0.0
+        for sym in range(4):
+            sigma2 = src.symbol(300, cons_of, sym, 0, SLOT_DATA, sym * 300, h_scale, 22.0,
+                                x_of=x.get, fade_min=0.02)
+        cfg.hold_noise = 0
+        cfg.noise_var = int(round(sigma2))
+        cfg.ready_pct = 35
     elif name.startswith("random"):
         random_case(cfg, src)
     else:
@@ -491,6 +716,39 @@ def expected(cfg, cells, first_line=0):
         return {"err": 0.0, "sig": 0.0, "noise": 0.0, "cells": 0}
 
     acc = new_acc()
+    block = []
+    block_open = False
+    block_pos = 0
+    previous = None
+
+    def emit_block(complete, hold_last=False):
+        for n, cell in enumerate(block):
+            if hold_last and n + 1 == len(block):
+                break
+            if n + 1 < len(block):
+                partner = block[n + 1]
+            elif complete:
+                partner = block[0]
+            else:
+                partner = None
+            z_i = cell["z"].real
+            csi_i = cell["csi"]
+            z_q = partner["z"].imag if partner else 0.0
+            csi_q = partner["csi"] if partner else 0.0
+            cons = cell["cons"]
+            llrs, winners = maxlog_rotated(z_i, z_q, csi_i, csi_q, cons)
+            info = dict(cons=cons, y=cell["y"], z=complex(z_i, z_q), csi=min(csi_i, csi_q),
+                        csi_i=csi_i, csi_q=csi_q, h=min(cell["h"], partner["h"] if partner
+                                                         else 0.0),
+                        tags=cell["tags"], rot=1, erased=int(partner is None),
+                        winners=winners,
+                        cands=candidate_set(z_i, z_q, csi_i, csi_q, cons))
+            k = DIM_BITS[cons]
+            for p in range(k):
+                beats.append(dict(kind="llr", pair=p, last=int(cell["eos"] and p == k - 1),
+                                  llr_i=llrs[2 * p], llr_q=llrs[2 * p + 1],
+                                  bits=(2 * p, 2 * p + 1), **info))
+        block.clear()
 
     def close(tags):
         nonlocal s2, measured, acc
@@ -512,6 +770,10 @@ def expected(cfg, cells, first_line=0):
             if cfg.hold_noise or not measured:
                 s2 = float(cfg.noise_var)
         if c["mark"] != MARK_NONE:
+            if block:
+                emit_block(False)
+            block_open = False
+            previous = None
             if open_symbol:
                 beats.append(dict(kind="close", tags=last_tags, pair=0, last=1))
                 close(last_tags)
@@ -524,6 +786,18 @@ def expected(cfg, cells, first_line=0):
         else:
             cons = segment_lookup(cfg, c["bank"])(index)
         form = cfg.cell_form or cons == CELL
+        entry, seg_last = (segment_entry(cfg, c["bank"], index) if c["bank_valid"]
+                           else (None, False))
+        rot_flag, fec = 0, 0
+        if entry is not None:
+            _, _, rot_flag, fec = cfg.seg[c["bank"]][entry]
+        rotated = bool(rot_flag and not form and cons in ANGLE and fec != 0)
+        key = (c["frame"], c["bank"], c["bank_valid"], entry)
+        follows = previous is not None and previous == (key, index - 1)
+        previous = (key, index)
+        block_first = not (block_open and follows)
+        if block and (not rotated or block_first):
+            emit_block(False)
         tags = dict(car=c["car"], sym=c["sym"], frame=c["frame"], slot=c["slot"])
         last_tags = tags
         open_symbol = not c["eos"]
@@ -536,6 +810,17 @@ def expected(cfg, cells, first_line=0):
         z = r / h if a > 0 else 0j
         csi = min(a / s2_eff, CSI_MAX)
         info = dict(cons=cons, y=y, z=z, csi=csi, h=a, tags=tags)
+        if rotated:
+            block_pos = 0 if block_first else block_pos + 1
+            block_last = block_pos == fec - 1 or seg_last
+            block.append(dict(info, eos=c["eos"]))
+            block_open = not block_last
+            if block_last:
+                emit_block(True)
+            if c["eos"]:
+                close(tags)
+            continue
+        block_open = False
         if cons in DIM_BITS:
             xh = hard_point(z, cons)
             y_sat = complex(max(-8.0, min(Y_MAX, y.real)), max(-8.0, min(Y_MAX, y.imag)))
@@ -555,6 +840,9 @@ def expected(cfg, cells, first_line=0):
                                   llr_i=li, llr_q=lq, **info))
         if c["eos"]:
             close(tags)
+    # the pending cell of a block still open at the end waits for its partner
+    if block:
+        emit_block(False, hold_last=True)
     return beats, reports
 
 
@@ -586,6 +874,39 @@ def llr_bound(ref, csi):
     return abs(ref) / 64.0 + csi / 64.0 + 0.125
 
 
+def check_rotated(g, w, where, fail, stats):
+    """Rotated bit pair against the exhaustive search, returns sign agreement."""
+    agree_all = True
+    faded = min(w["csi_i"], w["csi_q"]) < FADE_RATIO * max(w["csi_i"], w["csi_q"])
+    stats["erased"] += w["erased"]
+    for got_v, ref, bit in ((g["llr_i"], w["llr_i"], w["bits"][0]),
+                            (g["llr_q"], w["llr_q"], w["bits"][1])):
+        ref_clip = max(-LLR_MAX * LLR_LSB, min(LLR_MAX * LLR_LSB, ref))
+        value = got_v * LLR_LSB
+        bound = abs(ref_clip) / 64.0 + (w["csi_i"] + w["csi_q"]) / 64.0 + 0.125
+        stats["bits"] += 1
+        if abs(ref_clip) <= LLR_FLOOR:
+            continue
+        agree = value * ref_clip > 0
+        agree_all = agree_all and agree
+        if not agree:
+            continue
+        i0, i1 = w["winners"][bit]
+        if i0 in w["cands"] and i1 in w["cands"]:
+            stats["two_sided"] += 1
+            excess = abs(value - ref_clip) / bound
+            stats["worst"] = max(stats["worst"], excess)
+            if excess > 1.0:
+                fail(f"{where}: rotated llr {value:.3f} expected {ref_clip:.3f} "
+                     f"(bound {bound:.3f})")
+        else:
+            stats["outside"] += 1
+    if faded:
+        stats["faded_cells"] += int(w["pair"] == 0)
+        stats["faded_disagree"] += int(not agree_all)
+    return agree_all
+
+
 def check(outdir):
     out = pathlib.Path(outdir)
     cfg = Cfg.read(out / "cfg.txt")
@@ -606,6 +927,8 @@ def check(outdir):
     if len(got) != len(want):
         fail(f"beat count {len(got)}, expected {len(want)}")
 
+    rot_stats = dict(bits=0, two_sided=0, worst=0.0, faded_cells=0, faded_disagree=0,
+                     erased=0, outside=0)
     bits = 0
     bit_agree = 0
     cells_total = 0
@@ -621,7 +944,8 @@ def check(outdir):
         if g["pair"] != w["pair"] or g["last"] != w["last"] or g["aborted"] != 0:
             fail(f"{where}: pair/last/aborted {g['pair']}/{g['last']}/{g['aborted']}"
                  f" expected {w['pair']}/{w['last']}/0")
-        if g["form"] != int(w["kind"] == "cell") or g["erased"] != int(w["kind"] == "close"):
+        erased = int(w["kind"] == "close" or w.get("erased", 0))
+        if g["form"] != int(w["kind"] == "cell") or g["erased"] != erased:
             fail(f"{where}: form/erased {g['form']}/{g['erased']} for {w['kind']}")
             continue
         if w["kind"] == "close":
@@ -653,6 +977,12 @@ def check(outdir):
                 cells_total += 1
                 cells_agree += int(cell_ok)
             cell_ok = True
+        if w.get("rot"):
+            agree = check_rotated(g, w, where, fail, rot_stats)
+            cell_ok = agree and cell_ok
+            bits += 2
+            bit_agree += 2 * int(agree)
+            continue
         scale = math.sqrt(ENERGY[w["cons"]])
         in_range = max(abs(w["z"].real), abs(w["z"].imag)) * scale < 127.0
         checked_bound = in_range and math.sqrt(w["h"]) >= 256.0
@@ -695,6 +1025,17 @@ def check(outdir):
         if abs(g["sig"] - sig_ref) > 2.0 ** -9 * sig_ref + w["cells"]:
             fail(f"{where}: sig {g['sig']} expected {sig_ref:.0f}")
 
+    if rot_stats["bits"]:
+        print(f"{out.name}: rotated {rot_stats['bits']} bits, "
+              f"{rot_stats['two_sided']} within the two-sided bound "
+              f"(worst {rot_stats['worst']:.3f}), {rot_stats['outside']} with a winner "
+              f"outside the candidates, {rot_stats['faded_cells']} cells with one "
+              f"component faded, of which {rot_stats['faded_disagree']} disagree, "
+              f"{rot_stats['erased']} erased beats")
+    if rot_stats["faded_cells"] and rot_stats["faded_disagree"] > 0.001 * rot_stats["faded_cells"]:
+        fail(f"faded cells disagree {rot_stats['faded_disagree']} of {rot_stats['faded_cells']}")
+    if cfg.min_faded and rot_stats["faded_cells"] < cfg.min_faded:
+        fail(f"only {rot_stats['faded_cells']} faded cells, expected {cfg.min_faded}")
     agreement = cells_agree / cells_total if cells_total else 1.0
     print(f"{out.name}: {len(got)} beats, {len(got_reports)} reports, "
           f"{bits} soft bits, sign agreement {100.0 * agreement:.3f}% of "
@@ -716,8 +1057,9 @@ def check(outdir):
             rate = int(intervals) / max(1, int(clocks))
     if latency is None:
         fail("no statistics line")
-    elif not starts and latency > LATENCY_MAX:
-        fail(f"first beat {latency} clocks after the first cell, above {LATENCY_MAX}")
+    elif not starts and want and latency > (LATENCY_ROT_MAX if want[0].get("rot")
+                                             else LATENCY_MAX):
+        fail(f"first beat {latency} clocks after the first cell, above the limit")
     if cfg.min_rate > 0:
         if rate is None or rate < cfg.min_rate:
             fail(f"input rate {rate} cells per clock below {cfg.min_rate}")

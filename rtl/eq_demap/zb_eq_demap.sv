@@ -45,6 +45,17 @@ module zb_eq_demap
   zb_const_e                    seg_cons;
   logic                         seg_form;
   logic                         seg_rotated;
+  logic        [    BlockW-1:0] seg_fec_cells;
+  logic                         seg_last;
+  logic                         seg_follows;
+
+  // FEC blocks of rotated segments
+  logic                         rotated;
+  logic                         block_open_q;
+  logic        [    BlockW-1:0] block_pos_q;
+  logic        [    BlockW-1:0] block_pos;
+  logic                         block_first;
+  logic                         block_last;
   zb_eq_tag_t                   tag;
   logic                         cell_slot_free;
 
@@ -83,10 +94,21 @@ module zb_eq_demap
   logic                         noise_done;
   logic                         quiet;
 
-  // cell FIFO and demapper
+  // cell FIFO, Q-delay, rotated search and demapper
   logic                         head_valid;
   zb_eq_cell_t                  head;
   logic                         head_pop;
+  logic                         pair_valid;
+  zb_eq_pair_t                  pair;
+  logic                         pair_take;
+  logic                         search_take;
+  logic                         search_valid;
+  zb_eq_dem_t                   search_out;
+  logic                         search_empty;
+  logic                         bypass;
+  logic                         dem_valid;
+  zb_eq_dem_t                   dem_cell;
+  logic                         dem_pop;
   logic                         beat_slot_free;
   logic                         beat_slot_take;
   logic                         beat_valid;
@@ -106,7 +128,10 @@ module zb_eq_demap
       .settled_o   (settled),
       .cons_o      (seg_cons),
       .form_o      (seg_form),
-      .rotated_o   (seg_rotated)
+      .rotated_o   (seg_rotated),
+      .fec_cells_o (seg_fec_cells),
+      .seg_last_o  (seg_last),
+      .follows_o   (seg_follows)
   );
 
   // ===========================================================================
@@ -132,7 +157,7 @@ module zb_eq_demap
   assign marker = cell_i.mark != MARK_NONE;
   assign cell_ready_o = tick && !pending_q && !noise_busy && cell_slot_free && (marker || settled);
   assign accept = cell_valid_i && cell_ready_o;
-  assign enter = accept && (!marker || open_q);
+  assign enter = accept && (!marker || open_q || block_open_q);
   assign closes = accept && (marker ? open_q : cell_i.eos);
   assign quiet = !open_q && !pending_q && !cell_valid_i;
 
@@ -154,23 +179,48 @@ module zb_eq_demap
     end
   end
 
+  // ===========================================================================
+  // FEC blocks
+  // ===========================================================================
+  // Rotation applies to soft-bit cells of QPSK to 256QAM in a segment with a
+  // nonzero block length. A marker also enters while a block is open, so the
+  // Q-delay can release its pending cell, but it gives a closing beat only
+  // when a symbol is open.
+  assign rotated = seg_rotated && !seg_form && rotatable(seg_cons) && (seg_fec_cells != '0);
+  assign block_first = !(block_open_q && seg_follows);
+  assign block_pos = block_first ? '0 : block_pos_q + 1'b1;
+  assign block_last = (block_pos == seg_fec_cells - 1'b1) || seg_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_open_q <= 1'b0;
+      block_pos_q  <= '0;
+    end else if (accept) begin
+      block_open_q <= !marker && rotated && !block_last;
+      block_pos_q  <= block_pos;
+    end
+  end
+
   always_comb begin
-    tag.car       = cell_i.car;
-    tag.sym_idx   = cell_i.desc.sym_idx;
-    tag.frame_idx = cell_i.desc.frame_idx;
-    tag.slot      = cell_i.desc.slot;
-    tag.cons      = seg_cons;
-    tag.form      = seg_form;
-    tag.rotated   = seg_rotated;
-    tag.eos       = cell_i.eos;
-    tag.close     = 1'b0;
+    tag.car         = cell_i.car;
+    tag.sym_idx     = cell_i.desc.sym_idx;
+    tag.frame_idx   = cell_i.desc.frame_idx;
+    tag.slot        = cell_i.desc.slot;
+    tag.cons        = seg_cons;
+    tag.form        = seg_form;
+    tag.rotated     = rotated;
+    tag.block_first = block_first;
+    tag.block_last  = block_last;
+    tag.eos         = cell_i.eos;
+    tag.close       = 1'b0;
     if (marker) begin
       // closing beat repeats the tags of the last cell
-      tag       = last_tag_q;
-      tag.cons  = CONST_CELL;
-      tag.form  = 1'b1;
-      tag.eos   = 1'b1;
-      tag.close = 1'b1;
+      tag         = last_tag_q;
+      tag.cons    = CONST_CELL;
+      tag.form    = 1'b1;
+      tag.rotated = 1'b0;
+      tag.eos     = open_q;
+      tag.close   = 1'b1;
     end
   end
 
@@ -265,7 +315,7 @@ module zb_eq_demap
       .cfg_noise_var_i(cfg_i.noise_var),
       .quiet_i        (quiet),
       .in_valid_i     (eq_valid),
-      .in_cons_i      (eq_cell.tag.cons),
+      .in_cons_i      (eq_cell.tag.rotated ? CONST_CELL : eq_cell.tag.cons),
       .in_close_i     (eq_cell.tag.eos),
       .in_empty_i     (eq_cell.tag.close),
       .in_sym_idx_i   (eq_cell.tag.sym_idx),
@@ -306,16 +356,57 @@ module zb_eq_demap
   );
 
   // ===========================================================================
+  // Q-delay
+  // ===========================================================================
+  zb_eq_qdelay u_qdelay (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .head_valid_i(head_valid),
+      .head_i      (head),
+      .head_pop_o  (head_pop),
+      .out_valid_o (pair_valid),
+      .out_o       (pair),
+      .out_take_i  (pair_take)
+  );
+
+  // ===========================================================================
+  // Rotated search
+  // ===========================================================================
+  zb_eq_rot_search u_rot_search (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (pair_valid && pair.equalized.tag.rotated),
+      .in_i       (pair),
+      .in_take_o  (search_take),
+      .out_valid_o(search_valid),
+      .out_o      (search_out),
+      .out_pop_i  (dem_pop && !bypass),
+      .empty_o    (search_empty)
+  );
+
+  // Unrotated cells skip the search once it holds nothing, which keeps
+  // cell order without adding latency to unrotated segments.
+  assign bypass = search_empty && pair_valid && !pair.equalized.tag.rotated;
+  assign pair_take = bypass ? dem_pop : search_take;
+  assign dem_valid = bypass || search_valid;
+
+  always_comb begin
+    dem_cell           = '0;
+    dem_cell.equalized = pair.equalized;
+    if (!bypass) begin
+      dem_cell = search_out;
+    end
+  end
+
+  // ===========================================================================
   // Demapper
   // ===========================================================================
-  // The rotated-constellation pairing and its Q-delay go between the cell
-  // FIFO and the demapper, which then takes I and Q from different cells.
   zb_eq_demapper u_demapper (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .cell_valid_i(head_valid),
-      .cell_i      (head),
-      .cell_pop_o  (head_pop),
+      .cell_valid_i(dem_valid),
+      .cell_i      (dem_cell),
+      .cell_pop_o  (dem_pop),
       .slot_free_i (beat_slot_free),
       .slot_take_o (beat_slot_take),
       .beat_valid_o(beat_valid),

@@ -10,7 +10,7 @@ module zb_eq_demapper
     input  logic        rst_ni,
     // cell FIFO head
     input  logic        cell_valid_i,
-    input  zb_eq_cell_t cell_i,
+    input  zb_eq_dem_t  cell_i,
     output logic        cell_pop_o,
     // output FIFO slot reservation
     input  logic        slot_free_i,
@@ -42,6 +42,10 @@ module zb_eq_demapper
   typedef struct packed {
     kind_e                kind;
     logic                 bpsk;
+    logic                 rot;
+    logic                 erased;
+    logic [LlrW-1:0]      rot_llr_re;
+    logic [LlrW-1:0]      rot_llr_im;
     logic [PairW-1:0]     pair;
     logic                 last;
     logic signed [YW-1:0] y_re;
@@ -79,6 +83,7 @@ module zb_eq_demapper
   logic signed [     LlrW-1:0] llr_im;
   logic signed [     LlrW-1:0] llr_re_q;
   logic signed [     LlrW-1:0] llr_im_q;
+  zb_eq_cell_t                 head;
 
   // ===========================================================================
   // Folds of one dimension
@@ -111,17 +116,19 @@ module zb_eq_demapper
   // ===========================================================================
   // Serializer
   // ===========================================================================
+  assign head = cell_i.equalized;
+
   always_comb begin
-    if (cell_i.tag.close) begin
+    if (head.tag.close) begin
       kind = KIND_CLOSE;
-    end else if (cell_i.tag.form) begin
+    end else if (head.tag.form) begin
       kind = KIND_CELL;
     end else begin
       kind = KIND_LLR;
     end
   end
 
-  assign bits = dim_bits(cell_i.tag.cons);
+  assign bits = dim_bits(head.tag.cons);
   assign beats_last = (kind == KIND_LLR) ? PairW'(bits - 1'b1) : '0;
   assign final_beat = (pair_q == beats_last);
   assign issue = cell_valid_i && slot_free_i;
@@ -140,8 +147,8 @@ module zb_eq_demapper
   // ===========================================================================
   // Stage 1: folds
   // ===========================================================================
-  assign dim_re = fold(cell_i.u_re, bits, pair_q);
-  assign dim_im = fold(cell_i.u_im, bits, pair_q);
+  assign dim_re = fold(head.u_re, bits, pair_q);
+  assign dim_im = fold(head.u_im, bits, pair_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,14 +161,18 @@ module zb_eq_demapper
   always_ff @(posedge clk_i) begin
     ctx_q[0] <= '{
         kind: kind,
-        bpsk: cell_i.tag.cons == CONST_BPSK,
+        bpsk: head.tag.cons == CONST_BPSK,
+        rot: cell_i.rot,
+        erased: cell_i.erased,
+        rot_llr_re: cell_i.llr[{pair_q, 1'b0}],
+        rot_llr_im: cell_i.llr[{pair_q, 1'b1}],
         pair: pair_q,
-        last: final_beat && (cell_i.tag.eos || cell_i.tag.close),
-        y_re: cell_i.y_re,
-        y_im: cell_i.y_im,
-        w: cell_i.w,
-        tag: cell_i.tag,
-        csi: cell_i.csi
+        last: final_beat && (head.tag.eos || head.tag.close),
+        y_re: head.y_re,
+        y_im: head.y_im,
+        w: head.w,
+        tag: head.tag,
+        csi: head.csi
     };
     dim_re_q <= dim_re;
     dim_im_q <= dim_im;
@@ -214,8 +225,8 @@ module zb_eq_demapper
   assign llr_im = ctx_q[2].bpsk ? '0 : llr(prod_im_q, negative_im_q[3]);
 
   always_ff @(posedge clk_i) begin
-    llr_re_q <= llr_re;
-    llr_im_q <= llr_im;
+    llr_re_q <= ctx_q[2].rot ? ctx_q[2].rot_llr_re : llr_re;
+    llr_im_q <= ctx_q[2].rot ? ctx_q[2].rot_llr_im : llr_im;
   end
 
   // ===========================================================================
@@ -224,7 +235,7 @@ module zb_eq_demapper
   always_comb begin
     beat_o.user.rsvd      = '0;
     beat_o.user.aborted   = 1'b0;
-    beat_o.user.erased    = (ctx_q[Stages-1].kind == KIND_CLOSE);
+    beat_o.user.erased    = (ctx_q[Stages-1].kind == KIND_CLOSE) || ctx_q[Stages-1].erased;
     beat_o.user.cell_form = (ctx_q[Stages-1].kind == KIND_CELL);
     beat_o.user.pair      = ctx_q[Stages-1].pair;
     beat_o.user.slot      = ctx_q[Stages-1].tag.slot;

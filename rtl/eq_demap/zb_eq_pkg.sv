@@ -49,6 +49,17 @@ package zb_eq_pkg;
   localparam int CellFifoDepth = 8;
   localparam int BeatFifoDepth = 8;
 
+  // rotated constellations
+  localparam int BitsMax = 2 * FoldMax;
+  localparam int Candidates = 16;
+  localparam int CandPerStep = 4;
+  localparam int AngleFracW = 16;  // cos, sin, 1/cos and tan of the angle
+  localparam int RotConstW = 18;
+  localparam int DistW = UW + 1;  // u minus a rotated level, 14 fractional bits
+  localparam int CandMetricW = WW + DW + 1;
+  localparam int BlockW = 16;
+  localparam int SearchFifoDepth = 4;
+
   // ===========================================================================
   // Records
   // ===========================================================================
@@ -57,11 +68,13 @@ package zb_eq_pkg;
     logic [SymW-1:0] sym_idx;
     logic [FrmW-1:0] frame_idx;
     zb_slot_e        slot;
-    zb_const_e       cons;       // decision constellation, CONST_CELL if none
-    logic            form;       // leaves as an equalized cell
+    zb_const_e       cons;         // decision constellation, CONST_CELL if none
+    logic            form;         // leaves as an equalized cell
     logic            rotated;
+    logic            block_first;  // first cell of an FEC block
+    logic            block_last;   // last cell of an FEC block
     logic            eos;
-    logic            close;      // closing beat of a cut symbol, no cell
+    logic            close;        // closing beat of a cut symbol, no cell
   } zb_eq_tag_t;
 
   typedef struct packed {
@@ -73,6 +86,22 @@ package zb_eq_pkg;
     logic [WW-1:0]        w;
     logic [CsiW-1:0]      csi;
   } zb_eq_cell_t;
+
+  // I part of one cell with the Q part of the next
+  typedef struct packed {
+    zb_eq_cell_t     equalized;
+    logic [WW-1:0]   w_q;
+    logic [CsiW-1:0] csi_q;
+    logic            erased;
+  } zb_eq_pair_t;
+
+  // demapper input, LLRs precomputed for rotated cells
+  typedef struct packed {
+    zb_eq_cell_t                  equalized;
+    logic                         rot;
+    logic                         erased;
+    logic [BitsMax-1:0][LlrW-1:0] llr;
+  } zb_eq_dem_t;
 
   typedef struct packed {
     zb_out_data_t data;
@@ -125,6 +154,30 @@ package zb_eq_pkg;
       CONST_256QAM: return LevelStepW'(5026);
       default:      return LevelStepW'(65536);
     endcase
+  endfunction
+
+  // ===========================================================================
+  // Rotation constants
+  // ===========================================================================
+  typedef struct packed {
+    logic [RotConstW-1:0] cos_a;
+    logic [RotConstW-1:0] sin_a;
+    logic [RotConstW-1:0] sec_a;
+    logic [RotConstW-1:0] tan_a;
+  } zb_rot_const_t;
+
+  function automatic zb_rot_const_t rot_const(zb_const_e cons);
+    case (cons)
+      CONST_QPSK:   return '{cos_a: 57319, sin_a: 31772, sec_a: 74931, tan_a: 36327};
+      CONST_16QAM:  return '{cos_a: 62739, sin_a: 18942, sec_a: 68458, tan_a: 19786};
+      CONST_64QAM:  return '{cos_a: 64799, sin_a: 9800, sec_a: 66281, tan_a: 9911};
+      CONST_256QAM: return '{cos_a: 65407, sin_a: 4115, sec_a: 65666, tan_a: 4123};
+      default:      return '{cos_a: 65536, sin_a: 0, sec_a: 65536, tan_a: 0};
+    endcase
+  endfunction
+
+  function automatic logic rotatable(zb_const_e cons);
+    return cons inside {CONST_QPSK, CONST_16QAM, CONST_64QAM, CONST_256QAM};
   endfunction
 
 endpackage

@@ -5,21 +5,25 @@
 module zb_eq_seg_walk
   import zb_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
     // Only the segment fields of the configuration and the descriptor are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  zb_cfg_t       cfg_i,
+    input  zb_cfg_t              cfg_i,
     // presented cell and its acceptance
-    input  logic          cell_valid_i,
-    input  zb_cell_beat_t cell_i,
+    input  logic                 cell_valid_i,
+    input  zb_cell_beat_t        cell_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          accept_i,
+    input  logic                 accept_i,
     // segment of the presented cell
-    output logic          settled_o,
-    output zb_const_e     cons_o,
-    output logic          form_o,
-    output logic          rotated_o
+    output logic                 settled_o,
+    output zb_const_e            cons_o,
+    output logic                 form_o,
+    output logic                 rotated_o,
+    // FEC block context of the presented cell
+    output logic          [15:0] fec_cells_o,
+    output logic                 seg_last_o,
+    output logic                 follows_o
 );
 
   `include "zb_assert.svh"
@@ -39,10 +43,11 @@ module zb_eq_seg_walk
   walk_key_t                 key;
   walk_key_t                 key_q;
   logic                      walk_valid_q;
+  logic                      moved_q;
   logic      [  SegIdxW-1:0] seg_q;
   logic      [  SegIdxW-1:0] current;
   logic      [SegCountW-1:0] seg_count;
-  // FEC block length waits for the rotated Q-delay
+  // only the start of the next entry is read
   /* verilator lint_off UNUSEDSIGNAL */
   zb_seg_t                   seg_current;
   zb_seg_t                   seg_next;
@@ -80,6 +85,7 @@ module zb_eq_seg_walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_valid_q <= 1'b0;
+      moved_q      <= 1'b0;
       seg_q        <= '0;
       key_q        <= '0;
       next_index_q <= '0;
@@ -87,10 +93,12 @@ module zb_eq_seg_walk
       walk_valid_q <= 1'b0;
     end else if (advance) begin
       walk_valid_q <= 1'b1;
+      moved_q      <= 1'b1;
       seg_q        <= current + 1'b1;
       key_q        <= key;
     end else if (accept_i) begin
       walk_valid_q <= 1'b1;
+      moved_q      <= 1'b0;
       seg_q        <= current;
       key_q        <= key;
       next_index_q <= index + 1'b1;
@@ -120,6 +128,15 @@ module zb_eq_seg_walk
   assign cons_o    = cons;
   assign form_o    = cfg_i.cell_form || (cons == CONST_CELL);
   assign rotated_o = cell_i.desc.bank_valid && seg_current.rotated && (cons != CONST_CELL);
+
+  // ===========================================================================
+  // FEC block context
+  // ===========================================================================
+  // A block continues only with the next index of the same entry, so a
+  // restart, an entry change or a jump in the index opens a new one.
+  assign fec_cells_o = seg_current.fec_cells;
+  assign seg_last_o  = has_next && ((index + 1'b1) >= seg_next.start);
+  assign follows_o   = walk_valid_q && !restart && !moved_q && (index == next_index_q);
 
   `ZB_ASSERT_NEVER(seg_walk_accept_unsettled, accept_i && advance)
 
