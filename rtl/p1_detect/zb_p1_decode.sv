@@ -91,9 +91,16 @@ module zb_p1_decode
   logic [ActiveW-1:0] prod_active_q;
   logic soft_valid_q;
   logic signed [SoftW-1:0] soft_q;
-  logic [ActiveW-1:0] soft_active_q;
   logic signed [DotW-1:0] dot;
   logic signed [SoftW-1:0] demod;
+  logic field_s1;
+  logic field_s2;
+  logic [$clog2(S1Bits)-1:0] bit_s1;
+  logic [$clog2(S2Bits)-1:0] bit_s2;
+  logic field_s1_q;
+  logic field_s2_q;
+  logic [S1Count-1:0] s1_bit_q;
+  logic [S2Count-1:0] s2_bit_q;
 
   function automatic logic scrambled(input logic [ActiveW-1:0] active);
     return (active < ActiveW'(MssBits)) && mss_i[active];
@@ -111,8 +118,15 @@ module zb_p1_decode
       prod_active_q <= active_q;
     end
     if (prod_valid_q) begin
-      soft_q        <= scrambled(prod_active_q) ? -demod : demod;
-      soft_active_q <= prod_active_q;
+      soft_q     <= scrambled(prod_active_q) ? -demod : demod;
+      field_s1_q <= field_s1;
+      field_s2_q <= field_s2;
+      for (int p = 0; p < S1Count; p++) begin
+        s1_bit_q[p] <= s1_i[p][bit_s1];
+      end
+      for (int p = 0; p < S2Count; p++) begin
+        s2_bit_q[p] <= s2_i[p][bit_s2];
+      end
     end
   end
 
@@ -123,21 +137,19 @@ module zb_p1_decode
   logic signed [AccW-1:0] corr2_q[S2Count];
   logic [AccW-1:0] den1_q;
   logic [AccW-1:0] den2_q;
-  logic field_s1;
-  logic field_s2;
-  logic [$clog2(S1Bits)-1:0] bit_s1;
-  logic [$clog2(S2Bits)-1:0] bit_s2;
   logic signed [AccW-1:0] soft_ext;
   logic [AccW-1:0] soft_abs;
 
-  assign field_s2 = (soft_active_q >= ActiveW'(S2First)) && (soft_active_q < ActiveW'(S1Second));
-  assign field_s1 = !field_s2 && (soft_active_q < ActiveW'(MssBits));
-  assign bit_s1 = (soft_active_q >= ActiveW'(S1Second)) ? $bits(
+  // The pattern bits are looked up one stage ahead, beside the soft value,
+  // because the 256-way selects do not fit in the accumulate cycle.
+  assign field_s2 = (prod_active_q >= ActiveW'(S2First)) && (prod_active_q < ActiveW'(S1Second));
+  assign field_s1 = !field_s2 && (prod_active_q < ActiveW'(MssBits));
+  assign bit_s1 = (prod_active_q >= ActiveW'(S1Second)) ? $bits(
       bit_s1
-  )'(soft_active_q - ActiveW'(S1Second)) : $bits(
+  )'(prod_active_q - ActiveW'(S1Second)) : $bits(
       bit_s1
-  )'(soft_active_q);
-  assign bit_s2 = $bits(bit_s2)'(soft_active_q - ActiveW'(S2First));
+  )'(prod_active_q);
+  assign bit_s2 = $bits(bit_s2)'(prod_active_q - ActiveW'(S2First));
   assign soft_ext = AccW'(soft_q);
   assign soft_abs = soft_q[SoftW-1] ? $unsigned(-soft_ext) : $unsigned(soft_ext);
 
@@ -152,15 +164,15 @@ module zb_p1_decode
       den1_q <= '0;
       den2_q <= '0;
     end else if (soft_valid_q) begin
-      if (field_s1) begin
+      if (field_s1_q) begin
         for (int p = 0; p < S1Count; p++) begin
-          corr1_q[p] <= s1_i[p][bit_s1] ? corr1_q[p] - soft_ext : corr1_q[p] + soft_ext;
+          corr1_q[p] <= s1_bit_q[p] ? corr1_q[p] - soft_ext : corr1_q[p] + soft_ext;
         end
         den1_q <= den1_q + soft_abs;
       end
-      if (field_s2) begin
+      if (field_s2_q) begin
         for (int p = 0; p < S2Count; p++) begin
-          corr2_q[p] <= s2_i[p][bit_s2] ? corr2_q[p] - soft_ext : corr2_q[p] + soft_ext;
+          corr2_q[p] <= s2_bit_q[p] ? corr2_q[p] - soft_ext : corr2_q[p] + soft_ext;
         end
         den2_q <= den2_q + soft_abs;
       end
