@@ -460,7 +460,7 @@ carrier walk (one read per word of the own slot). The carrier walk sustains
 one data cell per four clocks.
 
 A symbol starts in the reader six clocks after its start rule holds, once
-the reciprocal is ready. Time interpolation delivers a grid value 19 clocks
+the reciprocal is ready. Time interpolation delivers a grid value 20 clocks
 after its read is granted, and the frequency interpolator delivers a cell six
 clocks after its four tap cycles begin. The last cell of a symbol is held
 until the carrier walk ends, so that it can carry ``eos``. The first cell of

@@ -31,7 +31,7 @@ module zb_ce_time_interp
   localparam int CordicIter = 14;
   localparam int CordicLat = CordicIter + 2;
   localparam int StoreReadStage = CordicLat + 1;
-  localparam int CombineStage = CordicLat + 2;
+  localparam int CombineStage = CordicLat + 3;
   localparam int Stages = CombineStage + 2;
   localparam int GridDepth = 32;
   localparam int GridCountW = $clog2(GridDepth + 1);
@@ -157,13 +157,20 @@ module zb_ce_time_interp
   // ===========================================================================
   // LS
   // ===========================================================================
+  logic [StoreWordW-1:0] read_data_q;
   zb_ce_cell_t pilot;
   logic signed [LsW-1:0] ls_re_q;
   logic signed [LsW-1:0] ls_im_q;
   logic signed [HW-1:0] ls_re;
   logic signed [HW-1:0] ls_im;
 
-  assign pilot = band_q[0].half ? rdata_i[StoreWordW-1:CellBits] : rdata_i[CellBits-1:0];
+  // The cell store word is registered ahead of the multiply because the macro
+  // clock-to-output takes most of the cycle.
+  always_ff @(posedge clk_i) begin
+    read_data_q <= rdata_i;
+  end
+
+  assign pilot = band_q[1].half ? read_data_q[StoreWordW-1:CellBits] : read_data_q[CellBits-1:0];
 
   always_ff @(posedge clk_i) begin
     ls_re_q <= LsW'(pilot.re) * $signed({1'b0, sym_i.recip});
@@ -199,10 +206,10 @@ module zb_ce_time_interp
   ) u_derotate (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (band_q[1].valid),
+      .in_valid_i (band_q[2].valid),
       .in_re_i    (ls_re),
       .in_im_i    (ls_im),
-      .in_phase_i (PhaseW'(0) - band_q[1].phase),
+      .in_phase_i (PhaseW'(0) - band_q[2].phase),
       .out_valid_o(rot_valid),
       .out_re_o   (rotated.re),
       .out_im_o   (rotated.im)
@@ -216,6 +223,7 @@ module zb_ce_time_interp
   band_t mix_band;
   band_t out_band;
   // verilator lint_on UNUSEDSIGNAL
+  zb_ce_pilot_t past_read;
   zb_ce_pilot_t past;
   zb_ce_pilot_t store_wdata;
   zb_ce_h_t result_q;
@@ -234,8 +242,16 @@ module zb_ce_time_interp
       .wr_data_i(store_wdata),
       .rd_en_i  (read_band.valid),
       .rd_addr_i(read_band.store_addr),
-      .rd_data_o(past)
+      .rd_data_o(past_read)
   );
+
+  // The pilot store is read one stage early and its word registered, so that
+  // no arithmetic follows the macro output in the same cycle. Reads stay
+  // clear of pending writes because grid addresses differ within a symbol
+  // and the pipeline drains between symbols.
+  always_ff @(posedge clk_i) begin
+    past <= past_read;
+  end
 
   // ===========================================================================
   // Interpolation

@@ -365,6 +365,12 @@ module zb_ce_writer
   zb_ce_cell_t cur_high_q;
   logic use_low_q;
   logic use_high_q;
+  logic read_valid_q;
+  logic [StoreWordW-1:0] read_data_q;
+  zb_ce_cell_t read_low_q;
+  zb_ce_cell_t read_high_q;
+  logic read_use_low_q;
+  logic read_use_high_q;
   logic prod_valid_q;
   logic signed [ProdW:0] prod_re_q;
   logic signed [ProdW:0] prod_im_q;
@@ -385,8 +391,8 @@ module zb_ce_writer
   assign diff_req_o = rd_pend_q;
   assign diff_slot_o = prev_slot_q;
   assign diff_word_o = rd_word_q;
-  assign prev_low = rdata_i[CellBits-1:0];
-  assign prev_high = rdata_i[StoreWordW-1:CellBits];
+  assign prev_low = read_data_q[CellBits-1:0];
+  assign prev_high = read_data_q[StoreWordW-1:CellBits];
 
   function automatic logic signed [ProdW:0] dot_term(input zb_ce_cell_t a, input zb_ce_cell_t b);
     return (ProdW + 1)'(a.re) * (ProdW + 1)'(b.re) + (ProdW + 1)'(a.im) * (ProdW + 1)'(b.im);
@@ -399,18 +405,41 @@ module zb_ce_writer
   always_comb begin
     term_re = '0;
     term_im = '0;
-    if (use_low_q) begin
-      term_re = term_re + dot_term(cur_low_q, prev_low);
-      term_im = term_im + cross_term(cur_low_q, prev_low);
+    if (read_use_low_q) begin
+      term_re = term_re + dot_term(read_low_q, prev_low);
+      term_im = term_im + cross_term(read_low_q, prev_low);
     end
-    if (use_high_q) begin
-      term_re = term_re + dot_term(cur_high_q, prev_high);
-      term_im = term_im + cross_term(cur_high_q, prev_high);
+    if (read_use_high_q) begin
+      term_re = term_re + dot_term(read_high_q, prev_high);
+      term_im = term_im + cross_term(read_high_q, prev_high);
     end
   end
 
-  assign diff_busy = rd_pend_q || diff_rvalid_i || prod_valid_q || sym_done_q;
-  assign emit = sym_done_q && !rd_pend_q && !diff_rvalid_i && !prod_valid_q;
+  assign diff_busy = rd_pend_q || diff_rvalid_i || read_valid_q || prod_valid_q || sym_done_q;
+  assign emit = sym_done_q && !rd_pend_q && !diff_rvalid_i && !read_valid_q && !prod_valid_q;
+
+  // The macro clock-to-output leaves no room for the products, so the read
+  // word is registered first. The operands ride along because the next
+  // shared word can replace them before the products are formed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q    <= 1'b0;
+      read_data_q     <= '0;
+      read_low_q      <= '0;
+      read_high_q     <= '0;
+      read_use_low_q  <= 1'b0;
+      read_use_high_q <= 1'b0;
+    end else begin
+      read_valid_q <= diff_rvalid_i;
+      if (diff_rvalid_i) begin
+        read_data_q     <= rdata_i;
+        read_low_q      <= cur_low_q;
+        read_high_q     <= cur_high_q;
+        read_use_low_q  <= use_low_q;
+        read_use_high_q <= use_high_q;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -438,8 +467,8 @@ module zb_ce_writer
         rd_pend_q <= 1'b0;
       end
 
-      prod_valid_q <= diff_rvalid_i;
-      if (diff_rvalid_i) begin
+      prod_valid_q <= read_valid_q;
+      if (read_valid_q) begin
         prod_re_q <= term_re;
         prod_im_q <= term_im;
       end
