@@ -729,6 +729,21 @@ is busy, every write to it gets PSLVERR. The ticks stop while the receiver
 searches, so after a lock loss the bank becomes free when the receiver tracks
 again or when a soft reset is applied.
 
+While no committed bank matches the frame (STATUS.PARAM_NEEDED), every
+descriptor names the shadow bank with bank_valid at 0, so the P2 symbols are
+processed with the P2 pilot amplitude (BANK_BOOST1.P2), the TI weight and
+tables 5 to 9 of the shadow bank. The pilot geometry and the segments of the
+shadow bank are not used, and the default segments of section 9.2 apply. The
+bank index is taken when the descriptor is generated, so a commit made while
+such a symbol is in the datapath leaves it on the bank that has just become
+the committed bank, with the same contents. These symbols do not make the
+shadow bank busy, so software can go on writing it for the commit. A write
+that changes a value read by the P2 symbols takes effect from a symbol that
+is not defined. Software must therefore write the boosts and tables 5 to 9 of
+the shadow bank before the first P1 and keep them unchanged until the commit
+(section 9.5). Without them the P2 cells are scaled by a pilot amplitude of
+zero and are not usable.
+
 The shadow bank registers hold the fields below.
 
 .. list-table::
@@ -1136,8 +1151,8 @@ those of the frame. A frame takes the committed bank when it starts, if it
 matches. While no committed bank matches (STATUS.PARAM_NEEDED), the P2 symbols
 are delivered with the default segments (L1PRE cells of BPSK, then equalized
 cells), data symbols are sequenced without end and not delivered, the P1
-detector searches continuously, and the next T2 P1 of the same mode re-times
-the grid and starts the next frame. PARAM_NEEDED is raised and counted at
+detector searches continuously, and the next T2 P1 of the same mode
+re-anchors the grid and starts the next frame (section 9.3). PARAM_NEEDED is raised and counted at
 every frame start without a match. A commit that matches the current frame
 and is accepted in that state takes effect from the next symbol whose
 descriptor has not been generated, as long as the index of that symbol is at
@@ -1213,12 +1228,7 @@ together with SISO or MISO.
    * - T2, outside the window, with a matching bank
      - As for a new mode.
    * - T2, same mode, in the parameters-needed state
-     - Re-anchor. The frame ends and the symbol grid restarts at the P1
-       end, which the P1 detector knows at its peak decision, with the known
-       guard and carrier offset. No guard search is run, so the first P2
-       symbol is windowed. The FFT collects the symbols after the P1 with
-       the hold of this section until the decode confirms the mode. Lock is
-       kept.
+     - Re-anchor, confirmed by the decode (see below). Lock is kept.
    * - T2, same mode, in a FEF
      - Re-time. The grid restarts from this P1 through the guard search,
        and lock is kept.
@@ -1239,6 +1249,38 @@ together with SISO or MISO.
        predicted (flywheel). After ACQ.MISS_MAX consecutive missing P1s, the
        next one drops lock and returns to SEARCH.
 
+In the parameters-needed state the grid is re-anchored at the peak decision
+of the P1 detector, before the decode, because the decode comes too late for
+the first P2 symbol. Every peak decided in that state ends the frame
+(fft_drop and fft_eof), stops the timer and restarts it at the P1 end given
+with the peak, with the guard and carrier offset of the frame. No guard search
+is run and no integer offset is applied. The first symbol of the new grid is
+P2 symbol 0 when its window start lies more than 4 samples after the last
+sample received at the anchor, and P2 symbol 1 otherwise. The peak is decided
+about 70 samples after the P1 end, so symbol 0 is windowed for guards longer
+than about 75 samples plus WIN_ADVANCE. The new frame starts at once, and
+fft_hold stays high from the anchor until the decode of that P1 resolves it
+as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Decode of the anchoring P1
+     - Outcome
+   * - T2, same mode, supported
+     - Confirmed. The hold is released and the frame goes on.
+   * - T2, new mode, supported
+     - As for a new mode. The anchored frame had no computed symbol, so no
+       end-of-frame marker is sent.
+   * - Below threshold, S1 = 2 to 7, or a mode not supported by the build
+     - Dropped. The collected symbols are discarded (fft_drop), the timer is
+       stopped and the hold is released. The receiver stays in the
+       parameters-needed state with lock kept, searches continuously, and the
+       next peak anchors again. A commit waits for that frame start.
+   * - No result within 5,000 clocks of the anchor
+     - Dropped, as above.
+
 A P1 result that arrives in the same cycle as the decision that its P1 is
 missing is taken as found. A P1 decoded after the deadline, with its end in
 the window and the same mode, confirms the frame and clears the count of
@@ -1254,7 +1296,25 @@ window, and at a soft reset. It is kept through a re-time and a FEF interval.
 Noise and FEF P1s never start acquisition, so they never raise lock.
 LOCK_GAINED and LOCK_LOST follow its edges.
 
-9.5 Frame Controller Signals
+9.5 Host Procedure
+------------------
+
+A cold start runs as follows.
+
+1. With CTRL.RUN at 0, software writes tables 1 to 4, RATIO, NCO_FREQ,
+   L1PRE and the acquisition registers.
+2. It writes the shadow bank with the pilot amplitudes, the TI weight and
+   tables 5 to 9 that the expected signal uses. It does not commit.
+3. It sets CTRL.RUN. The receiver acquires and delivers the P2 symbols of each
+   frame with the default segments, decoded with the values of step 2.
+4. It reads L1 from a complete P2, writes the remaining BANK_* and SEG_*
+   fields of the shadow bank for the signalled mode, and commits. A matching
+   commit takes effect within the current frame (section 9.2).
+5. After the commit the shadow bank is the other bank. To keep P2 usable after
+   a later mode change, software writes step 2 into the new shadow bank as
+   well.
+
+9.6 Frame Controller Signals
 ----------------------------
 
 The frame controller drives window control, the P1 detector, pilot tracking
@@ -1268,8 +1328,9 @@ and the FFT with the signals below. Every pulse lasts one clock.
      - Meaning
    * - search_en
      - The P1 detector may report P1s. High in SEARCH, in the
-       parameters-needed state, in a FEF interval, and from the last symbol of
-       a frame until its P1 is resolved.
+       parameters-needed state, in a FEF interval, while the decode of an
+       anchoring P1 is pending, and from the last symbol of a frame until its
+       P1 is resolved.
    * - frac_en
      - Pilot tracking adds the fractional offset of a P1 peak to the NCO.
        High in SEARCH only, so a P1 found while tracking never changes the
@@ -1277,6 +1338,12 @@ and the FFT with the signals below. Every pulse lasts one clock.
    * - acq_start, acq_p1
      - Window control drops every queued descriptor, starts the guard search
        from the P1 in acq_p1 and answers with one guard result.
+   * - anchor_valid, anchor_end, anchor_fft, anchor_guard
+     - Re-anchor (section 9.3). Sent with timer_stop. Window control restarts
+       the timer at the P1 end anchor_end with the given FFT size and guard,
+       and answers in the next clock with one guard result that is found,
+       carries the guard, grid_start equal to anchor_end and first_sym 0 or 1.
+       The state machine waits for it in GUARD.
    * - timer_stop
      - Window control drops every queued descriptor and stops the symbol timer.
    * - plan_valid, plan_ready, plan
@@ -1299,7 +1366,8 @@ and the FFT with the signals below. Every pulse lasts one clock.
    * - fft_hold
      - The FFT computes no symbol collected after a P1 slot while it is high.
        It rises at the tick of the first slot after a P1 slot and falls when
-       the P1 is resolved or at the decode deadline (section 9.3).
+       the P1 is resolved or at the decode deadline (section 9.3). After a
+       re-anchor it is high from the anchor until the decode resolves it.
    * - fft_drop
      - The FFT discards the symbols it has collected but not computed.
    * - fft_eof
@@ -1334,7 +1402,13 @@ register, table or resource.
        the previous frame, ahead of the P1 itself. A commit accepted later
        applies from the next frame, or at once in the parameters-needed state.
    * - Shadow bank write and its use by the datapath
-     - Refused with PSLVERR while the shadow bank is busy.
+     - Refused with PSLVERR while the shadow bank is busy. A write while P2
+       symbols without a matching bank read the shadow bank is accepted and
+       takes effect from a symbol that is not defined (section 6.6).
+   * - P1 peak and a commit in the parameters-needed state
+     - The peak wins. The frame started at the anchor takes the committed
+       bank if it matches, and otherwise the commit acts as a commit made
+       during the anchored frame.
    * - Soft reset and a presented m_axis beat
      - The beat stays until accepted, then one terminating beat with tlast and
        aborted closes the open symbol (section 3.2).

@@ -89,6 +89,10 @@ reset and keep their contents through it.
      - out
      - signed ``[15:0]``
      - Fractional offset, one-cycle strobe at the peak decision
+   * - ``peak_valid_o``, ``peak_end_o``
+     - out
+     - logic ``[31:0]``
+     - P1 end index ``pk + 1``, one-cycle strobe at the peak decision
    * - ``p1_valid_o``, ``p1_o``
      - out
      - ``zb_p1_res_t``
@@ -204,6 +208,13 @@ fractional offset comes from the angles of the best sample. With
 the NCO word that corrects it is ``frac << 6`` sign-extended. Its range is
 half a P1 carrier on either side. ``frac_valid_o`` pulses with ``frac_o``
 in the clock of the decision.
+
+``peak_valid_o`` pulses in the same clock with ``peak_end_o = pk + 1``, so
+the frame controller can restart the symbol grid before the decode ends.
+The result of that decision carries the same value in ``end_idx``. The
+decision falls 70 samples after the P1 end in the unit test, because the
+search holds the peak for 64 correlator outputs and the correlator output
+lags its input by a few samples.
 
 5 History and Part A
 ====================

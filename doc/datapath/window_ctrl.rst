@@ -80,10 +80,18 @@ value between strobes.
      - in
      - logic
      - Stops acquisition and timer and returns to idle
+   * - ``anchor_valid_i``, ``anchor_end_i``
+     - in
+     - logic ``[31:0]``
+     - Restart of the timer at a P1 end with a known guard (section 6.4)
+   * - ``anchor_fft_i``, ``anchor_guard_i``
+     - in
+     - ``zb_fft_size_e``, ``zb_guard_e``
+     - FFT size and guard of the anchored grid, read with ``anchor_valid_i``
    * - ``guard_valid_o``, ``guard_o``
      - out
      - ``zb_guard_res_t``
-     - Result of the guard search (section 5)
+     - Result of the guard search (section 5) or of an anchor (section 6.4)
    * - ``plan_valid_i``, ``plan_ready_o``, ``plan_i``
      - in, out, in
      - ``zb_sym_desc_t``
@@ -350,6 +358,38 @@ The limit of half a guard keeps the advance clear of echoes that use the
 first part of the guard. ``cfg_i.win_advance`` is read for each window, so
 a change takes effect at the next window command.
 
+6.4 Anchor
+----------
+
+An anchor restarts the timer at a P1 end E given by the frame controller,
+with the FFT size and guard of the frame, and runs no guard search. It
+arrives together with ``timer_stop_i``, which clears the old grid in the
+same cycle. With ``G`` and ``A`` of section 6.2 for the anchored mode and
+``I`` the index of the last TD sample received before the anchor, the first
+symbol is chosen as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Condition, as a signed 32-bit difference
+     - ``first_sym``
+     - First boundary B
+   * - ``E + G - A - I > 4``
+     - 0
+     - E
+   * - otherwise
+     - 1
+     - ``E + N + G``
+
+The margin of 4 samples covers the few clocks between the anchor and the
+first window command. Boundary 0 normally lies in the past, and it is taken
+at the next sample as in section 6.1. In the clock after the anchor the unit
+sends one guard result with ``found = 1``, the given guard,
+``grid_start = E`` and ``first_sym`` from the table, and starts the timer
+from B with the miss length ``N + G``. A stop or an ``acq_start_i`` in that
+clock cancels both.
+
 7 Restart and Stop
 ==================
 
@@ -382,6 +422,13 @@ The unit checks the properties below with concurrent assertions.
      - No slot boundary finds the plan empty
    * - ``fef_len_nonzero``
      - A FEF slot has a length of 1 or more
+   * - ``anchor_with_stop``
+     - An anchor arrives together with ``timer_stop_i``
+   * - ``anchor_and_guard``
+     - An anchor result and a search result never leave in one clock
+   * - ``anchor_lead_bound``
+     - At an anchor, the first window start lies less than one symbol in the
+       past, so one symbol of delay always suffices
    * - ``buf_port_clash``
      - The buffer never sees a write and a read in one clock
    * - ``fifo_overrun``

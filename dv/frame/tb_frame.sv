@@ -31,6 +31,12 @@ module tb_frame;
   logic acq_start;
   zb_p1_res_t acq_p1;
   logic timer_stop;
+  logic peak_valid;
+  logic [SidxW-1:0] peak_end;
+  logic anchor_valid;
+  logic [SidxW-1:0] anchor_end;
+  zb_fft_size_e anchor_fft;
+  zb_guard_e anchor_guard;
   logic guard_valid;
   zb_guard_res_t guard;
   logic plan_valid;
@@ -86,9 +92,15 @@ module tb_frame;
       .frac_en_o     (frac_en),
       .p1_valid_i    (p1_valid),
       .p1_i          (p1),
+      .peak_valid_i  (peak_valid),
+      .peak_end_i    (peak_end),
       .acq_start_o   (acq_start),
       .acq_p1_o      (acq_p1),
       .timer_stop_o  (timer_stop),
+      .anchor_valid_o(anchor_valid),
+      .anchor_end_o  (anchor_end),
+      .anchor_fft_o  (anchor_fft),
+      .anchor_guard_o(anchor_guard),
       .guard_valid_i (guard_valid),
       .guard_i       (guard),
       .plan_valid_o  (plan_valid),
@@ -168,6 +180,15 @@ module tb_frame;
     clocks(4);
   endtask
 
+  task automatic peak_send(input logic [31:0] end_idx);
+    @(negedge clk);
+    peak_valid = 1'b1;
+    peak_end   = end_idx;
+    @(negedge clk);
+    peak_valid = 1'b0;
+    clocks(4);
+  endtask
+
   task automatic guard_send(input bit found, input zb_guard_e gi, input logic [31:0] grid,
                             input int first_sym);
     @(negedge clk);
@@ -189,6 +210,10 @@ module tb_frame;
   int n_drop = 0;
   int n_eof = 0;
   int n_int = 0;
+  int n_anchor = 0;
+  logic [31:0] last_anchor_end;
+  zb_fft_size_e last_anchor_fft;
+  zb_guard_e last_anchor_guard;
   logic signed [7:0] last_int_off;
   zb_p1_res_t last_acq_p1;
   zb_tbl_wr_t tbl_seen[$];
@@ -199,6 +224,12 @@ module tb_frame;
       last_acq_p1 = acq_p1;
     end
     if (timer_stop) n_stop++;
+    if (anchor_valid) begin
+      n_anchor++;
+      last_anchor_end   = anchor_end;
+      last_anchor_fft   = anchor_fft;
+      last_anchor_guard = anchor_guard;
+    end
     if (fft_drop) n_drop++;
     if (fft_eof) n_eof++;
     if (int_valid) begin
@@ -247,6 +278,8 @@ module tb_frame;
   int           m_take_after = -1;
   longint       m_samp;
   int           plan_count = 0;
+  // without a matching bank a descriptor names the shadow bank
+  bit           check_shadow = 1'b0;
 
   function automatic int n_p2_for(zb_fft_size_e size);
     case (size)
@@ -382,7 +415,8 @@ module tb_frame;
         d.frame_idx != e.frame_idx || d.fft_size != e.fft_size || d.guard != e.guard ||
         d.miso != e.miso || d.last != e.last || d.deliver != e.deliver || d.seq != e.seq ||
         d.cell_base != e.cell_base || (e.bank_valid && (d.bank != e.bank || d.dx != e.dx ||
-        d.dy != e.dy || d.ext != e.ext))) begin
+        d.dy != e.dy || d.ext != e.ext)) ||
+        (check_shadow && !e.bank_valid && d.bank != 1'(b_shadow))) begin
       tb_log::errors++;
       $display(
           "%t FAIL [%s] plan %0d: got slot %0d sym %0d frame %0d fft %0d gi %0d last %0d bank %0d/%0d deliver %0d seq %0d cells %0d",
@@ -1442,6 +1476,136 @@ module tb_frame;
     wq.delete();
   endtask
 
+  // ===========================================================================
+  // Anchor in the parameters-needed state
+  // ===========================================================================
+  // The grid restarts at the peak decision, and window control answers
+  // through the guard result. Only the decode then decides whether the frame
+  // goes on, is dropped or restarts acquisition.
+  task automatic anchor_start(input logic [31:0] p1_end, input int first_sym, input bit eof);
+    int stop_before;
+    int drop_before;
+    int eof_before;
+    int acq_before;
+    int int_before;
+    int anchor_before;
+    logic [31:0] status;
+    stop_before   = n_stop;
+    drop_before   = n_drop;
+    eof_before    = n_eof;
+    acq_before    = n_acq;
+    int_before    = n_int;
+    anchor_before = n_anchor;
+    m_on          = 1'b0;
+    peak_send(p1_end);
+    check(n_anchor == anchor_before + 1, "no anchor at the P1 peak");
+    check(last_anchor_end == p1_end && last_anchor_fft == m_fft && last_anchor_guard == m_gi,
+          "anchor end, FFT size or guard");
+    check(n_stop == stop_before + 1 && n_drop == drop_before + 1 && n_acq == acq_before,
+          "anchor stop and drop");
+    check(n_eof == eof_before + int'(eof), "end of frame at the anchor");
+    check(fft_hold, "FFT not held after the anchor");
+    check(search_en, "P1 search disabled while the anchor decode is pending");
+    expect_state(int'(FS_GUARD), "after the anchor");
+    m_samp = longint'(p1_end);
+    model_start(first_sym);
+    guard_send(1'b1, m_gi, p1_end, first_sym);
+    check(n_int == int_before, "integer offset applied again at the anchor");
+    check(fft_hold, "FFT released before the anchor decode");
+    expect_state(int'(FS_TRACK), "after the anchor result");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_LOCK")) != 0, "lock lost at the anchor");
+  endtask
+
+  task automatic test_anchor();
+    logic [31:0] status;
+    logic [31:0] p1_end;
+    int stop_before;
+    int drop_before;
+    int eof_before;
+    int acq_before;
+    int anchor_before;
+    tb_log::section = "anchor";
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
+    clocks(4);
+    m_on = 1'b0;
+    m_frame_next = 0;
+    m_seq = 0;
+    wq.delete();
+    // a committed 8K bank leaves every 2K frame without parameters
+    commit_expect(good_bank(FFT_8K, GI_1_32, 20, 1'b0), 0);
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_RUN"));
+    clocks(4);
+    m_samp = m_samp + 64'd100000;
+    ready_enable = 1'b1;
+    check_shadow = 1'b1;
+    acquire(S2_2K, FFT_2K, GI_1_128, 2);
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) != 0, "2K frame without parameters");
+    ticks(12);
+
+    // a peak of a P1 of the same mode, confirmed by its decode
+    p1_end = 32'(m_samp) + 32'd700;
+    anchor_start(p1_end, 0, 1'b1);
+    ticks(2);
+    acq_before  = n_acq;
+    stop_before = n_stop;
+    p1_send(3'd0, S2_2K, 1'b1, p1_end);
+    check(!fft_hold, "FFT held after the anchor decode");
+    check(n_acq == acq_before && n_stop == stop_before, "confirmed anchor stopped the grid");
+    expect_state(int'(FS_TRACK), "after the confirmed anchor");
+    ticks(10);
+
+    // a decode below threshold drops the anchored frame and stops the grid
+    p1_end = 32'(m_samp) + 32'd300;
+    anchor_start(p1_end, 1, 1'b1);
+    ticks(1);
+    stop_before = n_stop;
+    drop_before = n_drop;
+    eof_before  = n_eof;
+    p1_send(3'd0, S2_2K, 1'b0, p1_end);
+    check(n_stop == stop_before + 1 && n_drop == drop_before + 1 && n_eof == eof_before,
+          "failed anchor decode not dropped");
+    check(!fft_hold, "FFT held after the failed decode");
+    check(search_en, "no P1 search after the failed decode");
+    clocks(20);
+    check(!plan_valid, "plan offered with the grid stopped");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_LOCK")) != 0, "lock lost at the failed decode");
+    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) != 0,
+          "parameters-needed state left at the failed decode");
+
+    // the next peak anchors from the stopped grid, no decode comes
+    p1_end = p1_end + 32'd50000;
+    anchor_start(p1_end, 0, 1'b0);
+    ticks(1);
+    stop_before = n_stop;
+    clocks(DecodeDeadline - 300);
+    check(fft_hold && n_stop == stop_before, "anchor dropped before the decode deadline");
+    clocks(400);
+    check(!fft_hold && n_stop == stop_before + 1, "anchor kept past the decode deadline");
+
+    // a decode of another mode restarts acquisition from that P1
+    p1_end = p1_end + 32'd50000;
+    anchor_start(p1_end, 0, 1'b0);
+    ticks(1);
+    acq_before    = n_acq;
+    eof_before    = n_eof;
+    anchor_before = n_anchor;
+    p1_send(3'd0, S2_8K, 1'b1, p1_end);
+    check(n_acq == acq_before + 1 && n_eof == eof_before, "new mode after an anchor");
+    expect_state(int'(FS_GUARD), "after a new mode at the anchor");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_LOCK")) == 0, "lock kept at a new mode");
+    peak_send(p1_end + 32'd9000);
+    check(n_anchor == anchor_before, "anchor during the guard search");
+
+    check_shadow = 1'b0;
+    host.wr(reg_addr("ZB_REG_CTRL"), 0);
+    clocks(4);
+    wq.delete();
+  endtask
+
   // random frame lengths, P1 offsets, noise P1s and commits on a fixed seed
   task automatic test_random();
     logic [31:0] status;
@@ -1572,6 +1736,8 @@ module tb_frame;
     apb_if.pprot   = '0;
     p1_valid       = 1'b0;
     p1             = '0;
+    peak_valid     = 1'b0;
+    peak_end       = '0;
     guard_valid    = 1'b0;
     guard          = '0;
     tick_valid     = 1'b0;
@@ -1594,6 +1760,7 @@ module tb_frame;
     test_mer();
     test_fsm();
     test_flush_hold();
+    test_anchor();
     test_random();
     test_hard_reset();
 

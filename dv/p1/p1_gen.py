@@ -329,6 +329,8 @@ def check(outdir):
     results = []
     failures = 0
     last_frac = None
+    last_peak = None
+    peak_lags = []
     plateau_file = outdir / "plateau.txt"
     plateau = int(plateau_file.read_text()) if plateau_file.exists() else 0
     for line in (outdir / "results.txt").read_text().splitlines():
@@ -340,8 +342,16 @@ def check(outdir):
                 print(f"result at end index {results[-1][1]} has no matching decision")
                 failures += 1
             last_frac = None
+            # the end given at the peak decision is the end of the result
+            if last_peak is None or last_peak[1] != results[-1][1]:
+                print(f"result at end index {results[-1][1]} follows peak {last_peak}")
+                failures += 1
+            last_peak = None
         elif fields[0] == "FRAC":
             last_frac = int(fields[2])
+        elif fields[0] == "PEAK":
+            last_peak = [int(v) for v in fields[1:]]
+            peak_lags.append(last_peak[2] - last_peak[1])
     latencies = []
     used = set()
     for end, s1_value, s2_value, offset in expect:
@@ -370,6 +380,8 @@ def check(outdir):
         if r[1] not in used and r[7]:
             print(f"unexpected P1 with ok at end index {r[1]}")
             failures += 1
+    if peak_lags:
+        print(f"peak decision {min(peak_lags)} to {max(peak_lags)} samples after the P1 end")
     if latencies:
         print(f"decode latency after the last sample of B: max {max(latencies)} clocks")
     print(f"p1 check: {len(expect)} expected P1, {failures} failures")

@@ -31,6 +31,9 @@ module tb_p1_detect;
   zb_td_t                     td;
   logic                       search_en;
   logic                       frac_valid;
+  logic                       peak_valid;
+  logic          [ SidxW-1:0] peak_end;
+  logic          [ SidxW-1:0] last_td_idx;
   logic signed   [PhaseW-1:0] frac;
   logic                       p1_valid;
   zb_p1_res_t                 p1;
@@ -74,6 +77,8 @@ module tb_p1_detect;
       .search_en_i   (search_en),
       .frac_valid_o  (frac_valid),
       .frac_o        (frac),
+      .peak_valid_o  (peak_valid),
+      .peak_end_o    (peak_end),
       .p1_valid_o    (p1_valid),
       .p1_o          (p1)
   );
@@ -109,6 +114,12 @@ module tb_p1_detect;
     end
     if (rst_n && frac_valid) begin
       $fdisplay(results_fd, "FRAC %0d %0d", cycle(), frac);
+    end
+    if (td_valid) begin
+      last_td_idx <= td.idx;
+    end
+    if (rst_n && peak_valid) begin
+      $fdisplay(results_fd, "PEAK %0d %0d %0d", cycle(), peak_end, last_td_idx);
     end
     if (rst_n && p1_valid) begin
       longint last_b;

@@ -16,23 +16,27 @@ module tb_window_ctrl;
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
-  logic          clk;
-  logic          rst_n;
-  zb_cfg_t       cfg;
-  logic          td_valid;
-  zb_td_t        td;
-  logic          acq_start;
-  zb_p1_res_t    acq_p1;
-  logic          timer_stop;
-  logic          guard_valid;
-  zb_guard_res_t guard;
-  logic          plan_valid;
-  logic          plan_ready;
-  zb_sym_desc_t  plan;
-  logic          tick_valid;
-  zb_tick_t      tick;
-  logic          win_valid;
-  zb_win_cmd_t   win;
+  logic                 clk;
+  logic                 rst_n;
+  zb_cfg_t              cfg;
+  logic                 td_valid;
+  zb_td_t               td;
+  logic                 acq_start;
+  zb_p1_res_t           acq_p1;
+  logic                 timer_stop;
+  logic                 anchor_valid;
+  logic          [31:0] anchor_end;
+  zb_fft_size_e         anchor_fft;
+  zb_guard_e            anchor_guard;
+  logic                 guard_valid;
+  zb_guard_res_t        guard;
+  logic                 plan_valid;
+  logic                 plan_ready;
+  zb_sym_desc_t         plan;
+  logic                 tick_valid;
+  zb_tick_t             tick;
+  logic                 win_valid;
+  zb_win_cmd_t          win;
 
   initial begin
     clk = 1'b0;
@@ -40,23 +44,27 @@ module tb_window_ctrl;
   end
 
   zb_window_ctrl u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .cfg_i        (cfg),
-      .td_valid_i   (td_valid),
-      .td_i         (td),
-      .acq_start_i  (acq_start),
-      .acq_p1_i     (acq_p1),
-      .timer_stop_i (timer_stop),
-      .guard_valid_o(guard_valid),
-      .guard_o      (guard),
-      .plan_valid_i (plan_valid),
-      .plan_ready_o (plan_ready),
-      .plan_i       (plan),
-      .tick_valid_o (tick_valid),
-      .tick_o       (tick),
-      .win_valid_o  (win_valid),
-      .win_o        (win)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .td_valid_i    (td_valid),
+      .td_i          (td),
+      .acq_start_i   (acq_start),
+      .acq_p1_i      (acq_p1),
+      .timer_stop_i  (timer_stop),
+      .anchor_valid_i(anchor_valid),
+      .anchor_end_i  (anchor_end),
+      .anchor_fft_i  (anchor_fft),
+      .anchor_guard_i(anchor_guard),
+      .guard_valid_o (guard_valid),
+      .guard_o       (guard),
+      .plan_valid_i  (plan_valid),
+      .plan_ready_o  (plan_ready),
+      .plan_i        (plan),
+      .tick_valid_o  (tick_valid),
+      .tick_o        (tick),
+      .win_valid_o   (win_valid),
+      .win_o         (win)
   );
 
   // ===========================================================================
@@ -73,6 +81,7 @@ module tb_window_ctrl;
   logic          [31:0] exp_bound;
   logic          [ 7:0] exp_seq;
   logic                 timer_armed;
+  logic                 anchor_take;
   logic                 guard_seen;
   int                   guards_seen;
   zb_guard_res_t        guard_seen_res;
@@ -133,7 +142,8 @@ module tb_window_ctrl;
       if (!timer_armed) begin
         fail("descriptor taken before the timer was armed");
       end
-      if (last_sent != exp_bound) begin
+      // the first slot of an anchored grid can begin before the anchor
+      if (last_sent != exp_bound && !(anchor_take && $signed(last_sent - exp_bound) > 0)) begin
         fail($sformatf("boundary at sample %0d, expected %0d", last_sent, exp_bound));
       end
       t.start = exp_bound;
@@ -147,6 +157,7 @@ module tb_window_ctrl;
         exp_wins.push_back(w);
         exp_seq++;
       end
+      anchor_take = 1'b0;
       exp_bound += slot_len(plan_q[0]);
       void'(plan_q.pop_front());
       plan_taken = 1'b1;
@@ -410,6 +421,113 @@ module tb_window_ctrl;
   endtask
 
   // ===========================================================================
+  // Anchor from a P1 peak
+  // ===========================================================================
+  // The anchor arrives lag samples after the P1 end while the timer runs an
+  // old grid. The first symbol is windowed when its window starts more than
+  // four samples after the last sample seen, otherwise the grid starts one
+  // symbol later.
+  task automatic run_anchor(input int log2n, input zb_guard_e gi, input int lag,
+                            input logic [7:0] advance);
+    zb_fft_size_e size;
+    logic [31:0] p1_end;
+    logic [31:0] first_window;
+    logic [31:0] symbol;
+    int first;
+    zb_sym_desc_t d;
+    int guards_before;
+
+    size = zb_fft_size_e'(log2n - 10);
+    cfg.win_advance = advance;
+    symbol = (32'd1 << log2n) + 32'(guard_len(size, gi));
+
+    p1_end = next_idx + 32'd300;
+    while (last_sent != p1_end + 32'(lag)) begin
+      send_sample(28'(last_sent));
+    end
+    d = '0;
+    d.fft_size = size;
+    d.guard = gi;
+    first_window = p1_end + 32'(window_offset(d));
+    first = ($signed(first_window - last_sent) > 4) ? 0 : 1;
+
+    // a grid left running by the last anchor is stopped by this one
+    guards_before = guards_seen;
+    @(negedge clk);
+    plan_q.delete();
+    exp_ticks.delete();
+    exp_wins.delete();
+    timer_stop   <= 1'b1;
+    anchor_valid <= 1'b1;
+    anchor_end   <= p1_end;
+    anchor_fft   <= size;
+    anchor_guard <= gi;
+    @(negedge clk);
+    timer_stop   <= 1'b0;
+    anchor_valid <= 1'b0;
+    // new frame from its first windowed symbol, then an open-ended grid
+    for (int k = 0; k < 3; k++) begin
+      d = '0;
+      d.slot = SLOT_P2;
+      d.sym_idx = SymW'(first + k);
+      d.fft_size = size;
+      d.guard = gi;
+      d.deliver = 1'b1;
+      plan_q.push_back(d);
+    end
+    for (int k = 0; k < 4; k++) begin
+      d = '0;
+      d.slot = SLOT_DATA;
+      d.sym_idx = SymW'(first + 3 + k);
+      d.fft_size = size;
+      d.guard = gi;
+      plan_q.push_back(d);
+    end
+    repeat (3) @(negedge clk);
+
+    checks++;
+    if (guards_seen != guards_before + 1) begin
+      fail($sformatf(
+           "anchor N %0d lag %0d: %0d guard results", 1 << log2n, lag, guards_seen - guards_before
+           ));
+    end else if (!guard_seen_res.found || guard_seen_res.guard !== gi ||
+                 guard_seen_res.grid_start !== p1_end ||
+                 guard_seen_res.first_sym !== SymW'(first)) begin
+      fail($sformatf(
+           "anchor N %0d lag %0d: found %0d guard %0d grid %0d first %0d, expected %0d %0d %0d",
+           1 << log2n,
+           lag,
+           guard_seen_res.found,
+           guard_seen_res.guard,
+           guard_seen_res.grid_start,
+           guard_seen_res.first_sym,
+           gi,
+           p1_end,
+           first
+           ));
+    end
+    timer_armed = 1'b1;
+    anchor_take = 1'b1;
+    exp_bound   = p1_end + 32'(first) * symbol;
+    while (plan_q.size() > 4) begin
+      send_sample(28'(last_sent));
+    end
+    repeat (10) @(negedge clk);
+    checks++;
+    if (exp_ticks.size() != 0 || exp_wins.size() != 0) begin
+      fail($sformatf(
+           "anchor N %0d lag %0d: %0d ticks and %0d windows missing",
+           1 << log2n,
+           lag,
+           exp_ticks.size(),
+           exp_wins.size()
+           ));
+    end
+    $display("anchor N %0d guard %0d lag %0d advance %0d: first symbol %0d", 1 << log2n, gi, lag,
+             advance, first);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -431,11 +549,16 @@ module tb_window_ctrl;
     exp_seq = '0;
     exp_bound = '0;
     timer_armed = 1'b0;
+    anchor_take = 1'b0;
     td_valid = 1'b0;
     td = '0;
     acq_start = 1'b0;
     acq_p1 = '0;
     timer_stop = 1'b0;
+    anchor_valid = 1'b0;
+    anchor_end = '0;
+    anchor_fft = FFT_1K;
+    anchor_guard = GI_1_128;
     plan_taken = 1'b0;
     plan = '0;
     cfg = '0;
@@ -468,6 +591,16 @@ module tb_window_ctrl;
                model_first);
     end
     $fclose(index);
+
+    // anchors on both sides of the late limit
+    run_anchor(10, GI_1_8, 70, 8'd0);
+    run_anchor(10, GI_1_128, 70, 8'd0);
+    run_anchor(11, GI_1_32, 59, 8'd0);
+    run_anchor(11, GI_1_32, 60, 8'd0);
+    run_anchor(11, GI_1_32, 55, 8'd4);
+    run_anchor(11, GI_1_32, 56, 8'd4);
+    run_anchor(12, GI_1_4, 90, 8'd255);
+    pulse_stop();
 
     // reset in mid-traffic, then a full case from the first clock after it
     plan_q.delete();

@@ -31,10 +31,16 @@ module zb_frame_ctrl
     output logic frac_en_o,
     input logic p1_valid_i,
     input zb_p1_res_t p1_i,
+    input logic peak_valid_i,
+    input logic [SidxW-1:0] peak_end_i,
     // window control
     output logic acq_start_o,
     output zb_p1_res_t acq_p1_o,
     output logic timer_stop_o,
+    output logic anchor_valid_o,
+    output logic [SidxW-1:0] anchor_end_o,
+    output zb_fft_size_e anchor_fft_o,
+    output zb_guard_e anchor_guard_o,
     input logic guard_valid_i,
     input zb_guard_res_t guard_i,
     output logic plan_valid_o,
@@ -213,13 +219,18 @@ module zb_frame_ctrl
       .committed_valid_i(committed_valid),
       .committed_idx_i  (committed_idx),
       .commit_done_i    (commit_done),
+      .shadow_i         (shadow),
       .search_en_o      (search_en_o),
       .frac_en_o        (frac_en_o),
       .p1_valid_i       (p1_valid_i),
       .p1_i             (p1_i),
+      .peak_valid_i     (peak_valid_i),
+      .peak_end_i       (peak_end_i),
       .acq_start_o      (acq_start_o),
       .acq_p1_o         (acq_p1_o),
       .timer_stop_o     (timer_stop_o),
+      .anchor_valid_o   (anchor_valid_o),
+      .anchor_end_o     (anchor_end_o),
       .guard_valid_i    (guard_valid_i),
       .guard_i          (guard_i),
       .plan_valid_o     (plan_valid_o),
@@ -249,6 +260,10 @@ module zb_frame_ctrl
       .ev_param_needed_o(ev_param_needed),
       .ev_frame_o       (ev_frame)
   );
+
+  // an anchor keeps the mode of the frame it ends
+  assign anchor_fft_o   = frame_fft;
+  assign anchor_guard_o = frame_guard;
 
   // datapath out of reset, seen through a flop of its own reset
   logic dp_active_q;

@@ -6,55 +6,60 @@ module zb_frame_fsm
   import zb_pkg::*;
   import zb_frame_regs_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       run_i,
-    input  logic            [     3:0] p1_miss_max_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        run_i,
+    input  logic            [      3:0] p1_miss_max_i,
     // banks
-    input  zb_bank_t        [     1:0] bank_i,
-    input  logic                       committed_valid_i,
-    input  logic                       committed_idx_i,
-    input  logic                       commit_done_i,
+    input  zb_bank_t        [      1:0] bank_i,
+    input  logic                        committed_valid_i,
+    input  logic                        committed_idx_i,
+    input  logic                        commit_done_i,
+    input  logic                        shadow_i,
     // P1 detector
-    output logic                       search_en_o,
-    output logic                       frac_en_o,
-    input  logic                       p1_valid_i,
-    input  zb_p1_res_t                 p1_i,
+    output logic                        search_en_o,
+    output logic                        frac_en_o,
+    input  logic                        p1_valid_i,
+    input  zb_p1_res_t                  p1_i,
+    input  logic                        peak_valid_i,
+    input  logic            [SidxW-1:0] peak_end_i,
     // window control
-    output logic                       acq_start_o,
-    output zb_p1_res_t                 acq_p1_o,
-    output logic                       timer_stop_o,
-    input  logic                       guard_valid_i,
-    input  zb_guard_res_t              guard_i,
-    output logic                       plan_valid_o,
-    input  logic                       plan_ready_i,
-    output zb_sym_desc_t               plan_o,
-    input  logic                       tick_valid_i,
-    input  zb_tick_t                   tick_i,
+    output logic                        acq_start_o,
+    output zb_p1_res_t                  acq_p1_o,
+    output logic                        timer_stop_o,
+    output logic                        anchor_valid_o,
+    output logic            [SidxW-1:0] anchor_end_o,
+    input  logic                        guard_valid_i,
+    input  zb_guard_res_t               guard_i,
+    output logic                        plan_valid_o,
+    input  logic                        plan_ready_i,
+    output zb_sym_desc_t                plan_o,
+    input  logic                        tick_valid_i,
+    input  zb_tick_t                    tick_i,
     // pilot tracking and FFT
-    output logic                       int_valid_o,
-    output logic signed     [     7:0] int_off_o,
-    output logic                       fft_hold_o,
-    output logic                       fft_drop_o,
-    output logic                       fft_eof_o,
+    output logic                        int_valid_o,
+    output logic signed     [      7:0] int_off_o,
+    output logic                        fft_hold_o,
+    output logic                        fft_drop_o,
+    output logic                        fft_eof_o,
     // status
-    output zb_frame_state_e            state_o,
-    output logic                       lock_o,
-    output logic                       param_needed_o,
-    output logic                       active_bank_o,
-    output logic                       active_valid_o,
-    output logic            [     1:0] bank_busy_o,
-    output zb_fft_size_e               fft_o,
-    output zb_guard_e                  guard_o,
-    output logic                       miso_o,
-    output logic            [FrmW-1:0] frame_idx_o,
+    output zb_frame_state_e             state_o,
+    output logic                        lock_o,
+    output logic                        param_needed_o,
+    output logic                        active_bank_o,
+    output logic                        active_valid_o,
+    output logic            [      1:0] bank_busy_o,
+    output zb_fft_size_e                fft_o,
+    output zb_guard_e                   guard_o,
+    output logic                        miso_o,
+    output logic            [ FrmW-1:0] frame_idx_o,
     // events
-    output logic                       ev_p1_low_o,
-    output logic                       ev_p1_miss_o,
-    output logic                       ev_guard_fail_o,
-    output logic                       ev_unsupported_o,
-    output logic                       ev_param_needed_o,
-    output logic                       ev_frame_o
+    output logic                        ev_p1_low_o,
+    output logic                        ev_p1_miss_o,
+    output logic                        ev_guard_fail_o,
+    output logic                        ev_unsupported_o,
+    output logic                        ev_param_needed_o,
+    output logic                        ev_frame_o
 );
 
   `include "zb_assert.svh"
@@ -90,6 +95,10 @@ module zb_frame_fsm
   logic            [DeadlineW-1:0] deadline_q;
   logic            [    SidxW-1:0] pred_end_q;
   logic            [          3:0] miss_q;
+  logic                            anchor_q;
+  logic                            anchor_wait_q;
+  logic                            grid_stop_q;
+  logic            [    SidxW-1:0] anchor_end_q;
 
   logic                            plan_valid_q;
   zb_sym_desc_t                    plan_q;
@@ -119,6 +128,21 @@ module zb_frame_fsm
       p1_valid_q <= p1_valid_i;
       if (p1_valid_i) begin
         p1_q <= p1_i;
+      end
+    end
+  end
+
+  logic             peak_valid_q;
+  logic [SidxW-1:0] peak_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_valid_q <= 1'b0;
+      peak_end_q   <= '0;
+    end else begin
+      peak_valid_q <= peak_valid_i;
+      if (peak_valid_i) begin
+        peak_end_q <= peak_end_i;
       end
     end
   end
@@ -209,7 +233,8 @@ module zb_frame_fsm
     next_desc.fft_size   = fft_q;
     next_desc.guard      = guard_q;
     next_desc.miso       = miso_q;
-    next_desc.bank       = active_q;
+    // without a matching bank the shadow holds the start-up boosts and tables
+    next_desc.bank       = active_valid_q ? active_q : shadow_i;
     next_desc.bank_valid = active_valid_q;
     next_desc.cell_base  = cell_base;
     // seq counts accepted descriptors, so a withdrawn one leaves no gap
@@ -240,12 +265,13 @@ module zb_frame_fsm
   end
 
   assign plan_take = plan_valid_q && plan_ready_i;
-  assign plan_load = (state_q == FS_TRACK) && !fef_q && (!plan_valid_q || plan_ready_i);
+  assign plan_load = (state_q == FS_TRACK) && !fef_q && !grid_stop_q &&
+      (!plan_valid_q || plan_ready_i);
 
   // ===========================================================================
   // Control decisions
   // ===========================================================================
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ACT_NONE,
     ACT_ACQUIRE,  // acquisition from a P1, lock dropped
     ACT_RETIME,   // new grid from a P1 of the same mode, lock kept
@@ -253,15 +279,22 @@ module zb_frame_fsm
     ACT_FEF,      // expected slot held a FEF P1
     ACT_MISS,     // expected P1 missing, flywheel
     ACT_LOST,     // back to SEARCH
-    ACT_STOP      // back to IDLE
+    ACT_STOP,     // back to IDLE
+    ACT_ANCHOR,   // grid restarted at a P1 peak, decode pending
+    ACT_UNANCHOR  // decode of the anchoring P1 failed, grid stopped
   } zb_action_e;
 
   zb_action_e action;
   logic       miss_due;
   logic       frame_start;
   logic       start_match;
+  logic       anchor_due;
+  logic       anchor_open;
 
   assign miss_due = p1_wait_q && p1_after_q && (deadline_q == DecodeDeadline);
+  assign anchor_due = anchor_wait_q && (deadline_q == DecodeDeadline);
+  // the peak arrives before the decode, so the mode is checked when it comes
+  assign anchor_open = !active_valid_q && !fef_q && !anchor_wait_q;
 
   always_comb begin
     action = ACT_NONE;
@@ -276,7 +309,15 @@ module zb_frame_fsm
         action = ACT_LOST;
       end
     end else if (state_q == FS_TRACK) begin
-      if (p1_valid_q && p1_q.ok && p1_t2 && p1_supported) begin
+      if (anchor_wait_q && p1_valid_q) begin
+        if (p1_q.ok && p1_t2 && p1_supported) begin
+          action = p1_same_mode ? ACT_CONFIRM : ACT_ACQUIRE;
+        end else begin
+          action = ACT_UNANCHOR;
+        end
+      end else if (anchor_due) begin
+        action = ACT_UNANCHOR;
+      end else if (p1_valid_q && p1_q.ok && p1_t2 && p1_supported) begin
         if (p1_in_window && p1_same_mode) begin
           action = ACT_CONFIRM;
         end else if ((!active_valid_q || fef_q) && p1_same_mode) begin
@@ -288,6 +329,8 @@ module zb_frame_fsm
         action = ACT_FEF;
       end else if (miss_due) begin
         action = (miss_q >= p1_miss_max_i) ? ACT_LOST : ACT_MISS;
+      end else if (peak_valid_q && anchor_open) begin
+        action = ACT_ANCHOR;
       end
     end
   end
@@ -302,34 +345,39 @@ module zb_frame_fsm
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= FS_IDLE;
-      fft_q        <= FFT_1K;
-      s2_mode_q    <= '0;
-      miso_q       <= 1'b0;
-      guard_q      <= GI_1_128;
-      fef_q        <= 1'b0;
-      acq_start_q  <= 1'b0;
-      acq_p1_q     <= '0;
-      timer_stop_q <= 1'b0;
-      int_valid_q  <= 1'b0;
-      fft_drop_q   <= 1'b0;
-      fft_eof_q    <= 1'b0;
-      p1_window_q  <= 1'b0;
-      p1_armed_q   <= 1'b0;
-      p1_wait_q    <= 1'b0;
-      p1_after_q   <= 1'b0;
-      deadline_q   <= '0;
-      pred_end_q   <= '0;
-      miss_q       <= '0;
+      state_q       <= FS_IDLE;
+      fft_q         <= FFT_1K;
+      s2_mode_q     <= '0;
+      miso_q        <= 1'b0;
+      guard_q       <= GI_1_128;
+      fef_q         <= 1'b0;
+      acq_start_q   <= 1'b0;
+      acq_p1_q      <= '0;
+      timer_stop_q  <= 1'b0;
+      int_valid_q   <= 1'b0;
+      fft_drop_q    <= 1'b0;
+      fft_eof_q     <= 1'b0;
+      p1_window_q   <= 1'b0;
+      p1_armed_q    <= 1'b0;
+      p1_wait_q     <= 1'b0;
+      p1_after_q    <= 1'b0;
+      deadline_q    <= '0;
+      pred_end_q    <= '0;
+      miss_q        <= '0;
+      anchor_q      <= 1'b0;
+      anchor_wait_q <= 1'b0;
+      grid_stop_q   <= 1'b0;
+      anchor_end_q  <= '0;
     end else begin
       acq_start_q  <= 1'b0;
       timer_stop_q <= 1'b0;
+      anchor_q     <= 1'b0;
       int_valid_q  <= 1'b0;
       fft_drop_q   <= 1'b0;
       fft_eof_q    <= 1'b0;
 
       // decode deadline, counted from the strobe of the first sample after the P1 slot
-      if (p1_wait_q && p1_after_q && deadline_q != DecodeDeadline) begin
+      if (((p1_wait_q && p1_after_q) || anchor_wait_q) && deadline_q != DecodeDeadline) begin
         deadline_q <= deadline_q + 1'b1;
       end
 
@@ -352,26 +400,50 @@ module zb_frame_fsm
 
       case (action)
         ACT_ACQUIRE, ACT_RETIME: begin
-          state_q     <= FS_GUARD;
-          fef_q       <= 1'b0;
-          acq_start_q <= 1'b1;
-          acq_p1_q    <= p1_q;
-          fft_q       <= p1_fft;
-          s2_mode_q   <= p1_q.s2[3:1];
-          miso_q      <= p1_miso;
-          p1_window_q <= 1'b0;
-          p1_armed_q  <= 1'b0;
-          p1_wait_q   <= 1'b0;
+          state_q       <= FS_GUARD;
+          fef_q         <= 1'b0;
+          acq_start_q   <= 1'b1;
+          acq_p1_q      <= p1_q;
+          fft_q         <= p1_fft;
+          s2_mode_q     <= p1_q.s2[3:1];
+          miso_q        <= p1_miso;
+          p1_window_q   <= 1'b0;
+          p1_armed_q    <= 1'b0;
+          p1_wait_q     <= 1'b0;
+          anchor_wait_q <= 1'b0;
+          grid_stop_q   <= 1'b0;
           if (state_q == FS_TRACK) begin
             fft_drop_q <= 1'b1;
-            fft_eof_q  <= !fef_q;
+            fft_eof_q  <= !fef_q && !anchor_wait_q && !grid_stop_q;
           end
         end
         ACT_CONFIRM: begin
-          p1_window_q <= 1'b0;
-          p1_armed_q  <= 1'b0;
-          p1_wait_q   <= 1'b0;
-          miss_q      <= '0;
+          p1_window_q   <= 1'b0;
+          p1_armed_q    <= 1'b0;
+          p1_wait_q     <= 1'b0;
+          anchor_wait_q <= 1'b0;
+          miss_q        <= '0;
+        end
+        ACT_ANCHOR: begin
+          // window control answers through the guard result port
+          state_q       <= FS_GUARD;
+          anchor_q      <= 1'b1;
+          anchor_end_q  <= peak_end_q;
+          anchor_wait_q <= 1'b1;
+          grid_stop_q   <= 1'b0;
+          deadline_q    <= '0;
+          p1_window_q   <= 1'b0;
+          p1_armed_q    <= 1'b0;
+          p1_wait_q     <= 1'b0;
+          timer_stop_q  <= 1'b1;
+          fft_drop_q    <= 1'b1;
+          fft_eof_q     <= !grid_stop_q;
+        end
+        ACT_UNANCHOR: begin
+          anchor_wait_q <= 1'b0;
+          grid_stop_q   <= 1'b1;
+          timer_stop_q  <= 1'b1;
+          fft_drop_q    <= 1'b1;
         end
         ACT_FEF: begin
           fef_q        <= 1'b1;
@@ -388,16 +460,18 @@ module zb_frame_fsm
           miss_q      <= miss_q + 1'b1;
         end
         ACT_LOST, ACT_STOP: begin
-          state_q      <= (action == ACT_STOP) ? FS_IDLE : FS_SEARCH;
-          fef_q        <= 1'b0;
-          p1_window_q  <= 1'b0;
-          p1_armed_q   <= 1'b0;
-          p1_wait_q    <= 1'b0;
-          miss_q       <= '0;
-          timer_stop_q <= 1'b1;
+          state_q       <= (action == ACT_STOP) ? FS_IDLE : FS_SEARCH;
+          fef_q         <= 1'b0;
+          p1_window_q   <= 1'b0;
+          p1_armed_q    <= 1'b0;
+          p1_wait_q     <= 1'b0;
+          miss_q        <= '0;
+          anchor_wait_q <= 1'b0;
+          grid_stop_q   <= 1'b0;
+          timer_stop_q  <= 1'b1;
           if (state_q == FS_TRACK) begin
             fft_drop_q <= 1'b1;
-            fft_eof_q  <= !fef_q;
+            fft_eof_q  <= !fef_q && !anchor_wait_q && !grid_stop_q;
           end
         end
         default: begin
@@ -407,7 +481,8 @@ module zb_frame_fsm
             state_q     <= FS_TRACK;
             guard_q     <= guard_i.guard;
             miss_q      <= '0;
-            int_valid_q <= 1'b1;
+            // an anchored grid keeps the carrier offset already applied
+            int_valid_q <= !anchor_wait_q;
           end
         end
       endcase
@@ -446,8 +521,8 @@ module zb_frame_fsm
           frame_count_q  <= frame_count_q + 1'b1;
           active_valid_q <= start_match;
           active_q       <= committed_idx_i;
-        end else if (commit_done_i && state_q == FS_TRACK && !fef_q && !active_valid_q &&
-                     committed_match && (sym <= committed_len)) begin
+        end else if (commit_done_i && state_q == FS_TRACK && !fef_q && !grid_stop_q &&
+                     !active_valid_q && committed_match && (sym <= committed_len)) begin
           // a matching commit in the parameters-needed state takes the next symbol
           active_valid_q <= 1'b1;
           active_q       <= committed_idx_i;
@@ -521,7 +596,7 @@ module zb_frame_fsm
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign search_en_o = (state_q == FS_SEARCH) ||
+  assign search_en_o = (state_q == FS_SEARCH) || anchor_wait_q ||
       ((state_q == FS_TRACK) && (!active_valid_q || fef_q || p1_window_q));
 
   // a P1 fraction steers the NCO only in SEARCH, later ones would move it in mid-symbol
@@ -530,11 +605,13 @@ module zb_frame_fsm
   assign acq_start_o = acq_start_q;
   assign acq_p1_o = acq_p1_q;
   assign timer_stop_o = timer_stop_q;
+  assign anchor_valid_o = anchor_q;
+  assign anchor_end_o = anchor_end_q;
   assign plan_valid_o = plan_valid_q;
   assign plan_o = plan_q;
   assign int_valid_o = int_valid_q;
   assign int_off_o = acq_p1_q.int_off;
-  assign fft_hold_o = p1_wait_q && p1_after_q;
+  assign fft_hold_o = (p1_wait_q && p1_after_q) || anchor_wait_q;
   assign fft_drop_o = fft_drop_q;
   assign fft_eof_o = fft_eof_q;
 
@@ -574,5 +651,8 @@ module zb_frame_fsm
   // the shortest slot lasts longer than the decode deadline
   `ZB_ASSERT_NEVER(slot_before_deadline, tick_valid_i && p1_wait_q && p1_after_q)
   `ZB_ASSERT_KNOWN(plan_valid_known, plan_valid_o)
+  `ZB_ASSERT(anchor_with_stop, anchor_valid_o |-> timer_stop_o && state_q == FS_GUARD)
+  `ZB_ASSERT(anchor_wait_no_window, anchor_wait_q |-> !p1_wait_q)
+  `ZB_ASSERT_NEVER(grid_stop_with_plan_load, grid_stop_q && plan_load)
 
 endmodule

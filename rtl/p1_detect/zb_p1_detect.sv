@@ -20,6 +20,9 @@ module zb_p1_detect
     // fractional offset at the correlation peak
     output logic                     frac_valid_o,
     output logic signed [PhaseW-1:0] frac_o,
+    // P1 end at the peak decision, ahead of the decode
+    output logic                     peak_valid_o,
+    output logic        [ SidxW-1:0] peak_end_o,
     // decode result, one per detected peak
     output logic                     p1_valid_o,
     output zb_p1_res_t               p1_o
@@ -322,6 +325,12 @@ module zb_p1_detect
   assign p1_o         = p1_q;
 
   // ===========================================================================
+  // Peak decision
+  // ===========================================================================
+  assign peak_valid_o = decide;
+  assign peak_end_o   = peak_idx + 1'b1;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
   `ZB_ASSERT(td_strobe_gap, td_valid_i |=> !td_valid_i [* 4])
@@ -331,5 +340,7 @@ module zb_p1_detect
   `ZB_ASSERT(bin_readers_exclusive, !(search_rd_valid && decode_rd_valid))
   `ZB_ASSERT_KNOWN(frac_valid_known, frac_valid_o)
   `ZB_ASSERT_KNOWN(p1_valid_known, p1_valid_o)
+  `ZB_ASSERT_KNOWN(peak_valid_known, peak_valid_o)
+  `ZB_ASSERT(peak_end_matches_result, p1_valid_o |-> p1_o.end_idx == peak_end_o)
 
 endmodule

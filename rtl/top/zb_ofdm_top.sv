@@ -83,6 +83,12 @@ module zb_ofdm_top
   logic                     acq_start;
   zb_p1_res_t               acq_p1;
   logic                     timer_stop;
+  logic                     peak_valid;
+  logic [SidxW-1:0]         peak_end;
+  logic                     anchor_valid;
+  logic [SidxW-1:0]         anchor_end;
+  zb_fft_size_e             anchor_fft;
+  zb_guard_e                anchor_guard;
   logic                     guard_valid;
   zb_guard_res_t            guard;
   logic                     plan_valid;
@@ -161,6 +167,8 @@ module zb_ofdm_top
       .search_en_i   (search_en),
       .frac_valid_o  (frac_valid),
       .frac_o        (frac),
+      .peak_valid_o  (peak_valid),
+      .peak_end_o    (peak_end),
       .p1_valid_o    (p1_valid),
       .p1_o          (p1)
   );
@@ -174,6 +182,10 @@ module zb_ofdm_top
       .acq_start_i  (acq_start),
       .acq_p1_i     (acq_p1),
       .timer_stop_i (timer_stop),
+      .anchor_valid_i(anchor_valid),
+      .anchor_end_i (anchor_end),
+      .anchor_fft_i (anchor_fft),
+      .anchor_guard_i(anchor_guard),
       .guard_valid_o(guard_valid),
       .guard_o      (guard),
       .plan_valid_i (plan_valid),
@@ -285,9 +297,15 @@ module zb_ofdm_top
       .frac_en_o     (frac_en),
       .p1_valid_i    (p1_valid),
       .p1_i          (p1),
+      .peak_valid_i  (peak_valid),
+      .peak_end_i    (peak_end),
       .acq_start_o   (acq_start),
       .acq_p1_o      (acq_p1),
       .timer_stop_o  (timer_stop),
+      .anchor_valid_o(anchor_valid),
+      .anchor_end_o  (anchor_end),
+      .anchor_fft_o  (anchor_fft),
+      .anchor_guard_o(anchor_guard),
       .guard_valid_i (guard_valid),
       .guard_i       (guard),
       .plan_valid_o  (plan_valid),

@@ -5,32 +5,40 @@
 module zb_window_ctrl
   import zb_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  zb_cfg_t       cfg_i,
-    input  logic          td_valid_i,
-    input  zb_td_t        td_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  zb_cfg_t                   cfg_i,
+    input  logic                      td_valid_i,
+    input  zb_td_t                    td_i,
     // acquisition from a decoded P1
-    input  logic          acq_start_i,
-    input  zb_p1_res_t    acq_p1_i,
-    input  logic          timer_stop_i,
-    output logic          guard_valid_o,
-    output zb_guard_res_t guard_o,
+    input  logic                      acq_start_i,
+    input  zb_p1_res_t                acq_p1_i,
+    input  logic                      timer_stop_i,
+    // grid restart at a P1 peak with the guard already known
+    input  logic                      anchor_valid_i,
+    input  logic          [SidxW-1:0] anchor_end_i,
+    input  zb_fft_size_e              anchor_fft_i,
+    input  zb_guard_e                 anchor_guard_i,
+    output logic                      guard_valid_o,
+    output zb_guard_res_t             guard_o,
     // symbol plan from the frame controller, one descriptor per slot
-    input  logic          plan_valid_i,
-    output logic          plan_ready_o,
-    input  zb_sym_desc_t  plan_i,
+    input  logic                      plan_valid_i,
+    output logic                      plan_ready_o,
+    input  zb_sym_desc_t              plan_i,
     // slot boundaries
-    output logic          tick_valid_o,
-    output zb_tick_t      tick_o,
+    output logic                      tick_valid_o,
+    output zb_tick_t                  tick_o,
     // FFT windows
-    output logic          win_valid_o,
-    output zb_win_cmd_t   win_o
+    output logic                      win_valid_o,
+    output zb_win_cmd_t               win_o
 );
 
   `include "zb_assert.svh"
 
   localparam int SlotW = 17;
+  localparam int GuardW = 14;
+  // covers the clocks from an anchor to its first window command
+  localparam logic [SidxW-1:0] AnchorMargin = 32'd4;
 
   // ===========================================================================
   // Guard search
@@ -61,8 +69,66 @@ module zb_window_ctrl
       .symbol_len_o (symbol_len)
   );
 
-  assign guard_valid_o = guard_done;
-  assign guard_o = guard_res;
+  // ===========================================================================
+  // Anchor from a P1 peak
+  // ===========================================================================
+  logic          [ SidxW-1:0] td_idx_q;
+  logic          [GuardW-1:0] anchor_guard_len;
+  logic          [GuardW-1:0] anchor_advance_max;
+  logic          [GuardW-1:0] anchor_advance;
+  logic          [ SlotW-1:0] anchor_symbol_len;
+  logic          [ SidxW-1:0] anchor_window;
+  logic signed   [ SidxW-1:0] anchor_lead;
+  logic                       anchor_late;
+  logic                       anchor_done_q;
+  zb_guard_res_t              anchor_res_q;
+  logic          [ SidxW-1:0] anchor_start_q;
+  logic          [ SlotW-1:0] anchor_len_q;
+  logic                       anchor_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      td_idx_q <= '0;
+    end else if (td_valid_i) begin
+      td_idx_q <= td_i.idx;
+    end
+  end
+
+  assign anchor_guard_len = guard_len(anchor_fft_i, anchor_guard_i);
+  assign anchor_advance_max = anchor_guard_len >> 1;
+  assign anchor_advance = (GuardW'(cfg_i.win_advance) > anchor_advance_max) ?
+      anchor_advance_max : GuardW'(cfg_i.win_advance);
+  assign anchor_symbol_len = (SlotW'(1) << fft_log2(anchor_fft_i)) + SlotW'(anchor_guard_len);
+  assign anchor_window = anchor_end_i + SidxW'(anchor_guard_len - anchor_advance);
+  assign anchor_lead = $signed(anchor_window - td_idx_q);
+
+  // The peak is decided about 70 samples after the P1 end, so with a short
+  // guard the first window has begun and the grid starts one symbol later.
+  assign anchor_late = anchor_lead <= $signed(AnchorMargin);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_done_q  <= 1'b0;
+      anchor_res_q   <= '0;
+      anchor_start_q <= '0;
+      anchor_len_q   <= '0;
+    end else begin
+      anchor_done_q <= anchor_valid_i;
+      if (anchor_valid_i) begin
+        anchor_res_q.guard <= anchor_guard_i;
+        anchor_res_q.found <= 1'b1;
+        anchor_res_q.grid_start <= anchor_end_i;
+        anchor_res_q.first_sym <= anchor_late ? SymW'(1) : '0;
+        anchor_start_q <= anchor_late ? anchor_end_i + SidxW'(anchor_symbol_len) : anchor_end_i;
+        anchor_len_q <= anchor_symbol_len;
+      end
+    end
+  end
+
+  assign anchor_done = anchor_done_q && !timer_stop_i && !acq_start_i;
+
+  assign guard_valid_o = guard_done || anchor_done;
+  assign guard_o = anchor_done ? anchor_res_q : guard_res;
 
   // ===========================================================================
   // Symbol timer
@@ -73,9 +139,9 @@ module zb_window_ctrl
       .cfg_i        (cfg_i),
       .td_valid_i   (td_valid_i),
       .td_idx_i     (td_i.idx),
-      .start_i      (guard_done && guard_res.found),
-      .first_start_i(first_start),
-      .symbol_len_i (symbol_len),
+      .start_i      ((guard_done && guard_res.found) || anchor_done),
+      .first_start_i(anchor_done ? anchor_start_q : first_start),
+      .symbol_len_i (anchor_done ? anchor_len_q : symbol_len),
       .stop_i       (timer_stop_i || acq_start_i),
       .plan_valid_i (plan_valid_i),
       .plan_ready_o (plan_ready_o),
@@ -113,6 +179,12 @@ module zb_window_ctrl
       plan_valid_i && !plan_ready_o && !timer_stop_i && !acq_start_i |=> plan_valid_i && $stable
       (plan_i))
   `ZB_ASSERT_KNOWN(guard_valid_known, guard_valid_o)
+  `ZB_ASSERT_NEVER(anchor_and_guard, anchor_done && guard_done)
+  // the anchor arrives with the stop that flushes the timer and the search
+  `ZB_ASSERT(anchor_with_stop, anchor_valid_i |-> timer_stop_i)
+  // one symbol always covers the decision latency
+  `ZB_ASSERT(anchor_lead_bound, anchor_valid_i |-> anchor_lead > -$signed(SidxW'(anchor_symbol_len)
+                                                                             ))
   `ZB_ASSERT_KNOWN(plan_ready_known, plan_ready_o)
 
 endmodule
