@@ -86,12 +86,27 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(root, build, row, args.timeout), rows))
 
+    waivers = {}
+    waiver_file = table.with_name("waivers.tsv")
+    if waiver_file.exists():
+        with waiver_file.open() as handle:
+            waivers = {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
+    if len(waivers) > 2:
+        print("more than two waived mutants")
+        return 1
+
     killed = 0
+    waived = 0
     for row, status, _ in results:
-        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<14} {status}")
+        note = ""
+        if status == "survived" and row["id"] in waivers:
+            status = "survived, waived"
+            note = f" ({waivers[row['id']]})"
+            waived += 1
+        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<14} {status}{note}")
         killed += status == "killed"
-    print(f"{killed} killed, {len(results) - killed} not killed")
-    return 0 if killed == len(results) else 1
+    print(f"{killed} killed, {waived} waived, {len(results) - killed - waived} not killed")
+    return 0 if killed + waived == len(results) else 1
 
 
 if __name__ == "__main__":
