@@ -3,23 +3,23 @@
 // =============================================================================
 
 module zb_cordic_rot #(
-    parameter int Width = 16,
-    parameter int Iter = 14,
-    parameter int Guard = 4,
+    parameter  int Width  = 16,
+    parameter  int Iter   = 14,
+    parameter  int Guard  = 4,
     localparam int PhaseW = zb_pkg::PhaseW
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    in_valid_i,
-    input  logic signed [Width-1:0] in_re_i,
-    input  logic signed [Width-1:0] in_im_i,
-    input  logic [PhaseW-1:0]       in_phase_i,  // rotate by +phase
-    output logic                    out_valid_o,
-    output logic signed [Width-1:0] out_re_o,
-    output logic signed [Width-1:0] out_im_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     in_valid_i,
+    input  logic signed [ Width-1:0] in_re_i,
+    input  logic signed [ Width-1:0] in_im_i,
+    input  logic        [PhaseW-1:0] in_phase_i,   // rotate by +phase
+    output logic                     out_valid_o,
+    output logic signed [ Width-1:0] out_re_o,
+    output logic signed [ Width-1:0] out_im_o
 );
 
-`include "zb_assert.svh"
+  `include "zb_assert.svh"
 
   localparam int IntW = Width + 3 + Guard;
   localparam int GainW = 16;
@@ -27,8 +27,22 @@ module zb_cordic_rot #(
   localparam logic signed [GainW-1:0] InvGain = 16'sd19898;
 
   localparam logic [PhaseW-1:0] AtanTable[16] = '{
-      16'd8192, 16'd4836, 16'd2555, 16'd1297, 16'd651, 16'd326, 16'd163, 16'd81,
-      16'd41, 16'd20, 16'd10, 16'd5, 16'd3, 16'd1, 16'd1, 16'd0
+      16'd8192,
+      16'd4836,
+      16'd2555,
+      16'd1297,
+      16'd651,
+      16'd326,
+      16'd163,
+      16'd81,
+      16'd41,
+      16'd20,
+      16'd10,
+      16'd5,
+      16'd3,
+      16'd1,
+      16'd1,
+      16'd0
   };
 
   logic signed [IntW-1:0] x_q[Iter+1];

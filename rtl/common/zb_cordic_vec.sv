@@ -3,28 +3,42 @@
 // =============================================================================
 
 module zb_cordic_vec #(
-    parameter int Width = 24,
-    parameter int Iter = 14,
+    parameter  int Width  = 24,
+    parameter  int Iter   = 14,
     localparam int PhaseW = zb_pkg::PhaseW
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    in_valid_i,
-    input  logic signed [Width-1:0] in_re_i,
-    input  logic signed [Width-1:0] in_im_i,
-    output logic                    out_valid_o,
-    output logic [Width:0]          out_mag_o,   // magnitude times 1.6468
-    output logic [PhaseW-1:0]       out_phase_o  // full turn = 2**PhaseW
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     in_valid_i,
+    input  logic signed [ Width-1:0] in_re_i,
+    input  logic signed [ Width-1:0] in_im_i,
+    output logic                     out_valid_o,
+    output logic        [   Width:0] out_mag_o,    // magnitude times 1.6468
+    output logic        [PhaseW-1:0] out_phase_o   // full turn = 2**PhaseW
 );
 
-`include "zb_assert.svh"
+  `include "zb_assert.svh"
 
   localparam int IntW = Width + 2;
 
   // atan(2**-i) in units of 2**-16 turn
   localparam logic [PhaseW-1:0] AtanTable[16] = '{
-      16'd8192, 16'd4836, 16'd2555, 16'd1297, 16'd651, 16'd326, 16'd163, 16'd81,
-      16'd41, 16'd20, 16'd10, 16'd5, 16'd3, 16'd1, 16'd1, 16'd0
+      16'd8192,
+      16'd4836,
+      16'd2555,
+      16'd1297,
+      16'd651,
+      16'd326,
+      16'd163,
+      16'd81,
+      16'd41,
+      16'd20,
+      16'd10,
+      16'd5,
+      16'd3,
+      16'd1,
+      16'd1,
+      16'd0
   };
 
   logic signed [IntW-1:0] x_q[Iter+1];

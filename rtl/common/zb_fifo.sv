@@ -3,9 +3,9 @@
 // =============================================================================
 
 module zb_fifo #(
-    parameter int Width = 8,
-    parameter int Depth = 4,
-    localparam int PtrW = (Depth > 1) ? $clog2(Depth) : 1,
+    parameter  int Width  = 8,
+    parameter  int Depth  = 4,
+    localparam int PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
@@ -13,14 +13,14 @@ module zb_fifo #(
     input  logic              clr_i,
     input  logic              in_valid_i,
     output logic              in_ready_o,
-    input  logic [Width-1:0]  in_data_i,
+    input  logic [ Width-1:0] in_data_i,
     output logic              out_valid_o,
     input  logic              out_ready_i,
-    output logic [Width-1:0]  out_data_o,
+    output logic [ Width-1:0] out_data_o,
     output logic [CountW-1:0] count_o
 );
 
-`include "zb_assert.svh"
+  `include "zb_assert.svh"
 
   logic [Width-1:0] mem_q[Depth];
   logic [PtrW-1:0] wr_ptr_q;

@@ -130,21 +130,21 @@ package zb_pkg;
   // Symbol descriptor
   // ===========================================================================
   typedef struct packed {
-    zb_slot_e           slot;
-    logic [SymW-1:0]    sym_idx;    // first P2 is symbol 0
-    logic [FrmW-1:0]    frame_idx;
-    zb_fft_size_e       fft_size;
-    zb_guard_e          guard;
-    zb_dx_e             dx;
-    zb_dy_e             dy;
-    logic               miso;
-    logic               ext;
-    logic               last;       // last symbol of the frame
-    logic               bank;       // parameter bank in use
-    logic               bank_valid; // a committed bank matches the frame
-    logic               deliver;    // cells of this symbol leave on m_axis
-    logic [CellW-1:0]   cell_base;  // frame-cell index of the first data cell
-    logic [SeqW-1:0]    seq;        // running count of computed symbols
+    zb_slot_e         slot;
+    logic [SymW-1:0]  sym_idx;     // first P2 is symbol 0
+    logic [FrmW-1:0]  frame_idx;
+    zb_fft_size_e     fft_size;
+    zb_guard_e        guard;
+    zb_dx_e           dx;
+    zb_dy_e           dy;
+    logic             miso;
+    logic             ext;
+    logic             last;        // last symbol of the frame
+    logic             bank;        // parameter bank in use
+    logic             bank_valid;  // a committed bank matches the frame
+    logic             deliver;     // cells of this symbol leave on m_axis
+    logic [CellW-1:0] cell_base;   // frame-cell index of the first data cell
+    logic [SeqW-1:0]  seq;         // running count of computed symbols
   } zb_sym_desc_t;
 
   // ===========================================================================
@@ -162,9 +162,9 @@ package zb_pkg;
   } zb_td_t;
 
   typedef struct packed {
-    logic [SidxW-1:0]      start;  // sample index of the first FFT input
-    logic signed [MoveW-1:0] move; // window offset from the phase reference
-    zb_sym_desc_t          desc;
+    logic [SidxW-1:0]        start;  // sample index of the first FFT input
+    logic signed [MoveW-1:0] move;   // window offset from the phase reference
+    zb_sym_desc_t            desc;
   } zb_win_cmd_t;
 
   typedef struct packed {
@@ -178,13 +178,13 @@ package zb_pkg;
   } zb_fd_beat_t;
 
   typedef struct packed {
-    logic signed [FdW-1:0] re;    // cell as stored, not derotated
+    logic signed [FdW-1:0] re;     // cell as stored, not derotated
     logic signed [FdW-1:0] im;
     logic signed [HW-1:0]  h1_re;
     logic signed [HW-1:0]  h1_im;
     logic signed [HW-1:0]  h2_re;
     logic signed [HW-1:0]  h2_im;
-    logic [PhaseW-1:0]     phase; // common phase of the cell's symbol
+    logic [PhaseW-1:0]     phase;  // common phase of the cell's symbol
     logic [CarW-1:0]       car;
     logic                  sos;
     logic                  eos;
@@ -195,16 +195,16 @@ package zb_pkg;
   localparam int OutUserW = 64;
 
   typedef struct packed {
-    logic [4:0]         rsvd;
-    logic               aborted;   // terminating beat after a soft reset
-    logic               erased;
-    logic               cell_form; // tdata holds an equalized cell
-    logic [1:0]         pair;      // bit-pair position in the cell
-    zb_slot_e           slot;
-    logic [FrmW-1:0]    frame_idx;
-    logic [SymW-1:0]    sym_idx;
-    logic [CarW-1:0]    car;
-    logic [CsiW-1:0]    csi;
+    logic [4:0]      rsvd;
+    logic            aborted;    // terminating beat after a soft reset
+    logic            erased;
+    logic            cell_form;  // tdata holds an equalized cell
+    logic [1:0]      pair;       // bit-pair position in the cell
+    zb_slot_e        slot;
+    logic [FrmW-1:0] frame_idx;
+    logic [SymW-1:0] sym_idx;
+    logic [CarW-1:0] car;
+    logic [CsiW-1:0] csi;
   } zb_out_user_t;
 
   typedef struct packed {
@@ -253,11 +253,11 @@ package zb_pkg;
 
   // per-symbol error and signal power at the equalizer output
   typedef struct packed {
-    logic [PowW-1:0]  err;
-    logic [PowW-1:0]  sig;
-    logic [15:0]      cells;
-    logic [SymW-1:0]  sym_idx;
-    logic [FrmW-1:0]  frame_idx;
+    logic [PowW-1:0] err;
+    logic [PowW-1:0] sig;
+    logic [15:0]     cells;
+    logic [SymW-1:0] sym_idx;
+    logic [FrmW-1:0] frame_idx;
   } zb_err_t;
 
   // ===========================================================================
@@ -288,32 +288,32 @@ package zb_pkg;
   // Configuration from the register file
   // ===========================================================================
   typedef struct packed {
-    logic [CellW-1:0] start;     // first frame cell of the segment
+    logic [CellW-1:0] start;      // first frame cell of the segment
     zb_const_e        cons;
     logic             rotated;
-    logic [15:0]      fec_cells; // FEC block length in cells
+    logic [15:0]      fec_cells;  // FEC block length in cells
   } zb_seg_t;
 
   typedef struct packed {
-    zb_fft_size_e      fft_size;
-    zb_guard_e         guard;
-    logic              miso;
-    logic              ext;
-    zb_dx_e            dx;
-    zb_dy_e            dy;
-    logic [7:0]        n_p2;
-    logic [SymW-1:0]   l_data;
-    logic              fc_present;
-    logic [15:0]       c_p2;      // data cells per P2 symbol
-    logic [15:0]       c_data;    // data cells per data symbol
-    logic [15:0]       c_fc;      // data cells per frame-closing symbol
-    logic [23:0]       fef_len;   // samples
-    logic [7:0]        fef_interval; // T2 frames between FEFs, 0 none
-    logic [15:0]       boost_sp;  // pilot amplitudes, unsigned Q2.14
-    logic [15:0]       boost_cp;
-    logic [15:0]       boost_p2;
-    logic [15:0]       ti_weight; // Dy 16 recursive average weight, Q0.16
-    logic [4:0]        n_seg;
+    zb_fft_size_e         fft_size;
+    zb_guard_e            guard;
+    logic                 miso;
+    logic                 ext;
+    zb_dx_e               dx;
+    zb_dy_e               dy;
+    logic [7:0]           n_p2;
+    logic [SymW-1:0]      l_data;
+    logic                 fc_present;
+    logic [15:0]          c_p2;          // data cells per P2 symbol
+    logic [15:0]          c_data;        // data cells per data symbol
+    logic [15:0]          c_fc;          // data cells per frame-closing symbol
+    logic [23:0]          fef_len;       // samples
+    logic [7:0]           fef_interval;  // T2 frames between FEFs, 0 none
+    logic [15:0]          boost_sp;      // pilot amplitudes, unsigned Q2.14
+    logic [15:0]          boost_cp;
+    logic [15:0]          boost_p2;
+    logic [15:0]          ti_weight;     // Dy 16 recursive average weight, Q0.16
+    logic [4:0]           n_seg;
     zb_seg_t [SegMax-1:0] seg;
   } zb_bank_t;
 

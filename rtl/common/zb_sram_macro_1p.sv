@@ -3,21 +3,21 @@
 // =============================================================================
 
 module zb_sram_macro_1p #(
-    parameter int Depth = 2048,
+    parameter  int Depth = 2048,
     localparam int AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,
     input  logic             en_i,
     input  logic             we_i,
     input  logic [AddrW-1:0] addr_i,
-    input  logic [63:0]      wmask_i,
-    input  logic [63:0]      wdata_i,
-    output logic [63:0]      rdata_o
+    input  logic [     63:0] wmask_i,
+    input  logic [     63:0] wdata_i,
+    output logic [     63:0] rdata_o
 );
 
   // The BIST port is tied off and A_DLY is tied high as the macro
   // documentation asks for functional use.
-`define ZB_SRAM_1P(name) \
+  `define ZB_SRAM_1P(name) \
     name u_sram ( \
         .A_CLK      (clk_i), \
         .A_MEN      (en_i), \
@@ -50,6 +50,6 @@ module zb_sram_macro_1p #(
     `ZB_SRAM_1P(RM_IHPSG13_1P_64x64_c2_bm_bist)
   end
 
-`undef ZB_SRAM_1P
+  `undef ZB_SRAM_1P
 
 endmodule

@@ -3,23 +3,23 @@
 // =============================================================================
 
 module zb_sram_macro_2p #(
-    parameter int Depth = 1024,
+    parameter  int Depth = 1024,
     localparam int AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,
     input  logic             wr_en_i,
     input  logic [AddrW-1:0] wr_addr_i,
-    input  logic [31:0]      wr_data_i,
+    input  logic [     31:0] wr_data_i,
     input  logic             rd_en_i,
     input  logic [AddrW-1:0] rd_addr_i,
-    output logic [31:0]      rd_data_o
+    output logic [     31:0] rd_data_o
 );
 
   logic [31:0] unused_a_dout;
 
   // Port A writes and port B reads. BIST ports are tied off and the
   // delay inputs tied high as the macro documentation asks.
-`define ZB_SRAM_2P(name) \
+  `define ZB_SRAM_2P(name) \
     name u_sram ( \
         .A_CLK      (clk_i), \
         .A_MEN      (wr_en_i), \
@@ -65,6 +65,6 @@ module zb_sram_macro_2p #(
     `ZB_SRAM_2P(RM_IHPSG13_2P_256x32_c2_bm_bist)
   end
 
-`undef ZB_SRAM_2P
+  `undef ZB_SRAM_2P
 
 endmodule

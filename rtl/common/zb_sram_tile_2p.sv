@@ -3,8 +3,8 @@
 // =============================================================================
 
 module zb_sram_tile_2p #(
-    parameter int Depth = 2048,
-    parameter int Width = 32,
+    parameter  int Depth = 2048,
+    parameter  int Width = 32,
     localparam int AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -25,7 +25,7 @@ module zb_sram_tile_2p #(
   localparam int PadW = Cols * MacroW;
 
   logic [PadW-1:0] wr_data_pad;
-  logic [PadW-1:0] rd_data_row[Rows];
+  logic [PadW-1:0] rd_data_row [Rows];
   logic [RowW-1:0] wr_row;
   logic [RowW-1:0] rd_row;
   logic [RowW-1:0] rd_row_q;

@@ -3,8 +3,8 @@
 // =============================================================================
 
 module zb_sram_tile_sp #(
-    parameter int Depth = 4096,
-    parameter int Width = 64,
+    parameter  int Depth = 4096,
+    parameter  int Width = 64,
     localparam int AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -32,8 +32,8 @@ module zb_sram_tile_sp #(
   logic [RowW-1:0] row_q;
   logic [MacroAddrW-1:0] macro_addr;
 
-  assign wdata_pad = PadW'(wdata_i);
-  assign wmask_pad = PadW'(wmask_i);
+  assign wdata_pad  = PadW'(wdata_i);
+  assign wmask_pad  = PadW'(wmask_i);
   assign macro_addr = addr_i[MacroAddrW-1:0];
 
   if (Rows > 1) begin : g_row_sel

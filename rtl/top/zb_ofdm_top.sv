@@ -10,11 +10,11 @@ module zb_ofdm_top
     // samples from the down-converter
     input  logic                s_axis_tvalid_i,
     output logic                s_axis_tready_o,
-    input  logic [2*InW-1:0]    s_axis_tdata_i,
+    input  logic [   2*InW-1:0] s_axis_tdata_i,
     // soft bits to the deinterleaver
     output logic                m_axis_tvalid_o,
     input  logic                m_axis_tready_i,
-    output logic [2*LlrW-1:0]   m_axis_tdata_o,
+    output logic [  2*LlrW-1:0] m_axis_tdata_o,
     output logic [OutUserW-1:0] m_axis_tuser_o,
     output logic                m_axis_tlast_o,
     // APB4 configuration
@@ -23,15 +23,15 @@ module zb_ofdm_top
     input  logic                pwrite_i,
     input  logic [ApbAddrW-1:0] paddr_i,
     input  logic [ApbDataW-1:0] pwdata_i,
-    input  logic [3:0]          pstrb_i,
-    input  logic [2:0]          pprot_i,
+    input  logic [         3:0] pstrb_i,
+    input  logic [         2:0] pprot_i,
     output logic                pready_o,
     output logic [ApbDataW-1:0] prdata_o,
     output logic                pslverr_o,
     output logic                irq_o
 );
 
-`include "zb_assert.svh"
+  `include "zb_assert.svh"
 
   // ===========================================================================
   // Resets
@@ -59,77 +59,77 @@ module zb_ofdm_top
   // ===========================================================================
   // Unit interconnect
   // ===========================================================================
-  zb_cfg_t                  cfg;
-  logic                     tbl_wr_valid;
-  zb_tbl_wr_t               tbl_wr;
+  zb_cfg_t                    cfg;
+  logic                       tbl_wr_valid;
+  zb_tbl_wr_t                 tbl_wr;
 
-  logic                     in_valid;
-  zb_in_sample_t            in_sample;
-  logic                     td_valid;
-  zb_td_t                   td;
+  logic                       in_valid;
+  zb_in_sample_t              in_sample;
+  logic                       td_valid;
+  zb_td_t                     td;
 
-  logic [RatioW-1:0]        ratio;
-  logic                     ratio_load;
-  logic signed [NcoW-1:0]   nco_freq;
-  logic                     nco_load;
+  logic          [RatioW-1:0] ratio;
+  logic                       ratio_load;
+  logic signed   [  NcoW-1:0] nco_freq;
+  logic                       nco_load;
 
-  logic                     search_en;
-  logic                     frac_en;
-  logic                     frac_valid;
-  logic signed [PhaseW-1:0] frac;
-  logic                     p1_valid;
-  zb_p1_res_t               p1;
+  logic                       search_en;
+  logic                       frac_en;
+  logic                       frac_valid;
+  logic signed   [PhaseW-1:0] frac;
+  logic                       p1_valid;
+  zb_p1_res_t                 p1;
 
-  logic                     acq_start;
-  zb_p1_res_t               acq_p1;
-  logic                     timer_stop;
-  logic                     peak_valid;
-  logic [SidxW-1:0]         peak_end;
-  logic                     anchor_valid;
-  logic [SidxW-1:0]         anchor_end;
-  zb_fft_size_e             anchor_fft;
-  zb_guard_e                anchor_guard;
-  logic                     guard_valid;
-  zb_guard_res_t            guard;
-  logic                     plan_valid;
-  logic                     plan_ready;
-  zb_sym_desc_t             plan;
-  logic                     tick_valid;
-  zb_tick_t                 tick;
-  logic                     win_valid;
-  zb_win_cmd_t              win;
+  logic                       acq_start;
+  zb_p1_res_t                 acq_p1;
+  logic                       timer_stop;
+  logic                       peak_valid;
+  logic          [ SidxW-1:0] peak_end;
+  logic                       anchor_valid;
+  logic          [ SidxW-1:0] anchor_end;
+  zb_fft_size_e               anchor_fft;
+  zb_guard_e                  anchor_guard;
+  logic                       guard_valid;
+  zb_guard_res_t              guard;
+  logic                       plan_valid;
+  logic                       plan_ready;
+  zb_sym_desc_t               plan;
+  logic                       tick_valid;
+  zb_tick_t                   tick;
+  logic                       win_valid;
+  zb_win_cmd_t                win;
 
-  logic                     int_valid;
-  logic signed [7:0]        int_off;
+  logic                       int_valid;
+  logic signed   [       7:0] int_off;
 
-  logic                     fft_hold;
-  logic                     fft_drop;
-  logic                     fft_eof;
-  logic                     overflow;
-  logic                     sat;
-  logic                     fd_valid;
-  logic                     fd_ready;
-  zb_fd_beat_t              fd;
+  logic                       fft_hold;
+  logic                       fft_drop;
+  logic                       fft_eof;
+  logic                       overflow;
+  logic                       sat;
+  logic                       fd_valid;
+  logic                       fd_ready;
+  zb_fd_beat_t                fd;
 
-  logic                     diff_valid;
-  zb_diff_t                 diff;
-  logic                     cpe_valid;
-  zb_cpe_t                  cpe;
+  logic                       diff_valid;
+  zb_diff_t                   diff;
+  logic                       cpe_valid;
+  zb_cpe_t                    cpe;
 
-  logic                     cell_valid;
-  logic                     cell_ready;
-  zb_cell_beat_t            cell_beat;
+  logic                       cell_valid;
+  logic                       cell_ready;
+  zb_cell_beat_t              cell_beat;
 
-  logic                     eq_valid;
-  logic                     eq_ready;
-  zb_out_data_t             eq_data;
-  zb_out_user_t             eq_user;
-  logic                     eq_last;
-  logic                     err_valid;
-  zb_err_t                  err;
+  logic                       eq_valid;
+  logic                       eq_ready;
+  zb_out_data_t               eq_data;
+  zb_out_user_t               eq_user;
+  logic                       eq_last;
+  logic                       err_valid;
+  zb_err_t                    err;
 
-  zb_out_data_t             out_data;
-  zb_out_user_t             out_user;
+  zb_out_data_t               out_data;
+  zb_out_user_t               out_user;
 
   // ===========================================================================
   // Input port
@@ -174,27 +174,27 @@ module zb_ofdm_top
   );
 
   zb_window_ctrl u_window_ctrl (
-      .clk_i        (clk_i),
-      .rst_ni       (dp_rst_n),
-      .cfg_i        (cfg),
-      .td_valid_i   (td_valid),
-      .td_i         (td),
-      .acq_start_i  (acq_start),
-      .acq_p1_i     (acq_p1),
-      .timer_stop_i (timer_stop),
+      .clk_i         (clk_i),
+      .rst_ni        (dp_rst_n),
+      .cfg_i         (cfg),
+      .td_valid_i    (td_valid),
+      .td_i          (td),
+      .acq_start_i   (acq_start),
+      .acq_p1_i      (acq_p1),
+      .timer_stop_i  (timer_stop),
       .anchor_valid_i(anchor_valid),
-      .anchor_end_i (anchor_end),
-      .anchor_fft_i (anchor_fft),
+      .anchor_end_i  (anchor_end),
+      .anchor_fft_i  (anchor_fft),
       .anchor_guard_i(anchor_guard),
-      .guard_valid_o(guard_valid),
-      .guard_o      (guard),
-      .plan_valid_i (plan_valid),
-      .plan_ready_o (plan_ready),
-      .plan_i       (plan),
-      .tick_valid_o (tick_valid),
-      .tick_o       (tick),
-      .win_valid_o  (win_valid),
-      .win_o        (win)
+      .guard_valid_o (guard_valid),
+      .guard_o       (guard),
+      .plan_valid_i  (plan_valid),
+      .plan_ready_o  (plan_ready),
+      .plan_i        (plan),
+      .tick_valid_o  (tick_valid),
+      .tick_o        (tick),
+      .win_valid_o   (win_valid),
+      .win_o         (win)
   );
 
   zb_fft u_fft (

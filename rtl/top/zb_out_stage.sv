@@ -23,7 +23,7 @@ module zb_out_stage
     output logic         out_last_o
 );
 
-`include "zb_assert.svh"
+  `include "zb_assert.svh"
 
   logic         valid_q;
   zb_out_data_t data_q;
