@@ -20,6 +20,11 @@ import subprocess
 UNITS = ["input_cond", "p1_detect", "window_ctrl", "fft", "pilot_track",
          "chan_est", "eq_demap", "frame_ctrl"]
 
+# unit testbench target that covers each unit
+TESTS = {"input_cond": "test-p1", "p1_detect": "test-p1", "window_ctrl": "test-window",
+         "pilot_track": "test-window", "fft": "test-fft", "chan_est": "test-chan_est",
+         "eq_demap": "test-eq_demap", "frame_ctrl": "test-frame"}
+
 # fixed operator list: (name, pattern, replacement)
 OPERATORS = [
     ("eq-to-ne", r"==", "!="),
@@ -110,7 +115,7 @@ def main():
             name, new = fault(text, args.seed)
             writer.writerow({"id": next_id, "unit": unit, "kind": kind, "file": path,
                              "line": number, "operator": name, "old": text.strip(),
-                             "new": new.strip(), "test": f"test-{unit}"})
+                             "new": new.strip(), "test": TESTS[unit]})
             next_id += 1
 
 

@@ -14,6 +14,7 @@ mutant survives or cannot be decided.
 import argparse
 import csv
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -54,7 +55,10 @@ def run_one(root, build, row, timeout):
     (copy / "mutant.log").write_text(log)
     if result.returncode == 0:
         return row, "survived", ""
-    if "%Error" in log and "Verilator" in log and "Exiting due to" in log and "FAIL" not in log:
+    if "No rule to make target" in log:
+        return row, "no-test", ""
+    # compile messages carry a column number, run-time assertion messages do not
+    if "Exiting due to" in log or re.search(r"%Error(-[A-Z]+)?: \S+:\d+:\d+:", log):
         return row, "build-error", ""
     return row, "killed", ""
 
