@@ -621,3 +621,27 @@ recognized from the tables written before the reset. The cases ``dy4_1k``,
 ``dy4_8k`` and ``dy16_marker_1k`` also pass in the Small build, which is not
 part of the make target. MISO and table writes during traffic are not covered
 by the unit test.
+
+11 Rules for Later Functions
+============================
+
+The two rules below are part of the specification, and the functions that
+carry them are not built yet.
+
+Delay centring. Before frequency interpolation, the Dx-grid values of a
+symbol are multiplied by a linear phase ramp exp(+j 2 pi k d / N), where d is
+the centre of the measured delay profile in samples and k the carrier index,
+so that the channel seen by the taps is centred in their passband. The
+interpolated channel is multiplied by the opposite ramp before it leaves. The
+values kept in the pilot store and the cell store are never rotated. Without
+this, a profile locked to the late path of a 0 dB echo near the guard (for
+example 32K, Dx 12, paths 1,843 samples apart) aliases outside the taps'
+range, because the grid repeats every N / Dx samples of delay.
+
+MISO phase reference across P2. For the differential phase of the first data
+symbol against the last P2 symbol, H1 and H2 are first separated on the P2
+grid and then recombined with the second-group pilot sign that each shared
+carrier has in the data symbol. That recombined P2 value is the reference of
+the differential sum at every shared pilot. Without it, a geometry such as
+Dx 6 with Dy 2 leaves no shared pilot whose sign agrees in both symbols, and
+the sum is empty.
