@@ -56,7 +56,7 @@ model-selftest:
 # Outside CI
 # =============================================================================
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs 6
 
 synth:
 	$(MAKE) -C syn synth
