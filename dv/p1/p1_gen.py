@@ -31,6 +31,7 @@ SPACING = 5
 LATENCY_MAX = 5000
 END_TOL = 16
 OFFSET_TOL = 0.05
+MODEL_CASES = ("main", "noise", "echo")
 
 
 # =============================================================================
@@ -308,6 +309,7 @@ def generate(outdir, case, seed):
         for word in words:
             f.write(f"{word:0{width}x}\n")
 
+    (outdir / "case.txt").write_text(f"{case}\n")
     with open(outdir / "config.txt", "w") as f:
         f.write(f"{len(words)} {SPACING} {spec.get('p1_threshold', P1_THRESHOLD)} "
                 f"{S_THRESHOLD} {P1_RANGE} {1 if ratio else 0} {reset_in} {len(search_off)} "
@@ -319,6 +321,35 @@ def generate(outdir, case, seed):
     with open(outdir / "expect.txt", "w") as f:
         for end, s1_value, s2_value, offset in expect:
             f.write(f"{end} {s1_value} {s2_value} {offset}\n")
+
+
+# =============================================================================
+# Model decode
+# =============================================================================
+def read_tables(path):
+    words = {}
+    for line in path.read_text().splitlines():
+        tbl, addr, word = (int(v, 16) for v in line.split())
+        words.setdefault(tbl, {})[addr] = word
+
+    def bits(tbl, count):
+        return np.array([(words[tbl][j // 32] >> (j % 32)) & 1 for j in range(count)])
+
+    return dict(cds=bits(1, CARRIERS), mss=bits(2, ACTIVE), s1=bits(3, 8 * 64).reshape(8, 64),
+                s2=bits(4, 16 * 256).reshape(16, 256))
+
+
+def model_metrics(outdir, ends):
+    """Decode metric of the bit-true model at every given P1 end."""
+    from zb_model import p1 as model
+
+    words = np.array([int(line, 16) for line in (outdir / "stimulus.hex").read_text().split()])
+    td_re = ((words & 0x3fff) ^ 0x2000) - 0x2000
+    td_im = (((words >> 14) & 0x3fff) ^ 0x2000) - 0x2000
+    corr = model.correlate(td_re, td_im)
+    tables = read_tables(outdir / "tables.hex")
+    return {end: model.decode(corr, end - 1, tables, P1_RANGE, S_THRESHOLD)["metric"]
+            for end in ends}
 
 
 # =============================================================================
@@ -352,6 +383,13 @@ def check(outdir):
         elif fields[0] == "PEAK":
             last_peak = [int(v) for v in fields[1:]]
             peak_lags.append(last_peak[2] - last_peak[1])
+    # decode metric against the model on the same samples
+    case_file = outdir / "case.txt"
+    case = case_file.read_text().strip() if case_file.exists() else ""
+    expect_metric = {}
+    if case in MODEL_CASES:
+        expect_metric = model_metrics(outdir, [r[1] for r in results])
+
     latencies = []
     used = set()
     for end, s1_value, s2_value, offset in expect:
@@ -370,12 +408,16 @@ def check(outdir):
         if not ok or got_s1 != s1_value or got_s2 != s2_value or abs(error) > OFFSET_TOL:
             status = "FAIL"
             failures += 1
+        model_metric = expect_metric.get(got_end, metric)
+        if metric != model_metric:
+            status = "FAIL metric"
+            failures += 1
         if latency > LATENCY_MAX:
             status = "FAIL latency"
             failures += 1
         print(f"P1 end {end} got {got_end} s1 {got_s1}/{s1_value} s2 {got_s2}/{s2_value} "
-              f"offset {total:+.4f}/{offset:+.4f} int {int_off} metric {metric} ok {ok} "
-              f"latency {latency}: {status}")
+              f"offset {total:+.4f}/{offset:+.4f} int {int_off} "
+              f"metric {metric}/{model_metric} ok {ok} latency {latency}: {status}")
     for r in results:
         if r[1] not in used and r[7]:
             print(f"unexpected P1 with ok at end index {r[1]}")
