@@ -265,6 +265,7 @@ module tb_frame;
   zb_sym_desc_t wq                  [$];
   bit           ready_enable = 1'b0;
   int           ready_pct = 70;
+  int           ready_hold_sym = -1;
   bit           m_on = 1'b0;
   int           m_sym;
   int           m_frame;
@@ -450,7 +451,8 @@ module tb_frame;
   endtask
 
   always @(negedge clk) begin
-    plan_ready <= ready_enable && (wq.size() < 2) && ($urandom_range(0, 99) < ready_pct);
+    plan_ready <= ready_enable && (wq.size() < 2) && ($urandom_range(0, 99) < ready_pct) &&
+        !(m_on && m_sym == ready_hold_sym);
   end
 
   // like window control, no descriptor is taken in the cycle of a flush
@@ -1685,6 +1687,116 @@ module tb_frame;
     host.wr(reg_addr("ZB_REG_CTRL"), 0);
   endtask
 
+  // ===========================================================================
+  // Commit against the frame length
+  // ===========================================================================
+  // Window control ticks until the descriptor of symbol sym is offered, and
+  // then holds it, so the next descriptor generated is sym + 1.
+  task automatic hold_offer(input int sym);
+    int waits;
+    ready_hold_sym = sym;
+    waits = 0;
+    while (!(plan_valid && m_on && m_sym == sym) && waits < 20000) begin
+      if (wq.size() != 0) ticks(1);
+      else @(posedge clk);
+      waits++;
+    end
+    check(plan_valid && m_sym == sym, $sformatf("symbol %0d never offered", sym));
+  endtask
+
+  task automatic test_commit_length();
+    logic [31:0] status;
+    logic [31:0] p1_start;
+    logic [31:0] p1_end;
+    logic [31:0] needed_before;
+    zb_sym_desc_t d;
+    logic [31:0] start;
+    bank_prog_t b;
+    int len;
+
+    tb_log::section = "commit past the frame length";
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
+    clocks(4);
+    m_on = 1'b0;
+    m_frame_next = 0;
+    m_seq = 0;
+    wq.delete();
+    commit_expect(good_bank(FFT_8K, GI_1_32, 20, 1'b0), 0);
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_RUN"));
+    clocks(4);
+    m_samp = m_samp + 64'd100000;
+    ready_enable = 1'b1;
+    acquire(S2_2K, FFT_2K, GI_1_128, 0);
+
+    // more data symbols than P2 symbols
+    b   = good_bank(FFT_2K, GI_1_128, 20, 1'b0);
+    len = n_p2_for(FFT_2K) + b.l_data;
+    hold_offer(len);
+    m_take_after = 1;
+    commit_expect(b, 0);
+    ready_hold_sym = -1;
+    ticks(6);
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) != 0 &&
+          (status & tb_header::get("ZB_STATUS_ACTIVE_VALID")) == 0,
+          "commit taken past the frame length");
+
+    // the next P1 of the same mode starts the frame on the bank
+    host.rd(reg_addr("ZB_REG_CNT_PARAM_NEEDED"), needed_before);
+    p1_end = 32'(m_samp) + 32'd700;
+    anchor_start(p1_end, 0, 1'b1);
+    ticks(1);
+    p1_send(3'd0, S2_2K, 1'b1, p1_end);
+    check(!fft_hold, "FFT held after the anchor decode");
+    ticks(2);
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) == 0 &&
+          (status & tb_header::get("ZB_STATUS_ACTIVE_VALID")) != 0 &&
+          ((status & tb_header::get("ZB_STATUS_ACTIVE_BANK")) != 0) == (b_committed_idx == 1),
+          "bank not taken at the next P1");
+    expect_cnt("PARAM_NEEDED", int'(needed_before));
+    ticks_until_p1(p1_start);
+    tick_one(d, start);
+    p1_send(3'd0, S2_2K, 1'b1, p1_start + 32'd2048);
+    expect_state(int'(FS_TRACK), "after the first frame on the bank");
+
+    tb_log::section = "commit at the frame length";
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
+    clocks(4);
+    m_on = 1'b0;
+    m_frame_next = 0;
+    m_seq = 0;
+    wq.delete();
+    commit_expect(good_bank(FFT_8K, GI_1_32, 20, 1'b0), 0);
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_RUN"));
+    clocks(4);
+    m_samp = m_samp + 64'd100000;
+    acquire(S2_2K, FFT_2K, GI_1_128, 0);
+
+    // fewer data symbols than P2 symbols, taken from the P1 slot
+    b   = good_bank(FFT_2K, GI_1_128, 3, 1'b1);
+    len = n_p2_for(FFT_2K) + b.l_data + 1;
+    hold_offer(len - 1);
+    m_take_after = 1;
+    commit_expect(b, 0);
+    ready_hold_sym = -1;
+    ticks_until_p1(p1_start, len);
+    tick_one(d, start);
+    p1_send(3'd0, S2_2K, 1'b1, p1_start + 32'd2048);
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) == 0 &&
+          (status & tb_header::get("ZB_STATUS_ACTIVE_VALID")) != 0,
+          "bank dropped after the P1 slot");
+    ticks_until_p1(p1_start);
+    tick_one(d, start);
+    p1_send(3'd0, S2_2K, 1'b1, p1_start + 32'd2048);
+    expect_state(int'(FS_TRACK), "after the frame on the bank");
+
+    host.wr(reg_addr("ZB_REG_CTRL"), 0);
+    clocks(4);
+    wq.delete();
+  endtask
+
   // every register returns to its reset value, whatever was in flight
   task automatic test_hard_reset();
     logic [31:0] data;
@@ -1762,6 +1874,7 @@ module tb_frame;
     test_flush_hold();
     test_anchor();
     test_random();
+    test_commit_length();
     test_hard_reset();
 
     tb_log::section = "end";
