@@ -110,7 +110,7 @@ the make target that measured it.
 | Top level, cases run | every case | all but the two listed below pass | `make test` |
 | Timing at 64 MHz, slow corner, worst unit | no negative slack | -1.30 ns (window control), every other unit positive | `make synth` |
 | SRAM in the RAM wrappers | about half in Small | 5,637,100 bits Large, 2,926,060 bits Small | `make synth` |
-| Mutants | every one killed, at most two waived | MUTANTS | `make mutants` |
+| Mutants, 30 one-line faults over the eight units | every one killed, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 
 Cells after mapping to SG13G2 (Large, unit by unit, `make synth`): equalizer
 and demapper 188,870 (before the rotated search was added), P1 detector
