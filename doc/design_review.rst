@@ -155,8 +155,8 @@ test with its present status.
        that centres the measured delay profile in the taps' passband, and the
        ramp is removed from the interpolated channel. Stored references are
        unchanged.
-     - ``sfn_late_lock_dx12``. Not built yet. The rule is in the plan for
-       delay-profile window placement.
+     - ``sfn_late_lock_dx12``. Not built yet. The rule is stated in the
+       channel estimator datapath section (rules for later functions).
    * - R2-3
      - Cold start at 32K with a commit during frame 2. The bank starts at data
        symbol 5 while the cell counter still stands at the end of P2, so the

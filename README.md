@@ -145,7 +145,7 @@ Each line is a failing test, a missed target or a feature not yet built.
   1.4 (-48 dB at 2.8). The float model runs the same Farrow, so the MER
   comparison is fair, but the absolute MER of use case 1 near ratio 1 is
   limited by it.
-- The P1 detector uses about 128 Kbit of RAM (the plan gives 80 Kbit) and
+- The P1 detector uses about 128 Kbit of RAM against a budget of 80 Kbit, and
   about 11,000 flops, mostly the P1 tables and 65 shift accumulators.
 - NOISE_VAR resets to 0, so the first symbol after a reset has saturated CSI
   unless the host writes it.
