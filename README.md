@@ -168,6 +168,8 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The continual-pilot table is kept twice (pilot tracking and channel
   estimator), and the channel estimator has its own reciprocal, whose results
   differ from the shared one.
+- `make -j4 lint test elab` took about 16 minutes on 8 cores in CI, above the
+  ten-minute aim, and `make mutants` adds about 11 minutes.
 - The top-level testbench is built with `-Wno-fatal`, and its bench-only
   warnings (BLKSEQ, UNUSEDSIGNAL) are not waived one by one.
 
