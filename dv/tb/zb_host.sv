@@ -26,6 +26,48 @@ module zb_host
     trace    = $test$plusargs("host_trace");
   end
 
+  // ===========================================================================
+  // Output seen by the host
+  // ===========================================================================
+  // A host that reads L1 waits for the P2 symbols on the output, so the
+  // player follows the accepted beats: the run of P2 symbols delivered from
+  // symbol 0 in the current frame, and the input sample count at the first
+  // data beat.
+  zb_out_user_t            out_user;
+  logic         [FrmW-1:0] p2_frame;
+  int unsigned             p2_run;
+  int unsigned             p2_run_max;
+  bit                      data_seen;
+  int unsigned             data_sample;
+
+  assign out_user = zb_out_user_t'(zb_tb_top.m_tuser);
+
+  initial begin
+    p2_frame    = '0;
+    p2_run      = 0;
+    p2_run_max  = 0;
+    data_seen   = 1'b0;
+    data_sample = 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (zb_tb_top.m_tvalid === 1'b1 && zb_tb_top.m_tready === 1'b1 && !out_user.aborted) begin
+      if (out_user.slot == SLOT_DATA && !data_seen) begin
+        data_seen   = 1'b1;
+        data_sample = samples_i;
+      end
+
+      if (out_user.slot == SLOT_P2 && zb_tb_top.m_tlast === 1'b1) begin
+        if (out_user.frame_idx != p2_frame) begin
+          p2_frame = out_user.frame_idx;
+          p2_run   = 0;
+        end
+        if (out_user.sym_idx == SymW'(p2_run)) p2_run++;
+        if (p2_run > p2_run_max) p2_run_max = p2_run;
+      end
+    end
+  end
+
   function automatic void fail(input string msg);
     errors++;
     if (errors <= ErrorsShown) $display("[%0t] host: %s", $time, msg);
@@ -99,6 +141,24 @@ module zb_host
         while (!stop_i && samples_i < count) @(posedge clk_i);
       end else if (command == "WAITIRQ") begin
         while (!stop_i && irq_i !== 1'b1) @(posedge clk_i);
+
+        // output
+      end else if (command == "WAITP2") begin
+        if ($sscanf(line, "%s %d", command, count) != 2 || count == 0) begin
+          fail($sformatf("%s:%0d: unparsed line", path, line_no));
+          continue;
+        end
+        while (!stop_i && p2_run_max < count) @(posedge clk_i);
+        if (p2_run_max >= count)
+          $display(
+              "[%0t] host: P2 symbols 0 to %0d of frame %0d delivered at input sample %0d",
+              $time,
+              count - 1,
+              p2_frame,
+              samples_i
+          );
+      end else if (command == "WAITDATA") begin
+        wait_data(path, line_no, line);
       end else begin
         fail($sformatf("%s:%0d: unknown command %s", path, line_no, command));
       end
@@ -106,6 +166,45 @@ module zb_host
 
     $fclose(fd);
     done_o = 1'b1;
+  endtask
+
+  // WAITDATA <first P1 sample> <frame samples> <frames allowed>, in input
+  // samples. It measures the first data beat against the first P1 and fails
+  // when none has come within the allowed frames.
+  task automatic wait_data(input string path, input int line_no, input string line);
+    string       command;
+    int unsigned p1_sample;
+    int unsigned frame_samples;
+    int unsigned frames;
+    int unsigned limit;
+    real         delay;
+
+    if ($sscanf(
+            line, "%s %d %d %d", command, p1_sample, frame_samples, frames
+        ) != 4 || frame_samples == 0) begin
+      fail($sformatf("%s:%0d: unparsed line", path, line_no));
+      return;
+    end
+
+    limit = p1_sample + frames * frame_samples;
+    while (!stop_i && !data_seen && samples_i < limit) @(posedge clk_i);
+    if (stop_i) return;
+
+    if (!data_seen) begin
+      fail($sformatf(
+           "no data beat within %0d frames (%0d samples) of the first P1",
+           frames,
+           frames * frame_samples
+           ));
+      return;
+    end
+
+    delay = real'(int'(data_sample) - int'(p1_sample)) / real'(frame_samples);
+    $display(
+        "[%0t] host: first data beat at input sample %0d, %0.3f frames after the first P1, limit %0d",
+        $time, data_sample, delay, frames);
+    if (data_sample > limit)
+      fail($sformatf("first data beat %0.3f frames after the first P1, limit %0d", delay, frames));
   endtask
 
 endmodule
