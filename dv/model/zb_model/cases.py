@@ -68,16 +68,28 @@ def field(regs, name, value):
     return (value << shift) & mask
 
 
-def bank_writes(host, cfg, case_host):
+def signal_writes(host, cfg, case_host):
+    """Shadow bank values that the P2 symbols use before any commit."""
+    regs = host.regs
+    host.comment("shadow bank tables")
+    for addr, data in tables.table_writes(tables.bank_images(cfg.size, cfg.guard, cfg.dx, cfg.dy, cfg.ext)):
+        host.write(addr, data)
+
+    host.comment("shadow bank pilot amplitudes and TI weight")
+    host.write(regs["ZB_REG_BANK_BOOST0"],
+               field(regs, "ZB_BOOST0_SP", cfg.boost_sp) | field(regs, "ZB_BOOST0_CP", cfg.boost_cp))
+    host.write(regs["ZB_REG_BANK_BOOST1"],
+               field(regs, "ZB_BOOST1_P2", cfg.boost_p2)
+               | field(regs, "ZB_BOOST1_TI", case_host.get("ti_weight", 0x4000)))
+
+
+def l1_writes(host, cfg, case_host):
+    """Shadow bank values read from L1, then the commit."""
     regs = host.regs
     counts = tx.data_cells_per_symbol(cfg)
     plan = cfg.symbol_plan()
     c_p2, c_data = rx_chain.bank_cells(cfg)
     c_fc = next((c for (s, _), c in zip(plan, counts) if s == "FC"), 0)
-
-    host.comment("shadow bank tables")
-    for addr, data in tables.table_writes(tables.bank_images(cfg.size, cfg.guard, cfg.dx, cfg.dy, cfg.ext)):
-        host.write(addr, data)
 
     host.comment("shadow bank parameters")
     mode = (field(regs, "ZB_MODE_FFT", FFT_CODE[cfg.size])
@@ -96,11 +108,6 @@ def bank_writes(host, cfg, case_host):
     host.write(regs["ZB_REG_BANK_CELLS1"], field(regs, "ZB_CELLS1_FC", c_fc))
     host.write(regs["ZB_REG_BANK_FEF_LEN"], case_host.get("fef_len", 0))
     host.write(regs["ZB_REG_BANK_FEF_INT"], case_host.get("fef_interval", 0))
-    host.write(regs["ZB_REG_BANK_BOOST0"],
-               field(regs, "ZB_BOOST0_SP", cfg.boost_sp) | field(regs, "ZB_BOOST0_CP", cfg.boost_cp))
-    host.write(regs["ZB_REG_BANK_BOOST1"],
-               field(regs, "ZB_BOOST1_P2", cfg.boost_p2)
-               | field(regs, "ZB_BOOST1_TI", case_host.get("ti_weight", 0x4000)))
     stride = regs["ZB_SEG_STRIDE"]
     for index, seg in enumerate(cfg.segments):
         cons = CONST_CODE["CELL"] if seg.cell_form else CONST_CODE[seg.cons]
@@ -110,6 +117,30 @@ def bank_writes(host, cfg, case_host):
                    | (regs["ZB_SEG_ROTATED"] if seg.rotated else 0)
                    | field(regs, "ZB_SEG_FEC", seg.fec_cells))
     host.write(regs["ZB_REG_BANK_COMMIT"], regs["ZB_BANK_COMMIT_GO"])
+    host.read(regs["ZB_REG_BANK_STATUS"], regs["ZB_BANK_COMMITTED"],
+              regs["ZB_BANK_COMMITTED"] | regs["ZB_BANK_REJECTED"])
+
+
+def commit_mode(case):
+    """before_p1, after_p2 or never."""
+    case_host = case.get("host", {})
+    if case.get("noise_only", False):
+        return "never"
+    if "commit" in case_host:
+        if case_host["commit"] not in ("before_p1", "after_p2", "never"):
+            raise ValueError("host.commit must be before_p1, after_p2 or never")
+        return case_host["commit"]
+    return "before_p1" if case_host.get("commit_before_p1", True) else "never"
+
+
+def frame_samples(tx_out, ratio):
+    """First P1 and one frame length, both in input samples."""
+    first = tx_out.frames[0].p1.start
+    if len(tx_out.frames) > 1:
+        length = tx_out.frames[1].p1.start - first
+    else:
+        length = len(tx_out.samples) - first
+    return int(first * ratio), int(length * ratio)
 
 
 def host_script(case, frames, regs, input_samples=0, tx_out=None):
@@ -150,10 +181,12 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
         host.write(regs["ZB_REG_L1PRE"], case_host["l1pre_cells"])
     host.write(regs["ZB_REG_IRQ_MASK"], case_host.get("irq_mask", 0))
 
-    if case_host.get("commit_before_p1", True) and not case.get("noise_only", False):
-        bank_writes(host, frames[0], case_host)
-        host.read(regs["ZB_REG_BANK_STATUS"], regs["ZB_BANK_COMMITTED"],
-                  regs["ZB_BANK_COMMITTED"] | regs["ZB_BANK_REJECTED"])
+    commit = commit_mode(case)
+    if commit == "before_p1":
+        signal_writes(host, frames[0], case_host)
+        l1_writes(host, frames[0], case_host)
+    elif not case.get("noise_only", False):
+        signal_writes(host, frames[0], case_host)
 
     if "run_after_samples" in case_host:
         host.comment("start in mid-frame")
@@ -167,23 +200,49 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
             ctrl |= regs[name]
     host.write(regs["ZB_REG_CTRL"], ctrl)
 
-    # A host that reads L1 from a received P2 commits once that P2 is in.
-    if "commit_after_p2_of_frame" in case_host and tx_out is not None:
-        frame = tx_out.frames[case_host["commit_after_p2_of_frame"]]
-        p2_end = [s for s in frame.symbols if s.slot == "P2"][-1]
-        ratio = dc.get("ratio", 1.4)
-        count = int((p2_end.useful + p2_end.n) * ratio) + case_host.get("commit_delay_samples", 0)
-        host.comment("commit after the P2 of frame %d" % frame.frame_idx)
-        host.wait_samples(count)
-        bank_writes(host, frames[0], case_host)
-        host.read(regs["ZB_REG_BANK_STATUS"], regs["ZB_BANK_COMMITTED"],
-                  regs["ZB_BANK_COMMITTED"] | regs["ZB_BANK_REJECTED"])
+    # L1 is read from the first P2 delivered whole and decoded for a fixed
+    # time before the bank is written and committed
+    if commit == "after_p2":
+        host.comment("commit after the first complete P2")
+        host.lines.append("WAITP2 %d" % frames[0].n_p2)
+        host.wait_clocks(case_host.get("commit_latency_clocks", 5000))
+        l1_writes(host, frames[0], case_host)
+
+    ratio = dc.get("ratio", 1.4)
+    if "first_data_frames" in case_host and tx_out is not None:
+        first, length = frame_samples(tx_out, ratio)
+        host.comment("first data cell against the first P1")
+        host.lines.append("WAITDATA %d %d %d" % (first, length, case_host["first_data_frames"]))
 
     if case_host.get("expect_no_lock", False):
         host.comment("no lock and no lock event over the whole input")
         host.wait_samples(input_samples)
         host.read(regs["ZB_REG_STATUS"], 0, regs["ZB_STATUS_LOCK"])
         host.read(regs["ZB_REG_IRQ_STATUS"], 0, regs["ZB_IRQ_LOCK_GAINED"])
+
+    if case_host.get("expect_track", False):
+        cfg = frames[-1]
+        host.comment("locked on the transmitted mode at the end of the input")
+        host.wait_samples(input_samples)
+        want = (regs["ZB_STATUS_LOCK"] | field(regs, "ZB_STATUS_STATE", 3)
+                | field(regs, "ZB_STATUS_FFT", FFT_CODE[cfg.size])
+                | field(regs, "ZB_STATUS_GUARD", GUARD_CODE[cfg.guard]))
+        mask = (regs["ZB_STATUS_LOCK"] | regs["ZB_STATUS_STATE_MASK"] | regs["ZB_STATUS_FFT_MASK"]
+                | regs["ZB_STATUS_GUARD_MASK"])
+        if commit == "never":
+            want |= regs["ZB_STATUS_PARAM_NEEDED"]
+            mask |= regs["ZB_STATUS_PARAM_NEEDED"]
+        host.read(regs["ZB_REG_STATUS"], want, mask)
+
+    # Every frame start without a bank is counted, so a re-anchor on anything
+    # but a T2 P1 shows as an extra frame.
+    if case_host.get("expect_frame_starts", False):
+        count = len(frames)
+        host.comment("one frame start per transmitted frame")
+        host.wait_samples(input_samples)
+        host.read(regs["ZB_REG_STATUS"], field(regs, "ZB_STATUS_FRAME", (count - 1) & 0xFF),
+                  regs["ZB_STATUS_FRAME_MASK"])
+        host.read(regs["ZB_REG_CNT_PARAM_NEEDED"], count, 0xFFFFFFFF)
     return host
 
 
@@ -339,15 +398,17 @@ def write_expect(case, built, outdir):
 def save_model(case, built, outdir):
     """Expected symbols and float-model results for the checker."""
     out = built["tx"]
-    expect = dict(case=np.array(yaml.safe_dump(case)), noise_only=int(case.get("noise_only", False)))
+    # A case with no T2 symbol on air (noise, or a FEF alone) expects no beat.
     symbols = out.symbols()
+    silent = case.get("noise_only", False) or not symbols
+    expect = dict(case=np.array(yaml.safe_dump(case)), noise_only=int(silent))
     table = np.array([[s.frame_idx, SLOT_CODE[s.slot], s.sym_idx, s.cell_base, s.cells] for s in symbols],
                      dtype=np.int64).reshape(-1, 5)
     expect["symbols"] = table
     expect["data_carriers"] = (np.concatenate([np.flatnonzero(s.cls == tx.CAR_DATA) for s in symbols])
                                if symbols else np.zeros(0, np.int64))
 
-    if not case.get("noise_only", False):
+    if not silent:
         # A receiver held to NOISE_VAR weights its LLRs by that variance, so
         # the float model takes the same one when the channel adds no noise.
         noise_var = built["noise_var"]
@@ -356,8 +417,11 @@ def save_model(case, built, outdir):
             noise_var = out.power / 10 ** (host["snr_for_noise_var"] / 10)
         result = float_rx.receive(built["rx"], out, noise_var, cfo=built["cfo"],
                                   window_offset=case.get("float_window_offset", 0))
-        for frame, cells, llrs in zip(out.frames, result.cells, result.llr):
+        received = [f for f in out.frames if f.symbols]
+        measured = measured_csi(out, result)
+        for frame, cells, llrs in zip(received, result.cells, result.llr):
             index = frame.frame_idx
+            expect["csi%d" % index] = measured[index]
             expect["tx%d" % index] = frame.cells
             expect["eq%d" % index] = cells
             flat = np.full((len(frame.cells), 8), np.nan)
@@ -369,6 +433,30 @@ def save_model(case, built, outdir):
                 flat[low:low + llr.shape[0], :llr.shape[1]] = llr
             expect["llr%d" % index] = flat
     np.savez_compressed(os.path.join(outdir, "model.npz"), **expect)
+
+
+def measured_csi(out, result):
+    """Per-cell |H|^2 over the error power of the symbol sent before it.
+
+    The equalizer measures its noise variance on the previous symbol against
+    the channel estimate, so estimation error counts as noise. The float model
+    does the same with the transmitted points, and the first symbol of the
+    stream has no value (NaN).
+    """
+    symbols = out.symbols()
+    by_frame = {}
+    previous = None
+    for sym, fields in zip(symbols, result.symbols):
+        data = sym.cls == tx.CAR_DATA
+        h = fields["h"][data]
+        error = fields["y"][data] - h * sym.carriers[data]
+        if previous is None:
+            csi = np.full(int(np.sum(data)), np.nan)
+        else:
+            csi = np.abs(h) ** 2 / previous
+        by_frame.setdefault(sym.frame_idx, []).append(csi)
+        previous = max(float(np.mean(np.abs(error) ** 2)), 1e-30)
+    return {index: np.concatenate(parts) for index, parts in by_frame.items()}
 
 
 def main(argv):

@@ -107,6 +107,7 @@ class FrameConfig:
     n_p2: int = -1
     fef: bool = False
     fef_len: int = 0
+    fef_fill: str = "zero"
 
     def __post_init__(self):
         if self.n_p2 < 0:
@@ -344,6 +345,11 @@ def transmit(frames, seed=1, lead=0, tail=0, fef_gap=None):
 
         if cfg.fef:
             gap = np.zeros(cfg.fef_len, dtype=complex)
+            if cfg.fef_fill == "noise":
+                gap = (rng.standard_normal(cfg.fef_len)
+                       + 1j * rng.standard_normal(cfg.fef_len)) * np.sqrt(frame_power / 2)
+            elif cfg.fef_fill != "zero":
+                raise ValueError("fef_fill must be zero or noise")
             parts.append(gap)
             position += len(gap)
             records.append(FrameRecord(cfg, frame_idx, p1_record, [], np.zeros(0, complex),
