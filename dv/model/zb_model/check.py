@@ -20,6 +20,9 @@ DEFAULT_AGREE = 0.999
 DEFAULT_LLR_MARGIN = 1.0  # nats; float LLRs closer to zero are not compared
 DEFAULT_BPSK_MARGIN = 0.05  # equalized amplitude for cells demapped with the defaults
 DEFAULT_L1PRE = 0x730
+DEFAULT_CSI_DB = 1.0  # dB, median per symbol against the float model
+CSI_UNIT = 16.0  # tuser.csi LSBs per unit
+CSI_DEFAULT_BIT = 59
 
 SLOT_NAME = {v: k for k, v in SLOT_CODE.items()}
 
@@ -66,7 +69,9 @@ def read_beats(path):
             llr_q = (data >> 16) & 0xFFFF
             llr_i -= (llr_i & 0x8000) << 1
             llr_q -= (llr_q & 0x8000) << 1
-            beats.append((llr_i, llr_q, unpack_user(user), int(parts[2])))
+            tags = unpack_user(user)
+            tags["csi_default"] = (user >> CSI_DEFAULT_BIT) & 1
+            beats.append((llr_i, llr_q, tags, int(parts[2])))
     return beats
 
 
@@ -207,11 +212,15 @@ class Checker:
         mer_float = []
         agree = 0
         compared = 0
+        skipped = 0
         llr_margin = self.check.get("llr_margin", DEFAULT_LLR_MARGIN)
 
         beyond = 0
         data_frames = set()
-        for symbol in symbols:
+        p2_only = self.check.get("p2_only", False)
+        csi_dev = []
+        csi_flagged = []
+        for order, symbol in enumerate(symbols):
             user = symbol[0][2]
             frame = user["frame_idx"] + frame_shift
             key = (frame, user["sym_idx"])
@@ -238,6 +247,9 @@ class Checker:
             row, cars = expected
             if SLOT_NAME[int(row[1])] != SLOT_NAME.get(user["slot"], "?"):
                 raise Miss("frame %d symbol %d: slot %d, expected %d" % (key + (user["slot"], row[1])))
+            if p2_only and SLOT_NAME[int(row[1])] != "P2":
+                raise Miss("frame %d symbol %d: %s symbol delivered without a matching bank"
+                           % (key + (SLOT_NAME[int(row[1])],)))
 
             cells = cell_beats(symbol)
             got_cars = np.array([c[0][2]["car"] for c in cells])
@@ -274,11 +286,18 @@ class Checker:
                 else:
                     ref = np.array([eq_cells[index].real])
                     sure = np.abs(ref) >= DEFAULT_BPSK_MARGIN
+                # A zero LLR agrees with no sure reference, and a cell with no
+                # sure bit is left out rather than counted as agreeing.
+                if not np.any(sure):
+                    skipped += 1
+                    continue
                 compared += 1
-                if np.all((got[sure] >= 0) == (ref[sure] >= 0)):
+                if np.all(np.sign(got[sure]) == np.sign(ref[sure])):
                     agree += 1
             if user["slot"] == SLOT_CODE["DATA"]:
                 data_frames.add(frame)
+            if "csi_db" in self.check:
+                self.check_csi(symbol, cells, frame, row, key, order, csi_dev, csi_flagged)
 
         if "data_by_frame" in self.check:
             if not any(f <= self.check["data_by_frame"] for f in data_frames):
@@ -313,8 +332,8 @@ class Checker:
             rate = agree / compared
             verdict = "ok" if rate >= need else "MISS"
             self.report.append("LLR signs agree on %.5f of %d cells (float LLRs within %.1f nat of 0 "
-                               "skipped), target %.5f or more: %s"
-                               % (rate, compared, llr_margin, need, verdict))
+                               "skipped, %d cells with none left), target %.5f or more: %s"
+                               % (rate, compared, llr_margin, skipped, need, verdict))
             if verdict != "ok":
                 raise Miss("LLR sign agreement %.5f below %.5f" % (rate, need))
         elif "llr_agree" in self.check:
@@ -323,6 +342,8 @@ class Checker:
             self.report.append("LLR signs not measured, no LLR cell (target %.5f)" % need)
         if not mer_rtl and not compared:
             raise Miss("no cell compared")
+        if "csi_db" in self.check:
+            self.report_csi(csi_dev, csi_flagged)
 
     def check_complete(self, seen, frame_shift):
         """Every symbol of the frames after the partial ones leaves."""
@@ -330,8 +351,11 @@ class Checker:
         partial = self.check.get("partial_frames", 1)
         start = max(first + partial, self.check.get("complete_from_frame", 0))
         last = self.check.get("complete_to_frame", len(self.frames) - 1)
+        p2_only = self.check.get("p2_only", False)
         for frame in range(start, last + 1):
             rows = self.table[self.table[:, 0] == frame]
+            if p2_only:
+                rows = rows[rows[:, 1] == SLOT_CODE["P2"]]
             missing = [int(r[2]) for r in rows if (frame, int(r[2])) not in seen]
             if missing:
                 raise Miss("frame %d: symbols %s not delivered" % (frame, missing[:8]))
@@ -339,9 +363,59 @@ class Checker:
             first_rows = self.table[self.table[:, 0] == first]
             delivered = sorted(s for f, s in seen if f == first)
             expected = sorted(int(r[2]) for r in first_rows if int(r[2]) >= delivered[0])
+            if p2_only:
+                expected = sorted(int(r[2]) for r in first_rows
+                                  if int(r[2]) >= delivered[0] and r[1] == SLOT_CODE["P2"])
             if delivered != expected:
                 raise Miss("frame %d: gap in delivered symbols" % first)
+
+        # In a partial frame the P2 symbols start late and the data symbols
+        # start at the commit, so each group must run to its own end.
+        for frame in range(first, start):
+            rows = self.table[self.table[:, 0] == frame]
+            for group in (rows[rows[:, 1] == SLOT_CODE["P2"]], rows[rows[:, 1] != SLOT_CODE["P2"]]):
+                indices = [int(r[2]) for r in group]
+                delivered = [i for i in indices if (frame, i) in seen]
+                if delivered and delivered != indices[indices.index(delivered[0]):]:
+                    raise Miss("frame %d: gap in delivered symbols %s" % (frame, delivered[:8]))
         return start, last
+
+    def check_csi(self, symbol, cells, frame, row, key, order, deviations, flagged):
+        """CSI default flag and CSI per symbol against the float model."""
+        flags = [beat[2]["csi_default"] for beat in symbol]
+        if order == 0:
+            if self.check.get("csi_default", False):
+                if not all(flags):
+                    raise Miss("frame %d symbol %d: first symbol, %d of %d beats without csi_default"
+                               % (key + (len(flags) - sum(flags), len(flags))))
+                flagged.append(key)
+            return
+        if any(flags):
+            raise Miss("frame %d symbol %d: %d beats with csi_default after the first symbol"
+                       % (key + (sum(flags),)))
+        ref = self.model["csi%d" % frame][row[3]:row[3] + row[4]]
+        got = np.array([cell[0][2]["csi"] for cell in cells], dtype=float) / CSI_UNIT
+        usable = (got > 0) & (got < 65535 / CSI_UNIT) & (ref > 0) & np.isfinite(ref)
+        if not np.any(usable):
+            raise Miss("frame %d symbol %d: no CSI to compare" % key)
+        deviation = float(np.median(10 * np.log10(got[usable] / ref[usable])))
+        deviations.append((abs(deviation), deviation, key))
+
+    def report_csi(self, deviations, flagged):
+        limit = self.check.get("csi_db", DEFAULT_CSI_DB)
+        if flagged:
+            self.report.append("csi_default on every beat of frame %d symbol %d, clear afterwards: ok"
+                               % flagged[0])
+        if not deviations:
+            raise Miss("no symbol with CSI to compare")
+        worst = max(deviations)
+        verdict = "ok" if worst[0] <= limit else "MISS"
+        self.report.append("CSI median per symbol within %.2f dB of the float model over %d symbols "
+                           "(worst %+.2f dB, frame %d symbol %d), target %.2f dB: %s"
+                           % ((worst[0], len(deviations), worst[1]) + worst[2] + (limit, verdict)))
+        if verdict != "ok":
+            raise Miss("CSI of frame %d symbol %d is %+.2f dB from the float model"
+                       % (worst[2] + (worst[1],)))
 
 
 def compare_exact(outdir, report):
