@@ -124,6 +124,13 @@ An unknown command or an unparsed line is an error.
      - Wait until ``n`` input samples have been accepted
    * - ``WAITIRQ``
      - Wait until ``irq_o`` is high
+   * - ``WAITP2 <n>``
+     - Wait until P2 symbols 0 to ``n`` - 1 of one frame have left on
+       ``m_axis``, as a host that reads L1 from a complete P2 does
+   * - ``WAITDATA <p1> <len> <frames>``
+     - Print the input sample count at the first accepted data beat and its
+       delay in frames of ``len`` samples after sample ``p1`` (the first
+       P1). No data beat by ``frames`` frames after ``p1`` is an error.
 
 2 Bus-Functional Models
 =======================

@@ -419,9 +419,11 @@ def save_model(case, built, outdir):
                                   window_offset=case.get("float_window_offset", 0))
         received = [f for f in out.frames if f.symbols]
         measured = measured_csi(out, result)
+        gains = channel_gain(out, result)
         for frame, cells, llrs in zip(received, result.cells, result.llr):
             index = frame.frame_idx
             expect["csi%d" % index] = measured[index]
+            expect["gain%d" % index] = gains[index]
             expect["tx%d" % index] = frame.cells
             expect["eq%d" % index] = cells
             flat = np.full((len(frame.cells), 8), np.nan)
@@ -433,6 +435,16 @@ def save_model(case, built, outdir):
                 flat[low:low + llr.shape[0], :llr.shape[1]] = llr
             expect["llr%d" % index] = flat
     np.savez_compressed(os.path.join(outdir, "model.npz"), **expect)
+
+
+def channel_gain(out, result):
+    """Per-cell channel power of the float estimate over its symbol mean, in dB."""
+    by_frame = {}
+    for sym, fields in zip(out.symbols(), result.symbols):
+        power = np.abs(fields["h"][sym.cls == tx.CAR_DATA]) ** 2
+        mean = max(float(np.mean(power)), 1e-30)
+        by_frame.setdefault(sym.frame_idx, []).append(10 * np.log10(np.maximum(power, 1e-30) / mean))
+    return {index: np.concatenate(parts) for index, parts in by_frame.items()}
 
 
 def measured_csi(out, result):

@@ -213,6 +213,7 @@ class Checker:
         agree = 0
         compared = 0
         skipped = 0
+        faded = 0
         llr_margin = self.check.get("llr_margin", DEFAULT_LLR_MARGIN)
 
         beyond = 0
@@ -265,10 +266,16 @@ class Checker:
             llr_ref = self.model["llr%d" % frame][row[3]:row[3] + row[4]]
             forms = self.expected_forms(frame, row, len(cells))
             mode = self.pick_mode(forms, cells, key, user["slot"])
+            gain = None
+            if "mer_gain_db" in self.check:
+                gain = self.model["gain%d" % frame][row[3]:row[3] + row[4]]
             for index, cell in enumerate(cells):
                 cons = forms[mode][index]
                 tag = cell[0][2]
                 if cons == "CELL":
+                    if gain is not None and gain[index] < self.check["mer_gain_db"]:
+                        faded += 1
+                        continue
                     mer_rtl.append((cell[0][0] + 1j * cell[0][1]) / 4096.0)
                     mer_ref.append(tx_cells[index])
                     mer_float.append(eq_cells[index])
@@ -317,6 +324,9 @@ class Checker:
             rtl = mer_db(np.array(mer_rtl), np.array(mer_ref))
             ref = mer_db(np.array(mer_float), np.array(mer_ref))
             verdict = "ok" if rtl >= ref - margin else "MISS"
+            if faded:
+                self.report.append("%d equalized cells with a float channel power below %.1f dB of the "
+                                   "symbol mean left out of the MER" % (faded, self.check["mer_gain_db"]))
             self.report.append("MER %.2f dB over %d cells, float model %.2f dB, target %.2f dB or more "
                                "(model - %.2f dB): %s"
                                % (rtl, len(mer_rtl), ref, ref - margin, margin, verdict))
