@@ -214,6 +214,18 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
         host.comment("first data cell against the first P1")
         host.lines.append("WAITDATA %d %d %d" % (first, length, case_host["first_data_frames"]))
 
+    # Every frame start without a bank is counted, so a re-anchor on anything
+    # but a T2 P1 shows as an extra frame. The count is read where the last
+    # symbol ends, ahead of the noise that follows it.
+    if case_host.get("expect_frame_starts", False) and tx_out is not None:
+        count = len(frames)
+        last = tx_out.frames[-1].symbols[-1]
+        host.comment("one frame start per transmitted frame")
+        host.wait_samples(int((last.useful + last.n) * ratio))
+        host.read(regs["ZB_REG_STATUS"], field(regs, "ZB_STATUS_FRAME", (count - 1) & 0xFF),
+                  regs["ZB_STATUS_FRAME_MASK"])
+        host.read(regs["ZB_REG_CNT_PARAM_NEEDED"], count, 0xFFFFFFFF)
+
     if case_host.get("expect_no_lock", False):
         host.comment("no lock and no lock event over the whole input")
         host.wait_samples(input_samples)
@@ -234,15 +246,6 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
             mask |= regs["ZB_STATUS_PARAM_NEEDED"]
         host.read(regs["ZB_REG_STATUS"], want, mask)
 
-    # Every frame start without a bank is counted, so a re-anchor on anything
-    # but a T2 P1 shows as an extra frame.
-    if case_host.get("expect_frame_starts", False):
-        count = len(frames)
-        host.comment("one frame start per transmitted frame")
-        host.wait_samples(input_samples)
-        host.read(regs["ZB_REG_STATUS"], field(regs, "ZB_STATUS_FRAME", (count - 1) & 0xFF),
-                  regs["ZB_STATUS_FRAME_MASK"])
-        host.read(regs["ZB_REG_CNT_PARAM_NEEDED"], count, 0xFFFFFFFF)
     return host
 
 
