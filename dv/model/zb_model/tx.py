@@ -27,7 +27,7 @@ _GUARD_GROUP_B = ("1/128", "19/256", "19/128")
 BITS_PER_CELL = {"BPSK": 1, "QPSK": 2, "16QAM": 4, "64QAM": 6, "256QAM": 8}
 
 # rotation angles in degrees
-ROTATION = {"QPSK": 29.0, "16QAM": 16.8, "64QAM": 8.6, "256QAM": np.degrees(np.arctan(1 / 16))}
+ROTATION = {"QPSK": 29.0, "16QAM": 16.8, "64QAM": 8.6, "256QAM": 3.6}
 
 # =============================================================================
 # Constellations
