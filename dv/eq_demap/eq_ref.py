@@ -1,6 +1,11 @@
 # =============================================================================
-# eq_ref.py : equalizer and demapper reference, case writer and checker
+# eq_ref.py : equalizer and demapper unit case writer and checker
 # =============================================================================
+"""Write one equalizer and demapper unit case, or check its output.
+
+Usage: eq_ref.py gen <dir> --case <case> | eq_ref.py check <dir>
+"""
+
 import argparse
 import math
 import pathlib
@@ -8,154 +13,25 @@ import sys
 
 import numpy as np
 
+from zb_model import eq_demap, float_rx, tx
+
 # =============================================================================
-# Constellations
+# Constants
 # =============================================================================
 BPSK, QPSK, QAM16, QAM64, QAM256, CELL = range(6)
-DIM_BITS = {BPSK: 1, QPSK: 1, QAM16: 2, QAM64: 3, QAM256: 4}
-ENERGY = {BPSK: 1.0, QPSK: 2.0, QAM16: 10.0, QAM64: 42.0, QAM256: 170.0}
-
 SLOT_P2, SLOT_DATA, SLOT_FC = 1, 2, 3
 MARK_NONE, MARK_EOF, MARK_DROP = 0, 1, 2
+SLOT_NAME = {SLOT_P2: "P2", SLOT_DATA: "DATA", SLOT_FC: "FC"}
+
+POINTS = {code: tx.constellation(eq_demap.CONSTS[code]) for code in range(5)}
+ROTATED = {code: float_rx.receiver_constellation(eq_demap.CONSTS[code], True)
+           for code in range(1, 5)}
 
 LLR_LSB = 1.0 / 16.0
-LLR_MAX = 32767
-Y_SCALE = 4096.0
-CSI_SCALE = 16.0
-POWER_SCALE = 65536.0
 LATENCY_MAX = 31
 LATENCY_ROT_MAX = 45
-CSI_MAX = (2 ** 26 - 1) / 1024.0
-Y_MAX = 32767 / Y_SCALE
-POWER_MAX = 2 ** 32 - 1
-
-
-def level_of(bits):
-    """Level of one dimension from its bits c0..c(k-1), by the backward folds."""
-    k = len(bits)
-    m = 1
-    for j in range(k - 1, 0, -1):
-        m = (1 - 2 * bits[j]) * m + 2 ** (k - j)
-    return (1 - 2 * bits[0]) * m
-
-
-def points(cons):
-    """All points of a constellation as (complex point, list of cell bits)."""
-    k = DIM_BITS[cons]
-    scale = 1.0 / math.sqrt(ENERGY[cons])
-    result = []
-    if cons == BPSK:
-        for b0 in (0, 1):
-            result.append((complex(1 - 2 * b0, 0) * scale, [b0]))
-        return result
-    for word in range(2 ** (2 * k)):
-        bits = [(word >> (2 * k - 1 - n)) & 1 for n in range(2 * k)]
-        a_i = level_of(bits[0::2])
-        a_q = level_of(bits[1::2])
-        result.append((complex(a_i, a_q) * scale, bits))
-    return result
-
-
-# rotation angles in degrees, and the 16-bit constants the datapath holds
-ANGLE = {QPSK: 29.0, QAM16: 16.8, QAM64: 8.6, QAM256: 3.6}
 LLR_FLOOR = 1.0
 FADE_RATIO = 0.01
-
-
-def rotated_points(cons):
-    rot = np.exp(1j * np.radians(ANGLE[cons]))
-    return [(p * rot, bits) for p, bits in points(cons)]
-
-
-POINTS = {c: points(c) for c in DIM_BITS}
-ROT_ARRAYS = {
-    c: (np.array([p for p, _ in rotated_points(c)]), np.array([b for _, b in rotated_points(c)]))
-    for c in ANGLE
-}
-POINT_ARRAYS = {
-    c: (np.array([p for p, _ in POINTS[c]]), np.array([b for _, b in POINTS[c]]))
-    for c in DIM_BITS
-}
-
-
-def maxlog(z, csi, cons):
-    """Exhaustive max-log LLRs in nats, positive when the bit is more likely 0."""
-    values, labels = POINT_ARRAYS[cons]
-    dist = np.abs(z - values) ** 2
-    llrs = []
-    for n in range(labels.shape[1]):
-        d0 = dist[labels[:, n] == 0].min()
-        d1 = dist[labels[:, n] == 1].min()
-        llrs.append(csi * (d1 - d0))
-    return llrs
-
-
-def maxlog_rotated(z_i, z_q, csi_i, csi_q, cons):
-    """Exhaustive max-log over the rotated points, one CSI per component."""
-    values, labels = ROT_ARRAYS[cons]
-    dist = csi_i * (z_i - values.real) ** 2 + csi_q * (z_q - values.imag) ** 2
-    llrs = []
-    winners = []
-    for n in range(labels.shape[1]):
-        zero = np.where(labels[:, n] == 0)[0]
-        one = np.where(labels[:, n] == 1)[0]
-        i0 = zero[np.argmin(dist[zero])]
-        i1 = one[np.argmin(dist[one])]
-        llrs.append(dist[i1] - dist[i0])
-        winners.append((i0, i1))
-    return llrs, winners
-
-
-def candidate_set(z_i, z_q, csi_i, csi_q, cons):
-    """Candidates certain under the rounding of the datapath: the intersection of
-    the sets for a level estimate moved by 2^-8 either way and, where the two
-    CSI values are within 2^-8 of each other, for either dominant component."""
-    sets = []
-    close = abs(csi_i - csi_q) <= 2.0 ** -8 * max(csi_i, csi_q)
-    for dominant_i in ((True, False) if close else (csi_i >= csi_q,)):
-        for nudge in (-2.0 ** -8, 0.0, 2.0 ** -8):
-            sets.append(candidate_set_one(z_i, z_q, dominant_i, nudge, cons))
-    return set.intersection(*sets)
-
-
-def candidate_set_one(z_i, z_q, dominant_i, nudge, cons):
-    """Indices into ROT_ARRAYS of the 16 candidates, in floating point."""
-    k = DIM_BITS[cons]
-    top = 2 ** k - 1
-    scale = math.sqrt(ENERGY[cons])
-    u_i, u_q = z_i * scale, z_q * scale
-    theta = math.radians(ANGLE[cons])
-    levels = list(range(-top, top + 1, 2))
-    chosen = set()
-    if cons in (QPSK, QAM16):
-        pairs = [(a, b) for a in levels for b in levels]
-    else:
-        pairs = []
-        for other in levels:
-            if dominant_i:
-                t = u_i / math.cos(theta) + other * math.tan(theta) + nudge
-            else:
-                t = u_q / math.cos(theta) - other * math.tan(theta) + nudge
-            if cons == QAM64:
-                low = 2 * math.floor((t - 1) / 2) + 1
-                low = max(-top, min(top - 2, low))
-                owns = [low, low + 2]
-            else:
-                owns = [max(-top, min(top, 2 * math.floor(t / 2) + 1))]
-            for own in owns:
-                pairs.append((own, other) if dominant_i else (other, own))
-    index = {(int(round((p / np.exp(1j * theta)).real * scale)),
-              int(round((p / np.exp(1j * theta)).imag * scale))): n
-             for n, p in enumerate(ROT_ARRAYS[cons][0])}
-    for a, b in pairs:
-        chosen.add(index[(a, b)])
-    return chosen
-
-
-def hard_point(z, cons):
-    values, _ = POINT_ARRAYS[cons]
-    return values[np.argmin(np.abs(z - values))]
-
 
 # =============================================================================
 # Case files
@@ -267,11 +143,11 @@ class Source:
             cons = cons_of(index)
             if x_of is not None:
                 x = x_of(index)
-            elif cons in DIM_BITS:
-                vals, _ = POINT_ARRAYS[cons]
+            elif cons in POINTS:
+                vals = POINTS[cons]
                 x = vals[rng.integers(0, len(vals))]
             else:
-                vals, _ = POINT_ARRAYS[QAM64]
+                vals = POINTS[QAM64]
                 x = vals[rng.integers(0, len(vals))]
             if h_of is not None:
                 h = h_of(index) * h_scale
@@ -302,7 +178,7 @@ class Source:
 
 def rotated_cells(rng, cons, start, count, fec):
     """Transmitted cells of a rotated segment, with the cyclic Q-delay per block."""
-    values, _ = ROT_ARRAYS[cons]
+    values = ROTATED[cons]
     z = values[rng.integers(0, len(values), size=count)]
     x = {}
     for first in range(0, count, fec):
@@ -325,19 +201,6 @@ def segment_lookup(cfg, bank):
             return CELL
         return CELL if chosen > CELL else chosen
     return cons_of
-
-
-def segment_entry(cfg, bank, index):
-    """Entry of the walk for a cell index, and whether the cell ends it."""
-    table = cfg.seg[bank][:min(cfg.n_seg[bank], 16)]
-    chosen = None
-    for n, entry in enumerate(table):
-        if entry[0] <= index:
-            chosen = n
-    if chosen is None:
-        return None, False
-    last = chosen + 1 < len(table) and index + 1 >= table[chosen + 1][0]
-    return chosen, last
 
 
 def random_case(cfg, src):
@@ -590,7 +453,7 @@ def gen_case(name, outdir):
         sigma2 = 0.0
         for sym in range(5):
             sigma2 = src.symbol(300, cons_of, sym, 0, SLOT_DATA, sym * 300, h_scale, snr,
-                                x_of=lambda i: x.get(i, POINT_ARRAYS[QAM16][0][i % 16]))
+                                x_of=lambda i: x.get(i, POINTS[QAM16][i % 16]))
         cfg.hold_noise = 1
         cfg.noise_var = int(round(sigma2))
         cfg.ready_pct = 60
@@ -678,7 +541,7 @@ def gen_case(name, outdir):
             if rot:
                 x.update(rotated_cells(src.rng, cons, start, end - start, fec))
             else:
-                values = POINT_ARRAYS[cons][0]
+                values = POINTS[cons]
                 x.update({i: values[src.rng.integers(0, len(values))]
                           for i in range(start, end)})
         cons_of = segment_lookup(cfg, 0)
@@ -699,156 +562,46 @@ def gen_case(name, outdir):
 
 
 # =============================================================================
-# Expected stream
+# Model run
 # =============================================================================
-def expected(cfg, cells, first_line=0):
-    """Expected beats and symbol reports for the cells after the last reset."""
-    beats = []
-    reports = []
-    s2 = float(cfg.noise_var)
-    measured = False
-    open_symbol = False
-    last_tags = None
-    acc = None
-    next_index = 0
-
-    def new_acc():
-        return {"err": 0.0, "sig": 0.0, "noise": 0.0, "cells": 0}
-
-    acc = new_acc()
-    block = []
-    block_open = False
-    block_pos = 0
-    previous = None
-
-    def emit_block(complete, hold_last=False):
-        for n, cell in enumerate(block):
-            if hold_last and n + 1 == len(block):
+def model_run(cfg, cells, first_line):
+    """Model beats and symbol reports for the cells after the last reset."""
+    change = cfg.noise_change
+    noise_var = change[1] if change and change[0] < first_line else cfg.noise_var
+    segments = {}
+    for bank in (0, 1):
+        table = []
+        for entry in cfg.seg[bank]:
+            if entry is None:
                 break
-            if n + 1 < len(block):
-                partner = block[n + 1]
-            elif complete:
-                partner = block[0]
-            else:
-                partner = None
-            z_i = cell["z"].real
-            csi_i = cell["csi"]
-            z_q = partner["z"].imag if partner else 0.0
-            csi_q = partner["csi"] if partner else 0.0
-            cons = cell["cons"]
-            llrs, winners = maxlog_rotated(z_i, z_q, csi_i, csi_q, cons)
-            info = dict(cons=cons, y=cell["y"], z=complex(z_i, z_q), csi=min(csi_i, csi_q),
-                        csi_i=csi_i, csi_q=csi_q, h=min(cell["h"], partner["h"] if partner
-                                                         else 0.0),
-                        tags=cell["tags"], rot=1, erased=int(partner is None),
-                        winners=winners,
-                        cands=candidate_set(z_i, z_q, csi_i, csi_q, cons))
-            k = DIM_BITS[cons]
-            for p in range(k):
-                beats.append(dict(kind="llr", pair=p, last=int(cell["eos"] and p == k - 1),
-                                  llr_i=llrs[2 * p], llr_q=llrs[2 * p + 1],
-                                  bits=(2 * p, 2 * p + 1), **info))
-        block.clear()
-
-    def close(tags):
-        nonlocal s2, measured, acc
-        reports.append(dict(err=acc["err"], sig=acc["sig"], cells=acc["cells"],
-                            sym=tags["sym"], frame=tags["frame"],
-                            noise=acc["noise"] / max(1, acc["cells"])))
-        if cfg.hold_noise:
-            s2 = float(cfg.noise_var)
-        elif acc["cells"] > 0:
-            s2 = acc["noise"] / acc["cells"]
-            measured = True
-        elif not measured:
-            s2 = float(cfg.noise_var)
-        acc = new_acc()
-
-    for line, c in enumerate(cells, start=first_line):
-        if cfg.noise_change and line == cfg.noise_change[0]:
-            cfg.noise_var = cfg.noise_change[1]
-            if cfg.hold_noise or not measured:
-                s2 = float(cfg.noise_var)
+            table.append(entry)
+        segments[bank] = table
+    model = eq_demap.EqDemap(hold_noise=bool(cfg.hold_noise), noise_var=noise_var,
+                             cell_form=bool(cfg.cell_form), l1pre_cells=cfg.l1pre_cells,
+                             segments=segments, n_seg={0: cfg.n_seg[0], 1: cfg.n_seg[1]})
+    items = []
+    for line, c in enumerate(cells[first_line:], start=first_line):
+        if change and line == change[0]:
+            items.append(dict(noise_var=change[1]))
         if c["mark"] != MARK_NONE:
-            if block:
-                emit_block(False)
-            block_open = False
-            previous = None
-            if open_symbol:
-                beats.append(dict(kind="close", tags=last_tags, pair=0, last=1))
-                close(last_tags)
-            open_symbol = False
+            items.append(dict(mark=c["mark"]))
             continue
-        index = c["cell_base"] if c["sos"] else next_index
-        next_index = index + 1
-        if not c["bank_valid"]:
-            cons = BPSK if (c["slot"] == SLOT_P2 and index < cfg.l1pre_cells) else CELL
-        else:
-            cons = segment_lookup(cfg, c["bank"])(index)
-        form = cfg.cell_form or cons == CELL
-        entry, seg_last = (segment_entry(cfg, c["bank"], index) if c["bank_valid"]
-                           else (None, False))
-        rot_flag, fec = 0, 0
-        if entry is not None:
-            _, _, rot_flag, fec = cfg.seg[c["bank"]][entry]
-        rotated = bool(rot_flag and not form and cons in ANGLE and fec != 0)
-        key = (c["frame"], c["bank"], c["bank_valid"], entry)
-        follows = previous is not None and previous == (key, index - 1)
-        previous = (key, index)
-        block_first = not (block_open and follows)
-        if block and (not rotated or block_first):
-            emit_block(False)
-        tags = dict(car=c["car"], sym=c["sym"], frame=c["frame"], slot=c["slot"])
-        last_tags = tags
-        open_symbol = not c["eos"]
-
-        r = complex(c["re"], c["im"]) * np.exp(-2j * np.pi * c["phase"] / 65536.0)
-        h = complex(c["h_re"], c["h_im"])
-        a = abs(h) ** 2
-        s2_eff = s2 if s2 > 0 else 1.0
-        y = np.conj(h) * r / (a + s2_eff) if a + s2_eff > 0 else 0j
-        z = r / h if a > 0 else 0j
-        csi = min(a / s2_eff, CSI_MAX)
-        info = dict(cons=cons, y=y, z=z, csi=csi, h=a, tags=tags)
-        if rotated:
-            block_pos = 0 if block_first else block_pos + 1
-            block_last = block_pos == fec - 1 or seg_last
-            block.append(dict(info, eos=c["eos"]))
-            block_open = not block_last
-            if block_last:
-                emit_block(True)
-            if c["eos"]:
-                close(tags)
-            continue
-        block_open = False
-        if cons in DIM_BITS:
-            xh = hard_point(z, cons)
-            y_sat = complex(max(-8.0, min(Y_MAX, y.real)), max(-8.0, min(Y_MAX, y.imag)))
-            acc["err"] += abs(y_sat - xh) ** 2
-            acc["sig"] += abs(xh) ** 2
-            acc["noise"] += abs(r - h * xh) ** 2
-            acc["cells"] += 1
-        if form:
-            beats.append(dict(kind="cell", pair=0, last=c["eos"], **info))
-        else:
-            llrs = maxlog(z, csi, cons)
-            k = DIM_BITS[cons]
-            for p in range(k):
-                li = llrs[2 * p] if cons != BPSK else llrs[0]
-                lq = llrs[2 * p + 1] if cons != BPSK else None
-                beats.append(dict(kind="llr", pair=p, last=int(c["eos"] and p == k - 1),
-                                  llr_i=li, llr_q=lq, **info))
-        if c["eos"]:
-            close(tags)
-    # the pending cell of a block still open at the end waits for its partner
-    if block:
-        emit_block(False, hold_last=True)
-    return beats, reports
+        items.append(dict(re=c["re"], im=c["im"], h_re=c["h_re"], h_im=c["h_im"],
+                          phase=c["phase"], car=c["car"], sos=c["sos"], eos=c["eos"],
+                          slot=SLOT_NAME.get(c["slot"], "DATA"), sym_idx=c["sym"],
+                          frame_idx=c["frame"], bank=c["bank"], bank_valid=c["bank_valid"],
+                          cell_base=c["cell_base"], meta=dict(line=line)))
+    return model.run(items), model.reports
 
 
 # =============================================================================
 # Checker
 # =============================================================================
+BEAT_KEYS = ["llr_i", "llr_q", "csi", "car", "sym", "frame", "slot", "pair", "form", "erased",
+             "aborted", "last"]
+REPORT_KEYS = ["err", "sig", "cells", "sym", "frame"]
+
+
 def read_out(path):
     beats, reports, resets = [], [], 0
     for line in pathlib.Path(path).read_text().splitlines():
@@ -859,52 +612,101 @@ def read_out(path):
             beats, reports = [], []
             resets += 1
         elif words[0] == "B":
-            keys = ["llr_i", "llr_q", "csi", "car", "sym", "frame", "slot", "pair",
-                    "form", "erased", "aborted", "last"]
-            beats.append(dict(zip(keys, map(int, words[1:]))))
+            beats.append(dict(zip(BEAT_KEYS, map(int, words[1:]))))
         elif words[0] == "E":
-            keys = ["err", "sig", "cells", "sym", "frame"]
-            reports.append(dict(zip(keys, map(int, words[1:]))))
-        elif words[0] in ("S", "T"):
-            pass
+            reports.append(dict(zip(REPORT_KEYS, map(int, words[1:]))))
     return beats, reports, resets
 
 
-def llr_bound(ref, csi):
-    return abs(ref) / 64.0 + csi / 64.0 + 0.125
+def beat_fields(beat):
+    llr_i, llr_q, user, last, _ = beat
+    return dict(llr_i=llr_i, llr_q=llr_q, csi=user["csi"], car=user["car"], sym=user["sym_idx"],
+                frame=user["frame_idx"], slot=user["slot"], pair=user["pair"],
+                form=user["cell_form"], erased=user["erased"], aborted=0, last=last)
 
 
-def check_rotated(g, w, where, fail, stats):
-    """Rotated bit pair against the exhaustive search, returns sign agreement."""
-    agree_all = True
-    faded = min(w["csi_i"], w["csi_q"]) < FADE_RATIO * max(w["csi_i"], w["csi_q"])
-    stats["erased"] += w["erased"]
-    for got_v, ref, bit in ((g["llr_i"], w["llr_i"], w["bits"][0]),
-                            (g["llr_q"], w["llr_q"], w["bits"][1])):
-        ref_clip = max(-LLR_MAX * LLR_LSB, min(LLR_MAX * LLR_LSB, ref))
-        value = got_v * LLR_LSB
-        bound = abs(ref_clip) / 64.0 + (w["csi_i"] + w["csi_q"]) / 64.0 + 0.125
-        stats["bits"] += 1
-        if abs(ref_clip) <= LLR_FLOOR:
+def report_fields(report):
+    return dict(err=report["err"], sig=report["sig"], cells=report["cells"],
+                sym=report["sym_idx"], frame=report["frame_idx"])
+
+
+class Reference:
+    """Exhaustive float max-log LLRs of the unit's cells (section 9)."""
+
+    def __init__(self, cells):
+        self.cells = cells
+        self.cache = {}
+
+    def point(self, line, s2):
+        c = self.cells[line]
+        r = complex(c["re"], c["im"]) * np.exp(-2j * np.pi * c["phase"] / 65536.0)
+        h = complex(c["h_re"], c["h_im"])
+        _, z, csi = float_rx.mmse(np.array([r]), np.array([h]), max(s2, 1))
+        return complex(z[0]) if abs(h) > 0 else 0j, float(csi[0]), abs(h)
+
+    def llrs(self, meta):
+        partner = meta.get("partner")
+        key = (meta["line"], meta["kind"], partner["line"] if partner else None)
+        if key not in self.cache:
+            z, csi, h = self.point(meta["line"], meta["s2"])
+            csi_q = csi
+            rotated = meta["kind"] == "rotated"
+            if rotated:
+                partner = meta["partner"]
+                z_q, csi_q = (self.point(partner["line"], partner["s2"])[:2] if partner
+                              else (0j, 0.0))
+                z = complex(z.real, z_q.imag)
+            ref = float_rx.maxlog_llr(np.array([z]), np.array([csi]), np.array([csi_q]),
+                                      meta["cons"], rotated)[0]
+            self.cache[key] = (ref, z, csi, csi_q, h)
+        return self.cache[key]
+
+
+def sign_statistics(got, want, cells, fail):
+    """Sign agreement and the magnitude bound of unrotated bits against float max-log."""
+    reference = Reference(cells)
+    stats = dict(cells=0, agree=0, bits=0, bit_agree=0, bound_bits=0, worst=0.0,
+                 faded=0, faded_disagree=0, rot_bits=0)
+    cell_ok = {}
+    faded = set()
+    for g, w in zip(got, want):
+        meta = w[4]
+        if meta["kind"] not in ("llr", "rotated"):
             continue
-        agree = value * ref_clip > 0
-        agree_all = agree_all and agree
-        if not agree:
-            continue
-        i0, i1 = w["winners"][bit]
-        if i0 in w["cands"] and i1 in w["cands"]:
-            stats["two_sided"] += 1
-            excess = abs(value - ref_clip) / bound
-            stats["worst"] = max(stats["worst"], excess)
-            if excess > 1.0:
-                fail(f"{where}: rotated llr {value:.3f} expected {ref_clip:.3f} "
-                     f"(bound {bound:.3f})")
-        else:
-            stats["outside"] += 1
-    if faded:
-        stats["faded_cells"] += int(w["pair"] == 0)
-        stats["faded_disagree"] += int(not agree_all)
-    return agree_all
+        ref, z, csi, csi_q, h = reference.llrs(meta)
+        ref = np.clip(ref, -eq_demap.LLR_MAX * LLR_LSB, eq_demap.LLR_MAX * LLR_LSB)
+        bits = [(g["llr_i"], 2 * g["pair"])]
+        if meta["cons"] != "BPSK":
+            bits.append((g["llr_q"], 2 * g["pair"] + 1))
+        key = meta["line"]
+        ok = cell_ok.get(key, True)
+        for value, bit in bits:
+            value *= LLR_LSB
+            if meta["kind"] == "rotated":
+                stats["rot_bits"] += 1
+                if abs(ref[bit]) <= LLR_FLOOR:
+                    continue
+                agree = value * ref[bit] > 0
+            else:
+                agree = value * ref[bit] > 0 or (value == 0 and abs(ref[bit]) < LLR_LSB / 2)
+                scale = eq_demap.SQRT_E[meta["cons"]] / 4096.0
+                if max(abs(z.real), abs(z.imag)) * scale < 127.0 and h >= 256.0:
+                    excess = abs(value - ref[bit]) / (abs(ref[bit]) / 64 + csi / 64 + 0.125)
+                    stats["bound_bits"] += 1
+                    stats["worst"] = max(stats["worst"], excess)
+                    if excess > 1.0:
+                        fail(f"line {key}: llr {value:.3f} beyond the bound of {ref[bit]:.3f}")
+            stats["bits"] += 1
+            stats["bit_agree"] += int(agree)
+            ok = ok and agree
+        cell_ok[key] = ok
+        if meta["kind"] == "rotated" and min(csi, csi_q) < FADE_RATIO * max(csi, csi_q):
+            faded.add(key)
+    stats["cells"] = len(cell_ok)
+    stats["agree"] = sum(cell_ok.values())
+    stats["faded"] = len(faded)
+    stats["faded_disagree"] = sum(not cell_ok[key] for key in faded)
+    return stats
 
 
 def check(outdir):
@@ -913,7 +715,7 @@ def check(outdir):
     cells = read_cells(out / "cells.txt")
     starts = [i for i, c in enumerate(cells) if c["reset"] == 1]
     first_line = starts[-1] if starts else 0
-    want, want_reports = expected(cfg, cells[first_line:], first_line)
+    want, want_reports = model_run(cfg, cells, first_line)
     got, got_reports, resets = read_out(out / "out.txt")
     errors = []
 
@@ -922,143 +724,56 @@ def check(outdir):
             print("FAIL", msg)
         errors.append(msg)
 
+    # bit-true comparison with the model
     if starts and resets == 0:
         fail("reset case saw no reset")
     if len(got) != len(want):
         fail(f"beat count {len(got)}, expected {len(want)}")
-
-    rot_stats = dict(bits=0, two_sided=0, worst=0.0, faded_cells=0, faded_disagree=0,
-                     erased=0, outside=0)
-    bits = 0
-    bit_agree = 0
-    cells_total = 0
-    cells_agree = 0
-    cell_ok = True
-    worst = 0.0
-    bound_checked = 0
     for n, (g, w) in enumerate(zip(got, want)):
-        where = f"beat {n} car {w['tags']['car']} sym {w['tags']['sym']}"
-        for key in ("car", "sym", "frame", "slot"):
-            if g[key] != w["tags"][key]:
-                fail(f"{where}: {key} {g[key]} expected {w['tags'][key]}")
-        if g["pair"] != w["pair"] or g["last"] != w["last"] or g["aborted"] != 0:
-            fail(f"{where}: pair/last/aborted {g['pair']}/{g['last']}/{g['aborted']}"
-                 f" expected {w['pair']}/{w['last']}/0")
-        erased = int(w["kind"] == "close" or w.get("erased", 0))
-        if g["form"] != int(w["kind"] == "cell") or g["erased"] != erased:
-            fail(f"{where}: form/erased {g['form']}/{g['erased']} for {w['kind']}")
-            continue
-        if w["kind"] == "close":
-            if g["llr_i"] or g["llr_q"] or g["csi"]:
-                fail(f"{where}: closing beat not zero")
-            continue
-
-        csi_ref = w["csi"] * CSI_SCALE
-        csi_tol = 1.0 + csi_ref * (2.0 ** -12 if cfg.hold_noise else 2.0 ** -9)
-        if csi_ref >= 65535:
-            if g["csi"] != 65535:
-                fail(f"{where}: csi {g['csi']} expected saturation")
-        elif abs(g["csi"] - csi_ref) > csi_tol:
-            fail(f"{where}: csi {g['csi']} expected {csi_ref:.2f}")
-
-        if w["kind"] == "cell":
-            h = math.sqrt(w["h"])
-            for got_v, ref in ((g["llr_i"], w["y"].real), (g["llr_q"], w["y"].imag)):
-                if abs(ref) >= 7.99:
-                    continue
-                tol = 2.0 ** -12 + 2.0 ** -16 * abs(ref) + 0.25 / h
-                if abs(got_v / Y_SCALE - ref) > tol:
-                    fail(f"{where}: equalized {got_v / Y_SCALE:.5f} expected {ref:.5f}")
-            continue
-
-        # soft bits
-        if w["pair"] == 0:
-            if n > 0:
-                cells_total += 1
-                cells_agree += int(cell_ok)
-            cell_ok = True
-        if w.get("rot"):
-            agree = check_rotated(g, w, where, fail, rot_stats)
-            cell_ok = agree and cell_ok
-            bits += 2
-            bit_agree += 2 * int(agree)
-            continue
-        scale = math.sqrt(ENERGY[w["cons"]])
-        in_range = max(abs(w["z"].real), abs(w["z"].imag)) * scale < 127.0
-        checked_bound = in_range and math.sqrt(w["h"]) >= 256.0
-        pairs = [(g["llr_i"], w["llr_i"])]
-        if w["llr_q"] is None:
-            if g["llr_q"] != 0:
-                fail(f"{where}: BPSK llr_q {g['llr_q']}")
-        else:
-            pairs.append((g["llr_q"], w["llr_q"]))
-        for got_v, ref in pairs:
-            ref_clip = max(-LLR_MAX * LLR_LSB, min(LLR_MAX * LLR_LSB, ref))
-            value = got_v * LLR_LSB
-            bound = llr_bound(ref_clip, w["csi"])
-            bits += 1
-            agree = (value * ref_clip > 0) or (value == 0 and abs(ref_clip) < LLR_LSB / 2)
-            bit_agree += int(agree)
-            cell_ok = cell_ok and agree
-            if checked_bound:
-                bound_checked += 1
-                excess = abs(value - ref_clip) / bound
-                worst = max(worst, excess)
-                if excess > 1.0:
-                    fail(f"{where}: llr {value:.3f} expected {ref_clip:.3f} "
-                         f"(bound {bound:.3f}, {w['cons']})")
-    if bits:
-        cells_total += 1
-        cells_agree += int(cell_ok)
-
-    # symbol reports
+        expect = beat_fields(w)
+        if g != expect:
+            diff = " ".join(f"{k} {g[k]}/{expect[k]}" for k in BEAT_KEYS if g[k] != expect[k])
+            fail(f"beat {n} line {w[4].get('line')} ({w[4]['kind']}): {diff}")
     if len(got_reports) != len(want_reports):
         fail(f"report count {len(got_reports)}, expected {len(want_reports)}")
     for n, (g, w) in enumerate(zip(got_reports, want_reports)):
-        where = f"report {n} sym {w['sym']} frame {w['frame']}"
-        if g["cells"] != w["cells"] or g["sym"] != w["sym"] or g["frame"] != w["frame"]:
-            fail(f"{where}: cells/sym/frame {g['cells']}/{g['sym']}/{g['frame']}")
-        err_ref = min(w["err"] * POWER_SCALE, POWER_MAX)
-        sig_ref = min(w["sig"] * POWER_SCALE, POWER_MAX)
-        if abs(g["err"] - err_ref) > 0.02 * err_ref + w["cells"]:
-            fail(f"{where}: err {g['err']} expected {err_ref:.0f}")
-        if abs(g["sig"] - sig_ref) > 2.0 ** -9 * sig_ref + w["cells"]:
-            fail(f"{where}: sig {g['sig']} expected {sig_ref:.0f}")
+        expect = report_fields(w)
+        if g != expect:
+            diff = " ".join(f"{k} {g[k]}/{expect[k]}" for k in REPORT_KEYS if g[k] != expect[k])
+            fail(f"report {n}: {diff}")
 
-    if rot_stats["bits"]:
-        print(f"{out.name}: rotated {rot_stats['bits']} bits, "
-              f"{rot_stats['two_sided']} within the two-sided bound "
-              f"(worst {rot_stats['worst']:.3f}), {rot_stats['outside']} with a winner "
-              f"outside the candidates, {rot_stats['faded_cells']} cells with one "
-              f"component faded, of which {rot_stats['faded_disagree']} disagree, "
-              f"{rot_stats['erased']} erased beats")
-    if rot_stats["faded_cells"] and rot_stats["faded_disagree"] > 0.001 * rot_stats["faded_cells"]:
-        fail(f"faded cells disagree {rot_stats['faded_disagree']} of {rot_stats['faded_cells']}")
-    if cfg.min_faded and rot_stats["faded_cells"] < cfg.min_faded:
-        fail(f"only {rot_stats['faded_cells']} faded cells, expected {cfg.min_faded}")
-    agreement = cells_agree / cells_total if cells_total else 1.0
-    print(f"{out.name}: {len(got)} beats, {len(got_reports)} reports, "
-          f"{bits} soft bits, sign agreement {100.0 * agreement:.3f}% of "
-          f"{cells_total} cells and {100.0 * bit_agree / max(1, bits):.3f}% of bits, "
-          f"worst llr error {worst:.3f} of bound over {bound_checked} bits")
-    if cells_total and agreement < cfg.min_agree:
+    # accuracy against the float max-log demapper
+    stats = sign_statistics(got, want, cells, fail)
+    agreement = stats["agree"] / stats["cells"] if stats["cells"] else 1.0
+    print(f"{out.name}: {len(got)} beats and {len(got_reports)} reports against the model, "
+          f"sign agreement {100.0 * agreement:.3f}% of {stats['cells']} cells and "
+          f"{100.0 * stats['bit_agree'] / max(1, stats['bits']):.3f}% of {stats['bits']} bits, "
+          f"worst llr error {stats['worst']:.3f} of bound over {stats['bound_bits']} bits")
+    if stats["rot_bits"]:
+        print(f"{out.name}: {stats['rot_bits']} rotated bits, {stats['faded']} cells with one "
+              f"component faded, of which {stats['faded_disagree']} disagree")
+    if stats["cells"] and agreement < cfg.min_agree:
         fail(f"sign agreement {agreement:.5f} below {cfg.min_agree}")
+    if stats["faded"] and stats["faded_disagree"] > 0.001 * stats["faded"]:
+        fail(f"faded cells disagree {stats['faded_disagree']} of {stats['faded']}")
+    if cfg.min_faded and stats["faded"] < cfg.min_faded:
+        fail(f"only {stats['faded']} faded cells, expected {cfg.min_faded}")
 
+    # latency and rate
     rate = None
     latency = None
     for line in (out / "out.txt").read_text().splitlines():
         if line.startswith("S "):
-            _, cells_in, clocks, first = line.split()
-            latency = int(first)
+            latency = int(line.split()[3])
         elif line.startswith("T "):
             # cells per clock within the slowest symbol, leaving out the noise
             # update between symbols as the cell-stream figure does
             _, clocks, intervals = line.split()
             rate = int(intervals) / max(1, int(clocks))
+    rotated_first = bool(want) and want[0][4]["kind"] == "rotated"
     if latency is None:
         fail("no statistics line")
-    elif not starts and want and latency > (LATENCY_ROT_MAX if want[0].get("rot")
-                                             else LATENCY_MAX):
+    elif not starts and want and latency > (LATENCY_ROT_MAX if rotated_first else LATENCY_MAX):
         fail(f"first beat {latency} clocks after the first cell, above the limit")
     if cfg.min_rate > 0:
         if rate is None or rate < cfg.min_rate:

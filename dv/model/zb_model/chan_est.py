@@ -57,13 +57,18 @@ def estimation_pilot(cls):
     return (cls == CAR_SCAT) | (cls == CAR_EDGE) | (cls == CAR_P2)
 
 
+def pilot_ref(symbol, bank):
+    """Pilot reference bit of every carrier of a symbol."""
+    k_total = carriers(symbol["size"], symbol["ext"])
+    return np.asarray(bank["car_ref"][:k_total], np.int64) ^ int(bank["sym_ref"][symbol["sym_idx"]])
+
+
 def write_symbol(symbol, bank):
     """Stored 12-bit values and classes of one symbol."""
     cls = classify(symbol, bank)
-    k_total = len(cls)
     q_re = np.clip((np.asarray(symbol["re"], np.int64) + 8) >> 4, -2047, 2047)
     q_im = np.clip((np.asarray(symbol["im"], np.int64) + 8) >> 4, -2047, 2047)
-    ref = np.asarray(bank["car_ref"][:k_total], np.int64) ^ int(bank["sym_ref"][symbol["sym_idx"]])
+    ref = pilot_ref(symbol, bank)
     pilot = estimation_pilot(cls)
     flip = pilot & (ref == 1)
     q_re = np.where(flip, -q_re, q_re)
@@ -189,7 +194,7 @@ class ChanEst:
         for index, entry in enumerate(entries):
             if "mark" in entry:
                 self.run_key = None
-                out.append(dict(mark=entry["mark"]))
+                out.append(dict(mark=entry["mark"], desc=entry))
                 continue
             if self.run_key != self.run_of(entry):
                 self.start_run(entry)

@@ -3,8 +3,12 @@
 # =============================================================================
 """Bit-true model of the equalizer and demapper.
 
-Follows the Equalizer and Demapper datapath document, sections 3 to 7
-(constellations, arithmetic, noise variance, cell segments, output stream).
+Follows the Equalizer and Demapper datapath document: constellations (3),
+arithmetic (4), noise variance and error power (5), cell segments (6) and the
+output stream (7). A cell is a dict with the keys re, im, h_re, h_im, phase,
+car, sos, eos, slot, sym_idx, frame_idx, bank, bank_valid and cell_base; a
+marker is a dict with the key mark. A segment is (start, cons, rotated,
+fec_cells) with cons a name of CONSTS or a code above CONST_CELL.
 """
 
 import numpy as np
@@ -17,6 +21,14 @@ SQRT_E = {"BPSK": 4096, "QPSK": 5793, "16QAM": 12953, "64QAM": 26545, "256QAM": 
 INV_E = {"BPSK": 1048576, "QPSK": 524288, "16QAM": 104858, "64QAM": 24966, "256QAM": 6168}
 STEP = {"BPSK": 65536, "QPSK": 46341, "16QAM": 20724, "64QAM": 10112, "256QAM": 5026}
 
+# angle in degrees, then C, S, Sec and T with 16 fractional bits
+ROTATION = {
+    "QPSK":   (29.0, 57319, 31772, 74931, 36327),
+    "16QAM":  (16.8, 62739, 18942, 68458, 19786),
+    "64QAM":  (8.6,  64799, 9800,  66281, 9911),
+    "256QAM": (3.6,  65407, 4115,  65666, 4123),
+}
+
 RECIP_SEED = [int(np.floor(2 ** 21 / (513 + 2 * i) + 0.5)) for i in range(256)]
 RECIP_MAX = (1 << 18) - 1
 
@@ -25,6 +37,10 @@ TS = [int(np.floor(2 ** 19 * np.sin(2 * np.pi * i / 512) + 0.5)) for i in range(
 FC = [int(np.floor(2 ** 19 * np.cos(2 * np.pi * i / 65536) + 0.5)) for i in range(128)]
 FS = [int(np.floor(2 ** 19 * np.sin(2 * np.pi * i / 65536) + 0.5)) for i in range(128)]
 
+SEG_MAX = 16
+LLR_MAX = 32767
+POWER_MAX = (1 << 32) - 1
+
 # =============================================================================
 # Arithmetic helpers
 # =============================================================================
@@ -32,106 +48,134 @@ FS = [int(np.floor(2 ** 19 * np.sin(2 * np.pi * i / 65536) + 0.5)) for i in rang
 
 def rnd(value, shift):
     """Round half up, then arithmetic shift right."""
-    if shift <= 0:
-        return value << (-shift) if isinstance(value, int) else value * (1 << (-shift))
     return (value + (1 << (shift - 1))) >> shift
 
 
 def sat(value, bits):
-    return np.clip(value, -(1 << (bits - 1)), (1 << (bits - 1)) - 1)
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, value))
 
 
 def usat(value, bits):
-    return np.clip(value, 0, (1 << bits) - 1)
+    return max(0, min((1 << bits) - 1, value))
 
 
 def recip(value):
     """Mantissa and exponent with 1/v = rm 2^-18 2^-re (zb_recip)."""
     value = max(int(value), 1)
     exponent = value.bit_length() - 1
-    normal = (value << (31 - exponent)) & 0xFFFFFFFF
+    normal = value << (31 - exponent)
     seed = RECIP_SEED[(normal >> 23) & 0xFF]
-    mantissa = normal >> 12
-    diff = (1 << 32) - mantissa * seed
-    quotient = seed * diff
-    return min(rnd(quotient, 25), RECIP_MAX), exponent
+    diff = (1 << 32) - (normal >> 12) * seed
+    return min(rnd(seed * diff, 25), RECIP_MAX), exponent
 
 
-RECIP_SEED_ARRAY = np.array(RECIP_SEED, dtype=np.int64)
-
-
-def recip_vec(values):
-    """recip() over an array."""
-    value = np.maximum(np.asarray(values, dtype=np.int64), 1)
-    exponent = np.zeros(len(value), dtype=np.int64)
-    for shift in range(1, 33):
-        exponent += (value >> shift) > 0
-    normal = (value << (31 - exponent)) & 0xFFFFFFFF
-    seed = RECIP_SEED_ARRAY[(normal >> 23) & 0xFF]
-    mantissa = normal >> 12
-    diff = (1 << 32) - mantissa * seed
-    quotient = seed * diff
-    return np.minimum((quotient + (1 << 24)) >> 25, RECIP_MAX), exponent
-
-
-def rnd_vec(values, shifts):
-    """Round half up with a per-element shift (shifts >= 1), int64."""
-    values = np.asarray(values, dtype=np.int64)
-    shifts = np.asarray(shifts, dtype=np.int64)
-    return (values + np.left_shift(np.int64(1), shifts - 1)) >> shifts
+def const_name(code):
+    """Constellation name of a segment code; codes above CELL count as CELL."""
+    if isinstance(code, str):
+        return code
+    return CONSTS[min(int(code), 5)]
 
 
 # =============================================================================
-# Pipeline steps
+# Cell arithmetic
 # =============================================================================
 
 
 def derotate(re, im, phase):
-    """Rotation by -phase, section 4.1; 4 fractional bits out."""
-    re = np.asarray(re, dtype=np.int64)
-    im = np.asarray(im, dtype=np.int64)
-    phase = np.broadcast_to(np.asarray(phase, dtype=np.int64) & 0xFFFF, re.shape)
-    quarter = phase >> 14
-    for _ in range(3):
-        turn = quarter > 0
-        re, im = np.where(turn, im, re), np.where(turn, -re, im)
-        quarter = quarter - turn
-    coarse = (phase >> 7) & 0x7F
-    fine = phase & 0x7F
-    c1 = np.array(TC, np.int64)[coarse]
-    s1 = np.array(TS, np.int64)[coarse]
-    c2 = np.array(FC, np.int64)[fine]
-    s2 = np.array(FS, np.int64)[fine]
+    """Rotation by -phase (section 4.1), 4 fractional bits out."""
+    phase = int(phase) & 0xFFFF
+    re = int(re)
+    im = int(im)
+    for _ in range(phase >> 14):
+        re, im = im, -re
+    c1 = TC[(phase >> 7) & 0x7F]
+    s1 = TS[(phase >> 7) & 0x7F]
+    c2 = FC[phase & 0x7F]
+    s2 = FS[phase & 0x7F]
     c = rnd(c1 * c2 - s1 * s2, 19)
     s = rnd(s1 * c2 + c1 * s2, 19)
     return rnd(re * c + im * s, 15), rnd(im * c - re * s, 15)
 
 
 def folds(u, k):
-    """Folds g(0) .. g(k-1) of Q14 values."""
+    """Folds g(0) .. g(k-1) of a Q14 value."""
     out = [u]
     for j in range(1, k):
-        out.append(np.abs(out[-1]) - ((1 << (k - j)) << 14))
+        out.append(abs(out[-1]) - ((1 << (k - j)) << 14))
     return out
 
 
+def level_bits(level, k):
+    """Gray bits c0 .. c(k-1) of an odd integer level."""
+    return [int(g < 0) for g in folds(level << 14, k)]
+
+
 def dim_llrs(u, k, w):
-    """LLRs of the k bits of one dimension (Q14 levels u, Q14 weights w)."""
+    """LLRs of the k bits of one dimension (section 4.5)."""
     g = folds(u, k)
-    e = np.abs(np.abs(g[-1]) - (1 << 14))
+    e = abs(abs(g[-1]) - (1 << 14))
     llrs = []
     for j in range(k):
-        mag = np.abs(g[j]) + (1 << 14)
+        mag = abs(g[j]) + (1 << 14)
         d = usat(rnd(mag * mag - e * e, 18), 25)
-        magnitude = np.minimum(rnd(w * d, 20), 32767)
-        llrs.append(np.where(g[j] >= 0, magnitude, -magnitude))
+        magnitude = min(rnd(w * d, 20), LLR_MAX)
+        llrs.append(magnitude if g[j] >= 0 else -magnitude)
     return llrs
 
 
 def hard_level(u, k):
-    level = 2 * np.floor_divide(u, 1 << 15) + 1
+    level = 2 * (u >> 15) + 1
     limit = (1 << k) - 1
-    return np.clip(level, -limit, limit)
+    return max(-limit, min(limit, level))
+
+
+def candidates(cons, u_i, w_i, u_q, w_q):
+    """The 16 candidate levels (aI, aQ) of the reduced search (section 4.7)."""
+    k = DIM_BITS[cons]
+    top = (1 << k) - 1
+    levels = range(-top, top + 1, 2)
+    if cons in ("QPSK", "16QAM"):
+        return [(a, b) for a in levels for b in levels]
+    _, _, _, sec, tan = ROTATION[cons]
+    i_dominant = w_i >= w_q
+    b = rnd((u_i if i_dominant else u_q) * sec, 16)
+    chosen = []
+    for other in levels:
+        shift = rnd(other * tan, 2)
+        t = b + shift if i_dominant else b - shift
+        if cons == "256QAM":
+            own = [max(-top, min(top, 2 * (t >> 15) + 1))]
+        else:
+            low = max(-top, min(top - 2, 2 * ((t - (1 << 14)) >> 15) + 1))
+            own = [low, low + 2]
+        chosen += [(a, other) if i_dominant else (other, a) for a in own]
+    return chosen
+
+
+def rotated_llrs(cons, u_i, w_i, u_q, w_q):
+    """LLRs b0 .. b(2k-1) of one rotated pair."""
+    k = DIM_BITS[cons]
+    _, cos, sin, _, _ = ROTATION[cons]
+    metrics = []
+    labels = []
+    for a_i, a_q in candidates(cons, u_i, w_i, u_q, w_q):
+        x_i = rnd(cos * a_i - sin * a_q, 2)
+        x_q = rnd(sin * a_i + cos * a_q, 2)
+        d_i = rnd((u_i - x_i) ** 2, 18)
+        d_q = rnd((u_q - x_q) ** 2, 18)
+        metrics.append(w_i * d_i + w_q * d_q)
+        bits = [0] * (2 * k)
+        bits[0::2] = level_bits(a_i, k)
+        bits[1::2] = level_bits(a_q, k)
+        labels.append(bits)
+    largest = max(metrics)
+    llrs = []
+    for n in range(2 * k):
+        m0 = min((m for m, b in zip(metrics, labels) if b[n] == 0), default=largest)
+        m1 = min((m for m, b in zip(metrics, labels) if b[n] == 1), default=largest)
+        magnitude = min(rnd(abs(m1 - m0), 20), LLR_MAX)
+        llrs.append(-magnitude if m0 > m1 else magnitude)
+    return llrs
 
 
 # =============================================================================
@@ -140,114 +184,245 @@ def hard_level(u, k):
 
 
 class EqDemap:
-    """Symbol-by-symbol model; state is the noise variance chain."""
+    """Cell-stream model; segments maps a bank to its list of entries."""
 
-    def __init__(self, hold_noise=False, noise_var=0, cell_form=False, l1pre_cells=0x730):
+    def __init__(self, hold_noise=False, noise_var=0, cell_form=False, l1pre_cells=0x730,
+                 segments=None, n_seg=None):
         self.hold_noise = hold_noise
-        self.noise_var = noise_var
+        self.noise_var = int(noise_var)
         self.cell_form = cell_form
         self.l1pre_cells = l1pre_cells
-        self.last_noise = None   # (noise sum, cells) of the latest closed symbol
+        self.segments = segments or {}
+        self.n_seg = n_seg or {b: len(s) for b, s in self.segments.items()}
+        self.reports = []
+        self.reset()
 
-    def s2(self):
+    def reset(self):
+        self.last_noise = None      # (noise sum, cells) of the latest closed symbol
+        self.s2 = self.noise_source()
+        self.open = False
+        self.next_index = 0
+        self.last_tags = None
+        self.sums = [0, 0, 0, 0]    # err, sig, noise, cells
+        self.walk_key = None
+        self.pointer = 0
+        self.previous = None        # (walk key, entry, index) of the previous cell
+        self.block_open = False
+        self.position = 0
+        self.first = None
+        self.pending = None
+
+    # noise variance
+    def noise_source(self):
         if self.hold_noise or self.last_noise is None:
-            return int(self.noise_var)
+            return self.noise_var
         total, cells = self.last_noise
         mantissa, exponent = recip(cells)
-        return min(rnd(int(total) * mantissa, 18 + exponent), (1 << 32) - 1)
+        return min(rnd(total * mantissa, 18 + exponent), POWER_MAX)
 
-    def segment(self, index, slot, bank_valid, segments):
-        if not bank_valid:
-            if slot == "P2" and index < self.l1pre_cells:
-                return "BPSK", False
-            return "CELL", False
-        if not segments or index < segments[0][0]:
-            return "CELL", False
-        current = segments[0]
-        for seg in segments:
-            if seg[0] <= index:
-                current = seg
-        return current[1], current[1] != "CELL"
+    def set_noise_var(self, value):
+        """A host write between symbols."""
+        self.noise_var = int(value)
+        if not self.open:
+            self.s2 = self.noise_source()
 
-    def symbol(self, r_re, r_im, h_re, h_im, phase, cars, desc, segments):
-        """One symbol of cells.
+    def close(self):
+        err, sig, noise, cells = self.sums
+        self.reports.append(dict(err=min(err, POWER_MAX), sig=min(sig, POWER_MAX), cells=cells,
+                                 sym_idx=self.last_tags["sym_idx"],
+                                 frame_idx=self.last_tags["frame_idx"]))
+        if cells:
+            self.last_noise = (noise, cells)
+        self.s2 = self.noise_source()
+        self.sums = [0, 0, 0, 0]
+        self.open = False
 
-        desc holds slot, sym_idx, frame_idx, cell_base and bank_valid;
-        segments is a sorted list of (start, cons). Returns the beats as
-        (llr_i, llr_q, user fields dict, last) and the error terms.
-        """
-        count = len(r_re)
-        s2 = self.s2()
-        noise_m, noise_e = recip(s2)
-        rr, ri = derotate(np.asarray(r_re, np.int64), np.asarray(r_im, np.int64), phase)
-        hr = np.asarray(h_re, np.int64)
-        hi = np.asarray(h_im, np.int64)
+    # segment walk
+    def segment(self, cell, index):
+        """Constellation, rotation flag, FEC length, entry and last-of-entry flag."""
+        table = self.segments.get(cell["bank"], [])
+        count = min(self.n_seg.get(cell["bank"], len(table)), SEG_MAX)
+        key = (cell["frame_idx"], cell["bank"], bool(cell["bank_valid"]))
+        if (key != self.walk_key or self.pointer >= count
+                or (count and index < table[self.pointer][0])):
+            self.pointer = 0
+        self.walk_key = key
+        if not cell["bank_valid"]:
+            if cell["slot"] == "P2" and index < self.l1pre_cells:
+                return "BPSK", False, 0, None, False
+            return "CELL", False, 0, None, False
+        while self.pointer + 1 < count and table[self.pointer + 1][0] <= index:
+            self.pointer += 1
+        if count == 0 or index < table[0][0]:
+            return "CELL", False, 0, None, False
+        start, cons, rotated, fec = (tuple(table[self.pointer]) + (False, 0))[:4]
+        cons = const_name(cons)
+        last = self.pointer + 1 < count and table[self.pointer + 1][0] == index + 1
+        return cons, bool(rotated), int(fec), self.pointer, last
 
-        # products and reciprocals
+    # equalizer
+    def equalize(self, cell, cons):
+        s2 = self.s2
+        rr, ri = derotate(cell["re"], cell["im"], cell["phase"])
+        hr = int(cell["h_re"])
+        hi = int(cell["h_im"])
         p_re = hr * rr + hi * ri
         p_im = hr * ri - hi * rr
         power = hr * hr + hi * hi
-        m_sum, e_sum = recip_vec(np.minimum(power + s2, (1 << 32) - 1))
-        m_a, e_a = recip_vec(power)
-        y_re = sat(rnd_vec(p_re * m_sum, e_sum + 10), 16)
-        y_im = sat(rnd_vec(p_im * m_sum, e_sum + 10), 16)
+        m_sum, e_sum = recip(min(power + s2, POWER_MAX))
+        m_a, e_a = recip(power)
+        noise_m, noise_e = recip(s2)
+        y_re = sat(rnd(p_re * m_sum, e_sum + 10), 16)
+        y_im = sat(rnd(p_im * m_sum, e_sum + 10), 16)
         csi = usat(rnd(power * noise_m, noise_e + 8), 26)
-        csi_user = np.minimum(rnd(csi, 6), 65535)
+        out = dict(y=(y_re, y_im), csi=min(rnd(csi, 6), 65535), rr=rr, ri=ri, hr=hr, hi=hi)
+        if cons in DIM_BITS:
+            scale = rnd(m_a * SQRT_E[cons], 14)
+            out["u"] = (sat(rnd(p_re * scale, e_a + 6), 22),
+                        0 if cons == "BPSK" else sat(rnd(p_im * scale, e_a + 6), 22))
+            out["w"] = min(rnd(csi * INV_E[cons], 16), (1 << 30) - 1)
+        return out
 
-        cons_of = [self.segment(desc["cell_base"] + i, desc["slot"], desc["bank_valid"], segments)[0]
-                   for i in range(count)]
-        cons_of = np.array(cons_of, dtype=object)
+    def error_terms(self, eq, cons):
+        k = DIM_BITS[cons]
+        a_re = hard_level(eq["u"][0], k)
+        a_im = 0 if cons == "BPSK" else hard_level(eq["u"][1], k)
+        xh_re = a_re * STEP[cons]
+        xh_im = a_im * STEP[cons]
+        y_re, y_im = eq["y"]
+        hx_re = rnd(eq["hr"] * xh_re - eq["hi"] * xh_im, 12)
+        hx_im = rnd(eq["hr"] * xh_im + eq["hi"] * xh_re, 12)
+        self.sums[0] += rnd((16 * y_re - xh_re) ** 2 + (16 * y_im - xh_im) ** 2, 16)
+        self.sums[1] += rnd(xh_re ** 2 + xh_im ** 2, 16)
+        self.sums[2] += rnd((eq["rr"] - hx_re) ** 2 + (eq["ri"] - hx_im) ** 2, 8)
+        self.sums[3] += 1
 
-        llr = {}
-        err_sum = 0
-        sig_sum = 0
-        noise_sum = 0
-        decided = 0
-        for cons in set(cons_of):
-            if cons == "CELL":
-                continue
-            sel = np.flatnonzero(cons_of == cons)
-            k = DIM_BITS[cons]
-            scale = rnd(m_a[sel] * SQRT_E[cons], 14)
-            u_re = sat(rnd_vec(p_re[sel] * scale, e_a[sel] + 6), 22)
-            u_im = sat(rnd_vec(p_im[sel] * scale, e_a[sel] + 6), 22)
-            if cons == "BPSK":
-                u_im = np.zeros(len(sel), np.int64)
-            a_re = hard_level(u_re, k)
-            a_im = hard_level(u_im, k) if cons != "BPSK" else np.zeros(len(sel), np.int64)
-            xh_re = a_re * STEP[cons]
-            xh_im = a_im * STEP[cons]
-            err_sum += int(np.sum(rnd((16 * y_re[sel] - xh_re) ** 2 + (16 * y_im[sel] - xh_im) ** 2, 16)))
-            sig_sum += int(np.sum(rnd(xh_re ** 2 + xh_im ** 2, 16)))
-            hx_re = rnd(hr[sel] * xh_re - hi[sel] * xh_im, 12)
-            hx_im = rnd(hr[sel] * xh_im + hi[sel] * xh_re, 12)
-            noise_sum += int(np.sum(rnd((rr[sel] - hx_re) ** 2 + (ri[sel] - hx_im) ** 2, 8)))
-            decided += len(sel)
-            w = np.minimum(rnd(csi[sel] * INV_E[cons], 16), (1 << 30) - 1)
-            llr_i = dim_llrs(u_re, k, w)
-            llr_q = [np.zeros(len(sel), np.int64)] if cons == "BPSK" else dim_llrs(u_im, k, w)
-            for n, i in enumerate(sel):
-                llr[i] = [(int(llr_i[p][n]), int(llr_q[p][n])) for p in range(k)]
+    # output
+    def user(self, tags, csi, **fields):
+        user = dict(csi=csi, car=tags["car"], sym_idx=tags["sym_idx"], frame_idx=tags["frame_idx"],
+                    slot=tags["slot"], pair=0, cell_form=0, erased=0)
+        user.update(fields)
+        return user
+
+    def pair_beats(self, cell, partner):
+        """Beats of a rotated cell and the Q part of its partner (None when cut)."""
+        u_q, w_q, csi_q, partner_meta = partner if partner else (0, 0, 0, None)
+        llrs = rotated_llrs(cell["cons"], cell["u"][0], cell["w"], u_q, w_q)
+        k = DIM_BITS[cell["cons"]]
+        csi = min(cell["csi"], csi_q)
+        return [(llrs[2 * p], llrs[2 * p + 1],
+                 self.user(cell["tags"], csi, pair=p, erased=int(partner is None)),
+                 int(cell["eos"] and p == k - 1), dict(cell["meta"], partner=partner_meta))
+                for p in range(k)]
+
+    def cut(self):
+        beats = []
+        if self.pending is not None:
+            beats = self.pair_beats(self.pending, None)
+        self.pending = None
+        self.block_open = False
+        return beats
+
+    def marker(self):
+        """Beats sent for a MARK_EOF or MARK_DROP beat."""
+        beats = self.cut()
+        self.previous = None
+        self.walk_key = None
+        if self.open:
+            user = self.user(self.last_tags, 0, erased=1)
+            beats.append((0, 0, user, 1, dict(kind="close")))
+            self.close()
+        return beats
+
+    def cell(self, cell, meta=None):
+        """Beats that one accepted cell releases, in order."""
+        if cell["sos"]:
+            index = int(cell["cell_base"])
+            self.open = True
+        else:
+            index = self.next_index
+        self.next_index = index + 1
+        cons, rotated, fec, entry, entry_last = self.segment(cell, index)
+        form = bool(self.cell_form) or cons == "CELL"
+        rotated = rotated and not form and cons in ROTATION and fec != 0
+        tags = dict(car=int(cell["car"]), sym_idx=int(cell["sym_idx"]),
+                    frame_idx=int(cell["frame_idx"]), slot=SLOT_CODE[cell["slot"]])
+        key = (cell["frame_idx"], cell["bank"], bool(cell["bank_valid"]))
+        follows = self.previous == (key, entry, index - 1)
+        self.previous = (key, entry, index)
+        self.last_tags = tags
+        eq = self.equalize(cell, cons)
+        meta = dict(meta or {}, cons=cons, s2=self.s2, index=index)
+        last = int(bool(cell["eos"]))
 
         beats = []
-        for i in range(count):
-            user = dict(csi=int(csi_user[i]), car=int(cars[i]), sym_idx=desc["sym_idx"],
-                        frame_idx=desc["frame_idx"], slot=SLOT_CODE[desc["slot"]],
-                        pair=0, cell_form=0, erased=0)
-            last = i == count - 1
-            if cons_of[i] == "CELL" or self.cell_form:
-                user["cell_form"] = 1
-                beats.append((int(y_re[i]), int(y_im[i]), user, int(last)))
-                continue
-            pairs = llr[i]
-            for pair, (llr_i, llr_q) in enumerate(pairs):
-                beats.append((llr_i, llr_q, dict(user, pair=pair), int(last and pair == len(pairs) - 1)))
+        if rotated:
+            first = not (self.block_open and follows)
+            if first:
+                beats += self.cut()
+                self.position = 0
+            else:
+                self.position += 1
+            own = dict(eq, cons=cons, tags=tags, eos=last, meta=dict(meta, kind="rotated"))
+            q_part = (eq["u"][1], eq["w"], eq["csi"], meta)
+            if first:
+                self.first = q_part
+            if self.pending is not None:
+                beats += self.pair_beats(self.pending, q_part)
+            if self.position == fec - 1 or entry_last:
+                beats += self.pair_beats(own, self.first)
+                self.pending = None
+                self.block_open = False
+            else:
+                self.pending = own
+                self.block_open = True
+        else:
+            beats += self.cut()
+            if cons in DIM_BITS:
+                self.error_terms(eq, cons)
+            if form:
+                user = self.user(tags, eq["csi"], cell_form=1)
+                beats.append((eq["y"][0], eq["y"][1], user, last, dict(meta, kind="cell")))
+            else:
+                k = DIM_BITS[cons]
+                llr_i = dim_llrs(eq["u"][0], k, eq["w"])
+                llr_q = [0] if cons == "BPSK" else dim_llrs(eq["u"][1], k, eq["w"])
+                meta = dict(meta, kind="llr")
+                beats += [(llr_i[p], llr_q[p], self.user(tags, eq["csi"], pair=p),
+                           int(last and p == k - 1), meta) for p in range(k)]
+        if cell["eos"]:
+            self.close()
+        return beats
 
-        err = dict(err=min(err_sum, (1 << 32) - 1), sig=min(sig_sum, (1 << 32) - 1), cells=decided,
-                   sym_idx=desc["sym_idx"], frame_idx=desc["frame_idx"])
-        if decided:
-            self.last_noise = (noise_sum, decided)
-        return beats, err
+    def run(self, items):
+        """Beats of a stream of cells, markers and noise writes ({"noise_var": v})."""
+        beats = []
+        for item in items:
+            if "noise_var" in item:
+                self.set_noise_var(item["noise_var"])
+            elif "mark" in item:
+                beats += self.marker()
+            else:
+                beats += self.cell(item, item.get("meta"))
+        return beats
+
+    def symbol(self, r_re, r_im, h_re, h_im, phase, cars, desc, segments):
+        """One symbol of bank-0 cells with unrotated segments [(start, cons)].
+
+        Returns the beats as (llr_i, llr_q, user, last) and the error report.
+        """
+        self.segments = {0: [(start, cons, False, 0) for start, cons in segments]}
+        self.n_seg = {0: len(segments)}
+        count = len(r_re)
+        phase = np.broadcast_to(np.asarray(phase), (count,))
+        beats = []
+        for i in range(count):
+            cell = dict(re=int(r_re[i]), im=int(r_im[i]), h_re=int(h_re[i]), h_im=int(h_im[i]),
+                        phase=int(phase[i]), car=int(cars[i]), sos=i == 0, eos=i == count - 1,
+                        slot=desc["slot"], sym_idx=desc["sym_idx"], frame_idx=desc["frame_idx"],
+                        bank=0, bank_valid=desc["bank_valid"], cell_base=desc["cell_base"])
+            beats += [beat[:4] for beat in self.cell(cell)]
+        return beats, self.reports[-1]
 
 
 # =============================================================================

@@ -6,8 +6,8 @@ import numpy as np
 
 from . import carrier_bin
 from . import tables
-from .tx import (CAR_DATA, CAR_EDGE, CAR_P2, CAR_SCAT, constellation, labels_to_bits,
-                 pilot_values, rotated_constellation)
+from . import eq_demap
+from .tx import CAR_DATA, CAR_EDGE, CAR_P2, CAR_SCAT, constellation, labels_to_bits, pilot_values
 
 # =============================================================================
 # Front end
@@ -162,13 +162,20 @@ def mmse(y, h, noise_var):
     return point, unbiased, csi
 
 
+def receiver_constellation(cons, rotated=False):
+    """Points the demapper decides on, rotated by the angles of its document."""
+    if not rotated or cons == "BPSK":
+        return constellation(cons)
+    return constellation(cons) * np.exp(1j * np.radians(eq_demap.ROTATION[cons][0]))
+
+
 def maxlog_llr(x, csi_i, csi_q, cons, rotated=False):
     """Exhaustive max-log LLRs, positive for a 0 bit.
 
     x holds the equalized (I, Q) pairs already realigned for rotation, and
     each component carries its own CSI.
     """
-    points = rotated_constellation(cons) if rotated and cons != "BPSK" else constellation(cons)
+    points = receiver_constellation(cons, rotated)
     bits = labels_to_bits(np.arange(len(points)), cons)
     llr = np.zeros((len(x), bits.shape[1]))
     for first in range(0, len(x), 4096):
