@@ -58,6 +58,13 @@ CASES = {
     "unseeded_1k": lambda: ([marker(MARK_DROP)] + frame(0, 0, 9, False, 3, 1, 0, 1, first=7)
                             + frame(0, 0, 20, False, 4, 0, 1, 2, first=3)),
     "dy2_32k_ext": lambda: frame(5, 1, 4, False, 0, 0, 3, 0, ext=True),
+    "amplitude_1k": lambda: (frame(0, 4, 8, True, 0, 0, 0, 1)
+                             + frame(0, 2, 6, False, 1, 1, 1, 0)),
+}
+
+# pilot amplitudes at both ends of the reciprocal range and below its floor
+BANK_OVERRIDE = {
+    "amplitude_1k": [dict(boost_sp=12345, boost_p2=45000), dict(boost_sp=3000, boost_p2=60000)],
 }
 
 # =============================================================================
@@ -96,8 +103,9 @@ def build_case(case):
     cp = sorted(set(int(c) for c in rng.integers(1, k_max - 1, k_max // 40)))
     res = sorted(set(int(c) for c in rng.integers(1, k_max - 1, k_max // 90)))
     taps = make_taps(rng, spacing)
-    banks = {b: dict(car_ref=car_ref, sym_ref=sym_ref, cp=cp, res=res, taps_re=taps[b][0],
-                     taps_im=taps[b][1], **BANK_CFG[b]) for b in range(2)}
+    override = BANK_OVERRIDE.get(case, [{}, {}])
+    banks = {b: dict(BANK_CFG[b], car_ref=car_ref, sym_ref=sym_ref, cp=cp, res=res,
+                     taps_re=taps[b][0], taps_im=taps[b][1], **override[b]) for b in range(2)}
 
     # two-path channel turning slowly, and one common phase per symbol
     scale = 2048
