@@ -5,8 +5,8 @@
 
 Follows the Channel Estimator datapath document: classification (3.1),
 quantization and pilot sign removal (4.1), slot ring (4.3), differential sum
-(4.4), reader order (5.1), amplitude reciprocal (5.2), LS and derotation
-(5.3), runs and pilot store (5.4), time interpolation (5.5), frequency
+(4.4), reader order (5.1), LS from the shared reciprocal and derotation
+(5.2, 5.3), runs and pilot store (5.4), time interpolation (5.5), frequency
 interpolation (5.6) and the cell stream (5.7). MISO is not modelled, as in
 the document.
 
@@ -21,9 +21,11 @@ import numpy as np
 
 from . import carriers
 from . import cordic
+from .recip import recip
 from .tx import CAR_CONT, CAR_DATA, CAR_EDGE, CAR_P2, CAR_RES, CAR_SCAT
 
 STORE_MARK = -2048
+AMPLITUDE_MIN = 8192
 W_TABLE = {(2, 1): 8192, (3, 1): 5461, (3, 2): 10923, (4, 1): 4096, (4, 2): 8192, (4, 3): 12288}
 
 # =============================================================================
@@ -122,28 +124,16 @@ def diff_sums(entries):
 # =============================================================================
 
 
-def amplitude_recip(amplitude):
-    amplitude = max(int(amplitude), 8192)
-    shift = 15 - (amplitude.bit_length() - 1)
-    m = amplitude << shift
-    i = (m >> 9) & 63
-    r = (1 << 32) // (32768 + 512 * i + 256)
-    for _ in range(2):
-        t = (1 << 33) - m * r
-        r = (r * t) >> 32
-    return r, shift
-
-
 def sat16(value):
     return np.clip(value, -32768, 32767)
 
 
 def ls_value(q_re, q_im, amplitude):
-    r, shift = amplitude_recip(amplitude)
+    mantissa, exponent = recip(max(int(amplitude), AMPLITUDE_MIN))
     q_re = np.asarray(q_re, np.int64)
     q_im = np.asarray(q_im, np.int64)
-    add = 1 << (13 - shift)
-    return sat16((q_re * r + add) >> (14 - shift)), sat16((q_im * r + add) >> (14 - shift))
+    add = 1 << (exponent - 1)
+    return sat16((q_re * mantissa + add) >> exponent), sat16((q_im * mantissa + add) >> exponent)
 
 
 def derotate(re, im, phase):

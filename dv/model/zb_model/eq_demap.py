@@ -14,6 +14,7 @@ fec_cells) with cons a name of CONSTS or a code above CONST_CELL.
 import numpy as np
 
 from . import SLOT_CODE
+from .recip import recip
 
 CONSTS = ("BPSK", "QPSK", "16QAM", "64QAM", "256QAM", "CELL")
 DIM_BITS = {"BPSK": 1, "QPSK": 1, "16QAM": 2, "64QAM": 3, "256QAM": 4}
@@ -28,9 +29,6 @@ ROTATION = {
     "64QAM":  (8.6,  64799, 9800,  66281, 9911),
     "256QAM": (3.6,  65407, 4115,  65666, 4123),
 }
-
-RECIP_SEED = [int(np.floor(2 ** 21 / (513 + 2 * i) + 0.5)) for i in range(256)]
-RECIP_MAX = (1 << 18) - 1
 
 TC = [int(np.floor(2 ** 19 * np.cos(2 * np.pi * i / 512) + 0.5)) for i in range(128)]
 TS = [int(np.floor(2 ** 19 * np.sin(2 * np.pi * i / 512) + 0.5)) for i in range(128)]
@@ -57,16 +55,6 @@ def sat(value, bits):
 
 def usat(value, bits):
     return max(0, min((1 << bits) - 1, value))
-
-
-def recip(value):
-    """Mantissa and exponent with 1/v = rm 2^-18 2^-re (zb_recip)."""
-    value = max(int(value), 1)
-    exponent = value.bit_length() - 1
-    normal = value << (31 - exponent)
-    seed = RECIP_SEED[(normal >> 23) & 0xFF]
-    diff = (1 << 32) - (normal >> 12) * seed
-    return min(rnd(seed * diff, 25), RECIP_MAX), exponent
 
 
 def const_name(code):
