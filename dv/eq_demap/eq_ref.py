@@ -656,24 +656,25 @@ class Reference:
                 z_q, csi_q = (self.point(partner["line"], partner["s2"])[:2] if partner
                               else (0j, 0.0))
                 z = complex(z.real, z_q.imag)
-            ref = float_rx.maxlog_llr(np.array([z]), np.array([csi]), np.array([csi_q]),
-                                      meta["cons"], rotated)[0]
-            self.cache[key] = (ref, z, csi, csi_q, h)
+            args = (np.array([z]), np.array([csi]), np.array([csi_q]), meta["cons"], rotated)
+            ref = float_rx.maxlog_llr(*args)[0]
+            winners = float_rx.maxlog_winners(*args)[0] if rotated else None
+            self.cache[key] = (ref, z, csi, csi_q, h, winners)
         return self.cache[key]
 
 
 def sign_statistics(got, want, cells, fail):
-    """Sign agreement and the magnitude bound of unrotated bits against float max-log."""
+    """Sign agreement and LLR magnitude bounds against the float max-log demapper."""
     reference = Reference(cells)
     stats = dict(cells=0, agree=0, bits=0, bit_agree=0, bound_bits=0, worst=0.0,
-                 faded=0, faded_disagree=0, rot_bits=0)
+                 faded=0, faded_disagree=0, rot_bits=0, rot_bound_bits=0, rot_worst=0.0)
     cell_ok = {}
     faded = set()
     for g, w in zip(got, want):
         meta = w[4]
         if meta["kind"] not in ("llr", "rotated"):
             continue
-        ref, z, csi, csi_q, h = reference.llrs(meta)
+        ref, z, csi, csi_q, h, winners = reference.llrs(meta)
         ref = np.clip(ref, -eq_demap.LLR_MAX * LLR_LSB, eq_demap.LLR_MAX * LLR_LSB)
         bits = [(g["llr_i"], 2 * g["pair"])]
         if meta["cons"] != "BPSK":
@@ -687,6 +688,15 @@ def sign_statistics(got, want, cells, fail):
                 if abs(ref[bit]) <= LLR_FLOOR:
                     continue
                 agree = value * ref[bit] > 0
+                chosen = eq_demap.candidate_labels(meta["cons"], *meta["search"])
+                if agree and set(winners[bit]) <= chosen:
+                    bound = abs(ref[bit]) / 64 + (csi + csi_q) / 64 + 0.125
+                    excess = abs(value - ref[bit]) / bound
+                    stats["rot_bound_bits"] += 1
+                    stats["rot_worst"] = max(stats["rot_worst"], excess)
+                    if excess > 1.0:
+                        fail(f"line {key}: rotated llr {value:.3f} beyond the bound of "
+                             f"{ref[bit]:.3f}")
             else:
                 agree = value * ref[bit] > 0 or (value == 0 and abs(ref[bit]) < LLR_LSB / 2)
                 scale = eq_demap.SQRT_E[meta["cons"]] / 4096.0
@@ -750,8 +760,10 @@ def check(outdir):
           f"{100.0 * stats['bit_agree'] / max(1, stats['bits']):.3f}% of {stats['bits']} bits, "
           f"worst llr error {stats['worst']:.3f} of bound over {stats['bound_bits']} bits")
     if stats["rot_bits"]:
-        print(f"{out.name}: {stats['rot_bits']} rotated bits, {stats['faded']} cells with one "
-              f"component faded, of which {stats['faded_disagree']} disagree")
+        print(f"{out.name}: {stats['rot_bits']} rotated bits, {stats['rot_bound_bits']} with "
+              f"both winners among the candidates (worst {stats['rot_worst']:.3f} of bound), "
+              f"{stats['faded']} cells with one component faded, of which "
+              f"{stats['faded_disagree']} disagree")
     if stats["cells"] and agreement < cfg.min_agree:
         fail(f"sign agreement {agreement:.5f} below {cfg.min_agree}")
     if stats["faded"] and stats["faded_disagree"] > 0.001 * stats["faded"]:

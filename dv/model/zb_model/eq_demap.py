@@ -140,6 +140,21 @@ def candidates(cons, u_i, w_i, u_q, w_q):
     return chosen
 
 
+def pair_bits(a_i, a_q, k):
+    """Cell bits b0 .. b(2k-1) of the levels (aI, aQ)."""
+    bits = [0] * (2 * k)
+    bits[0::2] = level_bits(a_i, k)
+    bits[1::2] = level_bits(a_q, k)
+    return bits
+
+
+def candidate_labels(cons, u_i, w_i, u_q, w_q):
+    """Labels (b0 as the MSB) of the candidates of one rotated pair."""
+    k = DIM_BITS[cons]
+    return {int("".join(map(str, pair_bits(a_i, a_q, k))), 2)
+            for a_i, a_q in candidates(cons, u_i, w_i, u_q, w_q)}
+
+
 def rotated_llrs(cons, u_i, w_i, u_q, w_q):
     """LLRs b0 .. b(2k-1) of one rotated pair."""
     k = DIM_BITS[cons]
@@ -152,10 +167,7 @@ def rotated_llrs(cons, u_i, w_i, u_q, w_q):
         d_i = rnd((u_i - x_i) ** 2, 18)
         d_q = rnd((u_q - x_q) ** 2, 18)
         metrics.append(w_i * d_i + w_q * d_q)
-        bits = [0] * (2 * k)
-        bits[0::2] = level_bits(a_i, k)
-        bits[1::2] = level_bits(a_q, k)
-        labels.append(bits)
+        labels.append(pair_bits(a_i, a_q, k))
     largest = max(metrics)
     llrs = []
     for n in range(2 * k):
@@ -243,7 +255,7 @@ class EqDemap:
             self.pointer += 1
         if count == 0 or index < table[0][0]:
             return "CELL", False, 0, None, False
-        start, cons, rotated, fec = (tuple(table[self.pointer]) + (False, 0))[:4]
+        _, cons, rotated, fec = (tuple(table[self.pointer]) + (False, 0))[:4]
         cons = const_name(cons)
         last = self.pointer + 1 < count and table[self.pointer + 1][0] == index + 1
         return cons, bool(rotated), int(fec), self.pointer, last
@@ -298,9 +310,10 @@ class EqDemap:
         llrs = rotated_llrs(cell["cons"], cell["u"][0], cell["w"], u_q, w_q)
         k = DIM_BITS[cell["cons"]]
         csi = min(cell["csi"], csi_q)
+        meta = dict(cell["meta"], partner=partner_meta, search=(cell["u"][0], cell["w"], u_q, w_q))
         return [(llrs[2 * p], llrs[2 * p + 1],
                  self.user(cell["tags"], csi, pair=p, erased=int(partner is None)),
-                 int(cell["eos"] and p == k - 1), dict(cell["meta"], partner=partner_meta))
+                 int(cell["eos"] and p == k - 1), meta)
                 for p in range(k)]
 
     def cut(self):

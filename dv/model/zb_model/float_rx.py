@@ -188,6 +188,20 @@ def maxlog_llr(x, csi_i, csi_q, cons, rotated=False):
     return llr
 
 
+def maxlog_winners(x, csi_i, csi_q, cons, rotated=False):
+    """Labels of the nearest point with each bit at 0 and at 1, shape (n, bits, 2)."""
+    points = receiver_constellation(cons, rotated)
+    bits = labels_to_bits(np.arange(len(points)), cons)
+    dist = (csi_i[:, None] * (x.real[:, None] - points.real[None, :]) ** 2
+            + csi_q[:, None] * (x.imag[:, None] - points.imag[None, :]) ** 2)
+    winners = np.zeros((len(x), bits.shape[1], 2), dtype=np.int64)
+    for b in range(bits.shape[1]):
+        for value in (0, 1):
+            labels = np.flatnonzero(bits[:, b] == value)
+            winners[:, b, value] = labels[np.argmin(dist[:, labels], axis=1)]
+    return winners
+
+
 def realign_rotated(equalized, csi, fec_cells):
     """Pair the I of cell i with the Q of cell i + 1, cyclic in each block."""
     count = len(equalized)
