@@ -5,8 +5,8 @@
 
 Follows the Channel Estimator datapath document: classification (3.1),
 quantization and pilot sign removal (4.1), slot ring (4.3), differential sum
-(4.4), reader order (5.1), amplitude reciprocal (5.2), LS and derotation
-(5.3), runs and pilot store (5.4), time interpolation (5.5), frequency
+(4.4), reader order (5.1), LS from the shared reciprocal and derotation
+(5.2, 5.3), runs and pilot store (5.4), time interpolation (5.5), frequency
 interpolation (5.6) and the cell stream (5.7). MISO is not modelled, as in
 the document.
 
@@ -21,9 +21,11 @@ import numpy as np
 
 from . import carriers
 from . import cordic
+from .recip import recip
 from .tx import CAR_CONT, CAR_DATA, CAR_EDGE, CAR_P2, CAR_RES, CAR_SCAT
 
 STORE_MARK = -2048
+AMPLITUDE_MIN = 8192
 W_TABLE = {(2, 1): 8192, (3, 1): 5461, (3, 2): 10923, (4, 1): 4096, (4, 2): 8192, (4, 3): 12288}
 
 # =============================================================================
@@ -57,13 +59,18 @@ def estimation_pilot(cls):
     return (cls == CAR_SCAT) | (cls == CAR_EDGE) | (cls == CAR_P2)
 
 
+def pilot_ref(symbol, bank):
+    """Pilot reference bit of every carrier of a symbol."""
+    k_total = carriers(symbol["size"], symbol["ext"])
+    return np.asarray(bank["car_ref"][:k_total], np.int64) ^ int(bank["sym_ref"][symbol["sym_idx"]])
+
+
 def write_symbol(symbol, bank):
     """Stored 12-bit values and classes of one symbol."""
     cls = classify(symbol, bank)
-    k_total = len(cls)
     q_re = np.clip((np.asarray(symbol["re"], np.int64) + 8) >> 4, -2047, 2047)
     q_im = np.clip((np.asarray(symbol["im"], np.int64) + 8) >> 4, -2047, 2047)
-    ref = np.asarray(bank["car_ref"][:k_total], np.int64) ^ int(bank["sym_ref"][symbol["sym_idx"]])
+    ref = pilot_ref(symbol, bank)
     pilot = estimation_pilot(cls)
     flip = pilot & (ref == 1)
     q_re = np.where(flip, -q_re, q_re)
@@ -117,28 +124,16 @@ def diff_sums(entries):
 # =============================================================================
 
 
-def amplitude_recip(amplitude):
-    amplitude = max(int(amplitude), 8192)
-    shift = 15 - (amplitude.bit_length() - 1)
-    m = amplitude << shift
-    i = (m >> 9) & 63
-    r = (1 << 32) // (32768 + 512 * i + 256)
-    for _ in range(2):
-        t = (1 << 33) - m * r
-        r = (r * t) >> 32
-    return r, shift
-
-
 def sat16(value):
     return np.clip(value, -32768, 32767)
 
 
 def ls_value(q_re, q_im, amplitude):
-    r, shift = amplitude_recip(amplitude)
+    mantissa, exponent = recip(max(int(amplitude), AMPLITUDE_MIN))
     q_re = np.asarray(q_re, np.int64)
     q_im = np.asarray(q_im, np.int64)
-    add = 1 << (13 - shift)
-    return sat16((q_re * r + add) >> (14 - shift)), sat16((q_im * r + add) >> (14 - shift))
+    add = 1 << (exponent - 1)
+    return sat16((q_re * mantissa + add) >> exponent), sat16((q_im * mantissa + add) >> exponent)
 
 
 def derotate(re, im, phase):
@@ -189,7 +184,7 @@ class ChanEst:
         for index, entry in enumerate(entries):
             if "mark" in entry:
                 self.run_key = None
-                out.append(dict(mark=entry["mark"]))
+                out.append(dict(mark=entry["mark"], desc=entry))
                 continue
             if self.run_key != self.run_of(entry):
                 self.start_run(entry)
