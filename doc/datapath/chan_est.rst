@@ -80,6 +80,10 @@ The unit ports are given in the table below. Stream beat types are those of
      - in/out
      - ``zb_fd_beat_t``
      - Carrier stream, one active carrier or one marker per beat
+   * - ``tag_valid_o``, ``tag_o``
+     - out
+     - ``zb_car_tag_t``
+     - Class of each taken carrier for pilot tracking (3.3)
    * - ``diff_valid_o``, ``diff_o``
      - out
      - ``zb_diff_t``
@@ -163,6 +167,22 @@ start of a symbol.
 The classifier accepts one carrier per clock and gives the class and reference
 bit one clock later. It expects the carriers of a symbol in ascending order,
 starting at 0 on the beat with ``sos``, and this is asserted.
+
+3.3 Carrier Tag
+---------------
+
+The classifier is the only one in the design, and pilot tracking takes its
+continual pilots from it. For every non-marker beat taken on the carrier
+stream, ``tag_valid_o`` is high in the next clock with ``tag_o``:
+
+* ``cont`` is 1 when the symbol is a data symbol and the carrier matches an
+  entry of the continual pilot walk of 3.2. This holds also where the
+  carrier is classed ``CAR_SCAT`` or ``CAR_EDGE``, because the continual
+  pilot sum of pilot tracking runs over the whole list.
+* ``sym_ref`` is ``TBL_SYM_REF[l]`` of the symbol's bank.
+
+The tag is not held by ``fd_ready_o``, so pilot tracking must tap the stream
+with the same handshake.
 
 4 Writer
 ========

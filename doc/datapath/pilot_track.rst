@@ -29,7 +29,7 @@ The submodules are listed below.
    * - Module
      - Function
    * - ``zb_cp_sum``
-     - CP and symbol reference tables, CP walk, CP store, differential sum
+     - CP count, CP store, differential sum
    * - ``zb_cpe_phase``
      - Angle of the sums, phase accumulation, phase history
    * - ``zb_loop_steer``
@@ -63,14 +63,14 @@ have no backpressure. Data ports hold their last value between strobes.
      - in
      - ``zb_cfg_t``
      - Fields used: ``nco_freq``, ``ratio``
-   * - ``tbl_wr_valid_i``, ``tbl_wr_i``
-     - in
-     - ``zb_tbl_wr_t``
-     - Table write strobe. Tables used: ``TBL_CP_POS``, ``TBL_SYM_REF``
    * - ``fd_valid_i``, ``fd_ready_i``, ``fd_i``
      - in
      - ``zb_fd_beat_t``
      - Carrier stream tap
+   * - ``tag_valid_i``, ``tag_i``
+     - in
+     - ``zb_car_tag_t``
+     - Class of each tapped carrier, one clock after its beat
    * - ``diff_valid_i``, ``diff_i``
      - in
      - ``zb_diff_t``
@@ -104,32 +104,31 @@ have no backpressure. Data ports hold their last value between strobes.
      - 32 bits signed
      - NCO frequency word and its load strobe
 
-3 Tables
-========
+3 Carrier Class
+===============
 
-The unit keeps its own copy of two per-frame tables, each in two banks. A
-table write goes to bank ``tbl_wr_i.bank``, and a symbol reads bank
-``desc.bank`` of its first beat. The storage is listed in the table below.
+The unit keeps no table. The carrier classifier of the channel estimator
+(Channel Estimator, section 3) is the only one in the design, and it sends a
+tag for every non-marker beat taken on the carrier stream, one clock after
+the beat. The fields of ``zb_car_tag_t`` are given in the table below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 25 55
+   :widths: 20 80
 
-   * - Table
-     - Storage
-     - Content
-   * - ``TBL_CP_POS``
-     - 2 x 1024 x 16 bits
-     - Word i: bit 15 valid (bit 31 of the table word), bits 14:0 carrier
-   * - ``TBL_SYM_REF``
-     - 2 x 128 x 32 bits
-     - Bit l mod 32 of word l/32 is the reference bit of symbol l
+   * - Field
+     - Meaning
+   * - ``cont``
+     - The carrier is on the continual pilot list ``TBL_CP_POS`` of the
+       symbol's bank, and the symbol is ``SLOT_DATA``
+   * - ``sym_ref``
+     - Reference bit of the symbol, ``TBL_SYM_REF`` bit ``sym_idx`` of the
+       symbol's bank
 
-Writes to other tables, and CP words at addresses of 1024 or more, are
-ignored. The CP list of a bank is its words from address 0 up to the first
-word without the valid bit, at most 1024 entries, and its carriers must
-ascend.
-
+A second classifier at the FFT output was not chosen, because it needs a
+register stage of the whole carrier-stream beat in front of both units. The
+tag costs two wires and leaves the CP position list (2 x 1,024 x 16 bits) and
+the symbol reference bits (2 x 128 x 32 bits) in the channel estimator alone.
 4 Continual Pilot Sum
 =====================
 
@@ -151,8 +150,8 @@ decided at its ``sos`` beat:
 4.2 CP Walk and Store
 ---------------------
 
-In a ``SLOT_DATA`` symbol, the j-th entry of the CP list (j from 0) is matched
-by the beat whose ``car`` equals the entry's carrier. Its value is written to
+The j-th beat of a symbol (j from 0) whose tag has ``cont`` set is CP j,
+which is entry j of the CP list when the list ascends. Its value is written to
 entry j of the CP store (1024 words of ``{im, re}``, 2 x 16 bits), whatever
 the kind of the symbol. A CP of a symbol of kind CP also reads entry j as it
 was left by the previous symbol (value Y) and adds the term below to the sum
@@ -177,9 +176,9 @@ most 1024 terms.
 
 Pilots of data symbol l carry the sign of ``car_ref[k] XOR sym_ref[l]``, so
 the CP products of two symbols share the sign of
-``sym_ref[l_n] XOR sym_ref[l_(n-1)]``. Both reference bits are read from
-``TBL_SYM_REF`` of the symbol's bank at ``desc.sym_idx``. If the two bits
-differ, S is negated (both components). The channel estimator must remove the
+``sym_ref[l_n] XOR sym_ref[l_(n-1)]``. Each reference bit is the ``sym_ref``
+tag field of the symbol's ``sos`` beat. If the two bits differ, S is negated
+(both components). The channel estimator must remove the
 pilot signs from its own sums in the same way.
 
 5 Common Phase
@@ -298,6 +297,8 @@ The unit checks the properties below with concurrent assertions.
      - Property
    * - ``fd_hold``
      - A carrier beat that is offered and not taken stays unchanged
+   * - ``tag_aligned``
+     - A tag arrives in the clock after each tapped beat, and only then
    * - ``wait_overrun``
      - No symbol ends while an earlier one still waits for its sum
    * - ``cp_store_port0``, ``cp_store_port1``

@@ -36,6 +36,8 @@ module zb_chan_est_tb;
   logic          fd_valid;
   logic          fd_ready;
   zb_fd_beat_t   fd;
+  logic          tag_valid;
+  zb_car_tag_t   tag;
   logic          diff_valid;
   zb_diff_t      diff;
   logic          cpe_valid;
@@ -53,6 +55,8 @@ module zb_chan_est_tb;
       .fd_valid_i    (fd_valid),
       .fd_ready_o    (fd_ready),
       .fd_i          (fd),
+      .tag_valid_o   (tag_valid),
+      .tag_o         (tag),
       .diff_valid_o  (diff_valid),
       .diff_o        (diff),
       .cpe_valid_i   (cpe_valid),
@@ -211,6 +215,9 @@ module zb_chan_est_tb;
   // ===========================================================================
   // Table load
   // ===========================================================================
+  logic [31:0] cp_words[2][int];
+  logic [31:0] sym_words[2][int];
+  bit cp_on[2][int];
   // With late_bank set, bank 1 is written while bank 0 carries traffic.
   zb_tbl_wr_t late_writes[$];
   bit late_bank = 1'b0;
@@ -235,6 +242,11 @@ module zb_chan_est_tb;
       word.bank = bank[0];
       word.addr = TblAddrW'(addr);
       word.data = data;
+      if (word.tbl == TBL_CP_POS) begin
+        cp_words[bank[0]][addr] = data;
+      end else if (word.tbl == TBL_SYM_REF) begin
+        sym_words[bank[0]][addr] = data;
+      end
       if (late_bank && word.bank) begin
         late_writes.push_back(word);
       end else begin
@@ -242,6 +254,16 @@ module zb_chan_est_tb;
       end
     end
     $fclose(handle);
+
+    // the list of a bank ends at its first word without the valid bit
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < 1024; i++) begin
+        if (!cp_words[b].exists(i) || !cp_words[b][i][31]) begin
+          break;
+        end
+        cp_on[b][int'(cp_words[b][i][CarW-1:0])] = 1'b1;
+      end
+    end
   endtask
 
   task automatic load_late_tables();
@@ -333,6 +355,43 @@ module zb_chan_est_tb;
         end
         void'(diffs_exp.pop_front());
         diffs_checked++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Carrier tag monitor
+  // ===========================================================================
+  // Each taken carrier beat gives one tag in the next clock, made here from
+  // the loaded tables.
+  int tags_checked = 0;
+  bit tag_due = 1'b0;
+  zb_car_tag_t tag_exp;
+  zb_sym_desc_t tag_desc;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_due = 1'b0;
+    end else begin
+      if (tag_valid !== tag_due) begin
+        $display("ERROR tag valid %0d, expected %0d", tag_valid, tag_due);
+        errors++;
+      end else if (tag_due && (tag !== tag_exp)) begin
+        if (errors < 20) begin
+          $display("ERROR tag cont %0d ref %0d, expected %0d %0d", tag.cont, tag.sym_ref,
+                   tag_exp.cont, tag_exp.sym_ref);
+        end
+        errors++;
+      end
+      tags_checked += int'(tag_due);
+      tag_due = fd_valid && fd_ready && (fd.mark == MARK_NONE);
+      if (tag_due) begin
+        if (fd.sos) begin
+          tag_desc = fd.desc;
+        end
+        tag_exp.cont = (tag_desc.slot == SLOT_DATA) && cp_on[tag_desc.bank].exists(int'(fd.car));
+        tag_exp.sym_ref = sym_words[tag_desc.bank][int'(tag_desc.sym_idx) / 32][
+            int'(tag_desc.sym_idx) % 32];
       end
     end
   end
@@ -502,8 +561,8 @@ module zb_chan_est_tb;
     end
     repeat (200) @(posedge clk);
 
-    $display("chan_est %s: %0d cells and %0d sums checked, %0d errors, %0d cycles", case_dir,
-             cells_checked, diffs_checked, errors, cycle);
+    $display("chan_est %s: %0d cells, %0d sums and %0d tags checked, %0d errors, %0d cycles",
+             case_dir, cells_checked, diffs_checked, tags_checked, errors, cycle);
     $display("chan_est %s: slowest symbol %0d.%02d clocks per cell, %0d interlock waits", case_dir,
              worst_rate / 100, worst_rate % 100, interlock_waits);
     if ((rate_max != 0) && (worst_rate > rate_max)) begin

@@ -19,11 +19,11 @@ module tb_pilot_track;
   logic                     clk;
   logic                     rst_n;
   zb_cfg_t                  cfg;
-  logic                     tbl_wr_valid;
-  zb_tbl_wr_t               tbl_wr;
   logic                     fd_valid;
   logic                     fd_ready;
   zb_fd_beat_t              fd;
+  logic                     tag_valid;
+  zb_car_tag_t              tag;
   logic                     diff_valid;
   zb_diff_t                 diff;
   logic                     cpe_valid;
@@ -46,29 +46,29 @@ module tb_pilot_track;
   end
 
   zb_pilot_track u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .cfg_i         (cfg),
-      .tbl_wr_valid_i(tbl_wr_valid),
-      .tbl_wr_i      (tbl_wr),
-      .fd_valid_i    (fd_valid),
-      .fd_ready_i    (fd_ready),
-      .fd_i          (fd),
-      .diff_valid_i  (diff_valid),
-      .diff_i        (diff),
-      .cpe_valid_o   (cpe_valid),
-      .cpe_o         (cpe),
-      .frac_valid_i  (frac_valid),
-      .frac_i        (frac),
-      .frac_en_i     (frac_en),
-      .int_valid_i   (int_valid),
-      .int_off_i     (int_off),
-      .tick_valid_i  (tick_valid),
-      .tick_i        (tick),
-      .ratio_o       (ratio),
-      .ratio_load_o  (ratio_load),
-      .nco_freq_o    (nco_freq),
-      .nco_load_o    (nco_load)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cfg_i       (cfg),
+      .fd_valid_i  (fd_valid),
+      .fd_ready_i  (fd_ready),
+      .fd_i        (fd),
+      .tag_valid_i (tag_valid),
+      .tag_i       (tag),
+      .diff_valid_i(diff_valid),
+      .diff_i      (diff),
+      .cpe_valid_o (cpe_valid),
+      .cpe_o       (cpe),
+      .frac_valid_i(frac_valid),
+      .frac_i      (frac),
+      .frac_en_i   (frac_en),
+      .int_valid_i (int_valid),
+      .int_off_i   (int_off),
+      .tick_valid_i(tick_valid),
+      .tick_i      (tick),
+      .ratio_o     (ratio),
+      .ratio_load_o(ratio_load),
+      .nco_freq_o  (nco_freq),
+      .nco_load_o  (nco_load)
   );
 
   // ===========================================================================
@@ -139,6 +139,36 @@ module tb_pilot_track;
                  ($time - diff_time[cpe.seq]) / 10);
       end
       cpe_seen++;
+    end
+  end
+
+  // ===========================================================================
+  // Carrier class tag
+  // ===========================================================================
+  // The channel estimator classifies the taken beats. Here the tag is made
+  // from the tables that the test loads, one clock after each beat.
+  logic        cp_flag  [2] [1 << CarW];
+  logic [31:0] sym_words[2] [      128];
+  logic        cp_open  [2];
+  int          tag_slot;
+  int          tag_bank;
+  int          tag_sym;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid <= 1'b0;
+      tag <= '0;
+    end else if (fd_valid && fd_ready && fd.mark == MARK_NONE) begin
+      if (fd.sos) begin
+        tag_slot = int'(fd.desc.slot);
+        tag_bank = int'(fd.desc.bank);
+        tag_sym  = int'(fd.desc.sym_idx);
+      end
+      tag_valid <= 1'b1;
+      tag.cont <= (tag_slot == int'(SLOT_DATA)) && cp_flag[tag_bank][fd.car];
+      tag.sym_ref <= sym_words[tag_bank][tag_sym/32][tag_sym%32];
+    end else begin
+      tag_valid <= 1'b0;
     end
   end
 
@@ -345,14 +375,19 @@ module tb_pilot_track;
     while ($fscanf(
         fd_in, "%d %d %d %h", tbl, bank, addr, data
     ) == 4) begin
-      @(negedge clk);
-      tbl_wr_valid <= 1'b1;
-      tbl_wr.tbl   <= zb_tbl_e'(tbl);
-      tbl_wr.bank  <= bank != 0;
-      tbl_wr.addr  <= TblAddrW'(addr);
-      tbl_wr.data  <= data;
-      @(negedge clk);
-      tbl_wr_valid <= 1'b0;
+      if (tbl == int'(TBL_CP_POS)) begin
+        if (addr == 0) begin
+          cp_open[bank] = 1'b1;
+        end
+        if (!data[31] || addr >= 1024) begin
+          cp_open[bank] = 1'b0;
+        end else if (cp_open[bank]) begin
+          cp_flag[bank][data[CarW-1:0]] = 1'b1;
+        end
+      end
+      if (tbl == int'(TBL_SYM_REF) && addr < 128) begin
+        sym_words[bank][addr] = data;
+      end
     end
     $fclose(fd_in);
 
@@ -421,8 +456,18 @@ module tb_pilot_track;
       eos_time[s]  = 0;
       diff_time[s] = 0;
     end
-    tbl_wr_valid = 1'b0;
-    tbl_wr = '0;
+    for (int b = 0; b < 2; b++) begin
+      cp_open[b] = 1'b0;
+      for (int k = 0; k < (1 << CarW); k++) begin
+        cp_flag[b][k] = 1'b0;
+      end
+      for (int w = 0; w < 128; w++) begin
+        sym_words[b][w] = '0;
+      end
+    end
+    tag_slot = 0;
+    tag_bank = 0;
+    tag_sym = 0;
     fd_valid = 1'b0;
     fd = '0;
     diff_valid = 1'b0;

@@ -14,6 +14,8 @@ module zb_ce_writer
     input  logic                              fd_valid_i,
     output logic                              fd_ready_o,
     input  zb_fd_beat_t                       fd_i,
+    output logic                              tag_valid_o,
+    output zb_car_tag_t                       tag_o,
     // ring allocation
     output logic                              alloc_o,
     output logic                              alloc_marker_o,
@@ -100,8 +102,11 @@ module zb_ce_writer
       .in_desc_i     (fd_i.desc),
       .out_valid_o   (class_valid),
       .out_class_o   (class_out),
-      .out_ref_o     (ref_out)
+      .out_ref_o     (ref_out),
+      .out_tag_o     (tag_o)
   );
+
+  assign tag_valid_o = class_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

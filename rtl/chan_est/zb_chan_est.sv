@@ -15,6 +15,9 @@ module zb_chan_est
     input  logic          fd_valid_i,
     output logic          fd_ready_o,
     input  zb_fd_beat_t   fd_i,
+    // class of each taken carrier for pilot tracking
+    output logic          tag_valid_o,
+    output zb_car_tag_t   tag_o,
     // differential sums for symbols without continual pilots
     output logic          diff_valid_o,
     output zb_diff_t      diff_o,
@@ -59,6 +62,8 @@ module zb_chan_est
       .fd_valid_i    (fd_valid_i),
       .fd_ready_o    (fd_ready_o),
       .fd_i          (fd_i),
+      .tag_valid_o   (tag_valid_o),
+      .tag_o         (tag_o),
       .alloc_o       (alloc),
       .alloc_marker_o(alloc_marker),
       .alloc_mark_o  (alloc_mark),
@@ -255,5 +260,6 @@ module zb_chan_est
   `ZB_ASSERT(ce_cell_h2_zero, cell_valid_o |-> (cell_o.h2_re == '0) && (cell_o.h2_im == '0))
   `ZB_ASSERT_KNOWN(ce_cell_valid_known, cell_valid_o)
   `ZB_ASSERT_KNOWN(ce_fd_ready_known, fd_ready_o)
+  `ZB_ASSERT_KNOWN(ce_tag_valid_known, tag_valid_o)
 
 endmodule

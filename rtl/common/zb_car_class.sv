@@ -15,7 +15,8 @@ module zb_car_class
     input  zb_sym_desc_t             in_desc_i,
     output logic                     out_valid_o,
     output zb_car_class_e            out_class_o,
-    output logic                     out_ref_o
+    output logic                     out_ref_o,
+    output zb_car_tag_t              out_tag_o
 );
 
   `include "zb_assert.svh"
@@ -327,6 +328,7 @@ module zb_car_class
   logic sym_ref_q;
   logic sym_ref;
   logic edge_car;
+  logic cont_q;
 
   assign edge_car = (in_car_i == '0) || (in_car_i == last_car);
 
@@ -364,6 +366,7 @@ module zb_car_class
       valid_q   <= 1'b0;
       first_q   <= 1'b0;
       class_q   <= CAR_DATA;
+      cont_q    <= 1'b0;
       car_bit_q <= '0;
       sym_bit_q <= '0;
       sym_ref_q <= 1'b0;
@@ -372,6 +375,7 @@ module zb_car_class
       if (in_valid_i) begin
         first_q   <= in_sos_i;
         class_q   <= car_class;
+        cont_q    <= cp_hit && (desc.slot == SLOT_DATA);
         car_bit_q <= in_car_i[4:0];
         if (in_sos_i) begin
           sym_bit_q <= in_desc_i.sym_idx[4:0];
@@ -388,6 +392,8 @@ module zb_car_class
   assign out_valid_o = valid_q;
   assign out_class_o = class_q;
   assign out_ref_o = car_ref_rdata[car_bit_q] ^ sym_ref;
+  assign out_tag_o.cont = cont_q;
+  assign out_tag_o.sym_ref = sym_ref;
 
   // ===========================================================================
   // Assertions

@@ -177,6 +177,12 @@ package zb_pkg;
     zb_sym_desc_t          desc;
   } zb_fd_beat_t;
 
+  // class of a taken carrier beat, one clock after the beat
+  typedef struct packed {
+    logic cont;     // on the continual pilot list of a data symbol
+    logic sym_ref;  // pilot reference bit of the symbol
+  } zb_car_tag_t;
+
   typedef struct packed {
     logic signed [FdW-1:0] re;     // cell as stored, not derotated
     logic signed [FdW-1:0] im;

@@ -1,5 +1,5 @@
 // =============================================================================
-// zb_cp_sum.sv : continual pilot walk, store and differential sum
+// zb_cp_sum.sv : continual pilot store and differential sum
 // =============================================================================
 
 module zb_cp_sum
@@ -10,14 +10,14 @@ module zb_cp_sum
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  logic                    tbl_wr_valid_i,
-    input  zb_tbl_wr_t              tbl_wr_i,
     input  logic                    fd_valid_i,
     input  logic                    fd_ready_i,
-    // the tap reads the carrier fields and four descriptor fields
+    // the tap reads the carrier values and three descriptor fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  zb_fd_beat_t             fd_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    tag_valid_i,
+    input  zb_car_tag_t             tag_i,
     output logic                    rec_valid_o,
     output zb_cpe_kind_e            rec_kind_o,
     output logic         [SeqW-1:0] rec_seq_o,
@@ -32,68 +32,10 @@ module zb_cp_sum
   // ===========================================================================
   localparam int CpMax = 1024;
   localparam int CpIdxW = $clog2(CpMax);
-  localparam int CpWordW = CarW + 1;
   localparam int StoreW = 2 * FdW;
   localparam int ProdW = 2 * FdW + 1;
   localparam int ProdShift = 11;
   localparam int TermW = ProdW - ProdShift;
-  localparam int RefWords = 128;
-  localparam int RefAddrW = $clog2(RefWords);
-
-  // ===========================================================================
-  // Tables
-  // ===========================================================================
-  logic               cp_wr;
-  logic               ref_wr;
-  logic [CpWordW-1:0] cp_first_q  [2];
-  logic               cp_rd;
-  logic [   CpIdxW:0] cp_rd_addr;
-  logic [CpWordW-1:0] cp_rdata;
-  logic               ref_rd;
-  logic [ RefAddrW:0] ref_rd_addr;
-  logic [       31:0] ref_rdata;
-
-  assign cp_wr = tbl_wr_valid_i && (tbl_wr_i.tbl == TBL_CP_POS)
-      && (tbl_wr_i.addr < TblAddrW'(CpMax));
-  assign ref_wr = tbl_wr_valid_i && (tbl_wr_i.tbl == TBL_SYM_REF)
-      && (tbl_wr_i.addr < TblAddrW'(RefWords));
-
-  // entry 0 of each list sits in flops, so a CP on the first beat of a
-  // symbol can match before the list RAM has been read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cp_first_q[0] <= '0;
-      cp_first_q[1] <= '0;
-    end else if (cp_wr && tbl_wr_i.addr == '0) begin
-      cp_first_q[tbl_wr_i.bank] <= {tbl_wr_i.data[31], tbl_wr_i.data[CarW-1:0]};
-    end
-  end
-
-  zb_ram_2p #(
-      .Depth(2 * CpMax),
-      .Width(CpWordW)
-  ) u_cp_pos (
-      .clk_i    (clk_i),
-      .wr_en_i  (cp_wr),
-      .wr_addr_i({tbl_wr_i.bank, tbl_wr_i.addr[CpIdxW-1:0]}),
-      .wr_data_i({tbl_wr_i.data[31], tbl_wr_i.data[CarW-1:0]}),
-      .rd_en_i  (cp_rd),
-      .rd_addr_i(cp_rd_addr),
-      .rd_data_o(cp_rdata)
-  );
-
-  zb_ram_2p #(
-      .Depth(2 * RefWords),
-      .Width(32)
-  ) u_sym_ref (
-      .clk_i    (clk_i),
-      .wr_en_i  (ref_wr),
-      .wr_addr_i({tbl_wr_i.bank, tbl_wr_i.addr[RefAddrW-1:0]}),
-      .wr_data_i(tbl_wr_i.data),
-      .rd_en_i  (ref_rd),
-      .rd_addr_i(ref_rd_addr),
-      .rd_data_o(ref_rdata)
-  );
 
   // ===========================================================================
   // Tap register
@@ -101,13 +43,11 @@ module zb_cp_sum
   logic                   t1_valid_q;
   logic                   t1_sos_q;
   logic                   t1_eos_q;
-  logic        [CarW-1:0] t1_car_q;
   logic signed [ FdW-1:0] t1_re_q;
   logic signed [ FdW-1:0] t1_im_q;
   logic        [SeqW-1:0] t1_seq_q;
   logic                   t1_data_q;
   logic                   t1_bank_q;
-  logic        [SymW-1:0] t1_sym_q;
   logic                   tap;
 
   assign tap = fd_valid_i && fd_ready_i && (fd_i.mark == MARK_NONE);
@@ -124,13 +64,11 @@ module zb_cp_sum
     if (tap) begin
       t1_sos_q  <= fd_i.sos;
       t1_eos_q  <= fd_i.eos;
-      t1_car_q  <= fd_i.car;
       t1_re_q   <= fd_i.re;
       t1_im_q   <= fd_i.im;
       t1_seq_q  <= fd_i.desc.seq;
       t1_data_q <= fd_i.desc.slot == SLOT_DATA;
       t1_bank_q <= fd_i.desc.bank;
-      t1_sym_q  <= fd_i.desc.sym_idx;
     end
   end
 
@@ -141,15 +79,11 @@ module zb_cp_sum
   logic         [SeqW-1:0] prev_seq_q;
   logic                    prev_data_q;
   logic                    prev_bank_q;
-  logic                    cur_data_q;
-  logic                    cur_bank_q;
   zb_cpe_kind_e            cur_kind_q;
   logic         [SeqW-1:0] cur_seq_q;
   logic                    sos;
   logic                    chained;
   zb_cpe_kind_e            kind;
-  logic                    is_data;
-  logic                    bank;
   logic         [SeqW-1:0] seq;
 
   assign sos = t1_valid_q && t1_sos_q;
@@ -167,8 +101,6 @@ module zb_cp_sum
     end
   end
 
-  assign is_data = sos ? t1_data_q : cur_data_q;
-  assign bank = sos ? t1_bank_q : cur_bank_q;
   assign seq = sos ? t1_seq_q : cur_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,8 +109,6 @@ module zb_cp_sum
       prev_seq_q   <= '0;
       prev_data_q  <= 1'b0;
       prev_bank_q  <= 1'b0;
-      cur_data_q   <= 1'b0;
-      cur_bank_q   <= 1'b0;
       cur_kind_q   <= KIND_FIRST;
       cur_seq_q    <= '0;
     end else if (sos) begin
@@ -186,56 +116,30 @@ module zb_cp_sum
       prev_seq_q   <= t1_seq_q;
       prev_data_q  <= t1_data_q;
       prev_bank_q  <= t1_bank_q;
-      cur_data_q   <= t1_data_q;
-      cur_bank_q   <= t1_bank_q;
       cur_kind_q   <= kind;
       cur_seq_q    <= t1_seq_q;
     end
   end
 
-  // symbol reference bit
-  assign ref_rd = sos;
-  assign ref_rd_addr = {t1_bank_q, t1_sym_q[SymW-1-:RefAddrW]};
-
   // ===========================================================================
-  // CP walk
+  // CP count
   // ===========================================================================
-  logic [CpWordW-1:0] head_q;
-  logic               pend_q;
-  logic [   CpIdxW:0] idx_q;
-  logic [CpWordW-1:0] head;
-  logic [   CpIdxW:0] idx;
-  logic               match;
-  logic [   CpIdxW:0] idx_next;
+  // The classifier of the channel estimator marks the continual pilots, so
+  // the j-th marked carrier of a symbol is entry j of the list.
+  logic              match;
+  logic [CpIdxW-1:0] idx_q;
+  logic [CpIdxW-1:0] idx;
 
-  always_comb begin
-    if (sos) begin
-      head = cp_first_q[t1_bank_q];
-      idx  = '0;
-    end else begin
-      head = pend_q ? cp_rdata : head_q;
-      idx  = idx_q;
-    end
-  end
-
-  assign match = t1_valid_q && is_data && head[CarW] && !idx[CpIdxW] && (head[CarW-1:0] == t1_car_q);
-  assign idx_next = idx + 1'b1;
-  assign cp_rd = match && !idx_next[CpIdxW];
-  assign cp_rd_addr = {bank, idx_next[CpIdxW-1:0]};
+  assign match = t1_valid_q && tag_i.cont;
+  assign idx   = sos ? '0 : idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q <= '0;
-      pend_q <= 1'b0;
-      idx_q  <= '0;
+      idx_q <= '0;
     end else if (match) begin
-      head_q <= '0;
-      pend_q <= cp_rd;
-      idx_q  <= idx_next;
-    end else if (sos || pend_q) begin
-      head_q <= head;
-      pend_q <= 1'b0;
-      idx_q  <= idx;
+      idx_q <= idx + 1'b1;
+    end else if (sos) begin
+      idx_q <= '0;
     end
   end
 
@@ -252,7 +156,7 @@ module zb_cp_sum
   logic signed  [   FdW-1:0] t2_im_q;
   zb_cpe_kind_e              t2_kind_q;
   logic         [  SeqW-1:0] t2_seq_q;
-  logic         [       4:0] t2_bit_q;
+  logic                      t2_ref_q;
   logic                      store_rd   [2];
   logic                      store_wr   [2];
   logic         [StoreW-1:0] store_rdata[2];
@@ -282,7 +186,7 @@ module zb_cp_sum
       t2_im_q   <= t1_im_q;
       t2_kind_q <= kind;
       t2_seq_q  <= seq;
-      t2_bit_q  <= t1_sym_q[4:0];
+      t2_ref_q  <= tag_i.sym_ref;
     end
   end
 
@@ -311,18 +215,16 @@ module zb_cp_sum
   // ===========================================================================
   logic prev_ref_q;
   logic flip_q;
-  logic ref_bit;
   logic flip;
 
-  assign ref_bit = ref_rdata[t2_bit_q];
-  assign flip = t2_sos_q ? (ref_bit ^ prev_ref_q) : flip_q;
+  assign flip = t2_sos_q ? (t2_ref_q ^ prev_ref_q) : flip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_ref_q <= 1'b0;
       flip_q     <= 1'b0;
     end else if (t2_sos_q) begin
-      prev_ref_q <= ref_bit;
+      prev_ref_q <= t2_ref_q;
       flip_q     <= flip;
     end
   end
@@ -449,6 +351,7 @@ module zb_cp_sum
   // Assertions
   // ===========================================================================
   `ZB_ASSERT_HOLD(fd_hold, fd_valid_i, fd_ready_i, fd_i)
+  `ZB_ASSERT(tag_aligned, tag_valid_i == t1_valid_q)
   `ZB_ASSERT_NEVER(cp_store_port0, store_rd[0] && store_wr[0])
   `ZB_ASSERT_NEVER(cp_store_port1, store_rd[1] && store_wr[1])
   `ZB_ASSERT_KNOWN(rec_valid_known, rec_valid_o)

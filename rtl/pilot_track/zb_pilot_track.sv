@@ -11,14 +11,15 @@ module zb_pilot_track
     /* verilator lint_off UNUSEDSIGNAL */
     input  zb_cfg_t                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     tbl_wr_valid_i,
-    input  zb_tbl_wr_t               tbl_wr_i,
     // carrier stream tap, never stalls the stream
     input  logic                     fd_valid_i,
     input  logic                     fd_ready_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  zb_fd_beat_t              fd_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // carrier class from the channel estimator, one clock after the beat
+    input  logic                     tag_valid_i,
+    input  zb_car_tag_t              tag_i,
     // differential sums of symbols without continual pilots
     input  logic                     diff_valid_i,
     input  zb_diff_t                 diff_i,
@@ -58,18 +59,18 @@ module zb_pilot_track
   logic signed  [PowW-1:0] rec_im;
 
   zb_cp_sum u_cp_sum (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tbl_wr_valid_i(tbl_wr_valid_i),
-      .tbl_wr_i      (tbl_wr_i),
-      .fd_valid_i    (fd_valid_i),
-      .fd_ready_i    (fd_ready_i),
-      .fd_i          (fd_i),
-      .rec_valid_o   (rec_valid),
-      .rec_kind_o    (rec_kind),
-      .rec_seq_o     (rec_seq),
-      .rec_re_o      (rec_re),
-      .rec_im_o      (rec_im)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .fd_valid_i (fd_valid_i),
+      .fd_ready_i (fd_ready_i),
+      .fd_i       (fd_i),
+      .tag_valid_i(tag_valid_i),
+      .tag_i      (tag_i),
+      .rec_valid_o(rec_valid),
+      .rec_kind_o (rec_kind),
+      .rec_seq_o  (rec_seq),
+      .rec_re_o   (rec_re),
+      .rec_im_o   (rec_im)
   );
 
   // ===========================================================================

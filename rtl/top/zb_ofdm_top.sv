@@ -110,6 +110,8 @@ module zb_ofdm_top
   logic                       fd_valid;
   logic                       fd_ready;
   zb_fd_beat_t                fd;
+  logic                       tag_valid;
+  zb_car_tag_t                tag;
 
   logic                       diff_valid;
   zb_diff_t                   diff;
@@ -215,29 +217,29 @@ module zb_ofdm_top
   );
 
   zb_pilot_track u_pilot_track (
-      .clk_i         (clk_i),
-      .rst_ni        (dp_rst_n),
-      .cfg_i         (cfg),
-      .tbl_wr_valid_i(tbl_wr_valid),
-      .tbl_wr_i      (tbl_wr),
-      .fd_valid_i    (fd_valid),
-      .fd_ready_i    (fd_ready),
-      .fd_i          (fd),
-      .diff_valid_i  (diff_valid),
-      .diff_i        (diff),
-      .cpe_valid_o   (cpe_valid),
-      .cpe_o         (cpe),
-      .frac_valid_i  (frac_valid),
-      .frac_i        (frac),
-      .frac_en_i     (frac_en),
-      .int_valid_i   (int_valid),
-      .int_off_i     (int_off),
-      .tick_valid_i  (tick_valid),
-      .tick_i        (tick),
-      .ratio_o       (ratio),
-      .ratio_load_o  (ratio_load),
-      .nco_freq_o    (nco_freq),
-      .nco_load_o    (nco_load)
+      .clk_i       (clk_i),
+      .rst_ni      (dp_rst_n),
+      .cfg_i       (cfg),
+      .fd_valid_i  (fd_valid),
+      .fd_ready_i  (fd_ready),
+      .fd_i        (fd),
+      .tag_valid_i (tag_valid),
+      .tag_i       (tag),
+      .diff_valid_i(diff_valid),
+      .diff_i      (diff),
+      .cpe_valid_o (cpe_valid),
+      .cpe_o       (cpe),
+      .frac_valid_i(frac_valid),
+      .frac_i      (frac),
+      .frac_en_i   (frac_en),
+      .int_valid_i (int_valid),
+      .int_off_i   (int_off),
+      .tick_valid_i(tick_valid),
+      .tick_i      (tick),
+      .ratio_o     (ratio),
+      .ratio_load_o(ratio_load),
+      .nco_freq_o  (nco_freq),
+      .nco_load_o  (nco_load)
   );
 
   zb_chan_est u_chan_est (
@@ -249,6 +251,8 @@ module zb_ofdm_top
       .fd_valid_i    (fd_valid),
       .fd_ready_o    (fd_ready),
       .fd_i          (fd),
+      .tag_valid_o   (tag_valid),
+      .tag_o         (tag),
       .diff_valid_o  (diff_valid),
       .diff_o        (diff),
       .cpe_valid_i   (cpe_valid),
