@@ -39,8 +39,8 @@ The modules are listed in the table below.
      - Cell store RAM, access schedule, slot records and interlock
    * - ``zb_ce_reader_ctrl``
      - Reader entry order, start rule, runs and marker hand-off
-   * - ``zb_ce_recip``
-     - Reciprocal of the pilot amplitude
+   * - ``zb_recip``
+     - Reciprocal of the pilot amplitude (common module)
    * - ``zb_ce_time_interp``
      - LS, derotation, pilot store and time interpolation
    * - ``zb_ce_freq_interp``
@@ -287,25 +287,25 @@ reader therefore waits for the phase of every symbol it uses.
 -------------------------------
 
 At the start of each symbol the reciprocal of its pilot amplitude A (unsigned
-Q2.14, 3.1) is computed without a divider. Amplitudes below 8,192 are taken
-as 8,192, so the valid range is 0.5 to just under 4.0.
+Q2.14, 3.1) is taken from the shared reciprocal ``zb_recip`` (Equalizer and
+Demapper, section 4.2):
 
-1. s = 15 - msb(A), so s is 0, 1 or 2, and m = A << s lies in
-   [32768, 65535].
-2. Seed r = floor(2^32 / (32768 + 512 i + 256)) with i = (m >> 9) & 63.
-3. Two Newton steps, each t = 2^33 - m r, then r = (r t) >> 32.
+  (rm, re) = zb_recip(max(A, 8192))
 
-The result r is a 17-bit unsigned value within one unit of 2^32 / m.
+so that 1/A = rm 2^-18 2^-re. Amplitudes below 8,192 are taken as 8,192, so
+the valid range is 0.5 to just under 4.0 and re is 13, 14 or 15.
 
 5.3 LS and Derotation
 ---------------------
 
 The LS value of a stored pilot q (sign already removed) is
 
-  L = sat16((q r + 2^(13-s)) >>> (14-s))
+  L = sat16((q rm + 2^(re-1)) >>> re)
 
-applied to re and im alike, which equals 16 q 16384 / A in carrier-stream
-units.
+applied to the real and imaginary parts of q alike, which equals
+16 q 16384 / A in carrier-stream units. The product q rm is exact. In this
+formula re is the exponent of 5.2, not a component.
+
 L is then derotated by the common phase phi of the symbol it was stored with,
 using the rotation CORDIC with angle (65536 - phi) mod 65536. The CORDIC works
 on integers and its steps are exact:
@@ -479,7 +479,7 @@ previous slot per word that holds a shared pilot), to time interpolation
 carrier walk (one read per word of the own slot). The carrier walk sustains
 one data cell per four clocks.
 
-A symbol starts in the reader six clocks after its start rule holds, once
+A symbol starts in the reader five clocks after its start rule holds, once
 the reciprocal is ready. Time interpolation delivers a grid value 20 clocks
 after its read is granted, and the frequency interpolator delivers a cell six
 clocks after its four tap cycles begin. The last cell of a symbol is held
@@ -609,11 +609,13 @@ writing.
    * - ``dy16_marker_1k``
      - 1K, Dx 12, Dy 16, a frame cut by ``MARK_EOF``, then a frame on bank 1
        with Dx 3, Dy 4
-     - 16,609 cells, 5 sums, pass
+     - 16,609 cells, 5 sums, fail (44 cells with H one LSB off the
+       reference, which still has the former reciprocal)
    * - ``unseeded_1k``
      - ``MARK_DROP``, then data symbols without P2 (Dx 3, Dy 4, bank 1),
        then a frame of Dy 16 data symbols on bank 0
-     - 23,024 cells, 1 sum, pass
+     - 23,024 cells, 1 sum, fail (49 cells with H one LSB off the
+       reference, which still has the former reciprocal)
    * - ``dy2_2k``
      - 2K, Dx 6, Dy 2, 8 P2 and 4 data symbols
      - 15,120 cells, 8 sums, pass

@@ -26,7 +26,8 @@ package zb_ce_pkg;
   localparam int GridMax = (KMax - 1) / 3 + 1;
   localparam int GridW = $clog2(GridMax);
   localparam int PilotWordW = 2 * HW + SymW;
-  localparam int RecipW = 17;
+  localparam int RecipW = 18;  // mantissa of zb_recip
+  localparam logic [15:0] AmpMin = 16'd8192;
   localparam int TapPhases = 27;
   localparam int TapP2Base = 24;
   localparam int TapPhaseW = 5;
@@ -81,7 +82,7 @@ package zb_ce_pkg;
     logic [3:0]          dy_mask;
     logic                recursive;
     logic [RecipW-1:0]   recip;
-    logic [1:0]          recip_shift;
+    logic [1:0]          recip_exp;     // exponent of zb_recip - 12
     logic                seeded;
     logic [SymW-1:0]     run_start;
     logic [15:0]         ti_weight;

@@ -142,25 +142,31 @@ module zb_ce_reader_ctrl
   logic recip_start;
   logic recip_done;
   logic [RecipW-1:0] recip;
-  logic [1:0] recip_shift;
+  logic [1:0] recip_exp;
   logic [15:0] amp;
+  logic [15:0] amp_floor;
   // verilator lint_off UNUSEDSIGNAL
   zb_bank_t bank_cfg;
+  logic [4:0] recip_exp_full;
   // verilator lint_on UNUSEDSIGNAL
 
   assign bank_cfg = cfg_i.bank[own.desc.bank];
   assign amp = (own.desc.slot == SLOT_P2) ? bank_cfg.boost_p2 : bank_cfg.boost_sp;
+  assign amp_floor = (amp < AmpMin) ? AmpMin : amp;
   assign recip_start = (state_q == RD_WAIT) && own_ready;
 
-  zb_ce_recip u_recip (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(recip_start),
-      .amp_i  (amp),
-      .done_o (recip_done),
-      .recip_o(recip),
-      .shift_o(recip_shift)
+  zb_recip u_recip (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (recip_start),
+      .in_value_i (32'(amp_floor)),
+      .out_valid_o(recip_done),
+      .out_mant_o (recip),
+      .out_exp_o  (recip_exp_full)
   );
+
+  // the floor keeps the exponent at 13, 14 or 15
+  assign recip_exp = recip_exp_full[1:0];
 
   // ===========================================================================
   // Sequence
@@ -218,8 +224,8 @@ module zb_ce_reader_ctrl
         end
         RD_RECIP: begin
           if (recip_done) begin
-            sym_q.recip       <= recip;
-            sym_q.recip_shift <= recip_shift;
+            sym_q.recip     <= recip;
+            sym_q.recip_exp <= recip_exp;
             if (fresh_run) begin
               sym_q.seeded    <= 1'b0;
               sym_q.run_start <= sym_q.desc.sym_idx;
@@ -271,5 +277,7 @@ module zb_ce_reader_ctrl
   `ZB_ASSERT(rd_not_past_writer, avail <= EntryW'(Slots + 1))
   `ZB_ASSERT(rd_started_running, started_q |-> state_q == RD_RUN)
   `ZB_ASSERT(rd_mark_is_marker, mark_req_o |-> own.marker)
+  `ZB_ASSERT(rd_recip_exp_range,
+             recip_done |-> (recip_exp_full >= 5'd13) && (recip_exp_full <= 5'd15))
 
 endmodule

@@ -178,10 +178,10 @@ module zb_ce_time_interp
   end
 
   function automatic logic signed [HW-1:0] ls_scale(input logic signed [LsW-1:0] value,
-                                                    input logic [1:0] shift);
+                                                    input logic [1:0] exponent);
     logic signed [LsW-1:0] rounded;
     logic [4:0] amount;
-    amount  = 5'd14 - 5'(shift);
+    amount  = 5'd12 + 5'(exponent);
     rounded = (value + (LsW'(1) << (amount - 1'b1))) >>> amount;
     if (rounded > LsW'((1 << (HW - 1)) - 1)) begin
       return HW'((1 << (HW - 1)) - 1);
@@ -191,8 +191,8 @@ module zb_ce_time_interp
     return rounded[HW-1:0];
   endfunction
 
-  assign ls_re = ls_scale(ls_re_q, sym_i.recip_shift);
-  assign ls_im = ls_scale(ls_im_q, sym_i.recip_shift);
+  assign ls_re = ls_scale(ls_re_q, sym_i.recip_exp);
+  assign ls_im = ls_scale(ls_im_q, sym_i.recip_exp);
 
   // ===========================================================================
   // Derotation
