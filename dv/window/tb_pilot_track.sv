@@ -12,6 +12,12 @@ module tb_pilot_track;
   localparam int MaxSyms = 64;
   localparam int SteerCycles = 30000;
   localparam int PhaseTolStep = 10;
+  localparam int LoopCars = 853;
+  localparam int LoopFftLog2 = 10;
+  localparam int LoopNs = 1056;
+  localparam int LoopSyms = 48;
+  localparam int LoopAmp = 6000;
+  localparam int SlopeTol = 4;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -101,6 +107,7 @@ module tb_pilot_track;
   longint        diff_time  [     256];
   int            cur_seq;
   int            cur_car;
+  bit            loop_phase;
 
   task automatic fail(input string msg);
     errors++;
@@ -111,7 +118,7 @@ module tb_pilot_track;
   // Common phase monitor
   // ===========================================================================
   always @(posedge clk) begin
-    if (rst_n && cpe_valid) begin
+    if (rst_n && cpe_valid && !loop_phase) begin
       checks++;
       if (cpe_seen >= num_expect) begin
         fail("unexpected common phase");
@@ -285,7 +292,7 @@ module tb_pilot_track;
       m_ratio = '0;
       m_nco = '0;
       m_run = 1'b0;
-    end else begin
+    end else if (!loop_phase) begin
       logic frac_ev, int_ev, cfg_ev, ratio_ev, run_ev;
       steer_checks++;
       if (nco_load !== m_nco_load || (m_nco_load && nco_freq !== m_nco)) begin
@@ -357,6 +364,323 @@ module tb_pilot_track;
     frac_valid <= 1'b0;
     int_valid  <= 1'b0;
     tick_valid <= 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Slope estimate and loop filters
+  // ===========================================================================
+  // Data symbols of 1K with guard 32 are made here. Every continual pilot
+  // turns by the carrier residual and by the timing drift of the symbol, and
+  // the residuals follow the words that the unit loads at each tick.
+  int     loop_prev_re    [LoopCars];
+  int     loop_prev_im    [LoopCars];
+  int     loop_cur_re     [LoopCars];
+  int     loop_cur_im     [LoopCars];
+  real    loop_carrier;
+  real    loop_delay;
+  int     loop_seq;
+  int     loop_sym;
+  int     loop_prev_ref;
+  longint m_carrier;
+  longint m_timing;
+  int     slope_seen;
+  int     slope_last;
+  int     delta_last;
+  bit     slope_fresh;
+  bit     delta_fresh;
+  int     ref_slope;
+  bit     ref_slope_valid;
+
+  // loop filter reference, from the steps the unit reports
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_carrier = 0;
+      m_timing  = 0;
+    end else if (loop_phase) begin
+      if (u_dut.delta_valid) begin
+        int shift;
+        longint step;
+        shift = LoopFftLog2 - 9;
+        step  = ((longint'(u_dut.delta) * 32) + (longint'(1) << (shift - 1))) >>> shift;
+        if (!cfg.hold_loops) begin
+          m_carrier = longint'(int'(m_carrier + step));
+        end
+        delta_last  = int'(u_dut.delta);
+        delta_fresh = 1'b1;
+      end
+      if (u_dut.slope_valid) begin
+        longint product, step, limit;
+        int shift;
+        shift = LoopFftLog2 + 2;
+        product = longint'(u_dut.slope) * longint'(cfg.ratio[31:16]);
+        step = (product + (longint'(1) << (shift - 1))) >>> shift;
+        limit = longint'(cfg.ratio) >>> 11;
+        if (!cfg.hold_loops) begin
+          m_timing = m_timing - step;
+          if (m_timing > limit) m_timing = limit;
+          if (m_timing < -limit) m_timing = -limit;
+        end
+        slope_last  = int'(u_dut.slope);
+        slope_fresh = 1'b1;
+        slope_seen++;
+      end
+    end
+  end
+
+  function automatic int turn_units(input real turns);
+    real wrapped;
+    wrapped = turns - $floor(turns + 0.5);
+    return int'($rtoi(wrapped * 65536.0 + (wrapped >= 0.0 ? 0.5 : -0.5)));
+  endfunction
+
+  function automatic int wrap16(input int value);
+    int v;
+    v = value & 32'hFFFF;
+    return (v >= 32768) ? v - 65536 : v;
+  endfunction
+
+  // slope of the symbol just built, from the rule of the datasheet in reals
+  task automatic slope_reference(input int flip);
+    longint hi_re, hi_im, lo_re, lo_im;
+    real angle_hi, angle_lo;
+    hi_re = 0;
+    hi_im = 0;
+    lo_re = 0;
+    lo_im = 0;
+    for (int k = 0; k < LoopCars; k++) begin
+      if (cp_flag[0][k]) begin
+        longint p_re, p_im, t_re, t_im;
+        p_re = longint'(loop_cur_re[k]) * loop_prev_re[k] + longint'(loop_cur_im[k]) * loop_prev_im[k];
+        p_im = longint'(loop_cur_im[k]) * loop_prev_re[k] - longint'(loop_cur_re[k]) * loop_prev_im[k];
+        t_re = (p_re + 1024) >>> 11;
+        t_im = (p_im + 1024) >>> 11;
+        if (k >= LoopCars / 2) begin
+          hi_re += t_re;
+          hi_im += t_im;
+        end else begin
+          lo_re += t_re;
+          lo_im += t_im;
+        end
+      end
+    end
+    if (flip != 0) begin
+      hi_re = -hi_re;
+      hi_im = -hi_im;
+      lo_re = -lo_re;
+      lo_im = -lo_im;
+    end
+    angle_hi = $atan2(real'(hi_im), real'(hi_re)) / (2.0 * 3.14159265358979);
+    angle_lo = $atan2(real'(lo_im), real'(lo_re)) / (2.0 * 3.14159265358979);
+    ref_slope = turn_units(angle_hi - angle_lo);
+    ref_slope_valid = 1'b1;
+  endtask
+
+  task automatic send_loop_symbol(input real true_carrier, input real true_ratio,
+                                  input string where);
+    zb_fd_beat_t beat;
+    real residual_word;
+    real drift;
+    int sign_now;
+
+    // one tick at the boundary, then the symbol sees the loaded words
+    @(negedge clk);
+    tick_valid <= 1'b1;
+    @(negedge clk);
+    tick_valid <= 1'b0;
+    repeat (3) @(negedge clk);
+    check_words(where);
+
+    residual_word = true_carrier - real'(nco_freq - cfg.nco_freq);
+    drift = real'(LoopNs) * (true_ratio - real'(ratio)) / true_ratio;
+    loop_carrier += residual_word * real'(LoopNs) / 4294967296.0;
+    loop_delay += drift;
+    sign_now = sym_words[0][loop_sym/32][loop_sym%32] ? -1 : 1;
+
+    for (int k = 0; k < LoopCars; k++) begin
+      real turns;
+      loop_prev_re[k] = loop_cur_re[k];
+      loop_prev_im[k] = loop_cur_im[k];
+      turns = loop_carrier - (real'(k) - real'(LoopCars - 1) / 2.0) * loop_delay /
+          real'(1 << LoopFftLog2);
+      if (cp_flag[0][k]) begin
+        loop_cur_re[k] = sign_now *
+            $rtoi($floor(LoopAmp * $cos(2.0 * 3.14159265358979 * turns) + 0.5));
+        loop_cur_im[k] = sign_now *
+            $rtoi($floor(LoopAmp * $sin(2.0 * 3.14159265358979 * turns) + 0.5));
+      end else begin
+        loop_cur_re[k] = 0;
+        loop_cur_im[k] = 0;
+      end
+    end
+    ref_slope_valid = 1'b0;
+    if (loop_seq > 0) begin
+      slope_reference((sign_now != loop_prev_ref) ? 1 : 0);
+    end
+    loop_prev_ref = sign_now;
+
+    for (int k = 0; k < LoopCars; k++) begin
+      beat = '0;
+      beat.re = FdW'(loop_cur_re[k]);
+      beat.im = FdW'(loop_cur_im[k]);
+      beat.car = CarW'(k);
+      beat.sos = (k == 0);
+      beat.eos = (k == LoopCars - 1);
+      beat.mark = MARK_NONE;
+      if (k == 0) begin
+        beat.desc.seq = SeqW'(loop_seq);
+        beat.desc.slot = SLOT_DATA;
+        beat.desc.bank = 1'b0;
+        beat.desc.sym_idx = SymW'(loop_sym);
+      end
+      offer_beat(beat);
+    end
+    @(negedge clk);
+    fd_valid <= 1'b0;
+    loop_seq++;
+    loop_sym++;
+
+    // the errors of this symbol reach the filters before the next tick
+    slope_fresh = 1'b0;
+    delta_fresh = 1'b0;
+    repeat (60) @(negedge clk);
+  endtask
+
+  task automatic check_words(input string where);
+    checks++;
+    if (nco_freq !== NcoW'(cfg.nco_freq + NcoW'(m_carrier))) begin
+      fail($sformatf(
+           "%s: NCO word %h, filter reference %h", where, nco_freq, cfg.nco_freq + NcoW'(m_carrier)
+           ));
+    end
+    if (ratio !== RatioW'(longint'(cfg.ratio) + m_timing)) begin
+      fail(
+          $sformatf(
+          "%s: ratio %h, filter reference %h", where, ratio, RatioW'(longint'(cfg.ratio) + m_timing)
+          ));
+    end
+  endtask
+
+  task automatic run_loops();
+    real true_carrier, true_ratio, ppm, est_ppm, distance, lo_sum, hi_sum;
+    int lo_count, hi_count, phys, first_err, last_err, first_tim, last_tim;
+
+    // centre of each half of the continual pilot list
+    lo_sum   = 0.0;
+    hi_sum   = 0.0;
+    lo_count = 0;
+    hi_count = 0;
+    for (int k = 0; k < LoopCars; k++) begin
+      if (cp_flag[0][k]) begin
+        if (k >= LoopCars / 2) begin
+          hi_sum += k;
+          hi_count++;
+        end else begin
+          lo_sum += k;
+          lo_count++;
+        end
+      end
+    end
+    distance   = hi_sum / hi_count - lo_sum / lo_count;
+
+    loop_phase = 1'b1;
+    frac_valid <= 1'b0;
+    int_valid  <= 1'b0;
+    tick_valid <= 1'b0;
+    cfg.run = 1'b1;
+    cfg.hold_loops = 1'b1;
+    cfg.nco_freq = 32'h0000_1000;
+    cfg.ratio = 32'h1010_0000;
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+    loop_seq = 0;
+    loop_sym = 2;
+    loop_carrier = 0.0;
+    loop_delay = 0.0;
+    loop_prev_ref = 1;
+    slope_seen = 0;
+    for (int k = 0; k < LoopCars; k++) begin
+      loop_cur_re[k] = 0;
+      loop_cur_im[k] = 0;
+    end
+
+    // held loops: the slope against a known sampling offset
+    ppm = 150.0;
+    true_ratio = real'(cfg.ratio) * (1.0 + ppm * 1.0e-6);
+    true_carrier = 20000.0;
+    for (int n = 0; n < 8; n++) begin
+      send_loop_symbol(true_carrier, true_ratio, "held");
+      if (n > 0) begin
+        phys = turn_units(
+            -(real'(LoopNs) * (true_ratio - real'(cfg.ratio)) / true_ratio) * distance / 1024.0);
+        checks++;
+        if (!slope_fresh || !ref_slope_valid) begin
+          fail($sformatf("symbol %0d gave no slope", n));
+        end else begin
+          est_ppm = -real'(slope_last) / 65536.0 * 1024.0 / (distance * real'(LoopNs)) * 1.0e6;
+          $display("slope %0d (rule %0d, offset %0d), %0.1f ppm for %0.1f ppm", slope_last,
+                   ref_slope, phys, est_ppm, ppm);
+          if (wrap16(
+                  slope_last - ref_slope
+              ) > SlopeTol || wrap16(
+                  ref_slope - slope_last
+              ) > SlopeTol) begin
+            fail($sformatf("slope %0d, rule gives %0d", slope_last, ref_slope));
+          end
+          if ((est_ppm - ppm) > 0.03 * ppm || (ppm - est_ppm) > 0.03 * ppm) begin
+            fail($sformatf("slope gives %0.1f ppm for %0.1f ppm", est_ppm, ppm));
+          end
+        end
+      end
+    end
+
+    // released loops: carrier and sampling offset steps
+    cfg.hold_loops = 1'b0;
+    true_carrier = 60000.0;
+    ppm = -300.0;
+    true_ratio = real'(cfg.ratio) * (1.0 + ppm * 1.0e-6);
+    first_err = 0;
+    first_tim = 0;
+    for (int n = 0; n < LoopSyms; n++) begin
+      int carrier_err, timing_err;
+      send_loop_symbol(true_carrier, true_ratio, "loop");
+      carrier_err = $rtoi(true_carrier - real'(nco_freq - cfg.nco_freq));
+      timing_err  = $rtoi(true_ratio - real'(ratio));
+      if (n == 0) begin
+        first_err = carrier_err;
+        first_tim = timing_err;
+      end
+      last_err = carrier_err;
+      last_tim = timing_err;
+      $display("loop symbol %0d: carrier residual %0d, ratio residual %0d, delta %0d, slope %0d",
+               n, carrier_err, timing_err, delta_last, slope_last);
+    end
+    checks++;
+    if ((last_err > first_err / 50 + 50) || (-last_err > first_err / 50 + 50)) begin
+      fail($sformatf("carrier residual %0d of %0d after %0d symbols", last_err, first_err, LoopSyms
+           ));
+    end
+    if ((last_tim > (first_tim / 50 < 0 ? -first_tim / 50 : first_tim / 50) + 200) ||
+        (-last_tim > (first_tim / 50 < 0 ? -first_tim / 50 : first_tim / 50) + 200)) begin
+      fail($sformatf("ratio residual %0d of %0d after %0d symbols", last_tim, first_tim, LoopSyms));
+    end
+
+    // held again: nothing moves
+    cfg.hold_loops = 1'b1;
+    true_carrier   = 90000.0;
+    for (int n = 0; n < 4; n++) begin
+      int nco_before, ratio_before;
+      nco_before   = int'(nco_freq);
+      ratio_before = int'(ratio);
+      send_loop_symbol(true_carrier, true_ratio, "held again");
+      checks++;
+      if (n > 1 && (int'(nco_freq) != nco_before || int'(ratio) != ratio_before)) begin
+        fail("a held loop moved");
+      end
+    end
+    loop_phase = 1'b0;
   endtask
 
   // ===========================================================================
@@ -452,6 +776,7 @@ module tb_pilot_track;
     steer_checks = 0;
     cur_seq = -1;
     cur_car = 0;
+    loop_phase = 1'b0;
     for (int s = 0; s < 256; s++) begin
       eos_time[s]  = 0;
       diff_time[s] = 0;
@@ -480,6 +805,8 @@ module tb_pilot_track;
     tick_valid = 1'b0;
     tick = '0;
     cfg = '0;
+    // the loops are held until their own part of the test
+    cfg.hold_loops = 1'b1;
     cfg.nco_freq = 32'h0123_4567;
     cfg.ratio = 32'h1004_1893;
     rst_n = 1'b0;
@@ -529,6 +856,8 @@ module tb_pilot_track;
     @(negedge clk);
     frac_valid <= 1'b0;
     repeat (20) @(negedge clk);
+
+    run_loops();
 
     $display(
         "tb_pilot_track: %0d checks, %0d steering checks, %0d phases, %0d NCO loads, %0d errors",

@@ -16,7 +16,8 @@ WINDOW_WC_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv rtl/common/zb_cord
 WINDOW_PT_SRC := rtl/common/zb_pkg.sv rtl/pilot_track/zb_pilot_track_pkg.sv \
   rtl/common/zb_ram_sp.sv rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_vec.sv \
   rtl/pilot_track/zb_cp_sum.sv rtl/pilot_track/zb_cpe_phase.sv \
-  rtl/pilot_track/zb_loop_steer.sv rtl/pilot_track/zb_pilot_track.sv \
+  rtl/pilot_track/zb_loop_steer.sv rtl/pilot_track/zb_track_loops.sv \
+  rtl/pilot_track/zb_pilot_track.sv \
   dv/window/tb_pilot_track.sv
 
 .PHONY: test-window

@@ -1,5 +1,5 @@
 // =============================================================================
-// zb_cp_sum.sv : continual pilot store and differential sum
+// zb_cp_sum.sv : continual pilot store and differential sums
 // =============================================================================
 
 module zb_cp_sum
@@ -22,7 +22,10 @@ module zb_cp_sum
     output zb_cpe_kind_e            rec_kind_o,
     output logic         [SeqW-1:0] rec_seq_o,
     output logic signed  [SumW-1:0] rec_re_o,
-    output logic signed  [SumW-1:0] rec_im_o
+    output logic signed  [SumW-1:0] rec_im_o,
+    output logic signed  [SumW-1:0] rec_hi_re_o,
+    output logic signed  [SumW-1:0] rec_hi_im_o,
+    output zb_fft_size_e            rec_size_o
 );
 
   `include "zb_assert.svh"
@@ -40,15 +43,18 @@ module zb_cp_sum
   // ===========================================================================
   // Tap register
   // ===========================================================================
-  logic                   t1_valid_q;
-  logic                   t1_sos_q;
-  logic                   t1_eos_q;
-  logic signed [ FdW-1:0] t1_re_q;
-  logic signed [ FdW-1:0] t1_im_q;
-  logic        [SeqW-1:0] t1_seq_q;
-  logic                   t1_data_q;
-  logic                   t1_bank_q;
-  logic                   tap;
+  logic                    t1_valid_q;
+  logic                    t1_sos_q;
+  logic                    t1_eos_q;
+  logic signed  [ FdW-1:0] t1_re_q;
+  logic signed  [ FdW-1:0] t1_im_q;
+  logic         [SeqW-1:0] t1_seq_q;
+  logic                    t1_data_q;
+  logic                    t1_bank_q;
+  logic         [CarW-1:0] t1_car_q;
+  logic         [CarW-1:0] t1_half_q;
+  zb_fft_size_e            t1_size_q;
+  logic                    tap;
 
   assign tap = fd_valid_i && fd_ready_i && (fd_i.mark == MARK_NONE);
 
@@ -69,6 +75,9 @@ module zb_cp_sum
       t1_seq_q  <= fd_i.desc.seq;
       t1_data_q <= fd_i.desc.slot == SLOT_DATA;
       t1_bank_q <= fd_i.desc.bank;
+      t1_car_q  <= fd_i.car;
+      t1_half_q <= CarW'(fft_carriers(fd_i.desc.fft_size, fd_i.desc.ext) >> 1);
+      t1_size_q <= fd_i.desc.fft_size;
     end
   end
 
@@ -81,6 +90,10 @@ module zb_cp_sum
   logic                    prev_bank_q;
   zb_cpe_kind_e            cur_kind_q;
   logic         [SeqW-1:0] cur_seq_q;
+  logic         [CarW-1:0] cur_half_q;
+  zb_fft_size_e            cur_size_q;
+  logic         [CarW-1:0] half;
+  zb_fft_size_e            size;
   logic                    sos;
   logic                    chained;
   zb_cpe_kind_e            kind;
@@ -101,7 +114,9 @@ module zb_cp_sum
     end
   end
 
-  assign seq = sos ? t1_seq_q : cur_seq_q;
+  assign seq  = sos ? t1_seq_q : cur_seq_q;
+  assign half = sos ? t1_half_q : cur_half_q;
+  assign size = sos ? t1_size_q : cur_size_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,6 +126,8 @@ module zb_cp_sum
       prev_bank_q  <= 1'b0;
       cur_kind_q   <= KIND_FIRST;
       cur_seq_q    <= '0;
+      cur_half_q   <= '0;
+      cur_size_q   <= FFT_1K;
     end else if (sos) begin
       prev_valid_q <= 1'b1;
       prev_seq_q   <= t1_seq_q;
@@ -118,6 +135,8 @@ module zb_cp_sum
       prev_bank_q  <= t1_bank_q;
       cur_kind_q   <= kind;
       cur_seq_q    <= t1_seq_q;
+      cur_half_q   <= t1_half_q;
+      cur_size_q   <= t1_size_q;
     end
   end
 
@@ -157,6 +176,8 @@ module zb_cp_sum
   zb_cpe_kind_e              t2_kind_q;
   logic         [  SeqW-1:0] t2_seq_q;
   logic                      t2_ref_q;
+  logic                      t2_hi_q;
+  zb_fft_size_e              t2_size_q;
   logic                      store_rd   [2];
   logic                      store_wr   [2];
   logic         [StoreW-1:0] store_rdata[2];
@@ -187,6 +208,8 @@ module zb_cp_sum
       t2_kind_q <= kind;
       t2_seq_q  <= seq;
       t2_ref_q  <= tag_i.sym_ref;
+      t2_hi_q   <= t1_car_q >= half;
+      t2_size_q <= size;
     end
   end
 
@@ -237,6 +260,8 @@ module zb_cp_sum
   zb_cpe_kind_e              t3_kind_q;
   logic         [  SeqW-1:0] t3_seq_q;
   logic                      t3_flip_q;
+  logic                      t3_hi_q;
+  zb_fft_size_e              t3_size_q;
   logic signed  [ ProdW-1:0] t3_re_q;
   logic signed  [ ProdW-1:0] t3_im_q;
   logic         [StoreW-1:0] prev;
@@ -266,6 +291,8 @@ module zb_cp_sum
       t3_kind_q <= t2_kind_q;
       t3_seq_q  <= t2_seq_q;
       t3_flip_q <= flip;
+      t3_hi_q   <= t2_hi_q;
+      t3_size_q <= t2_size_q;
       t3_re_q   <= x_re * y_re + x_im * y_im;
       t3_im_q   <= x_im * y_re - x_re * y_im;
     end
@@ -286,6 +313,12 @@ module zb_cp_sum
   logic                     t4_flip_q;
   logic signed  [ SumW-1:0] base_re;
   logic signed  [ SumW-1:0] base_im;
+  logic signed  [ SumW-1:0] hi_re_q;
+  logic signed  [ SumW-1:0] hi_im_q;
+  logic signed  [ SumW-1:0] hi_base_re;
+  logic signed  [ SumW-1:0] hi_base_im;
+  logic                     hi_term;
+  zb_fft_size_e             t4_size_q;
 
   assign term_re = TermW'((t3_re_q + Half) >>> ProdShift);
   assign term_im = TermW'((t3_im_q + Half) >>> ProdShift);
@@ -293,11 +326,17 @@ module zb_cp_sum
   // the close of one symbol and the first term of the next can meet
   assign base_re = t4_eos_q ? '0 : sum_re_q;
   assign base_im = t4_eos_q ? '0 : sum_im_q;
+  assign hi_base_re = t4_eos_q ? '0 : hi_re_q;
+  assign hi_base_im = t4_eos_q ? '0 : hi_im_q;
+  assign hi_term = t3_term_q && t3_hi_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_re_q  <= '0;
       sum_im_q  <= '0;
+      hi_re_q   <= '0;
+      hi_im_q   <= '0;
+      t4_size_q <= FFT_1K;
       t4_eos_q  <= 1'b0;
       t4_kind_q <= KIND_FIRST;
       t4_seq_q  <= '0;
@@ -305,8 +344,11 @@ module zb_cp_sum
     end else begin
       sum_re_q <= base_re + (t3_term_q ? SumW'(term_re) : '0);
       sum_im_q <= base_im + (t3_term_q ? SumW'(term_im) : '0);
+      hi_re_q  <= hi_base_re + (hi_term ? SumW'(term_re) : '0);
+      hi_im_q  <= hi_base_im + (hi_term ? SumW'(term_im) : '0);
       t4_eos_q <= t3_eos_q;
       if (t3_eos_q) begin
+        t4_size_q <= t3_size_q;
         t4_kind_q <= t3_kind_q;
         t4_seq_q  <= t3_seq_q;
         t4_flip_q <= t3_flip_q;
@@ -322,6 +364,9 @@ module zb_cp_sum
   logic         [SeqW-1:0] rec_seq_q;
   logic signed  [SumW-1:0] rec_re_q;
   logic signed  [SumW-1:0] rec_im_q;
+  logic signed  [SumW-1:0] rec_hi_re_q;
+  logic signed  [SumW-1:0] rec_hi_im_q;
+  zb_fft_size_e            rec_size_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -330,13 +375,19 @@ module zb_cp_sum
       rec_seq_q   <= '0;
       rec_re_q    <= '0;
       rec_im_q    <= '0;
+      rec_hi_re_q <= '0;
+      rec_hi_im_q <= '0;
+      rec_size_q  <= FFT_1K;
     end else begin
       rec_valid_q <= t4_eos_q;
       if (t4_eos_q) begin
         rec_kind_q <= t4_kind_q;
         rec_seq_q  <= t4_seq_q;
         rec_re_q   <= t4_flip_q ? -sum_re_q : sum_re_q;
-        rec_im_q   <= t4_flip_q ? -sum_im_q : sum_im_q;
+        rec_im_q    <= t4_flip_q ? -sum_im_q : sum_im_q;
+        rec_hi_re_q <= t4_flip_q ? -hi_re_q : hi_re_q;
+        rec_hi_im_q <= t4_flip_q ? -hi_im_q : hi_im_q;
+        rec_size_q  <= t4_size_q;
       end
     end
   end
@@ -346,6 +397,9 @@ module zb_cp_sum
   assign rec_seq_o   = rec_seq_q;
   assign rec_re_o    = rec_re_q;
   assign rec_im_o    = rec_im_q;
+  assign rec_hi_re_o = rec_hi_re_q;
+  assign rec_hi_im_o = rec_hi_im_q;
+  assign rec_size_o  = rec_size_q;
 
   // ===========================================================================
   // Assertions

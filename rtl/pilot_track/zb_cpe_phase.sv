@@ -1,5 +1,5 @@
 // =============================================================================
-// zb_cpe_phase.sv : angle of the sums and common phase accumulation
+// zb_cpe_phase.sv : angles of the sums, common phase and slope
 // =============================================================================
 
 module zb_cpe_phase
@@ -8,17 +8,26 @@ module zb_cpe_phase
 #(
     localparam int SumW = PowW
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    rec_valid_i,
-    input  zb_cpe_kind_e            rec_kind_i,
-    input  logic         [SeqW-1:0] rec_seq_i,
-    input  logic signed  [SumW-1:0] rec_re_i,
-    input  logic signed  [SumW-1:0] rec_im_i,
-    input  logic                    diff_valid_i,
-    input  zb_diff_t                diff_i,
-    output logic                    cpe_valid_o,
-    output zb_cpe_t                 cpe_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      rec_valid_i,
+    input  zb_cpe_kind_e              rec_kind_i,
+    input  logic         [  SeqW-1:0] rec_seq_i,
+    input  logic signed  [  SumW-1:0] rec_re_i,
+    input  logic signed  [  SumW-1:0] rec_im_i,
+    input  logic signed  [  SumW-1:0] rec_hi_re_i,
+    input  logic signed  [  SumW-1:0] rec_hi_im_i,
+    input  zb_fft_size_e              rec_size_i,
+    input  logic                      diff_valid_i,
+    input  zb_diff_t                  diff_i,
+    output logic                      cpe_valid_o,
+    output zb_cpe_t                   cpe_o,
+    // per-symbol errors for the loop filters
+    output logic                      delta_valid_o,
+    output logic signed  [PhaseW-1:0] delta_o,
+    output logic                      slope_valid_o,
+    output logic signed  [PhaseW-1:0] slope_o,
+    output zb_fft_size_e              size_o
 );
 
   `include "zb_assert.svh"
@@ -29,11 +38,12 @@ module zb_cpe_phase
   // ===========================================================================
   // Waiting for a differential sum
   // ===========================================================================
-  logic                diff_valid_q;
-  zb_diff_t            diff_q;
-  logic                wait_q;
-  logic     [SeqW-1:0] wait_seq_q;
-  logic                diff_go;
+  logic                    diff_valid_q;
+  zb_diff_t                diff_q;
+  logic                    wait_q;
+  logic         [SeqW-1:0] wait_seq_q;
+  zb_fft_size_e            wait_size_q;
+  logic                    diff_go;
 
   assign diff_go = wait_q && diff_valid_q && (diff_q.seq == wait_seq_q);
 
@@ -43,6 +53,7 @@ module zb_cpe_phase
       diff_q       <= '0;
       wait_q       <= 1'b0;
       wait_seq_q   <= '0;
+      wait_size_q  <= FFT_1K;
     end else begin
       if (diff_valid_i) begin
         diff_valid_q <= 1'b1;
@@ -51,8 +62,9 @@ module zb_cpe_phase
         diff_valid_q <= 1'b0;
       end
       if (rec_valid_i && rec_kind_i == KIND_DIFF) begin
-        wait_q     <= 1'b1;
-        wait_seq_q <= rec_seq_i;
+        wait_q      <= 1'b1;
+        wait_seq_q  <= rec_seq_i;
+        wait_size_q <= rec_size_i;
       end else if (diff_go) begin
         wait_q <= 1'b0;
       end
@@ -62,20 +74,77 @@ module zb_cpe_phase
   // ===========================================================================
   // Angle
   // ===========================================================================
-  logic                     go;
-  logic signed [  SumW-1:0] in_re;
-  logic signed [  SumW-1:0] in_im;
-  logic                     cordic_valid;
-  logic        [    SumW:0] unused_cordic_mag;
-  logic        [PhaseW-1:0] cordic_phase;
-  logic                     side_first_q;
-  logic                     side_zero_q;
-  logic        [  SeqW-1:0] side_seq_q;
-  logic                     inflight_q;
+  logic                      go;
+  logic signed  [  SumW-1:0] in_re;
+  logic signed  [  SumW-1:0] in_im;
+  logic                      cordic_valid;
+  logic         [    SumW:0] unused_cordic_mag;
+  logic         [PhaseW-1:0] cordic_phase;
+  logic                      side_first_q;
+  logic                      side_zero_q;
+  logic         [  SeqW-1:0] side_seq_q;
+  zb_fft_size_e              side_size_q;
+  logic                      main_valid;
+  logic                      inflight_q;
 
   assign go = diff_go || (rec_valid_i && rec_kind_i != KIND_DIFF);
-  assign in_re = diff_go ? diff_q.re : rec_re_i;
-  assign in_im = diff_go ? diff_q.im : rec_im_i;
+
+  // The two halves of a CP sum follow it into the CORDIC in the next two
+  // clocks. No other sum can enter then, because the next record is a
+  // symbol away and a differential sum waits only after a differential record.
+  logic signed [SumW-1:0] half_hi_re_q;
+  logic signed [SumW-1:0] half_hi_im_q;
+  logic signed [SumW-1:0] half_lo_re_q;
+  logic signed [SumW-1:0] half_lo_im_q;
+  logic                   feed_hi_q;
+  logic                   feed_lo_q;
+  logic        [     1:0] slope_due_q;
+  logic                   slope_start;
+  logic                   hi_zero;
+  logic                   lo_zero;
+  logic signed [SumW-1:0] lo_re;
+  logic signed [SumW-1:0] lo_im;
+
+  assign lo_re = rec_re_i - rec_hi_re_i;
+  assign lo_im = rec_im_i - rec_hi_im_i;
+  assign hi_zero = (rec_hi_re_i == '0) && (rec_hi_im_i == '0);
+  assign lo_zero = (lo_re == '0) && (lo_im == '0);
+  assign slope_start = rec_valid_i && (rec_kind_i == KIND_CP) && !hi_zero && !lo_zero;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feed_hi_q <= 1'b0;
+      feed_lo_q <= 1'b0;
+    end else begin
+      feed_hi_q <= slope_start;
+      feed_lo_q <= feed_hi_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slope_start) begin
+      half_hi_re_q <= rec_hi_re_i;
+      half_hi_im_q <= rec_hi_im_i;
+      half_lo_re_q <= lo_re;
+      half_lo_im_q <= lo_im;
+    end
+  end
+
+  always_comb begin
+    if (feed_hi_q) begin
+      in_re = half_hi_re_q;
+      in_im = half_hi_im_q;
+    end else if (feed_lo_q) begin
+      in_re = half_lo_re_q;
+      in_im = half_lo_im_q;
+    end else if (diff_go) begin
+      in_re = diff_q.re;
+      in_im = diff_q.im;
+    end else begin
+      in_re = rec_re_i;
+      in_im = rec_im_i;
+    end
+  end
 
   zb_cordic_vec #(
       .Width(SumW),
@@ -83,7 +152,7 @@ module zb_cpe_phase
   ) u_cordic (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (go),
+      .in_valid_i (go || feed_hi_q || feed_lo_q),
       .in_re_i    (in_re),
       .in_im_i    (in_im),
       .out_valid_o(cordic_valid),
@@ -107,12 +176,17 @@ module zb_cpe_phase
       side_first_q <= 1'b0;
       side_zero_q  <= 1'b0;
       side_seq_q   <= '0;
+      side_size_q  <= FFT_1K;
     end else if (go) begin
       side_first_q <= !diff_go && (rec_kind_i == KIND_FIRST);
       side_zero_q  <= (in_re == '0) && (in_im == '0);
       side_seq_q   <= diff_go ? wait_seq_q : rec_seq_i;
+      side_size_q  <= diff_go ? wait_size_q : rec_size_i;
     end
   end
+
+  // the first result after a sum entered is that sum's angle
+  assign main_valid = cordic_valid && inflight_q;
 
   // ===========================================================================
   // Accumulation
@@ -137,8 +211,8 @@ module zb_cpe_phase
       last_seq_q   <= '0;
       last_valid_q <= 1'b0;
     end else begin
-      cpe_valid_q <= cordic_valid;
-      if (cordic_valid) begin
+      cpe_valid_q <= main_valid;
+      if (main_valid) begin
         cpe_q.phase  <= phase;
         cpe_q.seq    <= side_seq_q;
         phase_prev_q <= phase;
@@ -150,7 +224,7 @@ module zb_cpe_phase
 
   // phase history for the timing loop
   always_ff @(posedge clk_i) begin
-    if (cordic_valid) begin
+    if (main_valid) begin
       hist_q[side_seq_q[HistLog2-1:0]] <= phase;
     end
   end
@@ -159,12 +233,63 @@ module zb_cpe_phase
   assign cpe_o = cpe_q;
 
   // ===========================================================================
+  // Loop errors
+  // ===========================================================================
+  logic                      delta_valid_q;
+  logic signed  [PhaseW-1:0] delta_q;
+  logic                      slope_valid_q;
+  logic signed  [PhaseW-1:0] slope_q;
+  logic         [PhaseW-1:0] angle_hi_q;
+  zb_fft_size_e              size_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slope_due_q <= '0;
+    end else if (slope_start) begin
+      slope_due_q <= 2'd2;
+    end else if (cordic_valid && !inflight_q && (slope_due_q != '0)) begin
+      slope_due_q <= slope_due_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delta_valid_q <= 1'b0;
+      delta_q       <= '0;
+      slope_valid_q <= 1'b0;
+      slope_q       <= '0;
+      angle_hi_q    <= '0;
+      size_q        <= FFT_1K;
+    end else begin
+      delta_valid_q <= main_valid && !side_first_q && !side_zero_q;
+      slope_valid_q <= cordic_valid && !inflight_q && (slope_due_q == 2'd1);
+      if (main_valid) begin
+        delta_q <= delta;
+        size_q  <= side_size_q;
+      end
+      if (cordic_valid && !inflight_q && (slope_due_q == 2'd2)) begin
+        angle_hi_q <= cordic_phase;
+      end
+      if (cordic_valid && !inflight_q && (slope_due_q == 2'd1)) begin
+        slope_q <= angle_hi_q - cordic_phase;
+      end
+    end
+  end
+
+  assign delta_valid_o = delta_valid_q;
+  assign delta_o = delta_q;
+  assign slope_valid_o = slope_valid_q;
+  assign slope_o = slope_q;
+  assign size_o = size_q;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
   `ZB_ASSERT_NEVER(wait_overrun, rec_valid_i && wait_q)
   `ZB_ASSERT_NEVER(cordic_overlap, go && inflight_q && !cordic_valid)
+  `ZB_ASSERT_NEVER(slope_feed_clash, (feed_hi_q || feed_lo_q) && go)
   `ZB_ASSERT(hist_chain,
-             cordic_valid && !side_first_q && last_valid_q |-> hist_q[last_seq_q] == phase_prev_q)
+             main_valid && !side_first_q && last_valid_q |-> hist_q[last_seq_q] == phase_prev_q)
   `ZB_ASSERT_KNOWN(cpe_valid_known, cpe_valid_o)
 
 endmodule

@@ -15,6 +15,8 @@ module zb_loop_steer
     input  logic                     int_valid_i,
     input  logic signed [       7:0] int_off_i,
     input  logic                     tick_valid_i,
+    input  logic signed [  NcoW-1:0] carrier_i,
+    input  logic signed [RatioW-1:0] timing_i,
     output logic        [RatioW-1:0] ratio_o,
     output logic                     ratio_load_o,
     output logic signed [  NcoW-1:0] nco_freq_o,
@@ -53,6 +55,8 @@ module zb_loop_steer
   logic                   int_pend_q;
   logic signed [     7:0] int_val_q;
   logic signed [NcoW-1:0] cfg_nco_q;
+  logic signed [NcoW-1:0] carrier_used_q;
+  logic                   loop_event;
   logic                   frac_event;
   logic                   int_event;
   logic                   cfg_event;
@@ -63,24 +67,27 @@ module zb_loop_steer
   assign frac_event = frac_valid_i;
   assign int_event  = tick_valid_i && int_pend_q;
   assign cfg_event  = tick_valid_i && (cfg_nco_freq_i != cfg_nco_q);
-  assign nco_event  = init_q || run_rise || frac_event || int_event || cfg_event;
+  assign loop_event = tick_valid_i && (carrier_i != carrier_used_q);
+  assign nco_event  = init_q || run_rise || frac_event || int_event || cfg_event || loop_event;
   assign frac_next  = frac_acc_q + (frac_event ? (NcoW'(frac_i) <<< FracShift) : '0);
   assign int_next   = int_acc_q + (int_event ? (NcoW'(int_val_q) <<< IntShift) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_q     <= 1'b1;
-      frac_acc_q <= '0;
-      int_acc_q  <= '0;
-      int_pend_q <= 1'b0;
-      int_val_q  <= '0;
-      cfg_nco_q  <= '0;
+      init_q         <= 1'b1;
+      frac_acc_q     <= '0;
+      int_acc_q      <= '0;
+      int_pend_q     <= 1'b0;
+      int_val_q      <= '0;
+      cfg_nco_q      <= '0;
+      carrier_used_q <= '0;
     end else begin
       init_q     <= 1'b0;
       frac_acc_q <= frac_next;
       int_acc_q  <= int_next;
       if (nco_event) begin
-        cfg_nco_q <= cfg_nco_freq_i;
+        cfg_nco_q      <= cfg_nco_freq_i;
+        carrier_used_q <= carrier_i;
       end
       // an offset that arrives with a tick waits for the next one
       if (int_valid_i) begin
@@ -100,8 +107,10 @@ module zb_loop_steer
   logic        [RatioW-1:0] ratio_q;
   logic                     ratio_load_q;
   logic                     ratio_event;
+  logic        [RatioW-1:0] ratio_target;
 
-  assign ratio_event = init_q || run_rise || (tick_valid_i && (cfg_ratio_i != ratio_q));
+  assign ratio_target = cfg_ratio_i + timing_i;
+  assign ratio_event  = init_q || run_rise || (tick_valid_i && (ratio_target != ratio_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,10 +122,10 @@ module zb_loop_steer
       nco_load_q   <= nco_event;
       ratio_load_q <= ratio_event;
       if (nco_event) begin
-        nco_q <= cfg_nco_freq_i + frac_next + int_next;
+        nco_q <= cfg_nco_freq_i + frac_next + int_next + carrier_i;
       end
       if (ratio_event) begin
-        ratio_q <= cfg_ratio_i;
+        ratio_q <= ratio_target;
       end
     end
   end

@@ -7,7 +7,7 @@ module zb_pilot_track
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
-    // only the NCO word and the ratio of the configuration are used
+    // the NCO word, the ratio and the loop hold are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  zb_cfg_t                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -57,6 +57,9 @@ module zb_pilot_track
   logic         [SeqW-1:0] rec_seq;
   logic signed  [PowW-1:0] rec_re;
   logic signed  [PowW-1:0] rec_im;
+  logic signed  [PowW-1:0] rec_hi_re;
+  logic signed  [PowW-1:0] rec_hi_im;
+  zb_fft_size_e            rec_size;
 
   zb_cp_sum u_cp_sum (
       .clk_i      (clk_i),
@@ -70,24 +73,61 @@ module zb_pilot_track
       .rec_kind_o (rec_kind),
       .rec_seq_o  (rec_seq),
       .rec_re_o   (rec_re),
-      .rec_im_o   (rec_im)
+      .rec_im_o   (rec_im),
+      .rec_hi_re_o(rec_hi_re),
+      .rec_hi_im_o(rec_hi_im),
+      .rec_size_o (rec_size)
   );
 
   // ===========================================================================
-  // Common phase
+  // Common phase and slope
   // ===========================================================================
+  logic                      delta_valid;
+  logic signed  [PhaseW-1:0] delta;
+  logic                      slope_valid;
+  logic signed  [PhaseW-1:0] slope;
+  zb_fft_size_e              size;
+
   zb_cpe_phase u_cpe_phase (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .rec_valid_i (rec_valid),
-      .rec_kind_i  (rec_kind),
-      .rec_seq_i   (rec_seq),
-      .rec_re_i    (rec_re),
-      .rec_im_i    (rec_im),
-      .diff_valid_i(diff_valid_i),
-      .diff_i      (diff_i),
-      .cpe_valid_o (cpe_valid_o),
-      .cpe_o       (cpe_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rec_valid_i  (rec_valid),
+      .rec_kind_i   (rec_kind),
+      .rec_seq_i    (rec_seq),
+      .rec_re_i     (rec_re),
+      .rec_im_i     (rec_im),
+      .rec_hi_re_i  (rec_hi_re),
+      .rec_hi_im_i  (rec_hi_im),
+      .rec_size_i   (rec_size),
+      .diff_valid_i (diff_valid_i),
+      .diff_i       (diff_i),
+      .cpe_valid_o  (cpe_valid_o),
+      .cpe_o        (cpe_o),
+      .delta_valid_o(delta_valid),
+      .delta_o      (delta),
+      .slope_valid_o(slope_valid),
+      .slope_o      (slope),
+      .size_o       (size)
+  );
+
+  // ===========================================================================
+  // Loop filters
+  // ===========================================================================
+  logic signed [  NcoW-1:0] carrier;
+  logic signed [RatioW-1:0] timing;
+
+  zb_track_loops u_track_loops (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .hold_i       (cfg_i.hold_loops),
+      .cfg_ratio_i  (cfg_i.ratio),
+      .delta_valid_i(delta_valid),
+      .delta_i      (delta),
+      .slope_valid_i(slope_valid),
+      .slope_i      (slope),
+      .size_i       (size),
+      .carrier_o    (carrier),
+      .timing_o     (timing)
   );
 
   // ===========================================================================
@@ -104,6 +144,8 @@ module zb_pilot_track
       .int_valid_i   (int_valid_i),
       .int_off_i     (int_off_i),
       .tick_valid_i  (tick_valid_i),
+      .carrier_i     (carrier),
+      .timing_i      (timing),
       .ratio_o       (ratio_o),
       .ratio_load_o  (ratio_load_o),
       .nco_freq_o    (nco_freq_o),
