@@ -436,8 +436,8 @@ its channel estimate are in the same units, so that a transmitted point x of
 unit mean power arrives as r = H x + n. The cell is in carrier-stream LSBs. H
 is formed from the LS values of 5.3, which are already divided by the pilot
 amplitude, so it is in carrier-stream LSBs per unit amplitude. With an ideal
-channel of unit gain, |H| is the carrier-stream magnitude of a unit-amplitude
-cell. The fields are given in the table below.
+channel of unit gain, the magnitude of H is the carrier-stream magnitude of
+a unit-amplitude cell. The fields are given in the table below.
 
 .. list-table::
    :header-rows: 1

@@ -170,6 +170,13 @@ section 4.1. A new ratio changes the interval from the next TD sample to the
 one after it, because it is added to ``t`` when that sample is made. The
 ratio must be at least 1.0 when it is loaded (asserted).
 
+While the receiver tracks, pilot tracking loads the loop outputs only in the
+clock after a slot boundary of the window timer (Pilot Tracking, section 6).
+The boundary sample has then already left this unit, so a loop update takes
+effect a fixed number of samples (the latency of section 6 plus the timer's
+own pipeline) into the guard interval of the next symbol, and never inside
+an FFT window that has started.
+
 6 Latency and Assertions
 ========================
 

@@ -6,8 +6,9 @@ Pilot Tracking
 ========
 
 Pilot tracking (``zb_pilot_track``) measures the common phase of every
-symbol that leaves the FFT and steers the NCO and the resampler of input
-conditioning. It taps the carrier stream, counting a beat only when
+symbol that leaves the FFT, estimates the sampling offset from the phase
+slope across the continual pilots, and steers the NCO and the resampler of
+input conditioning through a carrier loop and a timing loop. It taps the carrier stream, counting a beat only when
 ``fd_valid_i`` and ``fd_ready_i`` are both high, and it never stalls the
 stream. A beat can arrive in every clock.
 
@@ -19,6 +20,13 @@ For a P2 or frame-closing symbol, and for the first data symbol after a P2,
 the channel estimator forms the sum over the pilot positions that both
 symbols share and sends it on ``diff_valid_i``. The result is published on
 ``cpe_valid_o`` once the symbol has passed.
+
+The phase step of each symbol drives the carrier loop. For the slope, the CP
+sum is also formed over the upper half of the carriers, and the angle between
+the upper and the lower half is the phase that a sampling offset adds across
+the band from one symbol to the next. It drives the timing loop. Both loops
+are integrators whose outputs reach input conditioning only at slot
+boundaries of the window timer, and ``cfg_i.hold_loops`` freezes both.
 
 The submodules are listed below.
 
@@ -32,6 +40,8 @@ The submodules are listed below.
      - CP count, CP store, differential sum
    * - ``zb_cpe_phase``
      - Angle of the sums, phase accumulation, phase history
+   * - ``zb_track_loops``
+     - Carrier and timing loop filters
    * - ``zb_loop_steer``
      - NCO frequency word and resampler ratio
    * - ``zb_cordic_vec``
@@ -62,7 +72,7 @@ have no backpressure. Data ports hold their last value between strobes.
    * - ``cfg_i``
      - in
      - ``zb_cfg_t``
-     - Fields used: ``nco_freq``, ``ratio``
+     - Fields used: ``nco_freq``, ``ratio``, ``hold_loops``
    * - ``fd_valid_i``, ``fd_ready_i``, ``fd_i``
      - in
      - ``zb_fd_beat_t``
@@ -171,6 +181,11 @@ S has 32 bits per component and starts from 0 in every symbol. It cannot
 overflow, because a term lies within plus and minus 2^20 and there are at
 most 1024 terms.
 
+The upper sum U is formed in the same way from the terms of the CPs whose
+carrier is at least h = K >> 1, with K from ``fft_carriers`` of the
+descriptor's FFT size and carrier set. The lower sum is L = S - U, exact in
+32 bits.
+
 4.3 Pilot Sign
 --------------
 
@@ -178,7 +193,7 @@ Pilots of data symbol l carry the sign of ``car_ref[k] XOR sym_ref[l]``, so
 the CP products of two symbols share the sign of
 ``sym_ref[l_n] XOR sym_ref[l_(n-1)]``. Each reference bit is the ``sym_ref``
 tag field of the symbol's ``sos`` beat. If the two bits differ, S is negated
-(both components). The channel estimator must remove the
+(both components), and so are U and L. The channel estimator must remove the
 pilot signs from its own sums in the same way.
 
 5 Common Phase
@@ -231,7 +246,21 @@ which ``cpe_valid_o`` is high, and are listed in the table below.
        whichever is later
 
 The last 32 published phases are kept in a history addressed by ``seq mod
-32`` for the timing loop of a later release.
+32``.
+
+5.4 Slope
+---------
+
+For a symbol of kind CP whose sums U and L are both nonzero, U enters the
+CORDIC one clock after S and L one clock after U. With ``a(U)`` and ``a(L)``
+their ``out_phase`` results, the slope is::
+
+   e = a(U) - a(L)      mod 2^16, signed 16 bits, 2^-16 turn
+
+A sampling offset that makes each symbol arrive t samples later than the
+previous one turns carrier k by -k t / N turns per symbol, so e is close to
+-t D / N turns, where D is the distance between the mean carriers of the two
+halves of the CP list (about K / 2). No slope is formed for other symbols.
 
 6 NCO and Resampler Steering
 ============================
@@ -241,7 +270,7 @@ The last 32 published phases are kept in a history addressed by ``seq mod
 
 The NCO frequency word is::
 
-   nco_freq_o = cfg_i.nco_freq + F + I          (modulo 2^32)
+   nco_freq_o = cfg_i.nco_freq + F + I + C      (modulo 2^32)
 
 F is the fractional correction. Every ``frac_valid_i`` adds the
 sign-extended ``frac_i << 6`` to F at once. A strobe counts only while
@@ -253,7 +282,8 @@ each counted measurement is a residual on top of the earlier correction.
 
 I is the integer correction. ``int_valid_i`` keeps ``int_off_i`` pending (a
 later value replaces one still pending), and the first ``tick_valid_i`` in a
-later clock adds the sign-extended ``int_off << 22`` to I. F and I are cleared only by reset, and a rise of
+later clock adds the sign-extended ``int_off << 22`` to I. C is the carrier
+loop output (6.3). F, I and C are cleared only by reset, and a rise of
 ``cfg_i.run`` keeps them.
 
 The word is loaded, with a one-clock ``nco_load_o`` strobe in the clock after
@@ -264,25 +294,65 @@ the event and ``nco_freq_o`` changing with it, on the events below:
 - ``frac_valid_i`` with ``frac_en_i`` high,
 - ``tick_valid_i`` with an integer offset pending,
 - ``tick_valid_i`` when ``cfg_i.nco_freq`` differs from the value used in
-  the last load.
+  the last load,
+- ``tick_valid_i`` when C differs from the value used in the last load.
 
 Outside these events ``nco_freq_o`` does not follow ``cfg_i.nco_freq``, so
 the host sets it before it sets ``cfg_i.run``. The run edge is taken from a
 register of ``cfg_i.run`` that resets to 0, so a datapath reset released
 with ``cfg_i.run`` at 1 gives the edge in its first clock, together with the
-reset load. ``cfg_i.hold_loops`` has no effect here, because the carrier and
-timing loops are not part of this release, and acquisition alone changes the
-NCO.
+reset load. A change of C therefore reaches the NCO only at a slot boundary.
 
 6.2 Resampler
 -------------
 
-``ratio_o`` is loaded from ``cfg_i.ratio``, with a one-clock
-``ratio_load_o`` strobe, in the clock after each of the events below:
+``ratio_o`` is loaded with ``cfg_i.ratio + R`` (modulo 2^32), where R is
+the timing loop output (6.3), with a one-clock ``ratio_load_o`` strobe, in
+the clock after each of the events below:
 
 - the first clock after reset,
 - a rise of ``cfg_i.run``, as for the NCO,
-- ``tick_valid_i`` where ``cfg_i.ratio`` differs from ``ratio_o``.
+- ``tick_valid_i`` where ``cfg_i.ratio + R`` differs from ``ratio_o``.
+
+6.3 Loop Filters
+----------------
+
+Both loops are integrators that reset to 0. Each update is made within two
+clocks of its error, and none is made while ``cfg_i.hold_loops`` is 1, so
+the outputs then keep their values. The errors and the updates are given in
+the table below, where n = log2 N of the measured symbol (10 for 1K to 15
+for 32K) and r = ``cfg_i.ratio[31:16]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Loop
+     - Error
+     - Update
+   * - Carrier
+     - delta of 5.1, for every symbol of kind CP or differential whose sum is
+       nonzero
+     - C = C + (((delta << 5) + 2^(n-10)) >>> (n-9)), with delta
+       sign-extended to 32 bits, modulo 2^32
+   * - Timing
+     - e of 5.4
+     - p = e r (exact, signed) and
+       R = clamp(R - ((p + 2^(n+1)) >>> (n+2)), -m, m),
+       with m = ``cfg_i.ratio >> 11``
+
+The NCO step that cancels a phase step delta per symbol of Ns samples is
+delta 2^16 / Ns, so the carrier loop corrects about a quarter of the
+measured error per symbol. The timing step that cancels a slope e is about
+2.4 r e 2^-n / (1 + G/N) with the CPs spread over the band, so the timing
+loop corrects about a tenth per symbol. The clamp keeps the ratio within
+about 490 ppm of the host value, so the resampler never interpolates while
+the host ratio is at least 1.001.
+
+A positive delta means the carrier turns forward from symbol to symbol and
+raises the NCO word, with the sign convention of the P1 fraction. A negative
+slope means that symbols arrive later and later, so the resampler takes more
+input samples per output sample.
 
 7 Assertions
 ============
@@ -303,5 +373,46 @@ The unit checks the properties below with concurrent assertions.
      - No symbol ends while an earlier one still waits for its sum
    * - ``cp_store_port0``, ``cp_store_port1``
      - The CP store never sees a read and a write to one bank in one clock
+   * - ``slope_feed_clash``
+     - No sum enters the CORDIC while the halves of a CP sum are fed
+   * - ``hold_moves_carrier``
+     - C does not change in the clock after ``cfg_i.hold_loops`` is 1
    * - ``cordic_overlap``
      - A sum never enters the CORDIC while the previous one is still in it
+
+8 Unit Test
+===========
+
+The testbench (``make test-window``) drives one 1K case of P2, data and
+frame-closing symbols with a marker and a faded symbol, and compares every
+published phase with the model. It drives random acquisition offsets, ticks,
+host words and run edges against a reference of section 6.1 and 6.2, and
+resets the unit in traffic. The carrier class tags are made by the testbench
+from the tables it loads.
+
+A further part builds 1K data symbols (guard 32) whose continual
+pilots turn by a carrier residual and a sampling drift that follow the NCO
+word and ratio loaded at each tick. Every loaded word and ratio is compared
+with a reference of 6.3 driven by the errors the unit reports, and each
+slope with the rule of 5.4 computed in real numbers (within 4 units). The
+results are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Result
+   * - Loops held, 150 ppm, carrier word offset 20,000
+     - Slope -4,062 against -4,061 from the rule and from the offset,
+       which reads as 150.0 ppm (limit 3 percent)
+   * - Loops released, carrier word offset 60,000, -300 ppm
+     - Carrier residual 60,000, 27,776 after 3 symbols, -3,408 at its
+       undershoot, -176 after 48. Ratio residual -80,845, -27,909 after 11
+       symbols, -553 after 48 (limits 2 percent)
+   * - Loops held again, carrier offset 90,000
+     - Word and ratio unchanged
+
+The loops were not run at the top level with a carrier or sampling offset
+that needs them, so the signs of 6.3 are checked only against the
+conventions of this testbench.
