@@ -590,6 +590,8 @@ backpressure. Every cell (carrier, stored value, H, phase, sos, eos, the
 whole descriptor and markers) and every differential sum is compared bit for
 bit with a reference written from this document, and every data cell must
 leave once, in order. Each symbol carries its own nonzero ``cell_base``.
+Every carrier tag (3.3) is compared with one made by the testbench from the
+tables it loads.
 The cases are listed in the table below, with their results at the time of
 writing.
 
