@@ -32,12 +32,12 @@ rtl/window_ctrl/zb_window_ctrl.sv
 rtl/pilot_track/zb_cp_sum.sv
 rtl/pilot_track/zb_cpe_phase.sv
 rtl/pilot_track/zb_loop_steer.sv
+rtl/pilot_track/zb_track_loops.sv
 rtl/pilot_track/zb_pilot_track.sv
 rtl/common/zb_car_class.sv
 rtl/chan_est/zb_ce_pkg.sv
 rtl/chan_est/zb_ce_cell_store.sv
 rtl/chan_est/zb_ce_writer.sv
-rtl/chan_est/zb_ce_recip.sv
 rtl/chan_est/zb_ce_reader_ctrl.sv
 rtl/chan_est/zb_ce_time_interp.sv
 rtl/chan_est/zb_ce_freq_interp.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// zb_cp_sum.sv : continual pilot walk, store and differential sum
+// zb_cp_sum.sv : continual pilot store and differential sums
 // =============================================================================
 
 module zb_cp_sum
@@ -10,19 +10,22 @@ module zb_cp_sum
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  logic                    tbl_wr_valid_i,
-    input  zb_tbl_wr_t              tbl_wr_i,
     input  logic                    fd_valid_i,
     input  logic                    fd_ready_i,
-    // the tap reads the carrier fields and four descriptor fields
+    // the tap reads the carrier values and three descriptor fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  zb_fd_beat_t             fd_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    tag_valid_i,
+    input  zb_car_tag_t             tag_i,
     output logic                    rec_valid_o,
     output zb_cpe_kind_e            rec_kind_o,
     output logic         [SeqW-1:0] rec_seq_o,
     output logic signed  [SumW-1:0] rec_re_o,
-    output logic signed  [SumW-1:0] rec_im_o
+    output logic signed  [SumW-1:0] rec_im_o,
+    output logic signed  [SumW-1:0] rec_hi_re_o,
+    output logic signed  [SumW-1:0] rec_hi_im_o,
+    output zb_fft_size_e            rec_size_o
 );
 
   `include "zb_assert.svh"
@@ -32,83 +35,26 @@ module zb_cp_sum
   // ===========================================================================
   localparam int CpMax = 1024;
   localparam int CpIdxW = $clog2(CpMax);
-  localparam int CpWordW = CarW + 1;
   localparam int StoreW = 2 * FdW;
   localparam int ProdW = 2 * FdW + 1;
   localparam int ProdShift = 11;
   localparam int TermW = ProdW - ProdShift;
-  localparam int RefWords = 128;
-  localparam int RefAddrW = $clog2(RefWords);
-
-  // ===========================================================================
-  // Tables
-  // ===========================================================================
-  logic               cp_wr;
-  logic               ref_wr;
-  logic [CpWordW-1:0] cp_first_q  [2];
-  logic               cp_rd;
-  logic [   CpIdxW:0] cp_rd_addr;
-  logic [CpWordW-1:0] cp_rdata;
-  logic               ref_rd;
-  logic [ RefAddrW:0] ref_rd_addr;
-  logic [       31:0] ref_rdata;
-
-  assign cp_wr = tbl_wr_valid_i && (tbl_wr_i.tbl == TBL_CP_POS)
-      && (tbl_wr_i.addr < TblAddrW'(CpMax));
-  assign ref_wr = tbl_wr_valid_i && (tbl_wr_i.tbl == TBL_SYM_REF)
-      && (tbl_wr_i.addr < TblAddrW'(RefWords));
-
-  // entry 0 of each list sits in flops, so a CP on the first beat of a
-  // symbol can match before the list RAM has been read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cp_first_q[0] <= '0;
-      cp_first_q[1] <= '0;
-    end else if (cp_wr && tbl_wr_i.addr == '0) begin
-      cp_first_q[tbl_wr_i.bank] <= {tbl_wr_i.data[31], tbl_wr_i.data[CarW-1:0]};
-    end
-  end
-
-  zb_ram_2p #(
-      .Depth(2 * CpMax),
-      .Width(CpWordW)
-  ) u_cp_pos (
-      .clk_i    (clk_i),
-      .wr_en_i  (cp_wr),
-      .wr_addr_i({tbl_wr_i.bank, tbl_wr_i.addr[CpIdxW-1:0]}),
-      .wr_data_i({tbl_wr_i.data[31], tbl_wr_i.data[CarW-1:0]}),
-      .rd_en_i  (cp_rd),
-      .rd_addr_i(cp_rd_addr),
-      .rd_data_o(cp_rdata)
-  );
-
-  zb_ram_2p #(
-      .Depth(2 * RefWords),
-      .Width(32)
-  ) u_sym_ref (
-      .clk_i    (clk_i),
-      .wr_en_i  (ref_wr),
-      .wr_addr_i({tbl_wr_i.bank, tbl_wr_i.addr[RefAddrW-1:0]}),
-      .wr_data_i(tbl_wr_i.data),
-      .rd_en_i  (ref_rd),
-      .rd_addr_i(ref_rd_addr),
-      .rd_data_o(ref_rdata)
-  );
 
   // ===========================================================================
   // Tap register
   // ===========================================================================
-  logic                   t1_valid_q;
-  logic                   t1_sos_q;
-  logic                   t1_eos_q;
-  logic        [CarW-1:0] t1_car_q;
-  logic signed [ FdW-1:0] t1_re_q;
-  logic signed [ FdW-1:0] t1_im_q;
-  logic        [SeqW-1:0] t1_seq_q;
-  logic                   t1_data_q;
-  logic                   t1_bank_q;
-  logic        [SymW-1:0] t1_sym_q;
-  logic                   tap;
+  logic                    t1_valid_q;
+  logic                    t1_sos_q;
+  logic                    t1_eos_q;
+  logic signed  [ FdW-1:0] t1_re_q;
+  logic signed  [ FdW-1:0] t1_im_q;
+  logic         [SeqW-1:0] t1_seq_q;
+  logic                    t1_data_q;
+  logic                    t1_bank_q;
+  logic         [CarW-1:0] t1_car_q;
+  logic         [CarW-1:0] t1_half_q;
+  zb_fft_size_e            t1_size_q;
+  logic                    tap;
 
   assign tap = fd_valid_i && fd_ready_i && (fd_i.mark == MARK_NONE);
 
@@ -124,13 +70,14 @@ module zb_cp_sum
     if (tap) begin
       t1_sos_q  <= fd_i.sos;
       t1_eos_q  <= fd_i.eos;
-      t1_car_q  <= fd_i.car;
       t1_re_q   <= fd_i.re;
       t1_im_q   <= fd_i.im;
       t1_seq_q  <= fd_i.desc.seq;
       t1_data_q <= fd_i.desc.slot == SLOT_DATA;
       t1_bank_q <= fd_i.desc.bank;
-      t1_sym_q  <= fd_i.desc.sym_idx;
+      t1_car_q  <= fd_i.car;
+      t1_half_q <= CarW'(fft_carriers(fd_i.desc.fft_size, fd_i.desc.ext) >> 1);
+      t1_size_q <= fd_i.desc.fft_size;
     end
   end
 
@@ -141,15 +88,15 @@ module zb_cp_sum
   logic         [SeqW-1:0] prev_seq_q;
   logic                    prev_data_q;
   logic                    prev_bank_q;
-  logic                    cur_data_q;
-  logic                    cur_bank_q;
   zb_cpe_kind_e            cur_kind_q;
   logic         [SeqW-1:0] cur_seq_q;
+  logic         [CarW-1:0] cur_half_q;
+  zb_fft_size_e            cur_size_q;
+  logic         [CarW-1:0] half;
+  zb_fft_size_e            size;
   logic                    sos;
   logic                    chained;
   zb_cpe_kind_e            kind;
-  logic                    is_data;
-  logic                    bank;
   logic         [SeqW-1:0] seq;
 
   assign sos = t1_valid_q && t1_sos_q;
@@ -167,9 +114,9 @@ module zb_cp_sum
     end
   end
 
-  assign is_data = sos ? t1_data_q : cur_data_q;
-  assign bank = sos ? t1_bank_q : cur_bank_q;
-  assign seq = sos ? t1_seq_q : cur_seq_q;
+  assign seq  = sos ? t1_seq_q : cur_seq_q;
+  assign half = sos ? t1_half_q : cur_half_q;
+  assign size = sos ? t1_size_q : cur_size_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,65 +124,41 @@ module zb_cp_sum
       prev_seq_q   <= '0;
       prev_data_q  <= 1'b0;
       prev_bank_q  <= 1'b0;
-      cur_data_q   <= 1'b0;
-      cur_bank_q   <= 1'b0;
       cur_kind_q   <= KIND_FIRST;
       cur_seq_q    <= '0;
+      cur_half_q   <= '0;
+      cur_size_q   <= FFT_1K;
     end else if (sos) begin
       prev_valid_q <= 1'b1;
       prev_seq_q   <= t1_seq_q;
       prev_data_q  <= t1_data_q;
       prev_bank_q  <= t1_bank_q;
-      cur_data_q   <= t1_data_q;
-      cur_bank_q   <= t1_bank_q;
       cur_kind_q   <= kind;
       cur_seq_q    <= t1_seq_q;
+      cur_half_q   <= t1_half_q;
+      cur_size_q   <= t1_size_q;
     end
   end
 
-  // symbol reference bit
-  assign ref_rd = sos;
-  assign ref_rd_addr = {t1_bank_q, t1_sym_q[SymW-1-:RefAddrW]};
-
   // ===========================================================================
-  // CP walk
+  // CP count
   // ===========================================================================
-  logic [CpWordW-1:0] head_q;
-  logic               pend_q;
-  logic [   CpIdxW:0] idx_q;
-  logic [CpWordW-1:0] head;
-  logic [   CpIdxW:0] idx;
-  logic               match;
-  logic [   CpIdxW:0] idx_next;
+  // The classifier of the channel estimator marks the continual pilots, so
+  // the j-th marked carrier of a symbol is entry j of the list.
+  logic              match;
+  logic [CpIdxW-1:0] idx_q;
+  logic [CpIdxW-1:0] idx;
 
-  always_comb begin
-    if (sos) begin
-      head = cp_first_q[t1_bank_q];
-      idx  = '0;
-    end else begin
-      head = pend_q ? cp_rdata : head_q;
-      idx  = idx_q;
-    end
-  end
-
-  assign match = t1_valid_q && is_data && head[CarW] && !idx[CpIdxW] && (head[CarW-1:0] == t1_car_q);
-  assign idx_next = idx + 1'b1;
-  assign cp_rd = match && !idx_next[CpIdxW];
-  assign cp_rd_addr = {bank, idx_next[CpIdxW-1:0]};
+  assign match = t1_valid_q && tag_i.cont;
+  assign idx   = sos ? '0 : idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q <= '0;
-      pend_q <= 1'b0;
-      idx_q  <= '0;
+      idx_q <= '0;
     end else if (match) begin
-      head_q <= '0;
-      pend_q <= cp_rd;
-      idx_q  <= idx_next;
-    end else if (sos || pend_q) begin
-      head_q <= head;
-      pend_q <= 1'b0;
-      idx_q  <= idx;
+      idx_q <= idx + 1'b1;
+    end else if (sos) begin
+      idx_q <= '0;
     end
   end
 
@@ -252,7 +175,9 @@ module zb_cp_sum
   logic signed  [   FdW-1:0] t2_im_q;
   zb_cpe_kind_e              t2_kind_q;
   logic         [  SeqW-1:0] t2_seq_q;
-  logic         [       4:0] t2_bit_q;
+  logic                      t2_ref_q;
+  logic                      t2_hi_q;
+  zb_fft_size_e              t2_size_q;
   logic                      store_rd   [2];
   logic                      store_wr   [2];
   logic         [StoreW-1:0] store_rdata[2];
@@ -282,7 +207,9 @@ module zb_cp_sum
       t2_im_q   <= t1_im_q;
       t2_kind_q <= kind;
       t2_seq_q  <= seq;
-      t2_bit_q  <= t1_sym_q[4:0];
+      t2_ref_q  <= tag_i.sym_ref;
+      t2_hi_q   <= t1_car_q >= half;
+      t2_size_q <= size;
     end
   end
 
@@ -311,18 +238,16 @@ module zb_cp_sum
   // ===========================================================================
   logic prev_ref_q;
   logic flip_q;
-  logic ref_bit;
   logic flip;
 
-  assign ref_bit = ref_rdata[t2_bit_q];
-  assign flip = t2_sos_q ? (ref_bit ^ prev_ref_q) : flip_q;
+  assign flip = t2_sos_q ? (t2_ref_q ^ prev_ref_q) : flip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_ref_q <= 1'b0;
       flip_q     <= 1'b0;
     end else if (t2_sos_q) begin
-      prev_ref_q <= ref_bit;
+      prev_ref_q <= t2_ref_q;
       flip_q     <= flip;
     end
   end
@@ -335,6 +260,8 @@ module zb_cp_sum
   zb_cpe_kind_e              t3_kind_q;
   logic         [  SeqW-1:0] t3_seq_q;
   logic                      t3_flip_q;
+  logic                      t3_hi_q;
+  zb_fft_size_e              t3_size_q;
   logic signed  [ ProdW-1:0] t3_re_q;
   logic signed  [ ProdW-1:0] t3_im_q;
   logic         [StoreW-1:0] prev;
@@ -364,6 +291,8 @@ module zb_cp_sum
       t3_kind_q <= t2_kind_q;
       t3_seq_q  <= t2_seq_q;
       t3_flip_q <= flip;
+      t3_hi_q   <= t2_hi_q;
+      t3_size_q <= t2_size_q;
       t3_re_q   <= x_re * y_re + x_im * y_im;
       t3_im_q   <= x_im * y_re - x_re * y_im;
     end
@@ -384,6 +313,12 @@ module zb_cp_sum
   logic                     t4_flip_q;
   logic signed  [ SumW-1:0] base_re;
   logic signed  [ SumW-1:0] base_im;
+  logic signed  [ SumW-1:0] hi_re_q;
+  logic signed  [ SumW-1:0] hi_im_q;
+  logic signed  [ SumW-1:0] hi_base_re;
+  logic signed  [ SumW-1:0] hi_base_im;
+  logic                     hi_term;
+  zb_fft_size_e             t4_size_q;
 
   assign term_re = TermW'((t3_re_q + Half) >>> ProdShift);
   assign term_im = TermW'((t3_im_q + Half) >>> ProdShift);
@@ -391,11 +326,17 @@ module zb_cp_sum
   // the close of one symbol and the first term of the next can meet
   assign base_re = t4_eos_q ? '0 : sum_re_q;
   assign base_im = t4_eos_q ? '0 : sum_im_q;
+  assign hi_base_re = t4_eos_q ? '0 : hi_re_q;
+  assign hi_base_im = t4_eos_q ? '0 : hi_im_q;
+  assign hi_term = t3_term_q && t3_hi_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_re_q  <= '0;
       sum_im_q  <= '0;
+      hi_re_q   <= '0;
+      hi_im_q   <= '0;
+      t4_size_q <= FFT_1K;
       t4_eos_q  <= 1'b0;
       t4_kind_q <= KIND_FIRST;
       t4_seq_q  <= '0;
@@ -403,8 +344,11 @@ module zb_cp_sum
     end else begin
       sum_re_q <= base_re + (t3_term_q ? SumW'(term_re) : '0);
       sum_im_q <= base_im + (t3_term_q ? SumW'(term_im) : '0);
+      hi_re_q  <= hi_base_re + (hi_term ? SumW'(term_re) : '0);
+      hi_im_q  <= hi_base_im + (hi_term ? SumW'(term_im) : '0);
       t4_eos_q <= t3_eos_q;
       if (t3_eos_q) begin
+        t4_size_q <= t3_size_q;
         t4_kind_q <= t3_kind_q;
         t4_seq_q  <= t3_seq_q;
         t4_flip_q <= t3_flip_q;
@@ -420,6 +364,9 @@ module zb_cp_sum
   logic         [SeqW-1:0] rec_seq_q;
   logic signed  [SumW-1:0] rec_re_q;
   logic signed  [SumW-1:0] rec_im_q;
+  logic signed  [SumW-1:0] rec_hi_re_q;
+  logic signed  [SumW-1:0] rec_hi_im_q;
+  zb_fft_size_e            rec_size_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -428,13 +375,19 @@ module zb_cp_sum
       rec_seq_q   <= '0;
       rec_re_q    <= '0;
       rec_im_q    <= '0;
+      rec_hi_re_q <= '0;
+      rec_hi_im_q <= '0;
+      rec_size_q  <= FFT_1K;
     end else begin
       rec_valid_q <= t4_eos_q;
       if (t4_eos_q) begin
         rec_kind_q <= t4_kind_q;
         rec_seq_q  <= t4_seq_q;
         rec_re_q   <= t4_flip_q ? -sum_re_q : sum_re_q;
-        rec_im_q   <= t4_flip_q ? -sum_im_q : sum_im_q;
+        rec_im_q    <= t4_flip_q ? -sum_im_q : sum_im_q;
+        rec_hi_re_q <= t4_flip_q ? -hi_re_q : hi_re_q;
+        rec_hi_im_q <= t4_flip_q ? -hi_im_q : hi_im_q;
+        rec_size_q  <= t4_size_q;
       end
     end
   end
@@ -444,11 +397,15 @@ module zb_cp_sum
   assign rec_seq_o   = rec_seq_q;
   assign rec_re_o    = rec_re_q;
   assign rec_im_o    = rec_im_q;
+  assign rec_hi_re_o = rec_hi_re_q;
+  assign rec_hi_im_o = rec_hi_im_q;
+  assign rec_size_o  = rec_size_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `ZB_ASSERT_HOLD(fd_hold, fd_valid_i, fd_ready_i, fd_i)
+  `ZB_ASSERT(tag_aligned, tag_valid_i == t1_valid_q)
   `ZB_ASSERT_NEVER(cp_store_port0, store_rd[0] && store_wr[0])
   `ZB_ASSERT_NEVER(cp_store_port1, store_rd[1] && store_wr[1])
   `ZB_ASSERT_KNOWN(rec_valid_known, rec_valid_o)
