@@ -4,7 +4,7 @@
 
 P1_DIR     := dv/p1
 P1_BUILD   := $(BUILD)/p1
-P1_CASES   := main noise echo false reset chain chain_loads
+P1_CASES   := main noise echo false reset chain chain_loads prefix1k prefix32k
 P1_RTL     := rtl/common/zb_pkg.sv rtl/fft/zb_fft_pkg.sv rtl/common/zb_fifo.sv \
               rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_vec.sv rtl/common/zb_cordic_rot.sv \
               rtl/fft/zb_fft_addr.sv rtl/fft/zb_fft_twiddle_rom.sv rtl/fft/zb_fft_twiddle.sv \

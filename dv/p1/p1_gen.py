@@ -176,17 +176,50 @@ CASES = {
             (7.0, 15.0, 0, 9, True),
         ],
     },
+    # data symbols with a quarter guard right before each P1, under a
+    # threshold that their prefixes cross, so a decode runs as the P1 arrives
+    "prefix1k": {
+        "noise_only": 3000,
+        "p1_threshold": 8192,
+        "prefix": (1024, 256, 6),
+        "p1": [
+            (2.0, 20.0, 0, 4, True),
+            (-3.5, 20.0, 1, 12, True),
+            (0.25, 20.0, 0, 0, True),
+        ],
+    },
+    "prefix32k": {
+        "noise_only": 3000,
+        "p1_threshold": 4096,
+        "prefix": (32768, 8192, 1),
+        "p1": [
+            (1.0, 20.0, 0, 10, True),
+            (-6.0, 20.0, 1, 3, True),
+        ],
+    },
 }
 GAP = 7000
 IN_MAX = (1 << 11) - 1
 IN_RMS = 280.0
 
 
-def p1_segment(rng, tables, entry, lead):
+def data_symbols(rng, size, guard, count):
+    symbols = []
+    for _ in range(count):
+        cells = (rng.choice([-1.0, 1.0], size) + 1j * rng.choice([-1.0, 1.0], size)) / np.sqrt(2)
+        useful = np.fft.ifft(cells) * np.sqrt(size)
+        symbols += [useful[size - guard:], useful]
+    return np.concatenate(symbols)
+
+
+def p1_segment(rng, tables, entry, lead, prefix=None):
     cds, mss, s1, s2 = tables
     _, snr, s1_value, s2_value = entry[:4]
     p1 = p1_symbol(cds, mss, s1[s1_value], s2[s2_value])
-    segment = np.concatenate([filler(rng, lead), p1, filler(rng, GAP)])
+    before = filler(rng, lead)
+    if prefix is not None:
+        before[lead - len(prefix):] = prefix
+    segment = np.concatenate([before, p1, filler(rng, GAP)])
     return segment + filler(rng, len(segment)) * 10 ** (-snr / 20)
 
 
@@ -252,7 +285,11 @@ def generate(outdir, case, seed):
                 position += len(segment)
         offset, _, s1_value, s2_value, enabled = entry
         lead = GAP + int(rng.integers(0, 1024))
-        segment = rotate(p1_segment(rng, tables, entry, lead), offset, position)
+        prefix = None
+        if "prefix" in spec:
+            prefix = data_symbols(rng, *spec["prefix"])
+            lead = max(lead, len(prefix) + 16)
+        segment = rotate(p1_segment(rng, tables, entry, lead, prefix), offset, position)
         start = position + lead
         if "reset_after_end" in spec and reset_at < 0:
             # the reset cuts this segment short, so its P1 gives no result

@@ -16,6 +16,8 @@ module zb_p1_aux
     input  logic                              rst_ni,
     // part A, two positions per beat
     input  logic                              clr_i,
+    // abandon the transform, butterflies in flight still drain
+    input  logic                              flush_i,
     input  logic                              load_valid_i,
     input  logic        [Log2N-1:0]           load_pos_i,
     input  logic signed [      1:0][SmpW-1:0] load_re_i,
@@ -146,6 +148,10 @@ module zb_p1_aux
           end
         end
       endcase
+      if (flush_i) begin
+        state_q <= AUX_IDLE;
+        done_q  <= 1'b0;
+      end
     end
   end
 
@@ -405,7 +411,21 @@ module zb_p1_aux
   `ZB_ASSERT(load_pos_even, load_valid_i |-> !load_pos_i[0])
   `ZB_ASSERT(radix4_only, addr_valid |-> !radix2)
   `ZB_ASSERT(bfly_never_clips, bfly_valid |-> !bfly_sat)
-  `ZB_ASSERT(bfly_write_in_drain, bfly_valid |-> state_q != AUX_IDLE || done_q)
+`ifndef SYNTHESIS
+  logic flushed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flushed_q <= 1'b0;
+    end else if (flush_i) begin
+      flushed_q <= 1'b1;
+    end else if (start_i) begin
+      flushed_q <= 1'b0;
+    end
+  end
+
+  `ZB_ASSERT(bfly_write_in_drain, bfly_valid |-> state_q != AUX_IDLE || done_q || flushed_q)
+`endif
   `ZB_ASSERT_KNOWN(done_known, done_o)
 
 endmodule

@@ -17,6 +17,7 @@ module zb_p1_decode
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  start_i,
+    input  logic                                  flush_i,
     input  logic signed [        7:0]             shift_i,
     input  logic        [CdsBits-1:0]             cds_i,
     input  logic        [MssBits-1:0]             mss_i,
@@ -302,6 +303,9 @@ module zb_p1_decode
           state_q <= DEC_IDLE;
         end
       endcase
+      if (flush_i) begin
+        state_q <= DEC_IDLE;
+      end
     end
   end
 

@@ -47,9 +47,13 @@ module zb_p1_detect
   localparam int PartABack = 1505;
   // history word address and half
   localparam int HistoryIdxW = 11;
+  // covers the history rotators and the aux butterflies still in flight
+  localparam int FlushClocks = 32;
+  localparam int FlushW = $clog2(FlushClocks + 1);
 
   typedef enum logic [2:0] {
     P1_IDLE,
+    P1_FLUSH,
     P1_LOAD,
     P1_XFORM,
     P1_SEARCH,
@@ -92,6 +96,7 @@ module zb_p1_detect
   logic signed [1:0][SmpW-1:0] load_re;
   logic signed [1:0][SmpW-1:0] load_im;
   logic load_busy;
+  logic flush;
 
   zb_p1_history u_history (
       .clk_i       (clk_i),
@@ -105,6 +110,7 @@ module zb_p1_detect
       .lag_re_o    (lag_re),
       .lag_im_o    (lag_im),
       .load_start_i(load_start),
+      .load_flush_i(flush),
       .load_first_i(load_first),
       .load_frac_i (load_frac),
       .load_valid_o(load_valid),
@@ -127,6 +133,7 @@ module zb_p1_detect
   logic [SidxW-1:0] peak_idx;
   logic signed [PhaseW-1:0] peak_frac;
   logic decode_done;
+  logic decode_busy;
 
   zb_p1_corr u_corr (
       .clk_i       (clk_i),
@@ -156,7 +163,7 @@ module zb_p1_detect
       .in_above_i   (corr_above),
       .in_angle1_i  (corr_angle1),
       .in_angle2_i  (corr_angle2),
-      .decode_done_i(decode_done),
+      .decode_busy_i(decode_busy),
       .decide_o     (decide),
       .peak_idx_o   (peak_idx),
       .frac_o       (peak_frac)
@@ -166,6 +173,9 @@ module zb_p1_detect
   // Decode sequencing
   // ===========================================================================
   p1_state_e state_q;
+  logic [FlushW-1:0] flush_q;
+  logic [SidxW-1:0] dec_idx_q;
+  logic signed [PhaseW-1:0] dec_frac_q;
   logic aux_start;
   logic aux_done;
   logic aux_busy;
@@ -175,19 +185,35 @@ module zb_p1_detect
   logic decode_start;
   logic signed [7:0] int_off_q;
 
-  assign load_start   = decide;
+  // A decision during a decode abandons that decode and restarts on the new
+  // peak once the pipelines behind the flush have drained.
+  assign decode_busy  = (state_q != P1_IDLE);
+  assign flush        = decide && decode_busy;
+  assign load_start   = (state_q == P1_FLUSH) && (flush_q == '0) && !decide;
   assign aux_start    = (state_q == P1_LOAD) && !load_busy;
   assign search_start = (state_q == P1_XFORM) && aux_done;
   assign decode_start = (state_q == P1_SEARCH) && search_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= P1_IDLE;
-      int_off_q <= '0;
+      state_q    <= P1_IDLE;
+      flush_q    <= '0;
+      int_off_q  <= '0;
+      dec_idx_q  <= '0;
+      dec_frac_q <= '0;
+    end else if (decide) begin
+      state_q    <= P1_FLUSH;
+      flush_q    <= decode_busy ? FlushW'(FlushClocks) : '0;
+      dec_idx_q  <= peak_idx;
+      dec_frac_q <= peak_frac;
     end else begin
       case (state_q)
         P1_IDLE: begin
-          if (decide) begin
+        end
+        P1_FLUSH: begin
+          if (flush_q != '0) begin
+            flush_q <= flush_q - 1'b1;
+          end else begin
             state_q <= P1_LOAD;
           end
         end
@@ -216,9 +242,8 @@ module zb_p1_detect
     end
   end
 
-  // the decision fields are registered in the peak search and used here
-  assign load_first = peak_idx[HistoryIdxW-1:0] - HistoryIdxW'(PartABack);
-  assign load_frac  = peak_frac;
+  assign load_first = dec_idx_q[HistoryIdxW-1:0] - HistoryIdxW'(PartABack);
+  assign load_frac  = dec_frac_q;
 
   // ===========================================================================
   // Aux transform, integer search and decode
@@ -239,7 +264,8 @@ module zb_p1_detect
   zb_p1_aux u_aux (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clr_i       (decide),
+      .clr_i       (load_start),
+      .flush_i     (flush),
       .load_valid_i(load_valid),
       .load_pos_i  (load_pos),
       .load_re_i   (load_re),
@@ -258,6 +284,7 @@ module zb_p1_detect
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .start_i   (search_start),
+      .flush_i   (flush),
       .range_i   (cfg_i.p1_range),
       .cds_i     (cds),
       .rd_valid_o(search_rd_valid),
@@ -278,6 +305,7 @@ module zb_p1_detect
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (decode_start),
+      .flush_i    (flush),
       .shift_i    (search_shift),
       .cds_i      (cds),
       .mss_i      (mss),
@@ -308,11 +336,11 @@ module zb_p1_detect
     end else begin
       p1_valid_q <= decode_done;
       if (decode_done) begin
-        p1_q.end_idx  <= peak_idx + 1'b1;
+        p1_q.end_idx  <= dec_idx_q + 1'b1;
         p1_q.s1       <= s1_value;
         p1_q.s2       <= s2_value;
         p1_q.int_off  <= int_off_q;
-        p1_q.frac_off <= peak_frac;
+        p1_q.frac_off <= dec_frac_q;
         p1_q.metric   <= (s1_metric < s2_metric) ? s1_metric : s2_metric;
         p1_q.ok       <= (s1_metric >= cfg_i.s_threshold) && (s2_metric >= cfg_i.s_threshold);
       end
@@ -334,13 +362,12 @@ module zb_p1_detect
   // Assertions
   // ===========================================================================
   `ZB_ASSERT(td_strobe_gap, td_valid_i |=> !td_valid_i [* 4])
-  `ZB_ASSERT(decide_only_when_idle, decide |-> state_q == P1_IDLE)
   `ZB_ASSERT(one_result_per_decision, decode_done |-> state_q == P1_DECODE)
+  `ZB_ASSERT(load_after_drain, load_start |-> !aux_busy && !load_busy)
   `ZB_ASSERT(aux_idle_at_start, aux_start |-> !aux_busy)
   `ZB_ASSERT(bin_readers_exclusive, !(search_rd_valid && decode_rd_valid))
   `ZB_ASSERT_KNOWN(frac_valid_known, frac_valid_o)
   `ZB_ASSERT_KNOWN(p1_valid_known, p1_valid_o)
   `ZB_ASSERT_KNOWN(peak_valid_known, peak_valid_o)
-  `ZB_ASSERT(peak_end_matches_result, p1_valid_o |-> p1_o.end_idx == peak_end_o)
 
 endmodule

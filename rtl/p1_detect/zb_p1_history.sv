@@ -23,6 +23,7 @@ module zb_p1_history
     output logic signed [     RW-1:0]           lag_im_o,
     // part A read-back
     input  logic                                load_start_i,
+    input  logic                                load_flush_i,
     input  logic        [ FirstW-1:0]           load_first_i,
     input  logic signed [ PhaseW-1:0]           load_frac_i,
     output logic                                load_valid_o,
@@ -205,6 +206,9 @@ module zb_p1_history
         end
         if (word_valid_q) begin
           word_first_q <= 1'b0;
+        end
+        if (load_flush_i) begin
+          load_active_q <= 1'b0;
         end
       end
     end

@@ -12,6 +12,7 @@ module zb_p1_int_search
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      start_i,
+    input  logic                      flush_i,
     input  logic        [        5:0] range_i,
     input  logic        [CdsBits-1:0] cds_i,
     // bin reads
@@ -164,6 +165,9 @@ module zb_p1_int_search
           state_q <= SEARCH_IDLE;
         end
       endcase
+      if (flush_i) begin
+        state_q <= SEARCH_IDLE;
+      end
     end
   end
 

@@ -17,8 +17,8 @@ module zb_p1_peak
     input  logic                         in_above_i,
     input  logic        [    PhaseW-1:0] in_angle1_i,
     input  logic        [    PhaseW-1:0] in_angle2_i,
-    // decode of the last decision has finished
-    input  logic                         decode_done_i,
+    // a decode is running
+    input  logic                         decode_busy_i,
     // decision
     output logic                         decide_o,
     output logic        [     SidxW-1:0] peak_idx_o,
@@ -34,8 +34,7 @@ module zb_p1_peak
   typedef enum logic [1:0] {
     PEAK_IDLE,
     PEAK_TRACK,
-    PEAK_DECODE,
-    PEAK_REARM
+    PEAK_HELD
   } peak_state_e;
 
   peak_state_e state_q;
@@ -46,8 +45,14 @@ module zb_p1_peak
   logic [MetricSumW-1:0] best_metric_q;
   logic [PhaseW-1:0] best_angle1_q;
   logic [PhaseW-1:0] best_angle2_q;
+  logic [MetricSumW-1:0] floor_q;
+  logic stronger;
   logic take_best;
   logic decide;
+
+  // While a decode runs only a peak above the decided one may start a search,
+  // so the falling edge and side lobes of that P1 never abort its decode.
+  assign stronger = in_metric_i > floor_q;
 
   // ===========================================================================
   // Search state
@@ -59,7 +64,7 @@ module zb_p1_peak
     decide    = 1'b0;
     case (state_q)
       PEAK_IDLE: begin
-        if (in_valid_i && in_above_i && search_en_i) begin
+        if (in_valid_i && in_above_i && search_en_i && (!decode_busy_i || stronger)) begin
           state_d   = PEAK_TRACK;
           take_best = 1'b1;
           hold_d    = '0;
@@ -73,20 +78,19 @@ module zb_p1_peak
             take_best = 1'b1;
             hold_d    = '0;
           end else if (hold_q == HoldW'(Hold - 1)) begin
-            state_d = PEAK_DECODE;
+            state_d = PEAK_HELD;
             decide  = 1'b1;
           end else begin
             hold_d = hold_q + 1'b1;
           end
         end
       end
-      PEAK_DECODE: begin
-        if (decode_done_i) begin
-          state_d = PEAK_REARM;
-        end
-      end
       default: begin
-        if (in_valid_i && !in_above_i) begin
+        if (in_valid_i && in_above_i && search_en_i && stronger) begin
+          state_d   = PEAK_TRACK;
+          take_best = 1'b1;
+          hold_d    = '0;
+        end else if (in_valid_i && !in_above_i) begin
           state_d = PEAK_IDLE;
         end
       end
@@ -97,9 +101,13 @@ module zb_p1_peak
     if (!rst_ni) begin
       state_q <= PEAK_IDLE;
       hold_q  <= '0;
+      floor_q <= '0;
     end else begin
       state_q <= state_d;
       hold_q  <= hold_d;
+      if (decide) begin
+        floor_q <= best_metric_q;
+      end
     end
   end
 
@@ -155,7 +163,6 @@ module zb_p1_peak
   // Assertions
   // ===========================================================================
   `ZB_ASSERT(decide_in_track, decide |-> state_q == PEAK_TRACK)
-  `ZB_ASSERT(no_decode_done_unless_waiting, decode_done_i |-> state_q == PEAK_DECODE)
   `ZB_ASSERT_KNOWN(decide_known, decide_o)
 
 endmodule
