@@ -320,7 +320,7 @@ after rst_ni. A soft reset changes no register.
    * - 0x020
      - P1_THRESH
      - RW
-     - 0x80004000
+     - 0x80007333
      - P1 detection and decode thresholds
    * - 0x024
      - P1_RANGE

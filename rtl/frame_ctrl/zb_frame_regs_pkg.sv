@@ -193,7 +193,7 @@ package zb_frame_regs_pkg;
   // ===========================================================================
   localparam logic [31:0] ResetCtrl = 32'h0000_0000;
   localparam logic [31:0] ResetIrqMask = 32'h0000_0000;
-  localparam logic [31:0] ResetP1Thresh = 32'h8000_4000;
+  localparam logic [31:0] ResetP1Thresh = 32'h8000_7333;
   localparam logic [31:0] ResetP1Range = 32'h0000_0008;
   localparam logic [31:0] ResetRatio = 32'h1004_1893;  // 1.001
   localparam logic [31:0] ResetNcoFreq = 32'h0000_0000;
