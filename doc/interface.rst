@@ -1249,37 +1249,62 @@ together with SISO or MISO.
        predicted (flywheel). After ACQ.MISS_MAX consecutive missing P1s, the
        next one drops lock and returns to SEARCH.
 
-In the parameters-needed state the grid is re-anchored at the peak decision
-of the P1 detector, before the decode, because the decode comes too late for
-the first P2 symbol. Every peak decided in that state ends the frame
-(fft_drop and fft_eof), stops the timer and restarts it at the P1 end given
-with the peak, with the guard and carrier offset of the frame. No guard search
-is run and no integer offset is applied. The first symbol of the new grid is
-P2 symbol 0 when its window start lies more than 4 samples after the last
-sample received at the anchor, and P2 symbol 1 otherwise. The peak is decided
-about 70 samples after the P1 end, so symbol 0 is windowed for guards longer
-than about 75 samples plus WIN_ADVANCE. The new frame starts at once, and
-fft_hold stays high from the anchor until the decode of that P1 resolves it
-as listed below.
+In the parameters-needed state a peak decision of the P1 detector starts a
+trial grid, before the decode, because the decode comes too late for the first
+P2 symbol. A peak starts a trial only after the tick of the second data symbol
+of the current frame (symbol index n_P2 + 1 or later), so a peak during the P2
+symbols of a frame never touches them. The trial ends the frame (fft_drop and
+fft_eof), stops the timer and restarts it at the P1 end given with the peak,
+with the guard and carrier offset of the frame. No guard search is run and no
+integer offset is applied. The first symbol of the trial grid is P2 symbol 0
+when its window start lies more than 4 samples after the last sample received
+at the anchor, and P2 symbol 1 otherwise. The peak is decided about 70 samples
+after the P1 end, so symbol 0 is windowed for guards longer than about 75
+samples plus WIN_ADVANCE. The trial counts as a frame start, fft_hold stays
+high until the trial is resolved, and lock does not rise from a symbol of a
+trial.
+
+A peak decided while a trial waits for its decode replaces the candidate. The
+P1 detector decides a second peak during a decode only when it is stronger
+than the first, and then abandons the first decode. The trial restarts at the
+new P1 end with the same frame index, and the 5,000-clock deadline restarts
+with it. A result whose end index is not the P1 end of the trial is ignored.
+The trial is resolved as listed below.
 
 .. list-table::
    :header-rows: 1
    :widths: 45 55
 
-   * - Decode of the anchoring P1
+   * - Decode of the trial P1
      - Outcome
    * - T2, same mode, supported
-     - Confirmed. The hold is released and the frame goes on.
+     - Confirmed. The trial grid becomes the grid, the hold is released and
+       the frame goes on.
    * - T2, new mode, supported
-     - As for a new mode. The anchored frame had no computed symbol, so no
+     - As for a new mode. The trial frame had no computed symbol, so no
        end-of-frame marker is sent.
    * - Below threshold, S1 = 2 to 7, or a mode not supported by the build
-     - Dropped. The collected symbols are discarded (fft_drop), the timer is
-       stopped and the hold is released. The receiver stays in the
-       parameters-needed state with lock kept, searches continuously, and the
-       next peak anchors again. A commit waits for that frame start.
-   * - No result within 5,000 clocks of the anchor
-     - Dropped, as above.
+     - Failed. The grid in use before the peak resumes, as below.
+   * - No result within 5,000 clocks of the last trial peak
+     - Failed, as above.
+
+After a failed trial the symbols collected on the trial grid are discarded
+(fft_drop), the hold is released and the timer is re-anchored (anchor_valid)
+at the first slot boundary of the previous grid that lies at least 1,280
+samples after the trial P1 end. The resumed slot carries the symbol index and
+frame index that the previous grid would have given it, and no frame start,
+PARAM_NEEDED event or integer offset follows. The receiver stays in the
+parameters-needed state with lock kept and searches continuously. The frame
+was closed by the trial, so a commit takes effect at the next frame start and
+not within the resumed frame. For the same reason a commit made while a trial
+waits for its decode takes effect at the next frame start.
+
+In the streams measured for the reset value of P1_THRESH, no P2 or data
+symbol of any FFT size and guard crosses the correlator threshold (P1
+Detector, section 3.4), so a cyclic prefix starts no trial and no decode. A
+prefix that does cross a lower threshold costs no P1, because the stronger P1
+peak replaces it, and no P2 symbol, because a trial is never started during
+the P2 symbols of a frame.
 
 A P1 result that arrives in the same cycle as the decision that its P1 is
 missing is taken as found. A P1 decoded after the deadline, with its end in
@@ -1328,9 +1353,8 @@ and the FFT with the signals below. Every pulse lasts one clock.
      - Meaning
    * - search_en
      - The P1 detector may report P1s. High in SEARCH, in the
-       parameters-needed state, in a FEF interval, while the decode of an
-       anchoring P1 is pending, and from the last symbol of a frame until its
-       P1 is resolved.
+       parameters-needed state, in a FEF interval, while a trial waits for its
+       decode, and from the last symbol of a frame until its P1 is resolved.
    * - frac_en
      - Pilot tracking adds the fractional offset of a P1 peak to the NCO.
        High in SEARCH only, so a P1 found while tracking never changes the
@@ -1339,8 +1363,8 @@ and the FFT with the signals below. Every pulse lasts one clock.
      - Window control drops every queued descriptor, starts the guard search
        from the P1 in acq_p1 and answers with one guard result.
    * - anchor_valid, anchor_end, anchor_fft, anchor_guard
-     - Re-anchor (section 9.3). Sent with timer_stop. Window control restarts
-       the timer at the P1 end anchor_end with the given FFT size and guard,
+     - Trial grid or resumed grid (section 9.3). Sent with timer_stop. Window
+       control restarts the timer at anchor_end with the given FFT size and guard,
        and answers in the next clock with one guard result that is found,
        carries the guard, grid_start equal to anchor_end and first_sym 0 or 1.
        The state machine waits for it in GUARD.
@@ -1366,8 +1390,8 @@ and the FFT with the signals below. Every pulse lasts one clock.
    * - fft_hold
      - The FFT computes no symbol collected after a P1 slot while it is high.
        It rises at the tick of the first slot after a P1 slot and falls when
-       the P1 is resolved or at the decode deadline (section 9.3). After a
-       re-anchor it is high from the anchor until the decode resolves it.
+       the P1 is resolved or at the decode deadline (section 9.3). During a
+       trial it is high from the anchor until the trial is resolved.
    * - fft_drop
      - The FFT discards the symbols it has collected but not computed.
    * - fft_eof
@@ -1406,9 +1430,9 @@ register, table or resource.
        symbols without a matching bank read the shadow bank is accepted and
        takes effect from a symbol that is not defined (section 6.6).
    * - P1 peak and a commit in the parameters-needed state
-     - The peak wins. The frame started at the anchor takes the committed
-       bank if it matches, and otherwise the commit acts as a commit made
-       during the anchored frame.
+     - The peak wins. The trial frame takes the committed bank if it matches.
+       Otherwise, and for a commit made while the trial waits for its decode,
+       the bank takes effect at the next frame start that matches it.
    * - Soft reset and a presented m_axis beat
      - The beat stays until accepted, then one terminating beat with tlast and
        aborted closes the open symbol (section 3.2).

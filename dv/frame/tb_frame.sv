@@ -787,7 +787,7 @@ module tb_frame;
     for (int i = 0; i < 32; i++) host.rd_chk(reg_addr("ZB_REG_SEG_START0") + ApbAddrW'(4 * i), 0);
     check(cfg.ratio == tb_header::get("ZB_RATIO_RESET"
           ) && cfg.l1pre_cells == 16'd1840 && cfg.guard_syms == 8'd4 && cfg.p1_miss_max == 4'd3 &&
-              cfg.p1_range == 6'd8 && cfg.p1_threshold == 16'h4000 && cfg.s_threshold == 16'h8000 &&
+              cfg.p1_range == 6'd8 && cfg.p1_threshold == 16'h7333 && cfg.s_threshold == 16'h8000 &&
               cfg.win_advance == 8'd4 && !cfg.run,
           "cfg_o reset values");
     check(!search_en && !plan_valid && !irq && !soft_rst, "outputs after reset");
@@ -1519,9 +1519,63 @@ module tb_frame;
     check((status & tb_header::get("ZB_STATUS_LOCK")) != 0, "lock lost at the anchor");
   endtask
 
+  // After a failed trial the grid resumes at its first boundary at least
+  // 1,280 samples past the trial peak, with the symbol and frame index it
+  // would have had there.
+  task automatic restore_expect(input logic [31:0] p1_end, input logic [31:0] grid_start,
+                                input int grid_sym, input int grid_frame, input int frame_next,
+                                input int grid_len);
+    int anchor_before;
+    int stop_before;
+    int drop_before;
+    int eof_before;
+    int int_before;
+    logic [31:0] resume;
+    logic [31:0] status;
+    int sym;
+    anchor_before = n_anchor - 1;
+    stop_before   = n_stop - 1;
+    drop_before   = n_drop - 1;
+    eof_before    = n_eof;
+    int_before    = n_int;
+    resume = grid_start;
+    sym = grid_sym;
+    while ($signed(resume - p1_end - 32'd1280) < 0) begin
+      resume += 32'(grid_len);
+      sym++;
+    end
+    clocks(4);
+    check(n_anchor == anchor_before + 1 && last_anchor_end == resume,
+          $sformatf("grid not resumed at %0d, anchor at %0d", resume, last_anchor_end));
+    check(n_stop == stop_before + 1 && n_drop == drop_before + 1 && n_eof == eof_before,
+          "failed trial not dropped");
+    check(!fft_hold, "FFT held after the failed trial");
+    check(search_en, "no P1 search after the failed trial");
+    expect_state(int'(FS_GUARD), "at the resumed grid");
+    m_samp = longint'(resume);
+    m_on = 1'b1;
+    m_sym = sym;
+    m_frame = grid_frame;
+    m_frame_next = frame_next;
+    guard_send(1'b1, m_gi, resume, 0);
+    check(n_int == int_before, "integer offset applied at the resumed grid");
+    expect_state(int'(FS_TRACK), "after the resumed grid");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_LOCK")) != 0, "lock lost at the failed trial");
+    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) != 0,
+          "parameters-needed state left at the failed trial");
+  endtask
+
   task automatic test_anchor();
     logic [31:0] status;
     logic [31:0] p1_end;
+    logic [31:0] start;
+    logic [31:0] grid_start;
+    int grid_sym;
+    int grid_frame;
+    int grid_len;
+    int frame_next;
+    zb_sym_desc_t d;
     int stop_before;
     int drop_before;
     int eof_before;
@@ -1556,36 +1610,45 @@ module tb_frame;
     check(!fft_hold, "FFT held after the anchor decode");
     check(n_acq == acq_before && n_stop == stop_before, "confirmed anchor stopped the grid");
     expect_state(int'(FS_TRACK), "after the confirmed anchor");
+
+    // a peak among the P2 symbols of the frame leaves the grid alone
+    anchor_before = n_anchor;
+    stop_before   = n_stop;
+    peak_send(p1_end + 32'd1500);
+    check(n_anchor == anchor_before && n_stop == stop_before, "trial started among the P2 symbols");
     ticks(10);
 
-    // a decode below threshold drops the anchored frame and stops the grid
-    p1_end = 32'(m_samp) + 32'd300;
-    anchor_start(p1_end, 1, 1'b1);
-    ticks(1);
-    stop_before = n_stop;
-    drop_before = n_drop;
-    eof_before  = n_eof;
-    p1_send(3'd0, S2_2K, 1'b0, p1_end);
-    check(n_stop == stop_before + 1 && n_drop == drop_before + 1 && n_eof == eof_before,
-          "failed anchor decode not dropped");
-    check(!fft_hold, "FFT held after the failed decode");
-    check(search_en, "no P1 search after the failed decode");
-    clocks(20);
-    check(!plan_valid, "plan offered with the grid stopped");
-    rd_status(status);
-    check((status & tb_header::get("ZB_STATUS_LOCK")) != 0, "lock lost at the failed decode");
-    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) != 0,
-          "parameters-needed state left at the failed decode");
-
-    // the next peak anchors from the stopped grid, no decode comes
-    p1_end = p1_end + 32'd50000;
-    anchor_start(p1_end, 0, 1'b0);
-    ticks(1);
-    stop_before = n_stop;
-    clocks(DecodeDeadline - 300);
-    check(fft_hold && n_stop == stop_before, "anchor dropped before the decode deadline");
-    clocks(400);
-    check(!fft_hold && n_stop == stop_before + 1, "anchor kept past the decode deadline");
+    // failed trials in several frames, each resuming the grid in use before its peak
+    for (int f = 0; f < 3; f++) begin
+      tick_one(d, start);
+      grid_start = start;
+      grid_sym   = int'(d.sym_idx);
+      grid_frame = int'(d.frame_idx);
+      frame_next = m_frame_next;
+      grid_len   = slot_samples(d);
+      p1_end     = start + 32'd300;
+      anchor_start(p1_end, 1, f == 0);
+      ticks(1);
+      if (f == 1) begin
+        // a stronger peak replaces the candidate, the first decode never reports
+        anchor_before = n_anchor;
+        p1_end = p1_end + 32'd400;
+        peak_send(p1_end);
+        check(n_anchor == anchor_before + 1 && last_anchor_end == p1_end,
+              "trial not moved to the stronger peak");
+        m_samp = longint'(p1_end);
+        m_frame_next--;
+        model_start(0);
+        guard_send(1'b1, m_gi, p1_end, 0);
+      end
+      if (f == 2) begin
+        clocks(DecodeDeadline + 100);
+      end else begin
+        p1_send(3'd0, S2_2K, 1'b0, p1_end);
+      end
+      restore_expect(p1_end, grid_start, grid_sym, grid_frame, frame_next, grid_len);
+      ticks(3);
+    end
 
     // a decode of another mode restarts acquisition from that P1
     p1_end = p1_end + 32'd50000;

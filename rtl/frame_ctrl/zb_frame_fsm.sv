@@ -73,6 +73,10 @@ module zb_frame_fsm
   localparam int DeadlineW = 13;
   localparam logic [DeadlineW-1:0] DecodeDeadline = 13'd5000;  // clocks after the P1 end
   localparam logic [DeadlineW-1:0] TickLatency = 13'd2;  // boundary strobe to tick
+  // A restored grid resumes at its first boundary this many samples past the
+  // trial peak, which is later than any trial result (70 samples of peak hold
+  // and 5,000 clocks of decode at 5 clocks per sample).
+  localparam logic [SidxW-1:0] RestoreLead = 32'd1280;
 
   // ===========================================================================
   // State
@@ -86,7 +90,7 @@ module zb_frame_fsm
   logic                            lock_q;
   logic                            active_valid_q;
   logic                            active_q;
-  logic            [          3:0] drain_q        [2];
+  logic            [          3:0] drain_q            [2];
 
   logic                            p1_window_q;
   logic                            p1_armed_q;
@@ -97,8 +101,18 @@ module zb_frame_fsm
   logic            [          3:0] miss_q;
   logic                            anchor_q;
   logic                            anchor_wait_q;
-  logic                            grid_stop_q;
   logic            [    SidxW-1:0] anchor_end_q;
+
+  // grid in use before a trial anchor
+  logic                            p2_done_q;
+  logic                            restore_q;
+  logic                            restored_q;
+  logic            [    SidxW-1:0] last_start_q;
+  logic            [     SymW-1:0] last_sym_q;
+  logic            [    SidxW-1:0] grid_start_q;
+  logic            [     SymW-1:0] grid_sym_q;
+  logic            [     FrmW-1:0] grid_frame_idx_q;
+  logic            [     FrmW-1:0] grid_frame_count_q;
 
   logic                            plan_valid_q;
   zb_sym_desc_t                    plan_q;
@@ -169,6 +183,17 @@ module zb_frame_fsm
   assign p1_range = SidxW'(guard_len(fft_q, guard_q)) + P1TimingErr;
   assign p1_dev_abs = p1_dev[SidxW-1] ? $unsigned(-p1_dev) : $unsigned(p1_dev);
   assign p1_in_window = p1_armed_q && (p1_dev_abs <= p1_range);
+
+  logic p1_pass;
+  logic trial_result;
+  logic [SidxW-1:0] grid_len;
+  logic grid_behind;
+
+  assign p1_pass = p1_q.ok && p1_t2 && p1_supported;
+  // results of abandoned decodes never reach the trial
+  assign trial_result = anchor_wait_q && p1_valid_q && (p1_q.end_idx == anchor_end_q);
+  assign grid_len = (32'd1 << fft_log2(fft_q)) + SidxW'(guard_len(fft_q, guard_q));
+  assign grid_behind = $signed(grid_start_q - anchor_end_q - RestoreLead) < 0;
 
   // ===========================================================================
   // Bank matching
@@ -265,8 +290,7 @@ module zb_frame_fsm
   end
 
   assign plan_take = plan_valid_q && plan_ready_i;
-  assign plan_load = (state_q == FS_TRACK) && !fef_q && !grid_stop_q &&
-      (!plan_valid_q || plan_ready_i);
+  assign plan_load = (state_q == FS_TRACK) && !fef_q && (!plan_valid_q || plan_ready_i);
 
   // ===========================================================================
   // Control decisions
@@ -280,8 +304,8 @@ module zb_frame_fsm
     ACT_MISS,     // expected P1 missing, flywheel
     ACT_LOST,     // back to SEARCH
     ACT_STOP,     // back to IDLE
-    ACT_ANCHOR,   // grid restarted at a P1 peak, decode pending
-    ACT_UNANCHOR  // decode of the anchoring P1 failed, grid stopped
+    ACT_ANCHOR,   // trial grid from a P1 peak, decode pending
+    ACT_RESTORE   // trial decode failed, previous grid resumed
   } zb_action_e;
 
   zb_action_e action;
@@ -294,7 +318,7 @@ module zb_frame_fsm
   assign miss_due = p1_wait_q && p1_after_q && (deadline_q == DecodeDeadline);
   assign anchor_due = anchor_wait_q && (deadline_q == DecodeDeadline);
   // the peak arrives before the decode, so the mode is checked when it comes
-  assign anchor_open = !active_valid_q && !fef_q && !anchor_wait_q;
+  assign anchor_open = !active_valid_q && !fef_q && (p2_done_q || anchor_wait_q);
 
   always_comb begin
     action = ACT_NONE;
@@ -309,15 +333,20 @@ module zb_frame_fsm
         action = ACT_LOST;
       end
     end else if (state_q == FS_TRACK) begin
-      if (anchor_wait_q && p1_valid_q) begin
-        if (p1_q.ok && p1_t2 && p1_supported) begin
-          action = p1_same_mode ? ACT_CONFIRM : ACT_ACQUIRE;
-        end else begin
-          action = ACT_UNANCHOR;
+      if (anchor_wait_q) begin
+        if (trial_result) begin
+          if (p1_pass) begin
+            action = p1_same_mode ? ACT_CONFIRM : ACT_ACQUIRE;
+          end else begin
+            action = ACT_RESTORE;
+          end
+        end else if (anchor_due) begin
+          action = ACT_RESTORE;
+        end else if (peak_valid_q) begin
+          // a stronger peak replaced the candidate in the detector
+          action = ACT_ANCHOR;
         end
-      end else if (anchor_due) begin
-        action = ACT_UNANCHOR;
-      end else if (p1_valid_q && p1_q.ok && p1_t2 && p1_supported) begin
+      end else if (p1_valid_q && p1_pass) begin
         if (p1_in_window && p1_same_mode) begin
           action = ACT_CONFIRM;
         end else if ((!active_valid_q || fef_q) && p1_same_mode) begin
@@ -336,8 +365,8 @@ module zb_frame_fsm
   end
 
   // a frame starts at the guard result or once the P1 slot of the last frame is issued
-  assign frame_start = ((state_q == FS_GUARD) && guard_valid_i && guard_i.found && run_i) ||
-      (plan_load && next_is_p1);
+  assign frame_start = ((state_q == FS_GUARD) && guard_valid_i && guard_i.found && run_i &&
+                        !restore_q) || (plan_load && next_is_p1);
   assign start_match = (state_q == FS_GUARD) ? guard_match : committed_match;
 
   // ===========================================================================
@@ -366,8 +395,14 @@ module zb_frame_fsm
       miss_q        <= '0;
       anchor_q      <= 1'b0;
       anchor_wait_q <= 1'b0;
-      grid_stop_q   <= 1'b0;
       anchor_end_q  <= '0;
+      p2_done_q     <= 1'b0;
+      restore_q     <= 1'b0;
+      restored_q    <= 1'b0;
+      last_start_q  <= '0;
+      last_sym_q    <= '0;
+      grid_start_q  <= '0;
+      grid_sym_q    <= '0;
     end else begin
       acq_start_q  <= 1'b0;
       timer_stop_q <= 1'b0;
@@ -379,6 +414,21 @@ module zb_frame_fsm
       // decode deadline, counted from the strobe of the first sample after the P1 slot
       if (((p1_wait_q && p1_after_q) || anchor_wait_q) && deadline_q != DecodeDeadline) begin
         deadline_q <= deadline_q + 1'b1;
+      end
+
+      // last boundary of the grid, carried forward past a trial peak
+      if (tick_valid_i && state_q == FS_TRACK && !anchor_wait_q) begin
+        last_start_q <= tick_i.start;
+        last_sym_q   <= tick_i.desc.sym_idx;
+        if (tick_i.desc.sym_idx > SymW'(n_p2)) begin
+          p2_done_q <= 1'b1;
+        end
+      end
+      if (anchor_wait_q && grid_behind) begin
+        grid_start_q <= grid_start_q + grid_len;
+        if (grid_sym_q != SymLast) begin
+          grid_sym_q <= grid_sym_q + 1'b1;
+        end
       end
 
       // slot ticks of the window timer
@@ -411,10 +461,9 @@ module zb_frame_fsm
           p1_armed_q    <= 1'b0;
           p1_wait_q     <= 1'b0;
           anchor_wait_q <= 1'b0;
-          grid_stop_q   <= 1'b0;
           if (state_q == FS_TRACK) begin
             fft_drop_q <= 1'b1;
-            fft_eof_q  <= !fef_q && !anchor_wait_q && !grid_stop_q;
+            fft_eof_q  <= !fef_q && !anchor_wait_q && !restored_q;
           end
         end
         ACT_CONFIRM: begin
@@ -430,18 +479,24 @@ module zb_frame_fsm
           anchor_q      <= 1'b1;
           anchor_end_q  <= peak_end_q;
           anchor_wait_q <= 1'b1;
-          grid_stop_q   <= 1'b0;
           deadline_q    <= '0;
           p1_window_q   <= 1'b0;
           p1_armed_q    <= 1'b0;
           p1_wait_q     <= 1'b0;
           timer_stop_q  <= 1'b1;
           fft_drop_q    <= 1'b1;
-          fft_eof_q     <= !grid_stop_q;
+          fft_eof_q     <= !anchor_wait_q && !restored_q;
+          if (!anchor_wait_q) begin
+            grid_start_q <= last_start_q;
+            grid_sym_q   <= last_sym_q;
+          end
         end
-        ACT_UNANCHOR: begin
+        ACT_RESTORE: begin
+          state_q       <= FS_GUARD;
+          anchor_q      <= 1'b1;
+          anchor_end_q  <= grid_start_q;
           anchor_wait_q <= 1'b0;
-          grid_stop_q   <= 1'b1;
+          restore_q     <= 1'b1;
           timer_stop_q  <= 1'b1;
           fft_drop_q    <= 1'b1;
         end
@@ -467,11 +522,10 @@ module zb_frame_fsm
           p1_wait_q     <= 1'b0;
           miss_q        <= '0;
           anchor_wait_q <= 1'b0;
-          grid_stop_q   <= 1'b0;
           timer_stop_q  <= 1'b1;
           if (state_q == FS_TRACK) begin
             fft_drop_q <= 1'b1;
-            fft_eof_q  <= !fef_q && !anchor_wait_q && !grid_stop_q;
+            fft_eof_q  <= !fef_q && !anchor_wait_q && !restored_q;
           end
         end
         default: begin
@@ -481,8 +535,13 @@ module zb_frame_fsm
             state_q     <= FS_TRACK;
             guard_q     <= guard_i.guard;
             miss_q      <= '0;
+            restore_q   <= 1'b0;
+            restored_q  <= restore_q;
             // an anchored grid keeps the carrier offset already applied
-            int_valid_q <= !anchor_wait_q;
+            int_valid_q <= !anchor_wait_q && !restore_q;
+            if (!restore_q) begin
+              p2_done_q <= 1'b0;
+            end
           end
         end
       endcase
@@ -498,15 +557,25 @@ module zb_frame_fsm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      plan_valid_q   <= 1'b0;
-      plan_q         <= '0;
-      next_sym_q     <= '0;
-      frame_count_q  <= '0;
-      frame_idx_q    <= '0;
-      seq_q          <= '0;
-      active_valid_q <= 1'b0;
-      active_q       <= 1'b0;
+      plan_valid_q       <= 1'b0;
+      plan_q             <= '0;
+      next_sym_q         <= '0;
+      frame_count_q      <= '0;
+      frame_idx_q        <= '0;
+      seq_q              <= '0;
+      active_valid_q     <= 1'b0;
+      active_q           <= 1'b0;
+      grid_frame_idx_q   <= '0;
+      grid_frame_count_q <= '0;
     end else begin
+      if (action == ACT_ANCHOR && !anchor_wait_q) begin
+        grid_frame_idx_q   <= frame_idx_q;
+        grid_frame_count_q <= frame_count_q;
+      end
+      // a replaced candidate does not count as a frame
+      if (action == ACT_ANCHOR && anchor_wait_q) begin
+        frame_count_q <= grid_frame_count_q;
+      end
       if (plan_take && plan_q.deliver) begin
         seq_q <= seq_q + 1'b1;
       end
@@ -521,13 +590,18 @@ module zb_frame_fsm
           frame_count_q  <= frame_count_q + 1'b1;
           active_valid_q <= start_match;
           active_q       <= committed_idx_i;
-        end else if (commit_done_i && state_q == FS_TRACK && !fef_q && !grid_stop_q &&
-                     !active_valid_q && committed_match && (sym <= committed_len)) begin
+        end else if (commit_done_i && state_q == FS_TRACK && !fef_q && !anchor_wait_q &&
+                     !restored_q && !active_valid_q && committed_match &&
+                     (sym <= committed_len)) begin
           // a matching commit in the parameters-needed state takes the next symbol
           active_valid_q <= 1'b1;
           active_q       <= committed_idx_i;
         end
-        if (state_q == FS_GUARD && guard_valid_i && guard_i.found) begin
+        if (state_q == FS_GUARD && guard_valid_i && guard_i.found && restore_q) begin
+          next_sym_q    <= grid_sym_q + guard_i.first_sym;
+          frame_idx_q   <= grid_frame_idx_q;
+          frame_count_q <= grid_frame_count_q;
+        end else if (state_q == FS_GUARD && guard_valid_i && guard_i.found) begin
           next_sym_q <= guard_i.first_sym;
         end else if (plan_load) begin
           plan_valid_q <= 1'b1;
@@ -580,7 +654,7 @@ module zb_frame_fsm
     lock_next = lock_q;
     if (action == ACT_ACQUIRE || action == ACT_LOST || action == ACT_STOP) begin
       lock_next = 1'b0;
-    end else if (state_q == FS_TRACK && plan_take && plan_q.deliver) begin
+    end else if (state_q == FS_TRACK && !anchor_wait_q && plan_take && plan_q.deliver) begin
       lock_next = 1'b1;
     end
   end
@@ -596,7 +670,7 @@ module zb_frame_fsm
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign search_en_o = (state_q == FS_SEARCH) || anchor_wait_q ||
+  assign search_en_o = (state_q == FS_SEARCH) || anchor_wait_q || restore_q ||
       ((state_q == FS_TRACK) && (!active_valid_q || fef_q || p1_window_q));
 
   // a P1 fraction steers the NCO only in SEARCH, later ones would move it in mid-symbol
@@ -653,6 +727,6 @@ module zb_frame_fsm
   `ZB_ASSERT_KNOWN(plan_valid_known, plan_valid_o)
   `ZB_ASSERT(anchor_with_stop, anchor_valid_o |-> timer_stop_o && state_q == FS_GUARD)
   `ZB_ASSERT(anchor_wait_no_window, anchor_wait_q |-> !p1_wait_q)
-  `ZB_ASSERT_NEVER(grid_stop_with_plan_load, grid_stop_q && plan_load)
+  `ZB_ASSERT(restore_only_after_trial, action == ACT_RESTORE |-> anchor_wait_q)
 
 endmodule
