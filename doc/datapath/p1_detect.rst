@@ -16,9 +16,11 @@ the P1 end and the fractional offset. Part A is then read back from a
 and S1 and S2 are decoded by DBPSK demodulation and correlation against the
 loaded patterns.
 
-The correlator never stops. While a P1 is being decoded, no new peak is
-searched. The history keeps the samples as they arrived, before the
-fractional correction that pilot tracking applies to the NCO after the peak.
+The correlator and the peak search never stop. A peak stronger than the one
+being decoded abandons that decode and starts a new one on the stronger peak,
+whose part A is still in the history. The history keeps the samples as they
+arrived, before the fractional correction that pilot tracking applies to the
+NCO after the peak.
 
 The submodules are listed below in data order.
 
@@ -43,7 +45,7 @@ The submodules are listed below in data order.
    * - ``zb_p1_decode``
      - DBPSK demodulation, descrambling, S1 and S2 correlation, metrics
    * - ``zb_p1_tables``
-     - P1 tables from the table write bus
+     - P1 table RAM, carrier distribution stream and group word loader
 
 2 Ports
 =======
@@ -169,8 +171,246 @@ above the threshold when all of the following hold:
 ``c / Eg`` of 1.0 at its peak and noise alone about 0.04. The same P1 also
 gives side lobes of up to about 0.2 some 700 samples before and after the
 peak, where one window holds the other part's products at the wrong
-rotation. The threshold must therefore be set above 0.25, because a side
-lobe that crosses it would be decided as a peak of its own.
+rotation. P2 and data symbols give a metric of their own wherever their
+samples repeat 1,024 samples apart, which happens over the guard of a 1K
+symbol and, through the pilot pattern, at some longer symbols.
+
+3.4 Threshold
+-------------
+
+The table below gives the measured metric for every FFT size and guard,
+from ``make p1-metric``. The stream is two frames of the model's
+transmitter with QPSK data and pilot pattern PP1 (Dx = 3, Dy = 4), at 1,100
+RMS on the TD scale. The P1 column is the lower of the two peaks, clean and
+with white noise at 3 dB SNR. The data column is the largest value at any
+sample whose correlation window holds no P1 sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 19 19 19
+
+   * - FFT
+     - Guard
+     - P1, clean
+     - P1, 3 dB
+     - P2 and data
+   * - 1K
+     - 1/128
+     - 1.000
+     - 0.647
+     - 0.104
+   * - 1K
+     - 1/32
+     - 1.000
+     - 0.661
+     - 0.124
+   * - 1K
+     - 1/16
+     - 1.000
+     - 0.661
+     - 0.160
+   * - 1K
+     - 19/256
+     - 1.000
+     - 0.662
+     - 0.166
+   * - 1K
+     - 1/8
+     - 1.000
+     - 0.653
+     - 0.211
+   * - 1K
+     - 19/128
+     - 1.000
+     - 0.657
+     - 0.232
+   * - 1K
+     - 1/4
+     - 1.000
+     - 0.654
+     - 0.323
+   * - 2K
+     - 1/128
+     - 1.000
+     - 0.651
+     - 0.104
+   * - 2K
+     - 1/32
+     - 1.000
+     - 0.667
+     - 0.092
+   * - 2K
+     - 1/16
+     - 1.000
+     - 0.659
+     - 0.135
+   * - 2K
+     - 19/256
+     - 1.000
+     - 0.651
+     - 0.103
+   * - 2K
+     - 1/8
+     - 1.000
+     - 0.655
+     - 0.114
+   * - 2K
+     - 19/128
+     - 1.000
+     - 0.656
+     - 0.106
+   * - 2K
+     - 1/4
+     - 1.000
+     - 0.664
+     - 0.113
+   * - 4K
+     - 1/128
+     - 1.000
+     - 0.662
+     - 0.118
+   * - 4K
+     - 1/32
+     - 1.000
+     - 0.655
+     - 0.120
+   * - 4K
+     - 1/16
+     - 1.000
+     - 0.645
+     - 0.118
+   * - 4K
+     - 19/256
+     - 1.000
+     - 0.641
+     - 0.118
+   * - 4K
+     - 1/8
+     - 1.000
+     - 0.665
+     - 0.119
+   * - 4K
+     - 19/128
+     - 1.000
+     - 0.651
+     - 0.118
+   * - 4K
+     - 1/4
+     - 1.000
+     - 0.658
+     - 0.306
+   * - 8K
+     - 1/128
+     - 1.000
+     - 0.654
+     - 0.114
+   * - 8K
+     - 1/32
+     - 1.000
+     - 0.634
+     - 0.114
+   * - 8K
+     - 1/16
+     - 1.000
+     - 0.648
+     - 0.114
+   * - 8K
+     - 19/256
+     - 1.000
+     - 0.665
+     - 0.114
+   * - 8K
+     - 1/8
+     - 1.000
+     - 0.635
+     - 0.311
+   * - 8K
+     - 19/128
+     - 1.000
+     - 0.671
+     - 0.114
+   * - 8K
+     - 1/4
+     - 1.000
+     - 0.663
+     - 0.114
+   * - 16K
+     - 1/128
+     - 1.000
+     - 0.675
+     - 0.101
+   * - 16K
+     - 1/32
+     - 1.000
+     - 0.638
+     - 0.101
+   * - 16K
+     - 1/16
+     - 1.000
+     - 0.647
+     - 0.143
+   * - 16K
+     - 19/256
+     - 1.000
+     - 0.651
+     - 0.101
+   * - 16K
+     - 1/8
+     - 1.000
+     - 0.662
+     - 0.102
+   * - 16K
+     - 19/128
+     - 1.000
+     - 0.650
+     - 0.102
+   * - 16K
+     - 1/4
+     - 1.000
+     - 0.644
+     - 0.102
+   * - 32K
+     - 1/128
+     - 1.000
+     - 0.644
+     - 0.110
+   * - 32K
+     - 1/32
+     - 1.000
+     - 0.663
+     - 0.126
+   * - 32K
+     - 1/16
+     - 1.000
+     - 0.679
+     - 0.110
+   * - 32K
+     - 19/256
+     - 1.000
+     - 0.665
+     - 0.110
+   * - 32K
+     - 1/8
+     - 1.000
+     - 0.659
+     - 0.110
+   * - 32K
+     - 19/128
+     - 1.000
+     - 0.652
+     - 0.110
+   * - 32K
+     - 1/4
+     - 1.000
+     - 0.632
+     - 0.110
+
+The largest data-symbol metric is 0.323 (1K, guard 1/4) and the lowest P1
+peak at 3 dB SNR is 0.632. The reset value of ``p1_threshold`` is 0.45
+(``0x7333``), which keeps 0.127 above every data-symbol metric and the
+P1 side lobes and 0.18 below a P1 at 3 dB SNR. A threshold at or below
+0.33 lets 1K symbols with a quarter guard start decodes, and the peak
+search then relies on the rule of section 4.1 to keep the P1.
 
 4 Peak Search and Fractional Offset
 ===================================
@@ -186,11 +426,21 @@ zero on every new best sample. When it reaches 64, the peak is decided.
 Equal values keep the earlier sample. If ``search_en_i`` is low at a sample
 during the search, the search is abandoned without a result.
 
-After a decision the search stays disarmed until the decode result has been
-given and a sample that reaches the search after the result has been below
-the threshold. This keeps the falling edge of the same P1 from being taken
-as a second one. A sample reaches the search 38 clocks after its TD strobe,
-and the result follows the decision by the steps of section 11.
+Let ``cd`` be ``c(pk)`` of the last decision. After a decision, a sample
+above the threshold starts a new search only when its ``c`` exceeds ``cd``,
+until a sample below the threshold has been seen. While a decode runs, the
+same condition holds for every sample, so the falling edge and the side
+lobes of the P1 under decode never disturb it. When no decode runs and a
+sample below the threshold has been seen, any sample above the threshold
+starts a search. A sample reaches the search 38 clocks after its TD
+strobe.
+
+A decision made while a decode runs abandons that decode, which gives no
+result. The new decode starts 32 clocks after the decision, once the
+pipelines of the abandoned one have drained, and reads part A of the new
+peak. Its part A is then about 1,600 samples old, inside the history. Only
+the last decision of a run of decisions gives a result, and it gives it
+within the bound of section 11 counted from its own P1 end.
 
 4.2 Outputs of the decision
 ---------------------------
@@ -311,7 +561,8 @@ samples, while a map of isolated carriers loses S1 under the same echo.
 ========
 
 Each decision gives exactly one result, whatever ``search_en_i`` does during
-the decode, unless the datapath is reset before the result. The fields of ``p1_o`` are listed in the table below.
+the decode, unless the datapath is reset or a later decision (section 4.1)
+abandons the decode before the result. The fields of ``p1_o`` are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -337,9 +588,11 @@ the decode, unless the datapath is reset before the result. The fields of ``p1_o
 10 Tables
 =========
 
-The detector keeps its four tables in flops, with the layouts listed in the
-table below. Word address ``a`` of a table write sets 32 bits at once, and a
-write beyond the table is ignored. The bank bit of the bus is ignored.
+The detector keeps its four tables in one single-port RAM of 256 words of
+32 bits, with the layouts listed in the table below. Word address ``a`` of a
+table write sets 32 bits at once, and a write beyond the table is ignored.
+The bank bit of the bus is ignored. Carriers 853 to 1023 read as inactive
+whatever word 26 of ``TBL_P1_CDS`` holds.
 
 .. list-table::
    :header-rows: 1
@@ -361,8 +614,14 @@ write beyond the table is ignored. The bank bit of the bus is ignored.
      - 128
      - Word ``8p + j / 32``, bit ``j mod 32`` is bit ``j`` of S2 pattern ``p``
 
-The tables must not be written while a decode runs, because a decode would
-then mix old and new contents.
+The tables are read serially. The integer search reads ``CDS`` as a stream
+of one carrier per bin into a 65-carrier window, which it fills from carrier
+394 while the aux transform runs. The decode reads ``CDS`` as a stream from
+carrier 0, and for each group of 32 active carriers one ``MSS`` word and one
+word per pattern of the field that the group lies in (8 for S1, 16 for S2),
+loaded while the previous group is demodulated. A table write takes the RAM
+port before either reader, so the tables must not be written while a decode
+runs, because a decode would then mix old and new contents.
 
 11 Latency
 ==========
@@ -387,10 +646,11 @@ the peak decision depends on the sample rate.
      - 1,325
    * - Integer search, 1,024 bins and up to 65 shifts
      - 1,093
-   * - S1 and S2 decode, 853 carriers, pattern choice and metrics
-     - 892
+   * - S1 and S2 decode, first table words, 853 carriers, pattern choice and
+       metrics
+     - 895
    * - Result after the last sample of B
-     - 4,323 measured, 5,000 allowed
+     - 4,327 measured (4,359 after an abandoned decode), 5,000 allowed
 
 At the input conditioning rate of 1.25 input samples per TD sample (6.25
 clocks per TD sample) the result comes 4,375 clocks after the last sample

@@ -38,3 +38,9 @@ test-p1: $(P1_BUILD)/Vtb_p1_detect
 	done; \
 	echo "test-p1: $$fails of $(words $(P1_CASES)) cases failed"; \
 	test $$fails -eq 0
+
+# correlator metrics of P1 and data-symbol prefixes, outside CI (about two minutes)
+.PHONY: p1-metric
+
+p1-metric:
+	$(PYTHON) $(P1_DIR)/p1_metric.py

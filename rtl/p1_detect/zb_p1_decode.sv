@@ -7,34 +7,43 @@ module zb_p1_decode
 #(
     localparam int Log2N = 10,
     localparam int SmpW = 16,
-    localparam int CdsBits = 1 << Log2N,
     localparam int MssBits = 384,
     localparam int S1Count = 8,
     localparam int S1Bits = 64,
     localparam int S2Count = 16,
-    localparam int S2Bits = 256
+    localparam int S2Bits = 256,
+    localparam int WordW = 32,
+    localparam int GroupW = 4
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  start_i,
-    input  logic                                  flush_i,
-    input  logic signed [        7:0]             shift_i,
-    input  logic        [CdsBits-1:0]             cds_i,
-    input  logic        [MssBits-1:0]             mss_i,
-    input  logic        [S1Count-1:0][S1Bits-1:0] s1_i,
-    input  logic        [S2Count-1:0][S2Bits-1:0] s2_i,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 start_i,
+    input  logic                                 flush_i,
+    input  logic signed [        7:0]            shift_i,
+    // carrier distribution stream
+    output logic                                 cds_start_o,
+    output logic                                 cds_pop_o,
+    input  logic                                 cds_valid_i,
+    input  logic                                 cds_bit_i,
+    // scrambling and pattern words of the next group of active carriers
+    output logic                                 group_start_o,
+    output logic                                 group_take_o,
+    input  logic                                 group_valid_i,
+    input  logic        [ GroupW-1:0]            group_idx_i,
+    input  logic        [  WordW-1:0]            group_mss_i,
+    input  logic        [S2Count-1:0][WordW-1:0] group_pattern_i,
     // bin reads
-    output logic                                  rd_valid_o,
-    output logic        [  Log2N-1:0]             rd_bin_o,
-    input  logic                                  rd_valid_i,
-    input  logic signed [   SmpW-1:0]             rd_re_i,
-    input  logic signed [   SmpW-1:0]             rd_im_i,
+    output logic                                 rd_valid_o,
+    output logic        [  Log2N-1:0]            rd_bin_o,
+    input  logic                                 rd_valid_i,
+    input  logic signed [   SmpW-1:0]            rd_re_i,
+    input  logic signed [   SmpW-1:0]            rd_im_i,
     // result
-    output logic                                  done_o,
-    output logic        [        2:0]             s1_o,
-    output logic        [        3:0]             s2_o,
-    output logic        [MetricW-1:0]             s1_metric_o,
-    output logic        [MetricW-1:0]             s2_metric_o
+    output logic                                 done_o,
+    output logic        [        2:0]            s1_o,
+    output logic        [        3:0]            s2_o,
+    output logic        [MetricW-1:0]            s1_metric_o,
+    output logic        [MetricW-1:0]            s2_metric_o
 );
 
   `include "zb_assert.svh"
@@ -72,13 +81,24 @@ module zb_p1_decode
   // ===========================================================================
   logic [CarCountW-1:0] car_q;
   logic [Log2N-1:0] bin_q;
+  logic [ActiveW-1:0] issued_q;
+  logic group_ready;
   logic walking;
+  logic walk_done;
 
   logic [1:0] flight_q;
 
-  assign walking    = (state_q == DEC_STREAM) && (car_q != CarCountW'(Carriers));
-  assign rd_valid_o = walking && cds_i[car_q];
-  assign rd_bin_o   = bin_q;
+  // The first active carrier of a group is read only once its words are
+  // loaded, so every bin finds its pattern bits at the return.
+  assign group_ready = !cds_bit_i || (issued_q[4:0] != '0) || (issued_q >= ActiveW'(MssBits)) ||
+      (group_valid_i && group_idx_i == GroupW'(issued_q >> 5));
+  assign walk_done = (car_q == CarCountW'(Carriers));
+  assign walking = (state_q == DEC_STREAM) && !walk_done && cds_valid_i && group_ready;
+  assign rd_valid_o = walking && cds_bit_i;
+  assign rd_bin_o = bin_q;
+  assign cds_start_o = start_i;
+  assign cds_pop_o = walking;
+  assign group_start_o = start_i;
 
   // ===========================================================================
   // Differential demodulation
@@ -96,16 +116,37 @@ module zb_p1_decode
   logic signed [SoftW-1:0] demod;
   logic field_s1;
   logic field_s2;
-  logic [$clog2(S1Bits)-1:0] bit_s1;
-  logic [$clog2(S2Bits)-1:0] bit_s2;
   logic field_s1_q;
   logic field_s2_q;
   logic [S1Count-1:0] s1_bit_q;
   logic [S2Count-1:0] s2_bit_q;
 
-  function automatic logic scrambled(input logic [ActiveW-1:0] active);
-    return (active < ActiveW'(MssBits)) && mss_i[active];
-  endfunction
+  // ===========================================================================
+  // Pattern bits, shifted out one per active carrier
+  // ===========================================================================
+  logic group_first;
+  logic [WordW-1:0] mss_word;
+  logic [S2Count-1:0][WordW-1:0] pattern_word;
+  logic [WordW-1:0] mss_q;
+  logic [S2Count-1:0][WordW-1:0] pattern_q;
+  logic prod_mss_q;
+  logic [S2Count-1:0] prod_pattern_q;
+
+  assign group_first  = rd_valid_i && (active_q[4:0] == '0) && (active_q < ActiveW'(MssBits));
+  assign group_take_o = group_first;
+  assign mss_word     = group_first ? group_mss_i : mss_q;
+  assign pattern_word = group_first ? group_pattern_i : pattern_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_i) begin
+      mss_q      <= mss_word >> 1;
+      prod_mss_q <= mss_word[0] && (active_q < ActiveW'(MssBits));
+      for (int p = 0; p < S2Count; p++) begin
+        pattern_q[p]      <= pattern_word[p] >> 1;
+        prod_pattern_q[p] <= pattern_word[p][0];
+      end
+    end
+  end
 
   assign dot   = DotW'(prod_rr_q) + DotW'(prod_ii_q);
   assign demod = SoftW'((dot + DotW'(1 <<< 7)) >>> 8);
@@ -119,15 +160,11 @@ module zb_p1_decode
       prod_active_q <= active_q;
     end
     if (prod_valid_q) begin
-      soft_q     <= scrambled(prod_active_q) ? -demod : demod;
+      soft_q     <= prod_mss_q ? -demod : demod;
       field_s1_q <= field_s1;
       field_s2_q <= field_s2;
-      for (int p = 0; p < S1Count; p++) begin
-        s1_bit_q[p] <= s1_i[p][bit_s1];
-      end
-      for (int p = 0; p < S2Count; p++) begin
-        s2_bit_q[p] <= s2_i[p][bit_s2];
-      end
+      s1_bit_q   <= prod_pattern_q[S1Count-1:0];
+      s2_bit_q   <= prod_pattern_q;
     end
   end
 
@@ -141,16 +178,8 @@ module zb_p1_decode
   logic signed [AccW-1:0] soft_ext;
   logic [AccW-1:0] soft_abs;
 
-  // The pattern bits are looked up one stage ahead, beside the soft value,
-  // because the 256-way selects do not fit in the accumulate cycle.
   assign field_s2 = (prod_active_q >= ActiveW'(S2First)) && (prod_active_q < ActiveW'(S1Second));
   assign field_s1 = !field_s2 && (prod_active_q < ActiveW'(MssBits));
-  assign bit_s1 = (prod_active_q >= ActiveW'(S1Second)) ? $bits(
-      bit_s1
-  )'(prod_active_q - ActiveW'(S1Second)) : $bits(
-      bit_s1
-  )'(prod_active_q);
-  assign bit_s2 = $bits(bit_s2)'(prod_active_q - ActiveW'(S2First));
   assign soft_ext = AccW'(soft_q);
   assign soft_abs = soft_q[SoftW-1] ? $unsigned(-soft_ext) : $unsigned(soft_ext);
 
@@ -215,6 +244,7 @@ module zb_p1_decode
       state_q      <= DEC_IDLE;
       flight_q     <= '0;
       car_q        <= '0;
+      issued_q     <= '0;
       bin_q        <= '0;
       active_q     <= '0;
       prod_valid_q <= 1'b0;
@@ -243,13 +273,18 @@ module zb_p1_decode
             car_q    <= '0;
             bin_q    <= Log2N'(shift_i) - Log2N'(CenterBin);
             active_q <= '0;
+            issued_q <= '0;
           end
         end
         DEC_STREAM: begin
           if (walking) begin
             car_q <= car_q + 1'b1;
             bin_q <= bin_q + 1'b1;
-          end else if (flight_q == '0 && !rd_valid_i && !prod_valid_q && !soft_valid_q) begin
+            if (cds_bit_i && issued_q != ActiveW'(MssBits)) begin
+              issued_q <= issued_q + 1'b1;
+            end
+          end else if (walk_done && flight_q == '0 && !rd_valid_i && !prod_valid_q &&
+                       !soft_valid_q) begin
             state_q <= DEC_PICK;
             pick_q  <= '0;
           end

@@ -37,12 +37,9 @@ module zb_p1_detect
   localparam int SmpW = zb_fft_pkg::SmpW;
   localparam int Log2N = 10;
   localparam int MetricSumW = 29;
-  localparam int CdsBits = 1 << Log2N;
-  localparam int MssBits = 384;
-  localparam int S1Count = 8;
-  localparam int S1Bits = 64;
-  localparam int S2Count = 16;
-  localparam int S2Bits = 256;
+  localparam int WordW = 32;
+  localparam int PatternCount = 16;
+  localparam int GroupW = 4;
   // first sample of part A, counted back from the last sample of B
   localparam int PartABack = 1505;
   // history word address and half
@@ -63,20 +60,44 @@ module zb_p1_detect
   // ===========================================================================
   // Tables
   // ===========================================================================
-  logic [CdsBits-1:0] cds;
-  logic [MssBits-1:0] mss;
-  logic [S1Count-1:0][S1Bits-1:0] s1_table;
-  logic [S2Count-1:0][S2Bits-1:0] s2_table;
+  logic cds_start;
+  logic [Log2N-1:0] cds_first;
+  logic cds_pop;
+  logic cds_valid;
+  logic cds_bit;
+  logic search_cds_start;
+  logic [Log2N-1:0] search_cds_first;
+  logic search_cds_pop;
+  logic decode_cds_start;
+  logic decode_cds_pop;
+  logic group_start;
+  logic group_take;
+  logic group_valid;
+  logic [GroupW-1:0] group_idx;
+  logic [WordW-1:0] group_mss;
+  logic [PatternCount-1:0][WordW-1:0] group_pattern;
+
+  // the search fills its window during the transform, the decode walks later
+  assign cds_start = search_cds_start || decode_cds_start;
+  assign cds_first = search_cds_start ? search_cds_first : '0;
+  assign cds_pop   = search_cds_pop || decode_cds_pop;
 
   zb_p1_tables u_tables (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tbl_wr_valid_i(tbl_wr_valid_i),
-      .tbl_wr_i      (tbl_wr_i),
-      .cds_o         (cds),
-      .mss_o         (mss),
-      .s1_o          (s1_table),
-      .s2_o          (s2_table)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tbl_wr_valid_i (tbl_wr_valid_i),
+      .tbl_wr_i       (tbl_wr_i),
+      .cds_start_i    (cds_start),
+      .cds_first_i    (cds_first),
+      .cds_pop_i      (cds_pop),
+      .cds_valid_o    (cds_valid),
+      .cds_bit_o      (cds_bit),
+      .group_start_i  (group_start),
+      .group_take_i   (group_take),
+      .group_valid_o  (group_valid),
+      .group_idx_o    (group_idx),
+      .group_mss_o    (group_mss),
+      .group_pattern_o(group_pattern)
   );
 
   // ===========================================================================
@@ -281,19 +302,24 @@ module zb_p1_detect
   );
 
   zb_p1_int_search u_search (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (search_start),
-      .flush_i   (flush),
-      .range_i   (cfg_i.p1_range),
-      .cds_i     (cds),
-      .rd_valid_o(search_rd_valid),
-      .rd_bin_o  (search_rd_bin),
-      .rd_valid_i(aux_rd_valid && (state_q == P1_SEARCH)),
-      .rd_re_i   (aux_rd_re),
-      .rd_im_i   (aux_rd_im),
-      .done_o    (search_done),
-      .shift_o   (search_shift)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .prepare_i  (aux_start),
+      .start_i    (search_start),
+      .flush_i    (flush),
+      .range_i    (cfg_i.p1_range),
+      .cds_start_o(search_cds_start),
+      .cds_first_o(search_cds_first),
+      .cds_pop_o  (search_cds_pop),
+      .cds_valid_i(cds_valid),
+      .cds_bit_i  (cds_bit),
+      .rd_valid_o (search_rd_valid),
+      .rd_bin_o   (search_rd_bin),
+      .rd_valid_i (aux_rd_valid && (state_q == P1_SEARCH)),
+      .rd_re_i    (aux_rd_re),
+      .rd_im_i    (aux_rd_im),
+      .done_o     (search_done),
+      .shift_o    (search_shift)
   );
 
   logic [2:0] s1_value;
@@ -302,25 +328,31 @@ module zb_p1_detect
   logic [MetricW-1:0] s2_metric;
 
   zb_p1_decode u_decode (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (decode_start),
-      .flush_i    (flush),
-      .shift_i    (search_shift),
-      .cds_i      (cds),
-      .mss_i      (mss),
-      .s1_i       (s1_table),
-      .s2_i       (s2_table),
-      .rd_valid_o (decode_rd_valid),
-      .rd_bin_o   (decode_rd_bin),
-      .rd_valid_i (aux_rd_valid && (state_q == P1_DECODE)),
-      .rd_re_i    (aux_rd_re),
-      .rd_im_i    (aux_rd_im),
-      .done_o     (decode_done),
-      .s1_o       (s1_value),
-      .s2_o       (s2_value),
-      .s1_metric_o(s1_metric),
-      .s2_metric_o(s2_metric)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (decode_start),
+      .flush_i        (flush),
+      .shift_i        (search_shift),
+      .cds_start_o    (decode_cds_start),
+      .cds_pop_o      (decode_cds_pop),
+      .cds_valid_i    (cds_valid),
+      .cds_bit_i      (cds_bit),
+      .group_start_o  (group_start),
+      .group_take_o   (group_take),
+      .group_valid_i  (group_valid),
+      .group_idx_i    (group_idx),
+      .group_mss_i    (group_mss),
+      .group_pattern_i(group_pattern),
+      .rd_valid_o     (decode_rd_valid),
+      .rd_bin_o       (decode_rd_bin),
+      .rd_valid_i     (aux_rd_valid && (state_q == P1_DECODE)),
+      .rd_re_i        (aux_rd_re),
+      .rd_im_i        (aux_rd_im),
+      .done_o         (decode_done),
+      .s1_o           (s1_value),
+      .s2_o           (s2_value),
+      .s1_metric_o    (s1_metric),
+      .s2_metric_o    (s2_metric)
   );
 
   // ===========================================================================

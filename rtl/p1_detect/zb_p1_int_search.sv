@@ -6,24 +6,30 @@ module zb_p1_int_search
   import zb_pkg::*;
 #(
     localparam int Log2N = 10,
-    localparam int SmpW = 16,
-    localparam int CdsBits = 1 << Log2N
+    localparam int SmpW  = 16
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      start_i,
-    input  logic                      flush_i,
-    input  logic        [        5:0] range_i,
-    input  logic        [CdsBits-1:0] cds_i,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    // fill the carrier window ahead of the bins
+    input  logic                    prepare_i,
+    input  logic                    start_i,
+    input  logic                    flush_i,
+    input  logic        [      5:0] range_i,
+    // carrier distribution stream
+    output logic                    cds_start_o,
+    output logic        [Log2N-1:0] cds_first_o,
+    output logic                    cds_pop_o,
+    input  logic                    cds_valid_i,
+    input  logic                    cds_bit_i,
     // bin reads
-    output logic                      rd_valid_o,
-    output logic        [  Log2N-1:0] rd_bin_o,
-    input  logic                      rd_valid_i,
-    input  logic signed [   SmpW-1:0] rd_re_i,
-    input  logic signed [   SmpW-1:0] rd_im_i,
+    output logic                    rd_valid_o,
+    output logic        [Log2N-1:0] rd_bin_o,
+    input  logic                    rd_valid_i,
+    input  logic signed [ SmpW-1:0] rd_re_i,
+    input  logic signed [ SmpW-1:0] rd_im_i,
     // result
-    output logic                      done_o,
-    output logic signed [        7:0] shift_o
+    output logic                    done_o,
+    output logic signed [      7:0] shift_o
 );
 
   `include "zb_assert.svh"
@@ -39,9 +45,14 @@ module zb_p1_int_search
   localparam int AccW = 34;
   localparam int SquareW = 2 * SmpW + 1;
   localparam int BinCountW = Log2N + 1;
+  // first carrier of the window at bin 0
+  localparam int WindowFirst = CenterBin - MaxShift;
+  localparam int FillW = $clog2(Shifts + 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SEARCH_IDLE,
+    SEARCH_FILL,
+    SEARCH_READY,
     SEARCH_STREAM,
     SEARCH_PICK,
     SEARCH_DONE
@@ -58,11 +69,13 @@ module zb_p1_int_search
   assign rd_bin_o   = issued_q[Log2N-1:0];
 
   // ===========================================================================
-  // Rotating carrier map
+  // Carrier window
   // ===========================================================================
-  // A working copy of the map turns by one bin per returned power, so the 65
-  // shift taps sit at fixed positions. After 1,024 bins it is back in place.
-  logic [CdsBits-1:0] map_q;
+  // At bin f the window holds carriers f + 394 to f + 458, the ones that the
+  // 65 shifts read, and it moves up by one carrier per returned power.
+  logic [Shifts-1:0] window_q;
+  logic [FillW-1:0] fill_q;
+  logic fill_pop;
   logic [Shifts-1:0] taps;
   logic [Shifts-1:0] taps_q;
   logic [PowerW-1:0] power_q;
@@ -71,16 +84,19 @@ module zb_p1_int_search
 
   for (genvar j = 0; j < Shifts; j++) begin : g_tap
     // shift s = j - 32 reads carrier f + 426 - s of bin f
-    assign taps[j] = map_q[CenterBin+MaxShift-j];
+    assign taps[j] = window_q[Shifts-1-j];
   end
+
+  assign fill_pop    = (state_q == SEARCH_FILL) && cds_valid_i;
+  assign cds_start_o = prepare_i;
+  assign cds_first_o = Log2N'(WindowFirst);
+  assign cds_pop_o   = fill_pop || rd_valid_i;
 
   assign square = SquareW'(rd_re_i * rd_re_i) + SquareW'(rd_im_i * rd_im_i);
 
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      map_q <= cds_i;
-    end else if (rd_valid_i) begin
-      map_q <= {map_q[0], map_q[CdsBits-1:1]};
+    if (fill_pop || rd_valid_i) begin
+      window_q <= {cds_bit_i, window_q[Shifts-1:1]};
     end
     if (rd_valid_i) begin
       taps_q  <= taps;
@@ -126,10 +142,25 @@ module zb_p1_int_search
       best_q        <= '0;
       best_acc_q    <= '0;
       first_q       <= 1'b0;
+      fill_q        <= '0;
     end else begin
       power_valid_q <= rd_valid_i;
       case (state_q)
         SEARCH_IDLE: begin
+          if (prepare_i) begin
+            state_q <= SEARCH_FILL;
+            fill_q  <= '0;
+          end
+        end
+        SEARCH_FILL: begin
+          if (fill_pop) begin
+            fill_q <= fill_q + 1'b1;
+            if (fill_q == FillW'(Shifts - 1)) begin
+              state_q <= SEARCH_READY;
+            end
+          end
+        end
+        SEARCH_READY: begin
           if (start_i) begin
             state_q    <= SEARCH_STREAM;
             issued_q   <= '0;
@@ -177,7 +208,8 @@ module zb_p1_int_search
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `ZB_ASSERT(start_when_idle, start_i |-> state_q == SEARCH_IDLE)
+  `ZB_ASSERT(start_when_ready, start_i |-> state_q == SEARCH_READY)
+  `ZB_ASSERT(carrier_ahead_of_bins, rd_valid_i |-> cds_valid_i)
   `ZB_ASSERT(returns_follow_issues, rd_valid_i |-> returned_q < issued_q)
   `ZB_ASSERT_KNOWN(done_known, done_o)
 
