@@ -1301,7 +1301,8 @@ waits for its decode takes effect at the next frame start.
 
 In the streams measured for the reset value of P1_THRESH, no P2 or data
 symbol of any FFT size and guard crosses the correlator threshold (P1
-Detector, section 3.4), so a cyclic prefix starts no trial and no decode. A
+Detector, section 3.4), so a cyclic prefix starts no trial and no decode,
+and CNT_P1_LOW stays unchanged through the P2 and data symbols. A
 prefix that does cross a lower threshold costs no P1, because the stronger P1
 peak replaces it, and no P2 symbol, because a trial is never started during
 the P2 symbols of a frame.
