@@ -4,7 +4,7 @@
 
 P1_DIR     := dv/p1
 P1_BUILD   := $(BUILD)/p1
-P1_CASES   := main noise echo false reset chain chain_loads
+P1_CASES   := main noise echo false reset chain chain_loads prefix1k prefix32k
 P1_RTL     := rtl/common/zb_pkg.sv rtl/fft/zb_fft_pkg.sv rtl/common/zb_fifo.sv \
               rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_vec.sv rtl/common/zb_cordic_rot.sv \
               rtl/fft/zb_fft_addr.sv rtl/fft/zb_fft_twiddle_rom.sv rtl/fft/zb_fft_twiddle.sv \
@@ -38,3 +38,9 @@ test-p1: $(P1_BUILD)/Vtb_p1_detect
 	done; \
 	echo "test-p1: $$fails of $(words $(P1_CASES)) cases failed"; \
 	test $$fails -eq 0
+
+# correlator metrics of P1 and data-symbol prefixes, outside CI (about two minutes)
+.PHONY: p1-metric
+
+p1-metric:
+	$(PYTHON) $(P1_DIR)/p1_metric.py

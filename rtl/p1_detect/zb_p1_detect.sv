@@ -37,19 +37,20 @@ module zb_p1_detect
   localparam int SmpW = zb_fft_pkg::SmpW;
   localparam int Log2N = 10;
   localparam int MetricSumW = 29;
-  localparam int CdsBits = 1 << Log2N;
-  localparam int MssBits = 384;
-  localparam int S1Count = 8;
-  localparam int S1Bits = 64;
-  localparam int S2Count = 16;
-  localparam int S2Bits = 256;
+  localparam int WordW = 32;
+  localparam int PatternCount = 16;
+  localparam int GroupW = 4;
   // first sample of part A, counted back from the last sample of B
   localparam int PartABack = 1505;
   // history word address and half
   localparam int HistoryIdxW = 11;
+  // covers the history rotators and the aux butterflies still in flight
+  localparam int FlushClocks = 32;
+  localparam int FlushW = $clog2(FlushClocks + 1);
 
   typedef enum logic [2:0] {
     P1_IDLE,
+    P1_FLUSH,
     P1_LOAD,
     P1_XFORM,
     P1_SEARCH,
@@ -59,20 +60,44 @@ module zb_p1_detect
   // ===========================================================================
   // Tables
   // ===========================================================================
-  logic [CdsBits-1:0] cds;
-  logic [MssBits-1:0] mss;
-  logic [S1Count-1:0][S1Bits-1:0] s1_table;
-  logic [S2Count-1:0][S2Bits-1:0] s2_table;
+  logic cds_start;
+  logic [Log2N-1:0] cds_first;
+  logic cds_pop;
+  logic cds_valid;
+  logic cds_bit;
+  logic search_cds_start;
+  logic [Log2N-1:0] search_cds_first;
+  logic search_cds_pop;
+  logic decode_cds_start;
+  logic decode_cds_pop;
+  logic group_start;
+  logic group_take;
+  logic group_valid;
+  logic [GroupW-1:0] group_idx;
+  logic [WordW-1:0] group_mss;
+  logic [PatternCount-1:0][WordW-1:0] group_pattern;
+
+  // the search fills its window during the transform, the decode walks later
+  assign cds_start = search_cds_start || decode_cds_start;
+  assign cds_first = search_cds_start ? search_cds_first : '0;
+  assign cds_pop   = search_cds_pop || decode_cds_pop;
 
   zb_p1_tables u_tables (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tbl_wr_valid_i(tbl_wr_valid_i),
-      .tbl_wr_i      (tbl_wr_i),
-      .cds_o         (cds),
-      .mss_o         (mss),
-      .s1_o          (s1_table),
-      .s2_o          (s2_table)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tbl_wr_valid_i (tbl_wr_valid_i),
+      .tbl_wr_i       (tbl_wr_i),
+      .cds_start_i    (cds_start),
+      .cds_first_i    (cds_first),
+      .cds_pop_i      (cds_pop),
+      .cds_valid_o    (cds_valid),
+      .cds_bit_o      (cds_bit),
+      .group_start_i  (group_start),
+      .group_take_i   (group_take),
+      .group_valid_o  (group_valid),
+      .group_idx_o    (group_idx),
+      .group_mss_o    (group_mss),
+      .group_pattern_o(group_pattern)
   );
 
   // ===========================================================================
@@ -92,6 +117,7 @@ module zb_p1_detect
   logic signed [1:0][SmpW-1:0] load_re;
   logic signed [1:0][SmpW-1:0] load_im;
   logic load_busy;
+  logic flush;
 
   zb_p1_history u_history (
       .clk_i       (clk_i),
@@ -105,6 +131,7 @@ module zb_p1_detect
       .lag_re_o    (lag_re),
       .lag_im_o    (lag_im),
       .load_start_i(load_start),
+      .load_flush_i(flush),
       .load_first_i(load_first),
       .load_frac_i (load_frac),
       .load_valid_o(load_valid),
@@ -127,6 +154,7 @@ module zb_p1_detect
   logic [SidxW-1:0] peak_idx;
   logic signed [PhaseW-1:0] peak_frac;
   logic decode_done;
+  logic decode_busy;
 
   zb_p1_corr u_corr (
       .clk_i       (clk_i),
@@ -156,7 +184,7 @@ module zb_p1_detect
       .in_above_i   (corr_above),
       .in_angle1_i  (corr_angle1),
       .in_angle2_i  (corr_angle2),
-      .decode_done_i(decode_done),
+      .decode_busy_i(decode_busy),
       .decide_o     (decide),
       .peak_idx_o   (peak_idx),
       .frac_o       (peak_frac)
@@ -166,6 +194,9 @@ module zb_p1_detect
   // Decode sequencing
   // ===========================================================================
   p1_state_e state_q;
+  logic [FlushW-1:0] flush_q;
+  logic [SidxW-1:0] dec_idx_q;
+  logic signed [PhaseW-1:0] dec_frac_q;
   logic aux_start;
   logic aux_done;
   logic aux_busy;
@@ -175,19 +206,35 @@ module zb_p1_detect
   logic decode_start;
   logic signed [7:0] int_off_q;
 
-  assign load_start   = decide;
+  // A decision during a decode abandons that decode and restarts on the new
+  // peak once the pipelines behind the flush have drained.
+  assign decode_busy  = (state_q != P1_IDLE);
+  assign flush        = decide && decode_busy;
+  assign load_start   = (state_q == P1_FLUSH) && (flush_q == '0) && !decide;
   assign aux_start    = (state_q == P1_LOAD) && !load_busy;
   assign search_start = (state_q == P1_XFORM) && aux_done;
   assign decode_start = (state_q == P1_SEARCH) && search_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= P1_IDLE;
-      int_off_q <= '0;
+      state_q    <= P1_IDLE;
+      flush_q    <= '0;
+      int_off_q  <= '0;
+      dec_idx_q  <= '0;
+      dec_frac_q <= '0;
+    end else if (decide) begin
+      state_q    <= P1_FLUSH;
+      flush_q    <= decode_busy ? FlushW'(FlushClocks) : '0;
+      dec_idx_q  <= peak_idx;
+      dec_frac_q <= peak_frac;
     end else begin
       case (state_q)
         P1_IDLE: begin
-          if (decide) begin
+        end
+        P1_FLUSH: begin
+          if (flush_q != '0) begin
+            flush_q <= flush_q - 1'b1;
+          end else begin
             state_q <= P1_LOAD;
           end
         end
@@ -216,9 +263,8 @@ module zb_p1_detect
     end
   end
 
-  // the decision fields are registered in the peak search and used here
-  assign load_first = peak_idx[HistoryIdxW-1:0] - HistoryIdxW'(PartABack);
-  assign load_frac  = peak_frac;
+  assign load_first = dec_idx_q[HistoryIdxW-1:0] - HistoryIdxW'(PartABack);
+  assign load_frac  = dec_frac_q;
 
   // ===========================================================================
   // Aux transform, integer search and decode
@@ -239,7 +285,8 @@ module zb_p1_detect
   zb_p1_aux u_aux (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clr_i       (decide),
+      .clr_i       (load_start),
+      .flush_i     (flush),
       .load_valid_i(load_valid),
       .load_pos_i  (load_pos),
       .load_re_i   (load_re),
@@ -255,18 +302,24 @@ module zb_p1_detect
   );
 
   zb_p1_int_search u_search (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (search_start),
-      .range_i   (cfg_i.p1_range),
-      .cds_i     (cds),
-      .rd_valid_o(search_rd_valid),
-      .rd_bin_o  (search_rd_bin),
-      .rd_valid_i(aux_rd_valid && (state_q == P1_SEARCH)),
-      .rd_re_i   (aux_rd_re),
-      .rd_im_i   (aux_rd_im),
-      .done_o    (search_done),
-      .shift_o   (search_shift)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .prepare_i  (aux_start),
+      .start_i    (search_start),
+      .flush_i    (flush),
+      .range_i    (cfg_i.p1_range),
+      .cds_start_o(search_cds_start),
+      .cds_first_o(search_cds_first),
+      .cds_pop_o  (search_cds_pop),
+      .cds_valid_i(cds_valid),
+      .cds_bit_i  (cds_bit),
+      .rd_valid_o (search_rd_valid),
+      .rd_bin_o   (search_rd_bin),
+      .rd_valid_i (aux_rd_valid && (state_q == P1_SEARCH)),
+      .rd_re_i    (aux_rd_re),
+      .rd_im_i    (aux_rd_im),
+      .done_o     (search_done),
+      .shift_o    (search_shift)
   );
 
   logic [2:0] s1_value;
@@ -275,24 +328,31 @@ module zb_p1_detect
   logic [MetricW-1:0] s2_metric;
 
   zb_p1_decode u_decode (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (decode_start),
-      .shift_i    (search_shift),
-      .cds_i      (cds),
-      .mss_i      (mss),
-      .s1_i       (s1_table),
-      .s2_i       (s2_table),
-      .rd_valid_o (decode_rd_valid),
-      .rd_bin_o   (decode_rd_bin),
-      .rd_valid_i (aux_rd_valid && (state_q == P1_DECODE)),
-      .rd_re_i    (aux_rd_re),
-      .rd_im_i    (aux_rd_im),
-      .done_o     (decode_done),
-      .s1_o       (s1_value),
-      .s2_o       (s2_value),
-      .s1_metric_o(s1_metric),
-      .s2_metric_o(s2_metric)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (decode_start),
+      .flush_i        (flush),
+      .shift_i        (search_shift),
+      .cds_start_o    (decode_cds_start),
+      .cds_pop_o      (decode_cds_pop),
+      .cds_valid_i    (cds_valid),
+      .cds_bit_i      (cds_bit),
+      .group_start_o  (group_start),
+      .group_take_o   (group_take),
+      .group_valid_i  (group_valid),
+      .group_idx_i    (group_idx),
+      .group_mss_i    (group_mss),
+      .group_pattern_i(group_pattern),
+      .rd_valid_o     (decode_rd_valid),
+      .rd_bin_o       (decode_rd_bin),
+      .rd_valid_i     (aux_rd_valid && (state_q == P1_DECODE)),
+      .rd_re_i        (aux_rd_re),
+      .rd_im_i        (aux_rd_im),
+      .done_o         (decode_done),
+      .s1_o           (s1_value),
+      .s2_o           (s2_value),
+      .s1_metric_o    (s1_metric),
+      .s2_metric_o    (s2_metric)
   );
 
   // ===========================================================================
@@ -308,11 +368,11 @@ module zb_p1_detect
     end else begin
       p1_valid_q <= decode_done;
       if (decode_done) begin
-        p1_q.end_idx  <= peak_idx + 1'b1;
+        p1_q.end_idx  <= dec_idx_q + 1'b1;
         p1_q.s1       <= s1_value;
         p1_q.s2       <= s2_value;
         p1_q.int_off  <= int_off_q;
-        p1_q.frac_off <= peak_frac;
+        p1_q.frac_off <= dec_frac_q;
         p1_q.metric   <= (s1_metric < s2_metric) ? s1_metric : s2_metric;
         p1_q.ok       <= (s1_metric >= cfg_i.s_threshold) && (s2_metric >= cfg_i.s_threshold);
       end
@@ -334,13 +394,12 @@ module zb_p1_detect
   // Assertions
   // ===========================================================================
   `ZB_ASSERT(td_strobe_gap, td_valid_i |=> !td_valid_i [* 4])
-  `ZB_ASSERT(decide_only_when_idle, decide |-> state_q == P1_IDLE)
   `ZB_ASSERT(one_result_per_decision, decode_done |-> state_q == P1_DECODE)
+  `ZB_ASSERT(load_after_drain, load_start |-> !aux_busy && !load_busy)
   `ZB_ASSERT(aux_idle_at_start, aux_start |-> !aux_busy)
   `ZB_ASSERT(bin_readers_exclusive, !(search_rd_valid && decode_rd_valid))
   `ZB_ASSERT_KNOWN(frac_valid_known, frac_valid_o)
   `ZB_ASSERT_KNOWN(p1_valid_known, p1_valid_o)
   `ZB_ASSERT_KNOWN(peak_valid_known, peak_valid_o)
-  `ZB_ASSERT(peak_end_matches_result, p1_valid_o |-> p1_o.end_idx == peak_end_o)
 
 endmodule
