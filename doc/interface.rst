@@ -366,7 +366,7 @@ after rst_ni. A soft reset changes no register.
      - ACQ
      - RW
      - 0x00000304
-     - Guard search symbols and missing-P1 tolerance
+     - Missing-P1 tolerance (bits 7:0 have no effect)
    * - 0x054
      - WIN_ADVANCE
      - RW
@@ -662,9 +662,10 @@ fields are listed below.
 P1_THRESH holds the correlator threshold in bits 15:0 and the S1/S2 decode
 threshold in bits 31:16, both unsigned Q0.16. P1_RANGE bits 5:0 set the integer
 offset search to plus and minus that many P1 carriers. A written value above 32
-is stored as 32. ACQ bits 7:0 give the number of symbols that the guard search
-tries, and bits 11:8 the number of consecutive missing P1s that are tolerated
-(section 9.3).
+is stored as 32. ACQ bits 7:0 are kept for software compatibility and have
+no effect, because the guard search always reads the symbols that its rule
+sets for the mode. ACQ bits 11:8 give the number of consecutive missing P1s
+that are tolerated (section 9.3).
 
 WIN_ADVANCE bits 7:0 move the FFT window of every P2, data and frame-closing
 symbol into its guard. With G the guard length and G/2 rounded down, the
@@ -1108,8 +1109,8 @@ The frame state machine has the states below. STATUS.STATE shows it.
        with both decodes above threshold, a T2 S1 and a mode that the build
        supports starts acquisition and moves to GUARD.
    * - GUARD
-     - Window control tests the guard lengths that S2 allows, for up to
-       ACQ.GUARD_SYMS symbols. When a guard is found the integer carrier
+     - Window control tests the guard lengths that S2 allows on the symbols
+       that follow the P1. When a guard is found the integer carrier
        offset of the P1 is applied and the state moves to TRACK. Otherwise it
        returns to SEARCH and GUARD_FAIL is raised.
    * - TRACK

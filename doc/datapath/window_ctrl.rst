@@ -10,18 +10,16 @@ P1 and then runs the symbol timer that places every FFT window. It watches
 the time-domain (TD) stream and never holds it. Every position is a TD sample
 index (``td.idx``), and all index arithmetic is modulo 2^32.
 
-Acquisition starts on ``acq_start_i``. The guard correlator compares the
-samples that follow the P1 end with the samples one FFT length later. The
-cyclic prefix of the first symbol starts at the P1 end whatever the guard is,
-so the correlation is high from the P1 end up to the true guard length and
-low after it. The profile of the correlation is summed up to each guard
-length that the S2 field allows, and the guard with the best metric is
-reported on ``guard_valid_o``. If the first symbol gives no guard, later
-symbols are tried with one prefix window per candidate. The timer then starts at the first symbol that
-begins after the decision. At every slot boundary it takes one descriptor of
-the symbol plan from the frame controller, reports the boundary on
-``tick_valid_o`` and, for a symbol that is delivered, sends the FFT a window
-command.
+Acquisition starts on ``acq_start_i``. The guard correlator compares
+samples with the samples one FFT length later, in windows placed on the
+symbol grid that each guard length allowed by S2 predicts. A guard is chosen
+by the symbol period, not by the amount of correlation, because an echo
+inside the guard lengthens the correlated part of every prefix but leaves
+the period unchanged. The result is reported on ``guard_valid_o``, and the
+timer starts at the first symbol that begins after the decision. At every
+slot boundary it takes one descriptor of the symbol plan from the frame
+controller, reports the boundary on ``tick_valid_o`` and, for a symbol that
+is delivered, sends the FFT a window command.
 
 The submodules are listed below.
 
@@ -32,13 +30,13 @@ The submodules are listed below.
    * - Module
      - Function
    * - ``zb_guard_corr``
-     - Segment buffer, candidate windows, correlation terms, search rounds
+     - Segment buffer, candidate windows, correlation terms, symbol grids
    * - ``zb_guard_metric``
-     - Window sums, metric and decision of each symbol tried
+     - Window sums, balance angles and guard decision
    * - ``zb_symbol_timer``
      - Slot boundaries, plan handshake, ticks and window commands
    * - ``zb_cordic_vec``
-     - Magnitude of the profile sums (shared module)
+     - Magnitudes and angles of the window sums (shared module)
 
 2 Ports
 =======
@@ -67,7 +65,7 @@ value between strobes.
    * - ``cfg_i``
      - in
      - ``zb_cfg_t``
-     - Fields used: ``guard_syms``, ``win_advance``, ``bank[b].fef_len``
+     - Fields used: ``win_advance``, ``bank[b].fef_len``
    * - ``td_valid_i``, ``td_i``
      - in
      - ``zb_td_t``
@@ -109,12 +107,8 @@ value between strobes.
 other times, including reset and any cycle with ``timer_stop_i`` or
 ``acq_start_i``.
 
-3 Segment Buffer
-================
-
-The segment buffer is a single-port RAM of D words of 28 bits, each holding
-one TD sample (``re`` in bits 13:0, ``im`` in bits 27:14). D is 4096 in the
-Large build and 2048 in the Small build.
+3 Candidate Windows
+===================
 
 3.1 Mode of a Search
 --------------------
@@ -122,104 +116,146 @@ Large build and 2048 in the Small build.
 The S2 value of ``acq_p1_i`` selects the FFT length N = 2^``fft_log2``
 (``zb_pkg::s2_fft(s2[3:1])``) and the candidate set, which holds guard ``g``
 where bit ``g`` of ``zb_pkg::s2_guard_mask(s2[3:1])`` is set. Candidate
-lengths ``G(g) = zb_pkg::guard_len(size, g)`` grow with ``g``. ``Gmax`` is the
-length of the longest candidate. The stride s is the smallest of the values
-below that fits.
+lengths ``G(g) = zb_pkg::guard_len(size, g)`` grow with ``g``, ``Gmax`` is
+the length of the longest candidate and ``P(g) = N + G(g)`` is the symbol
+period that a candidate predicts. E is ``acq_p1_i.end_idx`` and every offset
+below is a TD index minus E.
+
+The search reads the reference symbol 2 and the C compared symbols
+3 to 2 + C of every candidate's own grid. C is 7 when the candidate set
+holds all seven guards (S2 codes 0, 2, 3 and 4) and 3 otherwise. Symbols 0
+and 1 are never read, so a burst over the first prefix has no effect.
+
+3.2 Windows
+-----------
+
+In symbol k the window of candidate g covers the offsets
+``m = k P(g) - G(g) + j s`` for ``j >= 0`` and ``m < k P(g) + G(g)``. The
+offsets below ``k P(g)`` form the pre half, which lies before the prefix
+that the candidate predicts, and the others form the main half, which is
+that prefix. The stride s is the smallest of 1, 2, 4, 8 and 16 for which the
+sum of ``2 G(g)`` over all candidates is at most ``s D``, where D is the
+segment buffer depth (4096 in the Large build, 2048 in the Small build). s
+divides every ``G(g)``, so all windows lie on one grid of offsets.
+
+The table below lists the largest strides.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 20 20
 
-   * - Stride s
-     - Condition
-   * - 1
-     - Gmax <= D
-   * - 2
-     - D < Gmax <= 3D/2
-   * - 4
-     - Gmax > 3D/2
+   * - Mode
+     - s, Large
+     - s, Small
+   * - 4K, all guards
+     - 2
+     - 4
+   * - 8K, S2 code 1
+     - 2
+     - 4
+   * - 16K, all guards
+     - 8
+     - 16
+   * - 32K, S2 code 5 or 7
+     - 4
+     - not supported
 
-The stride is 2 only for 32K with the guard group of S2 code 7 in the Large
-build, and 4 only for 16K with all guards in the Small build. Every candidate
-length is a multiple of its stride.
+3.3 Segment Buffer
+------------------
 
-3.2 Writing
------------
+The segment buffer is a single-port RAM of D words of 28 bits, each holding
+one TD sample (``re`` in bits 13:0, ``im`` in bits 27:14). It is used as one
+FIFO. A sample whose offset lies in the window of any candidate is written
+once, and it is read back when its partner, the sample N later, arrives.
+The write of a sample is issued three clocks after its strobe and the read
+that it triggers one clock later, both from registers, so one port serves
+both. The read data is registered before the products are formed. At most
+``2 G(g) / s`` samples of each candidate wait in the FIFO, so the stride
+rule keeps it from overflowing.
 
-While no search is running, every TD sample ``i`` is written at address
-``i mod D``, so the buffer always holds the last D samples. This matters
-because the P1 decode ends up to about 1,000 samples after the P1 end E.
+The search counts the TD samples strobed in the clock of ``acq_start_i`` or
+later. If the first of them has an offset of 2N or more, the windows of
+symbol 2 may have begun, and the search ends at once with ``found = 0``
+(a late search). A P1 decode ends about 1,000 samples after E, so this
+happens only after a stall of the frame controller.
 
-During a search, sample ``i`` has the offset ``m = i - E``. Samples keep
-their circular address until the first sample, strobed in the clock of
-``acq_start_i`` or later, whose offset is a non-negative multiple of s (A
-denotes that offset). From offset A on only
-offsets that are multiples of s are written, at consecutive addresses, and
-writing stops at offset Gmax. The address of offset m in the search is then:
+4 Guard Decision
+================
 
-- ``(E + m) mod D`` for ``m < A``,
-- ``(E + A + (m - A) / s) mod D`` for ``m >= A``.
-
-The search is late, and ends at once with ``found = 0``, in any of the cases
-below. In each of them a sample that the profile needs has been overwritten
-or has passed before the search could read it.
-
-- A >= N.
-- A < Gmax and A + (Gmax - A) / s > D.
-- A >= Gmax and A > D.
-
-The later symbols of section 4.5 use the buffer as a FIFO. Their window
-samples are written at consecutive addresses in order of arrival and read
-back in the same order when their partners arrive. A sample is written in the
-clock after its strobe and its partner is read one clock later, so one port
-serves both.
-
-4 Guard Profile
-===============
+A 0 dB echo of delay T stretches the correlated span of every prefix from
+G to G + T, and a longer candidate then sees as much correlation in its own
+window as the transmitted guard, so no metric of one symbol can tell them
+apart. The symbol period does not change with the echo. The decision
+therefore compares where the correlation lies inside each candidate's
+window in the reference symbol and in the compared symbols. On the grid of
+the transmitted guard every symbol shows the same profile, whatever the
+echo and whatever error the P1 end carries. On the grid of any other
+candidate the profile moves by ``k (G - G(g))`` in symbol k, which changes
+the balance between the pre and main halves.
 
 4.1 Correlation
 ---------------
 
-The profile uses the offsets ``m = 0, s, 2s, ..`` below Gmax. When sample
-``E + N + m`` arrives (its value is b), the stored sample at offset m (its
-value is a) is read, and the products below are formed exactly:
+For every window offset m, when sample ``E + N + m`` arrives (its value is
+b), the stored sample at offset m (its value is a) is read, and the products
+below are formed exactly:
 
 - ``c = a * conj(b)``, so ``c.re = a.re b.re + a.im b.im`` and
   ``c.im = a.im b.re - a.re b.im`` (29 bits signed),
 - ``e = a.re^2 + a.im^2 + b.re^2 + b.im^2`` (29 bits unsigned).
 
-The running sums ``Gamma`` (41 bits signed per component) and ``Phi`` (41
-bits unsigned) add c and e for every profile offset. They are exact and
-cannot overflow, because there are at most 4096 terms.
+4.2 Window Sums
+---------------
 
-4.2 Metric of a Candidate
--------------------------
+Each term is added to the sums of every candidate whose window holds its
+offset. Per candidate g the unit keeps the complex sums below and the
+energy sum ``F(g)``, which is the sum of e over the main halves of the
+compared symbols. All sums are exact (44 bits) and cannot overflow.
 
-When the sums include every profile offset below ``G(g)`` of a candidate
-(after the term at ``m = G(g) - s``), the candidate takes the snapshot
-``Gamma(g)``, ``Phi(g)``. Its magnitude ``M(g)`` is the ``out_mag`` result
-of ``zb_cordic_vec`` with Width 41 and Iter 12 on ``Gamma(g)`` (section 4.4),
-which carries the CORDIC gain of about 1.6468. The metric is::
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
 
-   L(g) = M(g) - ((13 * Phi(g)) >> 5)
+   * - Sum
+     - Terms of c
+   * - ``Rp(g)``
+     - Pre half of symbol 2
+   * - ``Rm(g)``
+     - Main half of symbol 2
+   * - ``Qp(g)``
+     - Pre halves of symbols 3 to 2 + C
+   * - ``Qm(g)``
+     - Main halves of symbols 3 to 2 + C
 
-The shift is a plain arithmetic right shift with no rounding. The constant
-13/32 is the gain 1.6468 times 1/4, which makes L the log-likelihood metric of
-a cyclic prefix with a correlation coefficient of 1/2 (with ``Phi`` holding
-twice the mean energy). In the prefix L grows and after it L falls.
+4.3 Balance Angles
+------------------
 
-4.3 Decision
+After the last term of the search (the last main-half term of the longest
+candidate in symbol 2 + C), the candidates are processed in order of
+length. ``|X|`` denotes the ``out_mag`` result of the vectoring CORDIC of
+section 4.5 on the complex sum X, and ``ang(x, y)`` the ``out_phase`` result
+on the input ``(x, y)``, read as a signed 16-bit value. Both use Width 46
+and Iter 12. For each candidate:
+
+- ``Ar(g) = ang(|Rp(g)|, |Rm(g)|)`` and ``Aq(g) = ang(|Qp(g)|, |Qm(g)|)``,
+  both between about 0 and 16384 (a quarter turn),
+- ``d(g) = |Aq(g) - Ar(g)|``, the balance distance,
+- the gate ``|Qm(g)| - ((13 F(g)) >> 5) + (F(g) >> 3) > 0`` (signed, 48
+  bits, plain shifts without rounding), which holds when the main halves of
+  the compared symbols carry a mean correlation coefficient above about
+  0.34, that is, when the candidate's grid still meets a prefix in every
+  compared symbol.
+
+4.4 Decision
 ------------
 
-The candidates are compared in order of length. A candidate replaces the best
-so far only if its L is strictly greater, so a tie keeps the shorter guard.
-The guard is found if ``L(best) + (Phi(best) >> 3) > 0`` (signed, 44 bits).
-This accepts a mean correlation coefficient down to about 0.34 over the
-prefix. A 0 dB echo delayed by most of the guard leaves only the end of the
-prefix fully correlated and the rest at half, which gives about 0.55. The
-decision is taken after the snapshot of the longest candidate.
+A candidate that passes its gate replaces the best so far if there is none
+yet or if its ``d(g)`` is strictly smaller, so a tie keeps the shorter
+guard. The guard is found if any candidate passes its gate. The decision
+takes 34 clocks per candidate, which is less than the 64 samples of margin
+that section 5 leaves before the first slot.
 
-4.4 Vectoring CORDIC
+4.5 Vectoring CORDIC
 --------------------
 
 ``zb_cordic_vec`` with parameters W (Width) and I (Iter) works on two's
@@ -238,22 +274,16 @@ complement values of W + 2 bits. With input ``(x_in, y_in)``:
 The table T holds 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5,
 3, 1, 1, 0 (units of 2^-16 turn). The latency is I + 1 clocks.
 
-4.5 Later Symbols
------------------
+4.6 Performance
+---------------
 
-If the first symbol gives no guard, further symbols are tried, up to
-``cfg_i.guard_syms`` symbols in all (ACQ bits 7:0, 0 counts as 1 and values
-above 3 as 3). The symbols tried are 0, 2 and 3. Symbol 1 is skipped because
-its prefix starts before the decision on symbol 0 is known.
-
-In symbol k each candidate has its own window, the offsets
-``m = k (N + G(g)) + j s'`` for ``j >= 0`` and ``m < k (N + G(g)) + G(g)``.
-The later stride s' is the smallest of 1, 2, 4 and 8 for which the sum of
-all candidate lengths is at most ``s' D``. The terms c and e of section 4.1
-are summed over each window alone, the metric L(g) and the decision of
-section 4.3 are formed from the sums of that symbol alone, and nothing is
-carried from one symbol to the next. An impulse burst over one prefix
-therefore cannot outweigh a clean symbol after it.
+``make test-window-sweep`` sends every guard of the 1K, 8K and 32K S2
+groups from the model transmitter through a 0 dB echo at 10, 50 and 90
+percent of the guard, with white noise at 25 dB SNR, and checks the guard
+found against the transmitted one. ``make test-window`` runs seven of these
+cases. The windows of 1/16 and 19/256 drift apart by only 12 samples per
+symbol at 1K, which is why the modes with all seven guards compare seven
+symbols.
 
 5 Guard Result
 ==============
@@ -268,18 +298,21 @@ below.
    * - Field
      - Value
    * - ``found``
-     - 1 if the guard was found, 0 if it was not or the search was late
+     - 1 if a candidate passed its gate, 0 otherwise or for a late search
    * - ``guard``
-     - Best candidate of the last symbol tried, 0 when the search was late
+     - The chosen candidate, 0 when ``found = 0``
    * - ``grid_start``
      - E, the start of symbol 0 (the first P2 symbol)
    * - ``first_sym``
-     - k + 2 for a guard found in symbol k (2, 4 or 5), 0 otherwise
+     - The smallest k of at least 2 with ``k P(g) >= (3 + C)(N + Gmax) + 64``
+       for the chosen guard g, 0 when ``found = 0``
 
-Symbol k after P1 starts at ``E + k (N + G)``. The windows of symbol k are
-read until offset ``(k + 1)(N + Gmax)``, which is the start of symbol k + 1
-for the longest guard, so the timer starts at symbol k + 2. With
-``found = 0`` the unit returns to idle.
+The last term of the search has the partner offset
+``(3 + C)(N + Gmax) - s``, so the first slot of the timer starts at least 64
+samples after it and the decision is known by then. With ``found = 0`` the
+unit returns to idle. The search assumes that the frame holds at least
+``first_sym`` symbols after its P1 (from 7 at 8K and 32K to 13 at 1K and
+16K), because a P1 inside the compared symbols breaks the period.
 
 6 Symbol Timer
 ==============
@@ -432,9 +465,11 @@ The unit checks the properties below with concurrent assertions.
    * - ``buf_port_clash``
      - The buffer never sees a write and a read in one clock
    * - ``fifo_overrun``
-     - A later-symbol write never reaches the oldest unread sample
-   * - ``term_on_closed_window``
-     - No term is added to a window that has closed and waits for its metric
-   * - ``round_overlap``
-     - The last window of a symbol never closes while the previous decision
-       is still being scanned
+     - A window write never reaches the oldest unread sample
+   * - ``term_during_decision``
+     - No term arrives while the candidates are being decided
+   * - ``cordic_in_step``
+     - Every CORDIC result that the decision reads is valid in its clock
+   * - ``decide_after_freeze``
+     - The decision is known before the sample at offset
+       ``(3 + C)(N + Gmax) + 64``

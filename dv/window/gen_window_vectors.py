@@ -4,7 +4,7 @@
 # =============================================================================
 """Write the guard-search and common-phase stimulus of the window unit tests.
 
-Usage: gen_window_vectors.py OUTDIR [--small]
+Usage: gen_window_vectors.py OUTDIR [--small] [--sweep]
 """
 
 import sys
@@ -18,7 +18,6 @@ import numpy as np
 S2_FFT = {0: 11, 1: 13, 2: 12, 3: 10, 4: 14, 5: 15, 6: 13, 7: 15}
 S2_MASK = {1: 0b1010110, 5: 0b0010110, 6: 0b0101001, 7: 0b0101001}
 ACTIVE = {10: 853, 11: 1705, 12: 3409, 13: 6817, 14: 13633, 15: 27265}
-GUARD_ROUNDS = 3  # ACQ guard symbols set by the testbench
 ATAN = [8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0]
 
 
@@ -48,8 +47,8 @@ def cordic_vec(x_in, y_in, iters):
     return x, z & 0xFFFF
 
 
-def guard_search(samples, end, log2n, mode, depth, first_offset, rounds=1):
-    """Guard search of the window control document, sections 3 and 4.
+def guard_search(samples, end, log2n, mode, depth, first_offset):
+    """Guard search of the window control document, sections 3 to 5.
 
     Returns (found, guard, first symbol of the timer).
     """
@@ -58,49 +57,56 @@ def guard_search(samples, end, log2n, mode, depth, first_offset, rounds=1):
     cands = [g for g in range(7) if mask >> g & 1]
     lens = {g: guard_len(log2n, g) for g in cands}
     gmax = lens[cands[-1]]
-    if gmax <= depth:
-        stride = 1
-    elif 2 * gmax <= 3 * depth:
-        stride = 2
-    else:
-        stride = 4
-    a_off = first_offset + (-first_offset) % stride
-    if a_off >= n:
+    if first_offset >= 2 * n:
         return 0, 0, 0
-    if a_off < gmax and a_off + (gmax - a_off) // stride > depth:
-        return 0, 0, 0
-    if a_off >= gmax and a_off > depth:
-        return 0, 0, 0
-    total = sum(lens.values())
-    later = 1
-    while total > later * depth and later < 8:
-        later *= 2
+    compare = 7 if mask == 0b1111111 else 3
+    span = sum(2 * length for length in lens.values())
+    stride = 1
+    while span > stride * depth and stride < 16:
+        stride *= 2
 
-    def window(start, length, step):
-        gam_re = gam_im = phi = 0
-        for m in range(start, start + length, step):
-            a = samples[end + m]
-            b = samples[end + n + m]
-            gam_re += int(a[0]) * int(b[0]) + int(a[1]) * int(b[1])
-            gam_im += int(a[1]) * int(b[0]) - int(a[0]) * int(b[1])
-            phi += int(a[0]) ** 2 + int(a[1]) ** 2 + int(b[0]) ** 2 + int(b[1]) ** 2
-        mag, _ = cordic_vec(gam_re, gam_im, 12)
-        return mag - ((13 * phi) >> 5), phi
+    def window_sum(first, last):
+        m = np.arange(first, last, stride)
+        a = samples[end + m]
+        b = samples[end + n + m]
+        c_re = int(np.sum(a[:, 0] * b[:, 0] + a[:, 1] * b[:, 1]))
+        c_im = int(np.sum(a[:, 1] * b[:, 0] - a[:, 0] * b[:, 1]))
+        phi = int(np.sum(a[:, 0] ** 2 + a[:, 1] ** 2 + b[:, 0] ** 2 + b[:, 1] ** 2))
+        return c_re, c_im, phi
 
-    for sym in [0, 2, 3][:rounds]:
-        like = {}
-        phis = {}
-        for g in cands:
-            step = stride if sym == 0 else later
-            like[g], phis[g] = window(sym * (n + lens[g]), lens[g], step)
-        best = None
-        for g in cands:
-            if best is None or like[g] > like[best]:
-                best = g
-        found = 1 if like[best] + (phis[best] >> 3) > 0 else 0
-        if found:
-            return 1, best, sym + 2
-    return 0, best, 0
+    def signed16(value):
+        value &= 0xFFFF
+        return value - 65536 if value >= 32768 else value
+
+    best = None
+    best_distance = None
+    for g in cands:
+        g_len = lens[g]
+        sums = [[0, 0], [0, 0], [0, 0], [0, 0]]
+        phi = 0
+        for k in range(2, 3 + compare):
+            base = k * (n + g_len)
+            pre = window_sum(base - g_len, base)
+            main = window_sum(base, base + g_len)
+            row = 0 if k == 2 else 2
+            for index, part in ((row, pre), (row + 1, main)):
+                sums[index][0] += part[0]
+                sums[index][1] += part[1]
+            if k > 2:
+                phi += main[2]
+        mags = [cordic_vec(re, im, 12)[0] for re, im in sums]
+        angle_ref = signed16(cordic_vec(mags[0], mags[1], 12)[1])
+        angle_cmp = signed16(cordic_vec(mags[2], mags[3], 12)[1])
+        distance = abs(angle_cmp - angle_ref)
+        gate = mags[3] - ((13 * phi) >> 5) + (phi >> 3) > 0
+        if gate and (best is None or distance < best_distance):
+            best, best_distance = g, distance
+    if best is None:
+        return 0, 0, 0
+    period = n + lens[best]
+    freeze = (3 + compare) * (n + gmax) + 64
+    first = max(2, -(-freeze // period))
+    return 1, best, first
 
 
 def cpe_angle(re, im):
@@ -150,8 +156,7 @@ def write_guard_cases(outdir, rng, depth, small):
                 continue
             cases.append((mode, log2n, guard, int(rng.integers(200, 900))))
     cases = [case + (0, 20.0) for case in cases]
-    # an impulse burst over the prefix after P1 leaves the first symbol without
-    # a guard, and a later symbol has to find it
+    # an impulse burst over the prefix after P1, which the search never reads
     cases.append((3, 10, 4, 500, -1, 20.0))
     cases.append((1, 13, 2, 400, -1, 20.0))
     # 0 dB echoes late in the guard
@@ -159,9 +164,9 @@ def write_guard_cases(outdir, rng, depth, small):
     cases.append((1, 13, 4, 500, 921, 25.0))
     if not small:
         cases.append((7, 15, 0, 600, 230, 25.0))
-    # a silent input, where every metric is zero and the shortest guard wins the tie
+    # a silent input, where no candidate passes the gate
     cases.append((1, 13, 7, 300, 0, None))
-    # an acquisition that starts after the partner of offset 0 has passed
+    # an acquisition that starts late, but before the windows of symbol 2
     cases.append((3, 10, 4, 1500, 0, 20.0))
     with open(outdir / "guard_cases.txt", "w") as index:
         for num, (mode, log2n, guard, delay, echo, snr) in enumerate(cases):
@@ -169,7 +174,8 @@ def write_guard_cases(outdir, rng, depth, small):
             g_len = guard_len(log2n, min(guard, 6))
             end = 2500
             gmax = guard_len(log2n, [g for g in range(7) if guard_mask(mode) >> g & 1][-1])
-            nsym = -(-(4 * n + 4 * gmax + 64) // (n + g_len))
+            compare = 7 if guard_mask(mode) == 0b1111111 else 3
+            nsym = -(-((4 + compare) * (n + gmax) + 64) // (n + g_len))
             if snr is None:
                 samples = np.zeros((end + nsym * (n + g_len), 2), np.int64)
             else:
@@ -177,14 +183,76 @@ def write_guard_cases(outdir, rng, depth, small):
             if echo < 0:
                 burst = rng.standard_normal((gmax, 2)) * 6000
                 samples[end:end + gmax] = np.clip(np.round(burst), -8192, 8191)
-            found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1,
-                                                     GUARD_ROUNDS)
+            found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
             name = f"guard_{num:02d}.txt"
             with open(outdir / name, "w") as f:
                 for re, im in samples:
                     f.write(f"{re & 0x3FFF:04x} {im & 0x3FFF:04x}\n")
             index.write(f"{name} {len(samples)} {end} {mode} {log2n} {guard} {delay} "
-                        f"{found} {model_guard} {first}\n")
+                        f"{found} {model_guard} {first} {max(echo, 0)}\n")
+
+
+# =============================================================================
+# Two-path cases from the model transmitter and channel
+# =============================================================================
+SIZE_NAME = {10: "1K", 13: "8K", 15: "32K"}
+GUARD_NAME = ("1/128", "1/32", "1/16", "19/256", "1/8", "19/128", "1/4")
+ECHO_PERCENT = (10, 50, 90)
+# the CI share of the sweep: (mode, log2 N, guard, echo percent)
+ECHO_SUBSET = ((3, 10, 2, 90), (3, 10, 3, 90), (3, 10, 4, 50), (3, 10, 5, 90),
+               (1, 13, 4, 90), (6, 13, 5, 10), (7, 15, 5, 90))
+
+
+def two_path_samples(log2n, mode, guard, echo, seed, snr_db=25.0, lead=3000, rms=1200.0):
+    """P1 and symbols through a 0 dB two-path channel, as 14-bit TD samples."""
+    from zb_model import channel, tx
+
+    n = 1 << log2n
+    g_len = guard_len(log2n, guard)
+    gmax = guard_len(log2n, [g for g in range(7) if guard_mask(mode) >> g & 1][-1])
+    compare = 7 if guard_mask(mode) == 0b1111111 else 3
+    size = SIZE_NAME[log2n]
+    nsym = -(-((4 + compare) * (n + gmax) + 64) // (n + g_len))
+    n_p2 = {10: 16, 13: 2, 15: 1}[log2n]
+    cfg = tx.FrameConfig(size=size, guard=GUARD_NAME[guard], l_data=max(1, nsym - n_p2))
+    out = tx.transmit([cfg], seed=seed, lead=lead, tail=0)
+    paths = [(0.0, 1.0 + 0j), (float(echo), 1j)]
+    rx = channel.multipath(out.samples, paths)
+    rng = np.random.default_rng(seed + 1)
+    rx = channel.awgn(rx, snr_db, out.power * 2, rng)
+    rx *= rms / np.sqrt(out.power * 2)
+    td = np.stack([np.round(rx.real), np.round(rx.imag)], axis=1)
+    end = lead + 2048
+    return np.clip(td, -8192, 8191).astype(np.int64), end
+
+
+def write_echo_cases(outdir, depth, small, sweep):
+    """Every guard of each S2 group with a 0 dB echo at 10, 50 and 90 percent."""
+    groups = [(3, 10), (1, 13), (6, 13)] + ([] if small else [(5, 15), (7, 15)])
+    cases = []
+    for mode, log2n in groups:
+        for guard in range(7):
+            if not guard_mask(mode) >> guard & 1:
+                continue
+            for percent in ECHO_PERCENT:
+                if sweep or (mode, log2n, guard, percent) in ECHO_SUBSET:
+                    cases.append((mode, log2n, guard, percent))
+    with open(outdir / "echo_cases.txt", "w") as index:
+        for num, (mode, log2n, guard, percent) in enumerate(cases):
+            echo = max(1, round(guard_len(log2n, guard) * percent / 100))
+            seed = 7000 + 97 * num + 13 * log2n + guard
+            samples, end = two_path_samples(log2n, mode, guard, echo, seed)
+            delay = 300 + 50 * (num % 12)
+            found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
+            name = f"echo_{num:02d}.txt"
+            with open(outdir / name, "w") as f:
+                for re, im in samples:
+                    f.write(f"{re & 0x3FFF:04x} {im & 0x3FFF:04x}\n")
+            index.write(f"{name} {len(samples)} {end} {mode} {log2n} {guard} {delay} "
+                        f"{found} {model_guard} {first} {echo}\n")
+            print(f"echo case {name}: N {1 << log2n} mode {mode} guard {GUARD_NAME[guard]} "
+                  f"echo {echo} ({percent} %): model guard {GUARD_NAME[model_guard]} "
+                  f"found {found}")
 
 
 # =============================================================================
@@ -306,10 +374,12 @@ def write_cpe_case(outdir, rng):
 def main():
     outdir = Path(sys.argv[1])
     small = "--small" in sys.argv[2:]
+    sweep = "--sweep" in sys.argv[2:]
     outdir.mkdir(parents=True, exist_ok=True)
-    rng = np.random.default_rng(20261220)
-    write_guard_cases(outdir, rng, 2048 if small else 4096, small)
-    write_cpe_case(outdir, rng)
+    depth = 2048 if small else 4096
+    write_guard_cases(outdir, np.random.default_rng(20261220), depth, small)
+    write_echo_cases(outdir, depth, small, sweep)
+    write_cpe_case(outdir, np.random.default_rng(20261221))
 
 
 if __name__ == "__main__":

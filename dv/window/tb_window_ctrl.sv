@@ -8,7 +8,7 @@ module tb_window_ctrl;
   // ===========================================================================
   // Settings
   // ===========================================================================
-  localparam int MaxSamples = 262144;
+  localparam int MaxSamples = 327680;
   localparam int StartIdx = 32'hFFFF_8AD0;
   localparam int FefLen0 = 3001;
   localparam int FefLen1 = 777;
@@ -238,7 +238,8 @@ module tb_window_ctrl;
   // ===========================================================================
   task automatic run_case(input string dir, input string name, input int count, input int end_off,
                           input int mode, input int log2n, input int true_guard, input int delay,
-                          input int model_found, input int model_guard, input int model_first);
+                          input int model_found, input int model_guard, input int model_first,
+                          input int echo);
     int fd;
     int n;
     int slots;
@@ -250,6 +251,7 @@ module tb_window_ctrl;
     zb_slot_e pattern[10];
     logic abort_mid;
     int guards_before_abort;
+    zb_guard_res_t case_res;
 
     fd = $fopen({dir, "/", name}, "r");
     if (fd == 0) begin
@@ -354,6 +356,7 @@ module tb_window_ctrl;
     end
 
     // guard result against the model and the transmitted guard
+    case_res = guard_seen_res;
     checks++;
     if (!guard_seen) begin
       fail($sformatf("%s: no guard result", name));
@@ -416,8 +419,8 @@ module tb_window_ctrl;
     if (abort_mid) begin
       pulse_stop();
     end
-    $display("case %s: mode %0d N %0d guard %0d found %0d", name, mode, n, guard_seen_res.guard,
-             guard_seen_res.found);
+    $display("case %s: mode %0d N %0d echo %0d sent guard %0d found %0d guard %0d", name, mode, n,
+             echo, true_guard, case_res.found, case_res.guard);
   endtask
 
   // ===========================================================================
@@ -535,6 +538,8 @@ module tb_window_ctrl;
     int index;
     string name;
     int count, end_off, mode, log2n, true_guard, delay, model_found, model_guard, model_first;
+    int echo;
+    string index_names[2];
 
     if (!$value$plusargs("vec=%s", dir)) begin
       dir = "build/window/vec";
@@ -564,33 +569,36 @@ module tb_window_ctrl;
     cfg = '0;
     cfg.bank[0].fef_len = 24'(FefLen0);
     cfg.bank[1].fef_len = 24'(FefLen1);
-    cfg.guard_syms = 8'd3;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    index = $fopen({dir, "/guard_cases.txt"}, "r");
-    if (index == 0) begin
-      $fatal(1, "no case index in %s", dir);
+    index_names = '{"guard_cases.txt", "echo_cases.txt"};
+    foreach (index_names[i]) begin
+      index = $fopen({dir, "/", index_names[i]}, "r");
+      if (index == 0) begin
+        $fatal(1, "no case index %s in %s", index_names[i], dir);
+      end
+      while ($fscanf(
+          index,
+          "%s %d %d %d %d %d %d %d %d %d %d",
+          name,
+          count,
+          end_off,
+          mode,
+          log2n,
+          true_guard,
+          delay,
+          model_found,
+          model_guard,
+          model_first,
+          echo
+      ) == 11) begin
+        run_case(dir, name, count, end_off, mode, log2n, true_guard, delay, model_found,
+                 model_guard, model_first, echo);
+      end
+      $fclose(index);
     end
-    while ($fscanf(
-        index,
-        "%s %d %d %d %d %d %d %d %d %d",
-        name,
-        count,
-        end_off,
-        mode,
-        log2n,
-        true_guard,
-        delay,
-        model_found,
-        model_guard,
-        model_first
-    ) == 10) begin
-      run_case(dir, name, count, end_off, mode, log2n, true_guard, delay, model_found, model_guard,
-               model_first);
-    end
-    $fclose(index);
 
     // anchors on both sides of the late limit
     run_anchor(10, GI_1_8, 70, 8'd0);
@@ -625,7 +633,7 @@ module tb_window_ctrl;
     index = $fopen({dir, "/guard_cases.txt"}, "r");
     void'($fscanf(
         index,
-        "%s %d %d %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d %d %d",
         name,
         count,
         end_off,
@@ -635,11 +643,12 @@ module tb_window_ctrl;
         delay,
         model_found,
         model_guard,
-        model_first
+        model_first,
+        echo
     ));
     $fclose(index);
     run_case(dir, name, count, end_off, mode, log2n, true_guard, delay, model_found, model_guard,
-             model_first);
+             model_first, echo);
 
     $display("tb_window_ctrl: %0d checks, %0d ticks, %0d windows, %0d errors", checks, ticks_seen,
              wins_seen, errors);

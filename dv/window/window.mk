@@ -19,7 +19,7 @@ WINDOW_PT_SRC := rtl/common/zb_pkg.sv rtl/pilot_track/zb_pilot_track_pkg.sv \
   rtl/pilot_track/zb_loop_steer.sv rtl/pilot_track/zb_pilot_track.sv \
   dv/window/tb_pilot_track.sv
 
-.PHONY: test-window
+.PHONY: test-window test-window-sweep
 
 test-window: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_BUILD)/wcs/Vtb_window_ctrl \
              $(WINDOW_BUILD)/pt/Vtb_pilot_track $(WINDOW_VEC)/guard_cases.txt \
@@ -31,11 +31,22 @@ test-window: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_BUILD)/wcs/Vtb_window_c
 	$(WINDOW_BUILD)/pt/Vtb_pilot_track +vec=$(WINDOW_VEC) +verilator+rand+reset+2 \
 	  +verilator+seed+11
 
-$(WINDOW_VEC)/guard_cases.txt: dv/window/gen_window_vectors.py
+# every guard of the 1K, 8K and 32K S2 groups under a 0 dB echo, outside CI
+test-window-sweep: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_VEC)_sweep/guard_cases.txt
+	$(WINDOW_BUILD)/wc/Vtb_window_ctrl +vec=$(WINDOW_VEC)_sweep +verilator+rand+reset+2 \
+	  +verilator+seed+13
+
+WINDOW_GEN := dv/window/gen_window_vectors.py dv/model/zb_model/tx.py \
+  dv/model/zb_model/channel.py dv/model/zb_model/tables.py
+
+$(WINDOW_VEC)/guard_cases.txt: $(WINDOW_GEN)
 	$(PYTHON) dv/window/gen_window_vectors.py $(WINDOW_VEC)
 
-$(WINDOW_VEC)_small/guard_cases.txt: dv/window/gen_window_vectors.py
+$(WINDOW_VEC)_small/guard_cases.txt: $(WINDOW_GEN)
 	$(PYTHON) dv/window/gen_window_vectors.py $(WINDOW_VEC)_small --small
+
+$(WINDOW_VEC)_sweep/guard_cases.txt: $(WINDOW_GEN)
+	$(PYTHON) dv/window/gen_window_vectors.py $(WINDOW_VEC)_sweep --sweep
 
 $(WINDOW_BUILD)/wc/Vtb_window_ctrl: $(WINDOW_WC_SRC) rtl/common/zb_assert.svh
 	@mkdir -p $(WINDOW_BUILD)

@@ -1,5 +1,5 @@
 // =============================================================================
-// zb_guard_metric.sv : per-guard correlation sums and guard decision
+// zb_guard_metric.sv : window sums and grid-consistency guard decision
 // =============================================================================
 
 module zb_guard_metric
@@ -7,102 +7,139 @@ module zb_guard_metric
 #(
     localparam int NumGuards = 7,
     localparam int TermW     = 2 * TdW + 1,
-    localparam int SumW      = TermW + 12
+    localparam int SumW      = TermW + 15
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        clear_i,
     input  logic        [NumGuards-1:0] mask_i,
-    input  logic        [          2:0] longest_i,
-    // one correlation term, added to the window of every marked guard
+    // one correlation term, added to the window sums of every marked guard
     input  logic                        term_valid_i,
     input  logic        [NumGuards-1:0] term_add_i,
-    input  logic        [NumGuards-1:0] term_end_i,
+    input  logic        [NumGuards-1:0] term_main_i,
+    input  logic        [NumGuards-1:0] term_ref_i,
+    input  logic                        term_last_i,
     input  logic signed [    TermW-1:0] term_re_i,
     input  logic signed [    TermW-1:0] term_im_i,
     input  logic        [    TermW-1:0] term_energy_i,
-    // decision after the window of the longest guard
-    output logic                        round_valid_o,
-    output logic                        round_found_o,
-    output logic        [          2:0] round_guard_o
+    // decision after the last term of the search
+    output logic                        result_valid_o,
+    output logic                        result_found_o,
+    output logic        [          2:0] result_guard_o
 );
 
   `include "zb_assert.svh"
 
   localparam int MagW = SumW + 1;
-  localparam int LikeW = SumW + 3;
+  localparam int CordicW = MagW + 1;
+  localparam int GateW = SumW + 4;
+  localparam int AngleW = PhaseW + 1;
   localparam int CordicIter = 12;
   localparam int CordicLat = CordicIter + 1;
+  localparam int StepW = 6;
 
   // ===========================================================================
   // Window sums
   // ===========================================================================
-  logic signed [     SumW-1:0] acc_re_q  [NumGuards];
-  logic signed [     SumW-1:0] acc_im_q  [NumGuards];
-  logic        [     SumW-1:0] acc_phi_q [NumGuards];
-  logic        [NumGuards-1:0] pend_q;
-  logic        [NumGuards-1:0] clear_acc;
+  // Sum 0 and 1 are the pre and main halves of the reference symbol, sum 2
+  // and 3 those of the compared symbols. Each term goes to one sum of each
+  // marked guard, so one complex adder per guard is enough.
+  localparam int NumSums = 4;
+
+  logic signed [SumW-1:0] sum_re_q[NumGuards] [NumSums];
+  logic signed [SumW-1:0] sum_im_q[NumGuards] [NumSums];
+  logic        [SumW-1:0] phi_q   [NumGuards];
+  logic        [     1:0] term_sel[NumGuards];
 
   for (genvar g = 0; g < NumGuards; g++) begin : g_acc
+    assign term_sel[g] = {!term_ref_i[g], term_main_i[g]};
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        acc_re_q[g]  <= '0;
-        acc_im_q[g]  <= '0;
-        acc_phi_q[g] <= '0;
-      end else if (clear_i || clear_acc[g]) begin
-        acc_re_q[g]  <= '0;
-        acc_im_q[g]  <= '0;
-        acc_phi_q[g] <= '0;
+        for (int k = 0; k < NumSums; k++) begin
+          sum_re_q[g][k] <= '0;
+          sum_im_q[g][k] <= '0;
+        end
+        phi_q[g] <= '0;
+      end else if (clear_i) begin
+        for (int k = 0; k < NumSums; k++) begin
+          sum_re_q[g][k] <= '0;
+          sum_im_q[g][k] <= '0;
+        end
+        phi_q[g] <= '0;
       end else if (term_valid_i && term_add_i[g]) begin
-        acc_re_q[g]  <= acc_re_q[g] + SumW'(term_re_i);
-        acc_im_q[g]  <= acc_im_q[g] + SumW'(term_im_i);
-        acc_phi_q[g] <= acc_phi_q[g] + SumW'(term_energy_i);
+        sum_re_q[g][term_sel[g]] <= sum_re_q[g][term_sel[g]] + SumW'(term_re_i);
+        sum_im_q[g][term_sel[g]] <= sum_im_q[g][term_sel[g]] + SumW'(term_im_i);
+        if (term_sel[g] == 2'd3) begin
+          phi_q[g] <= phi_q[g] + SumW'(term_energy_i);
+        end
       end
     end
   end
 
   // ===========================================================================
-  // Magnitude of each closed window
+  // Decision sequence
   // ===========================================================================
-  logic                        feed_valid;
-  logic        [          2:0] feed_guard;
-  logic        [NumGuards-1:0] feed_onehot;
-  logic signed [     SumW-1:0] feed_re;
-  logic signed [     SumW-1:0] feed_im;
+  // Per candidate: four magnitudes, then the angles of (pre, main) for the
+  // reference and the compared symbols, all through one CORDIC. The steps
+  // follow the fixed CORDIC latency.
+  localparam int StepMagIn = 0;
+  localparam int StepMagOut = StepMagIn + CordicLat;
+  localparam int StepAngleIn = StepMagOut + NumSums;
+  localparam int StepAngleOut = StepAngleIn + CordicLat;
+  localparam int StepGate = StepMagOut + NumSums;
+  localparam int StepEval = StepAngleOut + 2;
 
-  // lowest closed window first
+  logic                     seq_q;
+  logic        [       2:0] cand_q;
+  logic        [ StepW-1:0] step_q;
+  logic                     cand_last;
+  logic                     cand_skip;
+  logic        [  MagW-1:0] mag_q           [NumSums];
+  logic signed [AngleW-1:0] angle_ref_q;
+  logic signed [AngleW-1:0] angle_cmp_q;
+  logic                     gate_q;
+  logic                     best_valid_q;
+  logic        [AngleW-1:0] best_distance_q;
+  logic        [       2:0] best_guard_q;
+  logic        [AngleW-1:0] distance;
+  logic signed [ GateW-1:0] gate_value;
+  logic                     take;
+
+  assign cand_last = cand_q == 3'(NumGuards - 1);
+  assign cand_skip = !mask_i[cand_q];
+
+  // CORDIC feed
+  logic                      feed_valid;
+  logic signed [CordicW-1:0] feed_re;
+  logic signed [CordicW-1:0] feed_im;
+  logic                      cordic_valid;
+  logic        [  CordicW:0] cordic_mag;
+  logic        [ PhaseW-1:0] cordic_phase;
+
   always_comb begin
     feed_valid = 1'b0;
-    feed_guard = '0;
-    for (int g = NumGuards - 1; g >= 0; g--) begin
-      if (pend_q[g]) begin
+    feed_re = '0;
+    feed_im = '0;
+    if (seq_q && !cand_skip) begin
+      if (step_q < StepW'(NumSums)) begin
         feed_valid = 1'b1;
-        feed_guard = 3'(g);
+        feed_re = CordicW'(sum_re_q[cand_q][step_q[1:0]]);
+        feed_im = CordicW'(sum_im_q[cand_q][step_q[1:0]]);
+      end else if (step_q == StepW'(StepAngleIn)) begin
+        feed_valid = 1'b1;
+        feed_re = CordicW'(mag_q[0]);
+        feed_im = CordicW'(mag_q[1]);
+      end else if (step_q == StepW'(StepAngleIn + 1)) begin
+        feed_valid = 1'b1;
+        feed_re = CordicW'(mag_q[2]);
+        feed_im = CordicW'(mag_q[3]);
       end
     end
-    feed_onehot = feed_valid ? (NumGuards'(1) << feed_guard) : '0;
-    feed_re = acc_re_q[feed_guard];
-    feed_im = acc_im_q[feed_guard];
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q <= '0;
-    end else if (clear_i) begin
-      pend_q <= '0;
-    end else begin
-      pend_q <= (pend_q & ~feed_onehot) | (term_valid_i ? term_end_i : '0);
-    end
-  end
-
-  logic                 cordic_valid;
-  logic [     MagW-1:0] cordic_mag;
-  logic [   PhaseW-1:0] unused_cordic_phase;
-  logic [CordicLat-1:0] tag_valid_q;
-  logic [          2:0] tag_guard_q         [CordicLat];
 
   zb_cordic_vec #(
-      .Width(SumW),
+      .Width(CordicW),
       .Iter (CordicIter)
   ) u_cordic (
       .clk_i      (clk_i),
@@ -112,166 +149,115 @@ module zb_guard_metric
       .in_im_i    (feed_im),
       .out_valid_o(cordic_valid),
       .out_mag_o  (cordic_mag),
-      .out_phase_o(unused_cordic_phase)
+      .out_phase_o(cordic_phase)
   );
 
-  // tags travel beside the CORDIC so a search restart drops its results
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_valid_q <= '0;
-    end else if (clear_i) begin
-      tag_valid_q <= '0;
-    end else begin
-      tag_valid_q <= {tag_valid_q[CordicLat-2:0], feed_valid};
-    end
-  end
+  // a magnitude of the sums never reaches bit MagW
+  logic [CordicW-MagW:0] unused_mag_top;
+  assign unused_mag_top = cordic_mag[CordicW:MagW];
+
+  // gate: the compared main windows hold a prefix (coefficient above 0.34)
+  logic [GateW-1:0] phi_scaled;
+  logic [GateW-1:0] phi_eighth;
+
+  assign phi_scaled = (GateW'(phi_q[cand_q]) * GateW'(13)) >> 5;
+  assign phi_eighth = GateW'(phi_q[cand_q] >> 3);
+  assign gate_value = signed'(GateW'(mag_q[3])) - signed'(phi_scaled) + signed'(phi_eighth);
+
+  assign distance = (angle_cmp_q >= angle_ref_q) ? angle_cmp_q - angle_ref_q
+      : angle_ref_q - angle_cmp_q;
+  assign take = gate_q && (!best_valid_q || (distance < best_distance_q));
 
   always_ff @(posedge clk_i) begin
-    tag_guard_q[0] <= feed_guard;
-    for (int i = 1; i < CordicLat; i++) begin
-      tag_guard_q[i] <= tag_guard_q[i-1];
+    if (seq_q && (step_q >= StepW'(StepMagOut)) && (step_q < StepW'(StepMagOut + NumSums))) begin
+      mag_q[2'(step_q-StepW'(StepMagOut))] <= cordic_mag[MagW-1:0];
     end
-  end
-
-  // ===========================================================================
-  // Window metric
-  // ===========================================================================
-  logic                    out_valid;
-  logic        [      2:0] out_guard;
-  logic                    like_valid_q;
-  logic signed [LikeW-1:0] like_q;
-  logic        [ SumW-1:0] like_phi_q;
-  logic        [      2:0] like_guard_q;
-  logic        [LikeW-1:0] phi_scaled;
-
-  assign out_valid  = cordic_valid && tag_valid_q[CordicLat-1];
-  assign out_guard  = tag_guard_q[CordicLat-1];
-  assign phi_scaled = (LikeW'(acc_phi_q[out_guard]) * LikeW'(13)) >> 5;
-
-  always_comb begin
-    clear_acc = '0;
-    if (out_valid) begin
-      clear_acc[out_guard] = 1'b1;
+    if (seq_q && step_q == StepW'(StepAngleOut)) begin
+      angle_ref_q <= AngleW'(signed'(cordic_phase));
+    end
+    if (seq_q && step_q == StepW'(StepAngleOut + 1)) begin
+      angle_cmp_q <= AngleW'(signed'(cordic_phase));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      like_valid_q <= 1'b0;
-    end else begin
-      like_valid_q <= out_valid && !clear_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_valid) begin
-      like_q       <= signed'(LikeW'(cordic_mag)) - signed'(phi_scaled);
-      like_phi_q   <= acc_phi_q[out_guard];
-      like_guard_q <= out_guard;
-    end
-  end
-
-  // ===========================================================================
-  // Metric of the symbol tried
-  // ===========================================================================
-  // Each symbol is judged on its own, so an impulse burst over one prefix
-  // cannot outweigh a clean symbol that follows it.
-  logic signed [LikeW-1:0] round_like_q[NumGuards];
-  logic        [ SumW-1:0] round_phi_q [NumGuards];
-  logic                    scan_q;
-  logic        [      2:0] scan_idx_q;
-
-  for (genvar g = 0; g < NumGuards; g++) begin : g_round
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        round_like_q[g] <= '0;
-        round_phi_q[g]  <= '0;
-      end else if (like_valid_q && like_guard_q == 3'(g)) begin
-        round_like_q[g] <= like_q;
-        round_phi_q[g]  <= like_phi_q;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Decision
-  // ===========================================================================
-  // The candidates are scanned one per clock in order of length, which keeps
-  // the compare chain short and gives ties to the shorter guard.
-  logic                    best_valid_q;
-  logic signed [LikeW-1:0] best_like_q;
-  logic        [ SumW-1:0] best_phi_q;
-  logic        [      2:0] best_guard_q;
-  logic                    scan_last;
-  logic                    take;
-  logic signed [LikeW-1:0] pick_like;
-  logic        [ SumW-1:0] pick_phi;
-  logic        [      2:0] pick_guard;
-
-  assign scan_last = scan_idx_q == 3'(NumGuards - 1);
-  assign take = mask_i[scan_idx_q] && (!best_valid_q || (round_like_q[scan_idx_q] > best_like_q));
-  assign pick_like = take ? round_like_q[scan_idx_q] : best_like_q;
-  assign pick_phi = take ? round_phi_q[scan_idx_q] : best_phi_q;
-  assign pick_guard = take ? scan_idx_q : best_guard_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_q       <= 1'b0;
-      scan_idx_q   <= '0;
-      best_valid_q <= 1'b0;
-      best_like_q  <= '0;
-      best_phi_q   <= '0;
-      best_guard_q <= '0;
+      seq_q           <= 1'b0;
+      cand_q          <= '0;
+      step_q          <= '0;
+      gate_q          <= 1'b0;
+      best_valid_q    <= 1'b0;
+      best_distance_q <= '0;
+      best_guard_q    <= '0;
     end else if (clear_i) begin
-      scan_q       <= 1'b0;
-      scan_idx_q   <= '0;
+      seq_q        <= 1'b0;
+      cand_q       <= '0;
+      step_q       <= '0;
       best_valid_q <= 1'b0;
-    end else if (scan_q) begin
-      scan_idx_q   <= scan_idx_q + 1'b1;
-      best_valid_q <= best_valid_q || take;
-      best_like_q  <= pick_like;
-      best_phi_q   <= pick_phi;
-      best_guard_q <= pick_guard;
-      if (scan_last) begin
-        scan_q <= 1'b0;
+    end else if (seq_q) begin
+      if (step_q == StepW'(StepGate)) begin
+        gate_q <= gate_value > 0;
       end
-    end else if (like_valid_q && like_guard_q == longest_i) begin
-      scan_q       <= 1'b1;
-      scan_idx_q   <= '0;
+      if (cand_skip || step_q == StepW'(StepEval)) begin
+        if (!cand_skip && take) begin
+          best_valid_q <= 1'b1;
+          best_distance_q <= distance;
+          best_guard_q <= cand_q;
+        end
+        step_q <= '0;
+        cand_q <= cand_q + 1'b1;
+        if (cand_last) begin
+          seq_q <= 1'b0;
+        end
+      end else begin
+        step_q <= step_q + 1'b1;
+      end
+    end else if (term_valid_i && term_last_i) begin
+      seq_q        <= 1'b1;
+      cand_q       <= '0;
+      step_q       <= '0;
       best_valid_q <= 1'b0;
     end
   end
 
   // ===========================================================================
-  // Round result
+  // Result
   // ===========================================================================
-  logic       round_valid_q;
-  logic       round_found_q;
-  logic [2:0] round_guard_q;
+  logic       result_valid_q;
+  logic       result_found_q;
+  logic [2:0] result_guard_q;
+  logic       seq_end;
+
+  assign seq_end = seq_q && cand_last && (cand_skip || step_q == StepW'(StepEval));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      round_valid_q <= 1'b0;
-      round_found_q <= 1'b0;
-      round_guard_q <= '0;
+      result_valid_q <= 1'b0;
+      result_found_q <= 1'b0;
+      result_guard_q <= '0;
     end else begin
-      round_valid_q <= scan_q && scan_last && !clear_i;
-      if (scan_q && scan_last) begin
-        round_found_q <= (pick_like + signed'(LikeW'(pick_phi >> 3))) > 0;
-        round_guard_q <= pick_guard;
+      result_valid_q <= seq_end && !clear_i;
+      if (seq_end) begin
+        result_found_q <= best_valid_q || (!cand_skip && take);
+        result_guard_q <= (!cand_skip && take) ? cand_q : best_guard_q;
       end
     end
   end
 
-  assign round_valid_o = round_valid_q;
-  assign round_found_o = round_found_q;
-  assign round_guard_o = round_guard_q;
+  assign result_valid_o = result_valid_q;
+  assign result_found_o = result_found_q;
+  assign result_guard_o = result_found_q ? result_guard_q : '0;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `ZB_ASSERT_NEVER(term_on_closed_window, term_valid_i && |(term_add_i & (pend_q | clear_acc)))
-  `ZB_ASSERT_NEVER(round_overlap, scan_q && like_valid_q && like_guard_q == longest_i)
-  `ZB_ASSERT_KNOWN(round_valid_known, round_valid_o)
+  `ZB_ASSERT_NEVER(term_during_decision, term_valid_i && seq_q)
+  logic cordic_due;
+
+  assign cordic_due = seq_q && !cand_skip
+      && (step_q == StepW'(StepMagOut) || step_q == StepW'(StepAngleOut));
+
+  `ZB_ASSERT(cordic_in_step, cordic_due |-> cordic_valid)
+  `ZB_ASSERT_KNOWN(result_valid_known, result_valid_o)
 
 endmodule

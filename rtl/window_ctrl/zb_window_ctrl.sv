@@ -61,7 +61,6 @@ module zb_window_ctrl
       .td_i         (td_i),
       .start_i      (search_start),
       .abort_i      (search_abort),
-      .guard_syms_i (cfg_i.guard_syms),
       .p1_i         (acq_p1_i),
       .done_o       (guard_done),
       .result_o     (guard_res),
