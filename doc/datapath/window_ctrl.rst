@@ -280,10 +280,12 @@ The table T holds 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5,
 ``make test-window-sweep`` sends every guard of the 1K, 8K and 32K S2
 groups from the model transmitter through a 0 dB echo at 10, 50 and 90
 percent of the guard, with white noise at 25 dB SNR, and checks the guard
-found against the transmitted one. ``make test-window`` runs seven of these
-cases. The windows of 1/16 and 19/256 drift apart by only 12 samples per
-symbol at 1K, which is why the modes with all seven guards compare seven
-symbols.
+found against the transmitted one. All 60 cases find the transmitted guard
+in the Large build. The sweep was not run on the Small build.
+``make test-window`` runs seven of the cases in the Large build and the six
+without 32K in the Small build. The windows of 1/16 and 19/256 drift apart
+by only 12 samples per symbol at 1K, which is why the modes with all seven
+guards compare seven symbols.
 
 5 Guard Result
 ==============
