@@ -64,6 +64,15 @@ module tb_eq_demap;
   int            sym_cells;
   longint        worst_clocks;
   int            worst_intervals;
+  // CSI source of the first two symbols after each reset
+  bit            first_seen;
+  bit            first_measured;
+  bit            second_seen;
+  int            first_key;
+  int            second_key;
+  int            default_set;
+  int            default_clear;
+  int            default_errors;
 
   zb_eq_demap u_dut (
       .clk_i       (clk),
@@ -219,11 +228,50 @@ module tb_eq_demap;
   // ===========================================================================
   // Sink and monitors
   // ===========================================================================
+  // After reset with HOLD_NOISE clear, the first symbol runs on NOISE_VAR and
+  // every beat of it carries csi_default. Once that symbol has a decided cell,
+  // the next symbol runs on its measured variance and carries none. Closing
+  // beats carry no CSI and are skipped.
+  task automatic check_csi_default();
+    int key;
+    if (cfg.hold_noise || (out_user.erased && out_data == '0)) begin
+      return;
+    end
+    key = int'({out_user.frame_idx, out_user.sym_idx});
+    if (!first_seen) begin
+      first_seen = 1'b1;
+      first_key  = key;
+    end else if (!second_seen && key != first_key) begin
+      second_seen = 1'b1;
+      second_key  = key;
+    end
+
+    if (key == first_key) begin
+      default_set++;
+      if (!out_user.csi_default) begin
+        default_errors++;
+        $display("FAIL csi_default clear on car %0d of the first symbol after reset", out_user.car);
+      end
+    end else if (second_seen && key == second_key && first_measured) begin
+      default_clear++;
+      if (out_user.csi_default) begin
+        default_errors++;
+        $display("FAIL csi_default set on car %0d of the second symbol after reset", out_user.car);
+      end
+    end
+  endtask
+
   initial begin
     logic signed [LlrW-1:0] llr_i;
     logic signed [LlrW-1:0] llr_q;
     out_ready = 1'b0;
     idle = 0;
+    first_seen = 1'b0;
+    first_measured = 1'b0;
+    second_seen = 1'b0;
+    default_set = 0;
+    default_clear = 0;
+    default_errors = 0;
     forever begin
       @(negedge clk);
       out_ready = ($urandom % 100) < ready_pct;
@@ -236,8 +284,13 @@ module tb_eq_demap;
         $fdisplay(out_fd, "B %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", llr_i, llr_q,
                   out_user.csi, out_user.car, out_user.sym_idx, out_user.frame_idx, out_user.slot,
                   out_user.pair, out_user.cell_form, out_user.erased, out_user.aborted, out_last);
+        check_csi_default();
       end
       if (err_valid && rst_n) begin
+        if (first_seen && !second_seen && err.cells != 0 &&
+            int'({err.frame_idx, err.sym_idx}) == first_key) begin
+          first_measured = 1'b1;
+        end
         $fdisplay(out_fd, "E %0d %0d %0d %0d %0d", err.err, err.sig, err.cells, err.sym_idx,
                   err.frame_idx);
       end
@@ -257,6 +310,9 @@ module tb_eq_demap;
     cell_valid = 1'b0;
     repeat (ResetClocks) @(negedge clk);
     $fdisplay(out_fd, "R");
+    first_seen = 1'b0;
+    first_measured = 1'b0;
+    second_seen = 1'b0;
     rst_n = 1'b1;
   endtask
 
@@ -346,6 +402,11 @@ module tb_eq_demap;
     $fdisplay(out_fd, "T %0d %0d", worst_clocks, worst_intervals);
     $fclose(out_fd);
     $display("tb_eq_demap: %0d cells driven", accepted);
+    $display("tb_eq_demap: csi_default set on %0d first-symbol beats, clear on %0d next ones",
+             default_set, default_clear);
+    if (default_errors != 0) begin
+      $fatal(1, "%0d beats with a wrong csi_default", default_errors);
+    end
     $finish;
   end
 

@@ -195,11 +195,12 @@ package zb_pkg;
   localparam int OutUserW = 64;
 
   typedef struct packed {
-    logic [4:0]      rsvd;
-    logic            aborted;    // terminating beat after a soft reset
+    logic [3:0]      rsvd;
+    logic            csi_default;  // CSI from NOISE_VAR before any measured symbol
+    logic            aborted;      // terminating beat after a soft reset
     logic            erased;
-    logic            cell_form;  // tdata holds an equalized cell
-    logic [1:0]      pair;       // bit-pair position in the cell
+    logic            cell_form;    // tdata holds an equalized cell
+    logic [1:0]      pair;         // bit-pair position in the cell
     zb_slot_e        slot;
     logic [FrmW-1:0] frame_idx;
     logic [SymW-1:0] sym_idx;

@@ -91,6 +91,7 @@ module zb_eq_demap
   logic        [RecipMantW-1:0] noise_mant;
   logic        [ RecipExpW-1:0] noise_exp;
   logic                         noise_busy;
+  logic                         noise_measured;
   logic                         noise_done;
   logic                         quiet;
 
@@ -213,14 +214,16 @@ module zb_eq_demap
     tag.block_last  = block_last;
     tag.eos         = cell_i.eos;
     tag.close       = 1'b0;
+    tag.csi_default = !cfg_i.hold_noise && !noise_measured;
     if (marker) begin
       // closing beat repeats the tags of the last cell
-      tag         = last_tag_q;
-      tag.cons    = CONST_CELL;
-      tag.form    = 1'b1;
-      tag.rotated = 1'b0;
-      tag.eos     = open_q;
-      tag.close   = 1'b1;
+      tag             = last_tag_q;
+      tag.cons        = CONST_CELL;
+      tag.form        = 1'b1;
+      tag.rotated     = 1'b0;
+      tag.eos         = open_q;
+      tag.close       = 1'b1;
+      tag.csi_default = 1'b0;
     end
   end
 
@@ -333,6 +336,7 @@ module zb_eq_demap
       .noise_var_o    (noise_var),
       .noise_mant_o   (noise_mant),
       .noise_exp_o    (noise_exp),
+      .measured_o     (noise_measured),
       .busy_o         (noise_busy),
       .done_o         (noise_done)
   );

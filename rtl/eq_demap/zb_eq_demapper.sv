@@ -84,6 +84,7 @@ module zb_eq_demapper
   logic signed [     LlrW-1:0] llr_re_q;
   logic signed [     LlrW-1:0] llr_im_q;
   zb_eq_cell_t                 head;
+  logic                        csi_default;
 
   // ===========================================================================
   // Folds of one dimension
@@ -232,18 +233,21 @@ module zb_eq_demapper
   // ===========================================================================
   // Beat
   // ===========================================================================
+  assign csi_default = ctx_q[Stages-1].tag.csi_default && (ctx_q[Stages-1].kind != KIND_CLOSE);
+
   always_comb begin
-    beat_o.user.rsvd      = '0;
-    beat_o.user.aborted   = 1'b0;
-    beat_o.user.erased    = (ctx_q[Stages-1].kind == KIND_CLOSE) || ctx_q[Stages-1].erased;
-    beat_o.user.cell_form = (ctx_q[Stages-1].kind == KIND_CELL);
-    beat_o.user.pair      = ctx_q[Stages-1].pair;
-    beat_o.user.slot      = ctx_q[Stages-1].tag.slot;
-    beat_o.user.frame_idx = ctx_q[Stages-1].tag.frame_idx;
-    beat_o.user.sym_idx   = ctx_q[Stages-1].tag.sym_idx;
-    beat_o.user.car       = ctx_q[Stages-1].tag.car;
-    beat_o.user.csi       = (ctx_q[Stages-1].kind == KIND_CLOSE) ? '0 : ctx_q[Stages-1].csi;
-    beat_o.last           = ctx_q[Stages-1].last;
+    beat_o.user.rsvd        = '0;
+    beat_o.user.csi_default = csi_default;
+    beat_o.user.aborted     = 1'b0;
+    beat_o.user.erased      = (ctx_q[Stages-1].kind == KIND_CLOSE) || ctx_q[Stages-1].erased;
+    beat_o.user.cell_form   = (ctx_q[Stages-1].kind == KIND_CELL);
+    beat_o.user.pair        = ctx_q[Stages-1].pair;
+    beat_o.user.slot        = ctx_q[Stages-1].tag.slot;
+    beat_o.user.frame_idx   = ctx_q[Stages-1].tag.frame_idx;
+    beat_o.user.sym_idx     = ctx_q[Stages-1].tag.sym_idx;
+    beat_o.user.car         = ctx_q[Stages-1].tag.car;
+    beat_o.user.csi         = (ctx_q[Stages-1].kind == KIND_CLOSE) ? '0 : ctx_q[Stages-1].csi;
+    beat_o.last             = ctx_q[Stages-1].last;
     case (ctx_q[Stages-1].kind)
       KIND_CELL: begin
         beat_o.data.llr_i = ctx_q[Stages-1].y_re;

@@ -35,6 +35,7 @@ module zb_eq_err_power
     output logic        [      PowW-1:0] noise_var_o,
     output logic        [RecipMantW-1:0] noise_mant_o,
     output logic        [ RecipExpW-1:0] noise_exp_o,
+    output logic                         measured_o,
     output logic                         busy_o,
     output logic                         done_o
 );
@@ -424,6 +425,7 @@ module zb_eq_err_power
   end
 
   assign busy_o       = (state_q != ST_IDLE);
+  assign measured_o   = measured_q;
   assign noise_var_o  = noise_var_q;
   assign noise_mant_o = noise_mant_q;
   assign noise_exp_o  = noise_exp_q;

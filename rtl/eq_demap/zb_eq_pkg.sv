@@ -75,6 +75,7 @@ package zb_eq_pkg;
     logic            block_last;   // last cell of an FEC block
     logic            eos;
     logic            close;        // closing beat of a cut symbol, no cell
+    logic            csi_default;  // noise variance from the register before any measurement
   } zb_eq_tag_t;
 
   typedef struct packed {

@@ -34,6 +34,7 @@ module zb_eq_qdelay
     logic signed [UW-1:0] u_im;
     logic [WW-1:0]        w;
     logic [CsiW-1:0]      csi;
+    logic                 csi_default;
   } q_part_t;
 
   logic        pend_valid_q;
@@ -44,7 +45,12 @@ module zb_eq_qdelay
   q_part_t     head_q_part;
   logic        fire;
 
-  assign head_q_part = '{u_im: head_i.u_im, w: head_i.w, csi: head_i.csi};
+  assign head_q_part = '{
+          u_im: head_i.u_im,
+          w: head_i.w,
+          csi: head_i.csi,
+          csi_default: head_i.tag.csi_default
+      };
 
   // ===========================================================================
   // Action
@@ -72,22 +78,25 @@ module zb_eq_qdelay
   // Output
   // ===========================================================================
   always_comb begin
-    out_o                = '0;
-    out_o.equalized      = pend_q;
-    out_o.equalized.u_im = head_i.u_im;
-    out_o.w_q            = head_i.w;
-    out_o.csi_q          = head_i.csi;
+    out_o                           = '0;
+    out_o.equalized                 = pend_q;
+    out_o.equalized.u_im            = head_i.u_im;
+    out_o.w_q                       = head_i.w;
+    out_o.csi_q                     = head_i.csi;
+    out_o.equalized.tag.csi_default = pend_q.tag.csi_default || head_i.tag.csi_default;
     case (action)
       ACT_WRAP: begin
-        out_o.equalized.u_im = first_q.u_im;
-        out_o.w_q            = first_q.w;
-        out_o.csi_q          = first_q.csi;
+        out_o.equalized.u_im            = first_q.u_im;
+        out_o.w_q                       = first_q.w;
+        out_o.csi_q                     = first_q.csi;
+        out_o.equalized.tag.csi_default = pend_q.tag.csi_default || first_q.csi_default;
       end
       ACT_FLUSH: begin
-        out_o.equalized.u_im = '0;
-        out_o.w_q            = '0;
-        out_o.csi_q          = '0;
-        out_o.erased         = 1'b1;
+        out_o.equalized.u_im            = '0;
+        out_o.w_q                       = '0;
+        out_o.csi_q                     = '0;
+        out_o.erased                    = 1'b1;
+        out_o.equalized.tag.csi_default = pend_q.tag.csi_default;
       end
       ACT_PASS: begin
         out_o.equalized = head_i;

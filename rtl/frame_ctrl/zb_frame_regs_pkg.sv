@@ -197,7 +197,7 @@ package zb_frame_regs_pkg;
   localparam logic [31:0] ResetP1Range = 32'h0000_0008;
   localparam logic [31:0] ResetRatio = 32'h1004_1893;  // 1.001
   localparam logic [31:0] ResetNcoFreq = 32'h0000_0000;
-  localparam logic [31:0] ResetNoiseVar = 32'h0000_0000;
+  localparam logic [31:0] ResetNoiseVar = 32'h0002_8F5C;
   localparam logic [31:0] ResetL1Pre = 32'h0000_0730;  // 1840 cells
   localparam logic [31:0] ResetAcq = 32'h0000_0304;
   localparam logic [31:0] ResetWinAdvance = 32'h0000_0004;

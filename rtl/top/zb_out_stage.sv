@@ -52,11 +52,12 @@ module zb_out_stage
       last_q  <= in_last_i;
     end else if (term_q && (!valid_q || give)) begin
       // terminating beat repeats the tags of the symbol it closes
-      valid_q        <= 1'b1;
-      data_q         <= '0;
-      user_q.aborted <= 1'b1;
-      user_q.csi     <= '0;
-      last_q         <= 1'b1;
+      valid_q            <= 1'b1;
+      data_q             <= '0;
+      user_q.aborted     <= 1'b1;
+      user_q.csi         <= '0;
+      user_q.csi_default <= 1'b0;
+      last_q             <= 1'b1;
     end else if (give) begin
       valid_q <= 1'b0;
     end
