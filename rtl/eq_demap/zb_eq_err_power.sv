@@ -88,9 +88,24 @@ module zb_eq_err_power
   logic signed [SquareW-1:0] square_a;
   logic signed [SquareW-1:0] square_b;
 
+  // one row per magnitude bit with only the bits below it, half a multiply
+  function automatic logic [SquareW-1:0] square(input logic signed [DiffW-1:0] value);
+    logic [  DiffW-1:0] magnitude;
+    logic [SquareW-1:0] sum;
+    magnitude = value[DiffW-1] ? DiffW'(-value) : DiffW'(value);
+    sum = '0;
+    for (int i = 0; i < DiffW; i++) begin
+      if (magnitude[i]) begin
+        sum = sum + (((SquareW'(magnitude) & ((SquareW'(1) << i) - 1'b1)) << (i + 1))
+                  + (SquareW'(1) << (2 * i)));
+      end
+    end
+    return sum;
+  endfunction
+
   assign chan     = HxFullW'(chan_left) * HxFullW'(chan_right);
-  assign square_a = SquareW'(square_a_in) * SquareW'(square_a_in);
-  assign square_b = SquareW'(square_b_in) * SquareW'(square_b_in);
+  assign square_a = square(square_a_in);
+  assign square_b = square(square_b_in);
 
   // ===========================================================================
   // Window 1: hard point, error and signal terms, channel times hard point

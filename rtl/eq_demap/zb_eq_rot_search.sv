@@ -41,6 +41,25 @@ module zb_eq_rot_search
   } point_t;
 
   typedef struct packed {
+    logic signed [UW-1:0] u_re;
+    logic signed [UW-1:0] u_im;
+    zb_const_e            cons;
+  } point_u_t;
+
+  typedef struct packed {
+    logic [WW-1:0] w_i;
+    logic [WW-1:0] w_q;
+  } weights_t;
+
+  // only the tags, CSI and LLRs of a rotated cell reach the demapper
+  typedef struct packed {
+    zb_eq_tag_t                   tag;
+    logic [CsiW-1:0]              csi;
+    logic                         erased;
+    logic [BitsMax-1:0][LlrW-1:0] llr;
+  } found_t;
+
+  typedef struct packed {
     logic               first;
     logic               last;
     logic [BitsMax-1:0] bits;
@@ -76,12 +95,19 @@ module zb_eq_rot_search
   logic          [         DW-1:0]                  sq_re3_q       [CandPerStep];
   logic          [         DW-1:0]                  sq_im3_q       [CandPerStep];
   logic          [CandMetricW-1:0]                  metric4_q      [CandPerStep];
-  zb_eq_pair_t                                      rec1_q;
-  zb_eq_pair_t                                      rec2_q;
-  zb_eq_pair_t                                      rec3_q;
-  zb_eq_pair_t                                      rec4_q;
+  point_u_t                                         point_u1_q;
+  weights_t                                         weights1_q;
+  weights_t                                         weights2_q;
+  weights_t                                         weights3_q;
 
   // minimum per bit and value
+  logic          [CandPerStep-1:0][CandPerStep-1:0] ahead;
+  logic          [CandPerStep-1:0]                  pick;
+  logic          [CandMetricW-1:0]                  step_largest;
+  logic          [    BitsMax-1:0][CandMetricW-1:0] step_min0;
+  logic          [    BitsMax-1:0][CandMetricW-1:0] step_min1;
+  logic          [    BitsMax-1:0]                  step_has0;
+  logic          [    BitsMax-1:0]                  step_has1;
   logic          [    BitsMax-1:0][CandMetricW-1:0] min0_q;
   logic          [    BitsMax-1:0][CandMetricW-1:0] min1_q;
   logic          [    BitsMax-1:0]                  seen0_q;
@@ -94,11 +120,13 @@ module zb_eq_rot_search
   logic          [CandMetricW-1:0]                  largest_q;
   // the result reads the I record, the Q CSI and the erased flag
   /* verilator lint_off UNUSEDSIGNAL */
+  zb_eq_pair_t                                      rec_hold_q;
   zb_eq_pair_t                                      rec5_q;
   zb_rot_const_t                                    angle1;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             done_q;
-  zb_eq_dem_t                                       result;
+  found_t                                           result;
+  found_t                                           found;
   logic          [  InFlightW-1:0]                  in_flight_q;
   logic                                             fifo_valid;
   logic                                             fifo_slot_free;
@@ -251,7 +279,12 @@ module zb_eq_rot_search
   end
 
   always_ff @(posedge clk_i) begin
-    rec1_q <= rec_q;
+    point_u1_q <= '{
+        u_re: rec_q.equalized.u_re,
+        u_im: rec_q.equalized.u_im,
+        cons: rec_q.equalized.tag.cons
+    };
+    weights1_q <= '{w_i: rec_q.equalized.w, w_q: rec_q.w_q};
     for (int j = 0; j < CandPerStep; j++) begin
       point1_q[j]     <= cand_point[j];
       ctx1_q[j].first <= phase_q == '0;
@@ -263,15 +296,15 @@ module zb_eq_rot_search
   // ===========================================================================
   // Stage 2: distances on the level grid
   // ===========================================================================
-  assign angle1 = rot_const(rec1_q.equalized.tag.cons);
+  assign angle1 = rot_const(point_u1_q.cons);
 
   always_ff @(posedge clk_i) begin
-    rec2_q <= rec1_q;
+    weights2_q <= weights1_q;
     for (int j = 0; j < CandPerStep; j++) begin
-      dist_re2_q[j] <= DistW'(rec1_q.equalized.u_re) - project(
+      dist_re2_q[j] <= DistW'(point_u1_q.u_re) - project(
           point1_q[j].a_re, angle1.cos_a, point1_q[j].a_im, angle1.sin_a
       );
-      dist_im2_q[j] <= DistW'(rec1_q.equalized.u_im) - project(
+      dist_im2_q[j] <= DistW'(point_u1_q.u_im) - project(
           point1_q[j].a_im, angle1.cos_a, -point1_q[j].a_re, angle1.sin_a
       );
       ctx2_q[j] <= ctx1_q[j];
@@ -281,18 +314,25 @@ module zb_eq_rot_search
   // ===========================================================================
   // Stage 3: squares
   // ===========================================================================
+  // The square is summed from one row per magnitude bit, each row holding
+  // only the bits below it, which halves the partial products of a multiply.
   function automatic logic [DW-1:0] square(input logic signed [DistW-1:0] offset);
-    logic signed [SquareW-1:0] wide;
-    logic        [SquareW-1:0] full;
-    wide = SquareW'(offset);
-    full = wide * wide;
-    full = full + SquareW'(1 << (DistShift - 1));
+    logic [  DistW-1:0] magnitude;
+    logic [SquareW-1:0] full;
+    magnitude = offset[DistW-1] ? DistW'(-offset) : DistW'(offset);
+    full = SquareW'(1 << (DistShift - 1));
+    for (int i = 0; i < DistW; i++) begin
+      if (magnitude[i]) begin
+        full = full + (((SquareW'(magnitude) & ((SquareW'(1) << i) - 1'b1)) << (i + 1))
+                    + (SquareW'(1) << (2 * i)));
+      end
+    end
     full = full >> DistShift;
     return (full > SquareW'({DW{1'b1}})) ? {DW{1'b1}} : DW'(full);
   endfunction
 
   always_ff @(posedge clk_i) begin
-    rec3_q <= rec2_q;
+    weights3_q <= weights2_q;
     for (int j = 0; j < CandPerStep; j++) begin
       sq_re3_q[j] <= square(dist_re2_q[j]);
       sq_im3_q[j] <= square(dist_im2_q[j]);
@@ -304,10 +344,9 @@ module zb_eq_rot_search
   // Stage 4: metric weighted by each component's own CSI
   // ===========================================================================
   always_ff @(posedge clk_i) begin
-    rec4_q <= rec3_q;
     for (int j = 0; j < CandPerStep; j++) begin
-      metric4_q[j] <= CandMetricW'(rec3_q.equalized.w) * CandMetricW'(sq_re3_q[j])
-                    + CandMetricW'(rec3_q.w_q) * CandMetricW'(sq_im3_q[j]);
+      metric4_q[j] <= CandMetricW'(weights3_q.w_i) * CandMetricW'(sq_re3_q[j])
+                    + CandMetricW'(weights3_q.w_q) * CandMetricW'(sq_im3_q[j]);
       ctx4_q[j] <= ctx3_q[j];
     end
   end
@@ -315,35 +354,68 @@ module zb_eq_rot_search
   // ===========================================================================
   // Stage 5: minimum per bit and value
   // ===========================================================================
+  // One comparison per candidate pair orders the step, ties going to the
+  // lower index, so each bit needs a single merge with its running minimum.
   always_comb begin
-    min0 = min0_q;
-    min1 = min1_q;
-    seen0 = seen0_q;
-    seen1 = seen1_q;
-    largest = ctx4_q[0].first ? '0 : largest_q;
+    ahead = '0;
     for (int j = 0; j < CandPerStep; j++) begin
-      if (metric4_q[j] > largest) begin
-        largest = metric4_q[j];
+      for (int k = j + 1; k < CandPerStep; k++) begin
+        ahead[j][k] = metric4_q[j] <= metric4_q[k];
+        ahead[k][j] = !ahead[j][k];
       end
     end
-    if (ctx4_q[0].first) begin
-      seen0 = '0;
-      seen1 = '0;
-    end
+
+    step_largest = '0;
     for (int j = 0; j < CandPerStep; j++) begin
-      for (int b = 0; b < BitsMax; b++) begin
-        if (ctx4_q[j].bits[b]) begin
-          if (!seen1[b] || metric4_q[j] < min1[b]) begin
-            min1[b] = metric4_q[j];
-          end
-          seen1[b] = 1'b1;
-        end else begin
-          if (!seen0[b] || metric4_q[j] < min0[b]) begin
-            min0[b] = metric4_q[j];
-          end
-          seen0[b] = 1'b1;
+      pick[j] = 1'b1;
+      for (int k = 0; k < CandPerStep; k++) begin
+        if (k != j && ahead[j][k]) begin
+          pick[j] = 1'b0;
         end
       end
+      step_largest = step_largest | (pick[j] ? metric4_q[j] : '0);
+    end
+
+    step_min0 = '0;
+    step_min1 = '0;
+    step_has0 = '0;
+    step_has1 = '0;
+    for (int b = 0; b < BitsMax; b++) begin
+      for (int j = 0; j < CandPerStep; j++) begin
+        logic lowest;
+        lowest = 1'b1;
+        for (int k = 0; k < CandPerStep; k++) begin
+          if (k != j && ctx4_q[k].bits[b] == ctx4_q[j].bits[b] && !ahead[j][k]) begin
+            lowest = 1'b0;
+          end
+        end
+        if (lowest && ctx4_q[j].bits[b]) begin
+          step_min1[b] = step_min1[b] | metric4_q[j];
+        end
+        if (lowest && !ctx4_q[j].bits[b]) begin
+          step_min0[b] = step_min0[b] | metric4_q[j];
+        end
+        step_has1[b] = step_has1[b] | ctx4_q[j].bits[b];
+        step_has0[b] = step_has0[b] | !ctx4_q[j].bits[b];
+      end
+    end
+  end
+
+  always_comb begin
+    largest = (ctx4_q[0].first || step_largest > largest_q) ? step_largest : largest_q;
+    for (int b = 0; b < BitsMax; b++) begin
+      min0[b]  = min0_q[b];
+      min1[b]  = min1_q[b];
+      seen0[b] = seen0_q[b] && !ctx4_q[0].first;
+      seen1[b] = seen1_q[b] && !ctx4_q[0].first;
+      if (step_has0[b] && (!seen0[b] || step_min0[b] < min0_q[b])) begin
+        min0[b] = step_min0[b];
+      end
+      if (step_has1[b] && (!seen1[b] || step_min1[b] < min1_q[b])) begin
+        min1[b] = step_min1[b];
+      end
+      seen0[b] = seen0[b] || step_has0[b];
+      seen1[b] = seen1[b] || step_has1[b];
     end
   end
 
@@ -362,7 +434,12 @@ module zb_eq_rot_search
       seen0_q <= seen0;
       seen1_q <= seen1;
       largest_q <= largest;
-      rec5_q <= rec4_q;
+    end
+    if (rec_valid_q && phase_q == StepCountW'(Phases - 1)) begin
+      rec_hold_q <= rec_q;
+    end
+    if (stage_valid_q[3] && ctx4_q[0].last) begin
+      rec5_q <= rec_hold_q;
     end
   end
 
@@ -374,25 +451,26 @@ module zb_eq_rot_search
   function automatic logic [LlrW-1:0] llr(input logic [CandMetricW-1:0] metric0,
                                           input logic [CandMetricW-1:0] metric1, input logic has0,
                                           input logic has1);
-    logic [CandMetricW-1:0] diff;
+    logic [  CandMetricW:0] delta;
     logic [CandMetricW-1:0] rounded;
     logic [       LlrW-2:0] magnitude;
     logic                   negative;
     logic [CandMetricW-1:0] hyp0;
     logic [CandMetricW-1:0] hyp1;
-    hyp0      = has0 ? metric0 : largest_q;
-    hyp1      = has1 ? metric1 : largest_q;
-    negative  = hyp0 > hyp1;
-    diff      = negative ? hyp0 - hyp1 : hyp1 - hyp0;
-    rounded   = (diff + CandMetricW'(1 << (LlrShift - 1))) >> LlrShift;
+    hyp0 = has0 ? metric0 : largest_q;
+    hyp1 = has1 ? metric1 : largest_q;
+    delta = {1'b0, hyp1} - {1'b0, hyp0};
+    negative = delta[CandMetricW];
+    // |delta| and the rounding offset in one sum
+    rounded  = ((negative ? ~delta[CandMetricW-1:0] : delta[CandMetricW-1:0])
+             + CandMetricW'(negative) + CandMetricW'(1 << (LlrShift - 1))) >> LlrShift;
     magnitude = (rounded > CandMetricW'(LlrMax)) ? LlrMax : rounded[LlrW-2:0];
     return negative ? -$signed({1'b0, magnitude}) : $signed({1'b0, magnitude});
   endfunction
 
   always_comb begin
-    result.equalized = rec5_q.equalized;
-    result.equalized.csi      = (rec5_q.csi_q < rec5_q.equalized.csi) ? rec5_q.csi_q : rec5_q.equalized.csi;
-    result.rot = 1'b1;
+    result.tag    = rec5_q.equalized.tag;
+    result.csi    = (rec5_q.csi_q < rec5_q.equalized.csi) ? rec5_q.csi_q : rec5_q.equalized.csi;
     result.erased = rec5_q.erased;
     for (int b = 0; b < BitsMax; b++) begin
       result.llr[b] = llr(min0_q[b], min1_q[b], seen0_q[b], seen1_q[b]);
@@ -411,7 +489,7 @@ module zb_eq_rot_search
   end
 
   zb_eq_reserve_fifo #(
-      .Width($bits(zb_eq_dem_t)),
+      .Width($bits(found_t)),
       .Depth(SearchFifoDepth)
   ) u_fifo (
       .clk_i      (clk_i),
@@ -422,8 +500,17 @@ module zb_eq_rot_search
       .in_data_i  (result),
       .out_valid_o(fifo_valid),
       .out_ready_i(out_pop_i),
-      .out_data_o (out_o)
+      .out_data_o (found)
   );
+
+  always_comb begin
+    out_o               = '0;
+    out_o.equalized.tag = found.tag;
+    out_o.equalized.csi = found.csi;
+    out_o.rot           = 1'b1;
+    out_o.erased        = found.erased;
+    out_o.llr           = found.llr;
+  end
 
   assign out_valid_o = fifo_valid;
   assign empty_o     = in_flight_q == '0;
