@@ -138,8 +138,8 @@ the following hold.
 * s_axis_tready_o is low. Samples strobed while it is low are lost.
 * A beat already presented on m_axis stays until it is accepted. If a symbol
   was open (beats were sent without tlast), one terminating beat follows it
-  with tlast = 1, tuser.aborted = 1, tdata = 0, CSI = 0 and the other tags of
-  the symbol it closes. No further beat of the old traffic is sent.
+  with tlast = 1, tuser.aborted = 1, tdata = 0, CSI = 0, csi_default = 0 and
+  the other tags of the symbol it closes. No further beat of the old traffic is sent.
 * P1 results, error-power reports and FFT events from the datapath are
   ignored, so P1_LAST and the MER registers are not updated.
 * STATUS.SHADOW_BUSY is 0, because no descriptor is in flight.
@@ -209,9 +209,23 @@ symbol. The fields of tuser are listed below.
    * - 58
      - aborted
      - Terminating beat after a soft reset
-   * - 63:59
+   * - 59
+     - csi_default
+     - The CSI of the cell was computed from NOISE_VAR because no symbol has
+       been measured since the datapath reset
+   * - 63:60
      - reserved
      - 0
+
+The equalizer takes the noise variance that divides the CSI from NOISE_VAR
+until it has measured one symbol with decided cells (equalizer and demapper
+datapath, section 5). csi_default is 1 on every beat of a cell taken while
+CTRL.HOLD_NOISE is 0 and no symbol has been measured since the datapath reset.
+It is 0 while CTRL.HOLD_NOISE is 1, once a measured variance is in use, and on
+closing and terminating beats. A rotated cell carries the flag when either of
+its two components carries it. The reset value of NOISE_VAR is the noise
+variance at 20 dB SNR of a unit-power cell whose channel magnitude is 4,096
+LSBs (1.0 of the equalized point): 4096^2 / 100 = 167,772, rounded down.
 
 A symbol that ends early (frame ended at a mode change, or rest of the frame
 dropped after an input overflow) is closed with tlast on its last delivered
@@ -355,8 +369,9 @@ after rst_ni. A soft reset changes no register.
    * - 0x048
      - NOISE_VAR
      - RW
-     - 0x00000000
-     - Noise variance used while CTRL.HOLD_NOISE is 1
+     - 0x00028F5C
+     - Noise variance used while CTRL.HOLD_NOISE is 1, and after a
+       datapath reset until a symbol has been measured
    * - 0x04C
      - L1PRE
      - RW

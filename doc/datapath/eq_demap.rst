@@ -523,11 +523,23 @@ as listed below.
        noise sum and ``1/cells = rm 2^-18 2^-re`` (section 4.2) of the
        latest closed symbol that had a decided cell
 
-The first symbol after reset therefore uses ``cfg.noise_var``. While
+The first symbol after reset therefore uses ``cfg.noise_var``, which holds
+the reset value of NOISE_VAR (167,772, the variance at 20 dB SNR of a
+unit-power cell with ``|H|`` of 4,096) until the host writes it. While
 ``cfg.noise_var`` is the source, a new value written between symbols is also
 taken as soon as no symbol is open and no cell is presented, so that the
 value at the first cell of a symbol is the one used. A value of zero is
-treated as one by the reciprocal, so CSI then saturates. After a symbol
+treated as one by the reciprocal, so CSI then saturates.
+
+A cell is marked ``csi_default`` when it is accepted while
+``cfg.hold_noise`` is clear and no measured ``s2`` has been formed since
+reset (the second row of the table above). A measured ``s2`` is formed when
+a symbol with at least one decided cell closes while ``cfg.hold_noise`` is
+clear, so the cells of the next symbol are no longer marked. The mark is
+clear for every cell accepted while ``cfg.hold_noise`` is set and for a
+closing beat. A rotated cell is marked when the cell itself or the cell that
+gives its Q part is marked, and a cut cell takes its own mark. Every beat of
+a marked cell has ``tuser.csi_default`` set. After a symbol
 closes, the unit takes no further cell until the new ``s2`` and its
 reciprocal are ready, which costs 26 clocks per symbol, or 31 when ``s2`` is
 measured.
@@ -621,6 +633,8 @@ The ``zb_out_user_t`` fields are set as follows.
      - Set when ``tdata`` holds an equalized cell
    * - ``erased``
      - Set on a closing beat and on every beat of a cut rotated cell
+   * - ``csi_default``
+     - Set on every beat of a marked cell (section 5), clear on a closing beat
    * - ``aborted``, ``rsvd``
      - Zero (``aborted`` is set by the top's output stage)
 
