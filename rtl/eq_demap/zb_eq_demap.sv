@@ -28,6 +28,7 @@ module zb_eq_demap
 
   localparam int CellRecW = $bits(zb_eq_cell_t);
   localparam int BeatW = $bits(zb_eq_beat_t);
+  localparam int FlightW = 4;
 
   // step within the four-clock window of every stage
   logic        [     StepW-1:0] step_q;
@@ -94,6 +95,16 @@ module zb_eq_demap
   logic                         noise_measured;
   logic                         noise_done;
   logic                         quiet;
+  logic        [   FlightW-1:0] flight_q;
+
+  // shared reciprocal
+  logic                         eq_recip_valid;
+  logic        [  RecipInW-1:0] eq_recip_value;
+  logic                         noise_recip_valid;
+  logic        [  RecipInW-1:0] noise_recip_value;
+  logic                         recip_valid;
+  logic        [RecipMantW-1:0] recip_mant;
+  logic        [ RecipExpW-1:0] recip_exp;
 
   // cell FIFO, Q-delay, rotated search and demapper
   logic                         head_valid;
@@ -160,7 +171,7 @@ module zb_eq_demap
   assign accept = cell_valid_i && cell_ready_o;
   assign enter = accept && (!marker || open_q || block_open_q);
   assign closes = accept && (marker ? open_q : cell_i.eos);
-  assign quiet = !open_q && !pending_q && !cell_valid_i;
+  assign quiet = !open_q && !pending_q && !cell_valid_i && (flight_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,6 +308,11 @@ module zb_eq_demap
       .in_h_re_i     (rot_h_re),
       .in_h_im_i     (rot_h_im),
       .in_tag_i      (rot_tag),
+      .recip_valid_o (eq_recip_valid),
+      .recip_value_o (eq_recip_value),
+      .recip_valid_i (recip_valid && !noise_busy),
+      .recip_mant_i  (recip_mant),
+      .recip_exp_i   (recip_exp),
       .out_valid_o   (eq_valid),
       .out_cell_o    (eq_cell),
       .out_level_re_o(eq_level_re),
@@ -337,8 +353,37 @@ module zb_eq_demap
       .noise_mant_o   (noise_mant),
       .noise_exp_o    (noise_exp),
       .measured_o     (noise_measured),
+      .recip_valid_o  (noise_recip_valid),
+      .recip_value_o  (noise_recip_value),
+      .recip_valid_i  (recip_valid && noise_busy),
+      .recip_mant_i   (recip_mant),
+      .recip_exp_i    (recip_exp),
       .busy_o         (noise_busy),
       .done_o         (noise_done)
+  );
+
+  // ===========================================================================
+  // Shared reciprocal
+  // ===========================================================================
+  // The noise update owns the reciprocal while it is busy. It starts only when
+  // no cell is between the input register and the MMSE output, so the two
+  // users never meet in its pipeline.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else if (tick) begin
+      flight_q <= flight_q + FlightW'(enter) - FlightW'(eq_valid);
+    end
+  end
+
+  zb_recip u_recip (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (noise_busy ? noise_recip_valid : eq_recip_valid),
+      .in_value_i (noise_busy ? noise_recip_value : eq_recip_value),
+      .out_valid_o(recip_valid),
+      .out_mant_o (recip_mant),
+      .out_exp_o  (recip_exp)
   );
 
   // ===========================================================================
@@ -448,6 +493,7 @@ module zb_eq_demap
   `ZB_ASSERT_NEVER(eq_cell_while_closed, accept && !marker && !cell_i.sos && !open_q)
   `ZB_ASSERT_NEVER(eq_marker_flags, cell_valid_i && marker && !(cell_i.sos && cell_i.eos))
   `ZB_ASSERT_NEVER(eq_cell_in_flight_at_close, noise_done && in_valid_q)
+  `ZB_ASSERT_NEVER(eq_recip_shared, noise_busy && eq_recip_valid)
   `ZB_ASSERT_KNOWN(eq_ready_known, cell_ready_o)
   `ZB_ASSERT_KNOWN(eq_out_valid_known, out_valid_o)
   `ZB_COVER(eq_marker_closes_symbol, accept && marker && open_q)

@@ -36,6 +36,12 @@ module zb_eq_err_power
     output logic        [RecipMantW-1:0] noise_mant_o,
     output logic        [ RecipExpW-1:0] noise_exp_o,
     output logic                         measured_o,
+    // shared reciprocal, owned while busy
+    output logic                         recip_valid_o,
+    output logic        [  RecipInW-1:0] recip_value_o,
+    input  logic                         recip_valid_i,
+    input  logic        [RecipMantW-1:0] recip_mant_i,
+    input  logic        [ RecipExpW-1:0] recip_exp_i,
     output logic                         busy_o,
     output logic                         done_o
 );
@@ -289,8 +295,6 @@ module zb_eq_err_power
   logic   [ MeanFullW-1:0] mean_full_q;
   logic   [ RecipExpW-1:0] mean_exp_q;
   logic   [   MeanFullW:0] mean_shifted;
-  logic                    recip_in_valid;
-  logic   [  RecipInW-1:0] recip_in_value;
   logic                    recip_valid;
   logic   [RecipMantW-1:0] recip_mant;
   logic   [ RecipExpW-1:0] recip_exp;
@@ -365,18 +369,12 @@ module zb_eq_err_power
   // value is in use, so the first symbol never runs on a stale register.
   assign reselect = quiet_i && (hold_noise_i || !measured_q) && (cfg_noise_var_i != noise_var_q);
   assign use_count = !hold_noise_i && (count_total_q != '0);
-  assign recip_in_valid = (state_q == ST_SELECT && use_count) || (state_q == ST_START);
-  assign recip_in_value = (state_q == ST_SELECT) ? RecipInW'(count_total_q) : noise_var_q;
+  assign recip_valid_o = (state_q == ST_SELECT && use_count) || (state_q == ST_START);
+  assign recip_value_o = (state_q == ST_SELECT) ? RecipInW'(count_total_q) : noise_var_q;
+  assign recip_valid = recip_valid_i;
+  assign recip_mant = recip_mant_i;
+  assign recip_exp = recip_exp_i;
 
-  zb_recip u_recip (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (recip_in_valid),
-      .in_value_i (recip_in_value),
-      .out_valid_o(recip_valid),
-      .out_mant_o (recip_mant),
-      .out_exp_o  (recip_exp)
-  );
 
   assign mean_shifted = ((MeanFullW + 1)'(mean_full_q)
                       + ((MeanFullW + 1)'(1) << (RecipMantW + int'(mean_exp_q) - 1)))

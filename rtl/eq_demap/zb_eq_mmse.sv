@@ -20,6 +20,12 @@ module zb_eq_mmse
     input  logic signed [        HW-1:0] in_h_re_i,
     input  logic signed [        HW-1:0] in_h_im_i,
     input  zb_eq_tag_t                   in_tag_i,
+    // shared reciprocal
+    output logic                         recip_valid_o,
+    output logic        [  RecipInW-1:0] recip_value_o,
+    input  logic                         recip_valid_i,
+    input  logic        [RecipMantW-1:0] recip_mant_i,
+    input  logic        [ RecipExpW-1:0] recip_exp_i,
     // equalized cell
     output logic                         out_valid_o,
     output zb_eq_cell_t                  out_cell_o,
@@ -192,9 +198,6 @@ module zb_eq_mmse
   logic        [    CsiFullW:0] csi_shifted;
   logic        [   CsiIntW-1:0] csi_early_q;
   logic        [    WFullW-1:0] w_full_early_q;
-  logic                         recip_in_valid;
-  logic        [  RecipInW-1:0] recip_in_value;
-  logic                         recip_valid;
   logic        [RecipMantW-1:0] recip_mant;
   logic        [ RecipExpW-1:0] recip_exp;
 
@@ -218,18 +221,11 @@ module zb_eq_mmse
   end
 
   // one reciprocal unit takes 1/(|H|^2 + s2) at step 0 and 1/|H|^2 at step 1
-  assign recip_in_valid = w2_valid_q && (step_i == 2'd0 || step_i == 2'd1);
-  assign recip_in_value = (step_i == 2'd0) ? w2_denom_q : w2_power_q;
+  assign recip_valid_o = w2_valid_q && (step_i == 2'd0 || step_i == 2'd1);
+  assign recip_value_o = (step_i == 2'd0) ? w2_denom_q : w2_power_q;
+  assign recip_mant = recip_mant_i;
+  assign recip_exp = recip_exp_i;
 
-  zb_recip u_recip (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (recip_in_valid),
-      .in_value_i (recip_in_value),
-      .out_valid_o(recip_valid),
-      .out_mant_o (recip_mant),
-      .out_exp_o  (recip_exp)
-  );
 
   assign csi_shifted = ((CsiFullW + 1)'(w2_csi_full_q)
                      + ((CsiFullW + 1)'(1) << (CsiShift + int'(noise_exp_i) - 1)))
@@ -452,7 +448,7 @@ module zb_eq_mmse
   assign out_h_re_o = out_side_q.h_re;
   assign out_h_im_o = out_side_q.h_im;
 
-  `ZB_ASSERT(mmse_recip_aligned, recip_valid == (w3_valid_q && (step_i inside {2'd0, 2'd1})))
+  `ZB_ASSERT(mmse_recip_aligned, recip_valid_i == (w3_valid_q && (step_i inside {2'd0, 2'd1})))
   `ZB_ASSERT(mmse_input_window, $changed(in_valid_i) |-> $past(tick))
   `ZB_ASSERT_KNOWN(mmse_valid_known, out_valid_o)
 
