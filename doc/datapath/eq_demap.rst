@@ -47,7 +47,8 @@ The submodules are listed below in data order.
    * - ``zb_eq_reserve_fifo``
      - Cell FIFO and output FIFO, with slots reserved ahead of the push
    * - ``zb_recip``
-     - Reciprocal from a seed table and one Newton step (shared module)
+     - Reciprocal from a seed table and one Newton step, one instance for the
+       MMSE stage and the noise update
 
 2 Ports
 =======
@@ -527,8 +528,9 @@ The first symbol after reset therefore uses ``cfg.noise_var``, which holds
 the reset value of NOISE_VAR (167,772, the variance at 20 dB SNR of a
 unit-power cell with ``|H|`` of 4,096) until the host writes it. While
 ``cfg.noise_var`` is the source, a new value written between symbols is also
-taken as soon as no symbol is open and no cell is presented, so that the
-value at the first cell of a symbol is the one used. A value of zero is
+taken as soon as no symbol is open, no cell is presented and no cell is
+between the input register and the MMSE output, so that the value at the
+first cell of a symbol is the one used. A value of zero is
 treated as one by the reciprocal, so CSI then saturates.
 
 A cell is marked ``csi_default`` when it is accepted while
@@ -542,7 +544,8 @@ gives its Q part is marked, and a cut cell takes its own mark. Every beat of
 a marked cell has ``tuser.csi_default`` set. After a symbol
 closes, the unit takes no further cell until the new ``s2`` and its
 reciprocal are ready, which costs 26 clocks per symbol, or 31 when ``s2`` is
-measured.
+measured. The noise update uses the reciprocal of the MMSE stage, which is
+free at that time because no cell is in the equalizer pipeline.
 
 The hard point comes from the constellation of the cell's segment, so the
 frame-cell index of section 6 must be right for the noise sum to hold noise

@@ -204,8 +204,8 @@ module zb_eq_demapper
   // Stage 3: CSI weight
   // ===========================================================================
   always_ff @(posedge clk_i) begin
-    prod_re_q        <= ProdFullW'(ctx_q[1].w) * ProdFullW'(dist_re_q);
-    prod_im_q        <= ProdFullW'(ctx_q[1].w) * ProdFullW'(dist_im_q);
+    prod_re_q        <= weigh(ctx_q[1].w, dist_re_q);
+    prod_im_q        <= weigh(ctx_q[1].w, dist_im_q);
     negative_re_q[3] <= negative_re_q[2];
     negative_im_q[3] <= negative_im_q[2];
   end

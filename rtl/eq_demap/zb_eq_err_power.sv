@@ -101,10 +101,11 @@ module zb_eq_err_power
     magnitude = value[DiffW-1] ? DiffW'(-value) : DiffW'(value);
     sum = '0;
     for (int i = 0; i < DiffW; i++) begin
-      if (magnitude[i]) begin
-        sum = sum + (((SquareW'(magnitude) & ((SquareW'(1) << i) - 1'b1)) << (i + 1))
-                  + (SquareW'(1) << (2 * i)));
-      end
+      sum[2*i] = magnitude[i];
+    end
+    for (int i = 1; i < DiffW; i++) begin
+      sum = sum + ((SquareW'(magnitude & DiffW'((1 << i) - 1)) << (i + 1))
+                & {SquareW{magnitude[i]}});
     end
     return sum;
   endfunction

@@ -111,6 +111,38 @@ package zb_eq_pkg;
   } zb_eq_beat_t;
 
   // ===========================================================================
+  // Weighted distance
+  // ===========================================================================
+  localparam int WeighW = WW + DW;
+  localparam int BoothDigits = DW / 2 + 1;
+  localparam int BoothRowW = WW + 2;
+
+  // w d summed over radix-4 Booth digits of d. Synthesis maps these rows to
+  // about a third fewer cells than the array it builds for a plain product.
+  function automatic logic [WeighW-1:0] weigh(input logic [WW-1:0] w, input logic [DW-1:0] d);
+    logic [2*BoothDigits:0] padded;
+    logic [            2:0] digit;
+    logic [  BoothRowW-1:0] row;
+    logic                   negative;
+    logic [     WeighW-1:0] row_full;
+    logic [     WeighW-1:0] sum;
+    padded = {(2 * BoothDigits)'(d), 1'b0};
+    sum = '0;
+    for (int i = 0; i < BoothDigits; i++) begin
+      digit = padded[2*i+:3];
+      negative = digit[2] && !(digit[1] && digit[0]);
+      case (digit)
+        3'b001, 3'b010, 3'b101, 3'b110: row = BoothRowW'(w);
+        3'b011, 3'b100:                 row = {1'b0, w, 1'b0};
+        default:                        row = '0;
+      endcase
+      row_full = negative ? ~WeighW'(row) : WeighW'(row);
+      sum = sum + (row_full << (2 * i)) + (WeighW'(negative) << (2 * i));
+    end
+    return sum;
+  endfunction
+
+  // ===========================================================================
   // Constellation constants
   // ===========================================================================
   function automatic logic decided(zb_const_e cons);

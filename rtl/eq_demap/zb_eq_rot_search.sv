@@ -314,18 +314,22 @@ module zb_eq_rot_search
   // ===========================================================================
   // Stage 3: squares
   // ===========================================================================
-  // The square is summed from one row per magnitude bit, each row holding
-  // only the bits below it, which halves the partial products of a multiply.
+  // The square is the diagonal plus one row per magnitude bit holding only
+  // the bits below it, half the partial products of a multiply. The rows are
+  // gated, not selected, so that synthesis sums them in one adder tree.
   function automatic logic [DW-1:0] square(input logic signed [DistW-1:0] offset);
     logic [  DistW-1:0] magnitude;
+    logic [SquareW-1:0] diagonal;
     logic [SquareW-1:0] full;
     magnitude = offset[DistW-1] ? DistW'(-offset) : DistW'(offset);
-    full = SquareW'(1 << (DistShift - 1));
+    diagonal  = '0;
     for (int i = 0; i < DistW; i++) begin
-      if (magnitude[i]) begin
-        full = full + (((SquareW'(magnitude) & ((SquareW'(1) << i) - 1'b1)) << (i + 1))
-                    + (SquareW'(1) << (2 * i)));
-      end
+      diagonal[2*i] = magnitude[i];
+    end
+    full = diagonal + SquareW'(1 << (DistShift - 1));
+    for (int i = 1; i < DistW; i++) begin
+      full = full + ((SquareW'(magnitude & DistW'((1 << i) - 1)) << (i + 1))
+                  & {SquareW{magnitude[i]}});
     end
     full = full >> DistShift;
     return (full > SquareW'({DW{1'b1}})) ? {DW{1'b1}} : DW'(full);
@@ -345,8 +349,11 @@ module zb_eq_rot_search
   // ===========================================================================
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < CandPerStep; j++) begin
-      metric4_q[j] <= CandMetricW'(weights3_q.w_i) * CandMetricW'(sq_re3_q[j])
-                    + CandMetricW'(weights3_q.w_q) * CandMetricW'(sq_im3_q[j]);
+      metric4_q[j] <= CandMetricW'(weigh(
+          weights3_q.w_i, sq_re3_q[j]
+      )) + CandMetricW'(weigh(
+          weights3_q.w_q, sq_im3_q[j]
+      ));
       ctx4_q[j] <= ctx3_q[j];
     end
   end
