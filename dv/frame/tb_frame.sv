@@ -754,7 +754,7 @@ module tb_frame;
     host.rd_chk(reg_addr("ZB_REG_NOISE_VAR"), 32'h0BAD_F00D, '1,
                 "write in first cycle after reset");
     check(cfg.noise_var == 32'h0BAD_F00D, "noise variance on cfg_o");
-    host.wr(reg_addr("ZB_REG_NOISE_VAR"), 0);
+    host.wr(reg_addr("ZB_REG_NOISE_VAR"), tb_header::get("ZB_NOISE_VAR_RESET"));
   endtask
 
   task automatic test_reset_values();
