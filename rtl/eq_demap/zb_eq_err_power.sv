@@ -98,7 +98,7 @@ module zb_eq_err_power
   function automatic logic [SquareW-1:0] square(input logic signed [DiffW-1:0] value);
     logic [  DiffW-1:0] magnitude;
     logic [SquareW-1:0] sum;
-    magnitude = value[DiffW-1] ? DiffW'(-value) : DiffW'(value);
+    magnitude = value[DiffW-1] ? $unsigned(-value) : $unsigned(value);
     sum = '0;
     for (int i = 0; i < DiffW; i++) begin
       sum[2*i] = magnitude[i];

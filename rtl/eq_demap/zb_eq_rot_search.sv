@@ -321,7 +321,7 @@ module zb_eq_rot_search
     logic [  DistW-1:0] magnitude;
     logic [SquareW-1:0] diagonal;
     logic [SquareW-1:0] full;
-    magnitude = offset[DistW-1] ? DistW'(-offset) : DistW'(offset);
+    magnitude = offset[DistW-1] ? $unsigned(-offset) : $unsigned(offset);
     diagonal  = '0;
     for (int i = 0; i < DistW; i++) begin
       diagonal[2*i] = magnitude[i];
