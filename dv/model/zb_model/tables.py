@@ -202,7 +202,7 @@ def fi_taps_float(dx, n_fft, delay_low, delay_high, first_tap=-3, ridge=1e-4):
     taps = np.zeros((dx, FI_TAPS), dtype=complex)
     for phase in range(dx):
         offset = (first_tap + np.arange(FI_TAPS)) * dx - phase
-        steering = np.exp(2j * np.pi * np.outer(delays, offset) / n_fft)
+        steering = np.exp(-2j * np.pi * np.outer(delays, offset) / n_fft)
         system = np.vstack([steering, np.sqrt(ridge * len(delays)) * np.eye(FI_TAPS)])
         target = np.concatenate([np.ones(len(delays)), np.zeros(FI_TAPS)])
         taps[phase] = np.linalg.lstsq(system, target, rcond=None)[0]
