@@ -346,4 +346,58 @@ module zb_ofdm_top
   assign m_axis_tdata_o = out_data;
   assign m_axis_tuser_o = out_user;
 
+  // ===========================================================================
+  // Port assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic [2*LlrW+OutUserW:0] m_beat;
+  logic                     m_new;
+  logic                     m_stall_q;
+  logic                     dp_rst_q;
+  logic                     dp_rst_held;
+  logic                     soft_closed_q;
+
+  assign m_beat      = {m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o};
+  assign m_new       = m_axis_tvalid_o && !m_stall_q;
+  assign dp_rst_held = !dp_rst_n && dp_rst_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      m_stall_q     <= 1'b0;
+      dp_rst_q      <= 1'b1;
+      soft_closed_q <= 1'b0;
+    end else begin
+      m_stall_q <= m_axis_tvalid_o && !m_axis_tready_i;
+      dp_rst_q  <= !dp_rst_n;
+
+      // a last beat in soft reset ends the old traffic
+      if (dp_rst_n) begin
+        soft_closed_q <= 1'b0;
+      end else if (m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o) begin
+        soft_closed_q <= 1'b1;
+      end
+    end
+  end
+`endif
+
+  // hard reset
+  `ZB_ASSERT_RESET_LOW(top_s_ready_in_reset, s_axis_tready_o)
+  `ZB_ASSERT_RESET_LOW(top_m_valid_in_reset, m_axis_tvalid_o)
+  `ZB_ASSERT_RESET_LOW(top_pready_in_reset, pready_o)
+  `ZB_ASSERT_RESET_LOW(top_irq_in_reset, irq_o)
+
+  // s_axis
+  `ZB_ASSERT_NEVER(top_s_ready_in_soft_reset, (soft_rst || !dp_rst_n) && s_axis_tready_o)
+
+  // m_axis
+  `ZB_ASSERT_HOLD(top_m_hold, m_axis_tvalid_o, m_axis_tready_i, m_beat)
+
+  // Once the soft reset has been in effect for a clock, a new beat can only be
+  // the terminating beat.
+  `ZB_ASSERT(top_m_soft_term_only, dp_rst_held && m_new |-> m_axis_tlast_o && out_user.aborted)
+  `ZB_ASSERT_NEVER(top_m_valid_after_term, soft_closed_q && !dp_rst_n && m_axis_tvalid_o)
+
+  // APB
+  `ZB_ASSERT_NEVER(top_pslverr_outside_access, pslverr_o && !(psel_i && penable_i && pready_o))
+
 endmodule
