@@ -177,6 +177,8 @@ module zb_apb_bfm
     logic                err;
     transfer(1'b0, addr, '0, 4'h0, data, err);
     if (!last_aborted && err !== 1'b1) fail($sformatf("read %05h: PSLVERR expected", addr));
+    else if (!last_aborted && data !== '0)
+      fail($sformatf("read %05h: PRDATA %08h with PSLVERR, expected 0", addr, data));
   endtask
 
 endmodule

@@ -10,9 +10,8 @@ module zb_tb_apb_test
     parameter int          TesterId    = 2,
     parameter int unsigned ErrorsShown = 10
 ) (
-    input  logic clk_i,
-    input  logic irq_i,
-    output logic done_o
+    input logic clk_i,
+    input logic irq_i
 );
 
   localparam logic [ApbAddrW-1:0] AddrId = ApbAddrW'(`ZB_REG_ID);
@@ -47,7 +46,6 @@ module zb_tb_apb_test
   int unsigned slave_errors;  // transfers expected to end with PSLVERR
 
   initial begin
-    done_o       = 1'b0;
     errors       = 0;
     slave_errors = 0;
   end
@@ -154,7 +152,6 @@ module zb_tb_apb_test
 
     $display("[%0t] apb test: %0d transfers ended with PSLVERR as expected", $time, slave_errors);
     zb_tb_top.u_apb.unlock(TesterId);
-    done_o = 1'b1;
   endtask
 
 endmodule

@@ -84,7 +84,7 @@ module zb_tb_protocol
 
   initial edges = 0;
 
-  always @(posedge clk_i) if (edges < 2) edges++;
+  always @(posedge clk_i) if (edges < 2) edges <= edges + 1;
 
   assign ports_idle = !pready_i && !s_tready_i && !m_tvalid_i && !irq_i;
 

@@ -111,7 +111,8 @@ module zb_tb_scoreboard
       return;
     end
 
-    if ($sscanf(line, "%h %h %h", exp_data, exp_user, exp_last) != 3 || exp_last > 1) begin
+    code = $sscanf(line, "%h %h %h", exp_data, exp_user, exp_last);
+    if (code != 3 || exp_last > 1 || (exp_data >> (2 * LlrW)) != 0) begin
       fail($sformatf("%s:%0d: unparsed line", expect_path, expect_line));
       mismatches++;
       return;

@@ -65,7 +65,6 @@ module zb_tb_top;
   logic                       host_stop;
   logic                       host_done;
   logic                       reset_done;
-  logic                       apb_test_done;
   logic                       reset_hold;
   logic                       stall_ok;
 
@@ -219,9 +218,8 @@ module zb_tb_top;
   );
 
   zb_tb_apb_test u_apb_test (
-      .clk_i (clk),
-      .irq_i (irq),
-      .done_o(apb_test_done)
+      .clk_i(clk),
+      .irq_i(irq)
   );
 
   zb_tb_protocol u_protocol (
