@@ -13,6 +13,21 @@ YOSYS      ?= yosys
 export TMPDIR ?= /tmp
 export PYTHONPATH := $(CURDIR)/dv/model
 
+# Jobs follow the machine. A plain make runs in parallel, and a make started
+# under another make's jobserver (the mutant copies) shares its slots.
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+ifeq ($(filter -j% --jobserver-auth=%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS) --output-sync=target
+endif
+
+# Verilator builds compile with half the jobs each, because several run at
+# once. Only the per-cycle code gets -O2, and a bench that runs in about a
+# second is not optimized at all.
+VL_JOBS        ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 2 )))
+VL_BUILD_FLAGS := --build-jobs $(VL_JOBS)
+VL_OPT_FAST    := -MAKEFLAGS OPT_FAST=-O2
+VL_OPT_NONE    := -CFLAGS -O0
+
 .PHONY: all lint test elab model mutants synth pnr clean
 .DEFAULT_GOAL := all
 
@@ -47,7 +62,8 @@ include $(UNIT_MK)
 
 UNIT_TESTS := $(filter-out tb,$(basename $(notdir $(UNIT_MK))))
 
-test: model-selftest $(addprefix test-,$(UNIT_TESTS)) test-top
+# The top-level testbench builds are the longest path, so they start first.
+test: build-tb-large build-tb-small test-top model-selftest $(addprefix test-,$(UNIT_TESTS))
 
 model-selftest:
 	$(PYTHON) -m zb_model.selftest
@@ -55,8 +71,10 @@ model-selftest:
 # =============================================================================
 # Outside CI
 # =============================================================================
+# one mutant per core, each copy's compile on two jobs
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs 6
+	+VL_JOBS=2 $(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
+	  --build $(BUILD)/mutants --jobs $(JOBS)
 
 synth:
 	$(MAKE) -C syn synth

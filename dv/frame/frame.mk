@@ -13,7 +13,7 @@ FRAME_TB      := dv/frame/tb_frame_apb_if.sv dv/frame/tb_frame_pkg.sv dv/frame/t
 FRAME_VFLAGS  := --binary --timing --assert --top-module tb_frame --timescale 1ns/1ps \
                  --x-initial unique --x-assign unique \
                  +incdir+rtl/common \
-                 -CFLAGS -O2 --build-jobs 2
+                 $(VL_OPT_NONE) $(VL_BUILD_FLAGS)
 
 .PHONY: test-frame
 
