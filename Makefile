@@ -21,11 +21,10 @@ MAKEFLAGS += -j$(JOBS) --output-sync=target
 endif
 
 # Verilator builds compile with half the jobs each, because several run at
-# once. Only the per-cycle code gets -O2, and a bench that runs in about a
-# second is not optimized at all.
+# once. A bench that runs in about a second is compiled without optimization.
 VL_JOBS        ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 2 )))
 VL_BUILD_FLAGS := --build-jobs $(VL_JOBS)
-VL_OPT_FAST    := -MAKEFLAGS OPT_FAST=-O2
+VL_OPT_FULL    := -CFLAGS -O2
 VL_OPT_NONE    := -CFLAGS -O0
 
 .PHONY: all lint test elab model mutants synth pnr clean

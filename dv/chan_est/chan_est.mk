@@ -18,7 +18,7 @@ CHAN_EST_BIN   := $(CHAN_EST_DIR)/obj/Vzb_chan_est_tb
 
 $(CHAN_EST_BIN): $(CHAN_EST_RTL) dv/chan_est/zb_chan_est_tb.sv
 	@mkdir -p $(CHAN_EST_DIR)/obj
-	$(VERILATOR) --binary $(VL_BUILD_FLAGS) --timing --assert -O2 $(VL_OPT_FAST) \
+	$(VERILATOR) --binary $(VL_BUILD_FLAGS) --timing --assert -O2 $(VL_OPT_FULL) \
 	  --x-initial unique --x-assign unique +incdir+rtl/common \
 	  --top-module zb_chan_est_tb --Mdir $(CHAN_EST_DIR)/obj \
 	  $(CHAN_EST_RTL) dv/chan_est/zb_chan_est_tb.sv

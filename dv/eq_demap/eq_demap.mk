@@ -16,7 +16,7 @@ EQ_DEMAP_RTL     := rtl/common/zb_pkg.sv rtl/common/zb_fifo.sv \
                     rtl/eq_demap/zb_eq_qdelay.sv rtl/eq_demap/zb_eq_rot_search.sv \
                     rtl/eq_demap/zb_eq_demap.sv
 EQ_DEMAP_VFLAGS  := --binary --timing --assert -Wall --top-module tb_eq_demap \
-                    --x-initial unique --x-assign unique --timescale 1ns/1ps -O2 $(VL_OPT_FAST) \
+                    --x-initial unique --x-assign unique --timescale 1ns/1ps -O2 $(VL_OPT_FULL) \
                     $(VL_BUILD_FLAGS) \
                     +incdir+rtl/common
 

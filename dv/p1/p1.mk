@@ -14,7 +14,7 @@ P1_RTL     := rtl/common/zb_pkg.sv rtl/fft/zb_fft_pkg.sv rtl/common/zb_fifo.sv \
               rtl/p1_detect/zb_p1_aux.sv rtl/p1_detect/zb_p1_int_search.sv \
               rtl/p1_detect/zb_p1_decode.sv rtl/p1_detect/zb_p1_detect.sv
 P1_VFLAGS  := --binary --timing --assert -Wall --top-module tb_p1_detect \
-              --x-initial unique --x-assign unique --timescale 1ns/1ps -O2 $(VL_OPT_FAST) $(VL_BUILD_FLAGS) \
+              --x-initial unique --x-assign unique --timescale 1ns/1ps -O2 $(VL_OPT_FULL) $(VL_BUILD_FLAGS) \
               +incdir+rtl/common
 
 .PHONY: test-p1

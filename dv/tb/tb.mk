@@ -26,7 +26,7 @@ TB_FILELIST_small ?= rtl/zb_small.f
 
 TB_VFLAGS := --binary --timing --assert -Wall --top-module $(TB_TOP) \
              --x-initial unique --x-assign unique --timescale 1ns/100fs \
-             $(VL_BUILD_FLAGS) $(VL_OPT_FAST)
+             $(VL_BUILD_FLAGS) $(VL_OPT_FULL)
 
 export TB_KNOWN TB_TIMEOUT PYTHON
 

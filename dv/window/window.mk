@@ -4,7 +4,7 @@
 
 WINDOW_BUILD := $(BUILD)/window
 WINDOW_VEC   := $(WINDOW_BUILD)/vec
-WINDOW_VFLAGS := --binary --timing --assert -O2 $(VL_OPT_FAST) $(VL_BUILD_FLAGS) -Wall \
+WINDOW_VFLAGS := --binary --timing --assert -O2 $(VL_OPT_FULL) $(VL_BUILD_FLAGS) -Wall \
   -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Wno-UNUSEDSIGNAL -Wno-BLKSEQ \
   -Irtl/common \
   --x-assign unique --x-initial unique
