@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : unit synthesis and static timing for SG13G2
+# Makefile : unit and top synthesis and static timing for SG13G2
 # =============================================================================
 
 SHELL      := /bin/bash
@@ -20,6 +20,9 @@ export TMPDIR := /tmp
 BUILDS     := large small
 UNITS      := eq_demap chan_est p1_detect window_ctrl fft pilot_track \
               frame_ctrl input_cond out_stage
+PART_UNITS := eq_demap p1_detect
+FLAT_BUILD := large
+LARGE_RUNS := p1_detect eq_demap flat
 PERIOD_PS  := 15625
 SDC        := $(CURDIR)/zb_ofdm.sdc
 RTL        := $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.svh $(ROOT)/rtl/*.f)
@@ -40,16 +43,19 @@ export ZB_MACRO_FILES := rtl/common/zb_sram_macro_1p.sv rtl/common/zb_sram_macro
                          rtl/common/zb_sram_tile_sp.sv rtl/common/zb_sram_tile_2p.sv
 
 RUNS       := $(foreach b,$(BUILDS),$(foreach u,$(UNITS),$(b)/$(u)))
+LOCK       := $(OUT)/large_run.lock
 
 .PHONY: synth runs
 .DELETE_ON_ERROR:
 
 synth:
 	$(MAKE) -j$(JOBS) runs
-	$(PYTHON) zb_synth_report.py $(OUT) $(BUILDS) -- $(UNITS)
+	$(PYTHON) zb_synth_report.py $(OUT) $(BUILDS) -- $(UNITS) -- $(PART_UNITS) -- $(FLAT_BUILD)
 
 runs: $(foreach r,$(RUNS),$(OUT)/$(r)/slack.txt) \
-      $(foreach b,$(BUILDS),$(OUT)/$(b)/ast.json)
+      $(foreach b,$(BUILDS),$(OUT)/$(b)/ast.json) \
+      $(foreach u,$(PART_UNITS),$(OUT)/$(FLAT_BUILD)/$(u)/parts/parts.txt) \
+      $(OUT)/$(FLAT_BUILD)/flat/slack.txt
 
 # -----------------------------------------------------------------------------
 # RAM wrapper inventory
@@ -59,20 +65,53 @@ $(OUT)/%/ast.json: $(RTL)
 	cd $(ROOT) && $(SLANG) -q -f rtl/zb_$*.f --top zb_ofdm_top --ast-json $@
 
 # -----------------------------------------------------------------------------
-# Synthesis and timing per unit
+# Synthesis and timing
 # -----------------------------------------------------------------------------
+# Runs of the P1 detector, the equalizer and the flat top need the most
+# memory, so they wait for one another on a lock.
+# $(1) build, $(2) top module, $(3) output folder, $(4) large run, $(5) environment
+define yosys_run
+	(mkdir -p $(3) && cd $(ROOT) && $(5) ZB_TOP=$(2) ZB_FLIST=rtl/zb_$(1).f ZB_OUT=$(3) \
+	  ZB_PERIOD_PS=$(PERIOD_PS) $(if $(4),flock $(LOCK)) \
+	  /usr/bin/time -f "%e s %M KB" -o $(3)/runtime.txt \
+	  $(YOSYS) -q -l $(3)/yosys.log -c syn/zb_synth.tcl > /dev/null)
+endef
+
+# $(1) top module, $(2) output folder, $(3) environment
+define sta_run
+	$(3) ZB_TOP=$(1) ZB_OUT=$(2) ZB_SDC=$(SDC) \
+	  /usr/bin/time -f "%e s %M KB" -o $(2)/sta_runtime.txt \
+	  $(OPENROAD) -no_init -no_splash -exit zb_sta.tcl > $(2)/sta.log 2>&1 \
+	  || { tail -5 $(2)/sta.log; exit 1; }
+endef
+
 define unit_rules
 $(OUT)/$(1)/$(2)/netlist.v: $(SHARED_RTL) $(wildcard $(DIRS_$(2):%=$(ROOT)/rtl/%/*.sv)) \
                             zb_synth.tcl zb_abc.script
-	@mkdir -p $$(@D)
-	cd $(ROOT) && ZB_TOP=zb_$(2) ZB_FLIST=rtl/zb_$(1).f ZB_OUT=$$(@D) \
-	  ZB_PERIOD_PS=$(PERIOD_PS) /usr/bin/time -f "%e s %M KB" -o $$(@D)/runtime.txt \
-	  $(YOSYS) -q -l $$(@D)/yosys.log -c syn/zb_synth.tcl > /dev/null
+	$$(call yosys_run,$(1),zb_$(2),$$(@D),$(filter $(2),$(LARGE_RUNS)))
 
 $(OUT)/$(1)/$(2)/slack.txt: $(OUT)/$(1)/$(2)/netlist.v zb_sta.tcl zb_ofdm.sdc
-	ZB_TOP=zb_$(2) ZB_OUT=$$(@D) ZB_SDC=$(SDC) \
-	  $(OPENROAD) -no_init -no_splash -exit zb_sta.tcl > $$(@D)/sta.log 2>&1 \
-	  || { tail -5 $$(@D)/sta.log; exit 1; }
+	$$(call sta_run,zb_$(2),$$(@D))
+
 endef
 
 $(foreach b,$(BUILDS),$(foreach u,$(UNITS),$(eval $(call unit_rules,$(b),$(u)))))
+
+# -----------------------------------------------------------------------------
+# Submodule counts
+# -----------------------------------------------------------------------------
+$(OUT)/$(FLAT_BUILD)/%/parts/parts.txt: $(RTL) zb_synth.tcl zb_abc.script
+	$(call yosys_run,$(FLAT_BUILD),zb_$*,$(@D)/top,,ZB_PART=top)
+	cp $(@D)/top/parts.txt $@
+	for part in $$(cat $@); do \
+	  $(call yosys_run,$(FLAT_BUILD),zb_$*,$(@D)/$$part,,ZB_PART=$$part) || exit 1; \
+	done
+
+# -----------------------------------------------------------------------------
+# Flat top
+# -----------------------------------------------------------------------------
+$(OUT)/$(FLAT_BUILD)/flat/netlist.v: $(RTL) zb_synth.tcl zb_abc.script
+	$(call yosys_run,$(FLAT_BUILD),zb_ofdm_top,$(@D),flat)
+
+$(OUT)/$(FLAT_BUILD)/flat/slack.txt: $(OUT)/$(FLAT_BUILD)/flat/netlist.v zb_sta.tcl zb_ofdm.sdc
+	$(call sta_run,zb_ofdm_top,$(@D),ZB_PARTS="$(UNITS)")

@@ -68,11 +68,14 @@ if {[llength $macros] > 0} {
 # Register instances are auto-named, so the report script names each one
 # after the net on its output.
 set names [open $out_dir/registers.txt w]
+set net_of [dict create]
 foreach cell [all_registers -cells] {
   set pins [get_pins -of_objects $cell -filter "direction == output"]
   set nets [get_nets -quiet -of_objects [lindex $pins 0]]
   if {[llength $nets] > 0} {
-    puts $names "[get_full_name $cell] [get_full_name [lindex $nets 0]]"
+    set net [get_full_name [lindex $nets 0]]
+    dict set net_of [get_full_name $cell] $net
+    puts $names "[get_full_name $cell] $net"
   }
 }
 close $names
@@ -95,3 +98,46 @@ foreach corner [dict keys $corners] {
   }
 }
 close $summary
+
+# -----------------------------------------------------------------------------
+# Paths between units
+# -----------------------------------------------------------------------------
+# In the flat top a register or macro belongs to the unit whose instance name
+# starts its output net or cell name. The worst path to every endpoint is
+# listed when it starts in another unit, so a path between units is missed
+# only where a worse path inside one unit ends on the same pin.
+if {[info exists ::env(ZB_PARTS)]} {
+  set parts $::env(ZB_PARTS)
+
+  proc part_of {pin parts net_of} {
+    if {[string first / [get_full_name $pin]] < 0} {
+      return ""
+    }
+    set name [get_full_name [get_cells -of_objects $pin]]
+    if {[dict exists $net_of $name]} {
+      set name [dict get $net_of $name]
+    }
+    set first [lindex [split [string map {\\ ""} $name] .] 0]
+    foreach part $parts {
+      if {$first eq "u_$part"} {
+        return [list $part $name]
+      }
+    }
+    return ""
+  }
+
+  set boundary [open $out_dir/boundary.txt w]
+  foreach corner [dict keys $corners] {
+    set path_ends [find_timing_paths -path_delay max -scenes $corner -to $endpoints \
+      -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+    foreach path_end $path_ends {
+      set start [part_of [get_property $path_end startpoint] $parts $net_of]
+      set end [part_of [get_property $path_end endpoint] $parts $net_of]
+      if {[llength $start] == 2 && [llength $end] == 2 && [lindex $start 0] ne [lindex $end 0]} {
+        puts $boundary [format "%-5s %-12s %-12s %9.3f %s %s" $corner [lindex $start 0] \
+          [lindex $end 0] [sta::time_sta_ui [$path_end slack]] [lindex $start 1] [lindex $end 1]]
+      }
+    }
+  }
+  close $boundary
+}

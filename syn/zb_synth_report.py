@@ -37,10 +37,18 @@ def cell_stats(run):
     by_type = modules[0].get("num_cells_by_type")
     if by_type is None:
         fail(f"{run}: no cell counts")
-    flops = sum(n for t, n in by_type.items() if FLOP.match(t))
-    macros = {t: n for t, n in by_type.items() if MACRO.match(t)}
-    cells = sum(n for t, n in by_type.items() if not MACRO.match(t))
+    library = {t: n for t, n in by_type.items() if t.startswith("sg13g2_") or MACRO.match(t)}
+    flops = sum(n for t, n in library.items() if FLOP.match(t))
+    macros = {t: n for t, n in library.items() if MACRO.match(t)}
+    cells = sum(n for t, n in library.items() if not MACRO.match(t))
     return cells, flops, macros
+
+
+def runtime(run, name="runtime.txt"):
+    fields = read_text(run / name).split()
+    if len(fields) != 4 or fields[1] != "s" or fields[3] != "KB":
+        fail(f"{run}/{name}: unparsed run time")
+    return float(fields[0]), int(fields[2])
 
 
 # -----------------------------------------------------------------------------
@@ -141,15 +149,89 @@ def ram_bits(ast_path):
 
 
 # -----------------------------------------------------------------------------
+# Submodules and paths between units
+# -----------------------------------------------------------------------------
+def part_lines(out, build, unit):
+    folder = out / build / unit / "parts"
+    parts = ["top"] + read_text(folder / "parts.txt").split()
+    flat_cells, flat_flops, _ = cell_stats(out / build / unit)
+    lines = [f"Submodules of {unit} ({build}), each mapped alone",
+             "",
+             f"{'instance':<16} {'cells':>8} {'flops':>7} {'macros':>6}"]
+    total_cells = total_flops = 0
+    for part in parts:
+        cells, flops, macros = cell_stats(folder / part)
+        total_cells += cells
+        total_flops += flops
+        name = f"{unit} logic" if part == "top" else part
+        lines.append(f"{name:<16} {cells:>8} {flops:>7} {sum(macros.values()):>6}")
+    lines.append(f"{'sum':<16} {total_cells:>8} {total_flops:>7}")
+    lines.append(f"{'flat unit':<16} {flat_cells:>8} {flat_flops:>7}")
+    lines.append("")
+    return lines
+
+
+def boundary_lines(run, units):
+    worst = {}
+    for line in read_text(run / "boundary.txt").splitlines():
+        fields = line.split()
+        if (len(fields) != 6 or fields[0] not in CORNERS or fields[1] not in units
+                or fields[2] not in units):
+            fail(f"{run}/boundary.txt: unparsed line '{line}'")
+        corner, start_unit, end_unit, slack, start, end = fields
+        key = (corner, start_unit, end_unit)
+        if key not in worst or float(slack) < worst[key][0]:
+            worst[key] = (float(slack), start, end)
+    lines = ["Worst setup path between units in the flat top, per pair",
+             "",
+             f"{'from':<12} {'to':<12} {'slow':>8} {'fast':>8}  path (slow corner)"]
+    pairs = sorted({k[1:] for k in worst if k[0] == "slow"}, key=lambda p: worst[("slow",) + p][0])
+    for pair in pairs:
+        slack, start, end = worst[("slow",) + pair]
+        fast = worst.get(("fast",) + pair)
+        fast_text = f"{fast[0]:>8.3f}" if fast else f"{'-':>8}"
+        lines.append(f"{pair[0]:<12} {pair[1]:<12} {slack:>8.3f} {fast_text}  {start} -> {end}")
+    if not pairs:
+        lines.append("none")
+    lines.append("")
+    return lines
+
+
+def flat_lines(run, units):
+    cells, flops, macros = cell_stats(run)
+    slack = slacks(run)
+    synth_s, synth_kb = runtime(run)
+    sta_s, sta_kb = runtime(run, "sta_runtime.txt")
+    lines = ["Flat top zb_ofdm_top",
+             "",
+             f"cells {cells}, flops {flops}, macros {sum(macros.values())}",
+             f"setup slow {slack[('slow', 'setup')]:.3f}, setup fast {slack[('fast', 'setup')]:.3f}, "
+             f"hold slow {slack[('slow', 'hold')]:.3f}, hold fast {slack[('fast', 'hold')]:.3f}",
+             f"Yosys {synth_s:.0f} s, {synth_kb / 1048576:.1f} GiB peak; "
+             f"OpenROAD {sta_s:.0f} s, {sta_kb / 1048576:.1f} GiB peak",
+             "",
+             "Worst setup paths at the slow corner"]
+    for slack_value, start, end in worst_setup_paths(run):
+        lines.append(f"  {slack_value:>8.3f}  {start} -> {end}")
+    lines.append("")
+    return lines + boundary_lines(run, units)
+
+
+# -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 def main():
-    if "--" not in sys.argv:
-        fail("usage: zb_synth_report.py OUT BUILD... -- UNIT...")
-    split = sys.argv.index("--")
-    out = Path(sys.argv[1])
-    builds = sys.argv[2:split]
-    units = sys.argv[split + 1:]
+    args = sys.argv[1:]
+    if args.count("--") != 3:
+        fail("usage: zb_synth_report.py OUT BUILD... -- UNIT... -- PART_UNIT... -- FLAT_BUILD")
+    first = args.index("--")
+    second = args.index("--", first + 1)
+    third = args.index("--", second + 1)
+    out = Path(args[0])
+    builds = args[1:first]
+    units = args[first + 1:second]
+    part_units = args[second + 1:third]
+    flat_build = args[third + 1]
     lines = []
     for build in builds:
         lines.append(f"Build {build}")
@@ -162,14 +244,14 @@ def main():
             run = out / build / unit
             cells, flops, macros = cell_stats(run)
             slack = slacks(run)
-            runtime = read_text(run / "runtime.txt").split()[0]
+            synth_s, _ = runtime(run)
             macro_text = ", ".join(f"{n} {t}" for t, n in sorted(macros.items())) or "none"
             for name, count in macros.items():
                 depth, width = MACRO.match(name).group(2, 3)
                 macro_bits += count * int(depth) * int(width)
             lines.append(f"{unit:<12} {cells:>8} {flops:>7} {slack[('slow', 'setup')]:>11.3f} "
                          f"{slack[('fast', 'setup')]:>11.3f} {slack[('slow', 'hold')]:>10.3f} "
-                         f"{slack[('fast', 'hold')]:>10.3f} {runtime:>8}  {macro_text}")
+                         f"{slack[('fast', 'hold')]:>10.3f} {synth_s:>8.0f}  {macro_text}")
         rams = ram_bits(out / build / "ast.json")
         wrapped = sum(d * w for _, _, d, w in rams)
         in_macros = sum(d * w for _, _, d, w in rams if d * w > 4096)
@@ -182,6 +264,10 @@ def main():
             for slack, start, end in worst_setup_paths(out / build / unit):
                 lines.append(f"  {unit:<12} {slack:>8.3f}  {start} -> {end}")
         lines.append("")
+        if build == flat_build:
+            for unit in part_units:
+                lines += part_lines(out, build, unit)
+            lines += flat_lines(out / build / "flat", units)
     text = "\n".join(lines)
     (out / "summary.txt").write_text(text + "\n")
     print(text)
