@@ -5,7 +5,7 @@
 
 The per-symbol MER follows the Interface Specification, section 6.5
 (Counters and Results). The symbol plan follows the architecture: after
-acquisition the timer starts at symbol 2 of the acquisition frame, and every
+acquisition the timer starts at first_sym of the guard search, and every
 later frame is sequenced whole, with a P1 slot between frames.
 """
 

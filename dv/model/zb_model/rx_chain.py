@@ -6,8 +6,8 @@
 It covers the case of the top-level bit-true test: one FFT size and guard,
 a bank committed before the first P1, no FEF, loops and noise held, and no
 backpressure effects on content. The frame plan follows the Interface
-Specification, section 9 (symbols from index 2 of the acquisition frame,
-then every symbol, P1 slots between frames).
+Specification, section 9 (symbols from first_sym of the guard search in the
+acquisition frame, then every symbol, P1 slots between frames).
 
 Every P1 decision reports its fraction (P1 Detector, 4.2), and pilot tracking
 adds the ones that come while the frame controller searches to the NCO word
@@ -32,7 +32,6 @@ TD_LATENCY = 23
 SEARCH_LATENCY = 38
 TICK_LATENCY = 2
 FIRST_FRAME_INDEX = 0
-FIRST_SYMBOL = 2
 RESULT_MARGIN = 1000
 P1_TOLERANCE = 32
 
@@ -52,7 +51,7 @@ def td_stream(in_re, in_im, ratio, host_freq, loads):
     return cond.run(in_re, in_im, {n: (None, word) for n, word in loads.items()})
 
 
-def search_mask(count, acq_end, plan_slots, size, guard_code, advance):
+def search_mask(count, acq_end, plan_slots, size, guard_code, advance, first_sym):
     """search_en per TD sample: SEARCH up to acquisition, then P1 windows."""
     mask = np.zeros(count, dtype=bool)
     if acq_end is None:
@@ -60,7 +59,8 @@ def search_mask(count, acq_end, plan_slots, size, guard_code, advance):
         return mask
     mask[:acq_end + p1.HOLD + 1] = True
     g = window.guard_len(size, guard_code)
-    starts = window.window_starts(acq_end, size, guard_code, [s[0] for s in plan_slots], advance)
+    starts = window.window_starts(acq_end, size, guard_code, [s[0] for s in plan_slots], advance,
+                                  first_sym)
     for index, (slot, boundary, _) in enumerate(starts):
         if slot != "P1" or index == 0:
             continue
@@ -74,21 +74,24 @@ def acquire(in_re, in_im, ratio, host_freq, spacing, p1_threshold, s_threshold, 
     """TD stream after every P1 fraction load, with the P1 results."""
     tables = p1.team_tables()
     cfg = frames[0]
-    slots = frame.symbol_plan(frames, FIRST_SYMBOL)
+    guard_code = GUARD_CODE[cfg.guard]
     loads = {}
     for _ in range(max_rounds):
         td_re, td_im, source, _ = td_stream(in_re, in_im, ratio, host_freq, loads)
         corr = p1.correlate(td_re, td_im)
 
         # acquisition P1 with the search always enabled
-        found = p1.peaks(corr, p1_threshold, search_mask(len(td_re), None, slots, cfg.size, 0, advance))
+        found = p1.peaks(corr, p1_threshold, search_mask(len(td_re), None, [], cfg.size, 0, advance, 2))
         results = [p1.decode(corr, pk, tables, p1_range, s_threshold) for pk in found]
         acq = next((r for r in results if r["ok"] and r["s1"] in (0, 1)), None)
+        first_sym = 2
         if acq is None:
             decisions = found
         else:
-            guard_code = GUARD_CODE[cfg.guard]
-            mask = search_mask(len(td_re), acq["end_idx"], slots, cfg.size, guard_code, advance)
+            first_sym = window.first_symbol_for(acq["s2"], guard_code)
+            slots = frame.symbol_plan(frames, first_sym)
+            mask = search_mask(len(td_re), acq["end_idx"], slots, cfg.size, guard_code, advance,
+                               first_sym)
             decisions = p1.peaks(corr, p1_threshold, mask)
             results = [p1.decode(corr, pk, tables, p1_range, s_threshold) for pk in decisions]
 
@@ -104,9 +107,8 @@ def acquire(in_re, in_im, ratio, host_freq, spacing, p1_threshold, s_threshold, 
             strobe = later_strobe(source, pk + p1.HOLD, TD_LATENCY + SEARCH_LATENCY + 1, spacing)
             new_loads[strobe] = word
         if acq is not None and acq["int_off"]:
-            guard_code = GUARD_CODE[cfg.guard]
             n = 1 << FFT_LOG2[cfg.size]
-            first_boundary = acq["end_idx"] + FIRST_SYMBOL * (n + window.guard_len(cfg.size, guard_code))
+            first_boundary = acq["end_idx"] + first_sym * (n + window.guard_len(cfg.size, guard_code))
             strobe = later_strobe(source, first_boundary, TD_LATENCY + TICK_LATENCY + 1, spacing)
             base = [w for s, w in sorted(new_loads.items()) if s < strobe]
             int_word = (acq["int_off"] << 22) & 0xFFFFFFFF
@@ -144,8 +146,9 @@ def run(in_re, in_im, frames, ratio, host_freq=0, noise_var=1, p1_threshold=0x40
     if guard["guard"] != GUARD_CODE[cfg.guard]:
         return dict(beats=[], note="guard %d found, %s sent" % (guard["guard"], cfg.guard))
 
-    slots = frame.symbol_plan(frames, FIRST_SYMBOL)
-    placed = window.window_starts(end, cfg.size, GUARD_CODE[cfg.guard], [s[0] for s in slots], advance)
+    slots = frame.symbol_plan(frames, guard["first_sym"])
+    placed = window.window_starts(end, cfg.size, GUARD_CODE[cfg.guard], [s[0] for s in slots], advance,
+                                  guard["first_sym"])
 
     # every expected P1 must end within G + 32 samples of its predicted end
     reach = window.guard_len(cfg.size, GUARD_CODE[cfg.guard]) + P1_TOLERANCE

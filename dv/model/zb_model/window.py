@@ -3,11 +3,10 @@
 # =============================================================================
 """Bit-true model of window control.
 
-Follows the Window Control datapath document: mode of a search and stride
-(3.1), late search (3.2), correlation (4.1), candidate metric (4.2),
-decision (4.3), vectoring CORDIC (4.4), guard result (5) and slot boundaries
-and window commands (6). The window starts WIN_ADVANCE samples before the
-end of the guard, at most half a guard.
+Follows the Window Control datapath document: mode of a search (3.1),
+windows and stride (3.2), late search (3.3), correlation and window sums
+(4.1, 4.2), balance angles and decision (4.3, 4.4), vectoring CORDIC (4.5),
+guard result (5) and slot boundaries and window commands (6).
 """
 
 import numpy as np
@@ -18,6 +17,10 @@ GUARD_NAMES = ("1/128", "1/32", "1/16", "19/256", "1/8", "19/128", "1/4")
 S2_FFT = {0: "2K", 1: "8K", 2: "4K", 3: "1K", 4: "16K", 5: "32K", 6: "8K", 7: "32K"}
 S2_GUARD_MASK = {1: 0b1010110, 5: 0b0010110, 6: 0b0101001, 7: 0b0101001}
 FFT_LOG2 = {"1K": 10, "2K": 11, "4K": 12, "8K": 13, "16K": 14, "32K": 15}
+STRIDES = (1, 2, 4, 8, 16)
+CORDIC_WIDTH = 46
+CORDIC_ITER = 12
+FIRST_SLOT_MARGIN = 64
 
 
 def guard_len(size, guard_code):
@@ -26,54 +29,119 @@ def guard_len(size, guard_code):
             5: (n >> 7) * 19, 6: n >> 2}[guard_code]
 
 
+# =============================================================================
+# Mode of a search
+# =============================================================================
+
+
+def search_mode(s2, depth=4096):
+    """FFT size, candidate lengths, compared symbols C and stride for an S2 value."""
+    mode = (s2 >> 1) & 7
+    size = S2_FFT[mode]
+    mask = S2_GUARD_MASK.get(mode, 0b1111111)
+    lengths = {g: guard_len(size, g) for g in range(7) if mask >> g & 1}
+    compared = 7 if len(lengths) == 7 else 3
+    total = sum(2 * length for length in lengths.values())
+    stride = next((s for s in STRIDES if total <= s * depth), STRIDES[-1])
+    return dict(size=size, n=1 << FFT_LOG2[size], lengths=lengths, compared=compared,
+                stride=stride)
+
+
+def first_symbol(n, guard, longest, compared):
+    """Smallest k >= 2 with k (N + G) at or past the end of the search plus 64."""
+    period = n + guard
+    limit = (3 + compared) * (n + longest) + FIRST_SLOT_MARGIN
+    return max(2, -(-limit // period))
+
+
+def first_symbol_for(s2, guard_code, depth=4096):
+    mode = search_mode(s2, depth)
+    return first_symbol(mode["n"], mode["lengths"][guard_code], max(mode["lengths"].values()),
+                        mode["compared"])
+
+
+# =============================================================================
+# Guard search
+# =============================================================================
+
+
+def window_sums(td_re, td_im, end, n, period, length, stride, symbol):
+    """(pre, main) complex sums and main-half energy of one candidate window."""
+    offsets = np.arange(symbol * period - length, symbol * period + length, stride)
+    index = end + offsets
+    a_re = np.asarray(td_re[index], np.int64)
+    a_im = np.asarray(td_im[index], np.int64)
+    b_re = np.asarray(td_re[index + n], np.int64)
+    b_im = np.asarray(td_im[index + n], np.int64)
+    c_re = a_re * b_re + a_im * b_im
+    c_im = a_im * b_re - a_re * b_im
+    energy = a_re * a_re + a_im * a_im + b_re * b_re + b_im * b_im
+    pre = offsets < symbol * period
+    main = ~pre
+    return (complex(int(np.sum(c_re[pre])), int(np.sum(c_im[pre]))),
+            complex(int(np.sum(c_re[main])), int(np.sum(c_im[main]))),
+            int(np.sum(energy[main])))
+
+
+def magnitude(value):
+    mag, _ = cordic.vector(int(value.real), int(value.imag), CORDIC_WIDTH, CORDIC_ITER)
+    return mag
+
+
+def angle(x, y):
+    _, phase = cordic.vector(x, y, CORDIC_WIDTH, CORDIC_ITER)
+    return phase - 65536 if phase >= 32768 else phase
+
+
 def search(td_re, td_im, end, s2, start_offset, depth=4096):
     """Guard result for a P1 ending at index end.
 
-    start_offset is A before the stride rule, the offset from end of the
-    first sample after acq_start_i. Returns found, guard code and the
-    candidate metrics.
+    start_offset is the offset from end of the first TD sample strobed with
+    or after acq_start_i. Returns found, guard code, first_sym and the
+    per-candidate metrics (Ar, Aq, d, gate).
     """
-    mode = (s2 >> 1) & 7
-    size = S2_FFT[mode]
-    n = 1 << FFT_LOG2[size]
-    mask = S2_GUARD_MASK.get(mode, 0b1111111)
-    candidates = [g for g in range(7) if mask >> g & 1]
-    lengths = {g: guard_len(size, g) for g in candidates}
+    mode = search_mode(s2, depth)
+    n = mode["n"]
+    lengths = mode["lengths"]
+    compared = mode["compared"]
+    stride = mode["stride"]
     longest = max(lengths.values())
-    if longest <= depth:
-        stride = 1
-    elif longest <= 3 * depth // 2:
-        stride = 2
-    else:
-        stride = 4
-
-    first = start_offset + (-start_offset) % stride
-    late = (first >= n or (first < longest and first + (longest - first) // stride > depth)
-            or (first >= longest and first > depth))
-    if late:
-        return dict(found=0, guard=0, late=True, metrics={}, size=size)
-
-    offsets = np.arange(0, longest, stride)
-    a_re = np.asarray(td_re[end + offsets], np.int64)
-    a_im = np.asarray(td_im[end + offsets], np.int64)
-    b_re = np.asarray(td_re[end + n + offsets], np.int64)
-    b_im = np.asarray(td_im[end + n + offsets], np.int64)
-    c_re = np.cumsum(a_re * b_re + a_im * b_im)
-    c_im = np.cumsum(a_im * b_re - a_re * b_im)
-    energy = np.cumsum(a_re * a_re + a_im * a_im + b_re * b_re + b_im * b_im)
+    if start_offset >= 2 * n:
+        return dict(found=0, guard=0, first_sym=0, late=True, metrics={}, size=mode["size"],
+                    stride=stride, compared=compared)
 
     best = None
     metrics = {}
-    for g in candidates:
-        last = lengths[g] // stride - 1
-        magnitude, _ = cordic.vector(int(c_re[last]), int(c_im[last]), 41, 12)
-        phi = int(energy[last])
-        metric = magnitude - ((13 * phi) >> 5)
-        metrics[g] = (metric, phi)
-        if best is None or metric > metrics[best][0]:
+    for g in sorted(lengths, key=lambda code: lengths[code]):
+        length = lengths[g]
+        period = n + length
+        rp, rm, _ = window_sums(td_re, td_im, end, n, period, length, stride, 2)
+        qp = qm = 0j
+        energy = 0
+        for k in range(3, 3 + compared):
+            pre, main, e = window_sums(td_re, td_im, end, n, period, length, stride, k)
+            qp += pre
+            qm += main
+            energy += e
+
+        a_r = angle(magnitude(rp), magnitude(rm))
+        a_q = angle(magnitude(qp), magnitude(qm))
+        distance = abs(a_q - a_r)
+        gate = magnitude(qm) - ((13 * energy) >> 5) + (energy >> 3) > 0
+        metrics[g] = dict(ar=a_r, aq=a_q, d=distance, gate=gate, energy=energy)
+        if gate and (best is None or distance < metrics[best]["d"]):
             best = g
-    found = int(metrics[best][0] + (metrics[best][1] >> 3) > 0)
-    return dict(found=found, guard=best, late=False, metrics=metrics, size=size)
+
+    if best is None:
+        return dict(found=0, guard=0, first_sym=0, late=False, metrics=metrics,
+                    size=mode["size"], stride=stride, compared=compared)
+    return dict(found=1, guard=best, first_sym=first_symbol(n, lengths[best], longest, compared),
+                late=False, metrics=metrics, size=mode["size"], stride=stride, compared=compared)
+
+
+# =============================================================================
+# Symbol timer
+# =============================================================================
 
 
 def window_advance(size, guard_code, advance):
@@ -81,8 +149,8 @@ def window_advance(size, guard_code, advance):
     return min(int(advance), guard_len(size, guard_code) // 2)
 
 
-def window_starts(end, size, guard_code, slots, advance=4):
-    """Window start per slot, first slot at symbol 2 after P1.
+def window_starts(end, size, guard_code, slots, advance=4, first_sym=2):
+    """Window start per slot, the first slot at symbol first_sym after P1.
 
     slots is a list of slot names; each symbol slot advances by N + G, a P1
     slot by 2048. advance is WIN_ADVANCE. Returns (slot, boundary, window
@@ -91,7 +159,7 @@ def window_starts(end, size, guard_code, slots, advance=4):
     n = 1 << FFT_LOG2[size]
     g = guard_len(size, guard_code)
     offset = g - window_advance(size, guard_code, advance)
-    boundary = end + 2 * (n + g)
+    boundary = end + first_sym * (n + g)
     out = []
     for slot in slots:
         if slot == "P1":
