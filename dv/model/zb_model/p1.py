@@ -5,9 +5,9 @@
 
 Follows the P1 Detector datapath document: correlator (3.2, 3.3), peak
 search and fractional offset (4), part A read-back (5), aux transform (6),
-integer offset search (7), S1 and S2 decode (8) and result (9). The document
-gives the decode latency only as a bound, so the model re-arms the search
-RESULT_SAMPLES samples after a decision.
+integer offset search (7), S1 and S2 decode (8) and result (9). A decode
+runs from its decision to DECODE_CLOCKS after the strobe of the last sample
+of B (section 11), which the caller turns into TD samples.
 """
 
 import numpy as np
@@ -15,7 +15,7 @@ import numpy as np
 from . import cordic, fft
 
 HOLD = 64
-RESULT_SAMPLES = 1000
+DECODE_CLOCKS = 4327
 GAIN_Q14 = 26981
 
 
@@ -74,23 +74,35 @@ def correlate(td_re, td_im):
 # =============================================================================
 
 
-def peaks(corr, threshold, search_en=None):
-    """Decided peak samples pk in order."""
+def above_threshold(corr, threshold):
     c = corr["c"]
     above = c.astype(object) * 65536 >= int(threshold) * corr["eg"].astype(object)
-    above = np.asarray(above, dtype=bool) & (c != 0) & (np.arange(len(c)) >= 2047)
+    return np.asarray(above, dtype=bool) & (c != 0) & (np.arange(len(c)) >= 2047)
+
+
+def decisions(corr, threshold, search_en=None, decode_samples=DECODE_CLOCKS // 5):
+    """(pk, abandoned) per peak decision, in order.
+
+    A decision made while the decode of the previous one runs abandons that
+    decode, which then gives no result. decode_samples is the decode time in
+    TD samples after the last sample of B.
+    """
+    c = corr["c"]
+    above = above_threshold(corr, threshold)
     count = len(c)
     found = []
-    armed = True
+    last_c = None
+    below_seen = True
+    decode_end = -1
     i = 0
-    rearm_at = 0
     while i < count:
-        if not armed:
-            if i >= rearm_at and not above[i]:
-                armed = True
+        if not above[i]:
+            below_seen = True
             i += 1
             continue
-        if not above[i] or (search_en is not None and not search_en[i]):
+        enabled = search_en is None or search_en[i]
+        free = below_seen and i > decode_end
+        if not enabled or not (last_c is None or free or c[i] > last_c):
             i += 1
             continue
         best = i
@@ -109,11 +121,20 @@ def peaks(corr, threshold, search_en=None):
         if best is None or hold < HOLD:
             i = j
             continue
-        found.append(best)
-        armed = False
-        rearm_at = j + RESULT_SAMPLES
+        if found and j - 1 <= decode_end:
+            found[-1] = (found[-1][0], True)
+        found.append((best, False))
+        last_c = c[best]
+        below_seen = False
+        decode_end = best + decode_samples
         i = j
     return found
+
+
+def peaks(corr, threshold, search_en=None, decode_samples=DECODE_CLOCKS // 5):
+    """Decided peak samples pk whose decode gives a result."""
+    return [pk for pk, abandoned in decisions(corr, threshold, search_en, decode_samples)
+            if not abandoned]
 
 
 def frac_offset(corr, pk):

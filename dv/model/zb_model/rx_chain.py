@@ -81,27 +81,29 @@ def acquire(in_re, in_im, ratio, host_freq, spacing, p1_threshold, s_threshold, 
         corr = p1.correlate(td_re, td_im)
 
         # acquisition P1 with the search always enabled
-        found = p1.peaks(corr, p1_threshold, search_mask(len(td_re), None, [], cfg.size, 0, advance, 2))
-        results = [p1.decode(corr, pk, tables, p1_range, s_threshold) for pk in found]
+        decode_samples = p1.DECODE_CLOCKS * (1 << 28) // (spacing * ratio)
+        mask = search_mask(len(td_re), None, [], cfg.size, 0, advance, 2)
+        decided = p1.decisions(corr, p1_threshold, mask, decode_samples)
+        results = [p1.decode(corr, pk, tables, p1_range, s_threshold)
+                   for pk, abandoned in decided if not abandoned]
         acq = next((r for r in results if r["ok"] and r["s1"] in (0, 1)), None)
         first_sym = 2
-        if acq is None:
-            decisions = found
-        else:
+        if acq is not None:
             first_sym = window.first_symbol_for(acq["s2"], guard_code)
             slots = frame.symbol_plan(frames, first_sym)
             mask = search_mask(len(td_re), acq["end_idx"], slots, cfg.size, guard_code, advance,
                                first_sym)
-            decisions = p1.peaks(corr, p1_threshold, mask)
-            results = [p1.decode(corr, pk, tables, p1_range, s_threshold) for pk in decisions]
+            decided = p1.decisions(corr, p1_threshold, mask, decode_samples)
+            results = [p1.decode(corr, pk, tables, p1_range, s_threshold)
+                       for pk, abandoned in decided if not abandoned]
 
-        # NCO word after each decision
+        # NCO word after each decision, abandoned decodes included
         word = host_freq
         new_loads = {}
-        for pk, result in zip(decisions, results):
+        for pk, _ in decided:
             if acq is not None and pk > acq["end_idx"] - 1:
                 break
-            word = (word + (result["frac_off"] << 6)) & 0xFFFFFFFF
+            word = (word + (p1.frac_offset(corr, pk) << 6)) & 0xFFFFFFFF
             if pk + p1.HOLD >= len(source):
                 continue
             strobe = later_strobe(source, pk + p1.HOLD, TD_LATENCY + SEARCH_LATENCY + 1, spacing)
