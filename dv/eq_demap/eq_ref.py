@@ -599,6 +599,7 @@ def model_run(cfg, cells, first_line):
 # =============================================================================
 BEAT_KEYS = ["llr_i", "llr_q", "csi", "car", "sym", "frame", "slot", "pair", "form", "erased",
              "aborted", "last"]
+BEAT_KEYS_DEFAULT = BEAT_KEYS[:-1] + ["csi_default", "last"]
 REPORT_KEYS = ["err", "sig", "cells", "sym", "frame"]
 
 
@@ -612,7 +613,8 @@ def read_out(path):
             beats, reports = [], []
             resets += 1
         elif words[0] == "B":
-            beats.append(dict(zip(BEAT_KEYS, map(int, words[1:]))))
+            keys = BEAT_KEYS_DEFAULT if len(words) == len(BEAT_KEYS_DEFAULT) + 1 else BEAT_KEYS
+            beats.append(dict(zip(keys, map(int, words[1:]))))
         elif words[0] == "E":
             reports.append(dict(zip(REPORT_KEYS, map(int, words[1:]))))
     return beats, reports, resets
@@ -622,7 +624,8 @@ def beat_fields(beat):
     llr_i, llr_q, user, last, _ = beat
     return dict(llr_i=llr_i, llr_q=llr_q, csi=user["csi"], car=user["car"], sym=user["sym_idx"],
                 frame=user["frame_idx"], slot=user["slot"], pair=user["pair"],
-                form=user["cell_form"], erased=user["erased"], aborted=0, last=last)
+                form=user["cell_form"], erased=user["erased"], aborted=0,
+                csi_default=user["csi_default"], last=last)
 
 
 def report_fields(report):
@@ -739,10 +742,11 @@ def check(outdir):
         fail("reset case saw no reset")
     if len(got) != len(want):
         fail(f"beat count {len(got)}, expected {len(want)}")
+    # csi_default is compared when the testbench prints it
     for n, (g, w) in enumerate(zip(got, want)):
-        expect = beat_fields(w)
+        expect = {k: v for k, v in beat_fields(w).items() if k in g}
         if g != expect:
-            diff = " ".join(f"{k} {g[k]}/{expect[k]}" for k in BEAT_KEYS if g[k] != expect[k])
+            diff = " ".join(f"{k} {g[k]}/{expect[k]}" for k in g if g[k] != expect[k])
             fail(f"beat {n} line {w[4].get('line')} ({w[4]['kind']}): {diff}")
     if len(got_reports) != len(want_reports):
         fail(f"report count {len(got_reports)}, expected {len(want_reports)}")

@@ -381,7 +381,8 @@ def write_expect(case, built, outdir):
     ratio = int(round(dc.get("ratio", 1.4) * (1 << 28)))
     case_host = case.get("host", {})
     regs = read_header()
-    noise_var = noise_var_word(case, built["frames"][0]) if "noise_var" in case_host else 0
+    noise_var = (noise_var_word(case, built["frames"][0]) if "noise_var" in case_host
+                 else regs["ZB_NOISE_VAR_RESET"])
     threshold = case_host.get("p1_thresh", regs["ZB_P1_THRESH_RESET"])
     result = rx_chain.run(in_re, in_im, built["frames"], ratio, case_host.get("nco_freq", 0), noise_var,
                           p1_threshold=threshold & 0xFFFF, s_threshold=threshold >> 16,

@@ -199,6 +199,7 @@ class EqDemap:
 
     def reset(self):
         self.last_noise = None      # (noise sum, cells) of the latest closed symbol
+        self.measured = False
         self.s2 = self.noise_source()
         self.open = False
         self.next_index = 0
@@ -233,6 +234,7 @@ class EqDemap:
                                  frame_idx=self.last_tags["frame_idx"]))
         if cells:
             self.last_noise = (noise, cells)
+            self.measured = self.measured or not self.hold_noise
         self.s2 = self.noise_source()
         self.sums = [0, 0, 0, 0]
         self.open = False
@@ -300,19 +302,21 @@ class EqDemap:
     # output
     def user(self, tags, csi, **fields):
         user = dict(csi=csi, car=tags["car"], sym_idx=tags["sym_idx"], frame_idx=tags["frame_idx"],
-                    slot=tags["slot"], pair=0, cell_form=0, erased=0)
+                    slot=tags["slot"], pair=0, cell_form=0, erased=0,
+                    csi_default=tags.get("csi_default", 0))
         user.update(fields)
         return user
 
     def pair_beats(self, cell, partner):
         """Beats of a rotated cell and the Q part of its partner (None when cut)."""
-        u_q, w_q, csi_q, partner_meta = partner if partner else (0, 0, 0, None)
+        u_q, w_q, csi_q, partner_meta, mark_q = partner if partner else (0, 0, 0, None, 0)
         llrs = rotated_llrs(cell["cons"], cell["u"][0], cell["w"], u_q, w_q)
         k = DIM_BITS[cell["cons"]]
         csi = min(cell["csi"], csi_q)
         meta = dict(cell["meta"], partner=partner_meta, search=(cell["u"][0], cell["w"], u_q, w_q))
         return [(llrs[2 * p], llrs[2 * p + 1],
-                 self.user(cell["tags"], csi, pair=p, erased=int(partner is None)),
+                 self.user(cell["tags"], csi, pair=p, erased=int(partner is None),
+                           csi_default=cell["tags"]["csi_default"] | mark_q),
                  int(cell["eos"] and p == k - 1), meta)
                 for p in range(k)]
 
@@ -330,7 +334,7 @@ class EqDemap:
         self.previous = None
         self.walk_key = None
         if self.open:
-            user = self.user(self.last_tags, 0, erased=1)
+            user = self.user(self.last_tags, 0, erased=1, csi_default=0)
             beats.append((0, 0, user, 1, dict(kind="close")))
             self.close()
         return beats
@@ -347,7 +351,8 @@ class EqDemap:
         form = bool(self.cell_form) or cons == "CELL"
         rotated = rotated and not form and cons in ROTATION and fec != 0
         tags = dict(car=int(cell["car"]), sym_idx=int(cell["sym_idx"]),
-                    frame_idx=int(cell["frame_idx"]), slot=SLOT_CODE[cell["slot"]])
+                    frame_idx=int(cell["frame_idx"]), slot=SLOT_CODE[cell["slot"]],
+                    csi_default=int(not self.hold_noise and not self.measured))
         key = (cell["frame_idx"], cell["bank"], bool(cell["bank_valid"]))
         follows = self.previous == (key, entry, index - 1)
         self.previous = (key, entry, index)
@@ -365,7 +370,7 @@ class EqDemap:
             else:
                 self.position += 1
             own = dict(eq, cons=cons, tags=tags, eos=last, meta=dict(meta, kind="rotated"))
-            q_part = (eq["u"][1], eq["w"], eq["csi"], meta)
+            q_part = (eq["u"][1], eq["w"], eq["csi"], meta, tags["csi_default"])
             if first:
                 self.first = q_part
             if self.pending is not None:
@@ -441,13 +446,15 @@ def pack_user(user):
     value |= (user["cell_form"] & 1) << 56
     value |= (user["erased"] & 1) << 57
     value |= (user.get("aborted", 0) & 1) << 58
+    value |= (user.get("csi_default", 0) & 1) << 59
     return value
 
 
 def unpack_user(value):
     return dict(csi=value & 0xFFFF, car=(value >> 16) & 0x7FFF, sym_idx=(value >> 31) & 0xFFF,
                 frame_idx=(value >> 43) & 0xFF, slot=(value >> 51) & 0x7, pair=(value >> 54) & 0x3,
-                cell_form=(value >> 56) & 1, erased=(value >> 57) & 1, aborted=(value >> 58) & 1)
+                cell_form=(value >> 56) & 1, erased=(value >> 57) & 1, aborted=(value >> 58) & 1,
+                csi_default=(value >> 59) & 1)
 
 
 def beat_line(llr_i, llr_q, user, last):
