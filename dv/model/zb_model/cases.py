@@ -332,8 +332,8 @@ def build(case):
         re_q, im_q, gain, clipped = channel.quantize(resampled, level, out.power * path_power)
     ratio = dc.get("ratio", 1.4)
     front_end = float_rx.farrow_resample(resampled, ratio, len(samples))
-    return dict(frames=frames, tx=out, rx=front_end, noise_var=noise_var, cfo=cfo,
-                input=channel.pack_input(re_q, im_q), gain=gain, clipped=clipped)
+    return dict(frames=frames, tx=out, rx=front_end, rx_input=resampled, noise_var=noise_var,
+                cfo=cfo, input=channel.pack_input(re_q, im_q), gain=gain, clipped=clipped)
 
 
 def write_case(case, outdir):
@@ -420,7 +420,8 @@ def save_model(case, built, outdir):
         if not noise_var and host.get("hold_noise", False) and "snr_for_noise_var" in host:
             noise_var = out.power / 10 ** (host["snr_for_noise_var"] / 10)
         result = float_rx.receive(built["rx"], out, noise_var, cfo=built["cfo"],
-                                  window_offset=case.get("float_window_offset", 0))
+                                  window_offset=float_window_offset(case, built["frames"][0]),
+                                  loops=float_loops(case, built))
         received = [f for f in out.frames if f.symbols]
         measured = measured_csi(out, result)
         gains = channel_gain(out, result)
@@ -439,6 +440,21 @@ def save_model(case, built, outdir):
                 flat[low:low + llr.shape[0], :llr.shape[1]] = llr
             expect["llr%d" % index] = flat
     np.savez_compressed(os.path.join(outdir, "model.npz"), **expect)
+
+
+def float_window_offset(case, cfg):
+    """Window start against the useful part, as placed by WIN_ADVANCE."""
+    if "float_window_offset" in case:
+        return case["float_window_offset"]
+    advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
+    return -min(int(advance), cfg.g // 2)
+
+
+def float_loops(case, built):
+    """Tracked front end for the float model unless the case holds the loops."""
+    if case.get("host", {}).get("hold_loops", False):
+        return None
+    return dict(input=built["rx_input"], ratio=case.get("downconverter", {}).get("ratio", 1.4))
 
 
 def channel_gain(out, result):

@@ -7,7 +7,8 @@ import numpy as np
 from . import carrier_bin
 from . import tables
 from . import eq_demap
-from .tx import CAR_DATA, CAR_EDGE, CAR_P2, CAR_SCAT, constellation, labels_to_bits, pilot_values
+from .tx import (CAR_CONT, CAR_DATA, CAR_EDGE, CAR_P2, CAR_SCAT, constellation,
+                 labels_to_bits, pilot_values)
 
 # =============================================================================
 # Front end
@@ -23,8 +24,13 @@ def farrow_resample(x, ratio, count=None):
     x = np.asarray(x, dtype=complex)
     if count is None:
         count = int(np.floor((len(x) - 3) / ratio))
-    position = np.arange(count) * ratio
+    return farrow_at(x, np.arange(count) * ratio)
+
+
+def farrow_at(x, position):
+    """Cubic Lagrange interpolation of x at the given input positions."""
     base = np.floor(position).astype(np.int64)
+    base = np.clip(base, 0, len(x))
     mu = position - base
     padded = np.concatenate([np.zeros(1, complex), x, np.zeros(3, complex)])
     xm1 = padded[base]
@@ -222,6 +228,104 @@ def mer_db(received, reference):
 
 
 # =============================================================================
+# Carrier and timing loops
+# =============================================================================
+# Updates reach the front end at the slot boundary two symbols after the
+# measured one, which is where the design's FFT and tracking latency put them
+# at every FFT size.
+LOOP_DELAY = 2
+
+
+class TrackedFrontEnd:
+    """Resampler and NCO steered by the loops of the Pilot Tracking document.
+
+    Same errors and integrator gains as the design (sections 5.1, 5.4, 6.3),
+    in floating point: C += delta / 4N cycles per sample, and
+    R = clamp(R - e ratio / 4N, +-ratio / 2048), with delta and e in turns.
+    """
+
+    def __init__(self, x, ratio, cfo, hold=False):
+        self.x = np.asarray(x, dtype=complex)
+        self.ratio = float(ratio)
+        self.cfo = float(cfo)
+        self.hold = hold
+        self.carrier = 0.0
+        self.timing = 0.0
+        self.position = 0.0
+        self.phase = 0.0
+        self.td = np.zeros(0, complex)
+        self.pending = []           # (TD index, carrier, timing)
+        self.previous = None        # (cfg, slot, sym_idx, y)
+        self.cpe = 0.0
+        self.history = []
+
+    def generate(self, stop):
+        chunks = [self.td]
+        count = len(self.td)
+        while count < stop:
+            while self.pending and self.pending[0][0] <= count:
+                _, self.carrier, self.timing = self.pending.pop(0)
+            end = stop if not self.pending else min(stop, self.pending[0][0])
+            length = end - count
+            step = self.ratio + self.timing
+            freq = self.cfo + self.carrier
+            k = np.arange(length)
+            samples = farrow_at(self.x, self.position + step * k)
+            chunks.append(samples * np.exp(-2j * np.pi * (self.phase + freq * k)))
+            self.position += step * length
+            self.phase = (self.phase + freq * length) % 1.0
+            count = end
+        self.td = np.concatenate(chunks)
+
+    def symbol(self, cfg, slot, sym_idx, first, boundary_ahead):
+        """Carriers of one window, derotated by the common phase."""
+        self.generate(first + cfg.n)
+        block = self.td[first:first + cfg.n]
+        spectrum = np.fft.fft(block) * np.sqrt(cfg.k_total) / cfg.n
+        y = spectrum[carrier_bin(np.arange(cfg.k_total), cfg.size, cfg.ext)]
+        cls, values = pilot_values(cfg, slot, sym_idx)
+
+        delta, slope = None, None
+        if self.previous is not None:
+            p_cfg, p_slot, p_idx, p_y = self.previous
+            p_cls, p_values = pilot_values(p_cfg, p_slot, p_idx)
+            size = min(len(y), len(p_y))
+            terms = (y[:size] * values[:size]) * np.conj(p_y[:size] * p_values[:size])
+            if slot == "DATA" and p_slot == "DATA" and p_cfg is cfg:
+                used = (cls[:size] == CAR_CONT) & (p_cls[:size] == CAR_CONT)
+                upper = used & (np.arange(size) >= cfg.k_total >> 1)
+                total = np.sum(terms[used])
+                high = np.sum(terms[upper])
+                low = total - high
+                if high != 0 and low != 0:
+                    slope = (np.angle(high) - np.angle(low)) / (2 * np.pi)
+                    slope = (slope + 0.5) % 1.0 - 0.5
+            else:
+                used = (values[:size] != 0) & (p_values[:size] != 0)
+                total = np.sum(terms[used])
+            if total != 0:
+                delta = np.angle(total) / (2 * np.pi)
+                self.cpe += delta
+        else:
+            self.cpe = 0.0
+
+        if not self.hold:
+            if delta is not None:
+                self.carrier += delta / (4 * cfg.n)
+            if slope is not None:
+                limit = self.ratio / 2048
+                self.timing = float(np.clip(self.timing - slope * self.ratio / (4 * cfg.n),
+                                            -limit, limit))
+            if boundary_ahead is not None:
+                self.pending.append((boundary_ahead, self.carrier, self.timing))
+                self.pending.sort(key=lambda item: item[0])
+        self.history.append(dict(cpe=self.cpe, delta=delta, slope=slope, carrier=self.carrier,
+                                 timing=self.timing))
+        self.previous = (cfg, slot, sym_idx, y)
+        return y * np.exp(-2j * np.pi * self.cpe)
+
+
+# =============================================================================
 # Receiver
 # =============================================================================
 
@@ -236,16 +340,24 @@ class FloatResult:
 
 
 def receive(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3,
-            taps_by_dx=None, frames=None):
+            taps_by_dx=None, frames=None, loops=None):
     """Run the floating-point receiver over the elementary-rate samples.
 
     samples must be time-aligned with the transmitter output. window_offset
     moves every FFT window from the start of the useful part, and cfo (cycles
     per sample) is removed before the FFT. noise_var is per sample.
+
+    With loops (a dict of the input-rate samples, the nominal ratio and
+    hold), the samples are ignored and the front end is a TrackedFrontEnd
+    run over every symbol of the stream in order.
     """
-    if cfo:
+    tracked = {}
+    if loops is not None:
+        tracked = tracked_spectra(tx_out, loops, cfo, window_offset)
+    elif cfo:
         samples = samples * np.exp(-2j * np.pi * cfo * np.arange(len(samples)))
     result = FloatResult()
+    result.loops = tracked.get("history", [])
 
     for frame in tx_out.frames:
         if frames is not None and frame.frame_idx not in frames:
@@ -263,7 +375,10 @@ def receive(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3,
 
         received = []
         for sym in frame.symbols:
-            y = fft_symbol(samples, sym.useful + window_offset, cfg)
+            if loops is not None:
+                y = tracked[(frame.frame_idx, sym.slot, sym.sym_idx)]
+            else:
+                y = fft_symbol(samples, sym.useful + window_offset, cfg)
             if window_offset:
                 bins = carrier_bin(np.arange(cfg.k_total), cfg.size, cfg.ext)
                 signed = np.where(bins >= cfg.n // 2, bins - cfg.n, bins)
@@ -308,3 +423,19 @@ def frame_llrs(cfg, cells, csi):
             x, csi_i, csi_q = cells[low:high], csi[low:high], csi[low:high]
         llrs.append(maxlog_llr(x, csi_i, csi_q, seg.cons, seg.rotated))
     return llrs
+
+
+def tracked_spectra(tx_out, loops, cfo, window_offset):
+    """Carriers of every symbol through the tracked front end, keyed by symbol."""
+    front = TrackedFrontEnd(loops["input"], loops["ratio"], cfo, loops.get("hold", False))
+    ordered = [(frame, sym) for frame in tx_out.frames for sym in frame.symbols]
+    out = {}
+    for index, (frame, sym) in enumerate(ordered):
+        ahead = None
+        if index + LOOP_DELAY < len(ordered):
+            later = ordered[index + LOOP_DELAY]
+            ahead = later[1].useful - later[0].cfg.g
+        out[(frame.frame_idx, sym.slot, sym.sym_idx)] = front.symbol(
+            frame.cfg, sym.slot, sym.sym_idx, sym.useful + window_offset, ahead)
+    out["history"] = front.history
+    return out
