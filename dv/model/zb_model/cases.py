@@ -421,7 +421,8 @@ def save_model(case, built, outdir):
             noise_var = out.power / 10 ** (host["snr_for_noise_var"] / 10)
         result = float_rx.receive(built["rx"], out, noise_var, cfo=built["cfo"],
                                   window_offset=float_window_offset(case, built["frames"][0]),
-                                  loops=float_loops(case, built))
+                                  loops=float_loops(case, built),
+                                  remove_slope="float_window_offset" in case)
         received = [f for f in out.frames if f.symbols]
         measured = measured_csi(out, result)
         gains = channel_gain(out, result)

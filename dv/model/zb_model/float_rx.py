@@ -340,12 +340,14 @@ class FloatResult:
 
 
 def receive(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3,
-            taps_by_dx=None, frames=None, loops=None):
+            taps_by_dx=None, frames=None, loops=None, remove_slope=True):
     """Run the floating-point receiver over the elementary-rate samples.
 
     samples must be time-aligned with the transmitter output. window_offset
     moves every FFT window from the start of the useful part, and cfo (cycles
-    per sample) is removed before the FFT. noise_var is per sample.
+    per sample) is removed before the FFT. noise_var is per sample. Without
+    remove_slope the phase slope of the window offset is left to the channel
+    estimate, as in the design.
 
     With loops (a dict of the input-rate samples, the nominal ratio and
     hold), the samples are ignored and the front end is a TrackedFrontEnd
@@ -379,7 +381,7 @@ def receive(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3,
                 y = tracked[(frame.frame_idx, sym.slot, sym.sym_idx)]
             else:
                 y = fft_symbol(samples, sym.useful + window_offset, cfg)
-            if window_offset:
+            if window_offset and remove_slope:
                 bins = carrier_bin(np.arange(cfg.k_total), cfg.size, cfg.ext)
                 signed = np.where(bins >= cfg.n // 2, bins - cfg.n, bins)
                 y = y * np.exp(-2j * np.pi * signed * window_offset / cfg.n)
