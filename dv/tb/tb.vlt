@@ -19,6 +19,10 @@ lint_off -rule BLKSEQ -file "*dv/tb/zb_sink_bfm.sv"
 lint_off -rule BLKSEQ -file "*dv/tb/zb_tb_scoreboard.sv"
 lint_off -rule BLKSEQ -file "*dv/tb/zb_tb_reset.sv"
 
+// The host follows accepted P2 symbols with blocking updates on the sampling
+// edge. Only its script tasks read them, after that edge.
+lint_off -rule BLKSEQ -file "*dv/tb/zb_host.sv"
+
 // =============================================================================
 // UNUSEDSIGNAL
 // =============================================================================
@@ -30,3 +34,8 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_tb_reset.sv" -match "*'user'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_tb_reset.sv" -match "*'held_user'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_tb_scoreboard.sv" -match "*'user'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_tb_protocol.sv" -match "*'m_user'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_host.sv" -match "*'out_user'*"
+
+// A handler parses its whole line again, so the command word it already
+// matched is read into a variable that is never used.
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_host.sv" -match "*'command'*"
