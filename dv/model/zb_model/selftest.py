@@ -40,6 +40,25 @@ def test_tables():
         expect(0.01 <= share <= 0.03 and 0 not in cp and k_total - 1 not in cp,
                "%s continual pilots: %d (%.1f%%), none on the edges" % (size, len(cp), 100 * share))
 
+    # interpolation taps against a pure delay, with the channel model's sign
+    for dx, size, guard in ((3, "1K", "1/16"), (6, "8K", "1/8"), (12, "8K", "1/32"), (6, "32K", "1/128")):
+        n_fft = fft_n(size)
+        low, high = tables.fi_delay_band(size, guard)
+        taps = tables.fi_taps_float(dx, n_fft, low, high)
+        worst = -np.inf
+        for delay in np.linspace(low, high, 97):
+            for phase in range(dx):
+                offset = (-3 + np.arange(tables.FI_TAPS)) * dx - phase
+                response = np.sum(taps[phase] * np.exp(-2j * np.pi * offset * delay / n_fft))
+                worst = max(worst, 20 * np.log10(abs(response - 1) + 1e-12))
+        text = "%s %s Dx %d taps: error %.1f dB over delays %.1f to %.1f" % (size, guard, dx, worst, low, high)
+        # Eight taps cannot flatten a band near N/Dx, so such bands are only
+        # printed. The README lists the figure.
+        if (high - low) * dx <= 2 * n_fft / 3:
+            expect(worst < -40, text)
+        else:
+            print("info %s, band %.0f%% of N/Dx" % (text, 100 * (high - low) * dx / n_fft))
+
 
 # =============================================================================
 # Transmitter against the float receiver
