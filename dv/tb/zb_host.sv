@@ -50,6 +50,25 @@ module zb_host
     data_sample = 0;
   end
 
+  // symbol end awaited by WAITOUT
+  bit              out_armed;
+  bit              out_hit;
+  logic [     2:0] out_slot;
+  logic [SymW-1:0] out_sym;
+
+  initial begin
+    out_armed = 1'b0;
+    out_hit   = 1'b0;
+    out_slot  = '0;
+    out_sym   = '0;
+  end
+
+  always @(posedge clk_i) begin
+    if (zb_tb_top.m_tvalid === 1'b1 && zb_tb_top.m_tready === 1'b1 && zb_tb_top.m_tlast === 1'b1 &&
+        !out_user.aborted && out_armed && out_user.slot == out_slot && out_user.sym_idx == out_sym)
+      out_hit = 1'b1;
+  end
+
   always @(posedge clk_i) begin
     if (zb_tb_top.m_tvalid === 1'b1 && zb_tb_top.m_tready === 1'b1 && !out_user.aborted) begin
       if (out_user.slot == SLOT_DATA && !data_seen) begin
@@ -159,6 +178,13 @@ module zb_host
           );
       end else if (command == "WAITDATA") begin
         wait_data(path, line_no, line);
+      end else if (command == "WAITOUT") begin
+        wait_out(path, line_no, line);
+      end else if (command == "P2CLEAR") begin
+        p2_run     = 0;
+        p2_run_max = 0;
+      end else if (command == "STALL") begin
+        stall_sink(path, line_no, line);
       end else begin
         fail($sformatf("%s:%0d: unknown command %s", path, line_no, command));
       end
@@ -205,6 +231,53 @@ module zb_host
         $time, data_sample, delay, frames);
     if (data_sample > limit)
       fail($sformatf("first data beat %0.3f frames after the first P1, limit %0d", delay, frames));
+  endtask
+
+  // WAITOUT <slot> <symbol>: wait for the last beat of the next symbol of
+  // that slot type and index, in any frame
+  task automatic wait_out(input string path, input int line_no, input string line);
+    string       command;
+    int unsigned slot;
+    int unsigned symbol;
+
+    if ($sscanf(line, "%s %d %d", command, slot, symbol) != 3 || slot > 7) begin
+      fail($sformatf("%s:%0d: unparsed line", path, line_no));
+      return;
+    end
+
+    out_slot  = 3'(slot);
+    out_sym   = SymW'(symbol);
+    out_hit   = 1'b0;
+    out_armed = 1'b1;
+    while (!stop_i && !out_hit) @(posedge clk_i);
+    out_armed = 1'b0;
+    if (out_hit)
+      $display(
+          "[%0t] host: slot %0d symbol %0d delivered at input sample %0d",
+          $time,
+          slot,
+          symbol,
+          samples_i
+      );
+  endtask
+
+  // STALL <clocks>: hold the sink not ready, then give back its ready pattern
+  task automatic stall_sink(input string path, input int line_no, input string line);
+    string       command;
+    int unsigned clocks;
+    int unsigned percent;
+
+    if ($sscanf(line, "%s %d", command, clocks) != 2) begin
+      fail($sformatf("%s:%0d: unparsed line", path, line_no));
+      return;
+    end
+
+    percent = zb_tb_top.u_sink.ready_pct;
+    zb_tb_top.u_sink.ready_pct = 0;
+    $display("[%0t] host: sink stalled for %0d clocks at input sample %0d", $time, clocks,
+             samples_i);
+    repeat (clocks) @(posedge clk_i);
+    zb_tb_top.u_sink.ready_pct = percent;
   endtask
 
 endmodule

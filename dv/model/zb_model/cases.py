@@ -188,6 +188,9 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
     elif not case.get("noise_only", False):
         signal_writes(host, frames[0], case_host)
 
+    if case_host.get("bank_reset_check", False):
+        bank_is_reset(host, regs)
+
     if "run_after_samples" in case_host:
         host.comment("start in mid-frame")
         host.wait_samples(case_host["run_after_samples"])
@@ -246,6 +249,7 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
             mask |= regs["ZB_STATUS_PARAM_NEEDED"]
         host.read(regs["ZB_REG_STATUS"], want, mask)
 
+    host_events(host, case, frames, tx_out)
     return host
 
 
@@ -272,6 +276,100 @@ def noise_var_word(case, cfg):
 
 
 # =============================================================================
+# Host events during the run
+# =============================================================================
+
+
+def register_check(regs, reg, fields):
+    """Value and mask of a read from header field names and their values."""
+    value = 0
+    mask = 0
+    for name, want in fields.items():
+        if name == "VALUE":
+            value |= want
+            mask |= 0xFFFFFFFF
+            continue
+        name = "ZB_" + name
+        if name + "_MASK" in regs:
+            value |= field(regs, name, want)
+            mask |= regs[name + "_MASK"]
+        else:
+            value |= regs[name] if want else 0
+            mask |= regs[name]
+    return regs["ZB_REG_" + reg], value, mask
+
+
+def event_sample(tx_out, ratio, point):
+    """Input sample at the start of a P1 or symbol, or at the end of the input."""
+    if point.get("frame") == "end":
+        return None
+    frame = tx_out.frames[point["frame"]]
+    symbol = point.get("symbol", "p1")
+    if symbol == "p1":
+        position = frame.p1.start
+    else:
+        position = frame.symbols[symbol].start
+    return int((position + point.get("offset", 0)) * ratio)
+
+
+def bank_is_reset(host, regs):
+    host.comment("shadow bank frame parameters at their reset values")
+    for name in ("BANK_MODE", "BANK_LEN", "BANK_CELLS0", "BANK_CELLS1", "BANK_FEF_LEN", "BANK_FEF_INT"):
+        host.read(regs["ZB_REG_" + name], 0, 0xFFFFFFFF)
+
+
+def mode_commit(host, cfg, next_cfg, case_host):
+    """Commit for a new mode once its parameters-needed interrupt is seen."""
+    regs = host.regs
+    host.comment("new mode, parameters needed")
+    host.lines.append("WAITIRQ")
+    host.read(regs["ZB_REG_STATUS"], regs["ZB_STATUS_PARAM_NEEDED"], regs["ZB_STATUS_PARAM_NEEDED"])
+    host.write(regs["ZB_REG_IRQ_STATUS"], regs["ZB_IRQ_PARAM_NEEDED"])
+    host.lines.append("P2CLEAR")
+    host.lines.append("WAITP2 %d" % cfg.n_p2)
+    host.wait_clocks(case_host.get("commit_latency_clocks", 5000))
+    l1_writes(host, cfg, case_host)
+    if next_cfg is not None:
+        signal_writes(host, next_cfg, case_host)
+
+
+def host_events(host, case, frames, tx_out):
+    """Mode-change commits, sink stalls and register checks, in that order."""
+    regs = host.regs
+    case_host = case.get("host", {})
+    ratio = case.get("downconverter", {}).get("ratio", 1.4)
+
+    # After each commit the host writes the signal values of the next mode
+    # into the new shadow bank, so the P2 symbols after a mode change are
+    # usable.
+    changes = case_host.get("mode_commits", [])
+    if changes and commit_mode(case) == "before_p1":
+        signal_writes(host, frames[changes[0]], case_host)
+    for index, frame in enumerate(changes):
+        following = changes[index + 1] if index + 1 < len(changes) else None
+        mode_commit(host, frames[frame], frames[following] if following is not None else None, case_host)
+
+    for stall in case_host.get("stalls", []):
+        host.comment("sink stall after %s symbol %d" % (stall["slot"], stall["symbol"]))
+        host.lines.append("WAITOUT %d %d" % (SLOT_CODE[stall["slot"]], stall["symbol"]))
+        host.lines.append("STALL %d" % stall["clocks"])
+
+    checks = []
+    for check in case_host.get("reads", []):
+        sample = event_sample(tx_out, ratio, check) if tx_out is not None else None
+        checks.append((float("inf") if sample is None else sample, check))
+    for sample, check in sorted(checks, key=lambda item: item[0]):
+        addr, value, mask = register_check(regs, check["reg"], check["fields"])
+        host.comment("%s at %s" % (check["reg"], "the end of the input" if sample == float("inf")
+                                   else "input sample %d" % sample))
+        if sample == float("inf"):
+            host.wait_samples(int((len(tx_out.samples) - 1) * ratio))
+        else:
+            host.wait_samples(sample)
+        host.read(addr, value, mask)
+
+
+# =============================================================================
 # Case construction
 # =============================================================================
 
@@ -292,6 +390,18 @@ def gain_of(value):
     if isinstance(value, (list, tuple)):
         return complex(value[0], value[1])
     return complex(value)
+
+
+def p1_bursts(samples, case, out):
+    """Impulse bursts laid over whole P1 symbols, from their own generator."""
+    bursts = case.get("channel", {}).get("p1_bursts", [])
+    rng = np.random.default_rng(case.get("seed", 1) + 2000)
+    for burst in bursts:
+        p1 = out.frames[burst["frame"]].p1
+        margin = burst.get("margin", 0)
+        power = out.power * 10 ** (burst.get("level_db", 10) / 10)
+        samples = channel.burst_at(samples, p1.start - margin, 2048 + 2 * margin, power, rng)
+    return samples
 
 
 def build(case):
@@ -318,6 +428,7 @@ def build(case):
     if ch.get("snr_db") is not None:
         noise_var = out.power / 10 ** (ch["snr_db"] / 10)
         samples = channel.awgn(samples, ch["snr_db"], out.power, rng)
+    samples = p1_bursts(samples, case, out)
     if ch.get("bursts"):
         burst = ch["bursts"]
         samples, _ = channel.impulse_bursts(samples, burst["count"], burst["length"],

@@ -96,6 +96,15 @@ def impulse_bursts(x, count, length, power, rng):
     return y, starts
 
 
+def burst_at(x, start, length, power, rng):
+    """Add strong noise over samples start to start + length - 1."""
+    y = x.copy()
+    stop = min(len(y), start + length)
+    count = max(0, stop - start)
+    y[start:stop] += (rng.standard_normal(count) + 1j * rng.standard_normal(count)) * np.sqrt(power / 2)
+    return y
+
+
 # =============================================================================
 # Down-converter
 # =============================================================================
