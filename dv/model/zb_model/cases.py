@@ -323,7 +323,10 @@ def mode_commit(host, cfg, next_cfg, case_host):
     regs = host.regs
     host.comment("new mode, parameters needed")
     host.lines.append("WAITIRQ")
-    host.read(regs["ZB_REG_STATUS"], regs["ZB_STATUS_PARAM_NEEDED"], regs["ZB_STATUS_PARAM_NEEDED"])
+    addr, value, mask = register_check(regs, "STATUS", {"STATUS_STATE": 3, "STATUS_PARAM_NEEDED": 1,
+                                                        "STATUS_ACTIVE_VALID": 0,
+                                                        "STATUS_FFT": FFT_CODE[cfg.size]})
+    host.read(addr, value, mask)
     host.write(regs["ZB_REG_IRQ_STATUS"], regs["ZB_IRQ_PARAM_NEEDED"])
     host.lines.append("P2CLEAR")
     host.lines.append("WAITP2 %d" % cfg.n_p2)

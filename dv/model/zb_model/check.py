@@ -224,6 +224,7 @@ class Checker:
         for order, symbol in enumerate(symbols):
             user = symbol[0][2]
             frame = user["frame_idx"] + frame_shift
+            frame -= sum(1 for gap in self.check.get("frame_gaps", []) if frame > gap)
             key = (frame, user["sym_idx"])
 
             # The receiver flywheels over the missing P1 after the last frame
