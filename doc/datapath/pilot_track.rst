@@ -26,7 +26,9 @@ sum is also formed over the upper half of the carriers, and the angle between
 the upper and the lower half is the phase that a sampling offset adds across
 the band from one symbol to the next. It drives the timing loop. Both loops
 are integrators whose outputs reach input conditioning only at slot
-boundaries of the window timer, and ``cfg_i.hold_loops`` freezes both.
+boundaries of the window timer, and ``cfg_i.hold_loops`` freezes both. Only
+a symbol that directly follows the previous one on air updates the loops
+(section 6.3).
 
 The submodules are listed below.
 
@@ -251,9 +253,9 @@ The last 32 published phases are kept in a history addressed by ``seq mod
 5.4 Slope
 ---------
 
-For a symbol of kind CP whose sums U and L are both nonzero, U enters the
-CORDIC one clock after S and L one clock after U. With ``a(U)`` and ``a(L)``
-their ``out_phase`` results, the slope is::
+For an adjacent symbol (6.3) of kind CP whose sums U and L are both
+nonzero, U enters the CORDIC one clock after S and L one clock after U. With
+``a(U)`` and ``a(L)`` their ``out_phase`` results, the slope is::
 
    e = a(U) - a(L)      mod 2^16, signed 16 bits, 2^-16 turn
 
@@ -317,7 +319,10 @@ the clock after each of the events below:
 6.3 Loop Filters
 ----------------
 
-Both loops are integrators that reset to 0. Each update is made within two
+Both loops are integrators that reset to 0. Only adjacent symbols update
+them. A symbol is adjacent when it is chained (4.1) and its descriptor has
+the same ``frame_idx`` as the descriptor of the previous symbol and a
+``sym_idx`` exactly one more (modulo 2^12). Each update is made within two
 clocks of its error, and none is made while ``cfg_i.hold_loops`` is 1, so
 the outputs then keep their values. The errors and the updates are given in
 the table below, where n = log2 N of the measured symbol (10 for 1K to 15
@@ -331,12 +336,12 @@ for 32K) and r = ``cfg_i.ratio[31:16]``.
      - Error
      - Update
    * - Carrier
-     - delta of 5.1, for every symbol of kind CP or differential whose sum is
-       nonzero
+     - delta of 5.1, for every adjacent symbol of kind CP or differential
+       whose sum is nonzero
      - C = C + (((delta << 5) + 2^(n-10)) >>> (n-9)), with delta
        sign-extended to 32 bits, modulo 2^32
    * - Timing
-     - e of 5.4
+     - e of 5.4, for every adjacent symbol of kind CP
      - p = e r (exact, signed) and
        R = clamp(R - ((p + 2^(n+1)) >>> (n+2)), -m, m),
        with m = ``cfg_i.ratio >> 11``
@@ -353,6 +358,16 @@ A positive delta means the carrier turns forward from symbol to symbol and
 raises the NCO word, with the sign convention of the P1 fraction. A negative
 slope means that symbols arrive later and later, so the resampler takes more
 input samples per output sample.
+
+The gains assume one symbol period between the two symbols. Because ``seq``
+counts only symbols that were given an FFT window, a chained symbol can lie
+many slots after the previous one. Examples are the first P2 of a frame
+after the last P2 of the frame before, when the data symbols in between are
+not delivered in the parameters-needed state, and any symbol after a dropped
+one. Its phase step then spans many symbol periods and would kick the NCO.
+Such a symbol still has its common phase formed and published as in section
+5, but it makes no loop update, so the NCO word and the ratio loaded at the
+following slot boundaries are those that the loops already held.
 
 7 Assertions
 ============
@@ -395,7 +410,17 @@ pilots turn by a carrier residual and a sampling drift that follow the NCO
 word and ratio loaded at each tick. Every loaded word and ratio is compared
 with a reference of 6.3 driven by the errors the unit reports, and each
 slope with the rule of 5.4 computed in real numbers (within 4 units). The
-results are given in the table below.
+reference decides from the descriptors it sends whether a symbol is
+adjacent, and any error reported for a symbol that is not adjacent fails.
+With the loops released and new offsets applied, the last part sends
+symbols after a gap in ``sym_idx``, after a change of ``frame_idx`` with
+the next ``sym_idx``, after a gap in ``seq``, and a P2 chained to the P2 of
+the next frame, each followed by adjacent data or P2 symbols. The carrier
+and sampling offsets advance over the missing slots. A symbol that is not
+adjacent must report no error, and the word and ratio at the next tick must
+equal those at its own tick. Each adjacent symbol must report its phase step
+and, for kind CP, its slope within the 5.4 tolerance. The results of
+``make test-window`` are given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -404,15 +429,21 @@ results are given in the table below.
    * - Step
      - Result
    * - Loops held, 150 ppm, carrier word offset 20,000
-     - Slope -4,062 against -4,061 from the rule and from the offset,
-       which reads as 150.0 ppm (limit 3 percent)
+     - Slope -4,110 against -4,110 from the rule and -4,109 from the
+       offset, which reads as 150.0 ppm (limit 3 percent)
    * - Loops released, carrier word offset 60,000, -300 ppm
-     - Carrier residual 60,000, 27,776 after 3 symbols, -3,408 at its
-       undershoot, -176 after 48. Ratio residual -80,845, -27,909 after 11
-       symbols, -553 after 48 (limits 2 percent)
+     - Carrier residual 60,000, 51,248 after 3 symbols, 592 after 47.
+       Ratio residual -80,845, -24,712 after 11 symbols, -519 after 47
+       (limits 2 percent)
+   * - Carrier word offset 30,000 and 200 ppm, 13 symbols with four that
+       are not adjacent
+     - No update from the four, words unchanged at the next tick, every
+       adjacent symbol updated, slopes within the tolerance
    * - Loops held again, carrier offset 90,000
      - Word and ratio unchanged
 
-The loops were not run at the top level with a carrier or sampling offset
-that needs them, so the signs of 6.3 are checked only against the
-conventions of this testbench.
+The last part was also run once by hand against the RTL without the
+adjacency rule, and it failed at each of the three chained symbols that are
+not adjacent. The loops were not run at the top level with a carrier or
+sampling offset that needs them, so the signs of 6.3 are checked only
+against the conventions of this testbench.

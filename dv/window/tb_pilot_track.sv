@@ -380,7 +380,17 @@ module tb_pilot_track;
   real    loop_delay;
   int     loop_seq;
   int     loop_sym;
+  int     loop_frame;
   int     loop_prev_ref;
+  bit     loop_prev_valid;
+  int     loop_prev_seq;
+  int     loop_prev_sym;
+  int     loop_prev_frame;
+  int     loop_prev_slot;
+  bit     loop_adjacent;
+  bit     loop_cp_kind;
+  int     loop_nco_tick;
+  int     loop_ratio_tick;
   longint m_carrier;
   longint m_timing;
   int     slope_seen;
@@ -391,18 +401,22 @@ module tb_pilot_track;
   int     ref_slope;
   bit     ref_slope_valid;
 
-  // loop filter reference, from the steps the unit reports
+  // Loop filter reference, from the steps the unit reports. Whether a symbol
+  // may update the loops is decided here from the descriptors sent.
   always @(posedge clk) begin
     if (!rst_n) begin
       m_carrier = 0;
       m_timing  = 0;
     end else if (loop_phase) begin
+      if ((u_dut.delta_valid || u_dut.slope_valid) && !loop_adjacent) begin
+        fail($sformatf("loop error after seq %0d, which is not adjacent", loop_prev_seq));
+      end
       if (u_dut.delta_valid) begin
         int shift;
         longint step;
         shift = LoopFftLog2 - 9;
         step  = ((longint'(u_dut.delta) * 32) + (longint'(1) << (shift - 1))) >>> shift;
-        if (!cfg.hold_loops) begin
+        if (!cfg.hold_loops && loop_adjacent) begin
           m_carrier = longint'(int'(m_carrier + step));
         end
         delta_last  = int'(u_dut.delta);
@@ -415,7 +429,7 @@ module tb_pilot_track;
         product = longint'(u_dut.slope) * longint'(cfg.ratio[31:16]);
         step = (product + (longint'(1) << (shift - 1))) >>> shift;
         limit = longint'(cfg.ratio) >>> 11;
-        if (!cfg.hold_loops) begin
+        if (!cfg.hold_loops && loop_adjacent) begin
           m_timing = m_timing - step;
           if (m_timing > limit) m_timing = limit;
           if (m_timing < -limit) m_timing = -limit;
@@ -475,12 +489,38 @@ module tb_pilot_track;
     ref_slope_valid = 1'b1;
   endtask
 
+  // sum of a symbol without continual pilots, pilot signs removed
+  task automatic send_loop_diff(input int sign_product);
+    longint sum_re, sum_im;
+    sum_re = 0;
+    sum_im = 0;
+    for (int k = 0; k < LoopCars; k++) begin
+      if (cp_flag[0][k]) begin
+        sum_re += (longint'(loop_cur_re[k]) * loop_prev_re[k] +
+                   longint'(loop_cur_im[k]) * loop_prev_im[k] + 1024) >>> 11;
+        sum_im += (longint'(loop_cur_im[k]) * loop_prev_re[k] -
+                   longint'(loop_cur_re[k]) * loop_prev_im[k] + 1024) >>> 11;
+      end
+    end
+    @(negedge clk);
+    diff_valid <= 1'b1;
+    diff.seq <= SeqW'(loop_seq);
+    diff.re <= 32'(sum_re * sign_product);
+    diff.im <= 32'(sum_im * sign_product);
+    @(negedge clk);
+    diff_valid <= 1'b0;
+  endtask
+
+  // The symbol lies the given number of symbol periods after the previous
+  // one, with loop_seq, loop_sym and loop_frame set by the caller.
   task automatic send_loop_symbol(input real true_carrier, input real true_ratio,
-                                  input string where);
+                                  input string where, input zb_slot_e slot = SLOT_DATA,
+                                  input int periods = 1);
     zb_fd_beat_t beat;
     real residual_word;
     real drift;
     int sign_now;
+    bit words_frozen;
 
     // one tick at the boundary, then the symbol sees the loaded words
     @(negedge clk);
@@ -489,11 +529,33 @@ module tb_pilot_track;
     tick_valid <= 1'b0;
     repeat (3) @(negedge clk);
     check_words(where);
+    words_frozen = loop_prev_valid && !loop_adjacent && !cfg.hold_loops;
+    if (words_frozen) begin
+      checks++;
+      if (int'(nco_freq) != loop_nco_tick || int'(ratio) != loop_ratio_tick) begin
+        fail($sformatf(
+             "%s: word %h ratio %h moved from %h %h after a symbol that is not adjacent",
+             where,
+             nco_freq,
+             ratio,
+             loop_nco_tick,
+             loop_ratio_tick
+             ));
+      end
+    end
+    loop_nco_tick = int'(nco_freq);
+    loop_ratio_tick = int'(ratio);
+
+    // adjacency and kind from the descriptors this test sends
+    loop_adjacent = loop_prev_valid && ((loop_seq - loop_prev_seq) % 256 == 1) &&
+        (loop_frame == loop_prev_frame) && (loop_sym == loop_prev_sym + 1);
+    loop_cp_kind = loop_prev_valid && ((loop_seq - loop_prev_seq) % 256 == 1) &&
+        (slot == SLOT_DATA) && (loop_prev_slot == int'(SLOT_DATA));
 
     residual_word = true_carrier - real'(nco_freq - cfg.nco_freq);
     drift = real'(LoopNs) * (true_ratio - real'(ratio)) / true_ratio;
-    loop_carrier += residual_word * real'(LoopNs) / 4294967296.0;
-    loop_delay += drift;
+    loop_carrier += residual_word * real'(LoopNs) * real'(periods) / 4294967296.0;
+    loop_delay += drift * real'(periods);
     sign_now = sym_words[0][loop_sym/32][loop_sym%32] ? -1 : 1;
 
     for (int k = 0; k < LoopCars; k++) begin
@@ -513,10 +575,9 @@ module tb_pilot_track;
       end
     end
     ref_slope_valid = 1'b0;
-    if (loop_seq > 0) begin
+    if (loop_cp_kind) begin
       slope_reference((sign_now != loop_prev_ref) ? 1 : 0);
     end
-    loop_prev_ref = sign_now;
 
     for (int k = 0; k < LoopCars; k++) begin
       beat = '0;
@@ -528,14 +589,24 @@ module tb_pilot_track;
       beat.mark = MARK_NONE;
       if (k == 0) begin
         beat.desc.seq = SeqW'(loop_seq);
-        beat.desc.slot = SLOT_DATA;
+        beat.desc.slot = slot;
         beat.desc.bank = 1'b0;
         beat.desc.sym_idx = SymW'(loop_sym);
+        beat.desc.frame_idx = FrmW'(loop_frame);
       end
       offer_beat(beat);
     end
     @(negedge clk);
     fd_valid <= 1'b0;
+    if (loop_prev_valid && ((loop_seq - loop_prev_seq) % 256 == 1) && !loop_cp_kind) begin
+      send_loop_diff(sign_now * loop_prev_ref);
+    end
+    loop_prev_ref   = sign_now;
+    loop_prev_valid = 1'b1;
+    loop_prev_seq   = loop_seq;
+    loop_prev_sym   = loop_sym;
+    loop_prev_frame = loop_frame;
+    loop_prev_slot  = int'(slot);
     loop_seq++;
     loop_sym++;
 
@@ -558,6 +629,66 @@ module tb_pilot_track;
           "%s: ratio %h, filter reference %h", where, ratio, RatioW'(longint'(cfg.ratio) + m_timing)
           ));
     end
+  endtask
+
+  // A symbol after a gap in sym_idx, after a frame change or after a gap
+  // in seq makes no loop update, while adjacent symbols still do.
+  task automatic loop_gap_symbol(input real true_carrier, input real true_ratio, input string where,
+                                 input zb_slot_e slot, input int periods, input bit expect_update);
+    send_loop_symbol(true_carrier, true_ratio, where, slot, periods);
+    checks++;
+    if (loop_adjacent != expect_update) begin
+      fail($sformatf("%s: test rule gives adjacent %0d", where, loop_adjacent));
+    end
+    if (delta_fresh != expect_update) begin
+      fail($sformatf("%s: carrier loop error %0d, expected %0d", where, delta_fresh, expect_update
+           ));
+    end
+    if (slope_fresh != (expect_update && loop_cp_kind)) begin
+      fail($sformatf(
+           "%s: slope %0d, expected %0d", where, slope_fresh, expect_update && loop_cp_kind));
+    end else if (slope_fresh && ref_slope_valid && (wrap16(
+            slope_last - ref_slope
+        ) > SlopeTol || wrap16(
+            ref_slope - slope_last
+        ) > SlopeTol)) begin
+      fail($sformatf("%s: slope %0d, rule gives %0d", where, slope_last, ref_slope));
+    end
+    $display("%s: seq %0d frame %0d sym %0d, delta %0d (%0d), slope %0d (%0d)", where,
+             loop_prev_seq, loop_prev_frame, loop_prev_sym, delta_last, delta_fresh, slope_last,
+             slope_fresh);
+  endtask
+
+  task automatic run_gaps();
+    real true_carrier, true_ratio;
+
+    // new offsets keep both loops pulling through the gaps
+    true_carrier = 30000.0;
+    true_ratio   = real'(cfg.ratio) * (1.0 + 200.0e-6);
+    loop_gap_symbol(true_carrier, true_ratio, "adjacent", SLOT_DATA, 1, 1'b1);
+    loop_gap_symbol(true_carrier, true_ratio, "adjacent", SLOT_DATA, 1, 1'b1);
+
+    loop_sym += 4;
+    loop_gap_symbol(true_carrier, true_ratio, "symbol gap", SLOT_DATA, 5, 1'b0);
+    loop_gap_symbol(true_carrier, true_ratio, "after symbol gap", SLOT_DATA, 1, 1'b1);
+
+    // the next symbol index, but in the next frame
+    loop_frame++;
+    loop_gap_symbol(true_carrier, true_ratio, "frame change", SLOT_DATA, 3, 1'b0);
+    loop_gap_symbol(true_carrier, true_ratio, "after frame change", SLOT_DATA, 1, 1'b1);
+
+    loop_seq++;
+    loop_gap_symbol(true_carrier, true_ratio, "seq gap", SLOT_DATA, 2, 1'b0);
+    loop_gap_symbol(true_carrier, true_ratio, "after seq gap", SLOT_DATA, 1, 1'b1);
+
+    // P2 of one frame chained to P2 of the next, as in the parameters-needed state
+    loop_gap_symbol(true_carrier, true_ratio, "P2", SLOT_P2, 1, 1'b1);
+    loop_frame++;
+    loop_sym = 0;
+    loop_gap_symbol(true_carrier, true_ratio, "P2 of next frame", SLOT_P2, 14, 1'b0);
+    loop_gap_symbol(true_carrier, true_ratio, "second P2", SLOT_P2, 1, 1'b1);
+    loop_gap_symbol(true_carrier, true_ratio, "data after P2", SLOT_DATA, 1, 1'b1);
+    loop_gap_symbol(true_carrier, true_ratio, "data", SLOT_DATA, 1, 1'b1);
   endtask
 
   task automatic run_loops();
@@ -597,6 +728,9 @@ module tb_pilot_track;
     repeat (5) @(negedge clk);
     loop_seq = 0;
     loop_sym = 2;
+    loop_frame = 0;
+    loop_prev_valid = 1'b0;
+    loop_adjacent = 1'b0;
     loop_carrier = 0.0;
     loop_delay = 0.0;
     loop_prev_ref = 1;
@@ -666,6 +800,8 @@ module tb_pilot_track;
         (-last_tim > (first_tim / 50 < 0 ? -first_tim / 50 : first_tim / 50) + 200)) begin
       fail($sformatf("ratio residual %0d of %0d after %0d symbols", last_tim, first_tim, LoopSyms));
     end
+
+    run_gaps();
 
     // held again: nothing moves
     cfg.hold_loops = 1'b1;

@@ -12,7 +12,7 @@ module zb_cp_sum
     input  logic                    rst_ni,
     input  logic                    fd_valid_i,
     input  logic                    fd_ready_i,
-    // the tap reads the carrier values and three descriptor fields
+    // the tap reads the carrier values and a few descriptor fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  zb_fd_beat_t             fd_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -20,6 +20,7 @@ module zb_cp_sum
     input  zb_car_tag_t             tag_i,
     output logic                    rec_valid_o,
     output zb_cpe_kind_e            rec_kind_o,
+    output logic                    rec_adjacent_o,
     output logic         [SeqW-1:0] rec_seq_o,
     output logic signed  [SumW-1:0] rec_re_o,
     output logic signed  [SumW-1:0] rec_im_o,
@@ -49,6 +50,8 @@ module zb_cp_sum
   logic signed  [ FdW-1:0] t1_re_q;
   logic signed  [ FdW-1:0] t1_im_q;
   logic         [SeqW-1:0] t1_seq_q;
+  logic         [SymW-1:0] t1_sym_q;
+  logic         [FrmW-1:0] t1_frame_q;
   logic                    t1_data_q;
   logic                    t1_bank_q;
   logic         [CarW-1:0] t1_car_q;
@@ -68,14 +71,16 @@ module zb_cp_sum
 
   always_ff @(posedge clk_i) begin
     if (tap) begin
-      t1_sos_q  <= fd_i.sos;
-      t1_eos_q  <= fd_i.eos;
-      t1_re_q   <= fd_i.re;
-      t1_im_q   <= fd_i.im;
-      t1_seq_q  <= fd_i.desc.seq;
+      t1_sos_q <= fd_i.sos;
+      t1_eos_q <= fd_i.eos;
+      t1_re_q <= fd_i.re;
+      t1_im_q <= fd_i.im;
+      t1_seq_q <= fd_i.desc.seq;
+      t1_sym_q <= fd_i.desc.sym_idx;
+      t1_frame_q <= fd_i.desc.frame_idx;
       t1_data_q <= fd_i.desc.slot == SLOT_DATA;
       t1_bank_q <= fd_i.desc.bank;
-      t1_car_q  <= fd_i.car;
+      t1_car_q <= fd_i.car;
       t1_half_q <= CarW'(fft_carriers(fd_i.desc.fft_size, fd_i.desc.ext) >> 1);
       t1_size_q <= fd_i.desc.fft_size;
     end
@@ -86,9 +91,12 @@ module zb_cp_sum
   // ===========================================================================
   logic                    prev_valid_q;
   logic         [SeqW-1:0] prev_seq_q;
+  logic         [SymW-1:0] prev_sym_q;
+  logic         [FrmW-1:0] prev_frame_q;
   logic                    prev_data_q;
   logic                    prev_bank_q;
   zb_cpe_kind_e            cur_kind_q;
+  logic                    cur_adjacent_q;
   logic         [SeqW-1:0] cur_seq_q;
   logic         [CarW-1:0] cur_half_q;
   zb_fft_size_e            cur_size_q;
@@ -97,10 +105,17 @@ module zb_cp_sum
   logic                    sos;
   logic                    chained;
   zb_cpe_kind_e            kind;
+  logic                    adjacent;
   logic         [SeqW-1:0] seq;
 
   assign sos = t1_valid_q && t1_sos_q;
   assign chained = prev_valid_q && (t1_seq_q == prev_seq_q + 1'b1);
+
+  // A chained symbol can still lie several slots after the previous one,
+  // because seq skips every slot without a window. Only a symbol of the same
+  // frame with the next symbol index may steer the loops.
+  assign adjacent = sos ? chained && (t1_frame_q == prev_frame_q) &&
+                          (t1_sym_q == prev_sym_q + 1'b1) : cur_adjacent_q;
 
   always_comb begin
     if (!sos) begin
@@ -122,18 +137,24 @@ module zb_cp_sum
     if (!rst_ni) begin
       prev_valid_q <= 1'b0;
       prev_seq_q   <= '0;
+      prev_sym_q   <= '0;
+      prev_frame_q <= '0;
       prev_data_q  <= 1'b0;
       prev_bank_q  <= 1'b0;
       cur_kind_q   <= KIND_FIRST;
+      cur_adjacent_q <= 1'b0;
       cur_seq_q    <= '0;
       cur_half_q   <= '0;
       cur_size_q   <= FFT_1K;
     end else if (sos) begin
       prev_valid_q <= 1'b1;
       prev_seq_q   <= t1_seq_q;
+      prev_sym_q   <= t1_sym_q;
+      prev_frame_q <= t1_frame_q;
       prev_data_q  <= t1_data_q;
       prev_bank_q  <= t1_bank_q;
       cur_kind_q   <= kind;
+      cur_adjacent_q <= adjacent;
       cur_seq_q    <= t1_seq_q;
       cur_half_q   <= t1_half_q;
       cur_size_q   <= t1_size_q;
@@ -174,13 +195,14 @@ module zb_cp_sum
   logic signed  [   FdW-1:0] t2_re_q;
   logic signed  [   FdW-1:0] t2_im_q;
   zb_cpe_kind_e              t2_kind_q;
+  logic                      t2_adjacent_q;
   logic         [  SeqW-1:0] t2_seq_q;
   logic                      t2_ref_q;
   logic                      t2_hi_q;
   zb_fft_size_e              t2_size_q;
-  logic                      store_rd   [2];
-  logic                      store_wr   [2];
-  logic         [StoreW-1:0] store_rdata[2];
+  logic                      store_rd      [2];
+  logic                      store_wr      [2];
+  logic         [StoreW-1:0] store_rdata   [2];
   logic                      use_store;
 
   assign use_store = match && (kind == KIND_CP);
@@ -201,14 +223,15 @@ module zb_cp_sum
 
   always_ff @(posedge clk_i) begin
     if (t1_valid_q) begin
-      t2_odd_q  <= idx[0];
+      t2_odd_q <= idx[0];
       t2_addr_q <= idx[CpIdxW-1:1];
-      t2_re_q   <= t1_re_q;
-      t2_im_q   <= t1_im_q;
+      t2_re_q <= t1_re_q;
+      t2_im_q <= t1_im_q;
       t2_kind_q <= kind;
-      t2_seq_q  <= seq;
-      t2_ref_q  <= tag_i.sym_ref;
-      t2_hi_q   <= t1_car_q >= half;
+      t2_adjacent_q <= adjacent;
+      t2_seq_q <= seq;
+      t2_ref_q <= tag_i.sym_ref;
+      t2_hi_q <= t1_car_q >= half;
       t2_size_q <= size;
     end
   end
@@ -258,6 +281,7 @@ module zb_cp_sum
   logic                      t3_term_q;
   logic                      t3_eos_q;
   zb_cpe_kind_e              t3_kind_q;
+  logic                      t3_adjacent_q;
   logic         [  SeqW-1:0] t3_seq_q;
   logic                      t3_flip_q;
   logic                      t3_hi_q;
@@ -289,12 +313,13 @@ module zb_cp_sum
   always_ff @(posedge clk_i) begin
     if (t2_valid_q) begin
       t3_kind_q <= t2_kind_q;
-      t3_seq_q  <= t2_seq_q;
+      t3_adjacent_q <= t2_adjacent_q;
+      t3_seq_q <= t2_seq_q;
       t3_flip_q <= flip;
-      t3_hi_q   <= t2_hi_q;
+      t3_hi_q <= t2_hi_q;
       t3_size_q <= t2_size_q;
-      t3_re_q   <= x_re * y_re + x_im * y_im;
-      t3_im_q   <= x_im * y_re - x_re * y_im;
+      t3_re_q <= x_re * y_re + x_im * y_im;
+      t3_im_q <= x_im * y_re - x_re * y_im;
     end
   end
 
@@ -309,6 +334,7 @@ module zb_cp_sum
   logic signed  [ SumW-1:0] sum_im_q;
   logic                     t4_eos_q;
   zb_cpe_kind_e             t4_kind_q;
+  logic                     t4_adjacent_q;
   logic         [ SeqW-1:0] t4_seq_q;
   logic                     t4_flip_q;
   logic signed  [ SumW-1:0] base_re;
@@ -332,14 +358,15 @@ module zb_cp_sum
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_re_q  <= '0;
-      sum_im_q  <= '0;
-      hi_re_q   <= '0;
-      hi_im_q   <= '0;
+      sum_re_q <= '0;
+      sum_im_q <= '0;
+      hi_re_q <= '0;
+      hi_im_q <= '0;
       t4_size_q <= FFT_1K;
-      t4_eos_q  <= 1'b0;
+      t4_eos_q <= 1'b0;
       t4_kind_q <= KIND_FIRST;
-      t4_seq_q  <= '0;
+      t4_adjacent_q <= 1'b0;
+      t4_seq_q <= '0;
       t4_flip_q <= 1'b0;
     end else begin
       sum_re_q <= base_re + (t3_term_q ? SumW'(term_re) : '0);
@@ -350,7 +377,8 @@ module zb_cp_sum
       if (t3_eos_q) begin
         t4_size_q <= t3_size_q;
         t4_kind_q <= t3_kind_q;
-        t4_seq_q  <= t3_seq_q;
+        t4_adjacent_q <= t3_adjacent_q;
+        t4_seq_q <= t3_seq_q;
         t4_flip_q <= t3_flip_q;
       end
     end
@@ -361,6 +389,7 @@ module zb_cp_sum
   // ===========================================================================
   logic                    rec_valid_q;
   zb_cpe_kind_e            rec_kind_q;
+  logic                    rec_adjacent_q;
   logic         [SeqW-1:0] rec_seq_q;
   logic signed  [SumW-1:0] rec_re_q;
   logic signed  [SumW-1:0] rec_im_q;
@@ -372,6 +401,7 @@ module zb_cp_sum
     if (!rst_ni) begin
       rec_valid_q <= 1'b0;
       rec_kind_q  <= KIND_FIRST;
+      rec_adjacent_q <= 1'b0;
       rec_seq_q   <= '0;
       rec_re_q    <= '0;
       rec_im_q    <= '0;
@@ -382,6 +412,7 @@ module zb_cp_sum
       rec_valid_q <= t4_eos_q;
       if (t4_eos_q) begin
         rec_kind_q <= t4_kind_q;
+        rec_adjacent_q <= t4_adjacent_q;
         rec_seq_q  <= t4_seq_q;
         rec_re_q   <= t4_flip_q ? -sum_re_q : sum_re_q;
         rec_im_q    <= t4_flip_q ? -sum_im_q : sum_im_q;
@@ -394,6 +425,7 @@ module zb_cp_sum
 
   assign rec_valid_o = rec_valid_q;
   assign rec_kind_o  = rec_kind_q;
+  assign rec_adjacent_o = rec_adjacent_q;
   assign rec_seq_o   = rec_seq_q;
   assign rec_re_o    = rec_re_q;
   assign rec_im_o    = rec_im_q;

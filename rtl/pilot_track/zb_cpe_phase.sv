@@ -12,6 +12,7 @@ module zb_cpe_phase
     input  logic                      rst_ni,
     input  logic                      rec_valid_i,
     input  zb_cpe_kind_e              rec_kind_i,
+    input  logic                      rec_adjacent_i,
     input  logic         [  SeqW-1:0] rec_seq_i,
     input  logic signed  [  SumW-1:0] rec_re_i,
     input  logic signed  [  SumW-1:0] rec_im_i,
@@ -43,17 +44,19 @@ module zb_cpe_phase
   logic                    wait_q;
   logic         [SeqW-1:0] wait_seq_q;
   zb_fft_size_e            wait_size_q;
+  logic                    wait_adjacent_q;
   logic                    diff_go;
 
   assign diff_go = wait_q && diff_valid_q && (diff_q.seq == wait_seq_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      diff_valid_q <= 1'b0;
-      diff_q       <= '0;
-      wait_q       <= 1'b0;
-      wait_seq_q   <= '0;
-      wait_size_q  <= FFT_1K;
+      diff_valid_q    <= 1'b0;
+      diff_q          <= '0;
+      wait_q          <= 1'b0;
+      wait_seq_q      <= '0;
+      wait_size_q     <= FFT_1K;
+      wait_adjacent_q <= 1'b0;
     end else begin
       if (diff_valid_i) begin
         diff_valid_q <= 1'b1;
@@ -62,9 +65,10 @@ module zb_cpe_phase
         diff_valid_q <= 1'b0;
       end
       if (rec_valid_i && rec_kind_i == KIND_DIFF) begin
-        wait_q      <= 1'b1;
-        wait_seq_q  <= rec_seq_i;
-        wait_size_q <= rec_size_i;
+        wait_q          <= 1'b1;
+        wait_seq_q      <= rec_seq_i;
+        wait_size_q     <= rec_size_i;
+        wait_adjacent_q <= rec_adjacent_i;
       end else if (diff_go) begin
         wait_q <= 1'b0;
       end
@@ -84,6 +88,7 @@ module zb_cpe_phase
   logic                      side_zero_q;
   logic         [  SeqW-1:0] side_seq_q;
   zb_fft_size_e              side_size_q;
+  logic                      side_adjacent_q;
   logic                      main_valid;
   logic                      inflight_q;
 
@@ -109,7 +114,8 @@ module zb_cpe_phase
   assign lo_im = rec_im_i - rec_hi_im_i;
   assign hi_zero = (rec_hi_re_i == '0) && (rec_hi_im_i == '0);
   assign lo_zero = (lo_re == '0) && (lo_im == '0);
-  assign slope_start = rec_valid_i && (rec_kind_i == KIND_CP) && !hi_zero && !lo_zero;
+  assign slope_start = rec_valid_i && (rec_kind_i == KIND_CP) && rec_adjacent_i &&
+                       !hi_zero && !lo_zero;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,14 +180,16 @@ module zb_cpe_phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       side_first_q <= 1'b0;
-      side_zero_q  <= 1'b0;
-      side_seq_q   <= '0;
-      side_size_q  <= FFT_1K;
+      side_zero_q <= 1'b0;
+      side_seq_q <= '0;
+      side_size_q <= FFT_1K;
+      side_adjacent_q <= 1'b0;
     end else if (go) begin
       side_first_q <= !diff_go && (rec_kind_i == KIND_FIRST);
-      side_zero_q  <= (in_re == '0) && (in_im == '0);
-      side_seq_q   <= diff_go ? wait_seq_q : rec_seq_i;
-      side_size_q  <= diff_go ? wait_size_q : rec_size_i;
+      side_zero_q <= (in_re == '0) && (in_im == '0);
+      side_seq_q <= diff_go ? wait_seq_q : rec_seq_i;
+      side_size_q <= diff_go ? wait_size_q : rec_size_i;
+      side_adjacent_q <= diff_go ? wait_adjacent_q : rec_adjacent_i;
     end
   end
 
@@ -261,7 +269,7 @@ module zb_cpe_phase
       angle_hi_q    <= '0;
       size_q        <= FFT_1K;
     end else begin
-      delta_valid_q <= main_valid && !side_first_q && !side_zero_q;
+      delta_valid_q <= main_valid && !side_first_q && !side_zero_q && side_adjacent_q;
       slope_valid_q <= cordic_valid && !inflight_q && (slope_due_q == 2'd1);
       if (main_valid) begin
         delta_q <= delta;

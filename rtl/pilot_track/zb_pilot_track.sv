@@ -54,6 +54,7 @@ module zb_pilot_track
   // ===========================================================================
   logic                    rec_valid;
   zb_cpe_kind_e            rec_kind;
+  logic                    rec_adjacent;
   logic         [SeqW-1:0] rec_seq;
   logic signed  [PowW-1:0] rec_re;
   logic signed  [PowW-1:0] rec_im;
@@ -62,21 +63,22 @@ module zb_pilot_track
   zb_fft_size_e            rec_size;
 
   zb_cp_sum u_cp_sum (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .fd_valid_i (fd_valid_i),
-      .fd_ready_i (fd_ready_i),
-      .fd_i       (fd_i),
-      .tag_valid_i(tag_valid_i),
-      .tag_i      (tag_i),
-      .rec_valid_o(rec_valid),
-      .rec_kind_o (rec_kind),
-      .rec_seq_o  (rec_seq),
-      .rec_re_o   (rec_re),
-      .rec_im_o   (rec_im),
-      .rec_hi_re_o(rec_hi_re),
-      .rec_hi_im_o(rec_hi_im),
-      .rec_size_o (rec_size)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .fd_valid_i    (fd_valid_i),
+      .fd_ready_i    (fd_ready_i),
+      .fd_i          (fd_i),
+      .tag_valid_i   (tag_valid_i),
+      .tag_i         (tag_i),
+      .rec_valid_o   (rec_valid),
+      .rec_kind_o    (rec_kind),
+      .rec_adjacent_o(rec_adjacent),
+      .rec_seq_o     (rec_seq),
+      .rec_re_o      (rec_re),
+      .rec_im_o      (rec_im),
+      .rec_hi_re_o   (rec_hi_re),
+      .rec_hi_im_o   (rec_hi_im),
+      .rec_size_o    (rec_size)
   );
 
   // ===========================================================================
@@ -89,25 +91,26 @@ module zb_pilot_track
   zb_fft_size_e              size;
 
   zb_cpe_phase u_cpe_phase (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .rec_valid_i  (rec_valid),
-      .rec_kind_i   (rec_kind),
-      .rec_seq_i    (rec_seq),
-      .rec_re_i     (rec_re),
-      .rec_im_i     (rec_im),
-      .rec_hi_re_i  (rec_hi_re),
-      .rec_hi_im_i  (rec_hi_im),
-      .rec_size_i   (rec_size),
-      .diff_valid_i (diff_valid_i),
-      .diff_i       (diff_i),
-      .cpe_valid_o  (cpe_valid_o),
-      .cpe_o        (cpe_o),
-      .delta_valid_o(delta_valid),
-      .delta_o      (delta),
-      .slope_valid_o(slope_valid),
-      .slope_o      (slope),
-      .size_o       (size)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rec_valid_i   (rec_valid),
+      .rec_kind_i    (rec_kind),
+      .rec_adjacent_i(rec_adjacent),
+      .rec_seq_i     (rec_seq),
+      .rec_re_i      (rec_re),
+      .rec_im_i      (rec_im),
+      .rec_hi_re_i   (rec_hi_re),
+      .rec_hi_im_i   (rec_hi_im),
+      .rec_size_i    (rec_size),
+      .diff_valid_i  (diff_valid_i),
+      .diff_i        (diff_i),
+      .cpe_valid_o   (cpe_valid_o),
+      .cpe_o         (cpe_o),
+      .delta_valid_o (delta_valid),
+      .delta_o       (delta),
+      .slope_valid_o (slope_valid),
+      .slope_o       (slope),
+      .size_o        (size)
   );
 
   // ===========================================================================
