@@ -242,6 +242,8 @@ class TrackedFrontEnd:
     Same errors and integrator gains as the design (sections 5.1, 5.4, 6.3),
     in floating point: C += delta / 4N cycles per sample, and
     R = clamp(R - e ratio / 4N, +-ratio / 2048), with delta and e in turns.
+    A symbol updates the loops only when it is the next symbol of the same
+    frame as the previous one, while the common phase chains across frames.
     """
 
     def __init__(self, x, ratio, cfo, hold=False):
@@ -255,7 +257,7 @@ class TrackedFrontEnd:
         self.phase = 0.0
         self.td = np.zeros(0, complex)
         self.pending = []           # (TD index, carrier, timing)
-        self.previous = None        # (cfg, slot, sym_idx, y)
+        self.previous = None        # (cfg, frame_idx, slot, sym_idx, y)
         self.cpe = 0.0
         self.history = []
 
@@ -277,7 +279,7 @@ class TrackedFrontEnd:
             count = end
         self.td = np.concatenate(chunks)
 
-    def symbol(self, cfg, slot, sym_idx, first, boundary_ahead):
+    def symbol(self, cfg, frame_idx, slot, sym_idx, first, boundary_ahead):
         """Carriers of one window, derotated by the common phase."""
         self.generate(first + cfg.n)
         block = self.td[first:first + cfg.n]
@@ -286,8 +288,10 @@ class TrackedFrontEnd:
         cls, values = pilot_values(cfg, slot, sym_idx)
 
         delta, slope = None, None
+        steer = False
         if self.previous is not None:
-            p_cfg, p_slot, p_idx, p_y = self.previous
+            p_cfg, p_frame, p_slot, p_idx, p_y = self.previous
+            steer = frame_idx == p_frame and sym_idx == p_idx + 1
             p_cls, p_values = pilot_values(p_cfg, p_slot, p_idx)
             size = min(len(y), len(p_y))
             terms = (y[:size] * values[:size]) * np.conj(p_y[:size] * p_values[:size])
@@ -309,19 +313,20 @@ class TrackedFrontEnd:
         else:
             self.cpe = 0.0
 
-        if not self.hold:
+        # loop filters
+        if not self.hold and steer:
             if delta is not None:
                 self.carrier += delta / (4 * cfg.n)
             if slope is not None:
                 limit = self.ratio / 2048
                 self.timing = float(np.clip(self.timing - slope * self.ratio / (4 * cfg.n),
                                             -limit, limit))
-            if boundary_ahead is not None:
-                self.pending.append((boundary_ahead, self.carrier, self.timing))
-                self.pending.sort(key=lambda item: item[0])
-        self.history.append(dict(cpe=self.cpe, delta=delta, slope=slope, carrier=self.carrier,
-                                 timing=self.timing))
-        self.previous = (cfg, slot, sym_idx, y)
+        if not self.hold and boundary_ahead is not None:
+            self.pending.append((boundary_ahead, self.carrier, self.timing))
+            self.pending.sort(key=lambda item: item[0])
+        self.history.append(dict(cpe=self.cpe, delta=delta, slope=slope, steer=steer,
+                                 carrier=self.carrier, timing=self.timing))
+        self.previous = (cfg, frame_idx, slot, sym_idx, y)
         return y * np.exp(-2j * np.pi * self.cpe)
 
 
@@ -438,6 +443,6 @@ def tracked_spectra(tx_out, loops, cfo, window_offset):
             later = ordered[index + LOOP_DELAY]
             ahead = later[1].useful - later[0].cfg.g
         out[(frame.frame_idx, sym.slot, sym.sym_idx)] = front.symbol(
-            frame.cfg, sym.slot, sym.sym_idx, sym.useful + window_offset, ahead)
+            frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful + window_offset, ahead)
     out["history"] = front.history
     return out

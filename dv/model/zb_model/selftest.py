@@ -89,6 +89,32 @@ def test_tx_float_rx():
     expect(len(set(data)) == 1, "data cells per data symbol constant (%d)" % data[0])
 
 
+def test_loops():
+    from . import channel
+    cfg = tx.FrameConfig(size="1K", guard="1/8", l_data=4)
+    out = tx.transmit([cfg, cfg], seed=9, lead=500, tail=3000)
+    signal = channel.carrier_offset(out.samples, 0.01 / 1024)
+    front = float_rx.TrackedFrontEnd(signal, 1.0, 0.0)
+
+    # one data symbol of the first frame gets no window
+    ordered = [(frame, sym) for frame in out.frames for sym in frame.symbols]
+    gap = cfg.n_p2 + 1
+    taken = ordered[:gap] + ordered[gap + 1:]
+    for frame, sym in taken:
+        front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, None)
+
+    right = True
+    for index in range(1, len(taken)):
+        (frame, sym), (p_frame, p_sym) = taken[index], taken[index - 1]
+        entry, before = front.history[index], front.history[index - 1]
+        steer = frame.frame_idx == p_frame.frame_idx and sym.sym_idx == p_sym.sym_idx + 1
+        moved = entry["carrier"] != before["carrier"] or entry["timing"] != before["timing"]
+        right &= entry["delta"] is not None and entry["steer"] == steer and moved == steer
+    first = len(ordered[0][0].symbols) - 1
+    expect(right and front.history[first]["cpe"] != 0,
+           "loops skip a symbol after a gap or a frame start, the common phase chains on")
+
+
 # =============================================================================
 # FFT model against numpy
 # =============================================================================
@@ -351,6 +377,7 @@ def test_chain():
 def main():
     test_tables()
     test_tx_float_rx()
+    test_loops()
     test_fft()
     test_eq_demap()
     test_front_end()
