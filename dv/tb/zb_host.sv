@@ -12,6 +12,7 @@ module zb_host
     input  logic        irq_i,
     input  logic        stop_i,     // leave the script at the next command
     input  int unsigned samples_i,  // input samples sent so far
+    output logic        stall_o,    // hold the sink not ready
     output logic        done_o
 );
 
@@ -20,6 +21,7 @@ module zb_host
   bit          trace;
 
   initial begin
+    stall_o  = 1'b0;
     done_o   = 1'b0;
     errors   = 0;
     commands = 0;
@@ -139,6 +141,16 @@ module zb_host
           continue;
         end
         while (!stop_i && samples_i < count) @(posedge clk_i);
+      end else if (command == "STALL") begin
+        if ($sscanf(line, "%s %d", command, count) != 2) begin
+          fail($sformatf("%s:%0d: unparsed line", path, line_no));
+          continue;
+        end
+        $display("[%0t] host: sink stalled for %0d clocks at input sample %0d", $time, count,
+                 samples_i);
+        stall_o = 1'b1;
+        repeat (count) @(posedge clk_i);
+        stall_o = 1'b0;
       end else if (command == "WAITIRQ") begin
         while (!stop_i && irq_i !== 1'b1) @(posedge clk_i);
 

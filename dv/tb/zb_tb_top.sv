@@ -63,6 +63,7 @@ module zb_tb_top;
   logic                       src_pause;
   logic                       sink_stall;
   logic                       host_stop;
+  logic                       host_stall;
   logic                       host_done;
   logic                       reset_done;
   logic                       apb_test_done;
@@ -175,7 +176,7 @@ module zb_tb_top;
   zb_sink_bfm u_sink (
       .clk_i   (clk),
       .rst_ni  (rst_n),
-      .stall_i (sink_stall),
+      .stall_i (sink_stall || host_stall),
       .tvalid_i(m_tvalid),
       .tready_o(m_tready),
       .tdata_i (m_tdata),
@@ -188,6 +189,7 @@ module zb_tb_top;
       .irq_i    (irq),
       .stop_i   (host_stop),
       .samples_i(src_count),
+      .stall_o  (host_stall),
       .done_o   (host_done)
   );
 
@@ -369,6 +371,8 @@ module zb_tb_top;
 
     finished = 1'b1;
     u_sink.close();
+    if (symbols_fd != 0) $fclose(symbols_fd);
+    symbols_fd = 0;
     u_scb.final_check();
 
     total = cfg_errors + u_apb.errors + u_src.errors + u_sink.errors + u_host.errors +
@@ -405,6 +409,16 @@ module zb_tb_top;
     cycles <= cycles + 1;
     if (!finished && max_cycles != 0 && cycles + 1 >= max_cycles)
       finish_test($sformatf("watchdog: %0d cycles", max_cycles));
+  end
+
+  // symbol ends, for latency checks
+  int symbols_fd = 0;
+
+  always @(posedge clk) begin
+    zb_out_user_t user;
+    user = zb_out_user_t'(m_tuser);
+    if (symbols_fd != 0 && rst_n && m_tvalid === 1'b1 && m_tready && m_tlast === 1'b1)
+      $fwrite(symbols_fd, "%0d %0d %0d %0d\n", cycles, src_count, user.frame_idx, user.sym_idx);
   end
 
   // ===========================================================================
@@ -448,6 +462,7 @@ module zb_tb_top;
     if (cfg_errors != 0) finish_test("case configuration");
 
     u_sink.configure(ready_pct, seed, out_path);
+    symbols_fd = $fopen({case_dir, "/symbols.txt"}, "w");
     if (mode == "bittrue" && test == "case") u_scb.open_expect({case_dir, "/expect.hex"});
 
     // power-on reset, released on a falling edge
