@@ -349,6 +349,7 @@ def write_case(case, outdir):
     host = host_script(case, frames, regs, len(built["input"]), built["tx"])
     for line in case.get("host_tail", []):
         host.lines.append(line)
+    host.lines += flow_lines(case, built, regs)
     with open(os.path.join(outdir, "host.txt"), "w") as handle:
         handle.write(host.text())
 
@@ -370,6 +371,28 @@ def write_case(case, outdir):
     if case.get("mode", "metric") == "bittrue":
         write_expect(case, built, outdir)
     return built
+
+
+def flow_lines(case, built, regs):
+    """Sink stall and the overflow count read after the last sample."""
+    host = HostScript(regs)
+    ratio = case.get("downconverter", {}).get("ratio", 1.4)
+    stall = case.get("host", {}).get("sink_stall")
+    if stall:
+        frame = built["tx"].frames[stall["frame"]]
+        symbol = next(s for s in frame.symbols if s.sym_idx == stall["symbol"])
+        host.comment("sink stall from the end of frame %d symbol %d" % (stall["frame"], stall["symbol"]))
+        host.wait_samples(int((symbol.useful + symbol.n) * ratio))
+        host.lines.append("STALL %d" % stall["clocks"])
+
+    overflows = case.get("host", {}).get("expect_overflows")
+    if overflows is not None:
+        host.comment("input overflows over the whole input")
+        host.wait_samples(len(built["input"]))
+        host.read(regs["ZB_REG_CNT_OVERFLOW"], overflows, 0xFFFFFFFF)
+        host.read(regs["ZB_REG_IRQ_STATUS"], regs["ZB_IRQ_OVERFLOW"] if overflows else 0,
+                  regs["ZB_IRQ_OVERFLOW"])
+    return host.lines
 
 
 def write_expect(case, built, outdir):

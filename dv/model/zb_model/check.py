@@ -475,7 +475,9 @@ def main(argv):
         checker = Checker(outdir)
         if cfg.get("mode") == "bittrue":
             compare_exact(outdir, checker.report)
-        checker.run()
+        from . import check_flow
+        if not check_flow.run(checker, cfg, Miss):
+            checker.run()
     except Miss as miss:
         if checker:
             for line in checker.report:

@@ -1,0 +1,439 @@
+# =============================================================================
+# check_flow.py : soft-bit quality, latency and overflow checks
+# =============================================================================
+
+import os
+
+import numpy as np
+
+from . import float_rx, tx
+from .cases import frame_configs
+from .check import LLR_UNIT, SLOT_NAME, Checker, Miss, cell_beats, group_symbols, read_beats
+
+CELL_UNIT = 4096.0
+LLR_MAX = 32767 / LLR_UNIT
+CSI_SIGN_LIMIT = 4096.0
+ZERO_AGREE = 1 / 32
+ROTATED_SIGN_MIN = 1.0
+CSI_TIE = 1 / 8  # tuser.csi resolution is 1/16
+LEVEL_SLACK = 0.02  # levels, rebuilt u against the design's own
+FARROW_LEAD = 3  # input samples between a symbol's last sample and its last Farrow tap
+
+# =============================================================================
+# Delivered cells
+# =============================================================================
+
+
+def delivered(checker, outdir):
+    """Symbols of out.hex by transmitted (frame, symbol), with their cells."""
+    beats = read_beats(os.path.join(outdir, "out.hex"))
+    symbols = group_symbols(beats)
+    if not symbols:
+        raise Miss("%s: no symbol delivered" % outdir)
+    shift = checker.align_frames(symbols)
+    found = {}
+    for symbol in symbols:
+        user = symbol[0][2]
+        key = (user["frame_idx"] + shift, user["sym_idx"])
+        if key in found:
+            raise Miss("frame %d symbol %d delivered twice" % key)
+        found[key] = cell_beats(symbol)
+    return found, shift
+
+
+def frame_complete(checker, found, frame):
+    rows = checker.table[checker.table[:, 0] == frame]
+    return len(rows) > 0 and all((frame, int(r[2])) in found for r in rows)
+
+
+def segment_index(cfg, total):
+    index = np.zeros(total, dtype=np.int64)
+    for number, seg in enumerate(cfg.segments):
+        index[min(seg.start, total):] = number
+    return index
+
+
+def frame_arrays(checker, found, frame, bits_max=8):
+    """Per frame cell index: LLRs (nats), equalized cell, CSI, erased flag."""
+    total = len(checker.model["tx%d" % frame])
+    llr = np.full((total, bits_max), np.nan)
+    cell = np.full(total, np.nan + 0j)
+    csi = np.full(total, np.nan)
+    erased = np.zeros(total, dtype=bool)
+    for row in checker.table[checker.table[:, 0] == frame]:
+        cells = found.get((frame, int(row[2])))
+        if cells is None:
+            continue
+        expected = checker.expected_symbol(frame, int(row[2]))[1]
+        got = np.array([c[0][2]["car"] for c in cells])
+        if len(got) != len(expected) or np.any(got != expected):
+            raise Miss("frame %d symbol %d: carriers differ from the transmitted symbol" % (frame, row[2]))
+        for index, beats in enumerate(cells):
+            at = int(row[3]) + index
+            values = []
+            for beat in beats:
+                values += [beat[0], beat[1]]
+            values = np.array(values[:bits_max], dtype=float)
+            llr[at, :len(values)] = values / LLR_UNIT
+            cell[at] = (beats[0][0] + 1j * beats[0][1]) / CELL_UNIT
+            csi[at] = beats[0][2]["csi"] / 16.0
+            erased[at] = any(b[2]["erased"] for b in beats)
+    return llr, cell, csi, erased
+
+
+# =============================================================================
+# Reference demapper on the design's own equalizer output
+# =============================================================================
+
+
+def levels(cons):
+    points = tx.constellation(cons) * np.sqrt(tx.CONST_E[cons])
+    return np.round(points.real).astype(int), np.round(points.imag).astype(int)
+
+
+def candidate_mask(u, csi_i, csi_q, cons):
+    """Labels inside the reduced 16-candidate set, shape (cells, points).
+
+    tuser.csi is coarser than the weights that pick the dominant axis, and u
+    is rebuilt from the equalized cell, so a label counts as a candidate only
+    where it stays one for either axis near a weight tie and for a small
+    shift of the dominant component.
+    """
+    level_i, level_q = levels(cons)
+    count = len(u)
+    if cons in ("QPSK", "16QAM"):
+        return np.ones((count, len(level_i)), dtype=bool)
+    theta = np.radians(tx.ROTATION[cons])
+    top = {"64QAM": 7, "256QAM": 15}[cons]
+    tie = np.abs(csi_i - csi_q) <= CSI_TIE
+    result = np.ones((count, len(level_i)), dtype=bool)
+    for prefer_i in (True, False):
+        i_dominant = np.where(tie, prefer_i, csi_i >= csi_q)
+        for shift in (-LEVEL_SLACK, 0.0, LEVEL_SLACK):
+            dominant = np.where(i_dominant, u.real, u.imag) / np.cos(theta) + shift
+            mask = np.zeros((count, len(level_i)), dtype=bool)
+            for other in range(-top, top + 1, 2):
+                t = dominant + np.where(i_dominant, other, -other) * np.tan(theta)
+                if cons == "256QAM":
+                    chosen = [np.clip(2 * np.floor(t / 2) + 1, -15, 15)]
+                else:
+                    low = np.clip(2 * np.floor((t - 1) / 2) + 1, -7, 5)
+                    chosen = [low, low + 2]
+                for level in chosen:
+                    hit_i = np.where(i_dominant[:, None], level_i[None, :] == level[:, None],
+                                     level_i[None, :] == other)
+                    hit_q = np.where(i_dominant[:, None], level_q[None, :] == other,
+                                     level_q[None, :] == level[:, None])
+                    mask |= hit_i & hit_q
+            result &= mask
+    return result
+
+
+def blocks(low, high, fec_cells):
+    step = fec_cells if fec_cells > 0 else high - low
+    return [(first, min(first + step, high)) for first in range(low, high, step)]
+
+
+class Quality:
+    """Sign and magnitude figures of one constellation group."""
+
+    def __init__(self):
+        self.cells = 0
+        self.model_compared = 0
+        self.model_agree = 0
+        self.sign_compared = 0
+        self.sign_agree = 0
+        self.bits_bounded = 0
+        self.bits_over = 0
+        self.worst = -np.inf
+        self.first_over = None
+
+    def add_model(self, got, ref, margin):
+        sure = np.abs(ref) >= margin
+        use = np.any(sure, axis=1)
+        agree = np.all(~sure | (np.sign(got) == np.sign(ref)), axis=1)
+        self.model_compared += int(np.sum(use))
+        self.model_agree += int(np.sum(agree & use))
+
+    def add_reference(self, got, ref, counted, bound, bounded, where):
+        agree_bit = np.where(got == 0, np.abs(ref) < ZERO_AGREE, np.sign(got) == np.sign(ref))
+        use = np.any(counted, axis=1)
+        self.sign_compared += int(np.sum(use))
+        self.sign_agree += int(np.sum(np.all(agree_bit | ~counted, axis=1) & use))
+        excess = np.abs(got - ref) - bound
+        over = bounded & (excess > 0)
+        self.bits_bounded += int(np.sum(bounded))
+        self.bits_over += int(np.sum(over))
+        if np.any(bounded):
+            self.worst = max(self.worst, float(np.max(np.where(bounded, excess, -np.inf))))
+        if np.any(over) and self.first_over is None:
+            cell, bit = np.argwhere(over)[0]
+            self.first_over = (where[cell], int(bit), float(got[cell, bit]), float(ref[cell, bit]),
+                               float(bound[cell, bit]))
+
+
+def llr_quality(checker, outdir):
+    companion = os.path.join(os.path.dirname(os.path.abspath(outdir)), checker.check["cells_case"])
+    if not os.path.exists(os.path.join(companion, "out.hex")):
+        raise Miss("equalized-cell run %s has no out.hex" % companion)
+    cells_checker = Checker(companion)
+    found, _ = delivered(checker, outdir)
+    cells_found, _ = delivered(cells_checker, companion)
+    margin = checker.check.get("llr_margin", 1.0)
+
+    groups = {}
+    csi_differ = 0
+    frames_used = []
+    for frame in range(len(checker.frames)):
+        if not (frame_complete(checker, found, frame) and frame_complete(checker, cells_found, frame)):
+            continue
+        frames_used.append(frame)
+        llr, _, csi_llr, erased = frame_arrays(checker, found, frame)
+        _, y, csi, _ = frame_arrays(cells_checker, cells_found, frame)
+        if np.any(erased):
+            raise Miss("frame %d: %d erased cells without a stall" % (frame, int(np.sum(erased))))
+        model = checker.model["llr%d" % frame]
+        cfg = checker.frames[frame]
+        starts = [s.start for s in cfg.segments] + [len(y)]
+        for index, seg in enumerate(cfg.segments):
+            low, high = min(seg.start, len(y)), min(starts[index + 1], len(y))
+            if high <= low or seg.cell_form:
+                continue
+            rotated = seg.rotated and seg.cons != "BPSK" and seg.fec_cells > 0
+            name = seg.cons + (" rotated" if rotated else "")
+            group = groups.setdefault(name, Quality())
+            bits = tx.BITS_PER_CELL[seg.cons]
+            got = llr[low:high, :bits]
+            group.cells += high - low
+            group.add_model(got, model[low:high, :bits], margin)
+
+            # z = P / A from y = P / (A + s2) and CSI = A / s2 of the same cell
+            c = csi[low:high]
+            z = y[low:high] * (1 + 1 / np.maximum(c, 1 / 16.0))
+            scale = np.sqrt(tx.CONST_E[seg.cons])
+            if not rotated:
+                csi_differ += int(np.sum(csi_llr[low:high] != c))
+                ref = np.clip(float_rx.maxlog_llr(z, c, c, seg.cons), -LLR_MAX, LLR_MAX)
+                counted = np.broadcast_to((c < CSI_SIGN_LIMIT)[:, None], ref.shape)
+                bound = np.abs(ref) / 64 + c[:, None] / 64 + 1 / 8
+                inside = (np.abs(z.real) * scale < 128) & (np.abs(z.imag) * scale < 128)
+                inside &= (np.abs(y[low:high].real) < 7.99) & (np.abs(y[low:high].imag) < 7.99)
+                bounded = np.broadcast_to(inside[:, None], ref.shape)
+                group.add_reference(got, ref, counted, bound, bounded, np.arange(low, high))
+                continue
+
+            for first, last in blocks(low, high, seg.fec_cells):
+                part = z[first - low:last - low]
+                c_i = c[first - low:last - low]
+                c_q = np.roll(c_i, -1)
+                x = part.real + 1j * np.roll(part.imag, -1)
+                ref = np.clip(float_rx.maxlog_llr(x, c_i, c_q, seg.cons, True), -LLR_MAX, LLR_MAX)
+                winners = float_rx.maxlog_winners(x, c_i, c_q, seg.cons, True)
+                candidates = candidate_mask(x * scale, c_i, c_q, seg.cons)
+                rows = np.arange(len(x))[:, None]
+                inside = candidates[rows, winners[:, :, 0]] & candidates[rows, winners[:, :, 1]]
+                y_part = y[first:last]
+                sane = (np.abs(y_part.real) < 7.99) & (np.abs(np.roll(y_part.imag, -1)) < 7.99)
+                block_got = llr[first:last, :bits]
+                counted = np.abs(ref) > ROTATED_SIGN_MIN
+                bound = np.abs(ref) / 64 + (c_i + c_q)[:, None] / 64 + 1 / 8
+                group.add_reference(block_got, ref, counted, bound, inside & sane[:, None],
+                                    np.arange(first, last))
+
+    if not frames_used:
+        raise Miss("no frame delivered whole in both runs")
+    checker.report.append("frames %s delivered whole in both runs; tuser.csi of unrotated cells differs "
+                          "between the runs on %d cells" % (frames_used, csi_differ))
+    need = checker.check.get("demapper_agree", 0.999)
+    receiver_need = checker.check.get("receiver_agree", 0.0)
+    misses = []
+    for name in ("BPSK", "QPSK", "QPSK rotated", "16QAM", "16QAM rotated", "64QAM", "64QAM rotated",
+                 "256QAM", "256QAM rotated"):
+        group = groups.get(name)
+        if group is None:
+            continue
+        model_rate = group.model_agree / max(group.model_compared, 1)
+        sign_rate = group.sign_agree / max(group.sign_compared, 1)
+        checker.report.append(
+            "%-14s %6d cells: signs %.5f of %d against the float receiver, %.5f of %d against max-log "
+            "on its own cells; magnitude over the bound on %d of %d bits (largest excess %+.2f nat)"
+            % (name, group.cells, model_rate, group.model_compared, sign_rate, group.sign_compared,
+               group.bits_over, group.bits_bounded, group.worst))
+        if sign_rate < need:
+            misses.append("%s sign agreement %.5f below %.5f" % (name, sign_rate, need))
+        if model_rate < receiver_need:
+            misses.append("%s sign agreement with the float receiver %.5f below %.5f"
+                          % (name, model_rate, receiver_need))
+        if group.bits_over:
+            at, bit, got, ref, bound = group.first_over
+            misses.append("%s magnitude: first at frame cell %d bit %d, L %.3f against %.3f nat, bound %.3f"
+                          % (name, at, bit, got, ref, bound))
+    if csi_differ:
+        misses.append("the two runs give different CSI, so the reference is not the same input")
+    if misses:
+        raise Miss("; ".join(misses))
+
+
+# =============================================================================
+# Latency
+# =============================================================================
+
+
+def symbol_ends(checker):
+    """Last elementary sample of every transmitted symbol by (frame, symbol)."""
+    case = checker.case
+    out = tx.transmit(frame_configs(case), seed=case.get("seed", 1), lead=case.get("lead", 4000),
+                      tail=case.get("tail", 4000))
+    return {(s.frame_idx, s.sym_idx): (s.useful + s.n, s.n + s.g) for s in out.symbols()}
+
+
+def latency(checker, outdir, cfg):
+    path = os.path.join(outdir, "symbols.txt")
+    if not os.path.exists(path):
+        raise Miss("missing symbols.txt")
+    found, shift = delivered(checker, outdir)
+    ends = symbol_ends(checker)
+    ratio = checker.case.get("downconverter", {}).get("ratio", 1.4)
+    spacing = int(cfg["spacing"])
+    dy = checker.frames[0].dy
+    budget = checker.check.get("latency_symbols", dy + 2)
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            rows.append([int(v) for v in line.split()])
+
+    # Strobes are exactly spacing clocks apart, so a symbol end seen while the
+    # input still runs gives the clock of the first sample.
+    total = max(r[1] for r in rows) if rows else 0
+    running = [r for r in rows if r[1] < total]
+    if not running:
+        raise Miss("no symbol left while the input ran, so the sample clock is unknown")
+    first_clock = running[0][0] - (running[0][1] - 1) * spacing
+    worst = None
+    values = []
+    for cycle, _, frame, sym in rows:
+        key = (frame + shift, sym)
+        if key not in ends:
+            continue
+        end, period = ends[key]
+        last_sample = int(np.ceil(end * ratio)) + FARROW_LEAD
+        clocks = cycle - (first_clock + last_sample * spacing)
+        symbols = clocks / (period * ratio * spacing)
+        values.append(symbols)
+        if worst is None or symbols > worst[0]:
+            worst = (symbols, clocks, key)
+    if not values:
+        raise Miss("no delivered symbol in symbols.txt")
+    checker.report.append("latency from the last input sample of a symbol to its tlast over %d symbols: "
+                          "median %.2f, worst %.2f symbol periods (%d clocks, frame %d symbol %d), "
+                          "budget Dy + 2 = %d: %s"
+                          % ((len(values), float(np.median(values))) + (worst[0], worst[1]) + worst[2]
+                             + (budget, "ok" if worst[0] <= budget else "MISS")))
+    if worst[0] > budget:
+        raise Miss("latency %.2f symbol periods exceeds %d" % (worst[0], budget))
+
+
+# =============================================================================
+# Sink stall
+# =============================================================================
+
+
+def sink_stall(checker, outdir):
+    found, _ = delivered(checker, outdir)
+    stall_frame = checker.case["host"]["sink_stall"]["frame"]
+    margin = checker.check.get("llr_margin", 1.0)
+    first_frame = min(f for f, _ in found)
+    compared = agree = 0
+    cut = 0
+    truncated = []
+    for frame in range(first_frame, len(checker.frames)):
+        rows = checker.table[checker.table[:, 0] == frame]
+        present = [int(r[2]) for r in rows if (frame, int(r[2])) in found]
+        indices = [int(r[2]) for r in rows]
+        if not present:
+            raise Miss("frame %d: no symbol delivered" % frame)
+        start = indices.index(present[0])
+        if present != indices[start:start + len(present)]:
+            raise Miss("frame %d: delivered symbols %s are not a run" % (frame, present[:8]))
+        if frame != first_frame and start:
+            raise Miss("frame %d: starts at symbol %d" % (frame, present[0]))
+        if len(present) < len(indices) - start:
+            truncated.append(frame)
+            if frame != stall_frame:
+                raise Miss("frame %d: symbols %d onward missing outside the stall"
+                           % (frame, indices[start + len(present)]))
+
+        llr, _, _, erased = frame_arrays(checker, found, frame)
+        cfg = checker.frames[frame]
+        last_cell = max(int(r[3] + r[4]) for r in rows if (frame, int(r[2])) in found) - 1
+        for at in np.flatnonzero(erased):
+            seg = tx.segment_of(cfg, at)
+            if frame not in truncated or at != last_cell or not seg.rotated:
+                raise Miss("frame %d: erased cell at frame cell %d" % (frame, at))
+            cut += 1
+        model = checker.model["llr%d" % frame]
+        delivered_cells = ~np.isnan(llr[:, 0]) & ~erased
+        for seg_index, seg in enumerate(cfg.segments):
+            bits = tx.BITS_PER_CELL[seg.cons]
+            mask = delivered_cells & (segment_index(cfg, len(llr)) == seg_index)
+            if not np.any(mask):
+                continue
+            got, ref = llr[mask, :bits], model[mask, :bits]
+            sure = np.abs(ref) >= margin
+            use = np.any(sure, axis=1)
+            compared += int(np.sum(use))
+            agree += int(np.sum(use & np.all(~sure | (np.sign(got) == np.sign(ref)), axis=1)))
+
+        if frame in truncated:
+            expect_cut = False
+            seg = tx.segment_of(cfg, last_cell)
+            if seg.rotated and seg.fec_cells:
+                position = (last_cell - seg.start) % seg.fec_cells
+                following = tx.segment_of(cfg, last_cell + 1)
+                expect_cut = position != seg.fec_cells - 1 and following is seg
+            if expect_cut != bool(erased[last_cell]):
+                raise Miss("frame %d: last delivered cell %d erased %d, expected %d"
+                           % (frame, last_cell, erased[last_cell], expect_cut))
+    if stall_frame not in truncated:
+        raise Miss("frame %d: no symbol dropped by the stall" % stall_frame)
+    rate = agree / max(compared, 1)
+    checker.report.append("stall drops frame %d from a symbol boundary, frames %d to %d otherwise whole, "
+                          "%d cut rotated cells flagged erased; LLR signs of the accepted cells agree on "
+                          "%.5f of %d cells" % (stall_frame, first_frame, len(checker.frames) - 1, cut,
+                                                rate, compared))
+    if rate < checker.check.get("llr_agree", 0.999):
+        raise Miss("LLR sign agreement %.5f of the accepted cells" % rate)
+
+
+# =============================================================================
+# Entry
+# =============================================================================
+
+
+def run(checker, cfg, failure):
+    """Checks named by check.flow; False when the case names none.
+
+    The caller's Miss class is passed in because the checker runs as
+    __main__, so its Miss differs from the one imported here.
+    """
+    flow = checker.check.get("flow")
+    if flow is None:
+        return False
+    problems = []
+    # Signs against the float receiver are printed and gated only by
+    # receiver_agree, because its channel estimate is not the design's.
+    if flow in ("llr_quality", "throughput"):
+        checker.check["llr_agree"] = checker.check.get("receiver_agree", 0.0)
+    steps = {"llr_quality": [checker.run, lambda: llr_quality(checker, checker.outdir)],
+             "throughput": [checker.run, lambda: latency(checker, checker.outdir, cfg)],
+             "sink_stall": [lambda: sink_stall(checker, checker.outdir)]}
+    if flow not in steps:
+        raise failure("check.flow %s unknown" % flow)
+    for step in steps[flow]:
+        try:
+            step()
+        except (Miss, failure) as miss:
+            problems.append(str(miss))
+    if problems:
+        raise failure("; ".join(problems))
+    return True
