@@ -8,7 +8,7 @@ import numpy as np
 
 from . import float_rx, tx
 from .cases import frame_configs
-from .check import LLR_UNIT, SLOT_NAME, Checker, Miss, cell_beats, group_symbols, read_beats
+from .check import LLR_UNIT, Checker, Miss, cell_beats, group_symbols, read_beats
 
 CELL_UNIT = 4096.0
 LLR_MAX = 32767 / LLR_UNIT
