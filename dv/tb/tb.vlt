@@ -35,6 +35,7 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_tb_reset.sv" -match "*'held_user'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_tb_scoreboard.sv" -match "*'user'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_tb_protocol.sv" -match "*'m_user'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_host.sv" -match "*'out_user'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_tb_top.sv" -match "*'user'*"
 
 // A handler parses its whole line again, so the command word it already
 // matched is read into a variable that is never used.

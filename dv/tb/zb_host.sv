@@ -195,8 +195,6 @@ module zb_host
       end else if (command == "P2CLEAR") begin
         p2_run     = 0;
         p2_run_max = 0;
-      end else if (command == "STALL") begin
-        stall_sink(path, line_no, line);
       end else begin
         fail($sformatf("%s:%0d: unknown command %s", path, line_no, command));
       end
@@ -271,25 +269,6 @@ module zb_host
           symbol,
           samples_i
       );
-  endtask
-
-  // STALL <clocks>: hold the sink not ready, then give back its ready pattern
-  task automatic stall_sink(input string path, input int line_no, input string line);
-    string       command;
-    int unsigned clocks;
-    int unsigned percent;
-
-    if ($sscanf(line, "%s %d", command, clocks) != 2) begin
-      fail($sformatf("%s:%0d: unparsed line", path, line_no));
-      return;
-    end
-
-    percent = zb_tb_top.u_sink.ready_pct;
-    zb_tb_top.u_sink.ready_pct = 0;
-    $display("[%0t] host: sink stalled for %0d clocks at input sample %0d", $time, clocks,
-             samples_i);
-    repeat (clocks) @(posedge clk_i);
-    zb_tb_top.u_sink.ready_pct = percent;
   endtask
 
 endmodule
