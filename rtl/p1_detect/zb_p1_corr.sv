@@ -63,8 +63,15 @@ module zb_p1_corr
   localparam int CompareW = MetricSumW + MetricW + 1;
 
   // pipeline steps, in clocks after r_valid_i
-  localparam int StRot1 = 2;
-  localparam int StRot2 = 3;
+  localparam int StMulCross = 1;
+  localparam int StMulQuad = 2;
+  localparam int StMulNow = 3;
+  localparam int StMulLag = 4;
+  localparam int StProd = StMulQuad + 1;
+  localparam int StPower = StMulLag + 1;
+  localparam int StEnergy = StPower + 1;
+  localparam int StRot1 = StProd + 1;
+  localparam int StRot2 = StRot1 + 1;
   localparam int StRead1 = StRot1 + RotLatency - 2;
   localparam int StRead2 = StRead1 + 1;
   localparam int StQ1 = StRot1 + RotLatency;
@@ -87,13 +94,32 @@ module zb_p1_corr
   end
 
   // ===========================================================================
-  // Products and powers
+  // Products and powers, one multiplier pair over four clocks
   // ===========================================================================
+  typedef enum logic [1:0] {
+    MUL_CROSS,
+    MUL_QUAD,
+    MUL_POWER_NOW,
+    MUL_POWER_LAG
+  } mul_step_e;
+
+  logic signed [RW-1:0] in_re_q;
+  logic signed [RW-1:0] in_im_q;
+  logic signed [RW-1:0] in_lag_re_q;
+  logic signed [RW-1:0] in_lag_im_q;
+  logic [SidxW-1:0] idx_q;
+  mul_step_e mul_step;
+  logic signed [RW-1:0] mul_a0;
+  logic signed [RW-1:0] mul_b0;
+  logic signed [RW-1:0] mul_a1;
+  logic signed [RW-1:0] mul_b1;
+  logic signed [ProdW-1:0] mul_p0;
+  logic signed [ProdW-1:0] mul_p1;
+  logic signed [ProdW-1:0] mul_sum;
   logic signed [ProdW-1:0] prod_re_q;
   logic signed [ProdW-1:0] prod_im_q;
   logic [ProdW-1:0] pow_now_q;
   logic [ProdW-1:0] pow_lag_q;
-  logic [SidxW-1:0] idx_q;
   ps_t ps_re_q;
   ps_t ps_im_q;
   logic [PowerW-1:0] w_now_q;
@@ -118,19 +144,77 @@ module zb_p1_corr
 
   always_ff @(posedge clk_i) begin
     if (r_valid_i) begin
-      prod_re_q <= ProdW'(r_re_i) * ProdW'(lag_re_i) + ProdW'(r_im_i) * ProdW'(lag_im_i);
-      prod_im_q <= ProdW'(r_im_i) * ProdW'(lag_re_i) - ProdW'(r_re_i) * ProdW'(lag_im_i);
-      pow_now_q <= ProdW'(r_re_i * r_re_i) + ProdW'(r_im_i * r_im_i);
-      pow_lag_q <= ProdW'(lag_re_i * lag_re_i) + ProdW'(lag_im_i * lag_im_i);
-      idx_q     <= r_idx_i;
+      in_re_q     <= r_re_i;
+      in_im_q     <= r_im_i;
+      in_lag_re_q <= lag_re_i;
+      in_lag_im_q <= lag_im_i;
+      idx_q       <= r_idx_i;
     end
-    if (stage_q[0]) begin
+  end
+
+  always_comb begin
+    mul_step = MUL_CROSS;
+    if (stage_q[StMulQuad-1]) begin
+      mul_step = MUL_QUAD;
+    end else if (stage_q[StMulNow-1]) begin
+      mul_step = MUL_POWER_NOW;
+    end else if (stage_q[StMulLag-1]) begin
+      mul_step = MUL_POWER_LAG;
+    end
+    unique case (mul_step)
+      MUL_QUAD: begin
+        mul_a0 = in_im_q;
+        mul_b0 = in_lag_re_q;
+        mul_a1 = in_re_q;
+        mul_b1 = in_lag_im_q;
+      end
+      MUL_POWER_NOW: begin
+        mul_a0 = in_re_q;
+        mul_b0 = in_re_q;
+        mul_a1 = in_im_q;
+        mul_b1 = in_im_q;
+      end
+      MUL_POWER_LAG: begin
+        mul_a0 = in_lag_re_q;
+        mul_b0 = in_lag_re_q;
+        mul_a1 = in_lag_im_q;
+        mul_b1 = in_lag_im_q;
+      end
+      default: begin
+        mul_a0 = in_re_q;
+        mul_b0 = in_lag_re_q;
+        mul_a1 = in_im_q;
+        mul_b1 = in_lag_im_q;
+      end
+    endcase
+  end
+
+  assign mul_p0  = ProdW'(mul_a0) * ProdW'(mul_b0);
+  assign mul_p1  = ProdW'(mul_a1) * ProdW'(mul_b1);
+  assign mul_sum = (mul_step == MUL_QUAD) ? mul_p0 - mul_p1 : mul_p0 + mul_p1;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_q[StMulCross-1]) begin
+      prod_re_q <= mul_sum;
+    end
+    if (stage_q[StMulQuad-1]) begin
+      prod_im_q <= mul_sum;
+    end
+    if (stage_q[StMulNow-1]) begin
+      pow_now_q <= mul_sum;
+    end
+    if (stage_q[StMulLag-1]) begin
+      pow_lag_q <= mul_sum;
+    end
+    if (stage_q[StProd-1]) begin
       ps_re_q <= round_prod(prod_re_q);
       ps_im_q <= round_prod(prod_im_q);
-      w_now_q <= round_power(pow_now_q);
-      w_lag_q <= round_power(pow_lag_q);
       rho_q   <= {idx_q[PeriodLog2-1:0], (PhaseW - PeriodLog2)'(0)};
       idx_2q  <= idx_q;
+    end
+    if (stage_q[StPower-1]) begin
+      w_now_q <= round_power(pow_now_q);
+      w_lag_q <= round_power(pow_lag_q);
     end
   end
 
@@ -145,7 +229,7 @@ module zb_p1_corr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       energy_q <= '0;
-    end else if (stage_q[1]) begin
+    end else if (stage_q[StEnergy-1]) begin
       energy_q <= energy_next;
     end
   end
@@ -330,7 +414,7 @@ module zb_p1_corr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (1'b0),
-      .in_valid_i (stage_q[1]),
+      .in_valid_i (stage_q[StEnergy-1]),
       .in_ready_o (fifo_in_ready),
       .in_data_i  ({energy_next, idx_2q}),
       .out_valid_o(fifo_out_valid),
@@ -408,7 +492,7 @@ module zb_p1_corr
   // Assertions
   // ===========================================================================
   `ZB_ASSERT(sample_gap, r_valid_i |=> !r_valid_i [* 4])
-  `ZB_ASSERT(side_fifo_room, stage_q[1] |-> fifo_in_ready)
+  `ZB_ASSERT(side_fifo_room, stage_q[StEnergy-1] |-> fifo_in_ready)
   `ZB_ASSERT(side_fifo_aligned, fifo_pop |-> fifo_out_valid && vec_valid)
   `ZB_ASSERT(q1_rotated_in_step, q1_write |-> rot_valid)
   `ZB_ASSERT(q2_rotated_in_step, q2_write |-> rot_valid)
