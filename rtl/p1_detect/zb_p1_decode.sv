@@ -118,7 +118,6 @@ module zb_p1_decode
   logic field_s2;
   logic field_s1_q;
   logic field_s2_q;
-  logic [S1Count-1:0] s1_bit_q;
   logic [S2Count-1:0] s2_bit_q;
 
   // ===========================================================================
@@ -163,7 +162,6 @@ module zb_p1_decode
       soft_q     <= prod_mss_q ? -demod : demod;
       field_s1_q <= field_s1;
       field_s2_q <= field_s2;
-      s1_bit_q   <= prod_pattern_q[S1Count-1:0];
       s2_bit_q   <= prod_pattern_q;
     end
   end
@@ -176,12 +174,29 @@ module zb_p1_decode
   logic [AccW-1:0] den1_q;
   logic [AccW-1:0] den2_q;
   logic signed [AccW-1:0] soft_ext;
+  logic signed [AccW-1:0] soft_neg;
   logic [AccW-1:0] soft_abs;
+  logic signed [AccW-1:0] corr_sum[S2Count];
+  logic [AccW-1:0] den_sum;
 
   assign field_s2 = (prod_active_q >= ActiveW'(S2First)) && (prod_active_q < ActiveW'(S1Second));
   assign field_s1 = !field_s2 && (prod_active_q < ActiveW'(MssBits));
   assign soft_ext = AccW'(soft_q);
-  assign soft_abs = soft_q[SoftW-1] ? $unsigned(-soft_ext) : $unsigned(soft_ext);
+  assign soft_neg = -soft_ext;
+  assign soft_abs = soft_q[SoftW-1] ? $unsigned(soft_neg) : $unsigned(soft_ext);
+
+  // S1 and S2 bits never share a carrier, so the S1 patterns use the first
+  // eight S2 adders
+  always_comb begin
+    for (int p = 0; p < S2Count; p++) begin
+      if (p < S1Count && field_s1_q) begin
+        corr_sum[p] = corr1_q[p] + (s2_bit_q[p] ? soft_neg : soft_ext);
+      end else begin
+        corr_sum[p] = corr2_q[p] + (s2_bit_q[p] ? soft_neg : soft_ext);
+      end
+    end
+    den_sum = (field_s1_q ? den1_q : den2_q) + soft_abs;
+  end
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -196,15 +211,15 @@ module zb_p1_decode
     end else if (soft_valid_q) begin
       if (field_s1_q) begin
         for (int p = 0; p < S1Count; p++) begin
-          corr1_q[p] <= s1_bit_q[p] ? corr1_q[p] - soft_ext : corr1_q[p] + soft_ext;
+          corr1_q[p] <= corr_sum[p];
         end
-        den1_q <= den1_q + soft_abs;
+        den1_q <= den_sum;
       end
       if (field_s2_q) begin
         for (int p = 0; p < S2Count; p++) begin
-          corr2_q[p] <= s2_bit_q[p] ? corr2_q[p] - soft_ext : corr2_q[p] + soft_ext;
+          corr2_q[p] <= corr_sum[p];
         end
-        den2_q <= den2_q + soft_abs;
+        den2_q <= den_sum;
       end
     end
   end
@@ -218,12 +233,13 @@ module zb_p1_decode
   logic signed [AccW-1:0] best1_corr_q;
   logic signed [AccW-1:0] best2_corr_q;
   logic [DivCountW-1:0] div_q;
-  logic [AccW:0] rem1_q;
-  logic [AccW:0] rem2_q;
+  logic div_s2_q;
+  logic [AccW:0] rem_q;
+  logic [QuotW-1:0] quot_q;
   logic [QuotW-1:0] quot1_q;
-  logic [QuotW-1:0] quot2_q;
-  logic [AccW:0] rem1_shift;
-  logic [AccW:0] rem2_shift;
+  logic [AccW:0] rem_shift;
+  logic signed [AccW-1:0] div_num;
+  logic [AccW:0] div_den;
 
   function automatic logic [MetricW-1:0] clamp_metric(
       input logic [QuotW-1:0] quot, input logic signed [AccW-1:0] corr, input logic [AccW-1:0] den);
@@ -235,9 +251,11 @@ module zb_p1_decode
     return quot[MetricW-1:0];
   endfunction
 
+  // one divider, S1 metric first
   // step 1 compares the numerator itself, later steps the doubled rest
-  assign rem1_shift = (div_q <= DivCountW'(1)) ? rem1_q : rem1_q << 1;
-  assign rem2_shift = (div_q <= DivCountW'(1)) ? rem2_q : rem2_q << 1;
+  assign div_num   = div_s2_q ? best2_corr_q : best1_corr_q;
+  assign div_den   = (AccW + 1)'(div_s2_q ? den2_q : den1_q);
+  assign rem_shift = (div_q <= DivCountW'(1)) ? rem_q : rem_q << 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,10 +273,10 @@ module zb_p1_decode
       best1_corr_q <= '0;
       best2_corr_q <= '0;
       div_q        <= '0;
-      rem1_q       <= '0;
-      rem2_q       <= '0;
+      div_s2_q     <= 1'b0;
+      rem_q        <= '0;
+      quot_q       <= '0;
       quot1_q      <= '0;
-      quot2_q      <= '0;
     end else begin
       flight_q     <= {flight_q[0], rd_valid_o};
       prod_valid_q <= rd_valid_i && (active_q != '0);
@@ -302,36 +320,32 @@ module zb_p1_decode
           end
           pick_q <= pick_q + 1'b1;
           if (pick_q == PickCountW'(S2Count - 1)) begin
-            state_q <= DEC_DIVIDE;
-            div_q   <= '0;
+            state_q  <= DEC_DIVIDE;
+            div_q    <= '0;
+            div_s2_q <= 1'b0;
           end
         end
         DEC_DIVIDE: begin
           if (div_q == '0) begin
-            rem1_q  <= (AccW + 1)'(best1_corr_q[AccW-1] ? '0 : best1_corr_q);
-            rem2_q  <= (AccW + 1)'(best2_corr_q[AccW-1] ? '0 : best2_corr_q);
-            quot1_q <= '0;
-            quot2_q <= '0;
+            rem_q  <= (AccW + 1)'(div_num[AccW-1] ? '0 : div_num);
+            quot_q <= '0;
+            if (div_s2_q) begin
+              quot1_q <= quot_q;
+            end
+          end else if (rem_shift >= div_den) begin
+            rem_q  <= rem_shift - div_den;
+            quot_q <= {quot_q[QuotW-2:0], 1'b1};
+          end else begin
+            rem_q  <= rem_shift;
+            quot_q <= {quot_q[QuotW-2:0], 1'b0};
           end
           div_q <= div_q + 1'b1;
-          if (div_q != '0) begin
-            if (rem1_shift >= (AccW + 1)'(den1_q)) begin
-              rem1_q  <= rem1_shift - (AccW + 1)'(den1_q);
-              quot1_q <= {quot1_q[QuotW-2:0], 1'b1};
-            end else begin
-              rem1_q  <= rem1_shift;
-              quot1_q <= {quot1_q[QuotW-2:0], 1'b0};
-            end
-            if (rem2_shift >= (AccW + 1)'(den2_q)) begin
-              rem2_q  <= rem2_shift - (AccW + 1)'(den2_q);
-              quot2_q <= {quot2_q[QuotW-2:0], 1'b1};
-            end else begin
-              rem2_q  <= rem2_shift;
-              quot2_q <= {quot2_q[QuotW-2:0], 1'b0};
-            end
-          end
           if (div_q == DivCountW'(DivSteps)) begin
-            state_q <= DEC_DONE;
+            div_q    <= '0;
+            div_s2_q <= 1'b1;
+            if (div_s2_q) begin
+              state_q <= DEC_DONE;
+            end
           end
         end
         default: begin
@@ -348,7 +362,7 @@ module zb_p1_decode
   assign s1_o        = best1_q;
   assign s2_o        = best2_q;
   assign s1_metric_o = clamp_metric(quot1_q, best1_corr_q, den1_q);
-  assign s2_metric_o = clamp_metric(quot2_q, best2_corr_q, den2_q);
+  assign s2_metric_o = clamp_metric(quot_q, best2_corr_q, den2_q);
 
   // ===========================================================================
   // Assertions
