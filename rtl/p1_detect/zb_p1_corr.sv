@@ -161,7 +161,7 @@ module zb_p1_corr
     end else if (stage_q[StMulLag-1]) begin
       mul_step = MUL_POWER_LAG;
     end
-    unique case (mul_step)
+    case (mul_step)
       MUL_QUAD: begin
         mul_a0 = in_im_q;
         mul_b0 = in_lag_re_q;
@@ -429,7 +429,7 @@ module zb_p1_corr
   logic [MagW-1:0] mag1_q;
   logic [PhaseW-1:0] angle1_q;
   logic [MetricSumW-1:0] metric_q;
-  logic [ScaledW-1:0] scaled_q;
+  logic [ScaledW-1:0] scaled;
   logic [PhaseW-1:0] angle1_2q;
   logic [PhaseW-1:0] angle2_q;
   logic [SidxW-1:0] out_idx_q;
@@ -444,6 +444,42 @@ module zb_p1_corr
   logic [SidxW-1:0] out_idx_2q;
 
   assign energy_gain = (EnergyW + GainW)'(fifo_out[FifoW-1-:EnergyW]) * (EnergyW + GainW)'(VecGain);
+  assign scaled = ScaledW'((energy_gain + (EnergyW + GainW)'(1 << (GainFracW - 1))) >> GainFracW);
+
+  // Threshold product, four bits of the threshold per clock from the top,
+  // worked on while the sample waits at the head of the side FIFO. The head
+  // is there at least four clocks before its pop, because strobes are at
+  // least 5 clocks apart.
+  localparam int DigitW = 4;
+  localparam int Digits = MetricW / DigitW;
+  localparam int DigitCountW = $clog2(Digits + 1);
+  localparam int DigitSelW = $clog2(Digits);
+
+  logic [DigitCountW-1:0] digit_q;
+  logic [Digits-1:0][DigitW-1:0] threshold_digits;
+  logic [DigitW-1:0] digit;
+  logic [CompareW-1:0] limit_q;
+  logic limit_step;
+
+  assign limit_step = fifo_out_valid && (digit_q != DigitCountW'(Digits));
+  assign threshold_digits = threshold_i;
+  assign digit = threshold_digits[DigitSelW'(Digits-1)-digit_q[DigitSelW-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      digit_q <= '0;
+    end else if (fifo_pop) begin
+      digit_q <= '0;
+    end else if (limit_step) begin
+      digit_q <= digit_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (limit_step && !fifo_pop) begin
+      limit_q <= ((digit_q == '0) ? '0 : limit_q << DigitW) + CompareW'(scaled) * CompareW'(digit);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (stage_q[StOut1-1]) begin
@@ -452,14 +488,12 @@ module zb_p1_corr
     end
     if (fifo_pop) begin
       metric_q  <= MetricSumW'(mag1_q) + MetricSumW'(vec_mag);
-      scaled_q  <= ScaledW'((energy_gain + (EnergyW + GainW)'(1 << (GainFracW - 1))) >> GainFracW);
       angle1_2q <= angle1_q;
       angle2_q  <= vec_phase;
       out_idx_q <= fifo_out[SidxW-1:0];
     end
     if (stage_q[StOut2]) begin
-      above_q <= warm && (metric_q != '0) &&
-          ((CompareW'(metric_q) << MetricW) >= CompareW'(threshold_i) * CompareW'(scaled_q));
+      above_q <= warm && (metric_q != '0) && ((CompareW'(metric_q) << MetricW) >= limit_q);
       metric_2q <= metric_q;
       angle1_3q <= angle1_2q;
       angle2_2q <= angle2_q;
@@ -494,6 +528,7 @@ module zb_p1_corr
   `ZB_ASSERT(sample_gap, r_valid_i |=> !r_valid_i [* 4])
   `ZB_ASSERT(side_fifo_room, stage_q[StEnergy-1] |-> fifo_in_ready)
   `ZB_ASSERT(side_fifo_aligned, fifo_pop |-> fifo_out_valid && vec_valid)
+  `ZB_ASSERT(limit_ready_at_pop, fifo_pop |-> digit_q == DigitCountW'(Digits))
   `ZB_ASSERT(q1_rotated_in_step, q1_write |-> rot_valid)
   `ZB_ASSERT(q2_rotated_in_step, q2_write |-> rot_valid)
   `ZB_ASSERT(vec_first_in_step, stage_q[StOut1-1] |-> vec_valid)
