@@ -190,7 +190,7 @@ module zb_p1_history
   logic [PairFifoCountW-1:0] pair_count;
 
   assign load_rd = load_active_q && !td_valid_i &&
-      (PairFifoCountW'(pair_count) + PairFifoCountW'(word_valid_q) < PairFifoCountW'(PairFifoDepth));
+      (pair_count + PairFifoCountW'(word_valid_q) < PairFifoCountW'(PairFifoDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,13 +340,14 @@ module zb_p1_history
   end
 
   assign load_valid_o = rot_valid && out_second_q;
-  assign load_pos_o   = out_pos_q;
+  assign load_pos_o = out_pos_q;
+  assign load_busy_o  = load_active_q || word_valid_q || pair_out_valid || hi_pending_q ||
+      (|rot_pipe_q) || rot_valid || out_second_q;
+
   assign load_re_o[0] = out_lo_re_q;
   assign load_im_o[0] = out_lo_im_q;
   assign load_re_o[1] = rot_re;
   assign load_im_o[1] = rot_im;
-  assign load_busy_o  = load_active_q || word_valid_q || pair_out_valid || hi_pending_q ||
-      (|rot_pipe_q) || rot_valid || out_second_q;
 
   // ===========================================================================
   // Assertions
