@@ -13,7 +13,8 @@ module zb_p1_decode
     localparam int S2Count = 16,
     localparam int S2Bits = 256,
     localparam int WordW = 32,
-    localparam int GroupW = 4
+    localparam int GroupW = 4,
+    localparam int DotW = 2 * SmpW + 1
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -38,6 +39,10 @@ module zb_p1_decode
     input  logic                                 rd_valid_i,
     input  logic signed [   SmpW-1:0]            rd_re_i,
     input  logic signed [   SmpW-1:0]            rd_im_i,
+    // product with the previous active carrier, formed outside
+    output logic signed [   SmpW-1:0]            prev_re_o,
+    output logic signed [   SmpW-1:0]            prev_im_o,
+    input  logic signed [   DotW-1:0]            rd_dot_i,
     // result
     output logic                                 done_o,
     output logic        [        2:0]            s1_o,
@@ -57,8 +62,6 @@ module zb_p1_decode
   localparam int ActiveW = $clog2(MssBits + 1);
   localparam int S2First = S1Bits;
   localparam int S1Second = S1Bits + S2Bits;
-  localparam int ProdW = 2 * SmpW;
-  localparam int DotW = ProdW + 1;
   localparam int SoftW = DotW - 8;
   localparam int AccW = 36;
   localparam int QuotW = MetricW + 1;
@@ -107,12 +110,10 @@ module zb_p1_decode
   logic signed [SmpW-1:0] prev_re_q;
   logic signed [SmpW-1:0] prev_im_q;
   logic prod_valid_q;
-  logic signed [ProdW-1:0] prod_rr_q;
-  logic signed [ProdW-1:0] prod_ii_q;
+  logic signed [DotW-1:0] dot_q;
   logic [ActiveW-1:0] prod_active_q;
   logic soft_valid_q;
   logic signed [SoftW-1:0] soft_q;
-  logic signed [DotW-1:0] dot;
   logic signed [SoftW-1:0] demod;
   logic field_s1;
   logic field_s2;
@@ -147,15 +148,15 @@ module zb_p1_decode
     end
   end
 
-  assign dot   = DotW'(prod_rr_q) + DotW'(prod_ii_q);
-  assign demod = SoftW'((dot + DotW'(1 <<< 7)) >>> 8);
+  assign demod     = SoftW'((dot_q + DotW'(1 <<< 7)) >>> 8);
+  assign prev_re_o = prev_re_q;
+  assign prev_im_o = prev_im_q;
 
   always_ff @(posedge clk_i) begin
     if (rd_valid_i) begin
       prev_re_q     <= rd_re_i;
       prev_im_q     <= rd_im_i;
-      prod_rr_q     <= rd_re_i * prev_re_q;
-      prod_ii_q     <= rd_im_i * prev_im_q;
+      dot_q         <= rd_dot_i;
       prod_active_q <= active_q;
     end
     if (prod_valid_q) begin
