@@ -231,6 +231,11 @@ A symbol that ends early (frame ended at a mode change, or rest of the frame
 dropped after an input overflow) is closed with tlast on its last delivered
 beat. Cells of the symbols dropped after an overflow never appear.
 
+The latency of a symbol runs from the last input sample of its window to its
+last beat on m_axis. While the sink is ready at least 70 percent of the time,
+it is at most Dy + 2 symbol periods, with Dy the pilot period of the bank in
+use, and no input overflow occurs at 5 clocks per input strobe.
+
 6 Register Map
 ==============
 

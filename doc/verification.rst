@@ -78,6 +78,10 @@ are listed below.
    * - ``out.hex``
      - Bench
      - Every accepted ``m_axis`` beat, in the format of ``expect.hex``
+   * - ``symbols.txt``
+     - Bench
+     - One line per accepted beat with tlast: clock, input samples accepted,
+       frame index and symbol index, for the latency check
 
 The keys of ``case.cfg`` are listed below. Every key must be present, and an
 unknown key, a missing key or an unparsed line fails the case before the
@@ -131,6 +135,15 @@ An unknown command or an unparsed line is an error.
      - Print the input sample count at the first accepted data beat and its
        delay in frames of ``len`` samples after sample ``p1`` (the first
        P1). No data beat by ``frames`` frames after ``p1`` is an error.
+   * - ``WAITOUT <slot> <sym>``
+     - Wait for the last beat of the next symbol of slot type ``slot`` and
+       index ``sym``, in any frame
+   * - ``P2CLEAR``
+     - Forget the P2 symbols seen so far, so that ``WAITP2`` waits for a new
+       complete P2
+   * - ``STALL <n>``
+     - Hold the sink not ready for ``n`` clocks, then give back its ready
+       pattern
 
 2 Bus-Functional Models
 =======================
@@ -430,7 +443,67 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        1K)
    * - ``two_path_1k``
      - Metric
-     - 1K with a 0 dB echo inside the guard
+     - 1K with a 0 dB echo inside the guard (CR-3)
+   * - ``guard_echo_1k_<guard>_p10``, ``_p50``, ``_p90``
+     - Metric
+     - 21 cases, 1K with a 0 dB echo at 10, 50 and 90 percent of each guard
+       of the S2 group at 25 dB SNR. The guard found must be the one sent and
+       every data symbol must be delivered (CR-3), and the MER is compared
+       with the floating-point model (CR-12)
+   * - ``p1_false_peaks_1k``, ``p1_false_peaks_32k``
+     - Metric
+     - Several frames in the parameters-needed state with the longest guard
+       of the size. No frame starts on a data prefix and every P2 is
+       delivered (CR-4)
+   * - ``fef_only_1k``
+     - Metric
+     - A FEF P1 and a noise-filled FEF interval with no T2 frame never raise
+       lock and give no beat (CR-4)
+   * - ``csi_after_reset_1k``
+     - Metric
+     - Cold start with no host write to NOISE_VAR. The first symbol carries
+       csi_default and later symbols are within 1 dB of the model's CSI
+       (CR-5)
+   * - ``cold_start_stale_defaults``
+     - Metric
+     - Reset-default frame parameters that differ from the frame on air
+       (DR-2)
+   * - ``fft_size_change_stale_bank``
+     - Metric
+     - 1K to 2K with the 1K bank committed. No cell of the wrong mode, the
+       parameters-needed state, data after a new commit (DR-5)
+   * - ``fft_size_change_1k_gi128``
+     - Metric
+     - 2K to 1K at the shortest guard (DR-9)
+   * - ``p1_lost_burst``
+     - Metric
+     - An impulse burst hides one P1 in TRACK. The FFT is released at the
+       decode deadline and the missing P1 is counted (R2-6)
+   * - ``p2_16_sink_stall_1k``
+     - Metric
+     - 1K with 16 P2 symbols under sink stalls just shorter than a symbol
+       (DR-4)
+   * - ``mid_frame_commit_segments``
+     - Metric
+     - A commit in the parameters-needed state in mid-frame, segment
+       boundaries counted from the descriptor's frame-cell index (R2-3)
+   * - ``llr_quality_1k``, ``eqcell_quality_1k``
+     - Metric
+     - Use case 3. Every constellation, rotated and not, at 22 dB SNR. LLR
+       signs against an exhaustive floating-point max-log demapper run on
+       the block's own equalized cells, and the magnitude bound of the
+       equalizer datapath section
+   * - ``sink_stall_1k``, ``rotated_sink_stall``
+     - Metric
+     - A sink stall of about ten symbols. One overflow counted, the rest of
+       the frame absent, every accepted cell once and intact, an open
+       rotated block closed with its cut cell erased (DR-6)
+   * - ``throughput_32k``
+     - Metric
+     - Use case 4. 32K, guard 1/128, ratio 1.001, strobes 5 clocks apart,
+       256QAM, sink ready 70 percent. No overflow, and the latency from the
+       last input sample of a symbol to its last beat within Dy + 2 symbol
+       periods
    * - ``noise_only``
      - Metric
      - Noise alone never raises lock and gives no beat
@@ -459,50 +532,34 @@ yet. Each is a case YAML for the model's case generator.
    * - Case
      - Finding
      - Covers
-   * - ``cold_start_commit_after_p2``, ``cold_start_commit_before_p1``
+   * - ``cold_start_sweep``
      - DR-1
-     - First valid data cell within two frames of the first P1
-   * - ``cold_start_stale_defaults``
-     - DR-2
-     - Reset-default parameters that differ from the frame on air
+     - First valid data cell within two frames of the first P1 over every
+       mode (``cold_start_1k`` measures it at 1K)
    * - ``sfn_echo_32k``
      - DR-3
      - 0 dB echo at 90% of the guard over several frames, window inside the
        ISI-free zone
-   * - ``doppler_frame_end``, ``p2_16_sink_stall_1k``
+   * - ``doppler_frame_end``
      - DR-4
      - Time interpolation across frame ends, with and without a
        frame-closing symbol
-   * - ``fft_size_change_stale_bank``
-     - DR-5
-     - FFT size change between frames with a stale bank
-   * - ``rotated_sink_stall``
-     - DR-6
-     - Sink stall longer than a symbol with rotated constellations, erased
-       cells flagged
    * - ``miso_dx6_dx12``, ``miso_dx6_dy2_phase``
      - DR-7, R2-5
      - MISO seed and phase step with Dx of 6 and 12
-   * - ``fft_size_change_1k_gi128``, ``p1_during_profile_job``
+   * - ``p1_during_profile_job``
      - DR-9
-     - Mode change at 1K with the shortest guard, P1 during a delay-profile
-       job
+     - P1 during a delay-profile job
    * - ``ratio_min_track_max``
      - DR-10
      - Lowest resampler ratio with the largest tracking excursion (the
        lowest ratio alone is in ``ratio_min_1k``)
-   * - ``mid_frame_commit_segments``
-     - R2-3
-     - Commit in mid-frame with cell segments
    * - ``p1_late_path_32k``, ``p1_jitter_gi8``, ``sfn_late_lock_dx12``
      - R2-1, R2-2
      - P1 timing with equal paths far apart, late-path lock
    * - ``cold_start_fef_every_frame``
      - R2-4
      - FEF after every frame with no committed bank
-   * - ``p1_lost_burst``
-     - R2-6
-     - A burst that hides one P1
 
 6 Cover Points
 ==============
@@ -574,9 +631,11 @@ that reaches it. A point is reached when a case that covers it passes. The
 =========
 
 The make targets below build the bench and run the cases. Each build is made
-with Verilator (``--binary --timing --assert``, ``--x-initial unique``,
-``--x-assign unique``, ``-CFLAGS -O2``), and each run passes
-``+verilator+rand+reset+2`` and the case seed.
+with Verilator (``--binary --timing --assert -Wall``, ``--x-initial unique``,
+``--x-assign unique``, ``-CFLAGS -O2``) with warnings fatal, and the bench
+waivers are in ``dv/tb/tb.vlt``, each with its reason. Each run passes
+``+verilator+rand+reset+2`` and the case seed. Make runs as many jobs as
+``nproc`` reports unless ``JOBS`` is given.
 
 .. list-table::
    :header-rows: 1
@@ -588,11 +647,13 @@ with Verilator (``--binary --timing --assert``, ``--x-initial unique``,
      - Builds the bench on the Large file list into ``build/tb_large``
    * - ``build-tb-small``
      - Builds the bench on the Small file list into ``build/tb_small``
+   * - ``tb-run-<name>``
+     - Generates one case (when its YAML or the model changed), runs it with
+       ``dv/tb/run_case.sh``, runs the metric checker for a metric case, and
+       prints one line with the result and the run time
    * - ``test-top``
-     - Generates every case into ``build/cases``, runs it, runs the metric
-       checker for metric cases, then runs the three directed tests of the
-       bench on both builds. It prints one
-       line per run and ``N passed, M failed``, and fails if any run failed.
+     - Every case and the three directed tests of the bench on both builds,
+       in parallel, then ``N passed, M failed``. It fails if any run failed.
 
 A run whose name appears in ``dv/tb/known_failing.txt`` (name, then a reason)
 is still run and printed with its reason but does not set the exit code. A
@@ -602,9 +663,7 @@ seconds (1,800 by default) and a run with no result line all fail.
 
 The variables ``TB_FILELIST_large`` and ``TB_FILELIST_small`` select other
 file lists than ``rtl/zb_large.f`` and ``rtl/zb_small.f``, and
-``TB_BASE_CASE`` selects the base case of the directed tests. Lint findings
-in the design are reported by the lint target and do not stop the bench
-build.
+``TB_BASE_CASE`` selects the base case of the directed tests.
 
 The plusargs of the bench are listed below.
 
