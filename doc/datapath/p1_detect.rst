@@ -432,7 +432,7 @@ until a sample below the threshold has been seen. While a decode runs, the
 same condition holds for every sample, so the falling edge and the side
 lobes of the P1 under decode never disturb it. When no decode runs and a
 sample below the threshold has been seen, any sample above the threshold
-starts a search. A sample reaches the search 40 clocks after its TD
+starts a search. A sample reaches the search 38 clocks after its TD
 strobe.
 
 A decision made while a decode runs abandons that decode, which gives no
@@ -475,17 +475,15 @@ The history is a two-port RAM of 1024 words of 48 bits. Word ``(i >> 1) mod
 sample arrives. The correlator reads ``r(i-1024)`` in the clock of each TD
 strobe, and the read-back of part A uses the clocks between strobes.
 
-Part A is ``A(k) = r(pk - 1505 + k)`` for ``k = 0 .. 1023``. It is read
-from the decision on, one word at a time into a FIFO of two pairs, and
-derotated by the fractional offset one sample per clock by a single
-rotator::
+Part A is ``A(k) = r(pk - 1505 + k)`` for ``k = 0 .. 1023``. It is read two
+samples per clock, starting at the decision, and derotated by the
+fractional offset::
 
    F      = sign-extended frac * 64          32 bits
    ph(k)  = k * F                            mod 2^32
    a(k)   = rot(8 * A(k), -ph(k)[31:16])
 
-``a(k)`` is 2x16 bits. Each pair ``a(2m)``, ``a(2m+1)`` is written to
-positions ``2m`` and ``2m+1`` of the aux transform in one clock.
+``a(k)`` is 2x16 bits and is written to position ``k`` of the aux transform.
 At the decision the oldest sample of part A is at most about 1,600 samples
 old, well inside the 2,048 that the history holds.
 
@@ -552,8 +550,7 @@ keeping the lower index. Its metric, for S1 and S2 alone, is::
    m = min(65535, floor(corr * 2^16 / den)) otherwise
 
 The metric is 65535 when every used carrier agrees with the pattern. The
-quotient comes from a shift-and-subtract sequence of 17 steps, for S1 first
-and then for S2 on the same divider.
+quotient comes from a shift-and-subtract sequence of 17 steps.
 
 The differential decode needs the channel phase to change little from one
 active carrier to the next. A carrier map whose active carriers come in runs
@@ -640,23 +637,23 @@ the peak decision depends on the sample rate.
    * - Step
      - Clocks
    * - Correlator pipeline, TD strobe to peak search
-     - 40
+     - 38
    * - Peak decision, 64 samples of hold
      - 321
-   * - Part A read-back, 1,024 samples through one rotator
-     - 1,043
+   * - Part A read-back, 512 words on 4 clocks of 5, and derotation
+     - 658
    * - Aux transform, five passes of 265 clocks
      - 1,325
    * - Integer search, 1,024 bins and up to 65 shifts
      - 1,093
    * - S1 and S2 decode, first table words, 853 carriers, pattern choice and
        metrics
-     - 913
+     - 895
    * - Result after the last sample of B
-     - 4,732 measured (4,765 after an abandoned decode), 5,000 allowed
+     - 4,327 measured (4,359 after an abandoned decode), 5,000 allowed
 
 At the input conditioning rate of 1.25 input samples per TD sample (6.25
-clocks per TD sample) the result comes 4,812 clocks after the last sample
+clocks per TD sample) the result comes 4,375 clocks after the last sample
 of B.
 
 The module asserts that TD strobes are at least 5 clocks apart, that the

@@ -63,15 +63,8 @@ module zb_p1_corr
   localparam int CompareW = MetricSumW + MetricW + 1;
 
   // pipeline steps, in clocks after r_valid_i
-  localparam int StMulCross = 1;
-  localparam int StMulQuad = 2;
-  localparam int StMulNow = 3;
-  localparam int StMulLag = 4;
-  localparam int StProd = StMulQuad + 1;
-  localparam int StPower = StMulLag + 1;
-  localparam int StEnergy = StPower + 1;
-  localparam int StRot1 = StProd + 1;
-  localparam int StRot2 = StRot1 + 1;
+  localparam int StRot1 = 2;
+  localparam int StRot2 = 3;
   localparam int StRead1 = StRot1 + RotLatency - 2;
   localparam int StRead2 = StRead1 + 1;
   localparam int StQ1 = StRot1 + RotLatency;
@@ -94,32 +87,13 @@ module zb_p1_corr
   end
 
   // ===========================================================================
-  // Products and powers, one multiplier pair over four clocks
+  // Products and powers
   // ===========================================================================
-  typedef enum logic [1:0] {
-    MUL_CROSS,
-    MUL_QUAD,
-    MUL_POWER_NOW,
-    MUL_POWER_LAG
-  } mul_step_e;
-
-  logic signed [RW-1:0] in_re_q;
-  logic signed [RW-1:0] in_im_q;
-  logic signed [RW-1:0] in_lag_re_q;
-  logic signed [RW-1:0] in_lag_im_q;
-  logic [SidxW-1:0] idx_q;
-  mul_step_e mul_step;
-  logic signed [RW-1:0] mul_a0;
-  logic signed [RW-1:0] mul_b0;
-  logic signed [RW-1:0] mul_a1;
-  logic signed [RW-1:0] mul_b1;
-  logic signed [ProdW-1:0] mul_p0;
-  logic signed [ProdW-1:0] mul_p1;
-  logic signed [ProdW-1:0] mul_sum;
   logic signed [ProdW-1:0] prod_re_q;
   logic signed [ProdW-1:0] prod_im_q;
   logic [ProdW-1:0] pow_now_q;
   logic [ProdW-1:0] pow_lag_q;
+  logic [SidxW-1:0] idx_q;
   ps_t ps_re_q;
   ps_t ps_im_q;
   logic [PowerW-1:0] w_now_q;
@@ -144,77 +118,19 @@ module zb_p1_corr
 
   always_ff @(posedge clk_i) begin
     if (r_valid_i) begin
-      in_re_q     <= r_re_i;
-      in_im_q     <= r_im_i;
-      in_lag_re_q <= lag_re_i;
-      in_lag_im_q <= lag_im_i;
-      idx_q       <= r_idx_i;
+      prod_re_q <= ProdW'(r_re_i) * ProdW'(lag_re_i) + ProdW'(r_im_i) * ProdW'(lag_im_i);
+      prod_im_q <= ProdW'(r_im_i) * ProdW'(lag_re_i) - ProdW'(r_re_i) * ProdW'(lag_im_i);
+      pow_now_q <= ProdW'(r_re_i * r_re_i) + ProdW'(r_im_i * r_im_i);
+      pow_lag_q <= ProdW'(lag_re_i * lag_re_i) + ProdW'(lag_im_i * lag_im_i);
+      idx_q     <= r_idx_i;
     end
-  end
-
-  always_comb begin
-    mul_step = MUL_CROSS;
-    if (stage_q[StMulQuad-1]) begin
-      mul_step = MUL_QUAD;
-    end else if (stage_q[StMulNow-1]) begin
-      mul_step = MUL_POWER_NOW;
-    end else if (stage_q[StMulLag-1]) begin
-      mul_step = MUL_POWER_LAG;
-    end
-    case (mul_step)
-      MUL_QUAD: begin
-        mul_a0 = in_im_q;
-        mul_b0 = in_lag_re_q;
-        mul_a1 = in_re_q;
-        mul_b1 = in_lag_im_q;
-      end
-      MUL_POWER_NOW: begin
-        mul_a0 = in_re_q;
-        mul_b0 = in_re_q;
-        mul_a1 = in_im_q;
-        mul_b1 = in_im_q;
-      end
-      MUL_POWER_LAG: begin
-        mul_a0 = in_lag_re_q;
-        mul_b0 = in_lag_re_q;
-        mul_a1 = in_lag_im_q;
-        mul_b1 = in_lag_im_q;
-      end
-      default: begin
-        mul_a0 = in_re_q;
-        mul_b0 = in_lag_re_q;
-        mul_a1 = in_im_q;
-        mul_b1 = in_lag_im_q;
-      end
-    endcase
-  end
-
-  assign mul_p0  = ProdW'(mul_a0) * ProdW'(mul_b0);
-  assign mul_p1  = ProdW'(mul_a1) * ProdW'(mul_b1);
-  assign mul_sum = (mul_step == MUL_QUAD) ? mul_p0 - mul_p1 : mul_p0 + mul_p1;
-
-  always_ff @(posedge clk_i) begin
-    if (stage_q[StMulCross-1]) begin
-      prod_re_q <= mul_sum;
-    end
-    if (stage_q[StMulQuad-1]) begin
-      prod_im_q <= mul_sum;
-    end
-    if (stage_q[StMulNow-1]) begin
-      pow_now_q <= mul_sum;
-    end
-    if (stage_q[StMulLag-1]) begin
-      pow_lag_q <= mul_sum;
-    end
-    if (stage_q[StProd-1]) begin
+    if (stage_q[0]) begin
       ps_re_q <= round_prod(prod_re_q);
       ps_im_q <= round_prod(prod_im_q);
-      rho_q   <= {idx_q[PeriodLog2-1:0], (PhaseW - PeriodLog2)'(0)};
-      idx_2q  <= idx_q;
-    end
-    if (stage_q[StPower-1]) begin
       w_now_q <= round_power(pow_now_q);
       w_lag_q <= round_power(pow_lag_q);
+      rho_q   <= {idx_q[PeriodLog2-1:0], (PhaseW - PeriodLog2)'(0)};
+      idx_2q  <= idx_q;
     end
   end
 
@@ -229,7 +145,7 @@ module zb_p1_corr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       energy_q <= '0;
-    end else if (stage_q[StEnergy-1]) begin
+    end else if (stage_q[1]) begin
       energy_q <= energy_next;
     end
   end
@@ -414,7 +330,7 @@ module zb_p1_corr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (1'b0),
-      .in_valid_i (stage_q[StEnergy-1]),
+      .in_valid_i (stage_q[1]),
       .in_ready_o (fifo_in_ready),
       .in_data_i  ({energy_next, idx_2q}),
       .out_valid_o(fifo_out_valid),
@@ -429,7 +345,7 @@ module zb_p1_corr
   logic [MagW-1:0] mag1_q;
   logic [PhaseW-1:0] angle1_q;
   logic [MetricSumW-1:0] metric_q;
-  logic [ScaledW-1:0] scaled;
+  logic [ScaledW-1:0] scaled_q;
   logic [PhaseW-1:0] angle1_2q;
   logic [PhaseW-1:0] angle2_q;
   logic [SidxW-1:0] out_idx_q;
@@ -444,42 +360,6 @@ module zb_p1_corr
   logic [SidxW-1:0] out_idx_2q;
 
   assign energy_gain = (EnergyW + GainW)'(fifo_out[FifoW-1-:EnergyW]) * (EnergyW + GainW)'(VecGain);
-  assign scaled = ScaledW'((energy_gain + (EnergyW + GainW)'(1 << (GainFracW - 1))) >> GainFracW);
-
-  // Threshold product, four bits of the threshold per clock from the top,
-  // worked on while the sample waits at the head of the side FIFO. The head
-  // is there at least four clocks before its pop, because strobes are at
-  // least 5 clocks apart.
-  localparam int DigitW = 4;
-  localparam int Digits = MetricW / DigitW;
-  localparam int DigitCountW = $clog2(Digits + 1);
-  localparam int DigitSelW = $clog2(Digits);
-
-  logic [DigitCountW-1:0] digit_q;
-  logic [Digits-1:0][DigitW-1:0] threshold_digits;
-  logic [DigitW-1:0] digit;
-  logic [CompareW-1:0] limit_q;
-  logic limit_step;
-
-  assign limit_step = fifo_out_valid && (digit_q != DigitCountW'(Digits));
-  assign threshold_digits = threshold_i;
-  assign digit = threshold_digits[DigitSelW'(Digits-1)-digit_q[DigitSelW-1:0]];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      digit_q <= '0;
-    end else if (fifo_pop) begin
-      digit_q <= '0;
-    end else if (limit_step) begin
-      digit_q <= digit_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (limit_step && !fifo_pop) begin
-      limit_q <= ((digit_q == '0) ? '0 : limit_q << DigitW) + CompareW'(scaled) * CompareW'(digit);
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (stage_q[StOut1-1]) begin
@@ -488,12 +368,14 @@ module zb_p1_corr
     end
     if (fifo_pop) begin
       metric_q  <= MetricSumW'(mag1_q) + MetricSumW'(vec_mag);
+      scaled_q  <= ScaledW'((energy_gain + (EnergyW + GainW)'(1 << (GainFracW - 1))) >> GainFracW);
       angle1_2q <= angle1_q;
       angle2_q  <= vec_phase;
       out_idx_q <= fifo_out[SidxW-1:0];
     end
     if (stage_q[StOut2]) begin
-      above_q <= warm && (metric_q != '0) && ((CompareW'(metric_q) << MetricW) >= limit_q);
+      above_q <= warm && (metric_q != '0) &&
+          ((CompareW'(metric_q) << MetricW) >= CompareW'(threshold_i) * CompareW'(scaled_q));
       metric_2q <= metric_q;
       angle1_3q <= angle1_2q;
       angle2_2q <= angle2_q;
@@ -526,9 +408,8 @@ module zb_p1_corr
   // Assertions
   // ===========================================================================
   `ZB_ASSERT(sample_gap, r_valid_i |=> !r_valid_i [* 4])
-  `ZB_ASSERT(side_fifo_room, stage_q[StEnergy-1] |-> fifo_in_ready)
+  `ZB_ASSERT(side_fifo_room, stage_q[1] |-> fifo_in_ready)
   `ZB_ASSERT(side_fifo_aligned, fifo_pop |-> fifo_out_valid && vec_valid)
-  `ZB_ASSERT(limit_ready_at_pop, fifo_pop |-> digit_q == DigitCountW'(Digits))
   `ZB_ASSERT(q1_rotated_in_step, q1_write |-> rot_valid)
   `ZB_ASSERT(q2_rotated_in_step, q2_write |-> rot_valid)
   `ZB_ASSERT(vec_first_in_step, stage_q[StOut1-1] |-> vec_valid)

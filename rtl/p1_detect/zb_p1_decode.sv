@@ -13,8 +13,7 @@ module zb_p1_decode
     localparam int S2Count = 16,
     localparam int S2Bits = 256,
     localparam int WordW = 32,
-    localparam int GroupW = 4,
-    localparam int DotW = 2 * SmpW + 1
+    localparam int GroupW = 4
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -39,10 +38,6 @@ module zb_p1_decode
     input  logic                                 rd_valid_i,
     input  logic signed [   SmpW-1:0]            rd_re_i,
     input  logic signed [   SmpW-1:0]            rd_im_i,
-    // product with the previous active carrier, formed outside
-    output logic signed [   SmpW-1:0]            prev_re_o,
-    output logic signed [   SmpW-1:0]            prev_im_o,
-    input  logic signed [   DotW-1:0]            rd_dot_i,
     // result
     output logic                                 done_o,
     output logic        [        2:0]            s1_o,
@@ -62,6 +57,8 @@ module zb_p1_decode
   localparam int ActiveW = $clog2(MssBits + 1);
   localparam int S2First = S1Bits;
   localparam int S1Second = S1Bits + S2Bits;
+  localparam int ProdW = 2 * SmpW;
+  localparam int DotW = ProdW + 1;
   localparam int SoftW = DotW - 8;
   localparam int AccW = 36;
   localparam int QuotW = MetricW + 1;
@@ -110,15 +107,18 @@ module zb_p1_decode
   logic signed [SmpW-1:0] prev_re_q;
   logic signed [SmpW-1:0] prev_im_q;
   logic prod_valid_q;
-  logic signed [DotW-1:0] dot_q;
+  logic signed [ProdW-1:0] prod_rr_q;
+  logic signed [ProdW-1:0] prod_ii_q;
   logic [ActiveW-1:0] prod_active_q;
   logic soft_valid_q;
   logic signed [SoftW-1:0] soft_q;
+  logic signed [DotW-1:0] dot;
   logic signed [SoftW-1:0] demod;
   logic field_s1;
   logic field_s2;
   logic field_s1_q;
   logic field_s2_q;
+  logic [S1Count-1:0] s1_bit_q;
   logic [S2Count-1:0] s2_bit_q;
 
   // ===========================================================================
@@ -148,21 +148,22 @@ module zb_p1_decode
     end
   end
 
-  assign demod     = SoftW'((dot_q + DotW'(1 <<< 7)) >>> 8);
-  assign prev_re_o = prev_re_q;
-  assign prev_im_o = prev_im_q;
+  assign dot   = DotW'(prod_rr_q) + DotW'(prod_ii_q);
+  assign demod = SoftW'((dot + DotW'(1 <<< 7)) >>> 8);
 
   always_ff @(posedge clk_i) begin
     if (rd_valid_i) begin
       prev_re_q     <= rd_re_i;
       prev_im_q     <= rd_im_i;
-      dot_q         <= rd_dot_i;
+      prod_rr_q     <= rd_re_i * prev_re_q;
+      prod_ii_q     <= rd_im_i * prev_im_q;
       prod_active_q <= active_q;
     end
     if (prod_valid_q) begin
       soft_q     <= prod_mss_q ? -demod : demod;
       field_s1_q <= field_s1;
       field_s2_q <= field_s2;
+      s1_bit_q   <= prod_pattern_q[S1Count-1:0];
       s2_bit_q   <= prod_pattern_q;
     end
   end
@@ -175,29 +176,12 @@ module zb_p1_decode
   logic [AccW-1:0] den1_q;
   logic [AccW-1:0] den2_q;
   logic signed [AccW-1:0] soft_ext;
-  logic signed [AccW-1:0] soft_neg;
   logic [AccW-1:0] soft_abs;
-  logic signed [AccW-1:0] corr_sum[S2Count];
-  logic [AccW-1:0] den_sum;
 
   assign field_s2 = (prod_active_q >= ActiveW'(S2First)) && (prod_active_q < ActiveW'(S1Second));
   assign field_s1 = !field_s2 && (prod_active_q < ActiveW'(MssBits));
   assign soft_ext = AccW'(soft_q);
-  assign soft_neg = -soft_ext;
-  assign soft_abs = soft_q[SoftW-1] ? $unsigned(soft_neg) : $unsigned(soft_ext);
-
-  // S1 and S2 bits never share a carrier, so the S1 patterns use the first
-  // eight S2 adders
-  always_comb begin
-    for (int p = 0; p < S2Count; p++) begin
-      if (p < S1Count && field_s1_q) begin
-        corr_sum[p] = corr1_q[p] + (s2_bit_q[p] ? soft_neg : soft_ext);
-      end else begin
-        corr_sum[p] = corr2_q[p] + (s2_bit_q[p] ? soft_neg : soft_ext);
-      end
-    end
-    den_sum = (field_s1_q ? den1_q : den2_q) + soft_abs;
-  end
+  assign soft_abs = soft_q[SoftW-1] ? $unsigned(-soft_ext) : $unsigned(soft_ext);
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -212,15 +196,15 @@ module zb_p1_decode
     end else if (soft_valid_q) begin
       if (field_s1_q) begin
         for (int p = 0; p < S1Count; p++) begin
-          corr1_q[p] <= corr_sum[p];
+          corr1_q[p] <= s1_bit_q[p] ? corr1_q[p] - soft_ext : corr1_q[p] + soft_ext;
         end
-        den1_q <= den_sum;
+        den1_q <= den1_q + soft_abs;
       end
       if (field_s2_q) begin
         for (int p = 0; p < S2Count; p++) begin
-          corr2_q[p] <= corr_sum[p];
+          corr2_q[p] <= s2_bit_q[p] ? corr2_q[p] - soft_ext : corr2_q[p] + soft_ext;
         end
-        den2_q <= den_sum;
+        den2_q <= den2_q + soft_abs;
       end
     end
   end
@@ -234,13 +218,12 @@ module zb_p1_decode
   logic signed [AccW-1:0] best1_corr_q;
   logic signed [AccW-1:0] best2_corr_q;
   logic [DivCountW-1:0] div_q;
-  logic div_s2_q;
-  logic [AccW:0] rem_q;
-  logic [QuotW-1:0] quot_q;
+  logic [AccW:0] rem1_q;
+  logic [AccW:0] rem2_q;
   logic [QuotW-1:0] quot1_q;
-  logic [AccW:0] rem_shift;
-  logic signed [AccW-1:0] div_num;
-  logic [AccW:0] div_den;
+  logic [QuotW-1:0] quot2_q;
+  logic [AccW:0] rem1_shift;
+  logic [AccW:0] rem2_shift;
 
   function automatic logic [MetricW-1:0] clamp_metric(
       input logic [QuotW-1:0] quot, input logic signed [AccW-1:0] corr, input logic [AccW-1:0] den);
@@ -252,11 +235,9 @@ module zb_p1_decode
     return quot[MetricW-1:0];
   endfunction
 
-  // one divider, S1 metric first
   // step 1 compares the numerator itself, later steps the doubled rest
-  assign div_num   = div_s2_q ? best2_corr_q : best1_corr_q;
-  assign div_den   = (AccW + 1)'(div_s2_q ? den2_q : den1_q);
-  assign rem_shift = (div_q <= DivCountW'(1)) ? rem_q : rem_q << 1;
+  assign rem1_shift = (div_q <= DivCountW'(1)) ? rem1_q : rem1_q << 1;
+  assign rem2_shift = (div_q <= DivCountW'(1)) ? rem2_q : rem2_q << 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,10 +255,10 @@ module zb_p1_decode
       best1_corr_q <= '0;
       best2_corr_q <= '0;
       div_q        <= '0;
-      div_s2_q     <= 1'b0;
-      rem_q        <= '0;
-      quot_q       <= '0;
+      rem1_q       <= '0;
+      rem2_q       <= '0;
       quot1_q      <= '0;
+      quot2_q      <= '0;
     end else begin
       flight_q     <= {flight_q[0], rd_valid_o};
       prod_valid_q <= rd_valid_i && (active_q != '0);
@@ -321,32 +302,36 @@ module zb_p1_decode
           end
           pick_q <= pick_q + 1'b1;
           if (pick_q == PickCountW'(S2Count - 1)) begin
-            state_q  <= DEC_DIVIDE;
-            div_q    <= '0;
-            div_s2_q <= 1'b0;
+            state_q <= DEC_DIVIDE;
+            div_q   <= '0;
           end
         end
         DEC_DIVIDE: begin
           if (div_q == '0) begin
-            rem_q  <= (AccW + 1)'(div_num[AccW-1] ? '0 : div_num);
-            quot_q <= '0;
-            if (div_s2_q) begin
-              quot1_q <= quot_q;
-            end
-          end else if (rem_shift >= div_den) begin
-            rem_q  <= rem_shift - div_den;
-            quot_q <= {quot_q[QuotW-2:0], 1'b1};
-          end else begin
-            rem_q  <= rem_shift;
-            quot_q <= {quot_q[QuotW-2:0], 1'b0};
+            rem1_q  <= (AccW + 1)'(best1_corr_q[AccW-1] ? '0 : best1_corr_q);
+            rem2_q  <= (AccW + 1)'(best2_corr_q[AccW-1] ? '0 : best2_corr_q);
+            quot1_q <= '0;
+            quot2_q <= '0;
           end
           div_q <= div_q + 1'b1;
-          if (div_q == DivCountW'(DivSteps)) begin
-            div_q    <= '0;
-            div_s2_q <= 1'b1;
-            if (div_s2_q) begin
-              state_q <= DEC_DONE;
+          if (div_q != '0) begin
+            if (rem1_shift >= (AccW + 1)'(den1_q)) begin
+              rem1_q  <= rem1_shift - (AccW + 1)'(den1_q);
+              quot1_q <= {quot1_q[QuotW-2:0], 1'b1};
+            end else begin
+              rem1_q  <= rem1_shift;
+              quot1_q <= {quot1_q[QuotW-2:0], 1'b0};
             end
+            if (rem2_shift >= (AccW + 1)'(den2_q)) begin
+              rem2_q  <= rem2_shift - (AccW + 1)'(den2_q);
+              quot2_q <= {quot2_q[QuotW-2:0], 1'b1};
+            end else begin
+              rem2_q  <= rem2_shift;
+              quot2_q <= {quot2_q[QuotW-2:0], 1'b0};
+            end
+          end
+          if (div_q == DivCountW'(DivSteps)) begin
+            state_q <= DEC_DONE;
           end
         end
         default: begin
@@ -363,7 +348,7 @@ module zb_p1_decode
   assign s1_o        = best1_q;
   assign s2_o        = best2_q;
   assign s1_metric_o = clamp_metric(quot1_q, best1_corr_q, den1_q);
-  assign s2_metric_o = clamp_metric(quot_q, best2_corr_q, den2_q);
+  assign s2_metric_o = clamp_metric(quot2_q, best2_corr_q, den2_q);
 
   // ===========================================================================
   // Assertions

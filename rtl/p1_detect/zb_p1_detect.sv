@@ -35,7 +35,6 @@ module zb_p1_detect
   // ===========================================================================
   localparam int RW = 12;
   localparam int SmpW = zb_fft_pkg::SmpW;
-  localparam int DotW = 2 * SmpW + 1;
   localparam int Log2N = 10;
   localparam int MetricSumW = 29;
   localparam int WordW = 32;
@@ -279,11 +278,6 @@ module zb_p1_detect
   logic [Log2N-1:0] search_rd_bin;
   logic decode_rd_valid;
   logic [Log2N-1:0] decode_rd_bin;
-  logic signed [SmpW-1:0] decode_prev_re;
-  logic signed [SmpW-1:0] decode_prev_im;
-  logic signed [SmpW-1:0] dot_re;
-  logic signed [SmpW-1:0] dot_im;
-  logic signed [DotW-1:0] bin_dot;
 
   assign aux_rd_valid_in = search_rd_valid || decode_rd_valid;
   assign aux_rd_bin      = search_rd_valid ? search_rd_bin : decode_rd_bin;
@@ -307,12 +301,6 @@ module zb_p1_detect
       .rd_im_o     (aux_rd_im)
   );
 
-  // one dot product for both bin readers, the power in the search and the
-  // product with the previous active carrier in the decode
-  assign dot_re  = (state_q == P1_DECODE) ? decode_prev_re : aux_rd_re;
-  assign dot_im  = (state_q == P1_DECODE) ? decode_prev_im : aux_rd_im;
-  assign bin_dot = DotW'(aux_rd_re * dot_re) + DotW'(aux_rd_im * dot_im);
-
   zb_p1_int_search u_search (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -328,7 +316,8 @@ module zb_p1_detect
       .rd_valid_o (search_rd_valid),
       .rd_bin_o   (search_rd_bin),
       .rd_valid_i (aux_rd_valid && (state_q == P1_SEARCH)),
-      .rd_dot_i   (bin_dot),
+      .rd_re_i    (aux_rd_re),
+      .rd_im_i    (aux_rd_im),
       .done_o     (search_done),
       .shift_o    (search_shift)
   );
@@ -359,9 +348,6 @@ module zb_p1_detect
       .rd_valid_i     (aux_rd_valid && (state_q == P1_DECODE)),
       .rd_re_i        (aux_rd_re),
       .rd_im_i        (aux_rd_im),
-      .prev_re_o      (decode_prev_re),
-      .prev_im_o      (decode_prev_im),
-      .rd_dot_i       (bin_dot),
       .done_o         (decode_done),
       .s1_o           (s1_value),
       .s2_o           (s2_value),

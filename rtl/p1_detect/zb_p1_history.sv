@@ -166,11 +166,7 @@ module zb_p1_history
   // ===========================================================================
   // An odd first index spans one extra word, and each pair then takes the
   // upper sample of the previous word and the lower sample of the current.
-  // One rotator takes both samples of a pair, so pairs wait in a short FIFO
-  // and a word is read only when the FIFO has room for it.
   localparam int WordCountW = $clog2(PairCount + 2);
-  localparam int PairFifoDepth = 2;
-  localparam int PairFifoCountW = $clog2(PairFifoDepth + 1);
 
   logic load_active_q;
   logic load_odd_q;
@@ -181,16 +177,8 @@ module zb_p1_history
   logic pair_valid;
   sample_t pair_lo;
   sample_t pair_hi;
-  sample_t hi_q;
-  logic hi_pending_q;
-  logic pair_ready;
-  logic pair_pop;
-  logic pair_out_valid;
-  sample_t [1:0] pair_out;
-  logic [PairFifoCountW-1:0] pair_count;
 
-  assign load_rd = load_active_q && !td_valid_i &&
-      (pair_count + PairFifoCountW'(word_valid_q) < PairFifoCountW'(PairFifoDepth));
+  assign load_rd = load_active_q && !td_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,10 +188,8 @@ module zb_p1_history
       words_left_q  <= '0;
       word_valid_q  <= 1'b0;
       word_first_q  <= 1'b0;
-      hi_pending_q  <= 1'b0;
     end else begin
       word_valid_q <= load_rd;
-      hi_pending_q <= pair_pop;
       if (load_start_i) begin
         load_active_q <= 1'b1;
         load_odd_q    <= load_first_i[0];
@@ -232,122 +218,80 @@ module zb_p1_history
     if (word_valid_q) begin
       prev_hi_q <= rd_data[WordW-1-:SampleW];
     end
-    if (pair_pop) begin
-      hi_q <= pair_out[1];
-    end
   end
 
   assign pair_valid = word_valid_q && !(load_odd_q && word_first_q);
   assign pair_lo    = load_odd_q ? prev_hi_q : rd_data[SampleW-1:0];
   assign pair_hi    = load_odd_q ? rd_data[SampleW-1:0] : rd_data[WordW-1-:SampleW];
-  assign pair_pop   = pair_out_valid && !hi_pending_q;
-
-  zb_fifo #(
-      .Width(WordW),
-      .Depth(PairFifoDepth)
-  ) u_pairs (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (1'b0),
-      .in_valid_i (pair_valid),
-      .in_ready_o (pair_ready),
-      .in_data_i  ({pair_hi, pair_lo}),
-      .out_valid_o(pair_out_valid),
-      .out_ready_i(pair_pop),
-      .out_data_o (pair_out),
-      .count_o    (pair_count)
-  );
 
   // ===========================================================================
-  // Derotation by the fractional offset, low sample first
+  // Derotation by the fractional offset
   // ===========================================================================
   logic [PhaseAccW-1:0] step;
   logic [PhaseAccW-1:0] phase_q;
-  logic rot_in_valid;
-  sample_t rot_sample;
-  logic [AuxW-1:0] rot_in_re;
-  logic [AuxW-1:0] rot_in_im;
-  logic [PhaseW-1:0] rot_phase;
-  logic rot_valid;
-  logic signed [AuxW-1:0] rot_re;
-  logic signed [AuxW-1:0] rot_im;
-  logic [RotLatency-1:0] rot_pipe_q;
+  logic [AuxLog2-1:0] pos_q;
+  logic [RotLatency-1:0][AuxLog2-1:0] pos_pipe_q;
+  logic [1:0] rot_valid;
+  logic [1:0][PhaseW-1:0] rot_phase;
+  logic [1:0][AuxW-1:0] rot_in_re;
+  logic [1:0][AuxW-1:0] rot_in_im;
+  logic [PhaseAccW-1:0] phase_next;
+  logic [RotLatency-1:0] pos_valid_pipe_q;
 
   assign step         = PhaseAccW'(load_frac_i) <<< 6;
-  assign rot_in_valid = pair_pop || hi_pending_q;
-  assign rot_sample   = pair_pop ? pair_out[0] : hi_q;
-  assign rot_in_re    = AuxW'(rot_sample.re) <<< 3;
-  assign rot_in_im    = AuxW'(rot_sample.im) <<< 3;
-  assign rot_phase    = -phase_q[PhaseAccW-1-:PhaseW];
+  assign phase_next   = phase_q + step;
+  assign rot_phase[0] = -phase_q[PhaseAccW-1-:PhaseW];
+  assign rot_phase[1] = -phase_next[PhaseAccW-1-:PhaseW];
+  assign rot_in_re[0] = AuxW'(pair_lo.re) <<< 3;
+  assign rot_in_im[0] = AuxW'(pair_lo.im) <<< 3;
+  assign rot_in_re[1] = AuxW'(pair_hi.re) <<< 3;
+  assign rot_in_im[1] = AuxW'(pair_hi.im) <<< 3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
+      pos_q   <= '0;
     end else if (load_start_i) begin
       phase_q <= '0;
-    end else if (rot_in_valid) begin
-      phase_q <= phase_q + step;
-    end
-  end
-
-  zb_cordic_rot #(
-      .Width(AuxW),
-      .Iter (RotIter)
-  ) u_rot (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rot_in_valid),
-      .in_re_i    (rot_in_re),
-      .in_im_i    (rot_in_im),
-      .in_phase_i (rot_phase),
-      .out_valid_o(rot_valid),
-      .out_re_o   (rot_re),
-      .out_im_o   (rot_im)
-  );
-
-  // ===========================================================================
-  // Pairs to the aux transform
-  // ===========================================================================
-  logic out_second_q;
-  logic signed [AuxW-1:0] out_lo_re_q;
-  logic signed [AuxW-1:0] out_lo_im_q;
-  logic [AuxLog2-1:0] out_pos_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_second_q <= 1'b0;
-      out_pos_q    <= '0;
-      rot_pipe_q   <= '0;
-    end else begin
-      rot_pipe_q <= {rot_pipe_q[RotLatency-2:0], rot_in_valid};
-      if (load_start_i) begin
-        out_second_q <= 1'b0;
-        out_pos_q    <= '0;
-      end else if (rot_valid) begin
-        out_second_q <= !out_second_q;
-        if (out_second_q) begin
-          out_pos_q <= out_pos_q + AuxLog2'(2);
-        end
-      end
+      pos_q   <= '0;
+    end else if (pair_valid) begin
+      phase_q <= phase_next + step;
+      pos_q   <= pos_q + AuxLog2'(2);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rot_valid && !out_second_q) begin
-      out_lo_re_q <= rot_re;
-      out_lo_im_q <= rot_im;
-    end
+    pos_pipe_q <= {pos_pipe_q[RotLatency-2:0], pos_q};
   end
 
-  assign load_valid_o = rot_valid && out_second_q;
-  assign load_pos_o = out_pos_q;
-  assign load_busy_o  = load_active_q || word_valid_q || pair_out_valid || hi_pending_q ||
-      (|rot_pipe_q) || rot_valid || out_second_q;
+  for (genvar h = 0; h < 2; h++) begin : g_rot
+    zb_cordic_rot #(
+        .Width(AuxW),
+        .Iter (RotIter)
+    ) u_rot (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (pair_valid),
+        .in_re_i    (rot_in_re[h]),
+        .in_im_i    (rot_in_im[h]),
+        .in_phase_i (rot_phase[h]),
+        .out_valid_o(rot_valid[h]),
+        .out_re_o   (load_re_o[h]),
+        .out_im_o   (load_im_o[h])
+    );
+  end
 
-  assign load_re_o[0] = out_lo_re_q;
-  assign load_im_o[0] = out_lo_im_q;
-  assign load_re_o[1] = rot_re;
-  assign load_im_o[1] = rot_im;
+  assign load_valid_o = rot_valid[0];
+  assign load_pos_o   = pos_pipe_q[RotLatency-1];
+  assign load_busy_o  = load_active_q || word_valid_q || (|pos_valid_pipe_q) || rot_valid[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_valid_pipe_q <= '0;
+    end else begin
+      pos_valid_pipe_q <= {pos_valid_pipe_q[RotLatency-2:0], pair_valid};
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -355,7 +299,7 @@ module zb_p1_history
   `ZB_ASSERT(td_strobe_gap, td_valid_i |=> !td_valid_i [* 4])
   `ZB_ASSERT(readback_ahead_of_writer,
              load_rd |-> ((wr_word - load_addr_q) < AddrW'(Depth - WriterMargin)))
-  `ZB_ASSERT(pair_fifo_room, pair_valid |-> pair_ready)
+  `ZB_ASSERT(rot_pair_in_step, rot_valid[0] == rot_valid[1])
   `ZB_ASSERT_KNOWN(r_valid_known, r_valid_o)
 
 endmodule

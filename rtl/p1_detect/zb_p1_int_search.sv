@@ -25,7 +25,8 @@ module zb_p1_int_search
     output logic                    rd_valid_o,
     output logic        [Log2N-1:0] rd_bin_o,
     input  logic                    rd_valid_i,
-    input  logic        [ 2*SmpW:0] rd_dot_i,
+    input  logic signed [ SmpW-1:0] rd_re_i,
+    input  logic signed [ SmpW-1:0] rd_im_i,
     // result
     output logic                    done_o,
     output logic signed [      7:0] shift_o
@@ -79,6 +80,7 @@ module zb_p1_int_search
   logic [Shifts-1:0] taps_q;
   logic [PowerW-1:0] power_q;
   logic power_valid_q;
+  logic [SquareW-1:0] square;
 
   for (genvar j = 0; j < Shifts; j++) begin : g_tap
     // shift s = j - 32 reads carrier f + 426 - s of bin f
@@ -90,13 +92,15 @@ module zb_p1_int_search
   assign cds_first_o = Log2N'(WindowFirst);
   assign cds_pop_o   = fill_pop || rd_valid_i;
 
+  assign square = SquareW'(rd_re_i * rd_re_i) + SquareW'(rd_im_i * rd_im_i);
+
   always_ff @(posedge clk_i) begin
     if (fill_pop || rd_valid_i) begin
       window_q <= {cds_bit_i, window_q[Shifts-1:1]};
     end
     if (rd_valid_i) begin
       taps_q  <= taps;
-      power_q <= PowerW'((rd_dot_i + SquareW'(1 << 7)) >> 8);
+      power_q <= PowerW'((square + SquareW'(1 << 7)) >> 8);
     end
   end
 
