@@ -11,7 +11,8 @@ of the plan added the cases R2-1 to R2-6. Every case below was worked through
 the plan step by step and held for the plan as it then stood. The fix column
 gives the rule that the specification now contains, and the last column names
 the test or run that must cover it. Where that test does not run yet, the
-status says so.
+status says so. Section 3 holds the findings of the code review and of the
+synthesis of the whole design.
 
 2 Findings
 ==========
@@ -37,10 +38,11 @@ test with its present status.
        are delivered and data symbols are not. A matching commit in that
        state takes effect at the next symbol boundary of the current frame,
        and time interpolation restarts there.
-     - Top-level case ``cold_start_1k`` (commit after a received P2) runs
-       and fails, listed as a known issue. ``p1_to_llr_1k_ideal`` commits
-       before the first P1 and passes. The two-frame measurement is not
-       written yet.
+     - ``cold_start_1k`` follows the host procedure, commits after the first
+       complete P2 and measures the first data beat 1.97 frames after the
+       first P1, but fails its MER check by 0.03 dB (known issue).
+       ``p1_to_llr_1k_ideal`` commits before the first P1 and passes. The
+       sweep over every mode is not written yet.
    * - DR-2
      - Cold start at 8K with reset-default parameters. The P1 of frame 2 is
        predicted from the wrong L_data, missed, and frame 2's P2 is windowed
@@ -49,7 +51,9 @@ test with its present status.
      - In the parameters-needed state data symbols are sequenced open-ended,
        the P1 detector searches continuously, and the next valid P1 ends the
        frame. The windowed P1 check is used only with a matching bank.
-     - ``cold_start_stale_defaults``. Not written yet.
+     - ``cold_start_stale_defaults``: the second P1 is found, frame 1's P2
+       is delivered whole and data follows within two frames. The case fails
+       its MER check by 0.03 dB (known issue).
    * - DR-3
      - 32K, guard 256, a 0 dB echo at 230 samples. Re-timing from every P1
        moves P2 and the first data symbols outside the ISI-free zone.
@@ -67,9 +71,9 @@ test with its present status.
        past occurrence per grid carrier, written only by the reader. The
        future occurrence is read from the later symbol's slot.
      - ``fc_backpressure_1k`` (frame-closing symbol at 40 percent sink
-       ready, bit-true) passes, and the channel estimator bench covers the
-       frame-closing symbol and markers. ``doppler_frame_end`` and
-       ``p2_16_sink_stall_1k`` are not written yet.
+       ready, bit-true) and ``p2_16_sink_stall_1k`` pass, and the channel
+       estimator bench covers the frame-closing symbol and markers.
+       ``doppler_frame_end`` is not written yet.
    * - DR-5
      - An 8K bank stays in use when the next P1 signals 32K, so 100 symbols
        are sequenced with the wrong geometry and delivered as valid.
@@ -78,7 +82,9 @@ test with its present status.
        effect only at a P1 whose mode matches. A valid T2 P1 found before the
        predicted frame end ends the frame.
      - ``test-frame`` covers a mode change and bank matching at the unit.
-       ``fft_size_change_stale_bank`` at the top is not written yet.
+       ``fft_size_change_stale_bank`` at the top delivers no cell of the
+       wrong mode and resumes after the commit, but fails on the cells of a
+       late commit (CR-15).
    * - DR-6
      - 16K rotated 64QAM, a sink stall drops the rest of the frame. The last
        cell of the last kept symbol waits for a Q component that never comes.
@@ -87,8 +93,9 @@ test with its present status.
        block are demapped with the missing component at zero CSI, flagged as
        erased, and the symbol is closed with tlast.
      - ``test-eq_demap`` covers a marker inside an open rotated block
-       (erased flag, zero CSI). ``rotated_sink_stall`` at the top is not
-       written yet.
+       (erased flag, zero CSI). ``rotated_sink_stall`` at the top (1K,
+       rotated 16QAM and QPSK) passes. The 16K rotated 64QAM case is not
+       written.
    * - DR-7
      - MISO with Dx 6. The P2 seed gives H1+H2 where the data pilots give
        H1-H2, and the P2-to-data phase step is off by 45 degrees.
@@ -115,9 +122,9 @@ test with its present status.
        within 5,000 clocks of the P1 end, post-P1 symbols computed only after
        the decode confirms the mode (see R2-6), and no delay-profile job near
        an expected P1.
-     - Decode latency measured by ``test-p1`` (at most 4,372 clocks).
-       ``fft_size_change_1k_gi128`` and ``p1_during_profile_job`` are not
-       written yet.
+     - Decode latency measured by ``test-p1`` (at most 4,375 clocks).
+       ``fft_size_change_1k_gi128`` runs and fails (CR-14).
+       ``p1_during_profile_job`` is not written yet.
    * - DR-10
      - 10 MHz with the down-converter at exactly 1/T and a receiver 50 ppm
        slow. Outputs land 2 to 3 clocks apart.
@@ -125,8 +132,9 @@ test with its present status.
      - Nominal ratio at least 1.001, tracking at most 500 ppm, so the
        resampler never interpolates. The spacing is asserted.
      - Spacing assertion in input conditioning, in every test.
-       ``ratio_min_1k`` (ratio 1.001, no tracking) passes. The largest
-       tracking excursion waits for the timing loop.
+       ``ratio_min_1k`` (ratio 1.001) and ``throughput_32k`` (ratio 1.001,
+       strobes 5 clocks apart) pass. A case at the largest tracking
+       excursion is not written yet.
    * - DR-11
      - P2 carries L1-pre in BPSK, then L1-post in another constellation, then
        data. One P2 constellation per bank delays L1-post by a frame.
@@ -166,9 +174,9 @@ test with its present status.
        computed from the bank's cells per symbol, and the demapper loads its
        counter from it. Rotated partners from before the start are erased.
      - Descriptor ``cell_base`` is built. ``test-frame`` checks it in every
-       plan and ``test-eq_demap`` (case ``frame_1k``) loads the counter from
-       it. ``mid_frame_commit_segments`` at the top is not written yet, and
-       the erasure of rotated partners from before the start is not built.
+       plan, ``test-eq_demap`` (case ``frame_1k``) loads the counter from it
+       and ``mid_frame_commit_segments`` passes at the top. The erasure of
+       rotated partners from before the start is not built.
    * - R2-4
      - 32K, one P2, a FEF after every frame, no bank. GUARD consumes P2, the
        next P1 falls off the grid because the FEF length is unknown, and P2
@@ -198,5 +206,198 @@ test with its present status.
        after the predicted P1 end), the FFT is released with the previous
        mode and bank, and a missing P1 is counted.
      - The release at the deadline is built and covered by the state machine
-       section of ``test-frame``. ``p1_lost_burst`` at the top is not written
-       yet.
+       section of ``test-frame``. ``p1_lost_burst`` passes at the top.
+
+3 Code Review and Sign-off Findings
+===================================
+
+A reading of the RTL, the model and the tests against the requirements, and
+the synthesis of the whole design, found the cases below. They are numbered
+CR-1 onward and kept in the same form as the plan review. Where no fix has
+been made yet, the fix column says so and the case is on the known-issues
+list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - CR-1
+     - ``make synth`` on the Large build counted 188,870 cells in the
+       equalizer (budget 60,000, of which 103,974 in the rotated search) and
+       146,319 in the P1 detector (budget 80,000, with 5,845 flops of P1
+       tables), so neither unit can go through the layout flow on its own.
+     - High
+     - Equalizer: the four candidates of a step are ordered once, squares use
+       half the partial products, products use radix-4 Booth rows, and the
+       MMSE stage and the noise update share one reciprocal. P1 detector: the
+       P1 tables sit in a RAM read serially and the integer search reads the
+       carrier map through a sliding window. Both results are bit-identical.
+       A second P1 attempt (one rotator, shared correlator multipliers, one
+       divider) reached 102,252 cells but moved every peak decision by one
+       sample (CR-19), so it was taken back. Both units still miss after two
+       attempts (README known issues).
+     - ``make synth`` unit table and submodule tables in ``syn/README.rst``.
+       Missed, listed.
+   * - CR-2
+     - The flat Large top failed setup by 2.57 ns at the slow corner, on the
+       guard segment buffer read of window control (CR-11). No path between
+       units failed (worst 5.78 ns, channel estimator to equalizer).
+     - High
+     - The path is registered (CR-11).
+     - ``make synth`` flat run (``syn/README.rst``).
+   * - CR-3
+     - ``two_path_1k``: 1K, guard 1/8, a 0 dB echo at 70 samples. The echo
+       stretches the correlated span, guard detection picks 19/128 and no
+       bank matches.
+     - High
+     - The guard is chosen by symbol period. Each candidate compares the
+       balance of the correlation just before and on the prefix it predicts
+       in a later run of symbols with that in the first one, so a wrong
+       candidate drifts by its guard error per symbol whatever the echo.
+     - ``test-window`` two-path subset, ``make test-window-sweep`` (60 cases
+       at 1K, 8K and 32K, echoes at 10, 50 and 90 percent of every guard of
+       the S2 group, 25 dB SNR), ``two_path_1k`` and the 21
+       ``guard_echo_1k_*`` cases at the top. Guard found in every case.
+   * - CR-4
+     - Parameters-needed state, 1K, guard 1/4, P1 threshold at its reset
+       value 0.25. A data prefix (0.32) re-anchors the grid and blinds the
+       detector during its decode, so the real P1 and its P2 symbols are lost.
+     - High
+     - P1_THRESH resets to 0.45, chosen from measured prefix and P1 metrics
+       at every size and guard (``make p1-metric``). The peak search never
+       stops, a stronger peak during a decode restarts it, and in the
+       parameters-needed state a peak only starts a trial grid that a passed
+       decode keeps.
+     - ``test-p1`` cases ``prefix1k`` and ``prefix32k``, the anchor section
+       of ``test-frame``, ``p1_false_peaks_1k``, ``noise_only`` and
+       ``fef_only_1k`` at the top. ``p1_false_peaks_32k`` fails (CR-17).
+   * - CR-5
+     - After a datapath reset with HOLD_NOISE 0 and NOISE_VAR never written,
+       the first symbol ran on a noise variance of 0, so its CSI saturated
+       and its LLRs were over-weighted with nothing to tell downstream.
+     - Medium
+     - NOISE_VAR resets to the variance of 20 dB SNR at the reference level,
+       and tuser bit 59 (csi_default) marks every cell whose CSI comes from
+       the register before any measured symbol.
+     - ``test-eq_demap`` flag check, ``csi_after_reset_1k`` at the top.
+   * - CR-6
+     - Soft reset after the tables are loaded. Pilot tracking's own copy of
+       the continual-pilot table lost its first entry, found no continual
+       pilot and held the common phase, while the channel estimator's copy
+       survived. The channel estimator's own reciprocal also differed from
+       the shared one.
+     - High
+     - One carrier classifier in the channel estimator sends a tag with each
+       carrier to pilot tracking. LS values use the shared reciprocal.
+     - ``test-chan_est`` run ``dy4_1k +reset_at=2`` (every tag after a reset
+       that follows the table load) and ``amplitude_1k``, ``soft_reset_*``
+       at the top.
+   * - CR-7
+     - Pilot amplitude 23,170 with a stored pilot of -180. The channel
+       estimator bench carried its own copy of the LS rule, so a change of
+       the model alone would have left the bench passing the old RTL.
+     - Medium
+     - The channel estimator and equalizer benches take every expected value
+       from the model's unit functions. Their scripts only build stimulus.
+     - ``test-chan_est``, ``test-eq_demap``.
+   * - CR-8
+     - The top had no port assertions, so a beat changed or withdrawn under
+       backpressure, a port active in reset, a beat after the terminating
+       beat or PSLVERR outside the access phase failed only where the bench
+       looked.
+     - Medium
+     - Nine port assertions from the house macros. Each was shown to fire on
+       a fault planted in a copy.
+     - Every run of ``test-top``.
+   * - CR-9
+     - ``cold_start_1k`` wrote no shadow bank before the first P1 and left the
+       L1-pre default (1,840 cells) against the 600 BPSK cells sent.
+     - Medium
+     - The case follows the cold-start host procedure and commits after the
+       first complete P2.
+     - ``cold_start_1k``, which also measures the first data cell against two
+       frames.
+   * - CR-10
+     - ``make -j4 lint test elab`` took about 16 minutes on 8 cores, with the
+       top-level runs one after another and the frame bench compiled for
+       about 500 s per build.
+     - Medium
+     - Jobs from ``nproc``, one make target per run, one build per
+       testbench, the frame bench built at -O0.
+     - Time of ``bash .ci/run`` (README).
+   * - CR-11
+     - Window control missed the slow corner by 1.30 ns (Large) and 1.07 ns
+       (Small), because the guard segment buffer's output fed an accumulate
+       in the same cycle.
+     - Medium
+     - RAM requests come from registers and the read data is registered
+       before the products.
+     - ``make synth``.
+   * - CR-12
+     - ``guard_echo_1k_1_16_p10``: a 0 dB echo at 6.4 samples. The window is
+       placed a fixed advance from the detected P1 end, which lies anywhere
+       between the two paths, so the window starts up to 20 samples past the
+       first path and the next symbol leaks in (MER 13 to 19 dB where the
+       same receiver with an ideal window reaches 24 dB).
+     - High
+     - Not fixed. Window placement from the delay profile is not built.
+     - ``guard_echo_1k_*`` cases (six fail on MER). Known issue.
+   * - CR-13
+     - The model's tap generator fitted the interpolation taps to the
+       mirrored delay band (-70 to +6 samples at 1K 1/16), so the team's
+       tables suited pre-echoes only.
+     - High
+     - Steering sign corrected.
+     - Tap check of ``model-selftest`` (below -40 dB over the band).
+   * - CR-14
+     - ``fft_size_change_1k_gi128``: in the parameters-needed state at guards
+       below about 75 samples, a re-anchor starts at P2 symbol 1, so no whole
+       P2 is delivered and the host never commits.
+     - High
+     - Not fixed.
+     - ``fft_size_change_1k_gi128``. Known issue.
+   * - CR-15
+     - ``fft_size_change_stale_bank``: a commit that takes effect with fewer
+       than Dy-1 data symbols left in the frame starts an unseeded
+       interpolation run, and its cells are delivered as valid.
+     - Medium
+     - Not fixed.
+     - ``fft_size_change_stale_bank``. Known issue.
+   * - CR-16
+     - Cold start with reset-default parameters. The last P2 of one frame is
+       chained to the first P2 of the next across undelivered slots, and the
+       loops take a step of many symbol periods as one, so frame 1 P2 reaches
+       only 9.9 to 18.6 dB MER.
+     - High
+     - The loops update only from a chained symbol whose descriptor has the
+       previous symbol's frame index and the next symbol index.
+     - Gap part of ``test-window`` (``tb_pilot_track``),
+       ``cold_start_stale_defaults``.
+   * - CR-17
+     - ``p1_false_peaks_32k`` with four data symbols per frame. The guard
+       search compares symbols up to first_sym (7 at 32K), so a frame shorter
+       than that cannot be acquired.
+     - Medium
+     - Not fixed. The minimum frame length is not yet stated.
+     - ``p1_false_peaks_32k``. Known issue.
+   * - CR-18
+     - 8K, guard 1/8, Dx 6. The delay band is 85 percent of N/Dx, and eight
+       interpolation taps leave an error of -14.7 dB at its edge.
+     - Medium
+     - Not fixed. A longer filter or narrower bands need an architecture
+       change.
+     - Printed by ``model-selftest``. Known issue.
+   * - CR-19
+     - A second fold of the P1 detector moved every peak decision by one
+       sample, and ``test-p1`` still passed. The bit-true top-level case
+       ``fc_backpressure_1k`` then differed from the model on 15,337 beats
+       from the first delivered symbol on, and passed again without it.
+     - Medium
+     - The fold was taken back. ``test-p1`` does not yet compare the count
+       and position of the decisions with the model.
+     - ``fc_backpressure_1k``. The unit check is a known issue.

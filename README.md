@@ -33,27 +33,43 @@ What the block does today, each item exercised by the tests named below:
   carrier, symbol, frame, cell type and flags), APB4 registers and tables,
   one interrupt.
 - Cubic Farrow resampler and NCO derotator, steered at symbol boundaries.
-- P1 detection with a C-A-B delay correlator, fractional and integer carrier
-  offset (a four-bank 1K aux transform at one radix-4 butterfly per clock),
-  S1 and S2 decode against the loaded tables within 5,000 clocks of the P1
-  end.
-- Guard detection over the guards allowed by S2, symbol timer carried across
-  P1, FFT window commands with a programmable advance into the guard.
+- P1 detection with a C-A-B delay correlator, a reset threshold chosen from
+  measured P1 and cyclic-prefix metrics at every size and guard, a peak
+  search that keeps running during a decode and restarts it on a stronger
+  peak, fractional and integer carrier offset (a four-bank 1K aux transform
+  at one radix-4 butterfly per clock), S1 and S2 decode against the loaded
+  tables within 5,000 clocks of the P1 end. The P1 tables sit in a RAM.
+- Guard detection by symbol period over the guards allowed by S2, which
+  holds under a 0 dB echo anywhere inside the guard, symbol timer carried
+  across P1, FFT window commands with a programmable advance into the guard.
 - Memory-based FFT from 1K to 32K: two sets of four single-port banks used
   ping-pong, one radix-4 butterfly per clock, block floating point, unload in
   carrier order with a phase ramp for window moves.
 - Common phase per symbol from continual pilots, and from differential sums
-  over shared pilots for P2 and frame-closing symbols.
+  over shared pilots for P2 and frame-closing symbols. Sampling offset from
+  the phase slope across carriers, and carrier and timing loops that steer
+  the NCO and the resampler at symbol boundaries, updated only from adjacent
+  symbols and held by CTRL.HOLD_LOOPS.
 - Channel estimation at every size and pilot geometry (Dx 3 to 24, Dy 2, 4
-  and 16): four-slot cell store, reader-side time interpolation with a pilot
-  store, eight programmable frequency-interpolation taps.
+  and 16): one carrier classifier whose tag also serves pilot tracking,
+  four-slot cell store, reader-side time interpolation with a pilot store,
+  eight programmable frequency-interpolation taps, LS values through the
+  shared reciprocal.
 - MMSE equalization with a table-and-Newton reciprocal, CSI, max-log LLRs for
-  BPSK to 256QAM, per-frame cell segments, equalized-cell output form.
+  BPSK to 256QAM, rotated constellations with the cyclic Q-delay and a
+  16-candidate search, per-frame cell segments, equalized-cell output form.
+  Cells whose CSI comes from the reset value of NOISE_VAR before any measured
+  symbol are flagged (tuser.csi_default).
 - Frame state machine (SEARCH, GUARD, TRACK), parameter banks tied to the P1
-  mode with commit validation, parameters-needed state, per-symbol MER with a
-  16-entry history, counters and maskable interrupts for the error table.
+  mode with commit validation, parameters-needed state with trial grids that
+  only a decoded P1 keeps, per-symbol MER with a 16-entry history, counters
+  and maskable interrupts for the error table.
+- Input overflow drops the rest of the frame with every accepted cell
+  delivered once, and an open rotated block is closed with its cut cell
+  erased.
 - Hard reset and soft reset with the port rules of the interface
-  specification (a presented output beat is held, then one terminating beat).
+  specification (a presented output beat is held, then one terminating beat),
+  checked by port assertions in the top level.
 
 Two builds come from one source: Large (`rtl/zb_large.f`: 32K, MISO fields,
 extended carriers) and Small (`rtl/zb_small.f`: 16K, SISO, normal carriers,
@@ -86,7 +102,23 @@ make lint test elab
 reasons in `dv/lint/zb_waivers.vlt`), `make test` runs the model self-test,
 every unit testbench and the top-level cases, and `make elab` has Yosys read
 each build and fail on any latch, combinational loop, undriven or multiply
-driven net. `make mutants` and `make synth` run outside the per-landing CI.
+driven net.
+
+Make runs as many jobs as `nproc` reports, and `JOBS=n` sets another count.
+Each testbench is built once per build with warnings fatal (top-level
+waivers with reasons in `dv/tb/tb.vlt`). Every top-level case and bench test
+is a target of its own (for example `make tb-run-awgn_1k`), so cases and unit
+benches run side by side. `make test-top` prints one line per run with its
+time and ends with the pass and fail counts. Runs listed in
+`dv/tb/known_failing.txt` are printed with their reason but not counted.
+
+CI (`.ci/run`) installs the Python packages, runs `make lint test elab` and
+then `make mutants`. Outside CI are `make synth` (synthesis and timing of
+every unit of both builds and of the flat Large top, about an hour on eight
+cores), `make test-window-sweep` (the 60-case guard sweep at 1K, 8K and 32K)
+and `make p1-metric` (the P1 threshold measurement), because each would
+exceed the CI time aim on its own. `make pnr` is not provided yet, and there
+are no coverage or formal targets yet.
 
 ## Measured results
 
