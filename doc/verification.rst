@@ -696,40 +696,35 @@ A single case is run by hand as follows::
 ========
 
 The bench builds on both file lists and runs every case and directed test
-listed in section 5. The results of the latest run of ``test-top`` are listed
-below. In the five bit-true cases every beat matched ``expect.hex``. Both
-failing cases are in the known-failing list.
+listed in section 5. The latest run of ``make test`` gave 35 passing runs and
+23 known failures, and every one of the 23 is in ``dv/tb/known_failing.txt``
+with its reason. In the five bit-true cases every beat matched
+``expect.hex``. The failures group as listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 60
+   :widths: 34 66
 
-   * - Run
-     - Result
+   * - Runs
      - Cause
-   * - 14 cases of section 5
-     - Pass
-     -
-   * - ``cold_start_1k``
-     - Fail
-     - Metric check: MER -0.04 dB against 22.5 dB from the floating-point
-       model. The bench checks pass.
-   * - ``two_path_1k``
-     - Fail
-     - Metric check: symbols 0, 1 and 16 to 21 of frame 1 are not delivered.
-       The bench checks pass.
-   * - ``hard_reset_large``, ``hard_reset_small``
-     - Pass
-     -
-   * - ``soft_reset_large``, ``soft_reset_small``
-     - Pass
-     -
-   * - ``apb_errors_large``, ``apb_errors_small``
-     - Pass
-     -
+   * - 17 ``guard_echo_1k_*`` cases
+     - The guard is found and every symbol delivered, but the window is
+       placed a fixed advance from a P1 end that lies between the two paths,
+       so the MER misses the floating-point model (CR-12)
+   * - ``cold_start_1k``, ``cold_start_stale_defaults``
+     - MER 0.03 dB outside the margin with the loops running
+   * - ``fft_size_change_1k_gi128``
+     - No whole P2 in the parameters-needed state at the shortest guard
+       (CR-14)
+   * - ``fft_size_change_stale_bank``
+     - Cells of a late commit from an unseeded interpolation run (CR-15)
+   * - ``p1_false_peaks_32k``
+     - Frames shorter than the guard search (CR-17)
+   * - ``llr_quality_1k``
+     - Unrotated 256QAM signs agree on 99.88 percent of cells
 
-Only 1K cases with (Dx, Dy) = (3, 4) exist, so the cover points of the other
-FFT sizes, guards and pilot geometries, FEF, overflow, mode change and the
-remaining design-review findings are not reached. Rotated constellations and MISO are
-not built in the design. Cover properties are compiled but not collected,
-because no run enables coverage yet.
+The cases for DR-3, DR-7, R2-1, R2-2, R2-4, the Doppler case of DR-4, the
+profile-job case of DR-9 and the tracking excursion of DR-10 are not written,
+because delay-profile placement, MISO and FEF sequencing are not built and
+the loops have no top-level case yet. Cover properties are compiled but not
+collected, because no run enables coverage yet.

@@ -129,79 +129,95 @@ the make target that measured it.
 | --- | --- | --- | --- |
 | Lint, Verilator `-Wall` and slang, Large and Small | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| FFT bit-true against the model, 1K to 32K, both builds | every carrier | 15 of 15 runs | `make test-fft` |
+| FFT bit-true against the model, 1K to 32K, both builds | every carrier | every run | `make test-fft` |
 | FFT compute, 32K | about 65,600 clocks | 65,601 clocks | `make test-fft` |
-| FFT unload, 32K, sink ready 70 percent | within 99,000 clocks | about 39,800 clocks | `make test-fft` |
-| P1 decode after the P1 end | at most 5,000 clocks | at most 4,372 clocks | `make test-p1` |
-| Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16 | every cell and H | 16 of 16 runs | `make test-chan_est` |
-| Channel estimator cell rate | one cell per 4 clocks | 4.00 clocks per cell | `make test-chan_est` |
-| Demapper LLR signs against an exhaustive float max-log demapper, all constellations, rotated too | at least 99.9 percent | 99.95 to 100 percent | `make test-eq_demap` |
-| Top level, 1K ideal channel with loops held (`p1_to_llr_1k_ideal`) | bit-true | 72,804 beats equal | `make test` |
-| Top level, 1K AWGN 20 dB (`awgn_1k`), equalized MER | within 0.5 dB of the float model (18.65 dB) | 18.62 dB | `make test` |
-| Top level, LLR signs against the float model (`backpressure_1k`) | at least 99.9 percent | 100 percent of 59,696 cells | `make test` |
-| Top level, cases run | every case | all but the two listed below pass | `make test` |
-| Timing at 64 MHz, slow corner, worst unit | no negative slack | -1.30 ns (window control), every other unit positive | `make synth` |
-| SRAM in the RAM wrappers | about half in Small | 5,637,100 bits Large, 2,926,060 bits Small | `make synth` |
-| Mutants, 30 one-line faults over the eight units | every one killed, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
-
-Cells after mapping to SG13G2 (Large, unit by unit, `make synth`): equalizer
-and demapper 188,870 (before the rotated search was added), P1 detector
-146,319, FFT 68,597, channel estimator 67,091, window control 42,976, input
-conditioning 25,114, frame controller 21,437, pilot tracking 19,223. The
-method and the per-corner slacks are in `syn/README.rst`.
-
+| P1 decode after the P1 end | at most 5,000 clocks | at most 4,375 clocks | `make test-p1` |
+| Highest P1 correlator metric of a data or P2 prefix, every size and guard | below the reset threshold 0.45 | 0.323 (1K, guard 1/4) | `make p1-metric` |
+| Guard found under a 0 dB echo at 10, 50 and 90 percent of every guard of the S2 group, 1K, 8K and 32K, 25 dB SNR | every case | 60 of 60 | `make test-window-sweep` |
+| Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16 | every cell and H | 17 of 17 runs | `make test-chan_est` |
+| Demapper against the model, every constellation, rotated too | every beat | 29 of 29 runs | `make test-eq_demap` |
+| Top level, bit-true cases (`p1_to_llr_1k_ideal`, `p2_segments_1k`, `advance_clamp_1k`, `cfo_boundary_1k_ideal`, `fc_backpressure_1k`) | every beat | every beat equal | `make test` |
+| Top level, 1K AWGN 20 dB (`awgn_1k`), equalized MER | within 0.5 dB of the float model (18.73 dB) | 18.71 dB | `make test` |
+| Use case 3, LLR signs against an exhaustive float max-log demapper on the block's own cells (`llr_quality_1k`) | at least 99.9 percent per constellation | 100 percent for BPSK, QPSK, 16QAM, rotated 16QAM to 256QAM, 99.98 percent for 64QAM, 99.88 percent for 256QAM | `make test` |
+| Use case 3, LLR magnitude against the bound of the equalizer datapath section | every bit | every bit | `make test` |
+| Use case 4, 32K, guard 1/128, strobes 5 clocks apart, 256QAM, sink ready 70 percent (`throughput_32k`) | no overflow, latency at most Dy + 2 = 6 symbol periods | no overflow, latency 4.26 median, 4.42 worst | `make test` |
+| Cold start, first data beat after the first P1 (`cold_start_1k`) | within two frames | 1.97 frames | `make test` |
+| Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
+| Top level, cases and bench tests run | every run | 35 pass, 23 known failing (listed below) | `make test` |
+| Timing at 64 MHz, slow and fast corners, every unit and the flat Large top | no negative setup slack | SYNTH_SLACK | `make synth` |
+| Cells, Large, no unit above 80,000 and the equalizer at most 60,000 | as targeted | SYNTH_CELLS | `make synth` |
+| SRAM in the RAM wrappers | about half in Small | SYNTH_SRAM | `make synth` |
+| Mutants, 32 one-line faults over the eight units (15 in control logic) | every one killed, at most two waived | 30 killed, 2 waived as equivalent | `make mutants` |
+| `make lint test elab` from a clean build folder | about ten minutes | 16 min 23 s with JOBS=4 beside a synthesis run, not yet timed on an idle machine | `make lint test elab` |
 
 ## Known issues
 
-Each line is a failing test, a missed target or a feature not yet built.
+Each line is a failing test, a missed target, a weakness or a feature not
+yet built. The failing top-level runs are listed with their reasons in
+`dv/tb/known_failing.txt`.
 
-- `two_path_1k` fails: under a 0 dB echo at 70 samples with a 1/8 guard at 1K,
-  guard detection picks 19/128 (metric 150.0M against 146.6M), so no bank
-  matches and data symbols of the first frames are not delivered.
-- `cold_start_1k` fails: its host script writes no shadow bank before the
-  first P1, and the default L1-pre cell count (1,840) differs from the 600
-  BPSK cells the case sends, so pre-commit P2 cells are decided as BPSK.
-  The case and the check must agree on the host procedure of the interface
-  specification (section 9.5).
-- Window control misses timing at the slow corner by 1.30 ns (Large) and 1.07
-  ns (Small): the guard segment buffer's macro output feeds an accumulate in
-  the same cycle. One attempt fixed the same kind of path in the channel
-  estimator, and this one is not attempted yet.
+- Window placement under a 0 dB echo: the window is placed a fixed advance
+  from the detected P1 end, which lies anywhere between the two paths, so it
+  can start up to 20 samples late and the next symbol leaks in. 17 of the 21
+  `guard_echo_1k_*` cases find the right guard and deliver every symbol but
+  miss the MER target (4.1 to 19.3 dB against 20.9 to 25.0 dB from the float
+  model with the true timing). Placement from the delay profile is not built.
+- Eight frequency-interpolation taps cannot flatten a delay band near N/Dx:
+  at 8K, guard 1/8 and Dx 6 (85 percent of N/Dx) the error reaches -14.7 dB
+  at the band edge (`make model-selftest` prints it), and the 1K guard 1/4
+  cases with Dx 3 sit at the same ratio.
+- Parameters-needed state at guards below about 75 samples: a re-anchor
+  starts at P2 symbol 1, so no whole P2 is delivered and the host never
+  commits (`fft_size_change_1k_gi128`).
+- A commit that takes effect with fewer than Dy - 1 data symbols left in the
+  frame starts an unseeded interpolation run whose cells are delivered as
+  valid (`fft_size_change_stale_bank`).
+- The guard search compares symbols up to first_sym (7 at 8K and 32K, up to
+  13 at 1K and 16K), so a frame with fewer symbols after its P1 cannot be
+  acquired, lock comes later than before, and no minimum frame length is
+  stated yet (`p1_false_peaks_32k`).
+- `cold_start_1k` and `cold_start_stale_defaults` miss the MER target by
+  0.03 dB with the loops running (22.11 dB against 22.64 dB). The float
+  receiver windows every symbol and updates its loops on symbols that the
+  block does not compute.
+- Unrotated 256QAM LLR signs agree with the exhaustive max-log demapper on
+  99.88 percent of cells, below 99.9 (`llr_quality_1k`).
+- The equalizer maps to 144,596 cells against its budget of 60,000 after two
+  attempts (`make synth`). The exact metric and LLR definitions need about
+  47,000 cells of arithmetic at four candidates per clock, so the budget
+  needs narrower arithmetic in the specification.
+- The P1 detector maps to 123,649 cells against the unit budget of 80,000
+  after two attempts. The second attempt reached 102,252 cells but moved the
+  peak decision by one sample against the specification and was taken back.
+  The budget needs the detector split into two layout units or the aux
+  transform moved to the main FFT.
+- `test-p1` does not compare the count and position of the peak decisions
+  with the model, so a decision one sample off passes it.
+- A rotated segment whose length is not a multiple of its FEC block cuts and
+  erases the last cell of the frame, and the scoreboard fails a stream that
+  stops inside a rotated block, so the rotated cases use whole blocks and an
+  unrotated P2.
+- The P1 detector holds more RAM than the 80 Kbit of the plan, and the P1
+  tables now add a 256 x 32 RAM. `syn/README.rst` gives the inventory.
 - Hold slack is negative (about -0.9 ns) before clock tree synthesis, and
   `make pnr` is not provided yet.
-- The P1 correlator threshold resets to 0.25, the lower limit its datapath
-  section gives. At 1K with a 1/4 guard the data prefixes reach about 0.34,
-  and in the parameters-needed state such a false peak re-anchors the grid
-  and costs the P2 symbols of that frame.
 - The cubic Farrow resampler interpolates with an error of -25 dB at ratio
   1.4 (-48 dB at 2.8). The float model runs the same Farrow, so the MER
   comparison is fair, but the absolute MER of use case 1 near ratio 1 is
   limited by it.
-- The P1 detector uses about 128 Kbit of RAM against a budget of 80 Kbit, and
-  about 11,000 flops, mostly the P1 tables and 65 shift accumulators.
-- NOISE_VAR resets to 0, so the first symbol after a reset has saturated CSI
-  unless the host writes it.
-- Rotated constellations: an FEC block starts at the first contiguous rotated
-  cell rather than at a multiple of the block length from the segment start,
-  the last rotated cell of a symbol waits for the next symbol's first cell,
-  rotated cells are left out of the error power, and neither the model nor a
-  top-level case covers the rotated path yet.
-- The equalizer keeps one cell per 4 clocks only because the channel
-  estimator leaves a gap between symbols. Sustained 32K throughput at the top
-  level (use case 4) is not measured.
-- Not built yet: carrier and timing loops, sampling-offset estimate, residual
-  integer check, delay-profile window placement and fine timing, loss
-  detection, centring of the delay profile in the interpolation taps, MISO
-  and modified-Alamouti combining, FEF interval sequencing, lending of the
-  aux transform, erasure of rotated partners from before a mid-frame start.
-- Use cases 1 to 4 (32K SFN echo, cold acquisition sweep, soft-bit quality at
-  every mode, 32K throughput) have no top-level test yet. Coverage and formal
-  targets are not in CI yet.
-- The continual-pilot table is kept twice (pilot tracking and channel
-  estimator), and the channel estimator has its own reciprocal, whose results
-  differ from the shared one.
-- `make -j4 lint test elab` took about 16 minutes on 8 cores in CI, above the
-  ten-minute aim, and `make mutants` adds about 11 minutes.
-- The top-level testbench is built with `-Wno-fatal`, and its bench-only
-  warnings (BLKSEQ, UNUSEDSIGNAL) are not waived one by one.
-
+- The bench takes whole clocks between input strobes, so `throughput_32k`
+  runs at 5 clocks per strobe, 12 percent faster than a 10 MHz channel at
+  ratio 1.001.
+- One hold bit (CTRL.HOLD_LOOPS) serves both loops, the loops' signs and
+  gains are checked at the unit only, and no top-level case has a carrier
+  ramp or sampling offset.
+- Not built yet: delay-profile window placement and fine timing, loss
+  detection, centring of the delay profile in the interpolation taps, the
+  residual integer carrier check, MISO and modified-Alamouti combining, FEF
+  interval sequencing, lending of the aux transform, erasure of rotated
+  partners from before a mid-frame start.
+- `make lint test elab` is not yet timed on an idle machine. With four jobs
+  beside a synthesis run it took about 16 minutes, above the ten-minute aim.
+- Use cases 1 and 2 (32K SFN echo over 200 symbols, cold acquisition sweep
+  over every mode) have no top-level test yet. Coverage and formal targets
+  are not in CI yet.
