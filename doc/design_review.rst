@@ -248,8 +248,12 @@ list of the README.
        guard segment buffer read of window control (CR-11). No path between
        units failed (worst 5.78 ns, channel estimator to equalizer).
      - High
-     - The path is registered (CR-11).
-     - ``make synth`` flat run (``syn/README.rst``).
+     - The path is registered (CR-11). The next flat run failed by 0.23 ns
+       on the channel estimator's tap RAM and pilot tracking's continual
+       pilot store, each read into a multiply and accumulate in the same
+       cycle. The same register is their fix and is not made yet.
+     - ``make synth`` flat run (``syn/README.rst``). Missed by 0.23 ns after
+       two runs, listed.
    * - CR-3
      - ``two_path_1k``: 1K, guard 1/8, a 0 dB echo at 70 samples. The echo
        stretches the correlated span, guard detection picks 19/128 and no

@@ -144,9 +144,9 @@ the make target that measured it.
 | Cold start, first data beat after the first P1 (`cold_start_1k`) | within two frames | 1.97 frames | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
 | Top level, cases and bench tests run | every run | 35 pass, 23 known failing (listed below) | `make test` |
-| Timing at 64 MHz, slow and fast corners, every unit and the flat Large top | no negative setup slack | SYNTH_SLACK | `make synth` |
-| Cells, Large, no unit above 80,000 and the equalizer at most 60,000 | as targeted | SYNTH_CELLS | `make synth` |
-| SRAM in the RAM wrappers | about half in Small | SYNTH_SRAM | `make synth` |
+| Timing at 64 MHz, slow and fast corners, every unit and the flat Large top | no negative setup slack | every unit of both builds meets both corners (worst 1.10 ns slow), the flat Large top misses the slow corner by 0.23 ns and meets the fast one (7.64 ns) | `make synth` |
+| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 144,596 and P1 detector 123,640 miss, every other unit is under 80,000 (largest FFT 68,597), flat top 501,722 | `make synth` |
+| SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small | `make synth` |
 | Mutants, 32 one-line faults over the eight units (15 in control logic) | every one killed, at most two waived | 30 killed, 2 waived as equivalent | `make mutants` |
 | `make lint test elab` from a clean build folder | about ten minutes | 16 min 23 s with JOBS=4 beside a synthesis run, not yet timed on an idle machine | `make lint test elab` |
 
@@ -197,6 +197,12 @@ yet built. The failing top-level runs are listed with their reasons in
   erases the last cell of the frame, and the scoreboard fails a stream that
   stops inside a rotated block, so the rotated cases use whole blocks and an
   unrotated P2.
+- The flat Large top misses the slow corner by 0.23 ns after two runs
+  (`make synth`): the channel estimator's interpolation tap RAM and pilot
+  tracking's continual-pilot store feed a multiply and accumulate in the
+  same cycle. Both pass in their unit runs (1.10 and 1.30 ns). Registering
+  the macro outputs, as was done in window control, is the fix and is not
+  made yet.
 - The P1 detector holds more RAM than the 80 Kbit of the plan, and the P1
   tables now add a 256 x 32 RAM. `syn/README.rst` gives the inventory.
 - Hold slack is negative (about -0.9 ns) before clock tree synthesis, and
