@@ -1,6 +1,6 @@
-==============================
+===============================
 Zabrze-OFDM Design Review Table
-==============================
+===============================
 
 1 Scope
 =======
