@@ -333,7 +333,8 @@ list of the README.
      - Medium
      - Jobs from ``nproc``, one make target per run, one build per
        testbench, the frame bench built at -O0.
-     - Time of ``bash .ci/run`` (README).
+     - ``bash .ci/run`` in a clean clone on 8 idle cores reaches the mutants
+       after about 10.5 minutes.
    * - CR-11
      - Window control missed the slow corner by 1.30 ns (Large) and 1.07 ns
        (Small), because the guard segment buffer's output fed an accumulate

@@ -148,7 +148,7 @@ the make target that measured it.
 | Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 144,596 and P1 detector 123,640 miss, every other unit is under 80,000 (largest FFT 68,597), flat top 501,722 | `make synth` |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small | `make synth` |
 | Mutants, 32 one-line faults over the eight units (15 in control logic) | every one killed, at most two waived | 30 killed, 2 waived as equivalent | `make mutants` |
-| `make lint test elab` from a clean build folder | about ten minutes | 16 min 23 s with JOBS=4 beside a synthesis run, not yet timed on an idle machine | `make lint test elab` |
+| `make lint test elab` in a clean clone, 8 idle cores, Python packages installed first | about ten minutes | about 10.5 minutes | `bash .ci/run` |
 
 ## Known issues
 
@@ -222,8 +222,6 @@ yet built. The failing top-level runs are listed with their reasons in
   residual integer carrier check, MISO and modified-Alamouti combining, FEF
   interval sequencing, lending of the aux transform, erasure of rotated
   partners from before a mid-frame start.
-- `make lint test elab` is not yet timed on an idle machine. With four jobs
-  beside a synthesis run it took about 16 minutes, above the ten-minute aim.
 - Use cases 1 and 2 (32K SFN echo over 200 symbols, cold acquisition sweep
   over every mode) have no top-level test yet. Coverage and formal targets
   are not in CI yet.
