@@ -340,8 +340,31 @@ package zb_pkg;
     logic [7:0]             guard_syms;    // symbols tried before giving up
     logic [3:0]             p1_miss_max;
     logic [7:0]             win_advance;   // FFT window moved into the guard, samples
+    logic [7:0]             dp_interval;   // symbols between delay-profile jobs
+    logic [MetricW-1:0]     dp_threshold;  // path level against the strongest, Q0.16
+    logic [7:0]             loss_syms;     // weak guard symbols before lock is lost
+    logic [MetricW-1:0]     loss_threshold;  // guard metric, Q0.16
     zb_bank_t [1:0]         bank;
   } zb_cfg_t;
+
+  // ===========================================================================
+  // Window control and tracking status
+  // ===========================================================================
+  typedef struct packed {
+    logic                     lost;           // pulse, guard metric weak for loss_syms symbols
+    logic                     profile_done;   // pulse, a delay profile placed the window
+    logic                     profile_abort;  // pulse, a P1 aborted a profile job
+    logic signed [MoveW-1:0]  fine_timing;    // guard peak against the window, samples
+    logic signed [PhaseW-1:0] frac_off;       // cyclic-prefix correlation phase
+    logic [MetricW-1:0]       guard_metric;
+    logic signed [MoveW-1:0]  path_first;     // earliest path against the grid, samples
+    logic signed [MoveW-1:0]  path_last;      // latest path against the grid, samples
+  } zb_win_stat_t;
+
+  typedef struct packed {
+    logic                    int_slip;  // pulse, residual integer carrier offset seen
+    logic signed [7:0]       int_off;   // data carriers
+  } zb_track_stat_t;
 
   // ===========================================================================
   // Mode helpers

@@ -406,6 +406,12 @@ module zb_frame_apb
     cfg_o.guard_syms   = guard_syms_q;
     cfg_o.p1_miss_max  = p1_miss_max_q;
     cfg_o.win_advance  = win_advance_q;
+
+    // tracking settings, fixed until they get registers
+    cfg_o.dp_interval    = 8'd8;
+    cfg_o.dp_threshold   = 16'h0800;
+    cfg_o.loss_syms      = 8'd8;
+    cfg_o.loss_threshold = 16'h1000;
   end
 
   assign soft_rst_o       = soft_rst_q;
