@@ -8,7 +8,9 @@ Equalizer and Demapper
 The equalizer and demapper (``zb_eq_demap``) takes one data cell per beat
 from the channel estimator, removes the symbol's common phase, equalizes the
 cell with its channel estimate and turns it into max-log soft bits weighted
-by channel state. Every cell leaves as one or more beats on the output
+by channel state. In MISO symbols of the Large build the cells are
+combined in pairs by modified Alamouti before the same scaling and
+demapping (section 10). Every cell leaves as one or more beats on the output
 stream, in the order the cells arrived. A per-frame segment table gives each
 cell its constellation and whether it leaves as soft bits or as an equalized
 cell. The unit also measures the error power of every symbol, which feeds the
@@ -35,7 +37,8 @@ The submodules are listed below in data order.
    * - ``zb_eq_derot``
      - Removal of the symbol's common phase
    * - ``zb_eq_mmse``
-     - MMSE point, unbiased point, CSI, hard decision
+     - MMSE point, unbiased point, CSI, hard decision, Alamouti combining of
+       MISO pairs
    * - ``zb_eq_err_power``
      - Error and signal power per symbol, noise variance for the next symbol
    * - ``zb_eq_qdelay``
@@ -104,7 +107,8 @@ stream are valid/ready interfaces. The output stream is the unit side of
      - Error power of one symbol, one-cycle strobe (section 5)
 
 ``cell_ready_o`` and ``out_valid_o`` are low while ``rst_ni`` is low. The
-``h2`` fields of the cell beat are not used by the SISO datapath.
+``h2`` fields of the cell beat are used only for MISO symbols in the Large
+build.
 
 3 Constellations
 ================
@@ -343,7 +347,9 @@ clocks and one value is accepted every clock.
 ----------------------------
 
 The equalizer forms ``P = conj(H) r'`` exactly (38-bit components, 4
-fractional bits) and ``A = |H|^2`` exactly (unsigned 32 bits). Two
+fractional bits) and ``A = |H|^2`` exactly (unsigned 32 bits), with ``H``
+taken from the ``h1`` fields. A cell of a MISO pair takes ``P`` and ``A``
+from section 10.2 instead, and everything below is the same for it. Two
 reciprocals are taken per cell, ``1/(A + s2) = rmD 2^-18 2^-reD`` (the sum
 saturated to 32 bits) and ``1/A = rmA 2^-18 2^-reA``.
 
@@ -399,8 +405,17 @@ The fixed-point steps are:
 2. The folds are exact on the 22-bit ``u``.
    ``D = round(((|g(j)| + 1)^2 - e^2) / 2^18)`` is taken on the 14-bit
    fractions, giving an unsigned 25-bit value with 10 fractional bits.
-3. ``|L| = round(w D / 2^20)``, saturated to 32767, then given the sign of
-   ``g(j)`` (``g(j) = 0`` counts as positive).
+3. ``|L| = round(w D / 2^20)``, saturated to 32767. A magnitude that
+   rounds to zero while ``w D`` is at least ``2^18`` (1/64 nat) is set to 1.
+   ``|L|`` is then given the sign of ``g(j)`` (``g(j) = 0`` counts as
+   positive).
+
+The raised magnitude in step 3 keeps the sign of every LLR from 1/64 nat
+up. Rounding alone leaves an LLR just below 1/32 nat at zero, which counts
+as a sign error against a reference just above 1/32 nat, and at 22 dB SNR
+this happened on about one 256QAM cell in a thousand, through the rounding
+of the reference input alone. The raised value adds at most 3/64 nat to the
+magnitude error.
 
 The LLR is therefore a 16-bit signed value in units of ``1/16`` nat, in the
 symmetric range ``+-32767``, and ``L(-u) = -L(u)``.
@@ -476,8 +491,13 @@ In equalized-cell form a cell leaves as one beat with ``llr_i = Re(y)`` and
 ================================
 
 Every cell whose constellation is BPSK to 256QAM is a decided cell, whatever
-its output form, except a rotated cell. A rotated cell is left out of the
-error power, because one received cell holds components of two points. For each decided cell the unit forms the hard point
+its output form, except a rotated cell, a cell of a MISO symbol in the Large
+build (section 10) and an erased half pair. A rotated cell is left out of
+the error power, because one received cell holds components of two points,
+and a MISO cell because its received value holds both cells of its pair, so
+the noise term below does not apply to it. A MISO symbol therefore reports
+zero sums and leaves ``s2`` unchanged, and the cells of a MISO frame use
+the last measured ``s2`` or ``cfg.noise_var`` by the rules below. For each decided cell the unit forms the hard point
 ``xh = (aI + j aQ) c``, with ``c`` the level step of section 3.2 (16
 fractional bits), and the three terms in the table below.
 
@@ -596,8 +616,17 @@ Rotated cells are grouped into FEC blocks as follows:
   with the same frame index, bank and ``bank_valid`` and with no marker in
   between. Any other rotated cell opens a new block at position zero.
 * The position in the block counts up by one per cell. A cell is the last
-  of its block at position ``fec_cells - 1``, or when the next table entry
-  starts at the following cell index.
+  of its block at position ``fec_cells - 1``, when the next table entry
+  starts at the following cell index, or when it is the ``eos`` cell of a
+  symbol whose descriptor has ``last`` set.
+
+A segment whose length is not a multiple of ``fec_cells`` therefore ends
+with a short block, closed either by the next entry or by the last cell of
+the frame. The Q-delay of a short block is cyclic within its own cells as
+for a full block (section 4.6): its last cell takes the Q part of its first
+cell, and a block of one cell takes its own Q part. No cell of a short block
+is cut or erased. Only a marker, a following cell that is not rotated, or a
+change of frame, bank or entry without a block end cuts a block.
 
 A block therefore starts at the first rotated cell after a restart of the
 walk, not at a multiple of ``fec_cells`` from the entry's ``start``, and the
@@ -635,7 +664,8 @@ The ``zb_out_user_t`` fields are set as follows.
    * - ``cell_form``
      - Set when ``tdata`` holds an equalized cell
    * - ``erased``
-     - Set on a closing beat and on every beat of a cut rotated cell
+     - Set on a closing beat, on every beat of a cut rotated cell and on
+       every beat of an erased half pair (section 10.1)
    * - ``csi_default``
      - Set on every beat of a marked cell (section 5), clear on a closing beat
    * - ``aborted``, ``rsvd``
@@ -678,6 +708,16 @@ beats are therefore taken at one per 4 clocks when the output is always ready,
 which meets the one cell per 4 clocks of the cell stream for every
 constellation.
 
+In a MISO symbol the first cell of a pair waits in the MMSE stage for its
+partner. Once the second cell has its products, the two cells leave the
+combiner in consecutive windows, first cell first. A marker that ends an
+open pair also leaves one window after the erased half pair. To keep one
+cell per window after the combiner, the window that follows the acceptance
+of a second cell, or of a marker that ends an open pair, accepts only the
+first cell of a new pair (a cell of a MISO symbol at an even position that
+is not ``eos``). Any other beat waits one window. This costs at most one
+window per symbol, so a MISO symbol is still taken at one cell per 4 clocks.
+
 Rotated pairs leave the Q-delay stage in order. The search takes one pair
 every 4 clocks and evaluates four candidates per clock, in a pipeline of 9
 clocks from the take to its output FIFO of 4 entries. A pair is taken only
@@ -688,7 +728,9 @@ unrotated cell passes the search only when no rotated pair is in it, which
 keeps the cell order.
 
 The first beat of an unrotated cell is presented on the output 31 clocks
-after the cell is accepted, when the unit is otherwise idle. The first beat
+after the cell is accepted, when the unit is otherwise idle. In a MISO pair
+the first beat of the first cell is presented 31 clocks after the second
+cell is accepted, and the first beat of the second cell 4 clocks later. The first beat
 of a rotated cell is presented 45 clocks after the first cell of its block
 is accepted, with the second cell following 4 clocks after the first.
 
@@ -734,6 +776,12 @@ With an ideal channel and ``s2`` of one, ``yref`` is the transmitted point
 to within ``1/|H|`` per component, so the equalized-cell bound above applies
 to the transmitted point as well.
 
+For a cell of a MISO pair the reference forms ``P`` and ``A`` of section
+10.2 in floating point from the same ``r'``, ``H1`` and ``H2``, with
+``z = P/A`` and ``CSI = A/s2``, and the figures above apply unchanged, with
+``|H|`` read as ``sqrt(A)``. An erased half pair is exact (every LLR and
+``y`` zero, ``tuser.csi`` zero).
+
 For a rotated cell the reference is the exhaustive max-log search over all
 points of the rotated constellation, with the metric
 ``CSI_I (zI - Re x)^2 + CSI_Q (zQ - Im x)^2``, where ``zI`` and ``CSI_I``
@@ -765,6 +813,100 @@ move the metric by up to about 0.6 nat through that rounding alone.
 10 MISO
 =======
 
-Modified-Alamouti combining is not yet implemented. MISO symbols pass the
-MMSE stage as SISO with ``H1``, and the Alamouti combiner will replace the
-MMSE stage for MISO symbols.
+10.1 Pairs
+----------
+
+Modified-Alamouti combining applies in the Large build to every cell of a
+symbol whose descriptor has ``miso`` set, which covers P2, data and
+frame-closing symbols. The descriptor is the same on every cell of a
+symbol. In the Small build ``desc.miso`` is ignored and every cell is
+equalized as in section 4.3 with ``H1``.
+
+The cells of a MISO symbol are numbered ``n = 0, 1, ..`` in arrival order
+from its ``sos`` cell, which is carrier order. Cells ``2m`` and ``2m+1``
+form pair ``m``, whatever their segments, constellations or output forms.
+The transmitter groups send a pair as listed below, with ``x0`` and ``x1``
+the points of cells ``2m`` and ``2m+1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cell
+     - Group 1
+     - Group 2
+   * - ``2m``
+     - ``x0``
+     - ``-conj(x1)``
+   * - ``2m+1``
+     - ``x1``
+     - ``conj(x0)``
+   * - ``2m`` with ``eos`` (unpaired last cell)
+     - ``x0``
+     - zero
+
+The received cells are therefore
+``r0 = H1_0 x0 - H2_0 conj(x1) + n0`` and
+``r1 = H1_1 x1 + H2_1 conj(x0) + n1``, where ``H1_k`` and ``H2_k`` are the
+``h1`` and ``h2`` fields of the beat of cell ``k`` of the pair, in the units
+of section 4.1.
+
+A symbol with an odd number of cells ends with an unpaired cell, which is
+equalized as a SISO cell with ``H1`` (section 4.3).
+
+A marker that arrives after the first cell of a pair and before the second
+ends the pair. The first cell then leaves as an erased half pair. It is
+processed with ``P = 0`` and ``A = 0``, so ``y``, ``u``, ``w`` and CSI are
+zero, its LLRs are zero, it is not a decided cell, and every beat of it has
+``tuser.erased`` set. In a rotated segment it enters the Q-delay as any
+cell, so the cell that takes its Q part gets ``uQ = 0`` and ``wQ = 0``. The
+marker itself then acts as in section 7.3. A cell with ``sos`` never
+arrives while a pair is open, because the ``eos`` cell always closes or
+completes the last pair.
+
+10.2 Combining
+--------------
+
+For pair ``m`` with the derotated cells ``r0'`` and ``r1'`` of section 4.1,
+the products and gains are::
+
+   P0 = conj(H1_0) r0' + H2_1 conj(r1')
+   P1 = conj(H1_1) r1' - H2_0 conj(r0')
+   A0 = |H1_0|^2 + |H2_1|^2
+   A1 = |H1_1|^2 + |H2_0|^2
+
+Written out per component, with ``a = H1_0``, ``b = H2_0``, ``c = H1_1``
+and ``d = H2_1``::
+
+   Re P0 = a.re r0'.re + a.im r0'.im + d.re r1'.re + d.im r1'.im
+   Im P0 = a.re r0'.im - a.im r0'.re + d.im r1'.re - d.re r1'.im
+   Re P1 = c.re r1'.re + c.im r1'.im - b.re r0'.re - b.im r0'.im
+   Im P1 = c.re r1'.im - c.im r1'.re - b.im r0'.re + b.re r0'.im
+
+Every product is exact (16 by 21 bits, 4 fractional bits), and the sums are
+exact before saturation. Each component of ``P0`` and ``P1`` is saturated
+to 38 bits with 4 fractional bits, the width of ``P`` in section 4.3, and
+``A0`` and ``A1`` are saturated to 32 bits unsigned (``2^32 - 1``). There is
+no rounding in this step. Cell ``k`` of the pair then follows sections 4.3
+to 4.8 with ``P = Pk`` and ``A = Ak``, so ``y = Pk/(Ak + s2)``,
+``z = Pk/Ak`` and ``CSI = Ak/s2`` per cell, each with the constellation of
+its own segment.
+
+When the channel is the same on both cells of the pair, ``Pk`` is
+``Ak xk`` plus noise of variance ``Ak s2``, so ``y`` is the MMSE estimate
+and ``Ak/s2`` its channel state. Each gain pairs the cell's own ``H1`` with
+the partner's ``H2`` instead of averaging the channel over the pair. A
+channel that changes within the pair leaves the term
+``(H2_1 conj(H1_1) - conj(H1_0) H2_0) conj(x1)`` in ``P0`` (and its mirror
+in ``P1``), which the demapper treats as noise. A deep fade of one group
+leaves the other group's gain, so neither cell of the pair is lost.
+
+10.3 Hardware Sharing
+---------------------
+
+Each cell forms four products in its first MMSE window, ``conj(H1) r'``,
+``H2 conj(r')``, ``|H1|^2`` and ``|H2|^2``. The two multipliers of
+``conj(H) r'`` take ``|H2|^2`` in the step they leave free, and one further
+16 by 21 bit multiplier forms ``H2 conj(r')`` over the four steps. The pair
+register holding the first cell's products and the register holding the
+second cell for one window exist only in the Large build.
