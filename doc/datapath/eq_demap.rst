@@ -843,7 +843,7 @@ the points of cells ``2m`` and ``2m+1``.
      - ``conj(x0)``
    * - ``2m`` with ``eos`` (unpaired last cell)
      - ``x0``
-     - zero
+     - ``x0``
 
 The received cells are therefore
 ``r0 = H1_0 x0 - H2_0 conj(x1) + n0`` and
@@ -851,8 +851,10 @@ The received cells are therefore
 ``h1`` and ``h2`` fields of the beat of cell ``k`` of the pair, in the units
 of section 4.1.
 
-A symbol with an odd number of cells ends with an unpaired cell, which is
-equalized as a SISO cell with ``H1`` (section 4.3).
+A symbol with an odd number of cells ends with an unpaired cell, which both
+groups send unchanged, so it arrives as ``(H1 + H2) x0``. It is equalized as
+a SISO cell (section 4.3) with ``H = H1 + H2``, each component of the sum
+saturated to 16 bits.
 
 A marker that arrives after the first cell of a pair and before the second
 ends the pair. The first cell then leaves as an erased half pair. It is
