@@ -698,8 +698,8 @@ its multipliers form a different product in each of the four clocks, so one
 multiplier serves up to four products. The arithmetic of section 4 is
 unchanged by this sharing.
 
-A cell or a closing marker is accepted only when one of the 8 cell FIFO slots
-is free of reservations, the segment pointer has settled and no noise update
+A cell or a closing marker is accepted only when one of the cell FIFO slots
+(9 in the Large build, 8 in the Small build) is free of reservations, the segment pointer has settled and no noise update
 is pending. A slot is reserved when the cell is accepted and freed when the
 demapper has issued the cell's last beat. The demapper issues a beat only when
 one of the 8 output FIFO slots is free of reservations, and it issues one beat
@@ -717,6 +717,8 @@ of a second cell, or of a marker that ends an open pair, accepts only the
 first cell of a new pair (a cell of a MISO symbol at an even position that
 is not ``eos``). Any other beat waits one window. This costs at most one
 window per symbol, so a MISO symbol is still taken at one cell per 4 clocks.
+The first cell of a pair holds its cell FIFO slot one window longer than a
+SISO cell, which the ninth slot of the Large build covers.
 
 Rotated pairs leave the Q-delay stage in order. The search takes one pair
 every 4 clocks and evaluates four candidates per clock, in a pipeline of 9

@@ -101,19 +101,22 @@ class Cfg:
 CELL_FIELDS = [
     "re", "im", "h_re", "h_im", "phase", "car", "sos", "eos", "mark", "slot",
     "sym", "frame", "bank", "bank_valid", "cell_base", "gap", "reset",
+    "h2_re", "h2_im", "miso", "last",
 ]
+CELL_DEFAULTS = dict(h2_re=0, h2_im=0, miso=0, last=0)
 
 
 def write_cells(path, cells):
     with open(path, "w") as f:
         for c in cells:
+            c = dict(CELL_DEFAULTS, **c)
             f.write(" ".join(str(int(c[k])) for k in CELL_FIELDS) + "\n")
 
 
 def read_cells(path):
     cells = []
     for line in pathlib.Path(path).read_text().splitlines():
-        cells.append(dict(zip(CELL_FIELDS, map(int, line.split()))))
+        cells.append(dict(CELL_DEFAULTS, **dict(zip(CELL_FIELDS, map(int, line.split())))))
     return cells
 
 
@@ -166,6 +169,44 @@ class Source:
                 phase=phase, car=i * 3 + 1, sos=int(i == 0),
                 eos=int(i == n - 1 and cut is None), mark=MARK_NONE, slot=slot,
                 sym=sym, frame=frame, bank=bank, bank_valid=bank_valid,
+                cell_base=cell_base, gap=int(rng.integers(0, gap_max + 1)), reset=0))
+        return sigma2
+
+    def miso_symbol(self, n, cons_of, sym, frame, slot, cell_base, h_scale, snr_db,
+                    cut=None, fade_of=None, gap_max=3, last=0, x_of=None):
+        """One MISO symbol of modified-Alamouti pairs over two group channels.
+
+        fade_of(index) gives the gains of group 1 and group 2 for a cell.
+        """
+        rng = self.rng
+        phase = int(rng.integers(0, 65536))
+        rot = np.exp(2j * np.pi * phase / 65536.0)
+        sigma2 = h_scale ** 2 * 10 ** (-snr_db / 10.0)
+        x = []
+        for i in range(n):
+            cons = cons_of(cell_base + i)
+            vals = POINTS[cons] if cons in POINTS else POINTS[QAM64]
+            x.append(x_of(cell_base + i) if x_of else vals[rng.integers(0, len(vals))])
+        sent2 = list(x)
+        for i in range(0, n - 1, 2):
+            sent2[i] = -np.conj(x[i + 1])
+            sent2[i + 1] = np.conj(x[i])
+        count = n if cut is None else cut
+        for i in range(count):
+            gains = fade_of(cell_base + i) if fade_of else (1.0, 1.0)
+            h = []
+            for gain in gains:
+                value = (rng.normal() + 1j * rng.normal()) / math.sqrt(2)
+                value = value / abs(value) * max(abs(value), 0.3) * gain * h_scale / math.sqrt(2)
+                h.append(complex(round(value.real), round(value.imag)))
+            noise = (rng.normal() + 1j * rng.normal()) * math.sqrt(sigma2 / 2)
+            r = (h[0] * x[i] + h[1] * sent2[i] + noise) * rot
+            self.cells.append(dict(
+                re=sat16(r.real), im=sat16(r.imag), h_re=int(h[0].real), h_im=int(h[0].imag),
+                h2_re=int(h[1].real), h2_im=int(h[1].imag), miso=1, last=last,
+                phase=phase, car=i * 3 + 1, sos=int(i == 0),
+                eos=int(i == n - 1 and cut is None), mark=MARK_NONE, slot=slot,
+                sym=sym, frame=frame, bank=0, bank_valid=1,
                 cell_base=cell_base, gap=int(rng.integers(0, gap_max + 1)), reset=0))
         return sigma2
 
@@ -258,6 +299,8 @@ def gen_case(name, outdir):
     seeds.update({"rot_qpsk": 41, "rot_16qam": 42, "rot_64qam": 43, "rot_256qam": 44,
                   "rot_fade": 45, "rot_marker": 46, "rot_rate": 47, "rot_random": 48,
                   "rot_reset": 49})
+    seeds.update({"miso_pairs": 51, "miso_fade": 52, "miso_marker": 53, "miso_rotated": 54,
+                  "miso_rate": 55, "sign_256qam": 56, "rot_short": 57})
     src = Source(seeds[name])
     cfg.seed = seeds[name]
     h_scale = 4096.0
@@ -552,6 +595,111 @@ def gen_case(name, outdir):
         cfg.hold_noise = 0
         cfg.noise_var = int(round(sigma2))
         cfg.ready_pct = 35
+    elif name == "miso_pairs":
+        # H2 unlike H1, every constellation, odd and even symbol lengths
+        cfg.n_seg[0] = 4
+        cfg.seg[0] = [(0, QPSK, 0, 0), (120, QAM16, 0, 0), (301, QAM64, 0, 0), (560, QAM256, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        base = 0
+        sigma2 = 0.0
+        for sym, length in enumerate((150, 151, 149, 200, 201)):
+            sigma2 = src.miso_symbol(length, cons_of, sym, 0, SLOT_P2 if sym < 2 else SLOT_DATA,
+                                     base, h_scale, 26.0)
+            base += length
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(sigma2))
+        cfg.ready_pct = 70
+    elif name == "miso_fade":
+        # one group in a deep fade on a third of the pairs, the other on another third
+        cfg.n_seg[0] = 2
+        cfg.seg[0] = [(0, QAM16, 0, 0), (400, QAM64, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+
+        def fade(index):
+            return {0: (1.0, 1.0), 1: (0.002, 1.4), 2: (1.4, 0.002)}[(index // 8) % 3]
+        sigma2 = 0.0
+        for sym in range(4):
+            sigma2 = src.miso_symbol(200, cons_of, sym, 0, SLOT_DATA, sym * 200, h_scale, 26.0,
+                                     fade_of=fade)
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(sigma2))
+        cfg.ready_pct = 60
+    elif name == "miso_marker":
+        # a drop inside a pair, an end of frame after a whole pair, SISO after MISO
+        cfg.n_seg[0] = 1
+        cfg.seg[0] = [(0, QAM16, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        src.miso_symbol(100, cons_of, 0, 2, SLOT_DATA, 0, h_scale, 25.0)
+        src.miso_symbol(100, cons_of, 1, 2, SLOT_DATA, 100, h_scale, 25.0, cut=37)
+        src.marker(MARK_DROP, 0, 0)
+        src.miso_symbol(100, cons_of, 0, 3, SLOT_DATA, 0, h_scale, 25.0, cut=40)
+        src.marker(MARK_EOF, 0, 0)
+        src.miso_symbol(1, cons_of, 0, 4, SLOT_DATA, 0, h_scale, 25.0)
+        src.symbol(60, cons_of, 1, 4, SLOT_DATA, 1, h_scale, 25.0, gap_max=0)
+        src.miso_symbol(61, cons_of, 0, 5, SLOT_DATA, 0, h_scale, 25.0, gap_max=0)
+        src.symbol(60, cons_of, 1, 5, SLOT_DATA, 61, h_scale, 25.0, gap_max=0)
+        cfg.hold_noise = 0
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.5))
+        cfg.ready_pct = 50
+    elif name == "miso_rotated":
+        # rotated 64QAM over MISO pairs, the frame ends inside a short block
+        cfg.n_seg[0] = 1
+        cfg.seg[0] = [(0, QAM64, 1, 90)]
+        x = rotated_cells(src.rng, QAM64, 0, 500, 90)
+        cons_of = segment_lookup(cfg, 0)
+        sigma2 = 0.0
+        for sym in range(2):
+            sigma2 = src.miso_symbol(250, cons_of, sym, 0, SLOT_DATA, sym * 250, h_scale, 28.0,
+                                     last=int(sym == 1), x_of=x.get)
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(sigma2))
+        cfg.ready_pct = 70
+    elif name == "miso_rate":
+        # back-to-back MISO cells with an always-ready sink
+        cfg.n_seg[0] = 1
+        cfg.seg[0] = [(0, QAM256, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        for sym in range(2):
+            src.miso_symbol(1001, cons_of, sym, 0, SLOT_DATA, sym * 1001, h_scale, 30.0,
+                            gap_max=0)
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -3.0))
+        cfg.ready_pct = 100
+        cfg.min_rate = 0.249
+    elif name == "sign_256qam":
+        # unrotated 256QAM at the SNR of the top-level soft-bit case
+        cfg.n_seg[0] = 1
+        cfg.seg[0] = [(0, QAM256, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        sigma2 = 0.0
+        for sym in range(8):
+            sigma2 = src.symbol(2500, cons_of, sym, 0, SLOT_DATA, sym * 2500, h_scale, 22.0)
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(sigma2))
+        cfg.ready_pct = 90
+    elif name == "rot_short":
+        # rotated segments whose length is not a multiple of the block, the last
+        # block closed by the next entry and by the last cell of the frame
+        cfg.n_seg[0] = 3
+        cfg.seg[0] = [(0, QAM16, 1, 64), (150, QAM256, 1, 40), (370, QPSK, 1, 50)]
+        x = {}
+        x.update(rotated_cells(src.rng, QAM16, 0, 150, 64))
+        x.update(rotated_cells(src.rng, QAM256, 150, 220, 40))
+        x.update(rotated_cells(src.rng, QPSK, 370, 31, 50))
+        cons_of = segment_lookup(cfg, 0)
+        sigma2 = 0.0
+        for sym, (base, length) in enumerate(((0, 200), (200, 201))):
+            sigma2 = src.symbol(length, cons_of, sym, 0, SLOT_DATA, base, h_scale, 26.0,
+                                x_of=x.get)
+        for cell in src.cells[-201:]:
+            cell["last"] = 1
+        x = rotated_cells(src.rng, QAM16, 0, 65, 64)
+        src.symbol(65, cons_of, 0, 1, SLOT_DATA, 0, h_scale, 26.0, x_of=x.get)
+        for cell in src.cells[-65:]:
+            cell["last"] = 1
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(sigma2))
+        cfg.ready_pct = 60
     elif name.startswith("random"):
         random_case(cfg, src)
     else:
@@ -559,6 +707,101 @@ def gen_case(name, outdir):
 
     cfg.write(out / "cfg.txt")
     write_cells(out / "cells.txt", src.cells)
+
+
+# =============================================================================
+# MISO pairs
+# =============================================================================
+def sat_bits(value, bits):
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, value))
+
+
+def alamouti_products(first, second):
+    """P and A of both cells of a pair from the derotated cells and channels."""
+    r0 = eq_demap.derotate(first["re"], first["im"], first["phase"])
+    r1 = eq_demap.derotate(second["re"], second["im"], second["phase"])
+    a = (first["h_re"], first["h_im"])
+    b = (first["h2_re"], first["h2_im"])
+    c = (second["h_re"], second["h_im"])
+    d = (second["h2_re"], second["h2_im"])
+    p0 = (a[0] * r0[0] + a[1] * r0[1] + d[0] * r1[0] + d[1] * r1[1],
+          a[0] * r0[1] - a[1] * r0[0] + d[1] * r1[0] - d[0] * r1[1])
+    p1 = (c[0] * r1[0] + c[1] * r1[1] - b[0] * r0[0] - b[1] * r0[1],
+          c[0] * r1[1] - c[1] * r1[0] - b[1] * r0[0] + b[0] * r0[1])
+    a0 = a[0] ** 2 + a[1] ** 2 + d[0] ** 2 + d[1] ** 2
+    a1 = c[0] ** 2 + c[1] ** 2 + b[0] ** 2 + b[1] ** 2
+    top = (1 << 32) - 1
+    return ((sat_bits(p0[0], 38), sat_bits(p0[1], 38), min(a0, top)),
+            (sat_bits(p1[0], 38), sat_bits(p1[1], 38), min(a1, top)))
+
+
+class MisoEqDemap(eq_demap.EqDemap):
+    """The model with the modified-Alamouti pairs of section 10 in front of it."""
+
+    def reset(self):
+        super().reset()
+        self.held = None
+        self.combined = None
+        self.miso_now = False
+
+    def equalize(self, cell, cons):
+        if self.combined is None:
+            return super().equalize(cell, cons)
+        p_re, p_im, power = self.combined
+        s2 = self.s2
+        m_sum, e_sum = eq_demap.recip(min(power + s2, eq_demap.POWER_MAX))
+        m_a, e_a = eq_demap.recip(power)
+        noise_m, noise_e = eq_demap.recip(s2)
+        rnd, sat, usat = eq_demap.rnd, eq_demap.sat, eq_demap.usat
+        csi = usat(rnd(power * noise_m, noise_e + 8), 26)
+        out = dict(y=(sat(rnd(p_re * m_sum, e_sum + 10), 16), sat(rnd(p_im * m_sum, e_sum + 10), 16)),
+                   csi=min(rnd(csi, 6), 65535), rr=0, ri=0, hr=0, hi=0)
+        if cons in eq_demap.DIM_BITS:
+            scale = rnd(m_a * eq_demap.SQRT_E[cons], 14)
+            out["u"] = (sat(rnd(p_re * scale, e_a + 6), 22),
+                        0 if cons == "BPSK" else sat(rnd(p_im * scale, e_a + 6), 22))
+            out["w"] = min(rnd(csi * eq_demap.INV_E[cons], 16), (1 << 30) - 1)
+        return out
+
+    def error_terms(self, eq, cons):
+        if self.combined is None and not self.miso_now:
+            super().error_terms(eq, cons)
+
+    def one(self, cell, meta, combined, erased=False):
+        self.combined = combined
+        self.miso_now = bool(cell.get("miso"))
+        beats = super().cell(cell, meta)
+        self.combined = None
+        self.miso_now = False
+        if erased:
+            beats = [(b[0], b[1], dict(b[2], erased=1)) + tuple(b[3:]) for b in beats]
+        return beats
+
+    def cell(self, cell, meta=None):
+        meta = dict(meta or {})
+        if not cell.get("miso"):
+            return self.one(cell, meta, None)
+        if self.held is None:
+            if cell["eos"]:
+                unpaired = dict(cell, h_re=sat_bits(cell["h_re"] + cell["h2_re"], 16),
+                                h_im=sat_bits(cell["h_im"] + cell["h2_im"], 16))
+                return self.one(unpaired, dict(meta, miso=("single", meta.get("line"))), None)
+            self.held = (cell, meta)
+            return []
+        first, first_meta = self.held
+        self.held = None
+        p0, p1 = alamouti_products(first, cell)
+        pair = ("pair", first_meta.get("line"), meta.get("line"))
+        return (self.one(first, dict(first_meta, miso=pair + (0,)), p0)
+                + self.one(cell, dict(meta, miso=pair + (1,)), p1))
+
+    def marker(self):
+        beats = []
+        if self.held is not None:
+            first, first_meta = self.held
+            self.held = None
+            beats = self.one(first, dict(first_meta, miso=("erased",)), (0, 0, 0), erased=True)
+        return beats + super().marker()
 
 
 # =============================================================================
@@ -576,7 +819,7 @@ def model_run(cfg, cells, first_line):
                 break
             table.append(entry)
         segments[bank] = table
-    model = eq_demap.EqDemap(hold_noise=bool(cfg.hold_noise), noise_var=noise_var,
+    model = MisoEqDemap(hold_noise=bool(cfg.hold_noise), noise_var=noise_var,
                              cell_form=bool(cfg.cell_form), l1pre_cells=cfg.l1pre_cells,
                              segments=segments, n_seg={0: cfg.n_seg[0], 1: cfg.n_seg[1]})
     items = []
@@ -590,7 +833,8 @@ def model_run(cfg, cells, first_line):
                           phase=c["phase"], car=c["car"], sos=c["sos"], eos=c["eos"],
                           slot=SLOT_NAME.get(c["slot"], "DATA"), sym_idx=c["sym"],
                           frame_idx=c["frame"], bank=c["bank"], bank_valid=c["bank_valid"],
-                          cell_base=c["cell_base"], meta=dict(line=line)))
+                          cell_base=c["cell_base"], h2_re=c["h2_re"], h2_im=c["h2_im"],
+                          miso=c["miso"], last=c["last"], meta=dict(line=line)))
     return model.run(items), model.reports
 
 
@@ -640,7 +884,29 @@ class Reference:
         self.cells = cells
         self.cache = {}
 
-    def point(self, line, s2):
+    def miso_point(self, miso, s2):
+        """Float z, CSI and gain of a MISO cell (section 10.2)."""
+        if miso[0] == "erased":
+            return 0j, 0.0, 0.0
+        cells = [self.cells[line] for line in miso[1:3] if line is not None]
+        r = [complex(c["re"], c["im"]) * np.exp(-2j * np.pi * c["phase"] / 65536.0) for c in cells]
+        h1 = [complex(c["h_re"], c["h_im"]) for c in cells]
+        h2 = [complex(c["h2_re"], c["h2_im"]) for c in cells]
+        if miso[0] == "single":
+            h = h1[0] + h2[0]
+            p, a = np.conj(h) * r[0], abs(h) ** 2
+        elif miso[3] == 0:
+            p = np.conj(h1[0]) * r[0] + h2[1] * np.conj(r[1])
+            a = abs(h1[0]) ** 2 + abs(h2[1]) ** 2
+        else:
+            p = np.conj(h1[1]) * r[1] - h2[0] * np.conj(r[0])
+            a = abs(h1[1]) ** 2 + abs(h2[0]) ** 2
+        s2 = max(s2, 1)
+        return (p / a if a > 0 else 0j), a / s2, math.sqrt(a)
+
+    def point(self, line, s2, miso=None):
+        if miso is not None:
+            return self.miso_point(miso, s2)
         c = self.cells[line]
         r = complex(c["re"], c["im"]) * np.exp(-2j * np.pi * c["phase"] / 65536.0)
         h = complex(c["h_re"], c["h_im"])
@@ -651,13 +917,13 @@ class Reference:
         partner = meta.get("partner")
         key = (meta["line"], meta["kind"], partner["line"] if partner else None)
         if key not in self.cache:
-            z, csi, h = self.point(meta["line"], meta["s2"])
+            z, csi, h = self.point(meta["line"], meta["s2"], meta.get("miso"))
             csi_q = csi
             rotated = meta["kind"] == "rotated"
             if rotated:
                 partner = meta["partner"]
-                z_q, csi_q = (self.point(partner["line"], partner["s2"])[:2] if partner
-                              else (0j, 0.0))
+                z_q, csi_q = (self.point(partner["line"], partner["s2"], partner.get("miso"))[:2]
+                              if partner else (0j, 0.0))
                 z = complex(z.real, z_q.imag)
             args = (np.array([z]), np.array([csi]), np.array([csi_q]), meta["cons"], rotated)
             ref = float_rx.maxlog_llr(*args)[0]
@@ -787,9 +1053,15 @@ def check(outdir):
             _, clocks, intervals = line.split()
             rate = int(intervals) / max(1, int(clocks))
     rotated_first = bool(want) and want[0][4]["kind"] == "rotated"
+    limit = LATENCY_ROT_MAX if rotated_first else LATENCY_MAX
+    miso_first = want[0][4].get("miso") if want else None
+    if miso_first and miso_first[0] == "pair":
+        # the first cell of a pair waits for the second, which is taken at the
+        # next window boundary after its gap
+        limit += 4 * (1 + (cells[miso_first[2]]["gap"] + 3) // 4)
     if latency is None:
         fail("no statistics line")
-    elif not starts and want and latency > (LATENCY_ROT_MAX if rotated_first else LATENCY_MAX):
+    elif not starts and want and latency > limit:
         fail(f"first beat {latency} clocks after the first cell, above the limit")
     if cfg.min_rate > 0:
         if rate is None or rate < cfg.min_rate:

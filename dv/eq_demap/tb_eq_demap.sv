@@ -30,6 +30,10 @@ module tb_eq_demap;
     int cell_base;
     int gap;
     int reset;
+    int h2_re;
+    int h2_im;
+    int miso;
+    int last;
   } line_t;
 
   logic          clk;
@@ -176,7 +180,7 @@ module tb_eq_demap;
     forever begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           line.re,
           line.im,
           line.h_re,
@@ -193,9 +197,13 @@ module tb_eq_demap;
           line.bank_valid,
           line.cell_base,
           line.gap,
-          line.reset
+          line.reset,
+          line.h2_re,
+          line.h2_im,
+          line.miso,
+          line.last
       );
-      if (code != 17) begin
+      if (code != 21) begin
         break;
       end
       lines.push_back(line);
@@ -210,6 +218,8 @@ module tb_eq_demap;
     beat.im              = FdW'(line.im);
     beat.h1_re           = HW'(line.h_re);
     beat.h1_im           = HW'(line.h_im);
+    beat.h2_re           = HW'(line.h2_re);
+    beat.h2_im           = HW'(line.h2_im);
     beat.phase           = PhaseW'(line.phase);
     beat.car             = CarW'(line.car);
     beat.sos             = line.sos[0];
@@ -222,6 +232,8 @@ module tb_eq_demap;
     beat.desc.bank_valid = line.bank_valid[0];
     beat.desc.deliver    = 1'b1;
     beat.desc.cell_base  = CellW'(line.cell_base);
+    beat.desc.miso       = line.miso[0];
+    beat.desc.last       = line.last[0];
     return beat;
   endfunction
 

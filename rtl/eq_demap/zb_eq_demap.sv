@@ -60,6 +60,14 @@ module zb_eq_demap
   zb_eq_tag_t                   tag;
   logic                         cell_slot_free;
 
+  // MISO pairs
+  logic                         miso_cell;
+  logic                         pair_open_q;
+  logic                         pair_ends;
+  logic                         second_window_q;
+  logic                         pair_start_ok;
+  logic                         unpaired;
+
   // input register
   logic                         in_valid_q;
   logic signed [       FdW-1:0] in_re_q;
@@ -67,6 +75,8 @@ module zb_eq_demap
   logic        [    PhaseW-1:0] in_phase_q;
   logic signed [        HW-1:0] in_h_re_q;
   logic signed [        HW-1:0] in_h_im_q;
+  logic signed [        HW-1:0] in_h2_re_q;
+  logic signed [        HW-1:0] in_h2_im_q;
   zb_eq_tag_t                   in_tag_q;
 
   // derotated
@@ -75,6 +85,8 @@ module zb_eq_demap
   logic signed [      RotW-1:0] rot_im;
   logic signed [        HW-1:0] rot_h_re;
   logic signed [        HW-1:0] rot_h_im;
+  logic signed [        HW-1:0] rot_h2_re;
+  logic signed [        HW-1:0] rot_h2_im;
   zb_eq_tag_t                   rot_tag;
 
   // equalized
@@ -167,7 +179,8 @@ module zb_eq_demap
   // ready, because every cell of a symbol must see the same variance. Cells
   // are taken in the last step of a window only, one per four clocks.
   assign marker = cell_i.mark != MARK_NONE;
-  assign cell_ready_o = tick && !pending_q && !noise_busy && cell_slot_free && (marker || settled);
+  assign cell_ready_o = tick && !pending_q && !noise_busy && cell_slot_free && (marker || settled)
+                      && (!second_window_q || pair_start_ok);
   assign accept = cell_valid_i && cell_ready_o;
   assign enter = accept && (!marker || open_q || block_open_q);
   assign closes = accept && (marker ? open_q : cell_i.eos);
@@ -191,6 +204,42 @@ module zb_eq_demap
     end
   end
 
+  // both groups send an unpaired last cell unchanged
+  function automatic logic signed [HW-1:0] sat_h(input logic signed [HW-1:0] first,
+                                                 input logic signed [HW-1:0] second);
+    logic signed [HW:0] sum;
+    sum = (HW + 1)'(first) + (HW + 1)'(second);
+    if (sum[HW] != sum[HW-1]) begin
+      return sum[HW] ? {1'b1, {(HW - 1) {1'b0}}} : {1'b0, {(HW - 1) {1'b1}}};
+    end
+    return sum[HW-1:0];
+  endfunction
+
+  // ===========================================================================
+  // MISO pairs
+  // ===========================================================================
+  // Both cells of a pair, or a flushed half pair and its marker, leave the
+  // combiner in consecutive windows. In the window after such an acceptance
+  // only the first cell of a new pair may enter, because it leaves nothing.
+  assign miso_cell = BuildLarge && !marker && cell_i.desc.miso;
+  assign unpaired = miso_cell && !pair_open_q && cell_i.eos;
+  assign pair_start_ok = miso_cell && !cell_i.eos;
+  assign pair_ends = pair_open_q && (marker || miso_cell);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_open_q     <= 1'b0;
+      second_window_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        pair_open_q <= miso_cell && !pair_open_q && !cell_i.eos;
+      end
+      if (tick) begin
+        second_window_q <= accept && pair_ends;
+      end
+    end
+  end
+
   // ===========================================================================
   // FEC blocks
   // ===========================================================================
@@ -201,7 +250,8 @@ module zb_eq_demap
   assign rotated = seg_rotated && !seg_form && rotatable(seg_cons) && (seg_fec_cells != '0);
   assign block_first = !(block_open_q && seg_follows);
   assign block_pos = block_first ? '0 : block_pos_q + 1'b1;
-  assign block_last = (block_pos == seg_fec_cells - 1'b1) || seg_last;
+  assign block_last = (block_pos == seg_fec_cells - 1'b1) || seg_last
+                    || (cell_i.eos && cell_i.desc.last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,6 +276,10 @@ module zb_eq_demap
     tag.eos         = cell_i.eos;
     tag.close       = 1'b0;
     tag.csi_default = !cfg_i.hold_noise && !noise_measured;
+    tag.miso        = miso_cell;
+    tag.pair_first  = miso_cell && !pair_open_q && !cell_i.eos;
+    tag.pair_second = miso_cell && pair_open_q;
+    tag.erased      = 1'b0;
     if (marker) begin
       // closing beat repeats the tags of the last cell
       tag             = last_tag_q;
@@ -235,6 +289,10 @@ module zb_eq_demap
       tag.eos         = open_q;
       tag.close       = 1'b1;
       tag.csi_default = 1'b0;
+      tag.miso        = 1'b0;
+      tag.pair_first  = 1'b0;
+      tag.pair_second = 1'b0;
+      tag.erased      = 1'b0;
     end
   end
 
@@ -262,8 +320,10 @@ module zb_eq_demap
       in_re_q    <= marker ? '0 : cell_i.re;
       in_im_q    <= marker ? '0 : cell_i.im;
       in_phase_q <= cell_i.phase;
-      in_h_re_q  <= marker ? '0 : cell_i.h1_re;
-      in_h_im_q  <= marker ? '0 : cell_i.h1_im;
+      in_h_re_q  <= marker ? '0 : (unpaired ? sat_h(cell_i.h1_re, cell_i.h2_re) : cell_i.h1_re);
+      in_h_im_q  <= marker ? '0 : (unpaired ? sat_h(cell_i.h1_im, cell_i.h2_im) : cell_i.h1_im);
+      in_h2_re_q <= miso_cell ? cell_i.h2_re : '0;
+      in_h2_im_q <= miso_cell ? cell_i.h2_im : '0;
       in_tag_q   <= tag;
     end
   end
@@ -281,20 +341,22 @@ module zb_eq_demap
       .in_phase_i (in_phase_q),
       .in_h_re_i  (in_h_re_q),
       .in_h_im_i  (in_h_im_q),
+      .in_h2_re_i (in_h2_re_q),
+      .in_h2_im_i (in_h2_im_q),
       .in_tag_i   (in_tag_q),
       .out_valid_o(rot_valid),
       .out_re_o   (rot_re),
       .out_im_o   (rot_im),
       .out_h_re_o (rot_h_re),
       .out_h_im_o (rot_h_im),
+      .out_h2_re_o(rot_h2_re),
+      .out_h2_im_o(rot_h2_im),
       .out_tag_o  (rot_tag)
   );
 
   // ===========================================================================
   // MMSE and CSI
   // ===========================================================================
-  // MISO symbols pass here as SISO with H1. The modified-Alamouti combiner
-  // for cell pairs takes the place of this stage.
   zb_eq_mmse u_mmse (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -307,6 +369,8 @@ module zb_eq_demap
       .in_im_i       (rot_im),
       .in_h_re_i     (rot_h_re),
       .in_h_im_i     (rot_h_im),
+      .in_h2_re_i    (rot_h2_re),
+      .in_h2_im_i    (rot_h2_im),
       .in_tag_i      (rot_tag),
       .recip_valid_o (eq_recip_valid),
       .recip_value_o (eq_recip_value),
@@ -334,7 +398,7 @@ module zb_eq_demap
       .cfg_noise_var_i(cfg_i.noise_var),
       .quiet_i        (quiet),
       .in_valid_i     (eq_valid),
-      .in_cons_i      (eq_cell.tag.rotated ? CONST_CELL : eq_cell.tag.cons),
+      .in_cons_i      ((eq_cell.tag.rotated || eq_cell.tag.miso) ? CONST_CELL : eq_cell.tag.cons),
       .in_close_i     (eq_cell.tag.eos),
       .in_empty_i     (eq_cell.tag.close),
       .in_sym_idx_i   (eq_cell.tag.sym_idx),
@@ -494,6 +558,8 @@ module zb_eq_demap
   `ZB_ASSERT_NEVER(eq_marker_flags, cell_valid_i && marker && !(cell_i.sos && cell_i.eos))
   `ZB_ASSERT_NEVER(eq_cell_in_flight_at_close, noise_done && in_valid_q)
   `ZB_ASSERT_NEVER(eq_recip_shared, noise_busy && eq_recip_valid)
+  `ZB_ASSERT_NEVER(eq_pair_open_at_sos, accept && !marker && cell_i.sos && pair_open_q)
+  `ZB_ASSERT_NEVER(eq_small_miso, !BuildLarge && (pair_open_q || second_window_q))
   `ZB_ASSERT_KNOWN(eq_ready_known, cell_ready_o)
   `ZB_ASSERT_KNOWN(eq_out_valid_known, out_valid_o)
   `ZB_COVER(eq_marker_closes_symbol, accept && marker && open_q)

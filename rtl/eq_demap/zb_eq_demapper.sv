@@ -31,6 +31,7 @@ module zb_eq_demapper
   localparam int LlrShift = WFracW + DFracW - 4;
   localparam logic [MagW-1:0] One = MagW'(1 << UFracW);
   localparam logic [LlrW-2:0] LlrMax = {(LlrW - 1) {1'b1}};
+  localparam int LlrKeepShift = LlrShift - 2;  // 1/64 nat
 
   typedef enum logic [1:0] {
     KIND_LLR   = 2'd0,
@@ -219,6 +220,12 @@ module zb_eq_demapper
     logic [LlrW-2:0]    magnitude;
     rounded   = ((ProdFullW + 1)'(prod) + ((ProdFullW + 1)'(1) << (LlrShift - 1))) >> LlrShift;
     magnitude = (rounded > (ProdFullW + 1)'(LlrMax)) ? LlrMax : rounded[LlrW-2:0];
+
+    // A value from 1/64 to 1/32 nat leaves as one LSB rather than zero, so
+    // its sign survives the rounding.
+    if (rounded == '0 && prod[ProdFullW-1:LlrKeepShift] != '0) begin
+      magnitude = (LlrW - 1)'(1);
+    end
     return negative ? -$signed({1'b0, magnitude}) : $signed({1'b0, magnitude});
   endfunction
 
@@ -239,7 +246,8 @@ module zb_eq_demapper
     beat_o.user.rsvd        = '0;
     beat_o.user.csi_default = csi_default;
     beat_o.user.aborted     = 1'b0;
-    beat_o.user.erased      = (ctx_q[Stages-1].kind == KIND_CLOSE) || ctx_q[Stages-1].erased;
+    beat_o.user.erased      = (ctx_q[Stages-1].kind == KIND_CLOSE) || ctx_q[Stages-1].erased
+                            || ctx_q[Stages-1].tag.erased;
     beat_o.user.cell_form   = (ctx_q[Stages-1].kind == KIND_CELL);
     beat_o.user.pair        = ctx_q[Stages-1].pair;
     beat_o.user.slot        = ctx_q[Stages-1].tag.slot;

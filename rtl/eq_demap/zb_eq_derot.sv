@@ -15,12 +15,16 @@ module zb_eq_derot
     input  logic        [PhaseW-1:0] in_phase_i,
     input  logic signed [    HW-1:0] in_h_re_i,
     input  logic signed [    HW-1:0] in_h_im_i,
+    input  logic signed [    HW-1:0] in_h2_re_i,
+    input  logic signed [    HW-1:0] in_h2_im_i,
     input  zb_eq_tag_t               in_tag_i,
     output logic                     out_valid_o,
     output logic signed [  RotW-1:0] out_re_o,
     output logic signed [  RotW-1:0] out_im_o,
     output logic signed [    HW-1:0] out_h_re_o,
     output logic signed [    HW-1:0] out_h_im_o,
+    output logic signed [    HW-1:0] out_h2_re_o,
+    output logic signed [    HW-1:0] out_h2_im_o,
     output zb_eq_tag_t               out_tag_o
 );
 
@@ -125,6 +129,8 @@ module zb_eq_derot
   typedef struct packed {
     logic signed [HW-1:0] h_re;
     logic signed [HW-1:0] h_im;
+    logic signed [HW-1:0] h2_re;
+    logic signed [HW-1:0] h2_im;
     zb_eq_tag_t           tag;
   } side_t;
 
@@ -239,7 +245,13 @@ module zb_eq_derot
 
   always_ff @(posedge clk_i) begin
     if (tick) begin
-      rot_side_q    <= '{h_re: in_h_re_i, h_im: in_h_im_i, tag: in_tag_i};
+      rot_side_q    <= '{
+          h_re: in_h_re_i,
+          h_im: in_h_im_i,
+          h2_re: in_h2_re_i,
+          h2_im: in_h2_im_i,
+          tag: in_tag_i
+      };
       rot_turn_re_q <= turn_re;
       rot_turn_im_q <= turn_im;
       cos_q         <= cos_early_q;
@@ -310,6 +322,8 @@ module zb_eq_derot
   assign out_im_o    = out_im_q;
   assign out_h_re_o  = out_side_q.h_re;
   assign out_h_im_o  = out_side_q.h_im;
+  assign out_h2_re_o = out_side_q.h2_re;
+  assign out_h2_im_o = out_side_q.h2_im;
   assign out_tag_o   = out_side_q.tag;
 
   `ZB_ASSERT_KNOWN(derot_valid_known, out_valid_o)

@@ -19,6 +19,8 @@ module zb_eq_mmse
     input  logic signed [      RotW-1:0] in_im_i,
     input  logic signed [        HW-1:0] in_h_re_i,
     input  logic signed [        HW-1:0] in_h_im_i,
+    input  logic signed [        HW-1:0] in_h2_re_i,
+    input  logic signed [        HW-1:0] in_h2_im_i,
     input  zb_eq_tag_t                   in_tag_i,
     // shared reciprocal
     output logic                         recip_valid_o,
@@ -52,6 +54,7 @@ module zb_eq_mmse
   localparam int WShift = CsiIntFracW + InvEFracW - WFracW;
   localparam int CsiOutShift = CsiIntFracW - CsiOutFracW;
   localparam int ShiftW = 6;
+  localparam int SumW = ProdW + 2;  // pair sums before saturation
 
   typedef struct packed {
     zb_eq_tag_t             tag;
@@ -136,12 +139,28 @@ module zb_eq_mmse
   // ===========================================================================
   // Window 1: conj(H) r', |H|^2, denominator and CSI product
   // ===========================================================================
+  // The Large build forms H2 conj(r') on the cross multipliers in steps 2
+  // and 3 and the squares on a squarer of their own. A MISO cell squares H2
+  // first, because its partner's gain must be ready for the CSI product in
+  // step 3.
   logic signed [ ProdW-1:0] cross_a_first_q;
   logic signed [ ProdW-1:0] cross_b_first_q;
   logic signed [ ProdW-1:0] prod_re_early_q;
   logic signed [ ProdW-1:0] prod_im_early_q;
   logic        [PowerW-1:0] power_early_q;
   logic        [  PowerW:0] denom_sum;
+
+  // cell handed to window 2
+  logic                     load_valid;
+  zb_eq_tag_t               load_tag;
+  logic signed [  SumW-1:0] load_prod_re;
+  logic signed [  SumW-1:0] load_prod_im;
+  logic        [PowerW-1:0] load_power;
+  logic        [PowerW-1:0] csi_power;
+
+  function automatic logic [PowerW-1:0] sat_power(input logic [PowerW+1:0] value);
+    return (value > (PowerW + 2)'({PowerW{1'b1}})) ? {PowerW{1'b1}} : value[PowerW-1:0];
+  endfunction
 
   always_comb begin
     case (step_i)
@@ -157,11 +176,17 @@ module zb_eq_mmse
         cross_b_left  = ProdW'(in_h_im_i);
         cross_b_right = ProdW'(in_re_i);
       end
+      2'd2: begin
+        cross_a_left  = ProdW'(BuildLarge ? in_h2_re_i : in_h_re_i);
+        cross_a_right = ProdW'(BuildLarge ? in_re_i : ProdW'(in_h_re_i));
+        cross_b_left  = ProdW'(BuildLarge ? in_h2_im_i : in_h_im_i);
+        cross_b_right = ProdW'(BuildLarge ? in_re_i : ProdW'(in_h_im_i));
+      end
       default: begin
-        cross_a_left  = ProdW'(in_h_re_i);
-        cross_a_right = ProdW'(in_h_re_i);
-        cross_b_left  = ProdW'(in_h_im_i);
-        cross_b_right = ProdW'(in_h_im_i);
+        cross_a_left  = ProdW'(in_h2_im_i);
+        cross_a_right = ProdW'(in_im_i);
+        cross_b_left  = ProdW'(in_h2_re_i);
+        cross_b_right = ProdW'(in_im_i);
       end
     endcase
   end
@@ -176,22 +201,206 @@ module zb_eq_mmse
         prod_re_early_q <= cross_a_first_q + cross_a;
         prod_im_early_q <= cross_b_first_q - cross_b;
       end
-      2'd2: begin
-        power_early_q <= PowerW'(cross_a + cross_b);
-      end
       default: ;
     endcase
   end
 
-  assign denom_sum = (PowerW + 1)'(power_early_q) + (PowerW + 1)'(noise_var_i);
+  assign denom_sum = (PowerW + 1)'(load_power) + (PowerW + 1)'(noise_var_i);
+
+  if (BuildLarge) begin : g_miso
+    typedef struct packed {
+      zb_eq_tag_t              tag;
+      logic signed [ProdW-1:0] prod_re;  // conj(H1) r'
+      logic signed [ProdW-1:0] prod_im;
+      logic signed [ProdW-1:0] x_re;     // H2 conj(r')
+      logic signed [ProdW-1:0] x_im;
+      logic [PowerW-1:0]       power1;   // |H1|^2
+      logic [PowerW-1:0]       power2;   // |H2|^2
+    } first_t;
+
+    typedef struct packed {
+      zb_eq_tag_t             tag;
+      logic signed [SumW-1:0] prod_re;
+      logic signed [SumW-1:0] prod_im;
+      logic [PowerW-1:0]      power;
+    } second_t;
+
+    logic signed [    HW-1:0] square_in;
+    logic        [PowerW-1:0] square;
+    logic        [PowerW-1:0] square_first_q;
+    logic        [  PowerW:0] square_second_q;
+    logic        [PowerW-1:0] power_last;
+    logic        [PowerW-1:0] power_pair_q;
+    logic signed [    SumW:0] sum_re_q;
+    logic signed [    SumW:0] sum_im_q;
+    logic signed [  SumW-1:0] sum_re;
+    logic signed [  SumW-1:0] sum_im;
+    logic                     h2_first;
+    logic                     take_first;
+    logic                     take_second;
+    logic                     flush;
+    logic                     first_valid_q;
+    first_t                   first_q;
+    logic                     second_valid_q;
+    second_t                  second_q;
+
+    // half an array: each magnitude bit adds only the bits below it
+    function automatic logic [PowerW-1:0] square_of(input logic signed [HW-1:0] value);
+      logic [    HW-1:0] magnitude;
+      logic [PowerW-1:0] result;
+      magnitude = value[HW-1] ? $unsigned(-value) : $unsigned(value);
+      result = '0;
+      for (int i = 0; i < HW; i++) begin
+        result[2*i] = magnitude[i];
+      end
+      for (int i = 1; i < HW; i++) begin
+        result = result + ((PowerW'(magnitude & HW'((1 << i) - 1)) << (i + 1))
+                         & {PowerW{magnitude[i]}});
+      end
+      return result;
+    endfunction
+
+    assign h2_first    = in_tag_i.pair_first || in_tag_i.pair_second;
+    assign take_first  = in_valid_i && in_tag_i.pair_first;
+    assign take_second = in_valid_i && in_tag_i.pair_second;
+    assign flush       = in_valid_i && first_valid_q && !in_tag_i.pair_second;
+
+    // squares
+    always_comb begin
+      case (step_i)
+        2'd0: square_in = h2_first ? in_h2_re_i : in_h_re_i;
+        2'd1: square_in = h2_first ? in_h2_im_i : in_h_im_i;
+        2'd2: square_in = h2_first ? in_h_re_i : in_h2_re_i;
+        default: square_in = h2_first ? in_h_im_i : in_h2_im_i;
+      endcase
+    end
+
+    assign square = square_of(square_in);
+    assign power_last = sat_power((PowerW + 2)'(square_second_q) + (PowerW + 2)'(square));
+
+    // partner sums: the first cell's product plus this cell's H2 conj(r')
+    assign sum_re = SumW'(sum_re_q + (SumW + 1)'(cross_a));
+    assign sum_im = SumW'(sum_im_q - (SumW + 1)'(cross_b));
+
+    always_ff @(posedge clk_i) begin
+      case (step_i)
+        2'd0: begin
+          square_first_q <= square;
+        end
+        2'd1: begin
+          power_early_q <= square_first_q + square;
+        end
+        2'd2: begin
+          square_second_q <= (PowerW + 1)'(square)
+                           + (take_second ? (PowerW + 1)'(first_q.power2) : '0);
+          power_pair_q <= sat_power((PowerW + 2)'(first_q.power1) + (PowerW + 2)'(power_early_q));
+          sum_re_q <= (take_second ? (SumW + 1)'(first_q.prod_re) : '0) + (SumW + 1)'(cross_a);
+          sum_im_q <= (take_second ? (SumW + 1)'(first_q.prod_im) : '0) + (SumW + 1)'(cross_b);
+        end
+        default: ;
+      endcase
+    end
+
+    // pair registers
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        first_valid_q  <= 1'b0;
+        second_valid_q <= 1'b0;
+      end else if (tick) begin
+        if (take_first) begin
+          first_valid_q <= 1'b1;
+        end else if (take_second || flush) begin
+          first_valid_q <= 1'b0;
+        end
+        second_valid_q <= take_second || flush;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (tick && take_first) begin
+        first_q <= '{
+            tag: in_tag_i,
+            prod_re: prod_re_early_q,
+            prod_im: prod_im_early_q,
+            x_re: ProdW'(sum_re),
+            x_im: ProdW'(sum_im),
+            power1: power_last,
+            power2: power_early_q
+        };
+      end
+      if (tick && take_second) begin
+        second_q <= '{
+            tag: in_tag_i,
+            prod_re: SumW'(prod_re_early_q) - SumW'(first_q.x_re),
+            prod_im: SumW'(prod_im_early_q) - SumW'(first_q.x_im),
+            power: power_last
+        };
+      end else if (tick && flush) begin
+        second_q <= '{
+            tag: in_tag_i,
+            prod_re: SumW'(prod_re_early_q),
+            prod_im: SumW'(prod_im_early_q),
+            power: power_early_q
+        };
+      end
+    end
+
+    // hand-over order: held second cell, completed pair, flushed half pair
+    always_comb begin
+      load_valid   = in_valid_i && !take_first;
+      load_tag     = in_tag_i;
+      load_prod_re = SumW'(prod_re_early_q);
+      load_prod_im = SumW'(prod_im_early_q);
+      load_power   = power_early_q;
+      if (second_valid_q) begin
+        load_valid   = 1'b1;
+        load_tag     = second_q.tag;
+        load_prod_re = second_q.prod_re;
+        load_prod_im = second_q.prod_im;
+        load_power   = second_q.power;
+      end else if (take_second) begin
+        load_tag     = first_q.tag;
+        load_prod_re = sum_re;
+        load_prod_im = sum_im;
+        load_power   = power_pair_q;
+      end else if (flush) begin
+        load_tag        = first_q.tag;
+        load_tag.erased = 1'b1;
+        load_prod_re    = '0;
+        load_prod_im    = '0;
+        load_power      = '0;
+      end
+    end
+
+    assign csi_power = load_power;
+
+    `ZB_ASSERT_NEVER(mmse_second_meets_cell, tick && second_valid_q && in_valid_i && !take_first)
+    `ZB_ASSERT_NEVER(mmse_second_without_first, in_valid_i && in_tag_i.pair_second && !first_valid_q)
+    `ZB_ASSERT_NEVER(mmse_first_twice, in_valid_i && in_tag_i.pair_first && first_valid_q)
+    `ZB_COVER(mmse_pair_flush, tick && flush)
+    `ZB_COVER(mmse_pair_done, tick && take_second)
+  end else begin : g_siso
+    always_ff @(posedge clk_i) begin
+      if (step_i == 2'd2) begin
+        power_early_q <= PowerW'(cross_a + cross_b);
+      end
+    end
+
+    assign load_valid   = in_valid_i;
+    assign load_tag     = in_tag_i;
+    assign load_prod_re = SumW'(prod_re_early_q);
+    assign load_prod_im = SumW'(prod_im_early_q);
+    assign load_power   = power_early_q;
+    assign csi_power    = power_early_q;
+  end
 
   // ===========================================================================
   // Window 2: reciprocals issued, CSI and its weight
   // ===========================================================================
   logic                         w2_valid_q;
   side_t                        w2_side_q;
-  logic signed [     ProdW-1:0] w2_prod_re_q;
-  logic signed [     ProdW-1:0] w2_prod_im_q;
+  logic signed [      SumW-1:0] w2_prod_re_q;
+  logic signed [      SumW-1:0] w2_prod_im_q;
   logic        [    PowerW-1:0] w2_power_q;
   logic        [    PowerW-1:0] w2_denom_q;
   logic        [  CsiFullW-1:0] w2_csi_full_q;
@@ -201,20 +410,32 @@ module zb_eq_mmse
   logic        [RecipMantW-1:0] recip_mant;
   logic        [ RecipExpW-1:0] recip_exp;
 
+  localparam logic signed [SumW-1:0] ProdMax = (SumW'(1) <<< (ProdW - 1)) - SumW'(1);
+  localparam logic signed [SumW-1:0] ProdMin = -(SumW'(1) <<< (ProdW - 1));
+
+  function automatic logic signed [ProdW-1:0] sat_prod(input logic signed [SumW-1:0] value);
+    if (value > ProdMax) begin
+      return ProdMax[ProdW-1:0];
+    end else if (value < ProdMin) begin
+      return ProdMin[ProdW-1:0];
+    end
+    return value[ProdW-1:0];
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w2_valid_q <= 1'b0;
     end else if (tick) begin
-      w2_valid_q <= in_valid_i;
+      w2_valid_q <= load_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (tick) begin
-      w2_side_q <= '{tag: in_tag_i, re: in_re_i, im: in_im_i, h_re: in_h_re_i, h_im: in_h_im_i};
-      w2_prod_re_q  <= prod_re_early_q;
-      w2_prod_im_q  <= prod_im_early_q;
-      w2_power_q    <= power_early_q;
+      w2_side_q <= '{tag: load_tag, re: in_re_i, im: in_im_i, h_re: in_h_re_i, h_im: in_h_im_i};
+      w2_prod_re_q  <= load_prod_re;
+      w2_prod_im_q  <= load_prod_im;
+      w2_power_q    <= load_power;
       w2_denom_q    <= denom_sum[PowerW] ? {PowerW{1'b1}} : denom_sum[PowerW-1:0];
       w2_csi_full_q <= scale;
     end
@@ -277,8 +498,8 @@ module zb_eq_mmse
   always_ff @(posedge clk_i) begin
     if (tick) begin
       w3_side_q <= w2_side_q;
-      w3_prod_re_q <= w2_prod_re_q;
-      w3_prod_im_q <= w2_prod_im_q;
+      w3_prod_re_q <= sat_prod(w2_prod_re_q);
+      w3_prod_im_q <= sat_prod(w2_prod_im_q);
       w3_w_q <= (w_shifted > (WFullW + 1)'({WW{1'b1}})) ? {WW{1'b1}} : w_shifted[WW-1:0];
       w3_csi_q     <= (csi_out_shifted > (CsiIntW + 1)'({CsiW{1'b1}})) ? {CsiW{1'b1}} :
           csi_out_shifted[CsiW-1:0];
@@ -370,7 +591,7 @@ module zb_eq_mmse
         scale_right = InvEW'(sqrt_e(w3_side_q.tag.cons));
       end
       default: begin
-        scale_left  = power_early_q;
+        scale_left  = csi_power;
         scale_right = InvEW'(noise_mant_i);
       end
     endcase

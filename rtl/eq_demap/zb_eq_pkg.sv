@@ -46,7 +46,8 @@ package zb_eq_pkg;
   localparam int StepW = 2;
   localparam logic [StepW-1:0] StepLast = '1;
 
-  localparam int CellFifoDepth = 8;
+  // The first cell of a MISO pair holds its slot one window longer.
+  localparam int CellFifoDepth = BuildLarge ? 9 : 8;
   localparam int BeatFifoDepth = 8;
 
   // rotated constellations
@@ -76,6 +77,10 @@ package zb_eq_pkg;
     logic            eos;
     logic            close;        // closing beat of a cut symbol, no cell
     logic            csi_default;  // noise variance from the register before any measurement
+    logic            miso;         // cell of a MISO symbol, Large build only
+    logic            pair_first;   // waits for its partner in the combiner
+    logic            pair_second;
+    logic            erased;       // half pair ended by a marker
   } zb_eq_tag_t;
 
   typedef struct packed {

@@ -107,6 +107,8 @@ def dim_llrs(u, k, w):
         mag = abs(g[j]) + (1 << 14)
         d = usat(rnd(mag * mag - e * e, 18), 25)
         magnitude = min(rnd(w * d, 20), LLR_MAX)
+        if magnitude == 0 and w * d >= 1 << 18:
+            magnitude = 1
         llrs.append(magnitude if g[j] >= 0 else -magnitude)
     return llrs
 
@@ -375,7 +377,7 @@ class EqDemap:
                 self.first = q_part
             if self.pending is not None:
                 beats += self.pair_beats(self.pending, q_part)
-            if self.position == fec - 1 or entry_last:
+            if self.position == fec - 1 or entry_last or (cell["eos"] and cell.get("last")):
                 beats += self.pair_beats(own, self.first)
                 self.pending = None
                 self.block_open = False
