@@ -642,7 +642,8 @@ def gen_case(name, outdir):
         cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.5))
         cfg.ready_pct = 50
     elif name == "miso_rotated":
-        # rotated 64QAM over MISO pairs, the frame ends inside a short block
+        # rotated 64QAM over MISO pairs, the frame ends inside a short block,
+        # then a drop inside a pair of an open block
         cfg.n_seg[0] = 1
         cfg.seg[0] = [(0, QAM64, 1, 90)]
         x = rotated_cells(src.rng, QAM64, 0, 500, 90)
@@ -651,6 +652,9 @@ def gen_case(name, outdir):
         for sym in range(2):
             sigma2 = src.miso_symbol(250, cons_of, sym, 0, SLOT_DATA, sym * 250, h_scale, 28.0,
                                      last=int(sym == 1), x_of=x.get)
+        x = rotated_cells(src.rng, QAM64, 0, 250, 90)
+        src.miso_symbol(250, cons_of, 0, 1, SLOT_DATA, 0, h_scale, 28.0, cut=51, x_of=x.get)
+        src.marker(MARK_DROP, 0, 0)
         cfg.hold_noise = 1
         cfg.noise_var = int(round(sigma2))
         cfg.ready_pct = 70
@@ -774,7 +778,10 @@ class MisoEqDemap(eq_demap.EqDemap):
         self.combined = None
         self.miso_now = False
         if erased:
-            beats = [(b[0], b[1], dict(b[2], erased=1)) + tuple(b[3:]) for b in beats]
+            # a rotated half pair leaves later, cut by the marker, and is erased there
+            beats = [(b[0], b[1], dict(b[2], erased=1)) + tuple(b[3:])
+                     if (b[2]["car"], b[2]["sym_idx"]) == (cell["car"], cell["sym_idx"]) else b
+                     for b in beats]
         return beats
 
     def cell(self, cell, meta=None):
