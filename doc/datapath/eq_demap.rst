@@ -908,9 +908,11 @@ leaves the other group's gain, so neither cell of the pair is lost.
 10.3 Hardware Sharing
 ---------------------
 
-Each cell forms four products in its first MMSE window, ``conj(H1) r'``,
-``H2 conj(r')``, ``|H1|^2`` and ``|H2|^2``. The two multipliers of
-``conj(H) r'`` take ``|H2|^2`` in the step they leave free, and one further
-16 by 21 bit multiplier forms ``H2 conj(r')`` over the four steps. The pair
-register holding the first cell's products and the register holding the
-second cell for one window exist only in the Large build.
+Each cell forms four products in its first MMSE window: ``conj(H1) r'`` and
+``H2 conj(r')`` on the two multipliers of the SISO datapath, two real
+products a step, and ``|H1|^2`` and ``|H2|^2`` on one 16-bit squarer, one
+square a step. A cell of a pair squares ``H2`` first, so that the partner
+gain ``A0`` is ready for the CSI product in the last step. The register that
+holds the first cell of a pair, the register that holds the second cell for
+one window and the squarer exist only in the Large build. The Small build
+keeps the squares on the two multipliers.

@@ -115,7 +115,8 @@ module zb_eq_mmse
   // ===========================================================================
   // Each multiplier serves one step of several windows, and no two uses share
   // a step, so cells one window apart never meet on a multiplier.
-  //   cross    window 1 steps 0 to 2: conj(H) r' and |H|^2, two products a step
+  //   cross    window 1: conj(H1) r' in steps 0 and 1, then H2 conj(r') in
+  //            steps 2 and 3 (Large) or |H|^2 in step 2 (Small)
   //   scale    window 1 step 3, window 2 step 1, window 3 step 2: CSI, weight, K
   //   point    window 3 steps 0, 1 and 3, window 4 step 2: y and u
   logic signed [   ProdW-1:0] cross_a_left;
@@ -375,7 +376,8 @@ module zb_eq_mmse
     assign csi_power = load_power;
 
     `ZB_ASSERT_NEVER(mmse_second_meets_cell, tick && second_valid_q && in_valid_i && !take_first)
-    `ZB_ASSERT_NEVER(mmse_second_without_first, in_valid_i && in_tag_i.pair_second && !first_valid_q)
+    `ZB_ASSERT_NEVER(mmse_second_without_first,
+                     in_valid_i && in_tag_i.pair_second && !first_valid_q)
     `ZB_ASSERT_NEVER(mmse_first_twice, in_valid_i && in_tag_i.pair_first && first_valid_q)
     `ZB_COVER(mmse_pair_flush, tick && flush)
     `ZB_COVER(mmse_pair_done, tick && take_second)
