@@ -72,7 +72,10 @@ def signal_writes(host, cfg, case_host):
     """Shadow bank values that the P2 symbols use before any commit."""
     regs = host.regs
     host.comment("shadow bank tables")
-    for addr, data in tables.table_writes(tables.bank_images(cfg.size, cfg.guard, cfg.dx, cfg.dy, cfg.ext)):
+    images = tables.bank_images(cfg.size, cfg.guard, cfg.dx, cfg.dy, cfg.ext, -3.5 if cfg.miso else -3)
+    if cfg.miso:
+        images[tx.TBL_MISO_REF] = tables.pack_bits(tx.miso_ref(cfg.size, cfg.ext, cfg.dx, cfg.dy))
+    for addr, data in tables.table_writes(images):
         host.write(addr, data)
 
     host.comment("shadow bank pilot amplitudes and TI weight")
@@ -268,8 +271,7 @@ def noise_var_word(case, cfg):
     snr = case.get("channel", {}).get("snr_db")
     if snr is None:
         snr = case["host"].get("snr_for_noise_var", 40.0)
-    paths = case.get("channel", {}).get("paths", [[0, 1]])
-    path_power = sum(abs(gain_of(g)) ** 2 for _, g in paths)
+    path_power = channel_power(case)
     amplitude = cell_amplitude(cfg, case.get("downconverter", {}).get("level_dbfs", DEFAULT_LEVEL),
                                tx.data_symbol_power(cfg) * path_power)
     return max(1, int(round(amplitude ** 2 / 10 ** (snr / 10))))
@@ -389,6 +391,15 @@ def frame_configs(case):
     return configs
 
 
+def channel_power(case):
+    """Power gain of the channel, summed over both groups in MISO."""
+    ch = case.get("channel", {})
+    power = sum(abs(gain_of(g)) ** 2 for _, g in ch.get("paths", [[0, 1]]))
+    if case.get("frame", {}).get("miso", False):
+        power += sum(abs(gain_of(g)) ** 2 for _, g in ch.get("paths2", ch.get("paths", [[0, 1]])))
+    return power
+
+
 def gain_of(value):
     if isinstance(value, (list, tuple)):
         return complex(value[0], value[1])
@@ -421,8 +432,12 @@ def build(case):
         samples = np.zeros_like(samples)
 
     paths = [(float(d), gain_of(g)) for d, g in ch.get("paths", [[0, 1]])]
-    if paths != [(0.0, 1 + 0j)]:
-        samples = channel.multipath(samples, paths)
+    if out.group2 is not None:
+        paths2 = [(float(d), gain_of(g)) for d, g in ch.get("paths2", ch.get("paths", [[0, 1]]))]
+        samples = channel.two_groups(samples, out.group2, paths, paths2, ch.get("doppler"),
+                                     ch.get("doppler2"))
+    elif paths != [(0.0, 1 + 0j)] or ch.get("doppler"):
+        samples = channel.multipath(samples, paths, ch.get("doppler"))
     cfo = ch.get("cfo_carriers", 0.0) / frames[0].n
     if cfo or ch.get("cfo_ramp", 0.0):
         samples = channel.carrier_offset(samples, cfo, ch.get("cfo_ramp", 0.0))
@@ -442,7 +457,7 @@ def build(case):
     if case.get("noise_only", False):
         re_q, im_q, gain, clipped = channel.quantize(resampled, level)
     else:
-        path_power = sum(abs(g) ** 2 for _, g in paths)
+        path_power = channel_power(case)
         re_q, im_q, gain, clipped = channel.quantize(resampled, level, out.power * path_power)
     ratio = dc.get("ratio", 1.4)
     front_end = float_rx.farrow_resample(resampled, ratio, len(samples))

@@ -325,3 +325,117 @@ def bank_from_tables(size, guard, dx, dy, ext=False, boost_sp=None, boost_p2=Non
                 boost_sp=tables.BOOST_SP if boost_sp is None else boost_sp,
                 boost_p2=tables.BOOST_P2 if boost_p2 is None else boost_p2,
                 ti_weight=ti_weight)
+
+
+# =============================================================================
+# Floating-point MISO reference
+# =============================================================================
+
+
+def half_step_interpolate(values, step, taps, first_tap, k_total):
+    """H1 and H2 of every carrier from grid values T(g) = H1 + (-1)^g H2.
+
+    Sums and signed differences of neighbouring values give H1 and H2 on the
+    half-step grid (h + 1/2) S, which is filtered with taps designed for that
+    window (first_tap of -3.5 grid steps).
+    """
+    count = len(values)
+    h = np.arange(count - 1)
+    x = (values[:-1] + values[1:]) / 2
+    y = np.where(h % 2 == 1, -1, 1) * (values[:-1] - values[1:]) / 2
+    k = np.arange(k_total)
+    base = k // step
+    phase = k % step
+    first = int(np.floor(first_tap + 0.5))
+    h1 = np.zeros(k_total, dtype=complex)
+    h2 = np.zeros(k_total, dtype=complex)
+    for tap in range(taps.shape[1]):
+        index = np.clip(base + first + tap, 0, count - 2)
+        h1 += taps[phase, tap] * x[index]
+        h2 += taps[phase, tap] * y[index]
+    return h1, h2
+
+
+def p2_seed_float(values, dx):
+    """Data-symbol grid values of every Dx-grid carrier from a MISO P2 grid."""
+    count = len(values)
+    m = np.arange(0, count, dx // 3)
+    j = m * 3 // dx
+    low = values[np.clip(m - 1, 0, count - 1)]
+    high = values[np.where(m + 1 < count, m + 1, count - 2)]
+    mean = np.where(m == count - 1, values[count - 2], (low + high) / 2)
+    return np.where(m % 2 == j % 2, values[m], mean)
+
+
+class MisoFrameEstimator:
+    """LS pilots, time interpolation of T(g), separation on the half-step grid."""
+
+    def __init__(self, cfg, taps_by_step, first_tap=-3.5):
+        from . import tx
+        self.tx = tx
+        self.cfg = cfg
+        self.taps = taps_by_step
+        self.first_tap = first_tap
+
+    def ls(self, slot, sym_idx, y):
+        cls, values = self.tx.pilot_values(self.cfg, slot, sym_idx)
+        mask = (cls == CAR_SCAT) | (cls == CAR_EDGE) | (cls == CAR_P2)
+        ls = np.zeros(self.cfg.k_total, dtype=complex)
+        ls[mask] = y[mask] / values[mask]
+        return ls, mask
+
+    def interpolate(self, values, step):
+        return half_step_interpolate(values, step, self.taps[step], self.first_tap, self.cfg.k_total)
+
+    def estimate(self, symbols_rx):
+        """(H1, H2) per symbol for a list of (slot, sym_idx, carriers) of one frame."""
+        cfg = self.cfg
+        dx = cfg.dx
+        grid = np.arange(0, cfg.k_total, dx)
+        p2_grid = np.arange(0, cfg.k_total, 3)
+        count = len(symbols_rx)
+        slots = [slot for slot, _, _ in symbols_rx]
+        ls_list = [self.ls(slot, l, y) for slot, l, y in symbols_rx]
+
+        values = np.zeros((count, len(grid)), dtype=complex)
+        present = np.zeros((count, len(grid)), dtype=bool)
+        estimates = [None] * count
+        for index, slot in enumerate(slots):
+            ls, mask = ls_list[index]
+            if slot == "P2":
+                estimates[index] = self.interpolate(ls[p2_grid], 3)
+                values[index] = p2_seed_float(ls[p2_grid], dx)
+                present[index] = True
+            else:
+                values[index] = ls[grid]
+                present[index] = mask[grid]
+
+        rows = np.arange(count)[:, None]
+        is_data = np.array([s == "DATA" for s in slots])
+        past_ok = present & is_data[:, None]
+        future_ok = past_ok.copy()
+        p2_rows = [i for i, s in enumerate(slots) if s == "P2"]
+        fc_rows = [i for i, s in enumerate(slots) if s == "FC"]
+        if p2_rows:
+            past_ok[p2_rows[-1]] = True
+        if fc_rows:
+            future_ok[fc_rows[0]] = True
+        past = np.maximum.accumulate(np.where(past_ok, rows, -1), axis=0)
+        future = np.minimum.accumulate(np.where(future_ok, rows, count)[::-1], axis=0)[::-1]
+
+        column = np.arange(len(grid))
+        for index, slot in enumerate(slots):
+            if slot == "P2":
+                continue
+            if slot == "FC":
+                estimates[index] = self.interpolate(values[index], dx)
+                continue
+            p = past[index].copy()
+            f = future[index].copy()
+            f = np.where(f >= count, p, f)
+            p = np.where(p < 0, f, p)
+            span = np.where(f == p, 1, f - p)
+            weight = np.where(f == p, 0.0, (index - p) / span)
+            grid_values = values[p, column] + (values[f, column] - values[p, column]) * weight
+            estimates[index] = self.interpolate(grid_values, dx)
+        return estimates

@@ -145,3 +145,13 @@ def quantize(x, rms_dbfs, power=None, full_scale=2048):
 
 def pack_input(re, im):
     return ((im & 0xFFF) << 12) | (re & 0xFFF)
+
+
+# =============================================================================
+# Two transmitter groups
+# =============================================================================
+
+
+def two_groups(x1, x2, paths1, paths2, doppler1=None, doppler2=None):
+    """Received sum of two groups, each through its own multipath channel."""
+    return multipath(x1, paths1, doppler1) + multipath(x2, paths2, doppler2)

@@ -460,3 +460,101 @@ def unpack_user(value):
 def beat_line(llr_i, llr_q, user, last):
     data = ((llr_q & 0xFFFF) << 16) | (llr_i & 0xFFFF)
     return "%08x %016x %d" % (data, pack_user(user), last)
+
+
+# =============================================================================
+# Floating-point MISO reference
+# =============================================================================
+
+
+def alamouti_float(y, h1, h2, noise_var):
+    """MMSE point, unbiased point and CSI of the data cells of one symbol.
+
+    A pair (a, b) on cells (0, 1) is combined as
+    a = conj(H1_0) r0 + H2_1 conj(r1) and b = conj(H1_1) r1 - H2_0 conj(r0),
+    each over |H1|^2 + |H2|^2 of the channel values it used. An unpaired last
+    cell was sent alike by both groups and is equalized with H1 + H2.
+    """
+    from .tx import alamouti_pairs
+    count = len(y)
+    first, second = alamouti_pairs(count)
+    combined = np.zeros(count, dtype=complex)
+    power = np.zeros(count)
+    combined[first] = np.conj(h1[first]) * y[first] + h2[second] * np.conj(y[second])
+    power[first] = np.abs(h1[first]) ** 2 + np.abs(h2[second]) ** 2
+    combined[second] = np.conj(h1[second]) * y[second] - h2[first] * np.conj(y[first])
+    power[second] = np.abs(h1[second]) ** 2 + np.abs(h2[first]) ** 2
+    if count % 2:
+        h = h1[-1] + h2[-1]
+        combined[-1] = np.conj(h) * y[-1]
+        power[-1] = abs(h) ** 2
+    point = combined / (power + noise_var)
+    unbiased = combined / np.maximum(power, 1e-30)
+    return point, unbiased, power / max(noise_var, 1e-30), power
+
+
+def receive_miso(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3):
+    """Floating-point MISO receiver with ideal timing, in the form of float_rx.receive."""
+    from . import carrier_bin, tables
+    from .chan_est import MisoFrameEstimator
+    from .float_rx import FloatResult, fft_symbol, frame_llrs, mer_db
+    from .tx import CAR_DATA
+
+    if cfo:
+        samples = samples * np.exp(-2j * np.pi * cfo * np.arange(len(samples)))
+    result = FloatResult()
+    result.loops = []
+    for frame in tx_out.frames:
+        cfg = frame.cfg
+        if not frame.symbols:
+            continue
+        taps = {}
+        for dx in sorted({3, cfg.dx}):
+            re, im = tables.fi_taps(dx, cfg.size, cfg.guard, first_tap - 0.5 if cfg.miso else first_tap)
+            taps[dx] = (re + 1j * im) / tables.Q14
+        carrier_noise = noise_var * cfg.k_total / cfg.n
+        bins = carrier_bin(np.arange(cfg.k_total), cfg.size, cfg.ext)
+        signed = np.where(bins >= cfg.n // 2, bins - cfg.n, bins)
+
+        received = []
+        for sym in frame.symbols:
+            y = fft_symbol(samples, sym.useful + window_offset, cfg)
+            if window_offset:
+                y = y * np.exp(-2j * np.pi * signed * window_offset / cfg.n)
+            received.append((sym.slot, sym.sym_idx, y))
+        if cfg.miso:
+            estimates = MisoFrameEstimator(cfg, taps, first_tap - 0.5).estimate(received)
+        else:
+            from .float_rx import FrameEstimator
+            estimates = [(h, np.zeros_like(h))
+                         for h in FrameEstimator(cfg, taps, first_tap).estimate(received)]
+
+        cells, unbiased, csi = [], [], []
+        for sym, (_, _, y), (h1, h2) in zip(frame.symbols, received, estimates):
+            data = sym.cls == CAR_DATA
+            if cfg.miso:
+                point, plain, cell_csi, power = alamouti_float(y[data], h1[data], h2[data], carrier_noise)
+            else:
+                h = h1[data]
+                power = np.abs(h) ** 2
+                point = np.conj(h) * y[data] / (power + carrier_noise)
+                plain = np.conj(h) * y[data] / np.maximum(power, 1e-30)
+                cell_csi = power / max(carrier_noise, 1e-30)
+            cells.append(point)
+            unbiased.append(plain)
+            csi.append(cell_csi)
+
+            # one gain per data cell, so the CSI and fade figures of the
+            # checker see the combined channel
+            h_eff = np.zeros(cfg.k_total, dtype=complex)
+            y_eff = np.zeros(cfg.k_total, dtype=complex)
+            h_eff[data] = np.sqrt(power)
+            y_eff[data] = h_eff[data] * plain
+            result.symbols.append(dict(frame=frame.frame_idx, slot=sym.slot, sym_idx=sym.sym_idx,
+                                       mer=mer_db(point, sym.carriers[data]), h=h_eff, y=y_eff,
+                                       h1=h1, h2=h2))
+        result.cells.append(np.concatenate(cells))
+        result.unbiased.append(np.concatenate(unbiased))
+        result.csi.append(np.concatenate(csi))
+        result.llr.append(frame_llrs(cfg, result.unbiased[-1], result.csi[-1]))
+    return result

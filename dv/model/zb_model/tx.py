@@ -19,6 +19,8 @@ CAR_EDGE = 3
 CAR_P2 = 4
 CAR_RES = 5
 
+TBL_MISO_REF = 10
+
 # S2 mode code (S2 bits 3:1) per FFT size and guard group
 _S2_MODE_SPLIT = {"8K": (1, 6), "32K": (5, 7)}
 _S2_MODE = {"1K": 3, "2K": 0, "4K": 2, "16K": 4}
@@ -201,6 +203,62 @@ def pilot_values(cfg, slot, sym_idx):
     return cls, values
 
 
+# =============================================================================
+# Second transmitter group
+# =============================================================================
+
+
+def group2_sign(cfg, slot, sym_idx):
+    """Sign of the second group's pilot against the first, per carrier.
+
+    P2 pilots are inverted on odd positions of the 3-carrier grid and
+    scattered pilots on odd positions of the Dx grid. Edge and continual
+    pilots take the MISO_REF bit of their carrier.
+    """
+    k = np.arange(cfg.k_total)
+    cls, _ = classify(cfg, slot, sym_idx)
+    if slot == "P2":
+        bit = (k // 3) % 2
+    else:
+        bit = np.where(cls == CAR_SCAT, (k // cfg.dx) % 2, miso_ref(cfg.size, cfg.ext, cfg.dx, cfg.dy))
+    return 1 - 2 * bit.astype(np.int64)
+
+
+def miso_ref(size, ext=False, dx=3, dy=4):
+    """MISO_REF bit per carrier of a bank.
+
+    Carrier 0 holds 0, carrier K-1 and every continual pilot on the Dx grid
+    hold their scattered bit floor(k / Dx) mod 2, so each grid carrier keeps
+    one sign in every data symbol. The other carriers take a PRBS-11
+    (x^11 + x^9 + 1, all-ones start).
+    """
+    k_total = carriers(size, ext)
+    bits = tables.prbs(k_total, (11, 9), 0x7FF).astype(np.int64)
+    cp = tables.cp_positions(size, ext, dx, dy)
+    fixed = np.concatenate([[0, k_total - 1], cp[cp % dx == 0]])
+    bits[fixed] = (fixed // dx) % 2
+    return bits
+
+
+def alamouti_pairs(count):
+    """First and second cell of every pair of a symbol; an odd last cell stays alone."""
+    first = np.arange(0, count - 1, 2)
+    return first, first + 1
+
+
+def group2_cells(cells):
+    """Cells sent by the second group for the cells of one symbol.
+
+    A pair (a, b) leaves group 1 as (a, b) and group 2 as (-conj(b), conj(a)).
+    An unpaired last cell is sent unchanged by both groups.
+    """
+    out = np.array(cells, dtype=complex)
+    first, second = alamouti_pairs(len(cells))
+    out[first] = -np.conj(cells[second])
+    out[second] = np.conj(cells[first])
+    return out
+
+
 def data_cells_per_symbol(cfg):
     return [int(np.sum(classify(cfg, slot, l)[0] == CAR_DATA)) for slot, l in cfg.symbol_plan()]
 
@@ -276,6 +334,7 @@ class SymbolRecord:
     cls: np.ndarray
     cell_base: int      # frame cell index of the first data cell
     cells: int
+    carriers2: np.ndarray = None    # second group, MISO only
 
 
 @dataclass
@@ -302,6 +361,7 @@ class TxOutput:
     samples: np.ndarray
     frames: list
     power: float        # mean power per sample of a data symbol
+    group2: np.ndarray = None       # second transmitter group, when a frame is MISO
 
     def symbols(self):
         return [s for f in self.frames for s in f.symbols]
@@ -326,9 +386,14 @@ def ofdm_symbol(cfg, values):
 
 
 def transmit(frames, seed=1, lead=0, tail=0, fef_gap=None):
-    """Build the sample stream for a list of FrameConfig, one per frame."""
+    """Build the sample stream for a list of FrameConfig, one per frame.
+
+    When a frame is MISO, group2 holds the second group's stream. It sends
+    P1, FEF intervals and SISO frames exactly as group 1 does.
+    """
     rng = np.random.default_rng(seed)
     parts = [np.zeros(lead, dtype=complex)]
+    parts2 = [np.zeros(lead, dtype=complex)]
     position = lead
     records = []
     power = None
@@ -341,6 +406,7 @@ def transmit(frames, seed=1, lead=0, tail=0, fef_gap=None):
         p1 = p1_waveform(cfg.s1, cfg.s2, frame_power)
         p1_record = P1Record(frame_idx, position, cfg.s1, cfg.s2)
         parts.append(p1)
+        parts2.append(p1)
         position += len(p1)
 
         if cfg.fef:
@@ -351,6 +417,7 @@ def transmit(frames, seed=1, lead=0, tail=0, fef_gap=None):
             elif cfg.fef_fill != "zero":
                 raise ValueError("fef_fill must be zero or noise")
             parts.append(gap)
+            parts2.append(gap)
             position += len(gap)
             records.append(FrameRecord(cfg, frame_idx, p1_record, [], np.zeros(0, complex),
                                        np.zeros(0, np.int64), np.zeros(0, np.int64)))
@@ -365,14 +432,24 @@ def transmit(frames, seed=1, lead=0, tail=0, fef_gap=None):
         for (slot, l), count in zip(plan, counts):
             cls, values = pilot_values(cfg, slot, l)
             values = values.astype(complex)
-            values[cls == CAR_DATA] = cells[cell_base:cell_base + count]
+            data = cls == CAR_DATA
+            values[data] = cells[cell_base:cell_base + count]
             wave = ofdm_symbol(cfg, values)
+            values2 = None
+            wave2 = wave
+            if cfg.miso:
+                values2 = values * group2_sign(cfg, slot, l)
+                values2[data] = group2_cells(values[data])
+                wave2 = ofdm_symbol(cfg, values2)
             symbols.append(SymbolRecord(frame_idx, slot, l, position, position + cfg.g, cfg.n,
-                                        cfg.g, cfg.size, values, cls, cell_base, count))
+                                        cfg.g, cfg.size, values, cls, cell_base, count, values2))
             parts.append(wave)
+            parts2.append(wave2)
             position += len(wave)
             cell_base += count
         records.append(FrameRecord(cfg, frame_idx, p1_record, symbols, cells, labels, seg_index))
 
     parts.append(np.zeros(tail, dtype=complex))
-    return TxOutput(np.concatenate(parts), records, power if power else 1.0)
+    parts2.append(np.zeros(tail, dtype=complex))
+    group2 = np.concatenate(parts2) if any(cfg.miso for cfg in frames) else None
+    return TxOutput(np.concatenate(parts), records, power if power else 1.0, group2)
