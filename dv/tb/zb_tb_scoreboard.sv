@@ -25,14 +25,18 @@ module zb_tb_scoreboard
   int unsigned            symbols;
   int unsigned            aborted_beats;
   int unsigned            closing_beats;
+  int unsigned            erased_cells;
   int unsigned            mismatches;
   int unsigned            aborts_allowed;  // terminating beats a soft reset may add
+  bit                     open_end_ok;     // a rotated block may hold the last symbol open
+  bit                     left_open;
 
   bit                     sym_open;
   logic        [FrmW-1:0] cur_frame;
   logic        [SymW-1:0] cur_sym;
   logic        [CarW-1:0] cur_car;
   logic        [     1:0] cur_pair;
+  logic                   cur_erased;
   zb_slot_e               cur_slot;
   bit                     have_last;
   logic        [FrmW-1:0] last_frame;
@@ -50,7 +54,10 @@ module zb_tb_scoreboard
     symbols        = 0;
     aborted_beats  = 0;
     closing_beats  = 0;
+    erased_cells   = 0;
     mismatches     = 0;
+    open_end_ok    = 1'b0;
+    left_open      = 1'b0;
     aborts_allowed = 0;
     sym_open       = 1'b0;
     have_last      = 1'b0;
@@ -78,6 +85,12 @@ module zb_tb_scoreboard
     sym_open       = 1'b0;
     have_last      = 1'b0;
     aborts_allowed = 0;
+  endfunction
+
+  // A stream that ends inside a rotated block leaves its last cell and tlast
+  // waiting for a partner that never comes, so the case may allow it.
+  function automatic void allow_open_end(input bit allowed);
+    open_end_ok = allowed;
   endfunction
 
   // one terminating beat with the abort flag may follow a soft reset
@@ -151,12 +164,15 @@ module zb_tb_scoreboard
     cur_frame = user.frame_idx;
     cur_sym   = user.sym_idx;
     cur_slot  = user.slot;
-    cur_car   = user.car;
-    cur_pair  = user.pair;
+    cur_car    = user.car;
+    cur_pair   = user.pair;
+    cur_erased = user.erased;
     cells++;
+    if (user.erased) erased_cells++;
   endfunction
 
-  function automatic void check_order(input zb_out_user_t user, input logic last);
+  function automatic void check_order(input zb_out_user_t user, input logic [2*LlrW-1:0] data,
+                                      input logic last);
     string here;
     here = where(user.frame_idx, user.sym_idx);
 
@@ -174,15 +190,22 @@ module zb_tb_scoreboard
 
       // next beat of the same cell, a closing beat or the next cell
     end else begin
-      if (user.car == cur_car) begin
-        if (user.erased && last) closing_beats++;
-        else if (user.pair != cur_pair + 2'd1)
+      if (user.car == cur_car && user.erased && last && user.pair <= cur_pair) begin
+        closing_beats++;
+        if (data != '0 || user.csi != '0)
+          fail($sformatf("%s carrier %0d: closing beat with data or CSI", here, user.car));
+      end else if (user.car == cur_car) begin
+        if (user.pair != cur_pair + 2'd1)
           fail($sformatf(
                "%s carrier %0d: bit pair %0d after %0d", here, user.car, user.pair, cur_pair));
+        if (user.erased != cur_erased)
+          fail($sformatf("%s carrier %0d: erased flag changes inside the cell", here, user.car));
       end else if (user.car > cur_car) begin
         if (user.pair != 0)
           fail($sformatf("%s carrier %0d: first beat has bit pair %0d", here, user.car, user.pair));
         cells++;
+        cur_erased = user.erased;
+        if (user.erased) erased_cells++;
       end else begin
         fail($sformatf("%s: carrier %0d after carrier %0d", here, user.car, cur_car));
       end
@@ -219,7 +242,7 @@ module zb_tb_scoreboard
         fail($sformatf("beat %0d has unknown bits", beats));
       compare(tdata_i, tuser_i, tlast_i);
       if (user.aborted) check_abort(tlast_i);
-      else check_order(user, tlast_i);
+      else check_order(user, tdata_i, tlast_i);
       beats++;
     end
   end
@@ -229,7 +252,13 @@ module zb_tb_scoreboard
   // ===========================================================================
   function automatic void final_check();
     int unsigned missing;
-    if (sym_open) fail({where(cur_frame, cur_sym), " still open at the end"});
+    if (sym_open && open_end_ok) begin
+      left_open = 1'b1;
+      $display("scoreboard: %s left open at the end, its last cell waiting for a rotated partner",
+               where(cur_frame, cur_sym));
+    end else if (sym_open) begin
+      fail({where(cur_frame, cur_sym), " still open at the end"});
+    end
     missing = missing_beats();
     if (missing != 0) begin
       mismatches += missing;

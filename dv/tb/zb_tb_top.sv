@@ -262,6 +262,7 @@ module zb_tb_top;
   int unsigned     seed;
   longint unsigned max_cycles;
   int unsigned     tail_cycles;
+  int unsigned     open_end;
   int unsigned     reset_beats;
   int unsigned     reset_quiet;
   int unsigned     cfg_errors;
@@ -300,7 +301,7 @@ module zb_tb_top;
     string line;
     string key;
     string value;
-    bit    [5:0] seen;
+    bit    [6:0] seen;
 
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -348,13 +349,17 @@ module zb_tb_top;
       end else if (key == "tail_cycles") begin
         void'($sscanf(value, "%d", tail_cycles));
         seen[5] = 1'b1;
+      end else if (key == "open_end") begin
+        open_end = value.atoi();
+        seen[6]  = 1'b1;
       end else begin
         cfg_fail($sformatf("%s:%0d: key %s unknown", path, line_no, key));
       end
     end
     $fclose(fd);
 
-    if (seen != '1) cfg_fail($sformatf("%s: missing keys (found mask %06b)", path, seen));
+    if (seen != '1) cfg_fail($sformatf("%s: missing keys (found mask %07b)", path, seen));
+    if (open_end > 1) cfg_fail($sformatf("open_end %0d is not 0 or 1", open_end));
     if (spacing < 5) cfg_fail($sformatf("spacing %0d below 5", spacing));
     if (ready_pct > 100) cfg_fail($sformatf("ready_pct %0d above 100", ready_pct));
     if (max_cycles == 0) cfg_fail("max_cycles is zero");
@@ -384,6 +389,8 @@ module zb_tb_top;
     $display("host commands    %0d", u_host.commands);
     $display("beats            %0d (%0d cells, %0d symbols, %0d closing, %0d aborted)",
              u_scb.beats, u_scb.cells, u_scb.symbols, u_scb.closing_beats, u_scb.aborted_beats);
+    $display("erased cells     %0d%s", u_scb.erased_cells,
+             u_scb.left_open ? ", last symbol left open" : "");
     $display("expect mismatch  %0d", u_scb.mismatches);
     $display("errors           config %0d, apb %0d, src %0d, sink %0d, host %0d", cfg_errors,
              u_apb.errors, u_src.errors, u_sink.errors, u_host.errors);
@@ -434,6 +441,7 @@ module zb_tb_top;
     seed        = 0;
     max_cycles  = 0;
     tail_cycles = 0;
+    open_end    = 0;
     mode        = "";
     test        = "case";
     reset_beats = 100;
@@ -460,6 +468,7 @@ module zb_tb_top;
     if (cfg_errors != 0) finish_test("case configuration");
 
     u_sink.configure(ready_pct, seed, out_path);
+    u_scb.allow_open_end(open_end == 1 && test == "case");
     symbols_fd = $fopen({case_dir, "/symbols.txt"}, "w");
     if (mode == "bittrue" && test == "case") u_scb.open_expect({case_dir, "/expect.hex"});
 

@@ -491,6 +491,8 @@ def write_case(case, outdir):
         "mode": case.get("mode", "metric"),
         "max_cycles": tb.get("max_cycles", int(samples * spacing * CYCLE_MARGIN) + 200000),
         "tail_cycles": tb.get("tail_cycles", 200000),
+        "open_end": int(any(seg.rotated and seg.fec_cells and seg.cons != "BPSK"
+                            for cfg in frames for seg in cfg.segments)),
     }
     with open(os.path.join(outdir, "case.cfg"), "w") as handle:
         for key, value in cfg_lines.items():
@@ -571,10 +573,17 @@ def save_model(case, built, outdir):
         host = case.get("host", {})
         if not noise_var and host.get("hold_noise", False) and "snr_for_noise_var" in host:
             noise_var = out.power / 10 ** (host["snr_for_noise_var"] / 10)
-        result = float_rx.receive(built["rx"], out, noise_var, cfo=built["cfo"],
-                                  window_offset=float_window_offset(case, built["frames"][0]),
-                                  loops=float_loops(case, built),
-                                  remove_slope="float_window_offset" in case)
+        if out.group2 is not None:
+            if float_loops(case, built) is not None:
+                raise ValueError("a MISO case must hold the loops")
+            result = eq_demap.receive_miso(built["rx"], out, noise_var, cfo=built["cfo"],
+                                           window_offset=float_window_offset(case, built["frames"][0]),
+                                           remove_slope="float_window_offset" in case)
+        else:
+            result = float_rx.receive(built["rx"], out, noise_var, cfo=built["cfo"],
+                                      window_offset=float_window_offset(case, built["frames"][0]),
+                                      loops=float_loops(case, built),
+                                      remove_slope="float_window_offset" in case)
         received = [f for f in out.frames if f.symbols]
         measured = measured_csi(out, result)
         gains = channel_gain(out, result)

@@ -75,7 +75,12 @@ def read_beats(path):
     return beats
 
 
-def group_symbols(beats):
+def group_symbols(beats, open_end=False):
+    """Beats per symbol; with open_end a last symbol without tlast is left out.
+
+    The flow check of check_flow.cell_flow decides whether that open symbol
+    is a rotated cell waiting for its partner.
+    """
     symbols = []
     current = []
     for beat in beats:
@@ -83,9 +88,20 @@ def group_symbols(beats):
         if beat[3]:
             symbols.append(current)
             current = []
-    if current:
+    if current and not open_end:
         raise Miss("%d beats after the last tlast" % len(current))
     return symbols
+
+
+def rotated_blocks(frames):
+    """A stream of these frames may end inside a rotated block."""
+    return any(seg.rotated and seg.fec_cells and seg.cons != "BPSK" for cfg in frames for seg in cfg.segments)
+
+
+def closing_beat(beat, cells):
+    user = beat[2]
+    return (bool(cells) and user["erased"] and beat[3] and cells[-1][0][2]["car"] == user["car"]
+            and user["pair"] <= cells[-1][-1][2]["pair"])
 
 
 # =============================================================================
@@ -98,6 +114,8 @@ def cell_beats(symbol_beats):
     cells = []
     for beat in symbol_beats:
         user = beat[2]
+        if closing_beat(beat, cells):
+            continue
         if user["pair"] == 0:
             cells.append([beat])
         else:
@@ -117,6 +135,7 @@ class Checker:
         self.table = self.model["symbols"]
         offsets = np.concatenate([[0], np.cumsum(self.table[:, 4])]) if len(self.table) else [0]
         self.carrier_offsets = offsets
+        self.open_end = rotated_blocks(self.frames)
         self.report = []
 
     def expected_symbol(self, frame, sym_idx):
@@ -202,7 +221,7 @@ class Checker:
             self.report.append("no beat delivered")
             return
 
-        symbols = group_symbols(beats)
+        symbols = group_symbols(beats, self.open_end)
         if not symbols:
             raise Miss("no symbol delivered")
         frame_shift = self.align_frames(symbols)
@@ -214,6 +233,7 @@ class Checker:
         compared = 0
         skipped = 0
         faded = 0
+        erased = 0
         llr_margin = self.check.get("llr_margin", DEFAULT_LLR_MARGIN)
 
         beyond = 0
@@ -236,8 +256,8 @@ class Checker:
                 tag = beat[2]
                 if (tag["frame_idx"], tag["sym_idx"], tag["slot"]) != (user["frame_idx"], user["sym_idx"], user["slot"]):
                     raise Miss("frame %d symbol %d: tags change inside the symbol" % key)
-                if tag["erased"] or tag["aborted"]:
-                    raise Miss("frame %d symbol %d: erased or aborted beat" % key)
+                if tag["aborted"]:
+                    raise Miss("frame %d symbol %d: aborted beat" % key)
             if key in seen:
                 raise Miss("frame %d symbol %d delivered twice" % key)
             if seen and key < max(seen):
@@ -253,8 +273,11 @@ class Checker:
                 raise Miss("frame %d symbol %d: %s symbol delivered without a matching bank"
                            % (key + (SLOT_NAME[int(row[1])],)))
 
+            # Erased cells and a symbol closed early are checked by the flow check.
             cells = cell_beats(symbol)
             got_cars = np.array([c[0][2]["car"] for c in cells])
+            if closing_beat(symbol[-1], cell_beats(symbol[:-1])):
+                cars = cars[:len(got_cars)]
             if len(got_cars) != len(cars):
                 raise Miss("frame %d symbol %d: %d cells, expected %d" % (key + (len(got_cars), len(cars))))
             if np.any(got_cars != cars):
@@ -273,6 +296,9 @@ class Checker:
             for index, cell in enumerate(cells):
                 cons = forms[mode][index]
                 tag = cell[0][2]
+                if tag["erased"]:
+                    erased += 1
+                    continue
                 if cons == "CELL":
                     if gain is not None and gain[index] < self.check["mer_gain_db"]:
                         faded += 1
@@ -319,6 +345,8 @@ class Checker:
                            % (len(symbols) - beyond, cells, len(beats), first, last))
         if beyond:
             self.report.append("%d symbols after the last transmitted frame not compared" % beyond)
+        if erased:
+            self.report.append("%d erased cells left out of the MER and LLR figures" % erased)
 
         margin = self.check.get("mer_margin", DEFAULT_MER_MARGIN)
         if mer_rtl:
@@ -477,6 +505,10 @@ def main(argv):
         if cfg.get("mode") == "bittrue":
             compare_exact(outdir, checker.report)
         from . import check_flow
+        try:
+            check_flow.cell_flow(checker, outdir)
+        except check_flow.Miss as miss:
+            raise Miss(str(miss))
         if not check_flow.run(checker, cfg, Miss):
             checker.run()
     except Miss as miss:

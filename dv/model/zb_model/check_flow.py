@@ -8,7 +8,7 @@ import numpy as np
 
 from . import float_rx, tx
 from .cases import frame_configs
-from .check import LLR_UNIT, Checker, Miss, cell_beats, group_symbols, read_beats
+from .check import LLR_UNIT, SLOT_NAME, Checker, Miss, cell_beats, closing_beat, group_symbols, read_beats
 
 CELL_UNIT = 4096.0
 LLR_MAX = 32767 / LLR_UNIT
@@ -27,7 +27,7 @@ FARROW_LEAD = 3  # input samples between a symbol's last sample and its last Far
 def delivered(checker, outdir):
     """Symbols of out.hex by transmitted (frame, symbol), with their cells."""
     beats = read_beats(os.path.join(outdir, "out.hex"))
-    symbols = group_symbols(beats)
+    symbols = group_symbols(beats, checker.open_end)
     if not symbols:
         raise Miss("%s: no symbol delivered" % outdir)
     shift = checker.align_frames(symbols)
@@ -79,6 +79,129 @@ def frame_arrays(checker, found, frame, bits_max=8):
             csi[at] = beats[0][2]["csi"] / 16.0
             erased[at] = any(b[2]["erased"] for b in beats)
     return llr, cell, csi, erased
+
+
+# =============================================================================
+# Cell flow of every case
+# =============================================================================
+
+
+def split_stream(beats):
+    """Symbols closed by tlast, and the beats of a last symbol left open."""
+    symbols = []
+    current = []
+    for beat in beats:
+        current.append(beat)
+        if beat[3]:
+            symbols.append(current)
+            current = []
+    return symbols, current
+
+
+def rotated_cell(cfg, cell):
+    seg = tx.segment_of(cfg, cell)
+    return seg.rotated and seg.fec_cells > 0 and seg.cons != "BPSK" and not seg.cell_form
+
+
+def cell_flow(checker, outdir):
+    """Every data cell leaves once and in carrier order, erasures only where allowed.
+
+    A delivered symbol carries exactly the data carriers of its transmitted
+    symbol. It may stop short only with a closing beat, and the stream may
+    end with one symbol left open only when a rotated block holds its last
+    cell. An erased cell is the last delivered cell of its symbol and either
+    a rotated cell whose block was cut, because the next symbol of its frame
+    never came or a closing beat follows, or the first cell of a MISO pair
+    cut by a closing beat. The last symbol of a frame closes its block, so
+    its last cell is erased only when a closing beat follows.
+    """
+    beats = read_beats(os.path.join(outdir, "out.hex"))
+    if not beats:
+        return
+    symbols, left = split_stream(beats)
+    if left and not checker.open_end:
+        raise Miss("%d beats after the last tlast" % len(left))
+    stream = symbols + ([left] if left else [])
+    shift = checker.align_frames(stream)
+    gaps = checker.check.get("frame_gaps", [])
+
+    delivered = {}
+    order = []
+    erased = []
+    closed = 0
+    for number, symbol in enumerate(stream):
+        user = symbol[0][2]
+        frame = user["frame_idx"] + shift
+        frame -= sum(1 for gap in gaps if frame > gap)
+        key = (frame, user["sym_idx"])
+        is_open = bool(left) and number == len(stream) - 1
+        for beat in symbol:
+            tag = beat[2]
+            if (tag["frame_idx"], tag["sym_idx"], tag["slot"]) != (user["frame_idx"], user["sym_idx"], user["slot"]):
+                raise Miss("frame %d symbol %d: tags change inside the symbol" % key)
+        if frame >= len(checker.frames):
+            continue
+        if key in delivered:
+            raise Miss("frame %d symbol %d delivered twice" % key)
+        if order and order[-1][0] == frame and key[1] <= order[-1][1]:
+            raise Miss("frame %d symbol %d after symbol %d" % (key + (order[-1][1],)))
+        expected = checker.expected_symbol(*key)
+        if expected is None:
+            raise Miss("frame %d symbol %d was not transmitted" % key)
+        row, cars = expected
+        if SLOT_NAME[int(row[1])] != SLOT_NAME.get(user["slot"], "?"):
+            raise Miss("frame %d symbol %d: slot %d, expected %d" % (key + (user["slot"], row[1])))
+
+        short = not is_open and closing_beat(symbol[-1], cell_beats(symbol[:-1]))
+        cells = cell_beats(symbol)
+        got = np.array([c[0][2]["car"] for c in cells], dtype=np.int64)
+        closed += int(short)
+        if is_open:
+            want = cars[:len(cars) - 1]
+        elif short:
+            want = cars[:len(got)]
+        else:
+            want = cars
+        if len(got) != len(want) or np.any(got != want):
+            wrong = int(np.flatnonzero(np.concatenate([got[:len(want)] != want[:len(got)],
+                                                       [True]]))[0])
+            raise Miss("frame %d symbol %d: %d cells, expected %d%s, first difference at cell %d"
+                       % (key + (len(got), len(want), " (open at the end)" if is_open else "", wrong)))
+        cfg = checker.frames[frame]
+        if is_open and not rotated_cell(cfg, int(row[3]) + len(cars) - 1):
+            raise Miss("frame %d symbol %d left open at the end, but its last cell is not rotated" % key)
+        for index, cell in enumerate(cells):
+            flags = {beat[2]["erased"] for beat in cell}
+            if len(flags) > 1:
+                raise Miss("frame %d symbol %d carrier %d: erased on some beats only"
+                           % (key + (cell[0][2]["car"],)))
+            if 1 in flags:
+                erased.append((key, index, len(cells), short, int(row[3]) + index, cell))
+        delivered[key] = len(cells)
+        order.append(key)
+
+    # Erased cells against the rules, with the next symbol of the frame known
+    for key, index, count, short, at, cell in erased:
+        frame, sym_idx = key
+        cfg = checker.frames[frame]
+        rows = checker.table[checker.table[:, 0] == frame]
+        later = [int(r[2]) for r in rows if int(r[2]) > sym_idx]
+        cut = short or (bool(later) and (frame, later[0]) not in delivered)
+        where = "frame %d symbol %d carrier %d" % (key + (cell[0][2]["car"],))
+        if index != count - 1:
+            raise Miss("%s: erased cell is not the last delivered cell of its symbol" % where)
+        if rotated_cell(cfg, at) and cut:
+            continue
+        if cfg.miso and short and index % 2 == 0:
+            if any(beat[0] or beat[1] or beat[2]["csi"] for beat in cell):
+                raise Miss("%s: erased half pair with nonzero LLR or CSI" % where)
+            continue
+        raise Miss("%s: erased cell where no block or pair was cut" % where)
+
+    checker.report.append("cell flow: %d symbols, %d cells in carrier order, each once; %d erased, "
+                          "%d symbols closed early, %s: ok"
+                          % (len(delivered), sum(delivered.values()), len(erased), closed,
+                             "last symbol open on a rotated cell" if left else "no symbol left open"))
 
 
 # =============================================================================
@@ -406,6 +529,95 @@ def sink_stall(checker, outdir):
 
 
 # =============================================================================
+# Deep fade on one rotated component
+# =============================================================================
+
+
+def rotated_fade(checker, outdir):
+    """Rotated points with one component in a deep fade.
+
+    A point's I part is on its own cell and its Q part on the next cell of
+    its block (cyclic). A point counts as faded when the float channel power
+    of one of the two cells is below fade_db and the other above strong_db,
+    both against the symbol mean. On those points tuser.csi, the smaller of
+    the two CSI values, must stay below a tenth of the strong cell's float
+    CSI, and the LLR signs must agree with the float receiver where it is
+    sure. Agreement with the transmitted bits is printed only.
+    """
+    found, _ = delivered(checker, outdir)
+    fade_db = checker.check.get("fade_db", -20.0)
+    strong_db = checker.check.get("strong_db", -8.0)
+    need = checker.check.get("fade_agree", 0.99)
+    margin = checker.check.get("llr_margin", 1.0)
+    case = checker.case
+    out = tx.transmit(frame_configs(case), seed=case.get("seed", 1), lead=case.get("lead", 4000),
+                      tail=case.get("tail", 4000))
+    groups = {}
+    for frame in range(len(checker.frames)):
+        if not frame_complete(checker, found, frame):
+            continue
+        llr, _, csi_got, erased = frame_arrays(checker, found, frame)
+        gain = checker.model["gain%d" % frame]
+        csi_ref = checker.model["csi%d" % frame]
+        model = checker.model["llr%d" % frame]
+        labels = out.frames[frame].labels
+        cfg = checker.frames[frame]
+        starts = [seg.start for seg in cfg.segments] + [len(gain)]
+        for index, seg in enumerate(cfg.segments):
+            low, high = min(seg.start, len(gain)), min(starts[index + 1], len(gain))
+            if high <= low or not (seg.rotated and seg.fec_cells and seg.cons != "BPSK"):
+                continue
+            bits = tx.BITS_PER_CELL[seg.cons]
+            group = groups.setdefault(seg.cons, dict(points=0, faded=0, compared=0, agree=0, true=0,
+                                                     csi_over=0, ratios=[]))
+            for first, last in blocks(low, high, seg.fec_cells):
+                g_i = gain[first:last]
+                g_q = np.roll(g_i, -1)
+                c_i = csi_ref[first:last]
+                c_q = np.roll(c_i, -1)
+                faded = ((g_i < fade_db) & (g_q > strong_db)) | ((g_q < fade_db) & (g_i > strong_db))
+                strong = np.where(g_i > g_q, c_i, c_q)
+                faded &= np.isfinite(strong) & ~erased[first:last]
+                group["points"] += last - first
+                group["faded"] += int(np.sum(faded))
+                if not np.any(faded):
+                    continue
+                got = llr[first:last, :bits][faded]
+                ref = model[first:last, :bits][faded]
+                sure = np.abs(ref) >= margin
+                use = np.any(sure, axis=1)
+                group["compared"] += int(np.sum(use))
+                group["agree"] += int(np.sum(use & np.all(~sure | (np.sign(got) == np.sign(ref)), axis=1)))
+                sent = 1 - 2 * tx.labels_to_bits(labels[first:last][faded], seg.cons).astype(int)
+                group["true"] += int(np.sum(np.all(np.sign(got) == sent, axis=1)))
+                ratio = csi_got[first:last][faded] / strong[faded]
+                group["csi_over"] += int(np.sum(ratio > 0.1))
+                group["ratios"].append(ratio)
+    if not groups:
+        raise Miss("no rotated segment delivered whole")
+    misses = []
+    for name, group in groups.items():
+        if not group["faded"]:
+            misses.append("%s: no faded point" % name)
+            continue
+        rate = group["agree"] / max(group["compared"], 1)
+        ratio = float(np.median(np.concatenate(group["ratios"])))
+        checker.report.append(
+            "rotated %-6s %d of %d points with one component below %.0f dB and the other above %.0f dB: "
+            "tuser.csi median %.4f of the strong component, above 0.1 on %d; signs agree with the float "
+            "receiver on %.5f of %d, target %.3f; all bits as sent on %.4f"
+            % (name, group["faded"], group["points"], fade_db, strong_db, ratio, group["csi_over"],
+               rate, group["compared"], need, group["true"] / group["faded"]))
+        if group["csi_over"]:
+            misses.append("%s: tuser.csi of %d faded points above a tenth of the strong component"
+                          % (name, group["csi_over"]))
+        if rate < need:
+            misses.append("%s: sign agreement on faded points %.5f below %.3f" % (name, rate, need))
+    if misses:
+        raise Miss("; ".join(misses))
+
+
+# =============================================================================
 # Entry
 # =============================================================================
 
@@ -426,7 +638,8 @@ def run(checker, cfg, failure):
         checker.check["llr_agree"] = checker.check.get("receiver_agree", 0.0)
     steps = {"llr_quality": [checker.run, lambda: llr_quality(checker, checker.outdir)],
              "throughput": [checker.run, lambda: latency(checker, checker.outdir, cfg)],
-             "sink_stall": [lambda: sink_stall(checker, checker.outdir)]}
+             "sink_stall": [lambda: sink_stall(checker, checker.outdir)],
+             "rotated_fade": [checker.run, lambda: rotated_fade(checker, checker.outdir)]}
     if flow not in steps:
         raise failure("check.flow %s unknown" % flow)
     for step in steps[flow]:

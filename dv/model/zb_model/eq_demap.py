@@ -473,7 +473,7 @@ def alamouti_float(y, h1, h2, noise_var):
     A pair (a, b) on cells (0, 1) is combined as
     a = conj(H1_0) r0 + H2_1 conj(r1) and b = conj(H1_1) r1 - H2_0 conj(r0),
     each over |H1|^2 + |H2|^2 of the channel values it used. An unpaired last
-    cell was sent alike by both groups and is equalized with H1 + H2.
+    cell comes from group 1 alone and is equalized with H1.
     """
     from .tx import alamouti_pairs
     count = len(y)
@@ -485,7 +485,7 @@ def alamouti_float(y, h1, h2, noise_var):
     combined[second] = np.conj(h1[second]) * y[second] - h2[first] * np.conj(y[first])
     power[second] = np.abs(h1[second]) ** 2 + np.abs(h2[first]) ** 2
     if count % 2:
-        h = h1[-1] + h2[-1]
+        h = h1[-1]
         combined[-1] = np.conj(h) * y[-1]
         power[-1] = abs(h) ** 2
     point = combined / (power + noise_var)
@@ -493,7 +493,7 @@ def alamouti_float(y, h1, h2, noise_var):
     return point, unbiased, power / max(noise_var, 1e-30), power
 
 
-def receive_miso(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3):
+def receive_miso(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3, remove_slope=True):
     """Floating-point MISO receiver with ideal timing, in the form of float_rx.receive."""
     from . import carrier_bin, tables
     from .chan_est import MisoFrameEstimator
@@ -519,7 +519,7 @@ def receive_miso(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap
         received = []
         for sym in frame.symbols:
             y = fft_symbol(samples, sym.useful + window_offset, cfg)
-            if window_offset:
+            if window_offset and remove_slope:
                 y = y * np.exp(-2j * np.pi * signed * window_offset / cfg.n)
             received.append((sym.slot, sym.sym_idx, y))
         if cfg.miso:

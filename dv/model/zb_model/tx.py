@@ -250,9 +250,9 @@ def group2_cells(cells):
     """Cells sent by the second group for the cells of one symbol.
 
     A pair (a, b) leaves group 1 as (a, b) and group 2 as (-conj(b), conj(a)).
-    An unpaired last cell is sent unchanged by both groups.
+    Group 2 sends nothing on an unpaired last cell.
     """
-    out = np.array(cells, dtype=complex)
+    out = np.zeros(len(cells), dtype=complex)
     first, second = alamouti_pairs(len(cells))
     out[first] = -np.conj(cells[second])
     out[second] = np.conj(cells[first])
