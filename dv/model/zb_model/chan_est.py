@@ -7,14 +7,16 @@ Follows the Channel Estimator datapath document: classification (3.1),
 quantization and pilot sign removal (4.1), slot ring (4.3), differential sum
 (4.4), reader order (5.1), LS from the shared reciprocal and derotation
 (5.2, 5.3), runs and pilot store (5.4), time interpolation (5.5), frequency
-interpolation (5.6) and the cell stream (5.7). MISO is not modelled, as in
-the document.
+interpolation (5.6), the cell stream (5.7) and MISO (10): second-group sign
+bits, separation into H1 and H2, the P2 seed and the sign filter of the
+differential sum.
 
 A symbol is a dict with the keys slot ("P2", "DATA", "FC"), sym_idx,
-frame_idx, bank, size, ext, dx, dy, seq, last and the carrier-stream values
-re and im (K each). A marker is a dict with the key mark. Bank tables are a
+frame_idx, bank, size, ext, dx, dy, seq, last, optionally miso, and the
+carrier-stream values re and im (K each). A marker is a dict with the key mark. Bank tables are a
 dict per bank index: car_ref, sym_ref, cp, res (carrier arrays), taps_re,
-taps_im (27 x 8), boost_sp, boost_p2, ti_weight.
+taps_im (27 x 8), boost_sp, boost_p2, ti_weight and, for MISO, miso_ref
+(one bit per carrier).
 """
 
 import numpy as np
@@ -85,9 +87,24 @@ def sat32(value):
     return max(-(1 << 31), min((1 << 31) - 1, value))
 
 
-def diff_sum(current, previous):
+def sign_bits(entry, bank):
+    """Second-group sign bit b of every carrier of a symbol (10.1)."""
+    cls = entry["cls"]
+    k = np.arange(len(cls))
+    table = np.zeros(len(cls), np.int64)
+    if "miso_ref" in bank:
+        ref = np.asarray(bank["miso_ref"], np.int64)[:len(cls)]
+        table[:len(ref)] = ref
+    bits = np.where(cls == CAR_P2, (k // 3) % 2, table)
+    return np.where(cls == CAR_SCAT, (k // entry["dx"]) % 2, bits)
+
+
+def diff_sum(current, previous, banks=None):
     """Differential sum of 4.4, or None when no sum is formed."""
     both = estimation_pilot(current["cls"]) & estimation_pilot(previous["cls"])
+    if current.get("miso") and banks is not None:
+        both &= (sign_bits(current, banks[current["bank"]])
+                 == sign_bits(previous, banks[previous["bank"]]))
     c_re = current["q_re"][both].astype(object)
     c_im = current["q_im"][both].astype(object)
     v_re = previous["q_re"][both].astype(object)
@@ -97,8 +114,8 @@ def diff_sum(current, previous):
     return re, im
 
 
-def diff_sums(entries):
-    """Sums per seq for every chained symbol that needs one (4.4)."""
+def diff_sums(entries, banks=None):
+    """Sums per seq for every chained symbol that needs one (4.4 and 10.4)."""
     sums = {}
     previous = None
     previous_index = None
@@ -111,7 +128,7 @@ def diff_sums(entries):
         if chained and not cp_pair:
             if (index - previous_index < 4 and previous["size"] == entry["size"]
                     and previous["ext"] == entry["ext"]):
-                sums[entry["seq"]] = diff_sum(entry, previous)
+                sums[entry["seq"]] = diff_sum(entry, previous, banks)
             else:
                 sums[entry["seq"]] = (0, 0)
         previous = entry
@@ -231,8 +248,9 @@ class ChanEst:
             t_re, t_im = pilot_values(entry, bank, phase, grid_k)
             if entry["slot"] == "P2":
                 on_dx = grid_k % dx == 0
-                self.store_re[grid_k[on_dx] // dx] = t_re[on_dx]
-                self.store_im[grid_k[on_dx] // dx] = t_im[on_dx]
+                s_re, s_im = (p2_seed(t_re, t_im, dx) if entry.get("miso") else (t_re, t_im))
+                self.store_re[grid_k[on_dx] // dx] = s_re[on_dx]
+                self.store_im[grid_k[on_dx] // dx] = s_im[on_dx]
                 self.store_tag[grid_k[on_dx] // dx] = l
                 self.seeded = True
         else:
@@ -290,10 +308,40 @@ class ChanEst:
             self.store_im[own_write] = w_im[own_write]
             self.store_tag[own_write] = l
 
-        h_re, h_im = self.freq_interp(entry, bank, t_re, t_im, step, grid)
         data = np.flatnonzero(entry["cls"] == CAR_DATA)
+        if entry.get("miso"):
+            h_re, h_im, h2_re, h2_im = self.separate(entry, bank, t_re, t_im, step, grid)
+        else:
+            h_re, h_im = self.freq_interp(entry, bank, t_re, t_im, step, grid)
+            h2_re = h2_im = np.zeros(len(entry["cls"]), np.int64)
         return dict(desc=entry, car=data, re=entry["q_re"][data] << 4, im=entry["q_im"][data] << 4,
-                    h_re=h_re[data], h_im=h_im[data], phase=phase, t_re=t_re, t_im=t_im)
+                    h_re=h_re[data], h_im=h_im[data], h2_re=h2_re[data], h2_im=h2_im[data],
+                    phase=phase, t_re=t_re, t_im=t_im)
+
+    def separate(self, entry, bank, t_re, t_im, step, grid):
+        """H1 and H2 of 10.2 from sums and signed differences of grid values."""
+        k_total = len(entry["cls"])
+        k = np.arange(k_total)
+        base = k // step
+        phase = k % step + (24 if entry["slot"] == "P2" else 0)
+        h = np.arange(grid - 1)
+        sign = np.where(h % 2 == 1, -1, 1)
+        x_re = t_re[:-1] + t_re[1:]
+        x_im = t_im[:-1] + t_im[1:]
+        y_re = sign * (t_re[:-1] - t_re[1:])
+        y_im = sign * (t_im[:-1] - t_im[1:])
+        taps_re = np.asarray(bank["taps_re"], np.int64)
+        taps_im = np.asarray(bank["taps_im"], np.int64)
+        acc = [np.zeros(k_total, dtype=np.int64) for _ in range(4)]
+        for i in range(8):
+            index = np.clip(base - 4 + i, 0, grid - 2)
+            a_re = taps_re[phase, i]
+            a_im = taps_im[phase, i]
+            acc[0] += a_re * x_re[index] - a_im * x_im[index]
+            acc[1] += a_re * x_im[index] + a_im * x_re[index]
+            acc[2] += a_re * y_re[index] - a_im * y_im[index]
+            acc[3] += a_re * y_im[index] + a_im * y_re[index]
+        return tuple(sat16((value + 16384) >> 15) for value in acc)
 
     def freq_interp(self, entry, bank, t_re, t_im, step, grid):
         k_total = len(entry["cls"])
@@ -315,16 +363,34 @@ class ChanEst:
         return sat16((acc_re + 8192) >> 14), sat16((acc_im + 8192) >> 14)
 
 
-def bank_from_tables(size, guard, dx, dy, ext=False, boost_sp=None, boost_p2=None, ti_weight=0x4000):
+def p2_seed(t_re, t_im, dx):
+    """P2 grid values recombined with the data-symbol sign of each Dx-grid carrier (10.3)."""
+    count = len(t_re)
+    m = np.arange(count)
+    j = m * 3 // dx
+    low = np.clip(m - 1, 0, count - 1)
+    high = np.where(m + 1 < count, m + 1, count - 2)
+    agree = (m % 2) == (j % 2)
+    s_re = np.where(agree, t_re, (t_re[low] + t_re[high] + 1) >> 1)
+    s_im = np.where(agree, t_im, (t_im[low] + t_im[high] + 1) >> 1)
+    return s_re, s_im
+
+
+def bank_from_tables(size, guard, dx, dy, ext=False, boost_sp=None, boost_p2=None, ti_weight=0x4000,
+                     miso=False):
     """Bank tables in the form used here, from the team tables."""
     from . import tables
-    re, im = tables.fi_table(dx, size, guard)
-    return dict(car_ref=tables.car_ref(carriers(size, ext)), sym_ref=tables.sym_ref(),
+    from .tx import miso_ref
+    re, im = tables.fi_table(dx, size, guard, -3.5 if miso else -3)
+    bank = dict(car_ref=tables.car_ref(carriers(size, ext)), sym_ref=tables.sym_ref(),
                 cp=tables.cp_positions(size, ext, dx, dy), res=tables.res_positions(size, ext),
                 taps_re=re, taps_im=im,
                 boost_sp=tables.BOOST_SP if boost_sp is None else boost_sp,
                 boost_p2=tables.BOOST_P2 if boost_p2 is None else boost_p2,
                 ti_weight=ti_weight)
+    if miso:
+        bank["miso_ref"] = miso_ref(size, ext, dx, dy)
+    return bank
 
 
 # =============================================================================
@@ -346,7 +412,7 @@ def half_step_interpolate(values, step, taps, first_tap, k_total):
     k = np.arange(k_total)
     base = k // step
     phase = k % step
-    first = int(np.floor(first_tap + 0.5))
+    first = int(np.floor(first_tap))
     h1 = np.zeros(k_total, dtype=complex)
     h2 = np.zeros(k_total, dtype=complex)
     for tap in range(taps.shape[1]):

@@ -5,9 +5,10 @@
 
 Follows the Equalizer and Demapper datapath document: constellations (3),
 arithmetic (4), noise variance and error power (5), cell segments (6) and the
-output stream (7). A cell is a dict with the keys re, im, h_re, h_im, phase,
-car, sos, eos, slot, sym_idx, frame_idx, bank, bank_valid and cell_base; a
-marker is a dict with the key mark. A segment is (start, cons, rotated,
+output stream (7) and MISO (10). A cell is a dict with the keys re, im, h_re,
+h_im, phase, car, sos, eos, slot, sym_idx, frame_idx, bank, bank_valid and
+cell_base, and optionally h2_re, h2_im, miso and last (the descriptor's
+last-symbol flag); a marker is a dict with the key mark. A segment is (start, cons, rotated,
 fec_cells) with cons a name of CONSTS or a code above CONST_CELL.
 """
 
@@ -38,6 +39,8 @@ FS = [int(np.floor(2 ** 19 * np.sin(2 * np.pi * i / 65536) + 0.5)) for i in rang
 SEG_MAX = 16
 LLR_MAX = 32767
 POWER_MAX = (1 << 32) - 1
+LLR_FLOOR = 1 << 18     # w D of 1/64 nat, the smallest product that keeps its sign
+PRODUCT_BITS = 38
 
 # =============================================================================
 # Arithmetic helpers
@@ -107,6 +110,8 @@ def dim_llrs(u, k, w):
         mag = abs(g[j]) + (1 << 14)
         d = usat(rnd(mag * mag - e * e, 18), 25)
         magnitude = min(rnd(w * d, 20), LLR_MAX)
+        if magnitude == 0 and w * d >= LLR_FLOOR:
+            magnitude = 1
         llrs.append(magnitude if g[j] >= 0 else -magnitude)
     return llrs
 
@@ -187,7 +192,7 @@ class EqDemap:
     """Cell-stream model; segments maps a bank to its list of entries."""
 
     def __init__(self, hold_noise=False, noise_var=0, cell_form=False, l1pre_cells=0x730,
-                 segments=None, n_seg=None):
+                 segments=None, n_seg=None, miso=True):
         self.hold_noise = hold_noise
         self.noise_var = int(noise_var)
         self.cell_form = cell_form
@@ -195,6 +200,7 @@ class EqDemap:
         self.segments = segments or {}
         self.n_seg = n_seg or {b: len(s) for b, s in self.segments.items()}
         self.reports = []
+        self.miso = miso            # Large build
         self.reset()
 
     def reset(self):
@@ -212,6 +218,8 @@ class EqDemap:
         self.position = 0
         self.first = None
         self.pending = None
+        self.pair_n = 0
+        self.held = None            # first cell of an open MISO pair
 
     # noise variance
     def noise_source(self):
@@ -263,14 +271,17 @@ class EqDemap:
         return cons, bool(rotated), int(fec), self.pointer, last
 
     # equalizer
-    def equalize(self, cell, cons):
+    def equalize(self, cell, cons, products=None):
         s2 = self.s2
         rr, ri = derotate(cell["re"], cell["im"], cell["phase"])
         hr = int(cell["h_re"])
         hi = int(cell["h_im"])
-        p_re = hr * rr + hi * ri
-        p_im = hr * ri - hi * rr
-        power = hr * hr + hi * hi
+        if products is None:
+            p_re = hr * rr + hi * ri
+            p_im = hr * ri - hi * rr
+            power = hr * hr + hi * hi
+        else:
+            p_re, p_im, power = products
         m_sum, e_sum = recip(min(power + s2, POWER_MAX))
         m_a, e_a = recip(power)
         noise_m, noise_e = recip(s2)
@@ -307,6 +318,23 @@ class EqDemap:
         user.update(fields)
         return user
 
+    def combine(self, first, second):
+        """P and A of both cells of a MISO pair (section 10.2)."""
+        r0 = derotate(first["re"], first["im"], first["phase"])
+        r1 = derotate(second["re"], second["im"], second["phase"])
+        a = (int(first["h_re"]), int(first["h_im"]))
+        b = (int(first.get("h2_re", 0)), int(first.get("h2_im", 0)))
+        c = (int(second["h_re"]), int(second["h_im"]))
+        d = (int(second.get("h2_re", 0)), int(second.get("h2_im", 0)))
+        p0 = (a[0] * r0[0] + a[1] * r0[1] + d[0] * r1[0] + d[1] * r1[1],
+              a[0] * r0[1] - a[1] * r0[0] + d[1] * r1[0] - d[0] * r1[1])
+        p1 = (c[0] * r1[0] + c[1] * r1[1] - b[0] * r0[0] - b[1] * r0[1],
+              c[0] * r1[1] - c[1] * r1[0] - b[1] * r0[0] + b[0] * r0[1])
+        a0 = a[0] ** 2 + a[1] ** 2 + d[0] ** 2 + d[1] ** 2
+        a1 = c[0] ** 2 + c[1] ** 2 + b[0] ** 2 + b[1] ** 2
+        return ((sat(p0[0], PRODUCT_BITS), sat(p0[1], PRODUCT_BITS), min(a0, POWER_MAX)),
+                (sat(p1[0], PRODUCT_BITS), sat(p1[1], PRODUCT_BITS), min(a1, POWER_MAX)))
+
     def pair_beats(self, cell, partner):
         """Beats of a rotated cell and the Q part of its partner (None when cut)."""
         u_q, w_q, csi_q, partner_meta, mark_q = partner if partner else (0, 0, 0, None, 0)
@@ -315,7 +343,7 @@ class EqDemap:
         csi = min(cell["csi"], csi_q)
         meta = dict(cell["meta"], partner=partner_meta, search=(cell["u"][0], cell["w"], u_q, w_q))
         return [(llrs[2 * p], llrs[2 * p + 1],
-                 self.user(cell["tags"], csi, pair=p, erased=int(partner is None),
+                 self.user(cell["tags"], csi, pair=p, erased=int(partner is None or cell["half"]),
                            csi_default=cell["tags"]["csi_default"] | mark_q),
                  int(cell["eos"] and p == k - 1), meta)
                 for p in range(k)]
@@ -330,7 +358,12 @@ class EqDemap:
 
     def marker(self):
         """Beats sent for a MARK_EOF or MARK_DROP beat."""
-        beats = self.cut()
+        beats = []
+        if self.held is not None:
+            cell, meta, index = self.held
+            self.held = None
+            beats += self.process(cell, index, meta, (0, 0, 0), half=True)
+        beats += self.cut()
         self.previous = None
         self.walk_key = None
         if self.open:
@@ -344,9 +377,25 @@ class EqDemap:
         if cell["sos"]:
             index = int(cell["cell_base"])
             self.open = True
+            self.pair_n = 0
         else:
             index = self.next_index
+            self.pair_n += 1
         self.next_index = index + 1
+        if self.miso and cell.get("miso"):
+            if self.pair_n % 2 == 0 and not cell["eos"]:
+                self.held = (cell, meta, index)
+                return []
+            if self.pair_n % 2 == 1:
+                first, first_meta, first_index = self.held
+                self.held = None
+                p0, p1 = self.combine(first, cell)
+                return (self.process(first, first_index, first_meta, p0)
+                        + self.process(cell, index, meta, p1))
+        return self.process(cell, index, meta)
+
+    def process(self, cell, index, meta, products=None, half=False):
+        """Beats of one cell from its segment on; products are P and A of a MISO pair."""
         cons, rotated, fec, entry, entry_last = self.segment(cell, index)
         form = bool(self.cell_form) or cons == "CELL"
         rotated = rotated and not form and cons in ROTATION and fec != 0
@@ -357,7 +406,7 @@ class EqDemap:
         follows = self.previous == (key, entry, index - 1)
         self.previous = (key, entry, index)
         self.last_tags = tags
-        eq = self.equalize(cell, cons)
+        eq = self.equalize(cell, cons, products)
         meta = dict(meta or {}, cons=cons, s2=self.s2, index=index)
         last = int(bool(cell["eos"]))
 
@@ -369,13 +418,13 @@ class EqDemap:
                 self.position = 0
             else:
                 self.position += 1
-            own = dict(eq, cons=cons, tags=tags, eos=last, meta=dict(meta, kind="rotated"))
+            own = dict(eq, cons=cons, tags=tags, eos=last, half=half, meta=dict(meta, kind="rotated"))
             q_part = (eq["u"][1], eq["w"], eq["csi"], meta, tags["csi_default"])
             if first:
                 self.first = q_part
             if self.pending is not None:
                 beats += self.pair_beats(self.pending, q_part)
-            if self.position == fec - 1 or entry_last:
+            if self.position == fec - 1 or entry_last or (last and cell.get("last")):
                 beats += self.pair_beats(own, self.first)
                 self.pending = None
                 self.block_open = False
@@ -384,17 +433,17 @@ class EqDemap:
                 self.block_open = True
         else:
             beats += self.cut()
-            if cons in DIM_BITS:
+            if cons in DIM_BITS and products is None:
                 self.error_terms(eq, cons)
             if form:
-                user = self.user(tags, eq["csi"], cell_form=1)
+                user = self.user(tags, eq["csi"], cell_form=1, erased=int(half))
                 beats.append((eq["y"][0], eq["y"][1], user, last, dict(meta, kind="cell")))
             else:
                 k = DIM_BITS[cons]
                 llr_i = dim_llrs(eq["u"][0], k, eq["w"])
                 llr_q = [0] if cons == "BPSK" else dim_llrs(eq["u"][1], k, eq["w"])
                 meta = dict(meta, kind="llr")
-                beats += [(llr_i[p], llr_q[p], self.user(tags, eq["csi"], pair=p),
+                beats += [(llr_i[p], llr_q[p], self.user(tags, eq["csi"], pair=p, erased=int(half)),
                            int(last and p == k - 1), meta) for p in range(k)]
         if cell["eos"]:
             self.close()
