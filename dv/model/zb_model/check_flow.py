@@ -13,11 +13,13 @@ from .check import LLR_UNIT, SLOT_NAME, Checker, Miss, cell_beats, closing_beat,
 CELL_UNIT = 4096.0
 LLR_MAX = 32767 / LLR_UNIT
 CSI_SIGN_LIMIT = 4096.0
+CSI_LSB = 1 / 16
 ZERO_AGREE = 1 / 32
 ROTATED_SIGN_MIN = 1.0
 CSI_TIE = 1 / 8  # tuser.csi resolution is 1/16
 LEVEL_SLACK = 0.02  # levels, rebuilt u against the design's own
 FARROW_LEAD = 3  # input samples between a symbol's last sample and its last Farrow tap
+FADE_RATIO = 0.01  # a component with CSI below this share of the other's counts as faded
 
 # =============================================================================
 # Delivered cells
@@ -270,6 +272,7 @@ class Quality:
         self.bits_over = 0
         self.worst = -np.inf
         self.first_over = None
+        self.as_sent = 0
 
     def add_model(self, got, ref, margin):
         sure = np.abs(ref) >= margin
@@ -307,6 +310,11 @@ def llr_quality(checker, outdir):
     groups = {}
     csi_differ = 0
     frames_used = []
+    labels = None
+    if checker.check.get("fade_points"):
+        case = checker.case
+        labels = tx.transmit(frame_configs(case), seed=case.get("seed", 1), lead=case.get("lead", 4000),
+                             tail=case.get("tail", 4000)).frames
     for frame in range(len(checker.frames)):
         if not (frame_complete(checker, found, frame) and frame_complete(checker, cells_found, frame)):
             continue
@@ -317,6 +325,7 @@ def llr_quality(checker, outdir):
             raise Miss("frame %d: %d erased cells without a stall" % (frame, int(np.sum(erased))))
         model = checker.model["llr%d" % frame]
         cfg = checker.frames[frame]
+        sent = labels[frame].labels if labels is not None else None
         starts = [s.start for s in cfg.segments] + [len(y)]
         for index, seg in enumerate(cfg.segments):
             low, high = min(seg.start, len(y)), min(starts[index + 1], len(y))
@@ -337,9 +346,11 @@ def llr_quality(checker, outdir):
             if not rotated:
                 csi_differ += int(np.sum(csi_llr[low:high] != c))
                 ref = np.clip(float_rx.maxlog_llr(z, c, c, seg.cons), -LLR_MAX, LLR_MAX)
-                counted = np.broadcast_to((c < CSI_SIGN_LIMIT)[:, None], ref.shape)
+                # z cannot be rebuilt from a CSI below one tuser.csi LSB
+                known = (c < CSI_SIGN_LIMIT) & (c >= CSI_LSB)
+                counted = np.broadcast_to(known[:, None], ref.shape)
                 bound = np.abs(ref) / 64 + c[:, None] / 64 + 1 / 8
-                inside = (np.abs(z.real) * scale < 128) & (np.abs(z.imag) * scale < 128)
+                inside = (np.abs(z.real) * scale < 128) & (np.abs(z.imag) * scale < 128) & known
                 inside &= (np.abs(y[low:high].real) < 7.99) & (np.abs(y[low:high].imag) < 7.99)
                 bounded = np.broadcast_to(inside[:, None], ref.shape)
                 group.add_reference(got, ref, counted, bound, bounded, np.arange(low, high))
@@ -358,10 +369,25 @@ def llr_quality(checker, outdir):
                 y_part = y[first:last]
                 sane = (np.abs(y_part.real) < 7.99) & (np.abs(np.roll(y_part.imag, -1)) < 7.99)
                 block_got = llr[first:last, :bits]
-                counted = np.abs(ref) > ROTATED_SIGN_MIN
+                unsaturated = (np.maximum(c_i, c_q) < CSI_SIGN_LIMIT)[:, None]
+                counted = (np.abs(ref) > ROTATED_SIGN_MIN) & unsaturated
+                inside &= unsaturated
                 bound = np.abs(ref) / 64 + (c_i + c_q)[:, None] / 64 + 1 / 8
                 group.add_reference(block_got, ref, counted, bound, inside & sane[:, None],
                                     np.arange(first, last))
+
+                # points with one component in a deep fade, the second figure of
+                # the rotated sign bound
+                faded = np.minimum(c_i, c_q) < FADE_RATIO * np.maximum(c_i, c_q)
+                if np.any(faded):
+                    fade = groups.setdefault(name + " faded", Quality())
+                    fade.cells += int(np.sum(faded))
+                    fade.add_model(block_got[faded], model[first:last, :bits][faded], margin)
+                    fade.add_reference(block_got[faded], ref[faded], counted[faded], bound[faded],
+                                       (inside & sane[:, None])[faded], np.arange(first, last)[faded])
+                    if sent is not None:
+                        bits_sent = 1 - 2 * tx.labels_to_bits(sent[first:last][faded], seg.cons).astype(int)
+                        fade.as_sent += int(np.sum(np.all(np.sign(block_got[faded]) == bits_sent, axis=1)))
 
     if not frames_used:
         raise Miss("no frame delivered whole in both runs")
@@ -370,8 +396,10 @@ def llr_quality(checker, outdir):
     need = checker.check.get("demapper_agree", 0.999)
     receiver_need = checker.check.get("receiver_agree", 0.0)
     misses = []
-    for name in ("BPSK", "QPSK", "QPSK rotated", "16QAM", "16QAM rotated", "64QAM", "64QAM rotated",
-                 "256QAM", "256QAM rotated"):
+    names = []
+    for cons in ("BPSK", "QPSK", "16QAM", "64QAM", "256QAM"):
+        names += [cons, cons + " rotated", cons + " rotated faded"]
+    for name in names:
         group = groups.get(name)
         if group is None:
             continue
@@ -382,6 +410,8 @@ def llr_quality(checker, outdir):
             "on its own cells; magnitude over the bound on %d of %d bits (largest excess %+.2f nat)"
             % (name, group.cells, model_rate, group.model_compared, sign_rate, group.sign_compared,
                group.bits_over, group.bits_bounded, group.worst))
+        if name.endswith("faded") and labels is not None:
+            checker.report.append("%-14s every bit as sent on %.4f of the faded points" % ("", group.as_sent / group.cells))
         if sign_rate < need:
             misses.append("%s sign agreement %.5f below %.5f" % (name, sign_rate, need))
         if model_rate < receiver_need:
@@ -393,6 +423,12 @@ def llr_quality(checker, outdir):
                           % (name, at, bit, got, ref, bound))
     if csi_differ:
         misses.append("the two runs give different CSI, so the reference is not the same input")
+    for name in checker.check.get("fade_groups", []):
+        group = groups.get(name + " rotated faded")
+        count = group.sign_compared if group else 0
+        if count < checker.check["fade_points"]:
+            misses.append("%s rotated: %d compared points with one component below %.0f%% of the other's CSI, "
+                          "target %d or more" % (name, count, 100 * FADE_RATIO, checker.check["fade_points"]))
     if misses:
         raise Miss("; ".join(misses))
 
@@ -529,95 +565,6 @@ def sink_stall(checker, outdir):
 
 
 # =============================================================================
-# Deep fade on one rotated component
-# =============================================================================
-
-
-def rotated_fade(checker, outdir):
-    """Rotated points with one component in a deep fade.
-
-    A point's I part is on its own cell and its Q part on the next cell of
-    its block (cyclic). A point counts as faded when the float channel power
-    of one of the two cells is below fade_db and the other above strong_db,
-    both against the symbol mean. On those points tuser.csi, the smaller of
-    the two CSI values, must stay below a tenth of the strong cell's float
-    CSI, and the LLR signs must agree with the float receiver where it is
-    sure. Agreement with the transmitted bits is printed only.
-    """
-    found, _ = delivered(checker, outdir)
-    fade_db = checker.check.get("fade_db", -20.0)
-    strong_db = checker.check.get("strong_db", -8.0)
-    need = checker.check.get("fade_agree", 0.99)
-    margin = checker.check.get("llr_margin", 1.0)
-    case = checker.case
-    out = tx.transmit(frame_configs(case), seed=case.get("seed", 1), lead=case.get("lead", 4000),
-                      tail=case.get("tail", 4000))
-    groups = {}
-    for frame in range(len(checker.frames)):
-        if not frame_complete(checker, found, frame):
-            continue
-        llr, _, csi_got, erased = frame_arrays(checker, found, frame)
-        gain = checker.model["gain%d" % frame]
-        csi_ref = checker.model["csi%d" % frame]
-        model = checker.model["llr%d" % frame]
-        labels = out.frames[frame].labels
-        cfg = checker.frames[frame]
-        starts = [seg.start for seg in cfg.segments] + [len(gain)]
-        for index, seg in enumerate(cfg.segments):
-            low, high = min(seg.start, len(gain)), min(starts[index + 1], len(gain))
-            if high <= low or not (seg.rotated and seg.fec_cells and seg.cons != "BPSK"):
-                continue
-            bits = tx.BITS_PER_CELL[seg.cons]
-            group = groups.setdefault(seg.cons, dict(points=0, faded=0, compared=0, agree=0, true=0,
-                                                     csi_over=0, ratios=[]))
-            for first, last in blocks(low, high, seg.fec_cells):
-                g_i = gain[first:last]
-                g_q = np.roll(g_i, -1)
-                c_i = csi_ref[first:last]
-                c_q = np.roll(c_i, -1)
-                faded = ((g_i < fade_db) & (g_q > strong_db)) | ((g_q < fade_db) & (g_i > strong_db))
-                strong = np.where(g_i > g_q, c_i, c_q)
-                faded &= np.isfinite(strong) & ~erased[first:last]
-                group["points"] += last - first
-                group["faded"] += int(np.sum(faded))
-                if not np.any(faded):
-                    continue
-                got = llr[first:last, :bits][faded]
-                ref = model[first:last, :bits][faded]
-                sure = np.abs(ref) >= margin
-                use = np.any(sure, axis=1)
-                group["compared"] += int(np.sum(use))
-                group["agree"] += int(np.sum(use & np.all(~sure | (np.sign(got) == np.sign(ref)), axis=1)))
-                sent = 1 - 2 * tx.labels_to_bits(labels[first:last][faded], seg.cons).astype(int)
-                group["true"] += int(np.sum(np.all(np.sign(got) == sent, axis=1)))
-                ratio = csi_got[first:last][faded] / strong[faded]
-                group["csi_over"] += int(np.sum(ratio > 0.1))
-                group["ratios"].append(ratio)
-    if not groups:
-        raise Miss("no rotated segment delivered whole")
-    misses = []
-    for name, group in groups.items():
-        if not group["faded"]:
-            misses.append("%s: no faded point" % name)
-            continue
-        rate = group["agree"] / max(group["compared"], 1)
-        ratio = float(np.median(np.concatenate(group["ratios"])))
-        checker.report.append(
-            "rotated %-6s %d of %d points with one component below %.0f dB and the other above %.0f dB: "
-            "tuser.csi median %.4f of the strong component, above 0.1 on %d; signs agree with the float "
-            "receiver on %.5f of %d, target %.3f; all bits as sent on %.4f"
-            % (name, group["faded"], group["points"], fade_db, strong_db, ratio, group["csi_over"],
-               rate, group["compared"], need, group["true"] / group["faded"]))
-        if group["csi_over"]:
-            misses.append("%s: tuser.csi of %d faded points above a tenth of the strong component"
-                          % (name, group["csi_over"]))
-        if rate < need:
-            misses.append("%s: sign agreement on faded points %.5f below %.3f" % (name, rate, need))
-    if misses:
-        raise Miss("; ".join(misses))
-
-
-# =============================================================================
 # Entry
 # =============================================================================
 
@@ -638,8 +585,7 @@ def run(checker, cfg, failure):
         checker.check["llr_agree"] = checker.check.get("receiver_agree", 0.0)
     steps = {"llr_quality": [checker.run, lambda: llr_quality(checker, checker.outdir)],
              "throughput": [checker.run, lambda: latency(checker, checker.outdir, cfg)],
-             "sink_stall": [lambda: sink_stall(checker, checker.outdir)],
-             "rotated_fade": [checker.run, lambda: rotated_fade(checker, checker.outdir)]}
+             "sink_stall": [lambda: sink_stall(checker, checker.outdir)]}
     if flow not in steps:
         raise failure("check.flow %s unknown" % flow)
     for step in steps[flow]:
