@@ -392,10 +392,19 @@ class EqDemap:
                 p0, p1 = self.combine(first, cell)
                 return (self.process(first, first_index, first_meta, p0)
                         + self.process(cell, index, meta, p1))
+
+            # an unpaired last cell arrives through H1 + H2
+            cell = dict(cell, h_re=sat(int(cell["h_re"]) + int(cell.get("h2_re", 0)), 16),
+                        h_im=sat(int(cell["h_im"]) + int(cell.get("h2_im", 0)), 16))
+            return self.process(cell, index, meta, decided=False)
         return self.process(cell, index, meta)
 
-    def process(self, cell, index, meta, products=None, half=False):
-        """Beats of one cell from its segment on; products are P and A of a MISO pair."""
+    def process(self, cell, index, meta, products=None, half=False, decided=True):
+        """Beats of one cell from its segment on.
+
+        products are P and A of a cell of a MISO pair. Cells of MISO symbols
+        are never decided cells of the error power.
+        """
         cons, rotated, fec, entry, entry_last = self.segment(cell, index)
         form = bool(self.cell_form) or cons == "CELL"
         rotated = rotated and not form and cons in ROTATION and fec != 0
@@ -433,7 +442,7 @@ class EqDemap:
                 self.block_open = True
         else:
             beats += self.cut()
-            if cons in DIM_BITS and products is None:
+            if cons in DIM_BITS and products is None and decided:
                 self.error_terms(eq, cons)
             if form:
                 user = self.user(tags, eq["csi"], cell_form=1, erased=int(half))
@@ -521,8 +530,8 @@ def alamouti_float(y, h1, h2, noise_var):
 
     A pair (a, b) on cells (0, 1) is combined as
     a = conj(H1_0) r0 + H2_1 conj(r1) and b = conj(H1_1) r1 - H2_0 conj(r0),
-    each over |H1|^2 + |H2|^2 of the channel values it used. An unpaired last
-    cell comes from group 1 alone and is equalized with H1.
+    each over |H1|^2 + |H2|^2 of the channel values it used. Both groups send
+    an unpaired last cell unchanged, so it is equalized with H1 + H2.
     """
     from .tx import alamouti_pairs
     count = len(y)
@@ -534,7 +543,7 @@ def alamouti_float(y, h1, h2, noise_var):
     combined[second] = np.conj(h1[second]) * y[second] - h2[first] * np.conj(y[first])
     power[second] = np.abs(h1[second]) ** 2 + np.abs(h2[first]) ** 2
     if count % 2:
-        h = h1[-1]
+        h = h1[-1] + h2[-1]
         combined[-1] = np.conj(h) * y[-1]
         power[-1] = abs(h) ** 2
     point = combined / (power + noise_var)

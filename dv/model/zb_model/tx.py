@@ -250,9 +250,9 @@ def group2_cells(cells):
     """Cells sent by the second group for the cells of one symbol.
 
     A pair (a, b) leaves group 1 as (a, b) and group 2 as (-conj(b), conj(a)).
-    Group 2 sends nothing on an unpaired last cell.
+    Both groups send an unpaired last cell unchanged.
     """
-    out = np.zeros(len(cells), dtype=complex)
+    out = np.array(cells, dtype=complex)
     first, second = alamouti_pairs(len(cells))
     out[first] = -np.conj(cells[second])
     out[second] = np.conj(cells[first])
