@@ -6,7 +6,7 @@ import os
 
 import numpy as np
 
-from . import float_rx, tx
+from . import SLOT_CODE, float_rx, tx
 from .cases import frame_configs
 from .check import LLR_UNIT, SLOT_NAME, Checker, Miss, cell_beats, closing_beat, group_symbols, read_beats
 
@@ -105,6 +105,26 @@ def rotated_cell(cfg, cell):
     return seg.rotated and seg.fec_cells > 0 and seg.cons != "BPSK" and not seg.cell_form
 
 
+def open_beyond(checker, symbol, key):
+    """An open symbol after the last transmitted frame, against the last frame's plan."""
+    cfg = checker.frames[-1]
+    user = symbol[0][2]
+    plan = cfg.symbol_plan()
+    slots = [slot for slot, l in plan if l == user["sym_idx"]]
+    if not slots or SLOT_CODE[slots[0]] != user["slot"]:
+        raise Miss("frame %d symbol %d: open at the end and not in the frame plan" % key)
+    cls, _ = tx.classify(cfg, slots[0], user["sym_idx"])
+    cars = np.flatnonzero(cls == tx.CAR_DATA)
+    counts = tx.data_cells_per_symbol(cfg)
+    base = sum(counts[:[l for _, l in plan].index(user["sym_idx"])])
+    got = np.array([c[0][2]["car"] for c in cell_beats(symbol)], dtype=np.int64)
+    if len(got) != len(cars) - 1 or np.any(got != cars[:-1]):
+        raise Miss("frame %d symbol %d: open at the end with %d cells, expected all but the last of %d"
+                   % (key + (len(got), len(cars))))
+    if not rotated_cell(cfg, base + len(cars) - 1):
+        raise Miss("frame %d symbol %d left open at the end, but its last cell is not rotated" % key)
+
+
 def cell_flow(checker, outdir):
     """Every data cell leaves once and in carrier order, erasures only where allowed.
 
@@ -142,6 +162,8 @@ def cell_flow(checker, outdir):
             if (tag["frame_idx"], tag["sym_idx"], tag["slot"]) != (user["frame_idx"], user["sym_idx"], user["slot"]):
                 raise Miss("frame %d symbol %d: tags change inside the symbol" % key)
         if frame >= len(checker.frames):
+            if is_open:
+                open_beyond(checker, symbol, key)
             continue
         if key in delivered:
             raise Miss("frame %d symbol %d delivered twice" % key)
