@@ -6,18 +6,20 @@ import os
 
 import numpy as np
 
-from . import float_rx, tx
+from . import SLOT_CODE, float_rx, tx
 from .cases import frame_configs
-from .check import LLR_UNIT, Checker, Miss, cell_beats, group_symbols, read_beats
+from .check import LLR_UNIT, SLOT_NAME, Checker, Miss, cell_beats, closing_beat, group_symbols, read_beats
 
 CELL_UNIT = 4096.0
 LLR_MAX = 32767 / LLR_UNIT
 CSI_SIGN_LIMIT = 4096.0
+CSI_LSB = 1 / 16
 ZERO_AGREE = 1 / 32
 ROTATED_SIGN_MIN = 1.0
 CSI_TIE = 1 / 8  # tuser.csi resolution is 1/16
 LEVEL_SLACK = 0.02  # levels, rebuilt u against the design's own
 FARROW_LEAD = 3  # input samples between a symbol's last sample and its last Farrow tap
+FADE_RATIO = 0.01  # a component with CSI below this share of the other's counts as faded
 
 # =============================================================================
 # Delivered cells
@@ -27,7 +29,7 @@ FARROW_LEAD = 3  # input samples between a symbol's last sample and its last Far
 def delivered(checker, outdir):
     """Symbols of out.hex by transmitted (frame, symbol), with their cells."""
     beats = read_beats(os.path.join(outdir, "out.hex"))
-    symbols = group_symbols(beats)
+    symbols = group_symbols(beats, checker.open_end)
     if not symbols:
         raise Miss("%s: no symbol delivered" % outdir)
     shift = checker.align_frames(symbols)
@@ -79,6 +81,151 @@ def frame_arrays(checker, found, frame, bits_max=8):
             csi[at] = beats[0][2]["csi"] / 16.0
             erased[at] = any(b[2]["erased"] for b in beats)
     return llr, cell, csi, erased
+
+
+# =============================================================================
+# Cell flow of every case
+# =============================================================================
+
+
+def split_stream(beats):
+    """Symbols closed by tlast, and the beats of a last symbol left open."""
+    symbols = []
+    current = []
+    for beat in beats:
+        current.append(beat)
+        if beat[3]:
+            symbols.append(current)
+            current = []
+    return symbols, current
+
+
+def rotated_cell(cfg, cell):
+    seg = tx.segment_of(cfg, cell)
+    return seg.rotated and seg.fec_cells > 0 and seg.cons != "BPSK" and not seg.cell_form
+
+
+def open_beyond(checker, symbol, key):
+    """An open symbol after the last transmitted frame, against the last frame's plan."""
+    cfg = checker.frames[-1]
+    user = symbol[0][2]
+    plan = cfg.symbol_plan()
+    slots = [slot for slot, l in plan if l == user["sym_idx"]]
+    if not slots or SLOT_CODE[slots[0]] != user["slot"]:
+        raise Miss("frame %d symbol %d: open at the end and not in the frame plan" % key)
+    cls, _ = tx.classify(cfg, slots[0], user["sym_idx"])
+    cars = np.flatnonzero(cls == tx.CAR_DATA)
+    counts = tx.data_cells_per_symbol(cfg)
+    base = sum(counts[:[l for _, l in plan].index(user["sym_idx"])])
+    got = np.array([c[0][2]["car"] for c in cell_beats(symbol)], dtype=np.int64)
+    if len(got) != len(cars) - 1 or np.any(got != cars[:-1]):
+        raise Miss("frame %d symbol %d: open at the end with %d cells, expected all but the last of %d"
+                   % (key + (len(got), len(cars))))
+    if not rotated_cell(cfg, base + len(cars) - 1):
+        raise Miss("frame %d symbol %d left open at the end, but its last cell is not rotated" % key)
+
+
+def cell_flow(checker, outdir):
+    """Every data cell leaves once and in carrier order, erasures only where allowed.
+
+    A delivered symbol carries exactly the data carriers of its transmitted
+    symbol. It may stop short only with a closing beat, and the stream may
+    end with one symbol left open only when a rotated block holds its last
+    cell. An erased cell is the last delivered cell of its symbol and either
+    a rotated cell whose block was cut, because the next symbol of its frame
+    never came or a closing beat follows, or the first cell of a MISO pair
+    cut by a closing beat. The last symbol of a frame closes its block, so
+    its last cell is erased only when a closing beat follows.
+    """
+    beats = read_beats(os.path.join(outdir, "out.hex"))
+    if not beats:
+        return
+    symbols, left = split_stream(beats)
+    if left and not checker.open_end:
+        raise Miss("%d beats after the last tlast" % len(left))
+    stream = symbols + ([left] if left else [])
+    shift = checker.align_frames(stream)
+    gaps = checker.check.get("frame_gaps", [])
+
+    delivered = {}
+    order = []
+    erased = []
+    closed = 0
+    for number, symbol in enumerate(stream):
+        user = symbol[0][2]
+        frame = user["frame_idx"] + shift
+        frame -= sum(1 for gap in gaps if frame > gap)
+        key = (frame, user["sym_idx"])
+        is_open = bool(left) and number == len(stream) - 1
+        for beat in symbol:
+            tag = beat[2]
+            if (tag["frame_idx"], tag["sym_idx"], tag["slot"]) != (user["frame_idx"], user["sym_idx"], user["slot"]):
+                raise Miss("frame %d symbol %d: tags change inside the symbol" % key)
+        if frame >= len(checker.frames):
+            if is_open:
+                open_beyond(checker, symbol, key)
+            continue
+        if key in delivered:
+            raise Miss("frame %d symbol %d delivered twice" % key)
+        if order and order[-1][0] == frame and key[1] <= order[-1][1]:
+            raise Miss("frame %d symbol %d after symbol %d" % (key + (order[-1][1],)))
+        expected = checker.expected_symbol(*key)
+        if expected is None:
+            raise Miss("frame %d symbol %d was not transmitted" % key)
+        row, cars = expected
+        if SLOT_NAME[int(row[1])] != SLOT_NAME.get(user["slot"], "?"):
+            raise Miss("frame %d symbol %d: slot %d, expected %d" % (key + (user["slot"], row[1])))
+
+        short = not is_open and closing_beat(symbol[-1], cell_beats(symbol[:-1]))
+        cells = cell_beats(symbol)
+        got = np.array([c[0][2]["car"] for c in cells], dtype=np.int64)
+        closed += int(short)
+        if is_open:
+            want = cars[:len(cars) - 1]
+        elif short:
+            want = cars[:len(got)]
+        else:
+            want = cars
+        if len(got) != len(want) or np.any(got != want):
+            wrong = int(np.flatnonzero(np.concatenate([got[:len(want)] != want[:len(got)],
+                                                       [True]]))[0])
+            raise Miss("frame %d symbol %d: %d cells, expected %d%s, first difference at cell %d"
+                       % (key + (len(got), len(want), " (open at the end)" if is_open else "", wrong)))
+        cfg = checker.frames[frame]
+        if is_open and not rotated_cell(cfg, int(row[3]) + len(cars) - 1):
+            raise Miss("frame %d symbol %d left open at the end, but its last cell is not rotated" % key)
+        for index, cell in enumerate(cells):
+            flags = {beat[2]["erased"] for beat in cell}
+            if len(flags) > 1:
+                raise Miss("frame %d symbol %d carrier %d: erased on some beats only"
+                           % (key + (cell[0][2]["car"],)))
+            if 1 in flags:
+                erased.append((key, index, len(cells), short, int(row[3]) + index, cell))
+        delivered[key] = len(cells)
+        order.append(key)
+
+    # Erased cells against the rules, with the next symbol of the frame known
+    for key, index, count, short, at, cell in erased:
+        frame, sym_idx = key
+        cfg = checker.frames[frame]
+        rows = checker.table[checker.table[:, 0] == frame]
+        later = [int(r[2]) for r in rows if int(r[2]) > sym_idx]
+        cut = short or (bool(later) and (frame, later[0]) not in delivered)
+        where = "frame %d symbol %d carrier %d" % (key + (cell[0][2]["car"],))
+        if index != count - 1:
+            raise Miss("%s: erased cell is not the last delivered cell of its symbol" % where)
+        if rotated_cell(cfg, at) and cut:
+            continue
+        if cfg.miso and short and index % 2 == 0:
+            if any(beat[0] or beat[1] or beat[2]["csi"] for beat in cell):
+                raise Miss("%s: erased half pair with nonzero LLR or CSI" % where)
+            continue
+        raise Miss("%s: erased cell where no block or pair was cut" % where)
+
+    checker.report.append("cell flow: %d symbols, %d cells in carrier order, each once; %d erased, "
+                          "%d symbols closed early, %s: ok"
+                          % (len(delivered), sum(delivered.values()), len(erased), closed,
+                             "last symbol open on a rotated cell" if left else "no symbol left open"))
 
 
 # =============================================================================
@@ -147,6 +294,7 @@ class Quality:
         self.bits_over = 0
         self.worst = -np.inf
         self.first_over = None
+        self.as_sent = 0
 
     def add_model(self, got, ref, margin):
         sure = np.abs(ref) >= margin
@@ -184,6 +332,11 @@ def llr_quality(checker, outdir):
     groups = {}
     csi_differ = 0
     frames_used = []
+    labels = None
+    if checker.check.get("fade_points"):
+        case = checker.case
+        labels = tx.transmit(frame_configs(case), seed=case.get("seed", 1), lead=case.get("lead", 4000),
+                             tail=case.get("tail", 4000)).frames
     for frame in range(len(checker.frames)):
         if not (frame_complete(checker, found, frame) and frame_complete(checker, cells_found, frame)):
             continue
@@ -194,6 +347,7 @@ def llr_quality(checker, outdir):
             raise Miss("frame %d: %d erased cells without a stall" % (frame, int(np.sum(erased))))
         model = checker.model["llr%d" % frame]
         cfg = checker.frames[frame]
+        sent = labels[frame].labels if labels is not None else None
         starts = [s.start for s in cfg.segments] + [len(y)]
         for index, seg in enumerate(cfg.segments):
             low, high = min(seg.start, len(y)), min(starts[index + 1], len(y))
@@ -214,9 +368,11 @@ def llr_quality(checker, outdir):
             if not rotated:
                 csi_differ += int(np.sum(csi_llr[low:high] != c))
                 ref = np.clip(float_rx.maxlog_llr(z, c, c, seg.cons), -LLR_MAX, LLR_MAX)
-                counted = np.broadcast_to((c < CSI_SIGN_LIMIT)[:, None], ref.shape)
+                # z cannot be rebuilt from a CSI below one tuser.csi LSB
+                known = (c < CSI_SIGN_LIMIT) & (c >= CSI_LSB)
+                counted = np.broadcast_to(known[:, None], ref.shape)
                 bound = np.abs(ref) / 64 + c[:, None] / 64 + 1 / 8
-                inside = (np.abs(z.real) * scale < 128) & (np.abs(z.imag) * scale < 128)
+                inside = (np.abs(z.real) * scale < 128) & (np.abs(z.imag) * scale < 128) & known
                 inside &= (np.abs(y[low:high].real) < 7.99) & (np.abs(y[low:high].imag) < 7.99)
                 bounded = np.broadcast_to(inside[:, None], ref.shape)
                 group.add_reference(got, ref, counted, bound, bounded, np.arange(low, high))
@@ -235,10 +391,25 @@ def llr_quality(checker, outdir):
                 y_part = y[first:last]
                 sane = (np.abs(y_part.real) < 7.99) & (np.abs(np.roll(y_part.imag, -1)) < 7.99)
                 block_got = llr[first:last, :bits]
-                counted = np.abs(ref) > ROTATED_SIGN_MIN
+                unsaturated = (np.maximum(c_i, c_q) < CSI_SIGN_LIMIT)[:, None]
+                counted = (np.abs(ref) > ROTATED_SIGN_MIN) & unsaturated
+                inside &= unsaturated
                 bound = np.abs(ref) / 64 + (c_i + c_q)[:, None] / 64 + 1 / 8
                 group.add_reference(block_got, ref, counted, bound, inside & sane[:, None],
                                     np.arange(first, last))
+
+                # points with one component in a deep fade, the second figure of
+                # the rotated sign bound
+                faded = np.minimum(c_i, c_q) < FADE_RATIO * np.maximum(c_i, c_q)
+                if np.any(faded):
+                    fade = groups.setdefault(name + " faded", Quality())
+                    fade.cells += int(np.sum(faded))
+                    fade.add_model(block_got[faded], model[first:last, :bits][faded], margin)
+                    fade.add_reference(block_got[faded], ref[faded], counted[faded], bound[faded],
+                                       (inside & sane[:, None])[faded], np.arange(first, last)[faded])
+                    if sent is not None:
+                        bits_sent = 1 - 2 * tx.labels_to_bits(sent[first:last][faded], seg.cons).astype(int)
+                        fade.as_sent += int(np.sum(np.all(np.sign(block_got[faded]) == bits_sent, axis=1)))
 
     if not frames_used:
         raise Miss("no frame delivered whole in both runs")
@@ -247,8 +418,10 @@ def llr_quality(checker, outdir):
     need = checker.check.get("demapper_agree", 0.999)
     receiver_need = checker.check.get("receiver_agree", 0.0)
     misses = []
-    for name in ("BPSK", "QPSK", "QPSK rotated", "16QAM", "16QAM rotated", "64QAM", "64QAM rotated",
-                 "256QAM", "256QAM rotated"):
+    names = []
+    for cons in ("BPSK", "QPSK", "16QAM", "64QAM", "256QAM"):
+        names += [cons, cons + " rotated", cons + " rotated faded"]
+    for name in names:
         group = groups.get(name)
         if group is None:
             continue
@@ -259,6 +432,8 @@ def llr_quality(checker, outdir):
             "on its own cells; magnitude over the bound on %d of %d bits (largest excess %+.2f nat)"
             % (name, group.cells, model_rate, group.model_compared, sign_rate, group.sign_compared,
                group.bits_over, group.bits_bounded, group.worst))
+        if name.endswith("faded") and labels is not None:
+            checker.report.append("%-14s every bit as sent on %.4f of the faded points" % ("", group.as_sent / group.cells))
         if sign_rate < need:
             misses.append("%s sign agreement %.5f below %.5f" % (name, sign_rate, need))
         if model_rate < receiver_need:
@@ -270,6 +445,12 @@ def llr_quality(checker, outdir):
                           % (name, at, bit, got, ref, bound))
     if csi_differ:
         misses.append("the two runs give different CSI, so the reference is not the same input")
+    for name in checker.check.get("fade_groups", []):
+        group = groups.get(name + " rotated faded")
+        count = group.sign_compared if group else 0
+        if count < checker.check["fade_points"]:
+            misses.append("%s rotated: %d compared points with one component below %.0f%% of the other's CSI, "
+                          "target %d or more" % (name, count, 100 * FADE_RATIO, checker.check["fade_points"]))
     if misses:
         raise Miss("; ".join(misses))
 

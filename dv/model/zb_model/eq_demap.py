@@ -5,9 +5,10 @@
 
 Follows the Equalizer and Demapper datapath document: constellations (3),
 arithmetic (4), noise variance and error power (5), cell segments (6) and the
-output stream (7). A cell is a dict with the keys re, im, h_re, h_im, phase,
-car, sos, eos, slot, sym_idx, frame_idx, bank, bank_valid and cell_base; a
-marker is a dict with the key mark. A segment is (start, cons, rotated,
+output stream (7) and MISO (10). A cell is a dict with the keys re, im, h_re,
+h_im, phase, car, sos, eos, slot, sym_idx, frame_idx, bank, bank_valid and
+cell_base, and optionally h2_re, h2_im, miso and last (the descriptor's
+last-symbol flag); a marker is a dict with the key mark. A segment is (start, cons, rotated,
 fec_cells) with cons a name of CONSTS or a code above CONST_CELL.
 """
 
@@ -38,6 +39,8 @@ FS = [int(np.floor(2 ** 19 * np.sin(2 * np.pi * i / 65536) + 0.5)) for i in rang
 SEG_MAX = 16
 LLR_MAX = 32767
 POWER_MAX = (1 << 32) - 1
+LLR_FLOOR = 1 << 18     # w D of 1/64 nat, the smallest product that keeps its sign
+PRODUCT_BITS = 38
 
 # =============================================================================
 # Arithmetic helpers
@@ -107,7 +110,7 @@ def dim_llrs(u, k, w):
         mag = abs(g[j]) + (1 << 14)
         d = usat(rnd(mag * mag - e * e, 18), 25)
         magnitude = min(rnd(w * d, 20), LLR_MAX)
-        if magnitude == 0 and w * d >= 1 << 18:
+        if magnitude == 0 and w * d >= LLR_FLOOR:
             magnitude = 1
         llrs.append(magnitude if g[j] >= 0 else -magnitude)
     return llrs
@@ -189,7 +192,7 @@ class EqDemap:
     """Cell-stream model; segments maps a bank to its list of entries."""
 
     def __init__(self, hold_noise=False, noise_var=0, cell_form=False, l1pre_cells=0x730,
-                 segments=None, n_seg=None):
+                 segments=None, n_seg=None, miso=True):
         self.hold_noise = hold_noise
         self.noise_var = int(noise_var)
         self.cell_form = cell_form
@@ -197,6 +200,7 @@ class EqDemap:
         self.segments = segments or {}
         self.n_seg = n_seg or {b: len(s) for b, s in self.segments.items()}
         self.reports = []
+        self.miso = miso            # Large build
         self.reset()
 
     def reset(self):
@@ -214,6 +218,8 @@ class EqDemap:
         self.position = 0
         self.first = None
         self.pending = None
+        self.pair_n = 0
+        self.held = None            # first cell of an open MISO pair
 
     # noise variance
     def noise_source(self):
@@ -265,14 +271,17 @@ class EqDemap:
         return cons, bool(rotated), int(fec), self.pointer, last
 
     # equalizer
-    def equalize(self, cell, cons):
+    def equalize(self, cell, cons, products=None):
         s2 = self.s2
         rr, ri = derotate(cell["re"], cell["im"], cell["phase"])
         hr = int(cell["h_re"])
         hi = int(cell["h_im"])
-        p_re = hr * rr + hi * ri
-        p_im = hr * ri - hi * rr
-        power = hr * hr + hi * hi
+        if products is None:
+            p_re = hr * rr + hi * ri
+            p_im = hr * ri - hi * rr
+            power = hr * hr + hi * hi
+        else:
+            p_re, p_im, power = products
         m_sum, e_sum = recip(min(power + s2, POWER_MAX))
         m_a, e_a = recip(power)
         noise_m, noise_e = recip(s2)
@@ -309,6 +318,23 @@ class EqDemap:
         user.update(fields)
         return user
 
+    def combine(self, first, second):
+        """P and A of both cells of a MISO pair (section 10.2)."""
+        r0 = derotate(first["re"], first["im"], first["phase"])
+        r1 = derotate(second["re"], second["im"], second["phase"])
+        a = (int(first["h_re"]), int(first["h_im"]))
+        b = (int(first.get("h2_re", 0)), int(first.get("h2_im", 0)))
+        c = (int(second["h_re"]), int(second["h_im"]))
+        d = (int(second.get("h2_re", 0)), int(second.get("h2_im", 0)))
+        p0 = (a[0] * r0[0] + a[1] * r0[1] + d[0] * r1[0] + d[1] * r1[1],
+              a[0] * r0[1] - a[1] * r0[0] + d[1] * r1[0] - d[0] * r1[1])
+        p1 = (c[0] * r1[0] + c[1] * r1[1] - b[0] * r0[0] - b[1] * r0[1],
+              c[0] * r1[1] - c[1] * r1[0] - b[1] * r0[0] + b[0] * r0[1])
+        a0 = a[0] ** 2 + a[1] ** 2 + d[0] ** 2 + d[1] ** 2
+        a1 = c[0] ** 2 + c[1] ** 2 + b[0] ** 2 + b[1] ** 2
+        return ((sat(p0[0], PRODUCT_BITS), sat(p0[1], PRODUCT_BITS), min(a0, POWER_MAX)),
+                (sat(p1[0], PRODUCT_BITS), sat(p1[1], PRODUCT_BITS), min(a1, POWER_MAX)))
+
     def pair_beats(self, cell, partner):
         """Beats of a rotated cell and the Q part of its partner (None when cut)."""
         u_q, w_q, csi_q, partner_meta, mark_q = partner if partner else (0, 0, 0, None, 0)
@@ -317,7 +343,7 @@ class EqDemap:
         csi = min(cell["csi"], csi_q)
         meta = dict(cell["meta"], partner=partner_meta, search=(cell["u"][0], cell["w"], u_q, w_q))
         return [(llrs[2 * p], llrs[2 * p + 1],
-                 self.user(cell["tags"], csi, pair=p, erased=int(partner is None),
+                 self.user(cell["tags"], csi, pair=p, erased=int(partner is None or cell["half"]),
                            csi_default=cell["tags"]["csi_default"] | mark_q),
                  int(cell["eos"] and p == k - 1), meta)
                 for p in range(k)]
@@ -332,7 +358,12 @@ class EqDemap:
 
     def marker(self):
         """Beats sent for a MARK_EOF or MARK_DROP beat."""
-        beats = self.cut()
+        beats = []
+        if self.held is not None:
+            cell, meta, index = self.held
+            self.held = None
+            beats += self.process(cell, index, meta, (0, 0, 0), half=True)
+        beats += self.cut()
         self.previous = None
         self.walk_key = None
         if self.open:
@@ -346,9 +377,34 @@ class EqDemap:
         if cell["sos"]:
             index = int(cell["cell_base"])
             self.open = True
+            self.pair_n = 0
         else:
             index = self.next_index
+            self.pair_n += 1
         self.next_index = index + 1
+        if self.miso and cell.get("miso"):
+            if self.pair_n % 2 == 0 and not cell["eos"]:
+                self.held = (cell, meta, index)
+                return []
+            if self.pair_n % 2 == 1:
+                first, first_meta, first_index = self.held
+                self.held = None
+                p0, p1 = self.combine(first, cell)
+                return (self.process(first, first_index, first_meta, p0)
+                        + self.process(cell, index, meta, p1))
+
+            # an unpaired last cell arrives through H1 + H2
+            cell = dict(cell, h_re=sat(int(cell["h_re"]) + int(cell.get("h2_re", 0)), 16),
+                        h_im=sat(int(cell["h_im"]) + int(cell.get("h2_im", 0)), 16))
+            return self.process(cell, index, meta, decided=False)
+        return self.process(cell, index, meta)
+
+    def process(self, cell, index, meta, products=None, half=False, decided=True):
+        """Beats of one cell from its segment on.
+
+        products are P and A of a cell of a MISO pair. Cells of MISO symbols
+        are never decided cells of the error power.
+        """
         cons, rotated, fec, entry, entry_last = self.segment(cell, index)
         form = bool(self.cell_form) or cons == "CELL"
         rotated = rotated and not form and cons in ROTATION and fec != 0
@@ -359,7 +415,7 @@ class EqDemap:
         follows = self.previous == (key, entry, index - 1)
         self.previous = (key, entry, index)
         self.last_tags = tags
-        eq = self.equalize(cell, cons)
+        eq = self.equalize(cell, cons, products)
         meta = dict(meta or {}, cons=cons, s2=self.s2, index=index)
         last = int(bool(cell["eos"]))
 
@@ -371,13 +427,13 @@ class EqDemap:
                 self.position = 0
             else:
                 self.position += 1
-            own = dict(eq, cons=cons, tags=tags, eos=last, meta=dict(meta, kind="rotated"))
+            own = dict(eq, cons=cons, tags=tags, eos=last, half=half, meta=dict(meta, kind="rotated"))
             q_part = (eq["u"][1], eq["w"], eq["csi"], meta, tags["csi_default"])
             if first:
                 self.first = q_part
             if self.pending is not None:
                 beats += self.pair_beats(self.pending, q_part)
-            if self.position == fec - 1 or entry_last or (cell["eos"] and cell.get("last")):
+            if self.position == fec - 1 or entry_last or (last and cell.get("last")):
                 beats += self.pair_beats(own, self.first)
                 self.pending = None
                 self.block_open = False
@@ -386,17 +442,17 @@ class EqDemap:
                 self.block_open = True
         else:
             beats += self.cut()
-            if cons in DIM_BITS:
+            if cons in DIM_BITS and products is None and decided:
                 self.error_terms(eq, cons)
             if form:
-                user = self.user(tags, eq["csi"], cell_form=1)
+                user = self.user(tags, eq["csi"], cell_form=1, erased=int(half))
                 beats.append((eq["y"][0], eq["y"][1], user, last, dict(meta, kind="cell")))
             else:
                 k = DIM_BITS[cons]
                 llr_i = dim_llrs(eq["u"][0], k, eq["w"])
                 llr_q = [0] if cons == "BPSK" else dim_llrs(eq["u"][1], k, eq["w"])
                 meta = dict(meta, kind="llr")
-                beats += [(llr_i[p], llr_q[p], self.user(tags, eq["csi"], pair=p),
+                beats += [(llr_i[p], llr_q[p], self.user(tags, eq["csi"], pair=p, erased=int(half)),
                            int(last and p == k - 1), meta) for p in range(k)]
         if cell["eos"]:
             self.close()
@@ -462,3 +518,101 @@ def unpack_user(value):
 def beat_line(llr_i, llr_q, user, last):
     data = ((llr_q & 0xFFFF) << 16) | (llr_i & 0xFFFF)
     return "%08x %016x %d" % (data, pack_user(user), last)
+
+
+# =============================================================================
+# Floating-point MISO reference
+# =============================================================================
+
+
+def alamouti_float(y, h1, h2, noise_var):
+    """MMSE point, unbiased point and CSI of the data cells of one symbol.
+
+    A pair (a, b) on cells (0, 1) is combined as
+    a = conj(H1_0) r0 + H2_1 conj(r1) and b = conj(H1_1) r1 - H2_0 conj(r0),
+    each over |H1|^2 + |H2|^2 of the channel values it used. Both groups send
+    an unpaired last cell unchanged, so it is equalized with H1 + H2.
+    """
+    from .tx import alamouti_pairs
+    count = len(y)
+    first, second = alamouti_pairs(count)
+    combined = np.zeros(count, dtype=complex)
+    power = np.zeros(count)
+    combined[first] = np.conj(h1[first]) * y[first] + h2[second] * np.conj(y[second])
+    power[first] = np.abs(h1[first]) ** 2 + np.abs(h2[second]) ** 2
+    combined[second] = np.conj(h1[second]) * y[second] - h2[first] * np.conj(y[first])
+    power[second] = np.abs(h1[second]) ** 2 + np.abs(h2[first]) ** 2
+    if count % 2:
+        h = h1[-1] + h2[-1]
+        combined[-1] = np.conj(h) * y[-1]
+        power[-1] = abs(h) ** 2
+    point = combined / (power + noise_var)
+    unbiased = combined / np.maximum(power, 1e-30)
+    return point, unbiased, power / max(noise_var, 1e-30), power
+
+
+def receive_miso(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3, remove_slope=True):
+    """Floating-point MISO receiver with ideal timing, in the form of float_rx.receive."""
+    from . import carrier_bin, tables
+    from .chan_est import MisoFrameEstimator
+    from .float_rx import FloatResult, fft_symbol, frame_llrs, mer_db
+    from .tx import CAR_DATA
+
+    if cfo:
+        samples = samples * np.exp(-2j * np.pi * cfo * np.arange(len(samples)))
+    result = FloatResult()
+    result.loops = []
+    for frame in tx_out.frames:
+        cfg = frame.cfg
+        if not frame.symbols:
+            continue
+        taps = {}
+        for dx in sorted({3, cfg.dx}):
+            re, im = tables.fi_taps(dx, cfg.size, cfg.guard, first_tap - 0.5 if cfg.miso else first_tap)
+            taps[dx] = (re + 1j * im) / tables.Q14
+        carrier_noise = noise_var * cfg.k_total / cfg.n
+        bins = carrier_bin(np.arange(cfg.k_total), cfg.size, cfg.ext)
+        signed = np.where(bins >= cfg.n // 2, bins - cfg.n, bins)
+
+        received = []
+        for sym in frame.symbols:
+            y = fft_symbol(samples, sym.useful + window_offset, cfg)
+            if window_offset and remove_slope:
+                y = y * np.exp(-2j * np.pi * signed * window_offset / cfg.n)
+            received.append((sym.slot, sym.sym_idx, y))
+        if cfg.miso:
+            estimates = MisoFrameEstimator(cfg, taps, first_tap - 0.5).estimate(received)
+        else:
+            from .float_rx import FrameEstimator
+            estimates = [(h, np.zeros_like(h))
+                         for h in FrameEstimator(cfg, taps, first_tap).estimate(received)]
+
+        cells, unbiased, csi = [], [], []
+        for sym, (_, _, y), (h1, h2) in zip(frame.symbols, received, estimates):
+            data = sym.cls == CAR_DATA
+            if cfg.miso:
+                point, plain, cell_csi, power = alamouti_float(y[data], h1[data], h2[data], carrier_noise)
+            else:
+                h = h1[data]
+                power = np.abs(h) ** 2
+                point = np.conj(h) * y[data] / (power + carrier_noise)
+                plain = np.conj(h) * y[data] / np.maximum(power, 1e-30)
+                cell_csi = power / max(carrier_noise, 1e-30)
+            cells.append(point)
+            unbiased.append(plain)
+            csi.append(cell_csi)
+
+            # one gain per data cell, so the CSI and fade figures of the
+            # checker see the combined channel
+            h_eff = np.zeros(cfg.k_total, dtype=complex)
+            y_eff = np.zeros(cfg.k_total, dtype=complex)
+            h_eff[data] = np.sqrt(power)
+            y_eff[data] = h_eff[data] * plain
+            result.symbols.append(dict(frame=frame.frame_idx, slot=sym.slot, sym_idx=sym.sym_idx,
+                                       mer=mer_db(point, sym.carriers[data]), h=h_eff, y=y_eff,
+                                       h1=h1, h2=h2))
+        result.cells.append(np.concatenate(cells))
+        result.unbiased.append(np.concatenate(unbiased))
+        result.csi.append(np.concatenate(csi))
+        result.llr.append(frame_llrs(cfg, result.unbiased[-1], result.csi[-1]))
+    return result
