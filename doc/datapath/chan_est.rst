@@ -75,7 +75,7 @@ The unit ports are given in the table below. Stream beat types are those of
    * - ``tbl_wr_valid_i``, ``tbl_wr_i``
      - in
      - ``zb_tbl_wr_t``
-     - Table write bus (tables 5, 6, 7, 8 and 9 are kept)
+     - Table write bus (tables 5 to 9 are kept, and 10 in the Large build)
    * - ``fd_valid_i``, ``fd_ready_o``, ``fd_i``
      - in/out
      - ``zb_fd_beat_t``
@@ -448,9 +448,9 @@ a unit-amplitude cell. The fields are given in the table below.
    * - ``re``, ``im``
      - Stored value q << 4, not derotated
    * - ``h1_re``, ``h1_im``
-     - H of 5.6, in the common phase reference
+     - H of 5.6 (H1 of 10.2 in MISO symbols), in the common phase reference
    * - ``h2_re``, ``h2_im``
-     - 0
+     - 0 (H2 of 10.2 in MISO symbols)
    * - ``phase``
      - Common phase of the cell's own symbol
    * - ``car``
@@ -481,7 +481,7 @@ one data cell per four clocks.
 
 A symbol starts in the reader five clocks after its start rule holds, once
 the reciprocal is ready. Time interpolation delivers a grid value 20 clocks
-after its read is granted, and the frequency interpolator delivers a cell six
+after its read is granted, and the frequency interpolator delivers a cell seven
 clocks after its four tap cycles begin. The last cell of a symbol is held
 until the carrier walk ends, so that it can carry ``eos``. The first cell of
 a symbol therefore leaves about 40 clocks after the symbol starts.
@@ -574,11 +574,123 @@ the differential sum, so it can take up to about 6.3 clocks per data cell.
 Once the ring is full the writer is held by the interlock to the pace of the
 reader and the rate is one data cell per four clocks.
 
-In MISO the grid values will be split into H1 and H2 from sums and
-differences of neighbouring grid values before frequency interpolation. The
-present unit gives H2 = 0 for every cell.
+10 MISO
+=======
 
-10 Unit Test
+10.1 Second-Group Pilot Signs
+-----------------------------
+
+In a MISO symbol (``desc.miso`` = 1) the second transmitter group sends
+every pilot with its reference sign of 3.1 multiplied by (-1)^b, where the
+sign bit b of carrier k depends on the class of the carrier in that symbol,
+as given in the table below. The first group sends the pilots of 3.1
+unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Sign bit b
+   * - ``CAR_P2``
+     - floor(k / 3) mod 2
+   * - ``CAR_SCAT``
+     - floor(k / Dx) mod 2, in data and frame-closing symbols
+   * - ``CAR_EDGE``, ``CAR_CONT``
+     - Bit k of ``TBL_MISO_REF`` of bank ``desc.bank`` (bit k mod 32 of word
+       k / 32)
+
+The two rules differ for Dx of 6 or more. At carrier 6m, for example, the P2
+bit is 0 and the scattered bit is m mod 2.
+
+Every Dx-grid carrier must keep one sign in all data symbols, because time
+interpolation combines its pilots across symbols. The table must therefore
+hold bit 0 = 0 and bit K-1 = ((K-1) / Dx) mod 2 for the carrier set and Dx
+of the bank, and bit k = (k / Dx) mod 2 for a continual pilot at a multiple
+of Dx. The unit reads only the bits of carriers 0 and K-1, which it captures
+from the table write bus for every carrier set and both banks. Continual
+pilots keep their sign from symbol to symbol, so the continual pilot sums of
+pilot tracking need no other bit.
+
+With these rules every grid value of a MISO symbol is, before noise,
+
+  T(g) = H1(g S) + (-1)^g H2(g S)
+
+for P2 (S = 3), data and frame-closing symbols (S = Dx) alike, and the sign
+removal of 4.1, the LS of 5.3 and time interpolation of 5.5 stay as in SISO.
+
+10.2 Separation in Frequency Interpolation
+------------------------------------------
+
+In a MISO symbol frequency interpolation first forms, for h = 0 to G-2, the
+sum and the signed difference of neighbouring grid values
+
+  X(h) = T(h) + T(h+1)
+
+  Y(h) = (-1)^h (T(h) - T(h+1))
+
+as exact 17-bit values, re and im alike. X(h) is twice H1 and Y(h) twice H2,
+both at carrier (h + 1/2) S. The window of 5.6 is then taken on this
+half-step grid, with the same c and p,
+
+  w_i = X(clamp(c - 4 + i, 0, G-2)),  y_i = Y(clamp(c - 4 + i, 0, G-2))
+
+for i = 0 to 7, so that carrier k lies between w_3 and w_4 at p / S + 1/2 of
+a grid step past w_3. Both are filtered with the taps a_i of 5.6 (same phase
+index p'), and the extra factor two is removed in the final shift:
+
+  H1 = sat16((sum over i of a_i w_i + 2^14) >>> 15)
+
+  H2 = sat16((sum over i of a_i y_i + 2^14) >>> 15)
+
+Products and sums are exact. The tap table of a MISO bank must be designed
+for the half-step window. A phase 0 tap set with a_3 = a_4 = 8192 gives
+H1 = (T(c-1) + 2 T(c) + T(c+1)) / 4, rounded as above.
+
+10.3 Seed from P2
+-----------------
+
+A MISO P2 symbol writes the pilot store entry j = k / Dx for each P2 grid
+point m whose carrier k = 3 m is a multiple of Dx, as in 5.5, but with the
+value that carrier has in a data symbol. H1 and H2 are separated on the P2
+grid with the three-point sums (O(m-1) + 2 O(m) + O(m+1)) / 4 and
+(-1)^m (2 O(m) - O(m-1) - O(m+1)) / 4, and recombined with the data-symbol
+sign (-1)^j of the grid carrier. When (-1)^m equals (-1)^j the recombination
+is O(m) itself. Otherwise it reduces to the mean of the two neighbouring P2
+pilots, which is what the unit computes:
+
+  value = (O(m-1) + O(m+1) + 1) >>> 1
+
+for re and im alike, exact before the shift, so no saturation is needed. At
+the last grid point m = G-1 the missing O(G) is replaced by O(G-2), which
+gives value = O(G-2). The point m = 0 always has equal signs. The tag of the
+entry is the index l of the P2 symbol. For Dx = 3 the signs always agree,
+and for Dx of 6 or more they disagree exactly at odd j. The data symbols and
+the Dy = 16 average then use the store as in 5.5.
+
+10.4 Differential Phase Sum
+---------------------------
+
+When symbol s is a MISO symbol, a carrier enters the sum of 4.4 only when it
+is an estimation pilot in both s and p and its sign bit b of 10.1 is the same
+in both, each taken with its own descriptor and class. A P2 symbol following
+a data symbol, or a data symbol following a P2 symbol, therefore keeps the
+shared pilots at even j and drops those at odd j when Dx is 6 or more. The
+edge pilot at carrier 0 always agrees. The one at K-1 agrees unless
+(K-1) / Dx is odd (1K with Dx 12, 2K with Dx 24). In the worst case (Dx of 6
+or more, Dy = 2 and one P2 symbol, so that the first data symbol l = 1 has
+its scattered pilots at odd j) only the two edge pilots enter the sum.
+
+10.5 Cell Stream and Build
+--------------------------
+
+In a MISO symbol ``h1_re`` and ``h1_im`` carry H1 and ``h2_re`` and
+``h2_im`` carry H2 of 10.2, for P2, data and frame-closing cells alike. Every
+other field is as in 5.7. In SISO symbols the unit is unchanged and H2 is 0.
+The Small build has no MISO logic, treats every symbol as SISO and always
+gives H2 = 0. The frame controller rejects a MISO bank in that build.
+
+11 Unit Test
 ============
 
 The unit testbench drives carrier-stream symbols through a known two-path
@@ -646,11 +758,11 @@ recognized from the tables written before the reset. The cases ``dy4_1k``,
 part of the make target. MISO and table writes during traffic are not covered
 by the unit test.
 
-11 Rules for Later Functions
+12 Rules for Later Functions
 ============================
 
-The two rules below are part of the specification, and the functions that
-carry them are not built yet.
+The rule below is part of the specification, and the function that carries
+it is not built yet.
 
 Delay centring. Before frequency interpolation, the Dx-grid values of a
 symbol are multiplied by a linear phase ramp exp(+j 2 pi k d / N), where d is
@@ -661,11 +773,3 @@ values kept in the pilot store and the cell store are never rotated. Without
 this, a profile locked to the late path of a 0 dB echo near the guard (for
 example 32K, Dx 12, paths 1,843 samples apart) aliases outside the taps'
 range, because the grid repeats every N / Dx samples of delay.
-
-MISO phase reference across P2. For the differential phase of the first data
-symbol against the last P2 symbol, H1 and H2 are first separated on the P2
-grid and then recombined with the second-group pilot sign that each shared
-carrier has in the data symbol. That recombined P2 value is the reference of
-the differential sum at every shared pilot. Without it, a geometry such as
-Dx 6 with Dy 2 leaves no shared pilot whose sign agrees in both symbols, and
-the sum is empty.
