@@ -15,6 +15,7 @@ module zb_ce_cell_out
     input  logic                     res_valid_i,
     input  zb_ce_cell_t              res_cell_i,
     input  zb_ce_h_t                 res_h_i,
+    input  zb_ce_h_t                 res_h2_i,
     input  logic          [CarW-1:0] res_car_i,
     input  logic                     res_first_i,
     input  logic                     flush_i,
@@ -53,6 +54,8 @@ module zb_ce_cell_out
     incoming.im    = FdW'(res_cell_i.im) <<< CsShift;
     incoming.h1_re = res_h_i.re;
     incoming.h1_im = res_h_i.im;
+    incoming.h2_re = res_h2_i.re;
+    incoming.h2_im = res_h2_i.im;
     incoming.phase = sym_i.phase;
     incoming.car   = res_car_i;
     incoming.sos   = res_first_i;

@@ -32,6 +32,7 @@ module zb_ce_freq_interp
     output logic                         res_valid_o,
     output zb_ce_cell_t                  res_cell_o,
     output zb_ce_h_t                     res_h_o,
+    output zb_ce_h_t                     res_h2_o,
     output logic        [      CarW-1:0] res_car_o,
     output logic                         res_first_o,
     output logic                         flush_o
@@ -44,11 +45,20 @@ module zb_ce_freq_interp
   localparam int OutDepth = 8;
   localparam int TapDepth = 2 * 32 * (Taps / 2);
   localparam int TapAddrW = $clog2(TapDepth);
-  localparam int ProdW = 2 * HW;
-  localparam int AccW = ProdW + 4;
   localparam int ModW = 9;
 
-  typedef zb_ce_h_t [Taps-1:0] window_t;
+  // In the Large build the window holds sums of two grid values, so the
+  // operands and sums are one bit wider there.
+  localparam int OpW = BuildLarge ? HW + 1 : HW;
+  localparam int SumW = HW + OpW + (BuildLarge ? 2 : 1);
+  localparam int AccW = SumW + 3;
+
+  typedef struct packed {
+    logic signed [OpW-1:0] im;
+    logic signed [OpW-1:0] re;
+  } operand_t;
+
+  typedef operand_t [Taps-1:0] window_t;
 
   typedef struct packed {
     zb_ce_cell_t     stored;
@@ -183,6 +193,12 @@ module zb_ce_freq_interp
   logic job;
   logic [2:0] jobs_q;
   logic mac_busy;
+  logic miso;
+  logic replicate;
+  operand_t sum_value;
+
+  assign miso = BuildLarge && sym_i.desc.miso;
+  assign replicate = (fill_q == '0) || (miso && (fill_q == 3'd1));
 
   assign walking = (state_q == WK_FILL) || (state_q == WK_WALK);
   assign stored = car_q[0] ? word[StoreWordW-1:CellBits] : word[CellBits-1:0];
@@ -243,10 +259,10 @@ module zb_ce_freq_interp
         end
         WK_FILL: begin
           if (grid_valid_i) begin
-            if (fill_q == '0) begin
-              window_q <= {Taps{grid_i}};
+            if (replicate) begin
+              window_q <= {Taps{sum_value}};
             end else begin
-              window_q <= {grid_i, window_q[Taps-1:1]};
+              window_q <= {sum_value, window_q[Taps-1:1]};
             end
             fed_q  <= fed_q + 1'b1;
             fill_q <= fill_q + 1'b1;
@@ -258,7 +274,7 @@ module zb_ce_freq_interp
         WK_WALK: begin
           if (go) begin
             if (shift) begin
-              window_q <= {grid_pop ? grid_i : window_q[Taps-1], window_q[Taps-1:1]};
+              window_q <= {grid_pop ? sum_value : window_q[Taps-1], window_q[Taps-1:1]};
               phase_q  <= '0;
             end else begin
               phase_q <= phase_q + 1'b1;
@@ -289,6 +305,67 @@ module zb_ce_freq_interp
   assign done_o  = (state_q == WK_IDLE);
 
   // ===========================================================================
+  // MISO sums and differences
+  // ===========================================================================
+  if (BuildLarge) begin : g_split
+    window_t diff_window_q;
+    operand_t diff_value;
+    zb_ce_h_t prev_q;
+    logic odd_q;
+    logic intake;
+    logic first_intake;
+
+    assign intake = ((state_q == WK_FILL) && grid_valid_i) || (go && grid_pop);
+    assign first_intake = (state_q == WK_FILL) && (fill_q == '0);
+
+    always_comb begin
+      if (miso) begin
+        sum_value.re = OpW'(prev_q.re) + OpW'(grid_i.re);
+        sum_value.im = OpW'(prev_q.im) + OpW'(grid_i.im);
+        if (odd_q) begin
+          diff_value.re = OpW'(grid_i.re) - OpW'(prev_q.re);
+          diff_value.im = OpW'(grid_i.im) - OpW'(prev_q.im);
+        end else begin
+          diff_value.re = OpW'(prev_q.re) - OpW'(grid_i.re);
+          diff_value.im = OpW'(prev_q.im) - OpW'(grid_i.im);
+        end
+      end else begin
+        sum_value.re = OpW'(grid_i.re);
+        sum_value.im = OpW'(grid_i.im);
+        diff_value   = '0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        prev_q        <= '0;
+        odd_q         <= 1'b0;
+        diff_window_q <= '0;
+      end else begin
+        if (start_i) begin
+          odd_q <= 1'b0;
+        end else if (intake && !first_intake) begin
+          odd_q <= !odd_q;
+        end
+        if (intake) begin
+          prev_q <= grid_i;
+        end
+        if ((state_q == WK_FILL) && grid_valid_i) begin
+          if (replicate) begin
+            diff_window_q <= {Taps{diff_value}};
+          end else begin
+            diff_window_q <= {diff_value, diff_window_q[Taps-1:1]};
+          end
+        end else if (go && shift) begin
+          diff_window_q <= {grid_pop ? diff_value : diff_window_q[Taps-1], diff_window_q[Taps-1:1]};
+        end
+      end
+    end
+  end else begin : g_no_split
+    assign sum_value = operand_t'(grid_i);
+  end
+
+  // ===========================================================================
   // Multiply-accumulate, two taps per clock
   // ===========================================================================
   logic [1:0] step_q;
@@ -297,8 +374,8 @@ module zb_ce_freq_interp
   window_t snap_q;
   window_t snap;
   info_t job_info_q;
-  zb_ce_h_t pair_low_q;
-  zb_ce_h_t pair_high_q;
+  operand_t pair_low_q;
+  operand_t pair_high_q;
   logic read_valid_q;
   logic read_first_q;
   logic read_last_q;
@@ -346,31 +423,56 @@ module zb_ce_freq_interp
     end
   end
 
+  // The tap macro output is registered before the products, because its
+  // clock-to-output leaves no room for a multiply in the same cycle.
+  zb_ce_h_t tap_low_q;
+  zb_ce_h_t tap_high_q;
+  operand_t op_low_q;
+  operand_t op_high_q;
+  logic op_valid_q;
+  logic op_first_q;
+  logic op_last_q;
+  info_t op_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_low_q  <= '0;
+      tap_high_q <= '0;
+      op_low_q   <= '0;
+      op_high_q  <= '0;
+      op_valid_q <= 1'b0;
+      op_first_q <= 1'b0;
+      op_last_q  <= 1'b0;
+      op_info_q  <= '0;
+    end else begin
+      op_valid_q <= read_valid_q;
+      op_first_q <= read_first_q;
+      op_last_q  <= read_valid_q && read_last_q;
+      op_info_q  <= read_info_q;
+      if (read_valid_q) begin
+        tap_low_q  <= tap_even;
+        tap_high_q <= tap_odd;
+        op_low_q   <= pair_low_q;
+        op_high_q  <= pair_high_q;
+      end
+    end
+  end
+
+  function automatic logic signed [SumW-1:0] mul_re(input zb_ce_h_t a, input operand_t b);
+    return SumW'(a.re) * SumW'(b.re) - SumW'(a.im) * SumW'(b.im);
+  endfunction
+
+  function automatic logic signed [SumW-1:0] mul_im(input zb_ce_h_t a, input operand_t b);
+    return SumW'(a.re) * SumW'(b.im) + SumW'(a.im) * SumW'(b.re);
+  endfunction
+
   // products
-  zb_ce_h_t tap_low;
-  zb_ce_h_t tap_high;
-  logic signed [ProdW:0] sum_re;
-  logic signed [ProdW:0] sum_im;
-  logic signed [ProdW:0] sum_re_q;
-  logic signed [ProdW:0] sum_im_q;
+  logic signed [SumW-1:0] sum_re_q;
+  logic signed [SumW-1:0] sum_im_q;
   logic sum_valid_q;
   logic sum_first_q;
   logic sum_last_q;
   info_t sum_info_q;
-
-  assign tap_low  = tap_even;
-  assign tap_high = tap_odd;
-
-  function automatic logic signed [ProdW:0] mul_re(input zb_ce_h_t a, input zb_ce_h_t b);
-    return (ProdW + 1)'(a.re) * (ProdW + 1)'(b.re) - (ProdW + 1)'(a.im) * (ProdW + 1)'(b.im);
-  endfunction
-
-  function automatic logic signed [ProdW:0] mul_im(input zb_ce_h_t a, input zb_ce_h_t b);
-    return (ProdW + 1)'(a.re) * (ProdW + 1)'(b.im) + (ProdW + 1)'(a.im) * (ProdW + 1)'(b.re);
-  endfunction
-
-  assign sum_re = mul_re(tap_low, pair_low_q) + mul_re(tap_high, pair_high_q);
-  assign sum_im = mul_im(tap_low, pair_low_q) + mul_im(tap_high, pair_high_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,12 +483,12 @@ module zb_ce_freq_interp
       sum_re_q    <= '0;
       sum_im_q    <= '0;
     end else begin
-      sum_valid_q <= read_valid_q;
-      sum_first_q <= read_first_q;
-      sum_last_q  <= read_valid_q && read_last_q;
-      sum_info_q  <= read_info_q;
-      sum_re_q    <= sum_re;
-      sum_im_q    <= sum_im;
+      sum_valid_q <= op_valid_q;
+      sum_first_q <= op_first_q;
+      sum_last_q  <= op_last_q;
+      sum_info_q  <= op_info_q;
+      sum_re_q    <= mul_re(tap_low_q, op_low_q) + mul_re(tap_high_q, op_high_q);
+      sum_im_q    <= mul_im(tap_low_q, op_low_q) + mul_im(tap_high_q, op_high_q);
     end
   end
 
@@ -396,6 +498,7 @@ module zb_ce_freq_interp
   logic signed [AccW-1:0] acc_re;
   logic signed [AccW-1:0] acc_im;
   logic res_valid_q;
+  logic res_miso_q;
   info_t res_info_q;
 
   assign acc_re = (sum_first_q ? '0 : acc_re_q) + AccW'(sum_re_q);
@@ -406,6 +509,7 @@ module zb_ce_freq_interp
       acc_re_q    <= '0;
       acc_im_q    <= '0;
       res_valid_q <= 1'b0;
+      res_miso_q  <= 1'b0;
       res_info_q  <= '0;
     end else begin
       if (sum_valid_q) begin
@@ -415,13 +519,20 @@ module zb_ce_freq_interp
       res_valid_q <= sum_last_q;
       if (sum_last_q) begin
         res_info_q <= sum_info_q;
+        res_miso_q <= miso;
       end
     end
   end
 
-  function automatic logic signed [HW-1:0] tap_round(input logic signed [AccW-1:0] value);
+  // A MISO window holds twice H1 and twice H2, so one more bit is dropped.
+  function automatic logic signed [HW-1:0] tap_round(input logic signed [AccW-1:0] value,
+                                                     input logic halve);
     logic signed [AccW-1:0] rounded;
-    rounded = (value + AccW'(1 << 13)) >>> 14;
+    if (halve) begin
+      rounded = (value + AccW'(1 << 14)) >>> 15;
+    end else begin
+      rounded = (value + AccW'(1 << 13)) >>> 14;
+    end
     if (rounded > AccW'((1 << (HW - 1)) - 1)) begin
       return HW'((1 << (HW - 1)) - 1);
     end else if (rounded < -AccW'(1 << (HW - 1))) begin
@@ -434,8 +545,61 @@ module zb_ce_freq_interp
   assign res_cell_o  = res_info_q.stored;
   assign res_car_o   = res_info_q.car;
   assign res_first_o = res_info_q.first;
-  assign res_h_o.re  = tap_round(acc_re_q);
-  assign res_h_o.im  = tap_round(acc_im_q);
+  assign res_h_o.re  = tap_round(acc_re_q, res_miso_q);
+  assign res_h_o.im  = tap_round(acc_im_q, res_miso_q);
+
+  // ===========================================================================
+  // Second group, Large build only
+  // ===========================================================================
+  if (BuildLarge) begin : g_second
+    window_t diff_snap_q;
+    window_t diff_snap;
+    operand_t diff_low_q;
+    operand_t diff_high_q;
+    operand_t diff_op_low_q;
+    operand_t diff_op_high_q;
+    logic signed [SumW-1:0] diff_sum_re_q;
+    logic signed [SumW-1:0] diff_sum_im_q;
+    logic signed [AccW-1:0] diff_acc_re_q;
+    logic signed [AccW-1:0] diff_acc_im_q;
+
+    assign diff_snap = job ? g_split.diff_window_q : diff_snap_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        diff_snap_q    <= '0;
+        diff_low_q     <= '0;
+        diff_high_q    <= '0;
+        diff_op_low_q  <= '0;
+        diff_op_high_q <= '0;
+        diff_sum_re_q  <= '0;
+        diff_sum_im_q  <= '0;
+        diff_acc_re_q  <= '0;
+        diff_acc_im_q  <= '0;
+      end else begin
+        if (job) begin
+          diff_snap_q <= g_split.diff_window_q;
+        end
+        diff_low_q  <= diff_snap[2*step];
+        diff_high_q <= diff_snap[2*step+1];
+        if (read_valid_q) begin
+          diff_op_low_q  <= diff_low_q;
+          diff_op_high_q <= diff_high_q;
+        end
+        diff_sum_re_q <= mul_re(tap_low_q, diff_op_low_q) + mul_re(tap_high_q, diff_op_high_q);
+        diff_sum_im_q <= mul_im(tap_low_q, diff_op_low_q) + mul_im(tap_high_q, diff_op_high_q);
+        if (sum_valid_q) begin
+          diff_acc_re_q <= (sum_first_q ? '0 : diff_acc_re_q) + AccW'(diff_sum_re_q);
+          diff_acc_im_q <= (sum_first_q ? '0 : diff_acc_im_q) + AccW'(diff_sum_im_q);
+        end
+      end
+    end
+
+    assign res_h2_o.re = res_miso_q ? tap_round(diff_acc_re_q, 1'b1) : '0;
+    assign res_h2_o.im = res_miso_q ? tap_round(diff_acc_im_q, 1'b1) : '0;
+  end else begin : g_single
+    assign res_h2_o = '0;
+  end
 
   // jobs between acceptance and result
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -74,6 +74,7 @@ module zb_ce_time_interp
   logic [3:0] run_offset;
   logic [SymW-1:0] run_age;
   band_t band_in;
+  logic seed_busy;
 
   assign is_data = (sym_i.desc.slot == SLOT_DATA);
   assign is_p2 = (sym_i.desc.slot == SLOT_P2);
@@ -134,7 +135,7 @@ module zb_ce_time_interp
     end
   end
 
-  assign done_o = !active_q && (inflight_q == '0);
+  assign done_o = !active_q && (inflight_q == '0) && !seed_busy;
 
   // ===========================================================================
   // Side band
@@ -232,14 +233,18 @@ module zb_ce_time_interp
   assign mix_band  = band_q[CombineStage-1];
   assign out_band  = band_q[CombineStage];
 
+  logic store_wr;
+  logic [GridW-1:0] store_wr_addr;
+  zb_ce_pilot_t store_wr_data;
+
   zb_ram_2p #(
       .Depth(GridMax),
       .Width(PilotWordW)
   ) u_pilot_store (
       .clk_i    (clk_i),
-      .wr_en_i  (out_band.valid && out_band.store_write),
-      .wr_addr_i(out_band.store_addr),
-      .wr_data_i(store_wdata),
+      .wr_en_i  (store_wr),
+      .wr_addr_i(store_wr_addr),
+      .wr_data_i(store_wr_data),
       .rd_en_i  (read_band.valid),
       .rd_addr_i(read_band.store_addr),
       .rd_data_o(past_read)
@@ -363,6 +368,97 @@ module zb_ce_time_interp
   end
 
   assign store_wdata = '{value: result_q, sym: sym_q};
+
+  // ===========================================================================
+  // MISO seed from P2
+  // ===========================================================================
+  // A MISO P2 symbol with Dx of 6 or more writes each grid carrier one P2
+  // grid point late, because where the second group's sign differs from the
+  // data symbols the entry is the mean of the two neighbouring P2 pilots.
+  if (BuildLarge) begin : g_seed
+    logic seed_mode;
+    logic [GridW-1:0] out_grid_q;
+    logic held_q;
+    logic held_write_q;
+    logic held_flip_q;
+    logic [GridW-1:0] held_addr_q;
+    zb_ce_h_t held_value_q;
+    zb_ce_h_t before_q;
+    logic tail_q;
+    logic step_write;
+    zb_ce_h_t mean;
+    zb_ce_h_t tail_mean;
+
+    assign seed_mode  = is_p2 && sym_i.desc.miso && (sym_i.dx_log2 != '0);
+    assign step_write = seed_mode && push && held_q && held_write_q;
+
+    function automatic zb_ce_h_t halve_sum(input zb_ce_h_t a, input zb_ce_h_t b);
+      logic signed [HW:0] re;
+      logic signed [HW:0] im;
+      re = (HW + 1)'(a.re) + (HW + 1)'(b.re) + 1'b1;
+      im = (HW + 1)'(a.im) + (HW + 1)'(b.im) + 1'b1;
+      return '{re: HW'(re >>> 1), im: HW'(im >>> 1)};
+    endfunction
+
+    assign mean = halve_sum(before_q, result_q);
+    assign tail_mean = before_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_grid_q   <= '0;
+        held_q       <= 1'b0;
+        held_write_q <= 1'b0;
+        held_flip_q  <= 1'b0;
+        held_addr_q  <= '0;
+        held_value_q <= '0;
+        before_q     <= '0;
+        tail_q       <= 1'b0;
+      end else begin
+        if (start_i) begin
+          out_grid_q <= '0;
+          held_q     <= 1'b0;
+          tail_q     <= 1'b0;
+        end else if (seed_mode && push) begin
+          out_grid_q   <= out_grid_q + 1'b1;
+          held_q       <= 1'b1;
+          held_write_q <= out_band.store_write;
+          held_flip_q  <= out_grid_q[0] ^ out_grid_q[$clog2(GridW)'(sym_i.dx_log2)];
+          held_addr_q  <= out_band.store_addr;
+          held_value_q <= result_q;
+          before_q     <= held_value_q;
+          tail_q       <= (out_grid_q == sym_i.grid_last);
+        end else if (tail_q) begin
+          held_q <= 1'b0;
+          tail_q <= 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      store_wr      = out_band.valid && out_band.store_write;
+      store_wr_addr = out_band.store_addr;
+      store_wr_data = store_wdata;
+      if (seed_mode) begin
+        store_wr          = step_write || (tail_q && held_write_q);
+        store_wr_addr     = held_addr_q;
+        store_wr_data.sym = sym_i.desc.sym_idx;
+        if (!held_flip_q) begin
+          store_wr_data.value = held_value_q;
+        end else if (tail_q) begin
+          store_wr_data.value = tail_mean;
+        end else begin
+          store_wr_data.value = mean;
+        end
+      end
+    end
+
+    assign seed_busy = tail_q;
+  end else begin : g_siso
+    assign store_wr      = out_band.valid && out_band.store_write;
+    assign store_wr_addr = out_band.store_addr;
+    assign store_wr_data = store_wdata;
+    assign seed_busy     = 1'b0;
+  end
 
   // ===========================================================================
   // Grid FIFO

@@ -56,6 +56,7 @@ module zb_ce_writer
     logic [CarW-1:0]       car;
     zb_car_class_e         car_class;
     logic                  ref_bit;
+    logic                  miso_bit;
     logic signed [FdW-1:0] re;
     logic signed [FdW-1:0] im;
     zb_sym_desc_t          desc;
@@ -68,6 +69,7 @@ module zb_ce_writer
   logic class_valid;
   zb_car_class_e class_out;
   logic ref_out;
+  logic miso_out;
   logic stage_valid_q;
   zb_fd_beat_t stage_q;
   item_t stage_item;
@@ -75,7 +77,10 @@ module zb_ce_writer
   logic [InCountW-1:0] in_count;
   logic head_valid;
   logic head_pop;
+  // The second-group bit is unused in the Small build.
+  // verilator lint_off UNUSEDSIGNAL
   item_t head;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic running_q;
 
@@ -103,6 +108,7 @@ module zb_ce_writer
       .out_valid_o   (class_valid),
       .out_class_o   (class_out),
       .out_ref_o     (ref_out),
+      .out_miso_o    (miso_out),
       .out_tag_o     (tag_o)
   );
 
@@ -127,6 +133,7 @@ module zb_ce_writer
     stage_item.car       = stage_q.car;
     stage_item.car_class = class_out;
     stage_item.ref_bit   = ref_out;
+    stage_item.miso_bit  = miso_out;
     stage_item.re        = stage_q.re;
     stage_item.im        = stage_q.im;
     stage_item.desc      = stage_q.desc;
@@ -301,6 +308,7 @@ module zb_ce_writer
   logic [ModW-1:0] prev_period;
   logic [ModW-1:0] prev_offset;
   logic [ModW-1:0] prev_dx;
+  logic sign_agrees;
 
   always_comb begin
     prev_dx = ModW'(dx_value(prev_desc_q.dx));
@@ -329,7 +337,7 @@ module zb_ce_writer
   endfunction
 
   assign prev_pilot = (prev_mod_q == prev_offset_q) || (head.car == '0) || (head.car == last_car_q);
-  assign shared = diff_active_q && head_pilot && prev_pilot;
+  assign shared = diff_active_q && head_pilot && prev_pilot && sign_agrees;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -359,6 +367,73 @@ module zb_ce_writer
         end
       end
     end
+  end
+
+  // ===========================================================================
+  // Second-group sign of the previous symbol
+  // ===========================================================================
+  // In MISO a pilot enters the sum only where the second group has the same
+  // sign in both symbols. The previous symbol's sign follows its own grid,
+  // except at the edge carriers, whose classifier bits are kept.
+  if (BuildLarge) begin : g_miso
+    logic [ModW-1:0] grid_mod_q;
+    logic [ModW-1:0] grid_period_q;
+    logic grid_odd_q;
+    logic miso_q;
+    logic prev_first_q;
+    logic prev_last_q;
+    logic cur_first_q;
+    logic cur_last_q;
+    logic prev_bit;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        grid_mod_q    <= '0;
+        grid_period_q <= ModW'(3);
+        grid_odd_q    <= 1'b0;
+        miso_q        <= 1'b0;
+        prev_first_q  <= 1'b0;
+        prev_last_q   <= 1'b0;
+        cur_first_q   <= 1'b0;
+        cur_last_q    <= 1'b0;
+      end else begin
+        if (sym_alloc && !head_marker) begin
+          grid_mod_q    <= '0;
+          grid_period_q <= (prev_desc_q.slot == SLOT_P2) ? ModW'(3) : prev_dx;
+          grid_odd_q    <= 1'b0;
+          miso_q        <= head.desc.miso;
+          prev_first_q  <= cur_first_q;
+          prev_last_q   <= cur_last_q;
+        end else if (carrier_go) begin
+          if (grid_mod_q == grid_period_q - 1'b1) begin
+            grid_mod_q <= '0;
+            grid_odd_q <= !grid_odd_q;
+          end else begin
+            grid_mod_q <= grid_mod_q + 1'b1;
+          end
+          if (head.car == '0) begin
+            cur_first_q <= head.miso_bit;
+          end
+          if (head.eos) begin
+            cur_last_q <= head.miso_bit;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (head.car == '0) begin
+        prev_bit = prev_first_q;
+      end else if (head.car == last_car_q) begin
+        prev_bit = prev_last_q;
+      end else begin
+        prev_bit = grid_odd_q;
+      end
+    end
+
+    assign sign_agrees = !miso_q || (head.miso_bit == prev_bit);
+  end else begin : g_siso
+    assign sign_agrees = 1'b1;
   end
 
   // ===========================================================================

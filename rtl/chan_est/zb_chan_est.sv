@@ -201,6 +201,7 @@ module zb_chan_est
   logic res_valid;
   zb_ce_cell_t res_cell;
   zb_ce_h_t res_h;
+  zb_ce_h_t res_h2;
   logic [CarW-1:0] res_car;
   logic res_first;
   logic flush;
@@ -227,6 +228,7 @@ module zb_chan_est
       .res_valid_o   (res_valid),
       .res_cell_o    (res_cell),
       .res_h_o       (res_h),
+      .res_h2_o      (res_h2),
       .res_car_o     (res_car),
       .res_first_o   (res_first),
       .flush_o       (flush)
@@ -239,6 +241,7 @@ module zb_chan_est
       .res_valid_i (res_valid),
       .res_cell_i  (res_cell),
       .res_h_i     (res_h),
+      .res_h2_i    (res_h2),
       .res_car_i   (res_car),
       .res_first_i (res_first),
       .flush_i     (flush),
@@ -257,7 +260,9 @@ module zb_chan_est
   // ===========================================================================
   `ZB_ASSERT_HOLD(ce_fd_hold, fd_valid_i, fd_ready_o, fd_i)
   `ZB_ASSERT_HOLD(ce_cell_hold, cell_valid_o, cell_ready_i, cell_o)
-  `ZB_ASSERT(ce_cell_h2_zero, cell_valid_o |-> (cell_o.h2_re == '0) && (cell_o.h2_im == '0))
+  `ZB_ASSERT(
+      ce_cell_h2_zero,
+      cell_valid_o && !(BuildLarge && cell_o.desc.miso) |-> (cell_o.h2_re == '0) && (cell_o.h2_im == '0))
   `ZB_ASSERT_KNOWN(ce_cell_valid_known, cell_valid_o)
   `ZB_ASSERT_KNOWN(ce_fd_ready_known, fd_ready_o)
   `ZB_ASSERT_KNOWN(ce_tag_valid_known, tag_valid_o)

@@ -16,6 +16,7 @@ module zb_car_class
     output logic                     out_valid_o,
     output zb_car_class_e            out_class_o,
     output logic                     out_ref_o,
+    output logic                     out_miso_o,
     output zb_car_tag_t              out_tag_o
 );
 
@@ -128,20 +129,30 @@ module zb_car_class
   logic [ModW-1:0] mod_dx;
   logic [ModW-1:0] mod_scat_q;
   logic [ModW-1:0] mod_scat;
+  logic odd3_q;
+  logic odd3;
+  logic odd_dx_q;
+  logic odd_dx;
 
   assign mod3 = in_sos_i ? '0 : mod3_q;
   assign mod_dx = in_sos_i ? '0 : mod_dx_q;
   assign mod_scat = in_sos_i ? '0 : mod_scat_q;
+  assign odd3 = in_sos_i ? 1'b0 : odd3_q;
+  assign odd_dx = in_sos_i ? 1'b0 : odd_dx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mod3_q     <= '0;
       mod_dx_q   <= '0;
       mod_scat_q <= '0;
+      odd3_q     <= 1'b0;
+      odd_dx_q   <= 1'b0;
     end else if (in_valid_i) begin
       mod3_q     <= (mod3 == 2'd2) ? '0 : mod3 + 2'd1;
       mod_dx_q   <= (mod_dx == dx - 1'b1) ? '0 : mod_dx + 1'b1;
       mod_scat_q <= (mod_scat == scat_period - 1'b1) ? '0 : mod_scat + 1'b1;
+      odd3_q     <= odd3 ^ (mod3 == 2'd2);
+      odd_dx_q   <= odd_dx ^ (mod_dx == dx - 1'b1);
     end
   end
 
@@ -317,6 +328,67 @@ module zb_car_class
   );
 
   // ===========================================================================
+  // Second-group pilot sign
+  // ===========================================================================
+  logic miso_bit;
+  logic edge_bit;
+
+  if (BuildLarge) begin : g_miso
+    localparam int CarSets = 9;
+
+    // last carrier K-1 of each carrier set, indexed as car_set() below
+    localparam int unsigned LastCar[CarSets] = '{
+        852,
+        1704,
+        3408,
+        6816,
+        6912,
+        13632,
+        13920,
+        27264,
+        27840
+    };
+
+    logic edge_first_q[2];
+    logic [CarSets-1:0] edge_last_q[2];
+    logic miso_wr;
+    logic [CarSets-1:0] edge_last;
+    logic [3:0] set_index;
+
+    function automatic int unsigned car_set(zb_fft_size_e size, logic ext);
+      case (size)
+        FFT_1K:  return 0;
+        FFT_2K:  return 1;
+        FFT_4K:  return 2;
+        FFT_8K:  return ext ? 4 : 3;
+        FFT_16K: return ext ? 6 : 5;
+        default: return ext ? 8 : 7;
+      endcase
+    endfunction
+
+    assign miso_wr = tbl_wr && (tbl_wr_i.tbl == TBL_MISO_REF);
+
+    // Only the bits of the two edge carriers are kept, taken from the write
+    // bus like the first list entries. They are table contents, not reset.
+    always_ff @(posedge clk_i) begin
+      if (miso_wr && (tbl_wr_i.addr == '0)) begin
+        edge_first_q[tbl_wr_i.bank] <= tbl_wr_i.data[0];
+      end
+      for (int i = 0; i < CarSets; i++) begin
+        if (miso_wr && (32'(tbl_wr_i.addr) == LastCar[i] / 32)) begin
+          edge_last_q[tbl_wr_i.bank][i] <= tbl_wr_i.data[LastCar[i]%32];
+        end
+      end
+    end
+
+    assign edge_last = edge_last_q[desc.bank];
+    assign set_index = 4'(car_set(desc.fft_size, desc.ext));
+    assign edge_bit  = (in_car_i == '0) ? edge_first_q[desc.bank] : edge_last[set_index];
+  end else begin : g_siso
+    assign edge_bit = 1'b0;
+  end
+
+  // ===========================================================================
   // Class decision
   // ===========================================================================
   zb_car_class_e car_class;
@@ -329,29 +401,36 @@ module zb_car_class
   logic sym_ref;
   logic edge_car;
   logic cont_q;
+  logic miso_q;
 
   assign edge_car = (in_car_i == '0) || (in_car_i == last_car);
 
   always_comb begin
     car_class = CAR_DATA;
+    miso_bit  = 1'b0;
     case (desc.slot)
       SLOT_P2: begin
         if ((mod3 == '0) || (in_car_i == last_car)) begin
           car_class = CAR_P2;
+          miso_bit  = odd3;
         end
       end
       SLOT_FC: begin
         if (mod_dx == '0) begin
           car_class = CAR_SCAT;
+          miso_bit  = odd_dx;
         end else if (in_car_i == last_car) begin
           car_class = CAR_EDGE;
+          miso_bit  = edge_bit;
         end
       end
       default: begin
         if (mod_scat == scat_offset) begin
           car_class = CAR_SCAT;
+          miso_bit  = odd_dx;
         end else if (edge_car) begin
           car_class = CAR_EDGE;
+          miso_bit  = edge_bit;
         end else if (cp_hit) begin
           car_class = CAR_CONT;
         end else if (res_hit) begin
@@ -367,6 +446,7 @@ module zb_car_class
       first_q   <= 1'b0;
       class_q   <= CAR_DATA;
       cont_q    <= 1'b0;
+      miso_q    <= 1'b0;
       car_bit_q <= '0;
       sym_bit_q <= '0;
       sym_ref_q <= 1'b0;
@@ -376,6 +456,7 @@ module zb_car_class
         first_q   <= in_sos_i;
         class_q   <= car_class;
         cont_q    <= cp_hit && (desc.slot == SLOT_DATA);
+        miso_q    <= BuildLarge && miso_bit;
         car_bit_q <= in_car_i[4:0];
         if (in_sos_i) begin
           sym_bit_q <= in_desc_i.sym_idx[4:0];
@@ -392,6 +473,7 @@ module zb_car_class
   assign out_valid_o = valid_q;
   assign out_class_o = class_q;
   assign out_ref_o = car_ref_rdata[car_bit_q] ^ sym_ref;
+  assign out_miso_o = miso_q;
   assign out_tag_o.cont = cont_q;
   assign out_tag_o.sym_ref = sym_ref;
 
