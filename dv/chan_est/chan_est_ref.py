@@ -14,7 +14,7 @@ import numpy as np
 
 from zb_model import DX_CODE, DY_CODE, FFT_CODE, SLOT_CODE, carriers
 from zb_model import chan_est
-from zb_model.tx import CAR_CONT, CAR_DATA, CAR_RES
+from zb_model.tx import CAR_CONT, CAR_DATA, CAR_EDGE, CAR_P2, CAR_RES, CAR_SCAT
 
 # =============================================================================
 # Constants
@@ -23,7 +23,7 @@ SIZES = ["1K", "2K", "4K", "8K", "16K", "32K"]
 DX_VALUE = [3, 6, 12, 24]
 DY_VALUE = [2, 4, 16]
 MARK_EOF, MARK_DROP = 1, 2
-TBL_CAR_REF, TBL_SYM_REF, TBL_CP_POS, TBL_RES_POS, TBL_FI_TAPS = 5, 6, 7, 8, 9
+TBL_CAR_REF, TBL_SYM_REF, TBL_CP_POS, TBL_RES_POS, TBL_FI_TAPS, TBL_MISO_REF = 5, 6, 7, 8, 9, 10
 BANK_CFG = [dict(boost_sp=21845, boost_p2=18022, boost_cp=22938, ti_weight=16384),
             dict(boost_sp=23170, boost_p2=16384, boost_cp=24576, ti_weight=8192)]
 
@@ -32,13 +32,13 @@ BANK_CFG = [dict(boost_sp=21845, boost_p2=18022, boost_cp=22938, ti_weight=16384
 # =============================================================================
 
 
-def frame(size, n_p2, n_data, fc, frame_idx, bank, dx, dy, ext=False, first=0):
+def frame(size, n_p2, n_data, fc, frame_idx, bank, dx, dy, ext=False, first=0, miso=False):
     plan = [("P2", l) for l in range(n_p2)]
     plan += [("DATA", first + n_p2 + l) for l in range(n_data)]
     if fc:
         plan.append(("FC", first + n_p2 + n_data))
     return [dict(slot=slot, sym_idx=l, frame_idx=frame_idx, size=SIZES[size], ext=ext,
-                 dx=DX_VALUE[dx], dy=DY_VALUE[dy], bank=bank, last=i == len(plan) - 1)
+                 dx=DX_VALUE[dx], dy=DY_VALUE[dy], bank=bank, last=i == len(plan) - 1, miso=miso)
             for i, (slot, l) in enumerate(plan)]
 
 
@@ -60,6 +60,15 @@ CASES = {
     "dy2_32k_ext": lambda: frame(5, 1, 4, False, 0, 0, 3, 0, ext=True),
     "amplitude_1k": lambda: (frame(0, 4, 8, True, 0, 0, 0, 1)
                              + frame(0, 2, 6, False, 1, 1, 1, 0)),
+    # MISO: an odd P2 count with Dy 2 puts the first data symbol's pilots on
+    # odd grid carriers, so only the edge pilots enter its phase sum
+    "miso_dx3_1k": lambda: frame(0, 4, 10, True, 0, 0, 0, 1, miso=True),
+    "miso_dx6_1k": lambda: (frame(0, 3, 8, True, 0, 0, 1, 0, miso=True)
+                            + frame(0, 3, 6, False, 1, 0, 1, 0, miso=True)),
+    "miso_dx12_2k": lambda: frame(1, 2, 9, True, 0, 0, 2, 1, miso=True),
+    "miso_dy16_1k": lambda: frame(0, 2, 18, True, 0, 0, 1, 2, miso=True),
+    "miso_siso_1k": lambda: (frame(0, 2, 7, True, 0, 0, 2, 1, miso=True)
+                             + frame(0, 2, 5, False, 1, 1, 0, 1)),
 }
 
 # pilot amplitudes at both ends of the reciprocal range and below its floor
@@ -72,21 +81,148 @@ BANK_OVERRIDE = {
 # =============================================================================
 
 
-def make_taps(rng, spacing_by_bank):
-    """Linear taps on the grid of each bank with small random side taps."""
+def make_taps(rng, spacing_by_bank, miso_by_bank):
+    """Linear taps on the grid of each bank with small random side taps.
+
+    A MISO window sits half a grid step earlier, so its linear pair moves
+    one tap up past the middle of the step.
+    """
     taps = []
-    for spacing in spacing_by_bank:
+    for spacing, miso in zip(spacing_by_bank, miso_by_bank):
         taps_re = np.zeros((27, 8), np.int64)
         taps_im = np.zeros((27, 8), np.int64)
         for p in range(27):
             grid, offset = (3, p - 24) if p >= 24 else (spacing, p)
             frac = offset / grid if offset < grid else 0.0
-            taps_re[p, 2], taps_im[p, 2] = rng.integers(-150, 150), rng.integers(-60, 60)
-            taps_re[p, 3], taps_im[p, 3] = int(round((1 - frac) * 16384)), rng.integers(-100, 100)
-            taps_re[p, 4], taps_im[p, 4] = int(round(frac * 16384)), rng.integers(-100, 100)
-            taps_re[p, 5], taps_im[p, 5] = rng.integers(-150, 150), rng.integers(-60, 60)
+            low = 3
+            if miso:
+                frac += 0.5
+                if frac >= 1.0:
+                    low, frac = 4, frac - 1.0
+            taps_re[p, low - 1], taps_im[p, low - 1] = rng.integers(-150, 150), rng.integers(-60, 60)
+            taps_re[p, low], taps_im[p, low] = int(round((1 - frac) * 16384)), rng.integers(-100, 100)
+            taps_re[p, low + 1], taps_im[p, low + 1] = int(round(frac * 16384)), rng.integers(-100, 100)
+            taps_re[p, low + 2], taps_im[p, low + 2] = rng.integers(-150, 150), rng.integers(-60, 60)
         taps.append((taps_re, taps_im))
     return taps
+
+# =============================================================================
+# MISO reference
+# =============================================================================
+# Written from section 10 of the channel estimator document, on top of the
+# SISO model, until the model carries MISO itself.
+
+
+def miso_table(rng, k_max, entries, bank):
+    """Second-group sign bits of one bank, random where the unit ignores them."""
+    bits = rng.integers(0, 2, k_max)
+    for entry in entries:
+        if "mark" in entry or entry["bank"] != bank:
+            continue
+        k_total = carriers(entry["size"], entry["ext"])
+        bits[0] = 0
+        bits[k_total - 1] = ((k_total - 1) // entry["dx"]) % 2
+    return bits
+
+
+def miso_bits(entry, bank):
+    """Sign bit b of 10.1 at every carrier of a classified symbol."""
+    cls = entry["cls"]
+    k = np.arange(len(cls))
+    b = np.asarray(bank["miso_ref"][:len(cls)], np.int64).copy()
+    b = np.where(cls == CAR_P2, (k // 3) % 2, b)
+    b = np.where(cls == CAR_SCAT, (k // entry["dx"]) % 2, b)
+    return b
+
+
+def miso_diff_sums(entries, banks):
+    """Sums of 4.4 with the sign agreement of 10.4."""
+    sums = {}
+    previous = None
+    previous_index = None
+    for index, entry in enumerate(entries):
+        if "mark" in entry:
+            continue
+        chained = previous is not None and previous["seq"] == (entry["seq"] - 1) % 256
+        cp_pair = (chained and entry["slot"] == "DATA" and previous["slot"] == "DATA"
+                   and previous["bank"] == entry["bank"])
+        if chained and not cp_pair:
+            if (index - previous_index < 4 and previous["size"] == entry["size"]
+                    and previous["ext"] == entry["ext"]):
+                both = chan_est.estimation_pilot(entry["cls"]) & chan_est.estimation_pilot(
+                    previous["cls"])
+                if entry["miso"]:
+                    both &= (miso_bits(entry, banks[entry["bank"]])
+                             == miso_bits(previous, banks[previous["bank"]]))
+                c_re = entry["q_re"][both].astype(object)
+                c_im = entry["q_im"][both].astype(object)
+                v_re = previous["q_re"][both].astype(object)
+                v_im = previous["q_im"][both].astype(object)
+                re = chan_est.sat32((int(np.sum(c_re * v_re + c_im * v_im)) + 8) >> 4)
+                im = chan_est.sat32((int(np.sum(c_im * v_re - c_re * v_im)) + 8) >> 4)
+                sums[entry["seq"]] = (re, im)
+            else:
+                sums[entry["seq"]] = (0, 0)
+        previous = entry
+        previous_index = index
+    return sums
+
+
+class MisoChanEst(chan_est.ChanEst):
+    """SISO reader with the separation of 10.2 and the seed of 10.3."""
+
+    def read_symbol(self, entries, index, phases):
+        entry = entries[index]
+        self.h2 = None
+        result = super().read_symbol(entries, index, phases)
+        if entry["miso"] and entry["slot"] == "P2":
+            dx = entry["dx"]
+            o_re, o_im = result["t_re"], result["t_im"]
+            last = len(o_re) - 1
+            for m in range(0, last + 1, dx // 3):
+                j = m * 3 // dx
+                if m % 2 == j % 2:
+                    continue
+                after = m + 1 if m < last else m - 1
+                self.store_re[j] = (int(o_re[m - 1]) + int(o_re[after]) + 1) >> 1
+                self.store_im[j] = (int(o_im[m - 1]) + int(o_im[after]) + 1) >> 1
+        data = result["car"]
+        if self.h2 is None:
+            result["h2_re"] = np.zeros(len(data), np.int64)
+            result["h2_im"] = np.zeros(len(data), np.int64)
+        else:
+            result["h2_re"] = self.h2[0][data]
+            result["h2_im"] = self.h2[1][data]
+        return result
+
+    def freq_interp(self, entry, bank, t_re, t_im, step, grid):
+        if not entry["miso"]:
+            return super().freq_interp(entry, bank, t_re, t_im, step, grid)
+        t_re = np.asarray(t_re, np.int64)
+        t_im = np.asarray(t_im, np.int64)
+        sign = 1 - 2 * (np.arange(grid - 1) % 2)
+        x_re, x_im = t_re[:-1] + t_re[1:], t_im[:-1] + t_im[1:]
+        y_re, y_im = sign * (t_re[:-1] - t_re[1:]), sign * (t_im[:-1] - t_im[1:])
+        k_total = len(entry["cls"])
+        k = np.arange(k_total)
+        base = k // step
+        phase = k % step + (24 if entry["slot"] == "P2" else 0)
+        taps_re = np.asarray(bank["taps_re"], np.int64)
+        taps_im = np.asarray(bank["taps_im"], np.int64)
+        out = []
+        for v_re, v_im in ((x_re, x_im), (y_re, y_im)):
+            acc_re = np.zeros(k_total, dtype=np.int64)
+            acc_im = np.zeros(k_total, dtype=np.int64)
+            for i in range(8):
+                index = np.clip(base - 4 + i, 0, grid - 2)
+                a_re = taps_re[phase, i]
+                a_im = taps_im[phase, i]
+                acc_re += a_re * v_re[index] - a_im * v_im[index]
+                acc_im += a_re * v_im[index] + a_im * v_re[index]
+            out.append((chan_est.sat16((acc_re + 16384) >> 15),
+                        chan_est.sat16((acc_im + 16384) >> 15)))
+        self.h2 = out[1]
+        return out[0]
 
 
 def build_case(case):
@@ -94,18 +230,27 @@ def build_case(case):
     rng = np.random.default_rng(sum(map(ord, case)) * 7919)
     entries = CASES[case]()
     spacing = [3, 3]
+    miso = [False, False]
     for entry in entries:
         if "mark" not in entry:
             spacing[entry["bank"]] = entry["dx"]
+            miso[entry["bank"]] = entry["miso"]
     k_max = max(carriers(e["size"], e["ext"]) for e in entries if "mark" not in e)
     car_ref = rng.integers(0, 2, k_max)
     sym_ref = rng.integers(0, 2, 4096)
     cp = sorted(set(int(c) for c in rng.integers(1, k_max - 1, k_max // 40)))
     res = sorted(set(int(c) for c in rng.integers(1, k_max - 1, k_max // 90)))
-    taps = make_taps(rng, spacing)
+    taps = make_taps(rng, spacing, miso)
     override = BANK_OVERRIDE.get(case, [{}, {}])
     banks = {b: dict(BANK_CFG[b], car_ref=car_ref, sym_ref=sym_ref, cp=cp, res=res,
                      taps_re=taps[b][0], taps_im=taps[b][1], **override[b]) for b in range(2)}
+    for b in range(2):
+        bits = miso_table(rng, k_max, entries, b)
+        # a continual pilot on the Dx grid keeps the scattered sign
+        for car in cp:
+            if car % spacing[b] == 0:
+                bits[car] = (car // spacing[b]) % 2
+        banks[b]["miso_ref"] = bits
 
     # two-path channel turning slowly, and one common phase per symbol
     scale = 2048
@@ -121,6 +266,7 @@ def build_case(case):
         k_total = carriers(entry["size"], entry["ext"])
         k = np.arange(k_total)
         h = 0.8 + 0.45 * np.exp(-2j * np.pi * k * delay / k_total + 0.08j * index)
+        h2 = 0.5j + 0.3 * np.exp(-2j * np.pi * k * (delay + 0.7) / k_total - 0.11j * index)
         rotation = np.exp(2j * np.pi * phases[entry["seq"]] / 65536)
         bank = banks[entry["bank"]]
         qpsk = ((1 - 2 * rng.integers(0, 2, k_total))
@@ -130,13 +276,18 @@ def build_case(case):
                          chan_est.amplitude_of(entry, bank)) / 16384
         x = np.where(cls == CAR_DATA, qpsk, boost * (1 - 2 * chan_est.pilot_ref(entry, bank)))
         x = np.where(cls == CAR_RES, 0, x)
-        y = x * h * rotation * scale
+        y = x * h
+        if entry["miso"]:
+            second = np.where(cls == CAR_DATA, np.roll(qpsk, 1),
+                              x * (1 - 2 * miso_bits(dict(entry, cls=cls), bank)))
+            y = (x * h + second * h2) / 1.6
+        y = y * rotation * scale
         entry["re"] = np.clip(np.round(y.real), -32768, 32767).astype(np.int64)
         entry["im"] = np.clip(np.round(y.imag), -32768, 32767).astype(np.int64)
         entries[index] = chan_est.write_symbol(entry, bank)
 
-    sums = chan_est.diff_sums(entries)
-    cells = chan_est.ChanEst(banks).read(entries, phases)
+    sums = miso_diff_sums(entries, banks)
+    cells = MisoChanEst(banks).read(entries, phases)
     return entries, banks, phases, sums, cells
 
 # =============================================================================
@@ -166,14 +317,20 @@ def write_tables(path, banks):
                     re = int(bank["taps_re"][p, t]) & 0xFFFF
                     im = int(bank["taps_im"][p, t]) & 0xFFFF
                     f.write(f"{TBL_FI_TAPS} {b} {8 * p + t:x} {(im << 16) | re:08x}\n")
+            words = [0] * ((len(bank["miso_ref"]) + 31) // 32)
+            for k, bit in enumerate(bank["miso_ref"]):
+                words[k // 32] |= int(bit) << (k % 32)
+            for addr, word in enumerate(words):
+                f.write(f"{TBL_MISO_REF} {b} {addr:x} {word:08x}\n")
 
 
 def descriptor(entry):
     if "mark" in entry:
-        return f"0 0 0 0 0 0 0 0 0 {entry['seq']}"
+        return f"0 0 0 0 0 0 0 0 0 {entry['seq']} 0"
     return (f"{SLOT_CODE[entry['slot']]} {entry['sym_idx']} {entry['frame_idx']} "
             f"{FFT_CODE[entry['size']]} {int(entry['ext'])} {DX_CODE[entry['dx']]} "
-            f"{DY_CODE[entry['dy']]} {int(entry['last'])} {entry['bank']} {entry['seq']}")
+            f"{DY_CODE[entry['dy']]} {int(entry['last'])} {entry['bank']} {entry['seq']} "
+            f"{int(entry['miso'])}")
 
 
 def write_case(outdir, entries, banks, phases, sums, cells):
@@ -201,13 +358,14 @@ def write_case(outdir, entries, banks, phases, sums, cells):
     with open(os.path.join(outdir, "cells.txt"), "w") as f:
         for cell in cells:
             if "mark" in cell:
-                f.write(f"{cell['mark']} 1 1 0 0 0 0 0 0 {cell['desc']['seq']}\n")
+                f.write(f"{cell['mark']} 1 1 0 0 0 0 0 0 {cell['desc']['seq']} 0 0\n")
                 continue
             seq = cell["desc"]["seq"]
             last = len(cell["car"]) - 1
             for n, k in enumerate(cell["car"]):
                 f.write(f"0 {int(n == 0)} {int(n == last)} {k} {cell['re'][n]} {cell['im'][n]} "
-                        f"{cell['h_re'][n]} {cell['h_im'][n]} {cell['phase']} {seq}\n")
+                        f"{cell['h_re'][n]} {cell['h_im'][n]} {cell['phase']} {seq} "
+                        f"{cell['h2_re'][n]} {cell['h2_im'][n]}\n")
 
 
 def main():

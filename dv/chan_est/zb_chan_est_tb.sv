@@ -80,6 +80,8 @@ module zb_chan_est_tb;
     int h_im;
     int phase;
     int seq;
+    int h2_re;
+    int h2_im;
   } cell_exp_t;
 
   typedef struct {
@@ -109,7 +111,7 @@ module zb_chan_est_tb;
     int handle;
     int count;
     int mark, sos, eos, car, re, im, slot, sym_idx, frame_idx, size, ext, dx, dy, last;
-    int bank, seq, h_re, h_im, phase, boost_sp, boost_p2, ti_weight;
+    int bank, seq, miso, h_re, h_im, phase, boost_sp, boost_p2, ti_weight;
     longint diff_re, diff_im;
     zb_fd_beat_t beat;
     cell_exp_t   cell_exp;
@@ -127,7 +129,7 @@ module zb_chan_est_tb;
     handle = open_case("beats.txt");
     while ($fscanf(
         handle,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         mark,
         sos,
         eos,
@@ -143,8 +145,9 @@ module zb_chan_est_tb;
         dy,
         last,
         bank,
-        seq
-    ) == 16) begin
+        seq,
+        miso
+    ) == 17) begin
       beat = '0;
       beat.mark = zb_mark_e'(mark);
       beat.sos = sos[0];
@@ -161,6 +164,7 @@ module zb_chan_est_tb;
       beat.desc.dy = zb_dy_e'(dy);
       beat.desc.last = last[0];
       beat.desc.bank = bank[0];
+      beat.desc.miso = miso[0];
       beat.desc.bank_valid = 1'b1;
       beat.desc.deliver = 1'b1;
       beat.desc.seq = SeqW'(seq);
@@ -193,7 +197,7 @@ module zb_chan_est_tb;
     handle = open_case("cells.txt");
     while ($fscanf(
         handle,
-        "%d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d\n",
         cell_exp.mark,
         cell_exp.sos,
         cell_exp.eos,
@@ -203,8 +207,10 @@ module zb_chan_est_tb;
         cell_exp.h_re,
         cell_exp.h_im,
         cell_exp.phase,
-        cell_exp.seq
-    ) == 10) begin
+        cell_exp.seq,
+        cell_exp.h2_re,
+        cell_exp.h2_im
+    ) == 12) begin
       cells_exp.push_back(cell_exp);
     end
     $fclose(handle);
@@ -447,7 +453,8 @@ module zb_chan_est_tb;
         (int'(out_cell.car) == e.car) && (int'(out_cell.re) == e.re) && (int'(out_cell.im) == e.im) &&
         (int'(out_cell.h1_re) == e.h_re) && (int'(out_cell.h1_im) == e.h_im) &&
         (int'(out_cell.phase) == e.phase) && (int'(out_cell.desc.seq) == e.seq) &&
-        (out_cell.desc == desc_of[e.seq]) && (out_cell.h2_re == '0) && (out_cell.h2_im == '0);
+        (out_cell.desc == desc_of[e.seq]) && (int'(out_cell.h2_re) == e.h2_re) &&
+        (int'(out_cell.h2_im) == e.h2_im);
   endfunction
 
   always @(posedge clk) begin
@@ -459,15 +466,16 @@ module zb_chan_est_tb;
         if (!cell_matches(cells_exp[0])) begin
           if (errors < 20) begin
             $display(
-                "ERROR cell %0d: got mark %0d sos %0d eos %0d car %0d y (%0d,%0d) h (%0d,%0d) ph %0d seq %0d",
+                "ERROR cell %0d: got mark %0d sos %0d eos %0d car %0d y (%0d,%0d) h (%0d,%0d) (%0d,%0d) ph %0d seq %0d",
                 cells_checked, int'(out_cell.mark), int'(out_cell.sos), int'(out_cell.eos),
                 int'(out_cell.car), int'(out_cell.re), int'(out_cell.im), int'(out_cell.h1_re),
-                int'(out_cell.h1_im), int'(out_cell.phase), int'(out_cell.desc.seq));
+                int'(out_cell.h1_im), int'(out_cell.h2_re), int'(out_cell.h2_im),
+                int'(out_cell.phase), int'(out_cell.desc.seq));
             $display(
-                "      expected mark %0d sos %0d eos %0d car %0d y (%0d,%0d) h (%0d,%0d) ph %0d seq %0d",
+                "      expected mark %0d sos %0d eos %0d car %0d y (%0d,%0d) h (%0d,%0d) (%0d,%0d) ph %0d seq %0d",
                 cells_exp[0].mark, cells_exp[0].sos, cells_exp[0].eos, cells_exp[0].car,
                 cells_exp[0].re, cells_exp[0].im, cells_exp[0].h_re, cells_exp[0].h_im,
-                cells_exp[0].phase, cells_exp[0].seq);
+                cells_exp[0].h2_re, cells_exp[0].h2_im, cells_exp[0].phase, cells_exp[0].seq);
           end
           errors++;
         end
