@@ -545,6 +545,9 @@ table below.
      - 16 Kbit
      - 16 Kbit
 
+``TBL_MISO_REF`` has no memory. The Large build keeps its edge bits of 10.1
+in 20 flops, which a reset leaves as written, like the first list entries.
+
 8 Reset
 =======
 
@@ -698,14 +701,17 @@ channel that turns slowly from symbol to symbol, with a random common phase
 per symbol. Common phase events are sent after each symbol has passed, and
 after its differential sum for symbols that need one. The carrier stream is
 offered with random gaps and the cell stream is taken with random
-backpressure. Every cell (carrier, stored value, H, phase, sos, eos, the
-whole descriptor and markers) and every differential sum is compared bit for
-bit with a reference written from this document, and every data cell must
-leave once, in order. Each symbol carries its own nonzero ``cell_base``.
-Every carrier tag (3.3) is compared with one made by the testbench from the
-tables it loads.
-The cases are listed in the table below, with their results at the time of
-writing.
+backpressure. Every cell (carrier, stored value, H1, H2, phase, sos, eos,
+the whole descriptor and markers) and every differential sum is compared bit
+for bit with a reference written from this document, and every data cell
+must leave once, in order. Each symbol carries its own nonzero
+``cell_base``. Every carrier tag (3.3) is compared with one made by the
+testbench from the tables it loads. In the MISO cases the second group sees
+its own two-path channel, its pilots carry the signs of 10.1, its data cells
+are independent of the first group's, and the bits of ``TBL_MISO_REF`` that
+10.1 leaves free are random. The MISO tap tables are linear on the half-step
+window of 10.2. The cases are listed in the table below, with their results
+at the time of writing.
 
 .. list-table::
    :header-rows: 1
@@ -723,13 +729,11 @@ writing.
    * - ``dy16_marker_1k``
      - 1K, Dx 12, Dy 16, a frame cut by ``MARK_EOF``, then a frame on bank 1
        with Dx 3, Dy 4
-     - 16,609 cells, 5 sums, fail (44 cells with H one LSB off the
-       reference, which still has the former reciprocal)
+     - 16,609 cells, 5 sums, pass
    * - ``unseeded_1k``
      - ``MARK_DROP``, then data symbols without P2 (Dx 3, Dy 4, bank 1),
        then a frame of Dy 16 data symbols on bank 0
-     - 23,024 cells, 1 sum, fail (49 cells with H one LSB off the
-       reference, which still has the former reciprocal)
+     - 23,024 cells, 1 sum, pass
    * - ``dy2_2k``
      - 2K, Dx 6, Dy 2, 8 P2 and 4 data symbols
      - 15,120 cells, 8 sums, pass
@@ -745,6 +749,27 @@ writing.
    * - ``dy2_32k_ext``
      - 32K extended, Dx 24, Dy 2, 1 P2 and 4 data symbols
      - 123,726 cells, 1 sum, pass
+   * - ``amplitude_1k``
+     - 1K, pilot amplitudes at both ends of the reciprocal range and below
+       its floor, two frames on two banks
+     - 14,492 cells, 8 sums, pass
+   * - ``miso_dx3_1k``
+     - 1K MISO, Dx 3, Dy 4, 4 P2, 10 data and a frame-closing symbol
+     - 10,377 cells, 5 sums, pass
+   * - ``miso_dx6_1k``
+     - 1K MISO, Dx 6, Dy 2, two frames of 3 P2 symbols, so that the first data
+       symbol's sum holds only the edge pilots (10.4)
+     - 14,688 cells, 8 sums, pass
+   * - ``miso_dx12_2k``
+     - 2K MISO, Dx 12, Dy 4, 2 P2, 9 data and a frame-closing symbol
+     - 18,316 cells, 3 sums, pass
+   * - ``miso_dy16_1k``
+     - 1K MISO, Dx 6, Dy 16, 2 P2, 18 data and a frame-closing symbol
+     - 16,469 cells, 3 sums, pass
+   * - ``miso_siso_1k``
+     - 1K MISO frame (Dx 12, Dy 4) on bank 0, then a SISO frame (Dx 3, Dy 4)
+       on bank 1
+     - 12,449 cells, 6 sums, pass
 
 Further runs take ``dy4_1k`` and ``dy4_8k`` with the source and sink always
 ready, where every symbol after the first must take no more than 4.00 clocks
@@ -753,10 +778,13 @@ time, and ``dy4_1k`` and ``dy16_marker_1k`` with a reset in mid-traffic
 followed by the whole case again without reloading the tables. A further run
 of ``dy4_1k`` resets the unit after the tables are loaded and before the first
 cell leaves, so every continual pilot and reserved carrier must still be
-recognized from the tables written before the reset. The cases ``dy4_1k``,
+recognized from the tables written before the reset. ``miso_dx12_2k`` runs
+with the source and sink always ready (measured 3.99 clocks per data cell)
+and ``miso_dx6_1k`` with a reset in mid-traffic. The cases ``dy4_1k``,
 ``dy4_8k`` and ``dy16_marker_1k`` also pass in the Small build, which is not
-part of the make target. MISO and table writes during traffic are not covered
-by the unit test.
+part of the make target. Table writes during traffic are not covered by the
+unit test, and the MISO expected values come from a MISO layer in the case
+writer on top of the SISO model.
 
 12 Rules for Later Functions
 ============================
