@@ -482,7 +482,11 @@ one data cell per four clocks.
 A symbol starts in the reader five clocks after its start rule holds, once
 the reciprocal is ready. Time interpolation delivers a grid value 20 clocks
 after its read is granted, and the frequency interpolator delivers a cell seven
-clocks after its four tap cycles begin. The last cell of a symbol is held
+clocks after its four tap cycles begin. In MISO the sums of 10.2 are
+rearranged as one product per grid value of the nine in the window, each
+value times the sum of the two taps that use it. H1 adds these products and
+H2 adds them with alternating signs, so the Large build needs a third complex
+multiplier and no second filter. The last cell of a symbol is held
 until the carrier walk ends, so that it can carry ``eos``. The first cell of
 a symbol therefore leaves about 40 clocks after the symbol starts.
 

@@ -47,23 +47,30 @@ module zb_ce_freq_interp
   localparam int TapAddrW = $clog2(TapDepth);
   localparam int ModW = 9;
 
-  // In the Large build the window holds sums of two grid values, so the
-  // operands and sums are one bit wider there.
-  localparam int OpW = BuildLarge ? HW + 1 : HW;
-  localparam int SumW = HW + OpW + (BuildLarge ? 2 : 1);
+  // A MISO multiplier takes the sum of two taps, and the three products of
+  // its last step need one more bit.
+  localparam int TapW = HW + 1;
+  localparam int SumW = HW + TapW + (BuildLarge ? 2 : 1);
   localparam int AccW = SumW + 3;
 
   typedef struct packed {
-    logic signed [OpW-1:0] im;
-    logic signed [OpW-1:0] re;
-  } operand_t;
+    logic signed [TapW-1:0] im;
+    logic signed [TapW-1:0] re;
+  } tap_op_t;
 
-  typedef operand_t [Taps-1:0] window_t;
+  typedef struct packed {
+    logic signed [SumW-1:0] re;
+    logic signed [SumW-1:0] im;
+  } product_t;
+
+  // grid values t_0 to t_8 around the carrier, t_j = T(c - 4 + j)
+  typedef zb_ce_h_t [Taps:0] window_t;
 
   typedef struct packed {
     zb_ce_cell_t     stored;
     logic [CarW-1:0] car;
     logic            first;
+    logic            odd;     // c is odd
   } info_t;
 
   // ===========================================================================
@@ -194,11 +201,19 @@ module zb_ce_freq_interp
   logic [2:0] jobs_q;
   logic mac_busy;
   logic miso;
-  logic replicate;
-  operand_t sum_value;
+  logic odd_q;
+  window_t alternate;
 
   assign miso = BuildLarge && sym_i.desc.miso;
-  assign replicate = (fill_q == '0) || (miso && (fill_q == 3'd1));
+
+  // In MISO the window is filled and clamped by alternating the two outer
+  // grid values, so that every neighbouring pair still gives the clamped
+  // sum and signed difference.
+  always_comb begin
+    for (int i = 0; i <= Taps; i++) begin
+      alternate[i] = i[0] ? window_q[Taps] : grid_i;
+    end
+  end
 
   assign walking = (state_q == WK_FILL) || (state_q == WK_WALK);
   assign stored = car_q[0] ? word[StoreWordW-1:CellBits] : word[CellBits-1:0];
@@ -243,6 +258,7 @@ module zb_ce_freq_interp
       fed_q    <= '0;
       fill_q   <= '0;
       first_q  <= 1'b0;
+      odd_q    <= 1'b0;
       window_q <= '0;
     end else begin
       case (state_q)
@@ -254,15 +270,18 @@ module zb_ce_freq_interp
             fed_q   <= '0;
             fill_q  <= '0;
             first_q <= 1'b1;
+            odd_q   <= 1'b0;
             state_q <= WK_FILL;
           end
         end
         WK_FILL: begin
           if (grid_valid_i) begin
-            if (replicate) begin
-              window_q <= {Taps{sum_value}};
+            if (fill_q == '0) begin
+              window_q <= {(Taps + 1) {grid_i}};
+            end else if (miso && (fill_q == 3'd1)) begin
+              window_q <= alternate;
             end else begin
-              window_q <= {sum_value, window_q[Taps-1:1]};
+              window_q <= {grid_i, window_q[Taps:1]};
             end
             fed_q  <= fed_q + 1'b1;
             fill_q <= fill_q + 1'b1;
@@ -274,8 +293,15 @@ module zb_ce_freq_interp
         WK_WALK: begin
           if (go) begin
             if (shift) begin
-              window_q <= {grid_pop ? sum_value : window_q[Taps-1], window_q[Taps-1:1]};
-              phase_q  <= '0;
+              if (grid_pop) begin
+                window_q <= {grid_i, window_q[Taps:1]};
+              end else if (miso) begin
+                window_q <= {window_q[Taps-1], window_q[Taps:1]};
+              end else begin
+                window_q <= {window_q[Taps], window_q[Taps:1]};
+              end
+              phase_q <= '0;
+              odd_q   <= !odd_q;
             end else begin
               phase_q <= phase_q + 1'b1;
             end
@@ -305,77 +331,21 @@ module zb_ce_freq_interp
   assign done_o  = (state_q == WK_IDLE);
 
   // ===========================================================================
-  // MISO sums and differences
+  // Multiply-accumulate, one step of two taps per clock
   // ===========================================================================
-  if (BuildLarge) begin : g_split
-    window_t diff_window_q;
-    operand_t diff_value;
-    zb_ce_h_t prev_q;
-    logic odd_q;
-    logic intake;
-    logic first_intake;
-
-    assign intake = ((state_q == WK_FILL) && grid_valid_i) || (go && grid_pop);
-    assign first_intake = (state_q == WK_FILL) && (fill_q == '0);
-
-    always_comb begin
-      if (miso) begin
-        sum_value.re = OpW'(prev_q.re) + OpW'(grid_i.re);
-        sum_value.im = OpW'(prev_q.im) + OpW'(grid_i.im);
-        if (odd_q) begin
-          diff_value.re = OpW'(grid_i.re) - OpW'(prev_q.re);
-          diff_value.im = OpW'(grid_i.im) - OpW'(prev_q.im);
-        end else begin
-          diff_value.re = OpW'(prev_q.re) - OpW'(grid_i.re);
-          diff_value.im = OpW'(prev_q.im) - OpW'(grid_i.im);
-        end
-      end else begin
-        sum_value.re = OpW'(grid_i.re);
-        sum_value.im = OpW'(grid_i.im);
-        diff_value   = '0;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        prev_q        <= '0;
-        odd_q         <= 1'b0;
-        diff_window_q <= '0;
-      end else begin
-        if (start_i) begin
-          odd_q <= 1'b0;
-        end else if (intake && !first_intake) begin
-          odd_q <= !odd_q;
-        end
-        if (intake) begin
-          prev_q <= grid_i;
-        end
-        if ((state_q == WK_FILL) && grid_valid_i) begin
-          if (replicate) begin
-            diff_window_q <= {Taps{diff_value}};
-          end else begin
-            diff_window_q <= {diff_value, diff_window_q[Taps-1:1]};
-          end
-        end else if (go && shift) begin
-          diff_window_q <= {grid_pop ? diff_value : diff_window_q[Taps-1], diff_window_q[Taps-1:1]};
-        end
-      end
-    end
-  end else begin : g_no_split
-    assign sum_value = operand_t'(grid_i);
-  end
-
-  // ===========================================================================
-  // Multiply-accumulate, two taps per clock
-  // ===========================================================================
+  // SISO step k forms a_2k t_2k+1 and a_2k+1 t_2k+2. A MISO filter sums the
+  // taps over the pair sums t_j + t_j+1, which is the same as one product
+  // per grid value with the tap sum b_j = a_j + a_j-1. The signed differences
+  // give the same products with alternating signs, so H1 and H2 share nine
+  // products: step k forms b_2k t_2k and b_2k+1 t_2k+1, and the last step
+  // also a_7 t_8 on the multiplier that SISO uses for its second product.
   logic [1:0] step_q;
   logic [TapPhaseW-1:0] tap_phase_q;
   logic [TapPhaseW-1:0] tap_phase;
   window_t snap_q;
   window_t snap;
   info_t job_info_q;
-  operand_t pair_low_q;
-  operand_t pair_high_q;
+  zb_ce_h_t [2:0] trio_q;
   logic read_valid_q;
   logic read_first_q;
   logic read_last_q;
@@ -399,15 +369,14 @@ module zb_ce_freq_interp
       read_first_q <= 1'b0;
       read_last_q  <= 1'b0;
       read_info_q  <= '0;
-      pair_low_q   <= '0;
-      pair_high_q  <= '0;
+      trio_q       <= '0;
     end else begin
       if (job) begin
         mac_busy    <= 1'b1;
         step_q      <= 2'd1;
         tap_phase_q <= tap_phase;
         snap_q      <= window_q;
-        job_info_q  <= '{stored: stored, car: car_q, first: first_q};
+        job_info_q  <= '{stored: stored, car: car_q, first: first_q, odd: odd_q};
       end else if (mac_busy) begin
         step_q <= step_q + 1'b1;
         if (step_q == 2'd3) begin
@@ -418,8 +387,7 @@ module zb_ce_freq_interp
       read_first_q <= job;
       read_last_q  <= mac_busy && (step_q == 2'd3);
       read_info_q  <= job_info_q;
-      pair_low_q   <= snap[2*step];
-      pair_high_q  <= snap[2*step+1];
+      trio_q       <= {snap[2*step+2], snap[2*step+1], snap[2*step]};
     end
   end
 
@@ -427,8 +395,11 @@ module zb_ce_freq_interp
   // clock-to-output leaves no room for a multiply in the same cycle.
   zb_ce_h_t tap_low_q;
   zb_ce_h_t tap_high_q;
-  operand_t op_low_q;
-  operand_t op_high_q;
+  zb_ce_h_t tap_before_q;
+  // t_2k is used only by MISO
+  // verilator lint_off UNUSEDSIGNAL
+  zb_ce_h_t [2:0] op_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic op_valid_q;
   logic op_first_q;
   logic op_last_q;
@@ -436,43 +407,82 @@ module zb_ce_freq_interp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tap_low_q  <= '0;
-      tap_high_q <= '0;
-      op_low_q   <= '0;
-      op_high_q  <= '0;
-      op_valid_q <= 1'b0;
-      op_first_q <= 1'b0;
-      op_last_q  <= 1'b0;
-      op_info_q  <= '0;
+      tap_low_q    <= '0;
+      tap_high_q   <= '0;
+      tap_before_q <= '0;
+      op_q         <= '0;
+      op_valid_q   <= 1'b0;
+      op_first_q   <= 1'b0;
+      op_last_q    <= 1'b0;
+      op_info_q    <= '0;
     end else begin
       op_valid_q <= read_valid_q;
       op_first_q <= read_first_q;
       op_last_q  <= read_valid_q && read_last_q;
       op_info_q  <= read_info_q;
       if (read_valid_q) begin
-        tap_low_q  <= tap_even;
-        tap_high_q <= tap_odd;
-        op_low_q   <= pair_low_q;
-        op_high_q  <= pair_high_q;
+        tap_low_q    <= tap_even;
+        tap_high_q   <= tap_odd;
+        tap_before_q <= read_first_q ? '0 : tap_high_q;
+        op_q         <= trio_q;
       end
     end
   end
 
-  function automatic logic signed [SumW-1:0] mul_re(input zb_ce_h_t a, input operand_t b);
-    return SumW'(a.re) * SumW'(b.re) - SumW'(a.im) * SumW'(b.im);
+  function automatic tap_op_t widen(input zb_ce_h_t tap);
+    return '{re: TapW'(tap.re), im: TapW'(tap.im)};
   endfunction
 
-  function automatic logic signed [SumW-1:0] mul_im(input zb_ce_h_t a, input operand_t b);
-    return SumW'(a.re) * SumW'(b.im) + SumW'(a.im) * SumW'(b.re);
+  function automatic tap_op_t tap_sum(input zb_ce_h_t a, input zb_ce_h_t b);
+    return '{re: TapW'(a.re) + TapW'(b.re), im: TapW'(a.im) + TapW'(b.im)};
   endfunction
 
-  // products
+  // Three real products per complex product. The intermediate sums may wrap,
+  // but the result is exact because it fits SumW.
+  function automatic product_t cmul(input tap_op_t a, input zb_ce_h_t b);
+    logic signed [TapW:0] a_sum;
+    logic signed [HW:0] b_diff;
+    logic signed [HW:0] b_sum;
+    logic signed [SumW-1:0] k1;
+    logic signed [SumW-1:0] k2;
+    logic signed [SumW-1:0] k3;
+    a_sum  = (TapW + 1)'(a.re) + (TapW + 1)'(a.im);
+    b_diff = (HW + 1)'(b.im) - (HW + 1)'(b.re);
+    b_sum  = (HW + 1)'(b.re) + (HW + 1)'(b.im);
+    k1     = SumW'(b.re) * SumW'(a_sum);
+    k2     = SumW'(a.re) * SumW'(b_diff);
+    k3     = SumW'(a.im) * SumW'(b_sum);
+    return '{re: k1 - k3, im: k1 + k2};
+  endfunction
+
+  // first and second products
+  tap_op_t  first_tap;
+  zb_ce_h_t first_value;
+  product_t first_product;
+  product_t second_product;
+  product_t second_used;
+
+  always_comb begin
+    if (miso) begin
+      first_tap   = tap_sum(tap_low_q, tap_before_q);
+      first_value = op_q[0];
+    end else begin
+      first_tap   = widen(tap_low_q);
+      first_value = op_q[1];
+    end
+  end
+
+  assign first_product  = cmul(first_tap, first_value);
+  assign second_product = cmul(widen(tap_high_q), op_q[2]);
+  assign second_used    = (!miso || op_last_q) ? second_product : '0;
+
   logic signed [SumW-1:0] sum_re_q;
   logic signed [SumW-1:0] sum_im_q;
   logic sum_valid_q;
   logic sum_first_q;
   logic sum_last_q;
   info_t sum_info_q;
+  product_t third_product;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -487,8 +497,8 @@ module zb_ce_freq_interp
       sum_first_q <= op_first_q;
       sum_last_q  <= op_last_q;
       sum_info_q  <= op_info_q;
-      sum_re_q    <= mul_re(tap_low_q, op_low_q) + mul_re(tap_high_q, op_high_q);
-      sum_im_q    <= mul_im(tap_low_q, op_low_q) + mul_im(tap_high_q, op_high_q);
+      sum_re_q    <= first_product.re + second_used.re + third_product.re;
+      sum_im_q    <= first_product.im + second_used.im + third_product.im;
     end
   end
 
@@ -499,7 +509,10 @@ module zb_ce_freq_interp
   logic signed [AccW-1:0] acc_im;
   logic res_valid_q;
   logic res_miso_q;
+  // the parity of c is used by MISO only
+  // verilator lint_off UNUSEDSIGNAL
   info_t res_info_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign acc_re = (sum_first_q ? '0 : acc_re_q) + AccW'(sum_re_q);
   assign acc_im = (sum_first_q ? '0 : acc_im_q) + AccW'(sum_im_q);
@@ -524,7 +537,8 @@ module zb_ce_freq_interp
     end
   end
 
-  // A MISO window holds twice H1 and twice H2, so one more bit is dropped.
+  // A MISO filter runs over pair sums, twice H1 and H2, so one more bit is
+  // dropped.
   function automatic logic signed [HW-1:0] tap_round(input logic signed [AccW-1:0] value,
                                                      input logic halve);
     logic signed [AccW-1:0] rounded;
@@ -552,52 +566,41 @@ module zb_ce_freq_interp
   // Second group, Large build only
   // ===========================================================================
   if (BuildLarge) begin : g_second
-    window_t diff_snap_q;
-    window_t diff_snap;
-    operand_t diff_low_q;
-    operand_t diff_high_q;
-    operand_t diff_op_low_q;
-    operand_t diff_op_high_q;
-    logic signed [SumW-1:0] diff_sum_re_q;
-    logic signed [SumW-1:0] diff_sum_im_q;
+    logic signed [SumW-1:0] diff_re_q;
+    logic signed [SumW-1:0] diff_im_q;
     logic signed [AccW-1:0] diff_acc_re_q;
     logic signed [AccW-1:0] diff_acc_im_q;
+    logic signed [AccW-1:0] diff_acc_re;
+    logic signed [AccW-1:0] diff_acc_im;
 
-    assign diff_snap = job ? g_split.diff_window_q : diff_snap_q;
+    // b_2k+1 t_2k+1, in SISO zero
+    assign third_product = miso ? cmul(tap_sum(tap_high_q, tap_low_q), op_q[1]) : '0;
 
+    // The sign (-1)^j of each product is (-1)^c for the even product and
+    // its opposite for the odd one, so the H2 sum is taken with the even sign
+    // and turned by the parity of c at the end.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        diff_snap_q    <= '0;
-        diff_low_q     <= '0;
-        diff_high_q    <= '0;
-        diff_op_low_q  <= '0;
-        diff_op_high_q <= '0;
-        diff_sum_re_q  <= '0;
-        diff_sum_im_q  <= '0;
-        diff_acc_re_q  <= '0;
-        diff_acc_im_q  <= '0;
+        diff_re_q     <= '0;
+        diff_im_q     <= '0;
+        diff_acc_re_q <= '0;
+        diff_acc_im_q <= '0;
       end else begin
-        if (job) begin
-          diff_snap_q <= g_split.diff_window_q;
-        end
-        diff_low_q  <= diff_snap[2*step];
-        diff_high_q <= diff_snap[2*step+1];
-        if (read_valid_q) begin
-          diff_op_low_q  <= diff_low_q;
-          diff_op_high_q <= diff_high_q;
-        end
-        diff_sum_re_q <= mul_re(tap_low_q, diff_op_low_q) + mul_re(tap_high_q, diff_op_high_q);
-        diff_sum_im_q <= mul_im(tap_low_q, diff_op_low_q) + mul_im(tap_high_q, diff_op_high_q);
+        diff_re_q <= first_product.re + second_used.re - third_product.re;
+        diff_im_q <= first_product.im + second_used.im - third_product.im;
         if (sum_valid_q) begin
-          diff_acc_re_q <= (sum_first_q ? '0 : diff_acc_re_q) + AccW'(diff_sum_re_q);
-          diff_acc_im_q <= (sum_first_q ? '0 : diff_acc_im_q) + AccW'(diff_sum_im_q);
+          diff_acc_re_q <= (sum_first_q ? '0 : diff_acc_re_q) + AccW'(diff_re_q);
+          diff_acc_im_q <= (sum_first_q ? '0 : diff_acc_im_q) + AccW'(diff_im_q);
         end
       end
     end
 
-    assign res_h2_o.re = res_miso_q ? tap_round(diff_acc_re_q, 1'b1) : '0;
-    assign res_h2_o.im = res_miso_q ? tap_round(diff_acc_im_q, 1'b1) : '0;
+    assign diff_acc_re = res_info_q.odd ? -diff_acc_re_q : diff_acc_re_q;
+    assign diff_acc_im = res_info_q.odd ? -diff_acc_im_q : diff_acc_im_q;
+    assign res_h2_o.re = res_miso_q ? tap_round(diff_acc_re, 1'b1) : '0;
+    assign res_h2_o.im = res_miso_q ? tap_round(diff_acc_im, 1'b1) : '0;
   end else begin : g_single
+    assign third_product = '0;
     assign res_h2_o = '0;
   end
 
