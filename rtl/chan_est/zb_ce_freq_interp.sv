@@ -392,10 +392,10 @@ module zb_ce_freq_interp
   end
 
   // The tap macro output is registered before the products, because its
-  // clock-to-output leaves no room for a multiply in the same cycle.
-  zb_ce_h_t tap_low_q;
+  // clock-to-output leaves no room for a multiply in the same cycle. The tap
+  // sums are formed ahead of that register.
+  tap_op_t first_tap_q;
   zb_ce_h_t tap_high_q;
-  zb_ce_h_t tap_before_q;
   // t_2k is used only by MISO
   // verilator lint_off UNUSEDSIGNAL
   zb_ce_h_t [2:0] op_q;
@@ -407,24 +407,22 @@ module zb_ce_freq_interp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tap_low_q    <= '0;
-      tap_high_q   <= '0;
-      tap_before_q <= '0;
-      op_q         <= '0;
-      op_valid_q   <= 1'b0;
-      op_first_q   <= 1'b0;
-      op_last_q    <= 1'b0;
-      op_info_q    <= '0;
+      first_tap_q <= '0;
+      tap_high_q  <= '0;
+      op_q        <= '0;
+      op_valid_q  <= 1'b0;
+      op_first_q  <= 1'b0;
+      op_last_q   <= 1'b0;
+      op_info_q   <= '0;
     end else begin
       op_valid_q <= read_valid_q;
       op_first_q <= read_first_q;
       op_last_q  <= read_valid_q && read_last_q;
       op_info_q  <= read_info_q;
       if (read_valid_q) begin
-        tap_low_q    <= tap_even;
-        tap_high_q   <= tap_odd;
-        tap_before_q <= read_first_q ? '0 : tap_high_q;
-        op_q         <= trio_q;
+        first_tap_q <= miso ? tap_sum(tap_even, read_first_q ? '0 : tap_high_q) : widen(tap_even);
+        tap_high_q  <= tap_odd;
+        op_q        <= trio_q;
       end
     end
   end
@@ -456,23 +454,13 @@ module zb_ce_freq_interp
   endfunction
 
   // first and second products
-  tap_op_t  first_tap;
   zb_ce_h_t first_value;
   product_t first_product;
   product_t second_product;
   product_t second_used;
 
-  always_comb begin
-    if (miso) begin
-      first_tap   = tap_sum(tap_low_q, tap_before_q);
-      first_value = op_q[0];
-    end else begin
-      first_tap   = widen(tap_low_q);
-      first_value = op_q[1];
-    end
-  end
-
-  assign first_product  = cmul(first_tap, first_value);
+  assign first_value    = miso ? op_q[0] : op_q[1];
+  assign first_product  = cmul(first_tap_q, first_value);
   assign second_product = cmul(widen(tap_high_q), op_q[2]);
   assign second_used    = (!miso || op_last_q) ? second_product : '0;
 
@@ -566,6 +554,7 @@ module zb_ce_freq_interp
   // Second group, Large build only
   // ===========================================================================
   if (BuildLarge) begin : g_second
+    tap_op_t third_tap_q;
     logic signed [SumW-1:0] diff_re_q;
     logic signed [SumW-1:0] diff_im_q;
     logic signed [AccW-1:0] diff_acc_re_q;
@@ -573,8 +562,16 @@ module zb_ce_freq_interp
     logic signed [AccW-1:0] diff_acc_re;
     logic signed [AccW-1:0] diff_acc_im;
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        third_tap_q <= '0;
+      end else if (read_valid_q) begin
+        third_tap_q <= tap_sum(tap_odd, tap_even);
+      end
+    end
+
     // b_2k+1 t_2k+1, in SISO zero
-    assign third_product = miso ? cmul(tap_sum(tap_high_q, tap_low_q), op_q[1]) : '0;
+    assign third_product = miso ? cmul(third_tap_q, op_q[1]) : '0;
 
     // The sign (-1)^j of each product is (-1)^c for the even product and
     // its opposite for the odd one, so the H2 sum is taken with the even sign
