@@ -63,6 +63,18 @@ module zb_ce_freq_interp
     logic signed [SumW-1:0] im;
   } product_t;
 
+  // multiplier operands with the sums that the three-product form needs
+  typedef struct packed {
+    tap_op_t              value;
+    logic signed [TapW:0] sum;    // re + im
+  } tap_pre_t;
+
+  typedef struct packed {
+    zb_ce_h_t           value;
+    logic signed [HW:0] diff;   // im - re
+    logic signed [HW:0] sum;    // re + im
+  } value_pre_t;
+
   // grid values t_0 to t_8 around the carrier, t_j = T(c - 4 + j)
   typedef zb_ce_h_t [Taps:0] window_t;
 
@@ -345,7 +357,10 @@ module zb_ce_freq_interp
   window_t snap_q;
   window_t snap;
   info_t job_info_q;
+  // t_2k is used only by MISO
+  // verilator lint_off UNUSEDSIGNAL
   zb_ce_h_t [2:0] trio_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic read_valid_q;
   logic read_first_q;
   logic read_last_q;
@@ -393,40 +408,8 @@ module zb_ce_freq_interp
 
   // The tap macro output is registered before the products, because its
   // clock-to-output leaves no room for a multiply in the same cycle. The tap
-  // sums are formed ahead of that register.
-  tap_op_t first_tap_q;
-  zb_ce_h_t tap_high_q;
-  // t_2k is used only by MISO
-  // verilator lint_off UNUSEDSIGNAL
-  zb_ce_h_t [2:0] op_q;
-  // verilator lint_on UNUSEDSIGNAL
-  logic op_valid_q;
-  logic op_first_q;
-  logic op_last_q;
-  info_t op_info_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_tap_q <= '0;
-      tap_high_q  <= '0;
-      op_q        <= '0;
-      op_valid_q  <= 1'b0;
-      op_first_q  <= 1'b0;
-      op_last_q   <= 1'b0;
-      op_info_q   <= '0;
-    end else begin
-      op_valid_q <= read_valid_q;
-      op_first_q <= read_first_q;
-      op_last_q  <= read_valid_q && read_last_q;
-      op_info_q  <= read_info_q;
-      if (read_valid_q) begin
-        first_tap_q <= miso ? tap_sum(tap_even, read_first_q ? '0 : tap_high_q) : widen(tap_even);
-        tap_high_q  <= tap_odd;
-        op_q        <= trio_q;
-      end
-    end
-  end
-
+  // sums and the operand sums of the three-product form are formed ahead of
+  // that register.
   function automatic tap_op_t widen(input zb_ce_h_t tap);
     return '{re: TapW'(tap.re), im: TapW'(tap.im)};
   endfunction
@@ -435,33 +418,80 @@ module zb_ce_freq_interp
     return '{re: TapW'(a.re) + TapW'(b.re), im: TapW'(a.im) + TapW'(b.im)};
   endfunction
 
+  function automatic tap_pre_t prepare_tap(input tap_op_t tap);
+    return '{value: tap, sum: (TapW + 1)'(tap.re) + (TapW + 1)'(tap.im)};
+  endfunction
+
+  function automatic value_pre_t prepare_value(input zb_ce_h_t value);
+    return
+    '{
+        value: value,
+        diff: (HW + 1)'(value.im) - (HW + 1)'(value.re),
+        sum: (HW + 1)'(value.re) + (HW + 1)'(value.im)
+    }
+    ;
+  endfunction
+
+  tap_pre_t first_tap_q;
+  tap_pre_t second_tap_q;
+  zb_ce_h_t tap_high_q;
+  value_pre_t first_value_q;
+  value_pre_t second_value_q;
+  logic op_valid_q;
+  logic op_first_q;
+  logic op_last_q;
+  info_t op_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_tap_q    <= '0;
+      second_tap_q   <= '0;
+      tap_high_q     <= '0;
+      first_value_q  <= '0;
+      second_value_q <= '0;
+      op_valid_q     <= 1'b0;
+      op_first_q     <= 1'b0;
+      op_last_q      <= 1'b0;
+      op_info_q      <= '0;
+    end else begin
+      op_valid_q <= read_valid_q;
+      op_first_q <= read_first_q;
+      op_last_q  <= read_valid_q && read_last_q;
+      op_info_q  <= read_info_q;
+      if (read_valid_q) begin
+        if (miso) begin
+          first_tap_q   <= prepare_tap(tap_sum(tap_even, read_first_q ? '0 : tap_high_q));
+          first_value_q <= prepare_value(trio_q[0]);
+        end else begin
+          first_tap_q   <= prepare_tap(widen(tap_even));
+          first_value_q <= prepare_value(trio_q[1]);
+        end
+        second_tap_q   <= prepare_tap(widen(tap_odd));
+        second_value_q <= prepare_value(trio_q[2]);
+        tap_high_q     <= tap_odd;
+      end
+    end
+  end
+
   // Three real products per complex product. The intermediate sums may wrap,
   // but the result is exact because it fits SumW.
-  function automatic product_t cmul(input tap_op_t a, input zb_ce_h_t b);
-    logic signed [TapW:0] a_sum;
-    logic signed [HW:0] b_diff;
-    logic signed [HW:0] b_sum;
+  function automatic product_t cmul(input tap_pre_t a, input value_pre_t b);
     logic signed [SumW-1:0] k1;
     logic signed [SumW-1:0] k2;
     logic signed [SumW-1:0] k3;
-    a_sum  = (TapW + 1)'(a.re) + (TapW + 1)'(a.im);
-    b_diff = (HW + 1)'(b.im) - (HW + 1)'(b.re);
-    b_sum  = (HW + 1)'(b.re) + (HW + 1)'(b.im);
-    k1     = SumW'(b.re) * SumW'(a_sum);
-    k2     = SumW'(a.re) * SumW'(b_diff);
-    k3     = SumW'(a.im) * SumW'(b_sum);
+    k1 = SumW'(b.value.re) * SumW'(a.sum);
+    k2 = SumW'(a.value.re) * SumW'(b.diff);
+    k3 = SumW'(a.value.im) * SumW'(b.sum);
     return '{re: k1 - k3, im: k1 + k2};
   endfunction
 
   // first and second products
-  zb_ce_h_t first_value;
   product_t first_product;
   product_t second_product;
   product_t second_used;
 
-  assign first_value    = miso ? op_q[0] : op_q[1];
-  assign first_product  = cmul(first_tap_q, first_value);
-  assign second_product = cmul(widen(tap_high_q), op_q[2]);
+  assign first_product  = cmul(first_tap_q, first_value_q);
+  assign second_product = cmul(second_tap_q, second_value_q);
   assign second_used    = (!miso || op_last_q) ? second_product : '0;
 
   logic signed [SumW-1:0] sum_re_q;
@@ -554,7 +584,8 @@ module zb_ce_freq_interp
   // Second group, Large build only
   // ===========================================================================
   if (BuildLarge) begin : g_second
-    tap_op_t third_tap_q;
+    tap_pre_t third_tap_q;
+    value_pre_t third_value_q;
     logic signed [SumW-1:0] diff_re_q;
     logic signed [SumW-1:0] diff_im_q;
     logic signed [AccW-1:0] diff_acc_re_q;
@@ -564,14 +595,16 @@ module zb_ce_freq_interp
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        third_tap_q <= '0;
+        third_tap_q   <= '0;
+        third_value_q <= '0;
       end else if (read_valid_q) begin
-        third_tap_q <= tap_sum(tap_odd, tap_even);
+        third_tap_q   <= prepare_tap(tap_sum(tap_odd, tap_even));
+        third_value_q <= prepare_value(trio_q[1]);
       end
     end
 
     // b_2k+1 t_2k+1, in SISO zero
-    assign third_product = miso ? cmul(third_tap_q, op_q[1]) : '0;
+    assign third_product = miso ? cmul(third_tap_q, third_value_q) : '0;
 
     // The sign (-1)^j of each product is (-1)^c for the even product and
     // its opposite for the odd one, so the H2 sum is taken with the even sign
