@@ -481,7 +481,7 @@ one data cell per four clocks.
 
 A symbol starts in the reader five clocks after its start rule holds, once
 the reciprocal is ready. Time interpolation delivers a grid value 20 clocks
-after its read is granted, and the frequency interpolator delivers a cell seven
+after its read is granted, and the frequency interpolator delivers a cell eight
 clocks after its four tap cycles begin. In MISO the sums of 10.2 are
 rearranged as one product per grid value of the nine in the window, each
 value times the sum of the two taps that use it. H1 adds these products and

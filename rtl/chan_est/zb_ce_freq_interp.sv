@@ -494,13 +494,39 @@ module zb_ce_freq_interp
   assign second_product = cmul(second_tap_q, second_value_q);
   assign second_used    = (!miso || op_last_q) ? second_product : '0;
 
+  // products are registered before they are summed
+  product_t first_prod_q;
+  product_t second_prod_q;
+  product_t third_prod_q;
+  logic prod_valid_q;
+  logic prod_first_q;
+  logic prod_last_q;
+  info_t prod_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_prod_q  <= '0;
+      second_prod_q <= '0;
+      prod_valid_q  <= 1'b0;
+      prod_first_q  <= 1'b0;
+      prod_last_q   <= 1'b0;
+      prod_info_q   <= '0;
+    end else begin
+      first_prod_q  <= first_product;
+      second_prod_q <= second_used;
+      prod_valid_q  <= op_valid_q;
+      prod_first_q  <= op_first_q;
+      prod_last_q   <= op_last_q;
+      prod_info_q   <= op_info_q;
+    end
+  end
+
   logic signed [SumW-1:0] sum_re_q;
   logic signed [SumW-1:0] sum_im_q;
   logic sum_valid_q;
   logic sum_first_q;
   logic sum_last_q;
   info_t sum_info_q;
-  product_t third_product;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,12 +537,12 @@ module zb_ce_freq_interp
       sum_re_q    <= '0;
       sum_im_q    <= '0;
     end else begin
-      sum_valid_q <= op_valid_q;
-      sum_first_q <= op_first_q;
-      sum_last_q  <= op_last_q;
-      sum_info_q  <= op_info_q;
-      sum_re_q    <= first_product.re + second_used.re + third_product.re;
-      sum_im_q    <= first_product.im + second_used.im + third_product.im;
+      sum_valid_q <= prod_valid_q;
+      sum_first_q <= prod_first_q;
+      sum_last_q  <= prod_last_q;
+      sum_info_q  <= prod_info_q;
+      sum_re_q    <= first_prod_q.re + second_prod_q.re + third_prod_q.re;
+      sum_im_q    <= first_prod_q.im + second_prod_q.im + third_prod_q.im;
     end
   end
 
@@ -604,7 +630,13 @@ module zb_ce_freq_interp
     end
 
     // b_2k+1 t_2k+1, in SISO zero
-    assign third_product = miso ? cmul(third_tap_q, third_value_q) : '0;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        third_prod_q <= '0;
+      end else begin
+        third_prod_q <= miso ? cmul(third_tap_q, third_value_q) : '0;
+      end
+    end
 
     // The sign (-1)^j of each product is (-1)^c for the even product and
     // its opposite for the odd one, so the H2 sum is taken with the even sign
@@ -616,8 +648,8 @@ module zb_ce_freq_interp
         diff_acc_re_q <= '0;
         diff_acc_im_q <= '0;
       end else begin
-        diff_re_q <= first_product.re + second_used.re - third_product.re;
-        diff_im_q <= first_product.im + second_used.im - third_product.im;
+        diff_re_q <= first_prod_q.re + second_prod_q.re - third_prod_q.re;
+        diff_im_q <= first_prod_q.im + second_prod_q.im - third_prod_q.im;
         if (sum_valid_q) begin
           diff_acc_re_q <= (sum_first_q ? '0 : diff_acc_re_q) + AccW'(diff_re_q);
           diff_acc_im_q <= (sum_first_q ? '0 : diff_acc_im_q) + AccW'(diff_im_q);
@@ -630,7 +662,7 @@ module zb_ce_freq_interp
     assign res_h2_o.re = res_miso_q ? tap_round(diff_acc_re, 1'b1) : '0;
     assign res_h2_o.im = res_miso_q ? tap_round(diff_acc_im, 1'b1) : '0;
   end else begin : g_single
-    assign third_product = '0;
+    assign third_prod_q = '0;
     assign res_h2_o = '0;
   end
 
