@@ -32,6 +32,7 @@ module zb_ce_freq_interp
     output logic                         res_valid_o,
     output zb_ce_cell_t                  res_cell_o,
     output zb_ce_h_t                     res_h_o,
+    output zb_ce_h_t                     res_h2_o,
     output logic        [      CarW-1:0] res_car_o,
     output logic                         res_first_o,
     output logic                         flush_o
@@ -44,16 +45,44 @@ module zb_ce_freq_interp
   localparam int OutDepth = 8;
   localparam int TapDepth = 2 * 32 * (Taps / 2);
   localparam int TapAddrW = $clog2(TapDepth);
-  localparam int ProdW = 2 * HW;
-  localparam int AccW = ProdW + 4;
   localparam int ModW = 9;
 
-  typedef zb_ce_h_t [Taps-1:0] window_t;
+  // A MISO multiplier takes the sum of two taps, and the three products of
+  // its last step need one more bit.
+  localparam int TapW = HW + 1;
+  localparam int SumW = HW + TapW + (BuildLarge ? 2 : 1);
+  localparam int AccW = SumW + 3;
+
+  typedef struct packed {
+    logic signed [TapW-1:0] im;
+    logic signed [TapW-1:0] re;
+  } tap_op_t;
+
+  typedef struct packed {
+    logic signed [SumW-1:0] re;
+    logic signed [SumW-1:0] im;
+  } product_t;
+
+  // multiplier operands with the sums that the three-product form needs
+  typedef struct packed {
+    tap_op_t              value;
+    logic signed [TapW:0] sum;    // re + im
+  } tap_pre_t;
+
+  typedef struct packed {
+    zb_ce_h_t           value;
+    logic signed [HW:0] diff;   // im - re
+    logic signed [HW:0] sum;    // re + im
+  } value_pre_t;
+
+  // grid values t_0 to t_8 around the carrier, t_j = T(c - 4 + j)
+  typedef zb_ce_h_t [Taps:0] window_t;
 
   typedef struct packed {
     zb_ce_cell_t     stored;
     logic [CarW-1:0] car;
     logic            first;
+    logic            odd;     // c is odd
   } info_t;
 
   // ===========================================================================
@@ -183,6 +212,20 @@ module zb_ce_freq_interp
   logic job;
   logic [2:0] jobs_q;
   logic mac_busy;
+  logic miso;
+  logic odd_q;
+  window_t alternate;
+
+  assign miso = BuildLarge && sym_i.desc.miso;
+
+  // In MISO the window is filled and clamped by alternating the two outer
+  // grid values, so that every neighbouring pair still gives the clamped
+  // sum and signed difference.
+  always_comb begin
+    for (int i = 0; i <= Taps; i++) begin
+      alternate[i] = i[0] ? window_q[Taps] : grid_i;
+    end
+  end
 
   assign walking = (state_q == WK_FILL) || (state_q == WK_WALK);
   assign stored = car_q[0] ? word[StoreWordW-1:CellBits] : word[CellBits-1:0];
@@ -227,6 +270,7 @@ module zb_ce_freq_interp
       fed_q    <= '0;
       fill_q   <= '0;
       first_q  <= 1'b0;
+      odd_q    <= 1'b0;
       window_q <= '0;
     end else begin
       case (state_q)
@@ -238,15 +282,18 @@ module zb_ce_freq_interp
             fed_q   <= '0;
             fill_q  <= '0;
             first_q <= 1'b1;
+            odd_q   <= 1'b0;
             state_q <= WK_FILL;
           end
         end
         WK_FILL: begin
           if (grid_valid_i) begin
             if (fill_q == '0) begin
-              window_q <= {Taps{grid_i}};
+              window_q <= {(Taps + 1) {grid_i}};
+            end else if (miso && (fill_q == 3'd1)) begin
+              window_q <= alternate;
             end else begin
-              window_q <= {grid_i, window_q[Taps-1:1]};
+              window_q <= {grid_i, window_q[Taps:1]};
             end
             fed_q  <= fed_q + 1'b1;
             fill_q <= fill_q + 1'b1;
@@ -258,8 +305,15 @@ module zb_ce_freq_interp
         WK_WALK: begin
           if (go) begin
             if (shift) begin
-              window_q <= {grid_pop ? grid_i : window_q[Taps-1], window_q[Taps-1:1]};
-              phase_q  <= '0;
+              if (grid_pop) begin
+                window_q <= {grid_i, window_q[Taps:1]};
+              end else if (miso) begin
+                window_q <= {window_q[Taps-1], window_q[Taps:1]};
+              end else begin
+                window_q <= {window_q[Taps], window_q[Taps:1]};
+              end
+              phase_q <= '0;
+              odd_q   <= !odd_q;
             end else begin
               phase_q <= phase_q + 1'b1;
             end
@@ -289,16 +343,24 @@ module zb_ce_freq_interp
   assign done_o  = (state_q == WK_IDLE);
 
   // ===========================================================================
-  // Multiply-accumulate, two taps per clock
+  // Multiply-accumulate, one step of two taps per clock
   // ===========================================================================
+  // SISO step k forms a_2k t_2k+1 and a_2k+1 t_2k+2. A MISO filter sums the
+  // taps over the pair sums t_j + t_j+1, which is the same as one product
+  // per grid value with the tap sum b_j = a_j + a_j-1. The signed differences
+  // give the same products with alternating signs, so H1 and H2 share nine
+  // products: step k forms b_2k t_2k and b_2k+1 t_2k+1, and the last step
+  // also a_7 t_8 on the multiplier that SISO uses for its second product.
   logic [1:0] step_q;
   logic [TapPhaseW-1:0] tap_phase_q;
   logic [TapPhaseW-1:0] tap_phase;
   window_t snap_q;
   window_t snap;
   info_t job_info_q;
-  zb_ce_h_t pair_low_q;
-  zb_ce_h_t pair_high_q;
+  // t_2k is used only by MISO
+  // verilator lint_off UNUSEDSIGNAL
+  zb_ce_h_t [2:0] trio_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic read_valid_q;
   logic read_first_q;
   logic read_last_q;
@@ -322,15 +384,14 @@ module zb_ce_freq_interp
       read_first_q <= 1'b0;
       read_last_q  <= 1'b0;
       read_info_q  <= '0;
-      pair_low_q   <= '0;
-      pair_high_q  <= '0;
+      trio_q       <= '0;
     end else begin
       if (job) begin
         mac_busy    <= 1'b1;
         step_q      <= 2'd1;
         tap_phase_q <= tap_phase;
         snap_q      <= window_q;
-        job_info_q  <= '{stored: stored, car: car_q, first: first_q};
+        job_info_q  <= '{stored: stored, car: car_q, first: first_q, odd: odd_q};
       end else if (mac_busy) begin
         step_q <= step_q + 1'b1;
         if (step_q == 2'd3) begin
@@ -341,36 +402,131 @@ module zb_ce_freq_interp
       read_first_q <= job;
       read_last_q  <= mac_busy && (step_q == 2'd3);
       read_info_q  <= job_info_q;
-      pair_low_q   <= snap[2*step];
-      pair_high_q  <= snap[2*step+1];
+      trio_q       <= {snap[2*step+2], snap[2*step+1], snap[2*step]};
     end
   end
 
-  // products
-  zb_ce_h_t tap_low;
-  zb_ce_h_t tap_high;
-  logic signed [ProdW:0] sum_re;
-  logic signed [ProdW:0] sum_im;
-  logic signed [ProdW:0] sum_re_q;
-  logic signed [ProdW:0] sum_im_q;
+  // The tap macro output is registered before the products, because its
+  // clock-to-output leaves no room for a multiply in the same cycle. The tap
+  // sums and the operand sums of the three-product form are formed ahead of
+  // that register.
+  function automatic tap_op_t widen(input zb_ce_h_t tap);
+    return '{re: TapW'(tap.re), im: TapW'(tap.im)};
+  endfunction
+
+  function automatic tap_op_t tap_sum(input zb_ce_h_t a, input zb_ce_h_t b);
+    return '{re: TapW'(a.re) + TapW'(b.re), im: TapW'(a.im) + TapW'(b.im)};
+  endfunction
+
+  function automatic tap_pre_t prepare_tap(input tap_op_t tap);
+    return '{value: tap, sum: (TapW + 1)'(tap.re) + (TapW + 1)'(tap.im)};
+  endfunction
+
+  function automatic value_pre_t prepare_value(input zb_ce_h_t value);
+    return
+    '{
+        value: value,
+        diff: (HW + 1)'(value.im) - (HW + 1)'(value.re),
+        sum: (HW + 1)'(value.re) + (HW + 1)'(value.im)
+    }
+    ;
+  endfunction
+
+  tap_pre_t first_tap_q;
+  tap_pre_t second_tap_q;
+  zb_ce_h_t tap_high_q;
+  value_pre_t first_value_q;
+  value_pre_t second_value_q;
+  logic op_valid_q;
+  logic op_first_q;
+  logic op_last_q;
+  info_t op_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_tap_q    <= '0;
+      second_tap_q   <= '0;
+      tap_high_q     <= '0;
+      first_value_q  <= '0;
+      second_value_q <= '0;
+      op_valid_q     <= 1'b0;
+      op_first_q     <= 1'b0;
+      op_last_q      <= 1'b0;
+      op_info_q      <= '0;
+    end else begin
+      op_valid_q <= read_valid_q;
+      op_first_q <= read_first_q;
+      op_last_q  <= read_valid_q && read_last_q;
+      op_info_q  <= read_info_q;
+      if (read_valid_q) begin
+        if (miso) begin
+          first_tap_q   <= prepare_tap(tap_sum(tap_even, read_first_q ? '0 : tap_high_q));
+          first_value_q <= prepare_value(trio_q[0]);
+        end else begin
+          first_tap_q   <= prepare_tap(widen(tap_even));
+          first_value_q <= prepare_value(trio_q[1]);
+        end
+        second_tap_q   <= prepare_tap(widen(tap_odd));
+        second_value_q <= prepare_value(trio_q[2]);
+        tap_high_q     <= tap_odd;
+      end
+    end
+  end
+
+  // Three real products per complex product. The intermediate sums may wrap,
+  // but the result is exact because it fits SumW.
+  function automatic product_t cmul(input tap_pre_t a, input value_pre_t b);
+    logic signed [SumW-1:0] k1;
+    logic signed [SumW-1:0] k2;
+    logic signed [SumW-1:0] k3;
+    k1 = SumW'(b.value.re) * SumW'(a.sum);
+    k2 = SumW'(a.value.re) * SumW'(b.diff);
+    k3 = SumW'(a.value.im) * SumW'(b.sum);
+    return '{re: k1 - k3, im: k1 + k2};
+  endfunction
+
+  // first and second products
+  product_t first_product;
+  product_t second_product;
+  product_t second_used;
+
+  assign first_product  = cmul(first_tap_q, first_value_q);
+  assign second_product = cmul(second_tap_q, second_value_q);
+  assign second_used    = (!miso || op_last_q) ? second_product : '0;
+
+  // products are registered before they are summed
+  product_t first_prod_q;
+  product_t second_prod_q;
+  product_t third_prod_q;
+  logic prod_valid_q;
+  logic prod_first_q;
+  logic prod_last_q;
+  info_t prod_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_prod_q  <= '0;
+      second_prod_q <= '0;
+      prod_valid_q  <= 1'b0;
+      prod_first_q  <= 1'b0;
+      prod_last_q   <= 1'b0;
+      prod_info_q   <= '0;
+    end else begin
+      first_prod_q  <= first_product;
+      second_prod_q <= second_used;
+      prod_valid_q  <= op_valid_q;
+      prod_first_q  <= op_first_q;
+      prod_last_q   <= op_last_q;
+      prod_info_q   <= op_info_q;
+    end
+  end
+
+  logic signed [SumW-1:0] sum_re_q;
+  logic signed [SumW-1:0] sum_im_q;
   logic sum_valid_q;
   logic sum_first_q;
   logic sum_last_q;
   info_t sum_info_q;
-
-  assign tap_low  = tap_even;
-  assign tap_high = tap_odd;
-
-  function automatic logic signed [ProdW:0] mul_re(input zb_ce_h_t a, input zb_ce_h_t b);
-    return (ProdW + 1)'(a.re) * (ProdW + 1)'(b.re) - (ProdW + 1)'(a.im) * (ProdW + 1)'(b.im);
-  endfunction
-
-  function automatic logic signed [ProdW:0] mul_im(input zb_ce_h_t a, input zb_ce_h_t b);
-    return (ProdW + 1)'(a.re) * (ProdW + 1)'(b.im) + (ProdW + 1)'(a.im) * (ProdW + 1)'(b.re);
-  endfunction
-
-  assign sum_re = mul_re(tap_low, pair_low_q) + mul_re(tap_high, pair_high_q);
-  assign sum_im = mul_im(tap_low, pair_low_q) + mul_im(tap_high, pair_high_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,12 +537,12 @@ module zb_ce_freq_interp
       sum_re_q    <= '0;
       sum_im_q    <= '0;
     end else begin
-      sum_valid_q <= read_valid_q;
-      sum_first_q <= read_first_q;
-      sum_last_q  <= read_valid_q && read_last_q;
-      sum_info_q  <= read_info_q;
-      sum_re_q    <= sum_re;
-      sum_im_q    <= sum_im;
+      sum_valid_q <= prod_valid_q;
+      sum_first_q <= prod_first_q;
+      sum_last_q  <= prod_last_q;
+      sum_info_q  <= prod_info_q;
+      sum_re_q    <= first_prod_q.re + second_prod_q.re + third_prod_q.re;
+      sum_im_q    <= first_prod_q.im + second_prod_q.im + third_prod_q.im;
     end
   end
 
@@ -396,7 +552,11 @@ module zb_ce_freq_interp
   logic signed [AccW-1:0] acc_re;
   logic signed [AccW-1:0] acc_im;
   logic res_valid_q;
+  logic res_miso_q;
+  // the parity of c is used by MISO only
+  // verilator lint_off UNUSEDSIGNAL
   info_t res_info_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign acc_re = (sum_first_q ? '0 : acc_re_q) + AccW'(sum_re_q);
   assign acc_im = (sum_first_q ? '0 : acc_im_q) + AccW'(sum_im_q);
@@ -406,6 +566,7 @@ module zb_ce_freq_interp
       acc_re_q    <= '0;
       acc_im_q    <= '0;
       res_valid_q <= 1'b0;
+      res_miso_q  <= 1'b0;
       res_info_q  <= '0;
     end else begin
       if (sum_valid_q) begin
@@ -415,13 +576,21 @@ module zb_ce_freq_interp
       res_valid_q <= sum_last_q;
       if (sum_last_q) begin
         res_info_q <= sum_info_q;
+        res_miso_q <= miso;
       end
     end
   end
 
-  function automatic logic signed [HW-1:0] tap_round(input logic signed [AccW-1:0] value);
+  // A MISO filter runs over pair sums, twice H1 and H2, so one more bit is
+  // dropped.
+  function automatic logic signed [HW-1:0] tap_round(input logic signed [AccW-1:0] value,
+                                                     input logic halve);
     logic signed [AccW-1:0] rounded;
-    rounded = (value + AccW'(1 << 13)) >>> 14;
+    if (halve) begin
+      rounded = (value + AccW'(1 << 14)) >>> 15;
+    end else begin
+      rounded = (value + AccW'(1 << 13)) >>> 14;
+    end
     if (rounded > AccW'((1 << (HW - 1)) - 1)) begin
       return HW'((1 << (HW - 1)) - 1);
     end else if (rounded < -AccW'(1 << (HW - 1))) begin
@@ -434,8 +603,68 @@ module zb_ce_freq_interp
   assign res_cell_o  = res_info_q.stored;
   assign res_car_o   = res_info_q.car;
   assign res_first_o = res_info_q.first;
-  assign res_h_o.re  = tap_round(acc_re_q);
-  assign res_h_o.im  = tap_round(acc_im_q);
+  assign res_h_o.re  = tap_round(acc_re_q, res_miso_q);
+  assign res_h_o.im  = tap_round(acc_im_q, res_miso_q);
+
+  // ===========================================================================
+  // Second group, Large build only
+  // ===========================================================================
+  if (BuildLarge) begin : g_second
+    tap_pre_t third_tap_q;
+    value_pre_t third_value_q;
+    logic signed [SumW-1:0] diff_re_q;
+    logic signed [SumW-1:0] diff_im_q;
+    logic signed [AccW-1:0] diff_acc_re_q;
+    logic signed [AccW-1:0] diff_acc_im_q;
+    logic signed [AccW-1:0] diff_acc_re;
+    logic signed [AccW-1:0] diff_acc_im;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        third_tap_q   <= '0;
+        third_value_q <= '0;
+      end else if (read_valid_q) begin
+        third_tap_q   <= prepare_tap(tap_sum(tap_odd, tap_even));
+        third_value_q <= prepare_value(trio_q[1]);
+      end
+    end
+
+    // b_2k+1 t_2k+1, in SISO zero
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        third_prod_q <= '0;
+      end else begin
+        third_prod_q <= miso ? cmul(third_tap_q, third_value_q) : '0;
+      end
+    end
+
+    // The sign (-1)^j of each product is (-1)^c for the even product and
+    // its opposite for the odd one, so the H2 sum is taken with the even sign
+    // and turned by the parity of c at the end.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        diff_re_q     <= '0;
+        diff_im_q     <= '0;
+        diff_acc_re_q <= '0;
+        diff_acc_im_q <= '0;
+      end else begin
+        diff_re_q <= first_prod_q.re + second_prod_q.re - third_prod_q.re;
+        diff_im_q <= first_prod_q.im + second_prod_q.im - third_prod_q.im;
+        if (sum_valid_q) begin
+          diff_acc_re_q <= (sum_first_q ? '0 : diff_acc_re_q) + AccW'(diff_re_q);
+          diff_acc_im_q <= (sum_first_q ? '0 : diff_acc_im_q) + AccW'(diff_im_q);
+        end
+      end
+    end
+
+    assign diff_acc_re = res_info_q.odd ? -diff_acc_re_q : diff_acc_re_q;
+    assign diff_acc_im = res_info_q.odd ? -diff_acc_im_q : diff_acc_im_q;
+    assign res_h2_o.re = res_miso_q ? tap_round(diff_acc_re, 1'b1) : '0;
+    assign res_h2_o.im = res_miso_q ? tap_round(diff_acc_im, 1'b1) : '0;
+  end else begin : g_single
+    assign third_prod_q = '0;
+    assign res_h2_o = '0;
+  end
 
   // jobs between acceptance and result
   always_ff @(posedge clk_i or negedge rst_ni) begin
