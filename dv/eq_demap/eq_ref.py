@@ -826,7 +826,7 @@ def model_run(cfg, cells, first_line):
                 break
             table.append(entry)
         segments[bank] = table
-    model = MisoEqDemap(hold_noise=bool(cfg.hold_noise), noise_var=noise_var,
+    model = eq_demap.EqDemap(hold_noise=bool(cfg.hold_noise), noise_var=noise_var,
                              cell_form=bool(cfg.cell_form), l1pre_cells=cfg.l1pre_cells,
                              segments=segments, n_seg={0: cfg.n_seg[0], 1: cfg.n_seg[1]})
     items = []
