@@ -107,10 +107,10 @@ def make_taps(rng, spacing_by_bank, miso_by_bank):
     return taps
 
 # =============================================================================
-# MISO reference
+# MISO stimulus
 # =============================================================================
-# Written from section 10 of the channel estimator document, on top of the
-# SISO model, until the model carries MISO itself.
+# Second-group sign table and bits for the stimulus; the expected values
+# come from the model.
 
 
 def miso_table(rng, k_max, entries, bank):
@@ -133,96 +133,6 @@ def miso_bits(entry, bank):
     b = np.where(cls == CAR_P2, (k // 3) % 2, b)
     b = np.where(cls == CAR_SCAT, (k // entry["dx"]) % 2, b)
     return b
-
-
-def miso_diff_sums(entries, banks):
-    """Sums of 4.4 with the sign agreement of 10.4."""
-    sums = {}
-    previous = None
-    previous_index = None
-    for index, entry in enumerate(entries):
-        if "mark" in entry:
-            continue
-        chained = previous is not None and previous["seq"] == (entry["seq"] - 1) % 256
-        cp_pair = (chained and entry["slot"] == "DATA" and previous["slot"] == "DATA"
-                   and previous["bank"] == entry["bank"])
-        if chained and not cp_pair:
-            if (index - previous_index < 4 and previous["size"] == entry["size"]
-                    and previous["ext"] == entry["ext"]):
-                both = chan_est.estimation_pilot(entry["cls"]) & chan_est.estimation_pilot(
-                    previous["cls"])
-                if entry["miso"]:
-                    both &= (miso_bits(entry, banks[entry["bank"]])
-                             == miso_bits(previous, banks[previous["bank"]]))
-                c_re = entry["q_re"][both].astype(object)
-                c_im = entry["q_im"][both].astype(object)
-                v_re = previous["q_re"][both].astype(object)
-                v_im = previous["q_im"][both].astype(object)
-                re = chan_est.sat32((int(np.sum(c_re * v_re + c_im * v_im)) + 8) >> 4)
-                im = chan_est.sat32((int(np.sum(c_im * v_re - c_re * v_im)) + 8) >> 4)
-                sums[entry["seq"]] = (re, im)
-            else:
-                sums[entry["seq"]] = (0, 0)
-        previous = entry
-        previous_index = index
-    return sums
-
-
-class MisoChanEst(chan_est.ChanEst):
-    """SISO reader with the separation of 10.2 and the seed of 10.3."""
-
-    def read_symbol(self, entries, index, phases):
-        entry = entries[index]
-        self.h2 = None
-        result = super().read_symbol(entries, index, phases)
-        if entry["miso"] and entry["slot"] == "P2":
-            dx = entry["dx"]
-            o_re, o_im = result["t_re"], result["t_im"]
-            last = len(o_re) - 1
-            for m in range(0, last + 1, dx // 3):
-                j = m * 3 // dx
-                if m % 2 == j % 2:
-                    continue
-                after = m + 1 if m < last else m - 1
-                self.store_re[j] = (int(o_re[m - 1]) + int(o_re[after]) + 1) >> 1
-                self.store_im[j] = (int(o_im[m - 1]) + int(o_im[after]) + 1) >> 1
-        data = result["car"]
-        if self.h2 is None:
-            result["h2_re"] = np.zeros(len(data), np.int64)
-            result["h2_im"] = np.zeros(len(data), np.int64)
-        else:
-            result["h2_re"] = self.h2[0][data]
-            result["h2_im"] = self.h2[1][data]
-        return result
-
-    def freq_interp(self, entry, bank, t_re, t_im, step, grid):
-        if not entry["miso"]:
-            return super().freq_interp(entry, bank, t_re, t_im, step, grid)
-        t_re = np.asarray(t_re, np.int64)
-        t_im = np.asarray(t_im, np.int64)
-        sign = 1 - 2 * (np.arange(grid - 1) % 2)
-        x_re, x_im = t_re[:-1] + t_re[1:], t_im[:-1] + t_im[1:]
-        y_re, y_im = sign * (t_re[:-1] - t_re[1:]), sign * (t_im[:-1] - t_im[1:])
-        k_total = len(entry["cls"])
-        k = np.arange(k_total)
-        base = k // step
-        phase = k % step + (24 if entry["slot"] == "P2" else 0)
-        taps_re = np.asarray(bank["taps_re"], np.int64)
-        taps_im = np.asarray(bank["taps_im"], np.int64)
-        out = []
-        for v_re, v_im in ((x_re, x_im), (y_re, y_im)):
-            acc_re = np.zeros(k_total, dtype=np.int64)
-            acc_im = np.zeros(k_total, dtype=np.int64)
-            for i in range(8):
-                index = np.clip(base - 4 + i, 0, grid - 2)
-                a_re = taps_re[phase, i]
-                a_im = taps_im[phase, i]
-                acc_re += a_re * v_re[index] - a_im * v_im[index]
-                acc_im += a_re * v_im[index] + a_im * v_re[index]
-            out.append((chan_est.sat16((acc_re + 16384) >> 15),
-                        chan_est.sat16((acc_im + 16384) >> 15)))
-        self.h2 = out[1]
-        return out[0]
 
 
 def build_case(case):
@@ -286,8 +196,8 @@ def build_case(case):
         entry["im"] = np.clip(np.round(y.imag), -32768, 32767).astype(np.int64)
         entries[index] = chan_est.write_symbol(entry, bank)
 
-    sums = miso_diff_sums(entries, banks)
-    cells = MisoChanEst(banks).read(entries, phases)
+    sums = chan_est.diff_sums(entries, banks)
+    cells = chan_est.ChanEst(banks).read(entries, phases)
     return entries, banks, phases, sums, cells
 
 # =============================================================================
