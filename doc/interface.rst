@@ -140,8 +140,10 @@ the following hold.
   was open (beats were sent without tlast), one terminating beat follows it
   with tlast = 1, tuser.aborted = 1, tdata = 0, CSI = 0, csi_default = 0 and
   the other tags of the symbol it closes. No further beat of the old traffic is sent.
-* P1 results, error-power reports and FFT events from the datapath are
-  ignored, so P1_LAST and the MER registers are not updated.
+* P1 results, error-power reports, FFT events and the status of window
+  control and pilot tracking are ignored, so P1_LAST, the MER registers,
+  WIN_TIMING, WIN_METRIC, WIN_PATHS and TRACK_STAT are not updated and no
+  event is counted from them.
 * STATUS.SHADOW_BUSY is 0, because no descriptor is in flight.
 
 After the bit is cleared, the state machine starts in IDLE and enters SEARCH
@@ -392,7 +394,37 @@ after rst_ni. A soft reset changes no register.
      - RW
      - 0x00000004
      - FFT window advance into the guard, samples
-   * - 0x080 to 0x0A4
+   * - 0x058
+     - DP_CFG
+     - RW
+     - 0x08000008
+     - Delay-profile interval and path threshold
+   * - 0x05C
+     - LOSS_CFG
+     - RW
+     - 0x10000008
+     - Signal-loss symbol count and guard-metric threshold
+   * - 0x060
+     - WIN_TIMING
+     - RO
+     - 0x00000000
+     - Fine timing and fractional offset from window control
+   * - 0x064
+     - WIN_METRIC
+     - RO
+     - 0x00000000
+     - Guard correlation metric from window control
+   * - 0x068
+     - WIN_PATHS
+     - RO
+     - 0x00000000
+     - First and last path of the delay profile
+   * - 0x06C
+     - TRACK_STAT
+     - RO
+     - 0x00000000
+     - Residual integer carrier offset from pilot tracking
+   * - 0x080 to 0x0B8
      - CNT_*
      - RO
      - 0x00000000
@@ -495,7 +527,7 @@ sequenced and are valid from GUARD (FFT, MISO) or TRACK (GUARD) on.
      - Description
    * - 0
      - LOCK
-     - Receiver locked (section 9.4).
+     - Receiver locked (section 9.5).
    * - 2:1
      - STATE
      - 0 IDLE, 1 SEARCH, 2 GUARD, 3 TRACK.
@@ -517,6 +549,9 @@ sequenced and are valid from GUARD (FFT, MISO) or TRACK (GUARD) on.
    * - 8
      - SHADOW_BUSY
      - The shadow bank is still in use, so writes to it get PSLVERR.
+   * - 9
+     - FEF
+     - A FEF interval is in progress (section 9.4).
    * - 14:12
      - FFT
      - FFT size code of the current frame.
@@ -582,6 +617,13 @@ same cycle as the status bit and follows a write to IRQ_MASK one cycle later.
    * - 11
      - COMMIT_DONE
      - A commit was accepted.
+   * - 12
+     - LOSS
+     - Window control reported a loss of the signal (section 9.5).
+   * - 13
+     - INT_SLIP
+     - Pilot tracking reported a residual integer carrier offset.
+
 
 6.5 Counters and Results
 ------------------------
@@ -627,6 +669,21 @@ over an event in the same cycle. The counters are listed below.
    * - 0x0A4
      - CNT_FRAMES
      - Frames started in TRACK
+   * - 0x0A8
+     - CNT_LOSS
+     - Loss reports from window control
+   * - 0x0AC
+     - CNT_INT_SLIP
+     - Residual integer offsets reported by pilot tracking
+   * - 0x0B0
+     - CNT_FEF
+     - FEF P1s accepted in TRACK
+   * - 0x0B4
+     - CNT_PROFILES
+     - Delay profiles that placed the window
+   * - 0x0B8
+     - CNT_PROFILE_ABORT
+     - Delay-profile jobs aborted by a P1
 
 P1_LAST0 to P1_LAST2 capture every P1 result, whether or not it passed its
 thresholds, so after a detection that failed its decode they show that
@@ -697,6 +754,82 @@ window, so it should be changed only while CTRL.RUN is 0, because a change
 between two symbols whose pilots are interpolated together adds a phase
 step that the estimate does not remove.
 
+DP_CFG and LOSS_CFG hold settings of window control, which reads them for
+every symbol. The delay-profile and loss rules that use them are given in the
+window control datapath section. The fields are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 12 12 52
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - DP_CFG
+     - 7:0
+     - INTERVAL
+     - 8
+     - Symbols between the starts of two delay-profile jobs
+   * - DP_CFG
+     - 31:16
+     - THRESH
+     - 0x0800
+     - Level against the strongest path, unsigned Q0.16, below which a path
+       is not taken into the profile
+   * - LOSS_CFG
+     - 7:0
+     - SYMS
+     - 8
+     - Consecutive symbols with a weak guard metric before a loss is reported
+   * - LOSS_CFG
+     - 31:16
+     - THRESH
+     - 0x1000
+     - Guard metric, unsigned Q0.16, below which a symbol counts as weak
+
+WIN_TIMING, WIN_METRIC and WIN_PATHS show the status that window control
+presents. They are copied in every clock while the datapath is out of reset,
+so a read returns the value presented two clocks before its access phase.
+TRACK_STAT is loaded at every residual-offset report of pilot tracking (the
+event of IRQ_STATUS.INT_SLIP). All four keep their value through a soft reset
+and read 0 after rst_ni until the first update. Their fields are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 12 64
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - WIN_TIMING
+     - 15:0
+     - FINE
+     - Guard correlation peak against the window, signed, samples
+   * - WIN_TIMING
+     - 31:16
+     - FRAC
+     - Cyclic-prefix correlation phase, signed, 16 bits per turn
+   * - WIN_METRIC
+     - 15:0
+     - GUARD
+     - Guard correlation metric, unsigned Q0.16
+   * - WIN_PATHS
+     - 15:0
+     - FIRST
+     - Earliest path of the delay profile against the grid, signed, samples
+   * - WIN_PATHS
+     - 31:16
+     - LAST
+     - Latest path of the delay profile against the grid, signed, samples
+   * - TRACK_STAT
+     - 7:0
+     - INT_OFF
+     - Residual integer carrier offset of the last report, signed, data
+       carriers
+
 The equalizer reports signal power S and error power E once per symbol, and
 the MER of the symbol is stored as unsigned Q8.8 dB. MER_LAST and each history
 entry have the layout below. The entry at MER_PTR is written and MER_PTR then
@@ -762,7 +895,7 @@ shadow bank busy, so software can go on writing it for the commit. A write
 that changes a value read by the P2 symbols takes effect from a symbol that
 is not defined. Software must therefore write the boosts and tables 5 to 9 of
 the shadow bank before the first P1 and keep them unchanged until the commit
-(section 9.5). Without them the P2 cells are scaled by a pilot amplitude of
+(section 9.6). Without them the P2 cells are scaled by a pilot amplitude of
 zero and are not usable.
 
 The shadow bank registers hold the fields below.
@@ -1140,7 +1273,17 @@ The frame state machine has the states below. STATUS.STATE shows it.
 Clearing CTRL.RUN returns the state machine to IDLE from any state, ends an
 open frame and stops the symbol timer. P1 results in SEARCH are handled as
 below. In every state a P1 result that failed a threshold counts in CNT_P1_LOW
-and is otherwise ignored.
+and is otherwise ignored. In every state a P1 result that passed both
+thresholds with S1 = 0 or 1 and a mode that the build does not support (FFT
+32K or MISO in the Small build) raises UNSUPPORTED and counts in
+CNT_UNSUPPORTED. Such a result never starts acquisition, confirms a frame or
+keeps a trial grid. The Large build supports every mode.
+
+The guard search compares the symbols up to first_sym after the P1 (window
+control datapath, section 5), which is 7 at 8K and 32K and up to 13 at 1K and
+16K. A frame must hold at least that many symbols after its P1 to be
+acquired, because a P1 inside the compared symbols breaks their period. A
+signal with shorter frames gives GUARD_FAIL or a wrong grid, and no lock.
 
 .. list-table::
    :header-rows: 1
@@ -1176,9 +1319,20 @@ detector searches continuously, and the next T2 P1 of the same mode
 re-anchors the grid and starts the next frame (section 9.3). PARAM_NEEDED is raised and counted at
 every frame start without a match. A commit that matches the current frame
 and is accepted in that state takes effect from the next symbol whose
-descriptor has not been generated, as long as the index of that symbol is at
-most N_P2 + L_data of the bank, plus one with FC (the index of its P1 slot).
-Otherwise it takes effect at the next frame start.
+descriptor has not been generated, with index l, when either of the
+conditions below holds. Otherwise it takes effect at the next frame start.
+
+* l is below N_P2, so the new interpolation run starts on a P2 symbol and is
+  seeded by it.
+* The DY of the bank is 2 or 4 (Dy = 2 or 4) and l + Dy is at most
+  N_P2 + L_data of the bank, plus one with FC. Every symbol of the new run
+  then has the Dy - 1 later symbols that time interpolation reads in the same
+  frame (channel estimator datapath, section 5.4).
+
+A commit whose first symbol would be a data symbol near the end of the frame,
+or any data symbol with Dy = 16, therefore waits for the next frame, because
+an unseeded run there would deliver cells with part of the pilot grid
+missing.
 
 Every descriptor carries cell_base, the frame-cell index of the first data
 cell of its symbol. Frame cells are counted from 0 at the first data cell of
@@ -1250,17 +1404,16 @@ together with SISO or MISO.
      - As for a new mode.
    * - T2, same mode, in the parameters-needed state
      - Re-anchor, confirmed by the decode (see below). Lock is kept.
-   * - T2, same mode, in a FEF
+   * - T2, same mode, in an open FEF interval
      - Re-time. The grid restarts from this P1 through the guard search,
        and lock is kept.
-   * - T2, new mode, in the parameters-needed state or in a FEF
+   * - T2, new mode, in the parameters-needed state or in an open FEF
+       interval
      - As for a new mode.
    * - T2, mode not supported by the build
      - Ignored, UNSUPPORTED raised.
    * - FEF (S1 = 2), in the window
-     - FEF interval. The symbol timer stops, symbols collected after the P1
-       are dropped, no cells are made and lock is kept. The receiver searches
-       until the next T2 P1, which re-times the grid.
+     - FEF interval (section 9.4).
    * - FEF outside the window, or S1 = 3 to 7
      - Ignored.
    * - No valid P1 decoded by the decode deadline
@@ -1333,8 +1486,50 @@ missing is taken as found. A P1 decoded after the deadline, with its end in
 the window and the same mode, confirms the frame and clears the count of
 consecutive missing P1s. It has already been counted in CNT_P1_MISS.
 
-9.4 Lock
---------
+9.4 FEF Intervals
+-----------------
+
+A FEF P1 (S1 = 2) accepted in the window of section 9.3 starts a FEF
+interval. The symbols collected after the P1 are dropped (fft_drop), no
+cells are made, lock is kept, STATUS.FEF is set and CNT_FEF counts the P1.
+The frame index taken at the P1 slot passes to the T2 frame that follows the
+FEF, so the FEF costs no frame index, frame start or PARAM_NEEDED event. The
+interval runs in one of the two ways below, chosen by BANK_FEF_LEN of the
+bank in use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - BANK_FEF_LEN
+     - Interval
+   * - 4,096 or more (timed)
+     - The next T2 P1 is expected to start BANK_FEF_LEN samples after the
+       start of the FEF P1, which is the start of its P1 slot. The timer is
+       re-anchored (anchor_valid) at the predicted end of that P1, so the
+       first slot after it is P2 symbol 0 of the next frame. The P1 detector
+       searches through the interval. The expected P1 is checked as in
+       section 9.3, with the window of G + 32 samples around its predicted
+       end, the compute hold, and the deadline counted from the first
+       sample at or after the predicted end.
+   * - Below 4,096 (open)
+     - The symbol timer stops and the receiver searches until the next T2
+       P1, which re-times the grid through the guard search (section 9.3).
+
+STATUS.FEF falls when the P1 after a timed interval is resolved (confirmed,
+missing or a restart), when a T2 P1 ends an open interval, and at every
+return to SEARCH or IDLE. In a timed interval a FEF P1 in the window starts
+the next interval, and a T2 P1 outside the window ends the frame and
+restarts acquisition as for a new mode. BANK_FEF_INT is stored for software
+and does not change the sequencing, so a FEF P1 that is not decoded counts as
+a missing P1 (flywheel).
+
+The lower bound of 4,096 samples places the T2 P1 after the FEF at least
+2,048 samples after the end of the FEF P1, which is later than the FEF P1
+decode (5,000 clocks, at most 1,000 samples).
+
+9.5 Lock and Loss
+-----------------
 
 STATUS.LOCK rises when window control accepts the first delivered symbol after
 a guard detection that followed a valid T2 P1. It falls on a return to SEARCH
@@ -1343,7 +1538,20 @@ window, and at a soft reset. It is kept through a re-time and a FEF interval.
 Noise and FEF P1s never start acquisition, so they never raise lock.
 LOCK_GAINED and LOCK_LOST follow its edges.
 
-9.5 Host Procedure
+Window control reports a loss when the guard metric of LOSS_CFG.SYMS
+consecutive symbols stays below LOSS_CFG.THRESH (window control datapath).
+Every loss report sets LOSS and counts in CNT_LOSS. In TRACK outside a FEF
+interval it also ends the open frame (end-of-frame to the FFT, symbols
+collected and not computed dropped), stops the symbol timer, drops lock and
+returns the state machine to SEARCH, as after ACQ.MISS_MAX missing P1s but
+without P1_MISS. In IDLE, SEARCH and GUARD, and during a FEF interval, the
+report has no further effect.
+
+Pilot tracking reports a residual integer carrier offset that it has found
+in the data symbols. Every report sets INT_SLIP, counts in CNT_INT_SLIP and
+loads its offset into TRACK_STAT. The state machine takes no action on it.
+
+9.6 Host Procedure
 ------------------
 
 A cold start runs as follows.
@@ -1361,11 +1569,11 @@ A cold start runs as follows.
    a later mode change, software writes step 2 into the new shadow bank as
    well.
 
-9.6 Frame Controller Signals
+9.7 Frame Controller Signals
 ----------------------------
 
-The frame controller drives window control, the P1 detector, pilot tracking
-and the FFT with the signals below. Every pulse lasts one clock.
+The frame controller exchanges the signals below with window control, the P1
+detector, pilot tracking and the FFT. Every pulse lasts one clock.
 
 .. list-table::
    :header-rows: 1
@@ -1385,7 +1593,8 @@ and the FFT with the signals below. Every pulse lasts one clock.
      - Window control drops every queued descriptor, starts the guard search
        from the P1 in acq_p1 and answers with one guard result.
    * - anchor_valid, anchor_end, anchor_fft, anchor_guard
-     - Trial grid or resumed grid (section 9.3). Sent with timer_stop. Window
+     - Trial grid or resumed grid (section 9.3), or the grid after a timed
+       FEF interval (section 9.4). Sent with timer_stop. Window
        control restarts the timer at anchor_end with the given FFT size and guard,
        and answers in the next clock with one guard result that is found,
        carries the guard, grid_start equal to anchor_end and first_sym 0 or 1.
@@ -1408,17 +1617,25 @@ and the FFT with the signals below. Every pulse lasts one clock.
    * - int_valid, int_off
      - Integer carrier offset of the P1 that started the last guard search, in
        P1 carriers, to be added to the NCO at the next symbol boundary. Sent
-       at every guard result that was found.
+       at every found result of a guard search, and never for an anchor.
    * - fft_hold
      - The FFT computes no symbol collected after a P1 slot while it is high.
-       It rises at the tick of the first slot after a P1 slot and falls when
-       the P1 is resolved or at the decode deadline (section 9.3). During a
-       trial it is high from the anchor until the trial is resolved.
+       It rises at the tick of the first slot after a P1 slot, or after a
+       timed FEF interval, and falls when the P1 is resolved or at the decode
+       deadline (section 9.3). During a trial it is high from the anchor until
+       the trial is resolved.
    * - fft_drop
      - The FFT discards the symbols it has collected but not computed.
    * - fft_eof
      - The frame has ended early. An end-of-frame marker follows the last
        computed symbol.
+   * - win_stat (in)
+     - Status of window control: the pulses lost, profile_done and
+       profile_abort (CNT_LOSS, CNT_PROFILES, CNT_PROFILE_ABORT) and the
+       levels shown in WIN_TIMING, WIN_METRIC and WIN_PATHS.
+   * - track_stat (in)
+     - Status of pilot tracking: the pulse int_slip with its offset int_off
+       (CNT_INT_SLIP, TRACK_STAT).
 
 10 Concurrent Requests
 ======================
@@ -1468,6 +1685,16 @@ register, table or resource.
      - The P1 is taken as found.
    * - Guard result or P1 result and CTRL.RUN cleared in the same cycle
      - The state machine goes to IDLE.
+   * - Loss report and a P1 result in the same cycle, in TRACK
+     - The loss is taken and the state machine returns to SEARCH. The P1
+       result only counts where section 9.1 says so (P1_LOW, UNSUPPORTED).
+   * - Loss report and CTRL.RUN cleared in the same cycle
+     - The state machine goes to IDLE, and the loss is counted.
+   * - Loss report and a missing-P1 decision in the same cycle
+     - The loss is taken. The missing P1 is not counted.
+   * - FEF P1 result and a commit in the same cycle
+     - The FEF interval keeps the bank of the frame in use. The commit acts
+       as a commit made during that frame.
    * - Delay-profile job and a P1
      - The auxiliary transform is lent to window control only between P1s.
        No job starts within the window where a P1 is expected, and a P1
