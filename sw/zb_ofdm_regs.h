@@ -28,6 +28,12 @@
 #define ZB_REG_L1PRE        0x04Cu
 #define ZB_REG_ACQ          0x050u
 #define ZB_REG_WIN_ADVANCE  0x054u
+#define ZB_REG_DP_CFG       0x058u
+#define ZB_REG_LOSS_CFG     0x05Cu
+#define ZB_REG_WIN_TIMING   0x060u
+#define ZB_REG_WIN_METRIC   0x064u
+#define ZB_REG_WIN_PATHS    0x068u
+#define ZB_REG_TRACK_STAT   0x06Cu
 #define ZB_REG_MER_LAST     0x0C0u
 #define ZB_REG_MER_PTR      0x0C4u
 #define ZB_REG_MER_HIST0    0x100u
@@ -65,6 +71,11 @@
 #define ZB_REG_CNT_PARAM_NEEDED  0x09Cu
 #define ZB_REG_CNT_APB_ERR       0x0A0u
 #define ZB_REG_CNT_FRAMES        0x0A4u
+#define ZB_REG_CNT_LOSS          0x0A8u
+#define ZB_REG_CNT_INT_SLIP      0x0ACu
+#define ZB_REG_CNT_FEF           0x0B0u
+#define ZB_REG_CNT_PROFILES      0x0B4u
+#define ZB_REG_CNT_PROFILE_ABORT 0x0B8u
 
 /* =============================================================================
  * ID
@@ -108,6 +119,7 @@
 #define ZB_STATUS_ACTIVE_VALID  0x00000040u
 #define ZB_STATUS_SHADOW_BANK   0x00000080u
 #define ZB_STATUS_SHADOW_BUSY   0x00000100u
+#define ZB_STATUS_FEF           0x00000200u
 #define ZB_STATUS_FFT_MASK      0x00007000u
 #define ZB_STATUS_FFT_SHIFT     12u
 #define ZB_STATUS_GUARD_MASK    0x00070000u
@@ -137,7 +149,9 @@
 #define ZB_IRQ_LOCK_GAINED   0x00000200u
 #define ZB_IRQ_LOCK_LOST     0x00000400u
 #define ZB_IRQ_COMMIT_DONE   0x00000800u
-#define ZB_IRQ_ALL           0x00000FFFu
+#define ZB_IRQ_LOSS          0x00001000u
+#define ZB_IRQ_INT_SLIP      0x00002000u
+#define ZB_IRQ_ALL           0x00003FFFu
 #define ZB_IRQ_MASK_RESET    0x00000000u
 
 /* =============================================================================
@@ -216,6 +230,34 @@
 #define ZB_WIN_ADVANCE_MASK     0x000000FFu
 #define ZB_WIN_ADVANCE_SHIFT    0u
 #define ZB_WIN_ADVANCE_RESET    0x00000004u
+
+/* =============================================================================
+ * Window control and pilot tracking settings and status
+ * =============================================================================
+ */
+#define ZB_DP_CFG_INTERVAL_MASK    0x000000FFu
+#define ZB_DP_CFG_INTERVAL_SHIFT   0u
+#define ZB_DP_CFG_THRESH_MASK      0xFFFF0000u
+#define ZB_DP_CFG_THRESH_SHIFT     16u
+#define ZB_DP_CFG_RESET            0x08000008u
+#define ZB_LOSS_CFG_SYMS_MASK      0x000000FFu
+#define ZB_LOSS_CFG_SYMS_SHIFT     0u
+#define ZB_LOSS_CFG_THRESH_MASK    0xFFFF0000u
+#define ZB_LOSS_CFG_THRESH_SHIFT   16u
+#define ZB_LOSS_CFG_RESET          0x10000008u
+
+#define ZB_WIN_TIMING_FINE_MASK    0x0000FFFFu
+#define ZB_WIN_TIMING_FINE_SHIFT   0u
+#define ZB_WIN_TIMING_FRAC_MASK    0xFFFF0000u
+#define ZB_WIN_TIMING_FRAC_SHIFT   16u
+#define ZB_WIN_METRIC_GUARD_MASK   0x0000FFFFu
+#define ZB_WIN_METRIC_GUARD_SHIFT  0u
+#define ZB_WIN_PATHS_FIRST_MASK    0x0000FFFFu
+#define ZB_WIN_PATHS_FIRST_SHIFT   0u
+#define ZB_WIN_PATHS_LAST_MASK     0xFFFF0000u
+#define ZB_WIN_PATHS_LAST_SHIFT    16u
+#define ZB_TRACK_STAT_INT_MASK     0x000000FFu
+#define ZB_TRACK_STAT_INT_SHIFT    0u
 
 /* =============================================================================
  * MER (unsigned Q8.8 dB)

@@ -54,6 +54,8 @@ module tb_frame;
   logic sat;
   logic err_valid;
   zb_err_t err;
+  zb_win_stat_t win_stat;
+  zb_track_stat_t track_stat;
 
   zb_rst_sync u_rst_sync (
       .clk_i (clk),
@@ -103,6 +105,7 @@ module tb_frame;
       .anchor_guard_o(anchor_guard),
       .guard_valid_i (guard_valid),
       .guard_i       (guard),
+      .win_stat_i    (win_stat),
       .plan_valid_o  (plan_valid),
       .plan_ready_i  (plan_ready_bus),
       .plan_o        (plan),
@@ -110,6 +113,7 @@ module tb_frame;
       .tick_i        (tick),
       .int_valid_o   (int_valid),
       .int_off_o     (int_off),
+      .track_stat_i  (track_stat),
       .fft_hold_o    (fft_hold),
       .fft_drop_o    (fft_drop),
       .fft_eof_o     (fft_eof),
@@ -254,6 +258,7 @@ module tb_frame;
     int           l_data;
     int           c_p2;
     int           c_data;
+    int           fef_len;
   } bench_bank_t;
 
   bench_bank_t  b_bank              [2];
@@ -359,6 +364,15 @@ module tb_frame;
     return n_p2_for(m_fft) + b_bank[idx].l_data + int'(b_bank[idx].fc);
   endfunction
 
+  // a mid-frame commit needs a P2 symbol ahead or Dy - 1 symbols after its first
+  function automatic bit commit_in_frame(int idx);
+    int dy;
+    if (m_sym < n_p2_for(m_fft)) return 1'b1;
+    if (b_bank[idx].dy == DY_16) return 1'b0;
+    dy = (b_bank[idx].dy == DY_2) ? 2 : 4;
+    return m_sym + dy <= frame_len(idx);
+  endfunction
+
   task automatic model_start(input int first_sym);
     m_on = 1'b1;
     m_sym = first_sym;
@@ -442,7 +456,7 @@ module tb_frame;
       m_take_after--;
       if (m_take_after == 0) begin
         m_take_after = -1;
-        if (!m_active && bank_matches(b_committed_idx) && m_sym <= frame_len(b_committed_idx)) begin
+        if (!m_active && bank_matches(b_committed_idx) && commit_in_frame(b_committed_idx)) begin
           m_active = 1'b1;
           m_bank   = b_committed_idx;
         end
@@ -603,6 +617,7 @@ module tb_frame;
     int c_p2;
     int c_data;
     int c_fc;
+    int fef_len;
     int seg_start[16];
     int seg_cons[16];
   } bank_prog_t;
@@ -623,6 +638,8 @@ module tb_frame;
     b.c_p2 = 1000;
     b.c_data = 3000;
     b.c_fc = fc ? 2500 : 0;
+    // below the timed-FEF minimum, so a FEF P1 opens an untimed interval
+    b.fef_len = 'h0ABC;
     for (int i = 0; i < 16; i++) begin
       b.seg_start[i] = 0;
       b.seg_cons[i]  = 0;
@@ -648,7 +665,7 @@ module tb_frame;
     host.wr(reg_addr("ZB_REG_BANK_CELLS0"), (b.c_p2 << tb_header::get("ZB_CELLS0_P2_SHIFT"
             )) | (b.c_data << tb_header::get("ZB_CELLS0_DATA_SHIFT")));
     host.wr(reg_addr("ZB_REG_BANK_CELLS1"), b.c_fc << tb_header::get("ZB_CELLS1_FC_SHIFT"));
-    host.wr(reg_addr("ZB_REG_BANK_FEF_LEN"), 32'h12345);
+    host.wr(reg_addr("ZB_REG_BANK_FEF_LEN"), b.fef_len);
     host.wr(reg_addr("ZB_REG_BANK_FEF_INT"), 3);
     host.wr(reg_addr("ZB_REG_BANK_BOOST0"), 32'h5000_6000);
     host.wr(reg_addr("ZB_REG_BANK_BOOST1"), 32'h8000_7000);
@@ -686,6 +703,7 @@ module tb_frame;
       b_bank[b_shadow].l_data = b.l_data;
       b_bank[b_shadow].c_p2 = b.c_p2;
       b_bank[b_shadow].c_data = b.c_data;
+      b_bank[b_shadow].fef_len = b.fef_len;
       b_committed = 1'b1;
       b_committed_idx = b_shadow;
       b_shadow = 1 - b_shadow;
@@ -699,7 +717,7 @@ module tb_frame;
             cfg.bank[b_committed_idx].seg[2].cons == zb_const_e'(b.seg_cons[2]) &&
             cfg.bank[b_committed_idx].boost_cp == 16'h5000 &&
             cfg.bank[b_committed_idx].ti_weight == 16'h8000 &&
-            cfg.bank[b_committed_idx].fef_len == 24'h12345,
+            cfg.bank[b_committed_idx].fef_len == 24'(b.fef_len),
           "committed bank fields on cfg_o");
     end else begin
       check(b_committed_idx == prior, "reject kept the committed bank");
@@ -707,6 +725,153 @@ module tb_frame;
     rd_status(status);
     check(((status & tb_header::get("ZB_STATUS_SHADOW_BANK")) != 0) == (b_shadow == 1),
           "shadow bank index");
+  endtask
+
+
+  // ===========================================================================
+  // Register map against the header
+  // ===========================================================================
+  // Every register offset of the header is visited through APB: its reset
+  // value, its access type from the interface specification and, for RW
+  // registers, the bits that hold a written 1.
+  bit map_seen[string];
+
+  task automatic map_reg(input string name, input string kind, input logic [31:0] reset_value,
+                         input logic [31:0] writable = '0);
+    logic [ApbAddrW-1:0] addr;
+    addr = reg_addr(name);
+    map_seen[name] = 1'b1;
+    host.rd_chk(addr, reset_value, '1, {name, " reset value"});
+    case (kind)
+      "RO": begin
+        host.wr_err(addr, ~reset_value);
+        host.rd_chk(addr, reset_value, '1, {name, " after a write to RO"});
+      end
+      "RO-APB_ERR": begin
+        // the refused write is itself counted
+        host.wr_err(addr, ~reset_value);
+        host.rd_chk(addr, reset_value + 1, '1, {name, " after a write to RO"});
+      end
+      "RW": begin
+        host.wr(addr, '1);
+        host.rd_chk(addr, writable, '1, {name, " written with ones"});
+        host.wr(addr, '0);
+        host.rd_chk(addr, '0, '1, {name, " written with zeros"});
+        host.wr(addr, reset_value);
+        host.rd_chk(addr, reset_value, '1, {name, " restored"});
+      end
+      default: ;
+    endcase
+  endtask
+
+  function automatic logic [31:0] hmask(input string names[$]);
+    logic [31:0] mask;
+    mask = '0;
+    foreach (names[i]) mask |= tb_header::get(names[i]);
+    return mask;
+  endfunction
+
+  task automatic test_header_map();
+    tb_log::section = "register map";
+    map_seen.delete();
+    host.wr(reg_addr("ZB_REG_CNT_CLEAR"), tb_header::get("ZB_CNT_CLEAR_ALL"));
+    host.wr(reg_addr("ZB_REG_IRQ_STATUS"), '1);
+    map_reg("ZB_REG_CNT_APB_ERR", "RO-APB_ERR", '0);
+    map_reg("ZB_REG_ID", "RO", BuildLarge ? tb_header::get("ZB_ID_RESET_LARGE") : tb_header::get(
+            "ZB_ID_RESET_SMALL"));
+    map_reg("ZB_REG_CTRL", "RW-side-effects", tb_header::get("ZB_CTRL_RESET"));
+    map_reg("ZB_REG_STATUS", "RO", '0);
+    map_reg("ZB_REG_IRQ_STATUS", "W1C", tb_header::get("ZB_IRQ_APB_ERR"));
+    map_reg("ZB_REG_IRQ_MASK", "RW", tb_header::get("ZB_IRQ_MASK_RESET"), tb_header::get(
+            "ZB_IRQ_ALL"));
+    map_reg("ZB_REG_CNT_CLEAR", "WO", '0);
+    map_reg("ZB_REG_BANK_STATUS", "RO", '0);
+    map_reg("ZB_REG_P1_THRESH", "RW", tb_header::get("ZB_P1_THRESH_RESET"), hmask(
+            '{"ZB_P1_THRESH_P1_MASK", "ZB_P1_THRESH_S_MASK"}));
+    // a range above the limit is stored as the limit
+    map_reg("ZB_REG_P1_RANGE", "RW", tb_header::get("ZB_P1_RANGE_RESET"), tb_header::get(
+            "ZB_P1_RANGE_MAX"));
+    map_reg("ZB_REG_P1_LAST0", "RO", '0);
+    map_reg("ZB_REG_P1_LAST1", "RO", '0);
+    map_reg("ZB_REG_P1_LAST2", "RO", '0);
+    map_reg("ZB_REG_RATIO", "RW", tb_header::get("ZB_RATIO_RESET"), '1);
+    map_reg("ZB_REG_NCO_FREQ", "RW", tb_header::get("ZB_NCO_FREQ_RESET"), '1);
+    map_reg("ZB_REG_NOISE_VAR", "RW", tb_header::get("ZB_NOISE_VAR_RESET"), '1);
+    map_reg("ZB_REG_L1PRE", "RW", tb_header::get("ZB_L1PRE_RESET"), tb_header::get("ZB_L1PRE_MASK"
+            ));
+    map_reg("ZB_REG_ACQ", "RW", tb_header::get("ZB_ACQ_RESET"), hmask(
+            '{"ZB_ACQ_GUARD_SYMS_MASK", "ZB_ACQ_MISS_MAX_MASK"}));
+    map_reg("ZB_REG_WIN_ADVANCE", "RW", tb_header::get("ZB_WIN_ADVANCE_RESET"), tb_header::get(
+            "ZB_WIN_ADVANCE_MASK"));
+    map_reg("ZB_REG_DP_CFG", "RW", tb_header::get("ZB_DP_CFG_RESET"), hmask(
+            '{"ZB_DP_CFG_INTERVAL_MASK", "ZB_DP_CFG_THRESH_MASK"}));
+    map_reg("ZB_REG_LOSS_CFG", "RW", tb_header::get("ZB_LOSS_CFG_RESET"), hmask(
+            '{"ZB_LOSS_CFG_SYMS_MASK", "ZB_LOSS_CFG_THRESH_MASK"}));
+    map_reg("ZB_REG_WIN_TIMING", "RO", '0);
+    map_reg("ZB_REG_WIN_METRIC", "RO", '0);
+    map_reg("ZB_REG_WIN_PATHS", "RO", '0);
+    map_reg("ZB_REG_TRACK_STAT", "RO", '0);
+    map_reg("ZB_REG_CNT_OVERFLOW", "RO", '0);
+    map_reg("ZB_REG_CNT_P1_LOW", "RO", '0);
+    map_reg("ZB_REG_CNT_P1_MISS", "RO", '0);
+    map_reg("ZB_REG_CNT_GUARD_FAIL", "RO", '0);
+    map_reg("ZB_REG_CNT_UNSUPPORTED", "RO", '0);
+    map_reg("ZB_REG_CNT_SAT", "RO", '0);
+    map_reg("ZB_REG_CNT_COMMIT_REJECT", "RO", '0);
+    map_reg("ZB_REG_CNT_PARAM_NEEDED", "RO", '0);
+    map_reg("ZB_REG_CNT_FRAMES", "RO", '0);
+    map_reg("ZB_REG_CNT_LOSS", "RO", '0);
+    map_reg("ZB_REG_CNT_INT_SLIP", "RO", '0);
+    map_reg("ZB_REG_CNT_FEF", "RO", '0);
+    map_reg("ZB_REG_CNT_PROFILES", "RO", '0);
+    map_reg("ZB_REG_CNT_PROFILE_ABORT", "RO", '0);
+    map_reg("ZB_REG_MER_LAST", "RO", '0);
+    map_reg("ZB_REG_MER_PTR", "RO", '0);
+    map_reg("ZB_REG_MER_HIST0", "RO", '0);
+    map_reg("ZB_REG_BANK_MODE", "RW", '0, hmask(
+            '{
+                "ZB_MODE_FFT_MASK",
+                "ZB_MODE_GUARD_MASK",
+                "ZB_MODE_MISO",
+                "ZB_MODE_EXT",
+                "ZB_MODE_DX_MASK",
+                "ZB_MODE_DY_MASK",
+                "ZB_MODE_FC",
+                "ZB_MODE_NSEG_MASK"
+            }
+            ));
+    map_reg("ZB_REG_BANK_LEN", "RW", '0, hmask('{"ZB_LEN_LDATA_MASK", "ZB_LEN_NP2_MASK"}));
+    map_reg("ZB_REG_BANK_CELLS0", "RW", '0, hmask('{"ZB_CELLS0_P2_MASK", "ZB_CELLS0_DATA_MASK"}));
+    map_reg("ZB_REG_BANK_CELLS1", "RW", '0, tb_header::get("ZB_CELLS1_FC_MASK"));
+    map_reg("ZB_REG_BANK_FEF_LEN", "RW", '0, tb_header::get("ZB_FEF_LEN_MASK"));
+    map_reg("ZB_REG_BANK_FEF_INT", "RW", '0, tb_header::get("ZB_FEF_INT_MASK"));
+    map_reg("ZB_REG_BANK_BOOST0", "RW", '0, hmask('{"ZB_BOOST0_SP_MASK", "ZB_BOOST0_CP_MASK"}));
+    map_reg("ZB_REG_BANK_BOOST1", "RW", '0, hmask('{"ZB_BOOST1_P2_MASK", "ZB_BOOST1_TI_MASK"}));
+    map_reg("ZB_REG_BANK_COMMIT", "WO", '0);
+    map_reg("ZB_REG_SEG_START0", "RW", '0, tb_header::get("ZB_SEG_START_MASK"));
+    map_reg("ZB_REG_SEG_FORM0", "RW", '0, hmask(
+            '{"ZB_SEG_CONS_MASK", "ZB_SEG_ROTATED", "ZB_SEG_FEC_MASK"}));
+
+    // every register offset of the header was visited
+    foreach (tb_header::value[key]) begin
+      if (key.len() > 7 && key.substr(0, 6) == "ZB_REG_" && !map_seen.exists(key)) begin
+        check(1'b0, {key, " of the header is not in the register map check"});
+      end
+    end
+
+    // the last entries of each array and the words between the register groups
+    host.rd_chk(reg_addr("ZB_REG_MER_HIST0") + ApbAddrW'(4 * (tb_header::get("ZB_MER_HIST_DEPTH"
+                ) - 1)), 0);
+    host.wr_err(reg_addr("ZB_REG_MER_HIST0") + ApbAddrW'(4 * (tb_header::get("ZB_MER_HIST_DEPTH"
+                ) - 1)), 1);
+    host.rd_err(reg_addr("ZB_REG_MER_HIST0") + ApbAddrW'(4 * tb_header::get("ZB_MER_HIST_DEPTH")));
+    host.rd_err(reg_addr("ZB_REG_CNT_PROFILE_ABORT") + 4);
+    host.rd_err(reg_addr("ZB_REG_TRACK_STAT") + 4);
+    host.rd_err(reg_addr("ZB_REG_BANK_COMMIT") + 4);
+    host.rd_chk(reg_addr("ZB_REG_SEG_FORM0") + ApbAddrW'(tb_header::get("ZB_SEG_STRIDE"
+                ) * (tb_header::get("ZB_SEG_MAX") - 1)), 0);
+    host.rd_err(reg_addr("ZB_REG_SEG_START0") + ApbAddrW'(tb_header::get("ZB_SEG_STRIDE"
+                ) * tb_header::get("ZB_SEG_MAX")));
   endtask
 
   // ===========================================================================
@@ -842,7 +1007,7 @@ module tb_frame;
     prior = host.errors_expected;
     host.rd(reg_addr("ZB_REG_ID"), id);
     host.rd_err(20'h00034);
-    host.wr_err(20'h00058, 1);
+    host.wr_err(20'h00070, 1);
     host.rd_err(20'h01004);
     host.wr_err(20'h0F000, 1);
     host.rd_err(20'hB0000);
@@ -1228,7 +1393,7 @@ module tb_frame;
     ready_enable = 1'b0;
     wait (plan_valid);
     clocks(2);
-    b = good_bank(FFT_8K, GI_1_32, 6, 1'b1);
+    b = good_bank(FFT_8K, GI_1_32, 12, 1'b1);
     m_take_after = 1;
     commit_expect(b, 0);
     ready_enable = 1'b1;
@@ -1540,13 +1705,15 @@ module tb_frame;
     int_before    = n_int;
     resume = grid_start;
     sym = grid_sym;
-    while ($signed(resume - p1_end - 32'd1280) < 0) begin
+    while ($signed(
+        resume - p1_end - 32'd1280
+    ) < 0) begin
       resume += 32'(grid_len);
       sym++;
     end
     clocks(4);
-    check(n_anchor == anchor_before + 1 && last_anchor_end == resume,
-          $sformatf("grid not resumed at %0d, anchor at %0d", resume, last_anchor_end));
+    check(n_anchor == anchor_before + 1 && last_anchor_end == resume, $sformatf(
+          "grid not resumed at %0d, anchor at %0d", resume, last_anchor_end));
     check(n_stop == stop_before + 1 && n_drop == drop_before + 1 && n_eof == eof_before,
           "failed trial not dropped");
     check(!fft_hold, "FFT held after the failed trial");
@@ -1800,9 +1967,8 @@ module tb_frame;
     ready_hold_sym = -1;
     ticks(6);
     rd_status(status);
-    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) != 0 &&
-          (status & tb_header::get("ZB_STATUS_ACTIVE_VALID")) == 0,
-          "commit taken past the frame length");
+    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) != 0 && (status & tb_header::get(
+          "ZB_STATUS_ACTIVE_VALID")) == 0, "commit taken past the frame length");
 
     // the next P1 of the same mode starts the frame on the bank
     host.rd(reg_addr("ZB_REG_CNT_PARAM_NEEDED"), needed_before);
@@ -1813,48 +1979,504 @@ module tb_frame;
     check(!fft_hold, "FFT held after the anchor decode");
     ticks(2);
     rd_status(status);
-    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) == 0 &&
-          (status & tb_header::get("ZB_STATUS_ACTIVE_VALID")) != 0 &&
-          ((status & tb_header::get("ZB_STATUS_ACTIVE_BANK")) != 0) == (b_committed_idx == 1),
-          "bank not taken at the next P1");
+    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) == 0 && (status & tb_header::get(
+          "ZB_STATUS_ACTIVE_VALID")) != 0 && ((status & tb_header::get("ZB_STATUS_ACTIVE_BANK"
+          )) != 0) == (b_committed_idx == 1), "bank not taken at the next P1");
     expect_cnt("PARAM_NEEDED", int'(needed_before));
     ticks_until_p1(p1_start);
     tick_one(d, start);
     p1_send(3'd0, S2_2K, 1'b1, p1_start + 32'd2048);
     expect_state(int'(FS_TRACK), "after the first frame on the bank");
 
-    tb_log::section = "commit at the frame length";
+    // A commit whose first symbol is a data symbol needs the Dy - 1 symbols
+    // after it in the frame, otherwise it waits for the next frame start.
+    for (int c = 0; c < 4; c++) begin
+      bit taken;
+      int first;
+      case (c)
+        0: begin
+          tb_log::section = "late commit, last symbol with a whole run";
+          b = good_bank(FFT_2K, GI_1_128, 12, 1'b0);
+          first = n_p2_for(FFT_2K) + 12 - 4;
+          taken = 1'b1;
+        end
+        1: begin
+          tb_log::section = "late commit, run cut by the frame end";
+          b = good_bank(FFT_2K, GI_1_128, 12, 1'b0);
+          first = n_p2_for(FFT_2K) + 12 - 3;
+          taken = 1'b0;
+        end
+        2: begin
+          tb_log::section = "late commit, Dy 16 on a data symbol";
+          b = good_bank(FFT_2K, GI_1_128, 40, 1'b1);
+          b.dx = int'(DX_6);
+          b.dy = int'(DY_16);
+          first = n_p2_for(FFT_2K);
+          taken = 1'b0;
+        end
+        default: begin
+          tb_log::section = "late commit, Dy 16 on the last P2 symbol";
+          b = good_bank(FFT_2K, GI_1_128, 40, 1'b1);
+          b.dx = int'(DX_6);
+          b.dy = int'(DY_16);
+          first = n_p2_for(FFT_2K) - 1;
+          taken = 1'b1;
+        end
+      endcase
+      host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
+      clocks(4);
+      m_on = 1'b0;
+      m_frame_next = 0;
+      m_seq = 0;
+      wq.delete();
+      commit_expect(good_bank(FFT_8K, GI_1_32, 20, 1'b0), 0);
+      host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_RUN"));
+      clocks(4);
+      m_samp = m_samp + 64'd100000;
+      acquire(S2_2K, FFT_2K, GI_1_128, 0);
+      hold_offer(first - 1);
+      m_take_after = 1;
+      commit_expect(b, 0);
+      ready_hold_sym = -1;
+      ticks(2);
+      rd_status(status);
+      check(((status & tb_header::get("ZB_STATUS_ACTIVE_VALID"
+            )) != 0) == taken && ((status & tb_header::get("ZB_STATUS_PARAM_NEEDED"
+            )) == 0) == taken, $sformatf(
+            "commit from symbol %0d %s", first, taken ? "not taken" : "taken in the frame"));
+      if (taken) begin
+        ticks_until_p1(p1_start, 60);
+        tick_one(d, start);
+        p1_send(3'd0, S2_2K, 1'b1, p1_start + 32'd2048);
+        expect_state(int'(FS_TRACK), "after the frame on the bank");
+      end
+    end
+
+    host.wr(reg_addr("ZB_REG_CTRL"), 0);
+    clocks(4);
+    wq.delete();
+  endtask
+
+  // ===========================================================================
+  // Window control and tracking status
+  // ===========================================================================
+  task automatic win_pulse(input bit lost, input bit done, input bit aborted);
+    @(negedge clk);
+    win_stat.lost          = lost;
+    win_stat.profile_done  = done;
+    win_stat.profile_abort = aborted;
+    @(negedge clk);
+    win_stat.lost          = 1'b0;
+    win_stat.profile_done  = 1'b0;
+    win_stat.profile_abort = 1'b0;
+    clocks(2);
+  endtask
+
+  task automatic slip_pulse(input logic signed [7:0] offset);
+    @(negedge clk);
+    track_stat.int_slip = 1'b1;
+    track_stat.int_off  = offset;
+    @(negedge clk);
+    track_stat.int_slip = 1'b0;
+    track_stat.int_off  = 8'sd55;
+    clocks(2);
+  endtask
+
+  task automatic test_status();
+    logic [31:0] status;
+    tb_log::section = "window and tracking settings";
+    host.wr(reg_addr("ZB_REG_CNT_CLEAR"), tb_header::get("ZB_CNT_CLEAR_ALL"));
+    host.wr(reg_addr("ZB_REG_IRQ_STATUS"), '1);
+    check(
+        cfg.dp_interval == 8'd8 && cfg.dp_threshold == 16'h0800 && cfg.loss_syms == 8'd8 &&
+              cfg.loss_threshold == 16'h1000,
+        "delay-profile and loss settings after reset");
+    host.wr(reg_addr("ZB_REG_DP_CFG"), 32'hABCD_1234);
+    host.rd_chk(reg_addr("ZB_REG_DP_CFG"), 32'hABCD_0034, '1, "DP_CFG");
+    check(cfg.dp_interval == 8'h34 && cfg.dp_threshold == 16'hABCD, "DP_CFG on cfg_o");
+    host.wr(reg_addr("ZB_REG_DP_CFG"), 32'h0000_0011, 4'b0001);
+    host.rd_chk(reg_addr("ZB_REG_DP_CFG"), 32'hABCD_0011, '1, "DP_CFG byte strobe");
+    host.wr(reg_addr("ZB_REG_LOSS_CFG"), 32'h1357_FF02);
+    host.rd_chk(reg_addr("ZB_REG_LOSS_CFG"), 32'h1357_0002, '1, "LOSS_CFG");
+    check(cfg.loss_syms == 8'h02 && cfg.loss_threshold == 16'h1357, "LOSS_CFG on cfg_o");
+    host.wr(reg_addr("ZB_REG_LOSS_CFG"), 32'h2468_0000, 4'b1100);
+    check(cfg.loss_syms == 8'h02 && cfg.loss_threshold == 16'h2468, "LOSS_CFG byte strobes");
+    host.wr(reg_addr("ZB_REG_DP_CFG"), tb_header::get("ZB_DP_CFG_RESET"));
+    host.wr(reg_addr("ZB_REG_LOSS_CFG"), tb_header::get("ZB_LOSS_CFG_RESET"));
+
+    tb_log::section = "window and tracking status";
+    @(negedge clk);
+    win_stat.fine_timing  = -16'sd5;
+    win_stat.frac_off     = 16'sh1234;
+    win_stat.guard_metric = 16'h4321;
+    win_stat.path_first   = -16'sd12;
+    win_stat.path_last    = 16'sd40;
+    track_stat.int_off    = -8'sd2;
+    clocks(2);
+    host.rd_chk(reg_addr("ZB_REG_WIN_TIMING"), 32'h1234_FFFB, '1, "WIN_TIMING");
+    host.rd_chk(reg_addr("ZB_REG_WIN_METRIC"), 32'h0000_4321, '1, "WIN_METRIC");
+    host.rd_chk(reg_addr("ZB_REG_WIN_PATHS"), 32'h0028_FFF4, '1, "WIN_PATHS");
+    host.rd_chk(reg_addr("ZB_REG_TRACK_STAT"), 0, '1, "TRACK_STAT without a slip report");
+    host.wr_err(reg_addr("ZB_REG_WIN_TIMING"), 0);
+    host.wr_err(reg_addr("ZB_REG_WIN_METRIC"), 0);
+    host.wr_err(reg_addr("ZB_REG_WIN_PATHS"), 0);
+    host.wr_err(reg_addr("ZB_REG_TRACK_STAT"), 0);
+    host.rd_chk(reg_addr("ZB_REG_WIN_METRIC"), 32'h0000_4321, '1, "WIN_METRIC after a write");
+
+    // slips and profiles are counted and flagged, the state machine stays idle
+    host.wr(reg_addr("ZB_REG_IRQ_MASK"), tb_header::get("ZB_IRQ_INT_SLIP"));
+    slip_pulse(-8'sd2);
+    slip_pulse(8'sd3);
+    host.rd_chk(reg_addr("ZB_REG_TRACK_STAT"), 32'h0000_0003, '1, "TRACK_STAT after a slip");
+    slip_pulse(-8'sd7);
+    host.rd_chk(reg_addr("ZB_REG_TRACK_STAT"), 32'h0000_00F9, '1, "TRACK_STAT negative offset");
+    expect_cnt("INT_SLIP", 3);
+    check(irq, "INT_SLIP did not raise irq");
+    host.wr(reg_addr("ZB_REG_IRQ_STATUS"), tb_header::get("ZB_IRQ_INT_SLIP"));
+    clocks(1);
+    check(!irq, "irq high after INT_SLIP was cleared");
+    win_pulse(1'b0, 1'b1, 1'b0);
+    win_pulse(1'b0, 1'b1, 1'b1);
+    expect_cnt("PROFILES", 2);
+    expect_cnt("PROFILE_ABORT", 1);
+    host.wr(reg_addr("ZB_REG_IRQ_MASK"), tb_header::get("ZB_IRQ_LOSS"));
+    win_pulse(1'b1, 1'b0, 1'b0);
+    expect_cnt("LOSS", 1);
+    check(irq, "LOSS did not raise irq");
+    expect_state(int'(FS_IDLE), "after a loss while stopped");
+    host.rd_chk(reg_addr("ZB_REG_IRQ_STATUS"), tb_header::get("ZB_IRQ_LOSS"), tb_header::get(
+                "ZB_IRQ_LOSS") | tb_header::get("ZB_IRQ_INT_SLIP"), "LOSS sticky bit alone");
+
+    // the copies hold through a soft reset and its reports are not counted
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
+    clocks(4);
+    @(negedge clk);
+    win_stat.guard_metric = 16'h0777;
+    win_stat.path_last    = 16'sd99;
+    slip_pulse(8'sd9);
+    win_pulse(1'b1, 1'b1, 1'b1);
+    host.rd_chk(reg_addr("ZB_REG_WIN_METRIC"), 32'h0000_4321, '1, "WIN_METRIC in soft reset");
+    host.rd_chk(reg_addr("ZB_REG_TRACK_STAT"), 32'h0000_00F9, '1, "TRACK_STAT in soft reset");
+    expect_cnt("INT_SLIP", 3);
+    expect_cnt("LOSS", 1);
+    expect_cnt("PROFILES", 2);
+    host.wr(reg_addr("ZB_REG_CTRL"), 0);
+    clocks(4);
+    host.rd_chk(reg_addr("ZB_REG_WIN_PATHS"), 32'h0063_FFF4, '1, "WIN_PATHS after the soft reset");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_FEF")) == 0, "FEF shown while stopped");
+    win_stat   = '0;
+    track_stat = '0;
+    host.wr(reg_addr("ZB_REG_IRQ_MASK"), 0);
+    host.wr(reg_addr("ZB_REG_IRQ_STATUS"), '1);
+    host.wr(reg_addr("ZB_REG_CNT_CLEAR"), tb_header::get("ZB_CNT_CLEAR_ALL"));
+    host.errors_expected = 0;
+  endtask
+
+  // ===========================================================================
+  // Loss reported by window control
+  // ===========================================================================
+  task automatic test_loss();
+    logic [31:0] status;
+    logic [31:0] p1_start;
+    logic [31:0] start;
+    zb_sym_desc_t d;
+    int stop_before;
+    int drop_before;
+    int eof_before;
+
+    tb_log::section = "loss in TRACK";
     host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
     clocks(4);
     m_on = 1'b0;
     m_frame_next = 0;
     m_seq = 0;
     wq.delete();
-    commit_expect(good_bank(FFT_8K, GI_1_32, 20, 1'b0), 0);
+    host.wr(reg_addr("ZB_REG_ACQ"), 32'h304);
+    host.wr(reg_addr("ZB_REG_CNT_CLEAR"), tb_header::get("ZB_CNT_CLEAR_ALL"));
+    host.wr(reg_addr("ZB_REG_IRQ_STATUS"), '1);
+    commit_expect(good_bank(FFT_8K, GI_1_32, 6, 1'b0), 0);
     host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_RUN"));
     clocks(4);
     m_samp = m_samp + 64'd100000;
-    acquire(S2_2K, FFT_2K, GI_1_128, 0);
-
-    // fewer data symbols than P2 symbols, taken from the P1 slot
-    b   = good_bank(FFT_2K, GI_1_128, 3, 1'b1);
-    len = n_p2_for(FFT_2K) + b.l_data + 1;
-    hold_offer(len - 1);
-    m_take_after = 1;
-    commit_expect(b, 0);
-    ready_hold_sym = -1;
-    ticks_until_p1(p1_start, len);
-    tick_one(d, start);
-    p1_send(3'd0, S2_2K, 1'b1, p1_start + 32'd2048);
+    ready_enable = 1'b1;
+    acquire(S2_8K, FFT_8K, GI_1_32, 0);
+    ticks(3);
     rd_status(status);
-    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) == 0 &&
-          (status & tb_header::get("ZB_STATUS_ACTIVE_VALID")) != 0,
-          "bank dropped after the P1 slot");
+    check((status & tb_header::get("ZB_STATUS_LOCK")) != 0, "no lock before the loss");
+    stop_before = n_stop;
+    drop_before = n_drop;
+    eof_before = n_eof;
+    m_on = 1'b0;
+    win_pulse(1'b1, 1'b0, 1'b0);
+    expect_state(int'(FS_SEARCH), "after a loss in TRACK");
+    check(n_stop == stop_before + 1 && n_drop == drop_before + 1 && n_eof == eof_before + 1,
+          "loss did not end the frame and stop the timer");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_LOCK")) == 0, "lock kept after a loss");
+    host.rd_chk(reg_addr("ZB_REG_IRQ_STATUS"), tb_header::get("ZB_IRQ_LOSS") | tb_header::get(
+                "ZB_IRQ_LOCK_LOST"), tb_header::get("ZB_IRQ_LOSS") | tb_header::get(
+                "ZB_IRQ_LOCK_LOST") | tb_header::get("ZB_IRQ_P1_MISS"), "loss interrupts");
+    expect_cnt("LOSS", 1);
+    expect_cnt("P1_MISS", 0);
+    check(search_en && frac_en, "no P1 search after a loss");
+
+    tb_log::section = "loss outside TRACK";
+    stop_before = n_stop;
+    win_pulse(1'b1, 1'b0, 1'b0);
+    expect_state(int'(FS_SEARCH), "after a loss in SEARCH");
+    expect_cnt("LOSS", 2);
+    p1_send(3'd0, S2_8K, 1'b1, 32'(m_samp));
+    expect_state(int'(FS_GUARD), "after a T2 P1");
+    win_pulse(1'b1, 1'b0, 1'b0);
+    expect_state(int'(FS_GUARD), "after a loss in GUARD");
+    check(n_stop == stop_before, "loss outside TRACK stopped the timer");
+    expect_cnt("LOSS", 3);
+    m_samp = m_samp + 64'd7;
+    model_start(0);
+    guard_send(1'b1, GI_1_32, 32'(m_samp), 0);
+    ticks(2);
+
+    tb_log::section = "loss in a FEF";
     ticks_until_p1(p1_start);
     tick_one(d, start);
-    p1_send(3'd0, S2_2K, 1'b1, p1_start + 32'd2048);
-    expect_state(int'(FS_TRACK), "after the frame on the bank");
+    m_on = 1'b0;
+    p1_send(3'd2, S2_8K, 1'b1, p1_start + 32'd2048);
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_FEF")) != 0, "FEF not shown");
+    win_pulse(1'b1, 1'b0, 1'b0);
+    expect_state(int'(FS_TRACK), "after a loss in a FEF");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_LOCK")) != 0, "lock lost by a loss in a FEF");
+    expect_cnt("LOSS", 4);
 
+    tb_log::section = "loss with a P1 result";
+    m_samp = m_samp + 64'd40000;
+    acquire(S2_8K, FFT_8K, GI_1_32, 0, 1'b1);
+    ticks(2);
+    m_on = 1'b0;
+    // the P1 result is judged one clock after it arrives, together with the loss
+    @(negedge clk);
+    p1_valid   = 1'b1;
+    p1.s1      = 3'd0;
+    p1.s2      = S2_2K;
+    p1.ok      = 1'b1;
+    p1.end_idx = 32'(m_samp) + 32'd20000;
+    @(negedge clk);
+    p1_valid      = 1'b0;
+    win_stat.lost = 1'b1;
+    @(negedge clk);
+    win_stat.lost = 1'b0;
+    clocks(4);
+    expect_state(int'(FS_SEARCH), "loss and a new-mode P1 in one cycle");
+    expect_cnt("LOSS", 5);
+
+    host.wr(reg_addr("ZB_REG_CTRL"), 0);
+    clocks(4);
+    wq.delete();
+  endtask
+
+  // ===========================================================================
+  // FEF intervals of the bank's length
+  // ===========================================================================
+  task automatic fef_start(input logic [31:0] p1_start, input int fef_len,
+                           output logic [31:0] next_end);
+    int stop_before;
+    int drop_before;
+    int eof_before;
+    int int_before;
+    int anchor_before;
+    logic [31:0] status;
+    logic [31:0] frames;
+    logic [31:0] fefs;
+    stop_before   = n_stop;
+    drop_before   = n_drop;
+    eof_before    = n_eof;
+    int_before    = n_int;
+    anchor_before = n_anchor;
+    host.rd(reg_addr("ZB_REG_CNT_FRAMES"), frames);
+    host.rd(reg_addr("ZB_REG_CNT_FEF"), fefs);
+    m_on = 1'b0;
+    p1_send(3'd2, S2_8K, 1'b1, p1_start + 32'd2048 + 32'd3);
+    next_end = p1_start + 32'd2048 + 32'(fef_len);
+    check(n_anchor == anchor_before + 1 && last_anchor_end == next_end, $sformatf(
+          "FEF anchor at %0d, expected %0d", last_anchor_end, next_end));
+    check(last_anchor_fft == m_fft && last_anchor_guard == m_gi, "FEF anchor mode");
+    check(n_stop == stop_before + 1 && n_drop == drop_before + 1 && n_eof == eof_before,
+          "FEF stop, drop and end of frame");
+    expect_state(int'(FS_GUARD), "at the FEF anchor");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_FEF")) != 0 && (status & tb_header::get(
+          "ZB_STATUS_LOCK")) != 0 && (status & tb_header::get("ZB_STATUS_ACTIVE_VALID")) != 0,
+          "FEF, lock or bank");
+    expect_cnt("FEF", int'(fefs) + 1);
+    m_samp = longint'(next_end);
+    m_frame_next--;
+    model_start(0);
+    guard_send(1'b1, m_gi, next_end, 0);
+    check(n_int == int_before, "integer offset applied at the FEF anchor");
+    expect_state(int'(FS_TRACK), "after the FEF anchor");
+    check(search_en && !frac_en, "P1 search during the FEF");
+    expect_cnt("FRAMES", int'(frames));
+    expect_cnt("PARAM_NEEDED", 0);
+  endtask
+
+  task automatic test_fef();
+    logic [31:0] status;
+    logic [31:0] p1_start;
+    logic [31:0] next_end;
+    logic [31:0] start;
+    zb_sym_desc_t d;
+    bank_prog_t b;
+    int acq_before;
+    int fef_len;
+
+    tb_log::section = "timed FEF";
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
+    clocks(4);
+    m_on = 1'b0;
+    m_frame_next = 0;
+    m_seq = 0;
+    wq.delete();
+    host.wr(reg_addr("ZB_REG_ACQ"), 32'h304);
+    host.wr(reg_addr("ZB_REG_CNT_CLEAR"), tb_header::get("ZB_CNT_CLEAR_ALL"));
+    host.wr(reg_addr("ZB_REG_IRQ_STATUS"), '1);
+    b = good_bank(FFT_8K, GI_1_32, 6, 1'b0);
+    fef_len = 20000;
+    b.fef_len = fef_len;
+    commit_expect(b, 0);
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_RUN"));
+    clocks(4);
+    m_samp = m_samp + 64'd100000;
+    ready_enable = 1'b1;
+    acquire(S2_8K, FFT_8K, GI_1_32, 0);
+    ticks_until_p1(p1_start);
+    tick_one(d, start);
+    check(fft_hold, "FFT not held after the P1 slot");
+    fef_start(p1_start, fef_len, next_end);
+
+    // the T2 P1 at the end of the FEF confirms the frame that follows it
+    tick_one(d, start);
+    check(d.slot == SLOT_P2 && d.sym_idx == 0 && start == next_end,
+          "first slot after the FEF is not P2 symbol 0 at the predicted P1 end");
+    check(fft_hold, "FFT not held after the FEF");
+    p1_send(3'd0, S2_8K, 1'b1, next_end - 32'd4);
+    check(!fft_hold, "FFT held after the P1 that ends the FEF");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_FEF")) == 0 && (status & tb_header::get(
+          "ZB_STATUS_LOCK")) != 0, "FEF or lock after its P1");
+    expect_state(int'(FS_TRACK), "after the FEF");
+    expect_cnt("P1_MISS", 0);
+
+    tb_log::section = "timed FEF, next P1 missing";
+    ticks_until_p1(p1_start);
+    tick_one(d, start);
+    fef_start(p1_start, fef_len, next_end);
+    tick_one(d, start);
+    wait_deadline(1'b1);
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_FEF")) == 0, "FEF kept after a missing P1");
+    expect_state(int'(FS_TRACK), "after a missing P1 after the FEF");
+
+    tb_log::section = "timed FEF, FEF after FEF";
+    ticks_until_p1(p1_start);
+    tick_one(d, start);
+    fef_start(p1_start, fef_len, next_end);
+    tick_one(d, start);
+    // the second FEF P1 starts where the T2 P1 was expected
+    fef_start(next_end - 32'd2048, fef_len, next_end);
+    tick_one(d, start);
+    p1_send(3'd0, S2_8K, 1'b1, next_end);
+    expect_state(int'(FS_TRACK), "after two FEFs");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_FEF")) == 0, "FEF kept after two FEFs");
+
+    tb_log::section = "timed FEF, next P1 outside the window";
+    ticks_until_p1(p1_start);
+    tick_one(d, start);
+    fef_start(p1_start, fef_len, next_end);
+    tick_one(d, start);
+    acq_before = n_acq;
+    m_on = 1'b0;
+    p1_send(3'd0, S2_8K, 1'b1, next_end + 32'(guard_samples(FFT_8K, GI_1_32) + P1TimingErr + 1));
+    check(n_acq == acq_before + 1, "P1 outside the window after a FEF kept the grid");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_FEF")) == 0 && (status & tb_header::get(
+          "ZB_STATUS_LOCK")) == 0, "FEF or lock after a restart");
+    guard_send(1'b0, GI_1_32, 0, 0);
+    expect_state(int'(FS_SEARCH), "after the restart failed");
+
+    host.wr(reg_addr("ZB_REG_CTRL"), 0);
+    clocks(4);
+    wq.delete();
+  endtask
+
+  // ===========================================================================
+  // Modes outside the build
+  // ===========================================================================
+  task automatic test_unsupported();
+    logic [31:0] status;
+    logic [31:0] p1_start;
+    logic [31:0] start;
+    zb_sym_desc_t d;
+    int acq_before;
+    int expected;
+
+    tb_log::section = "unsupported modes";
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
+    clocks(4);
+    m_on = 1'b0;
+    m_frame_next = 0;
+    m_seq = 0;
+    wq.delete();
+    host.wr(reg_addr("ZB_REG_ACQ"), 32'h304);
+    host.wr(reg_addr("ZB_REG_CNT_CLEAR"), tb_header::get("ZB_CNT_CLEAR_ALL"));
+    host.wr(reg_addr("ZB_REG_IRQ_STATUS"), '1);
+    host.wr(reg_addr("ZB_REG_IRQ_MASK"), tb_header::get("ZB_IRQ_UNSUPPORTED"));
+    commit_expect(good_bank(FFT_8K, GI_1_32, 6, 1'b0), 0);
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_RUN"));
+    clocks(4);
+    m_samp = m_samp + 64'd100000;
+    ready_enable = 1'b1;
+
+    // SEARCH: a 32K P1 and a MISO P1
+    acq_before = n_acq;
+    p1_send(3'd0, S2_32K, 1'b1, 32'(m_samp));
+    p1_send(3'd1, S2_8K, 1'b1, 32'(m_samp) + 32'd100);
+    expected = BuildLarge ? 0 : 2;
+    expect_cnt("UNSUPPORTED", expected);
+    check(irq == !BuildLarge, "UNSUPPORTED interrupt");
+    check(n_acq == acq_before + (BuildLarge ? 1 : 0), "acquisition from an unsupported P1");
+    if (BuildLarge) begin
+      // the MISO P1 came during the guard search of the 32K one
+      guard_send(1'b0, GI_1_32, 0, 0);
+    end
+    expect_state(int'(FS_SEARCH), "after the P1s");
+
+    // TRACK: an unsupported P1 in the window is no P1 at all
+    acquire(S2_8K, FFT_8K, GI_1_32, 0);
+    ticks_until_p1(p1_start);
+    tick_one(d, start);
+    p1_send(3'd1, S2_32K, 1'b1, p1_start + 32'd2048);
+    if (!BuildLarge) begin
+      expected++;
+      expect_cnt("UNSUPPORTED", expected);
+      check(fft_hold, "unsupported P1 released the FFT");
+      wait_deadline(1'b0);
+      expect_state(int'(FS_TRACK), "after an unsupported P1 in the window");
+      // GUARD: counted in every state
+      p1_send(3'd0, S2_8K, 1'b1, 32'(m_samp) + 32'd50000);
+      expect_state(int'(FS_GUARD), "restart from a P1 outside the window");
+      p1_send(3'd1, S2_2K, 1'b1, 32'(m_samp) + 32'd60000);
+      expected++;
+      expect_cnt("UNSUPPORTED", expected);
+      guard_send(1'b0, GI_1_32, 0, 0);
+    end else begin
+      expect_state(int'(FS_GUARD), "MISO 32K P1 in the Large build");
+      expect_cnt("UNSUPPORTED", 0);
+      guard_send(1'b0, GI_1_32, 0, 0);
+    end
+    host.wr(reg_addr("ZB_REG_IRQ_MASK"), 0);
     host.wr(reg_addr("ZB_REG_CTRL"), 0);
     clocks(4);
     wq.delete();
@@ -1921,23 +2543,30 @@ module tb_frame;
     sat            = 1'b0;
     err_valid      = 1'b0;
     err            = '0;
+    win_stat       = '0;
+    track_stat     = '0;
     rst_async_n    = 1'b0;
     if (!$value$plusargs("header=%s", header_path)) header_path = "sw/zb_ofdm_regs.h";
 
     test_header();
     test_first_access();
     test_reset_values();
+    test_header_map();
     test_rw();
     test_errors();
     test_tables();
     test_commit();
     test_irq_counters();
+    test_status();
     test_mer();
     test_fsm();
     test_flush_hold();
     test_anchor();
     test_random();
     test_commit_length();
+    test_loss();
+    test_fef();
+    test_unsupported();
     test_hard_reset();
 
     tb_log::section = "end";

@@ -28,6 +28,7 @@ module zb_frame_apb
     input  logic    [        31:0] mer_ptr_i,
     input  logic    [        31:0] mer_hist_i      [MerHistDepth],
     input  logic    [        31:0] bank_rdata_i,
+    input  logic    [        31:0] stat_i          [     NumStat],
     input  logic                   shadow_busy_i,
     // register outputs
     output zb_cfg_t                cfg_o,
@@ -72,6 +73,9 @@ module zb_frame_apb
     DEC_L1PRE,
     DEC_ACQ,
     DEC_WIN_ADVANCE,
+    DEC_DP_CFG,
+    DEC_LOSS_CFG,
+    DEC_STAT,
     DEC_CNT,
     DEC_MER_LAST,
     DEC_MER_PTR,
@@ -110,6 +114,12 @@ module zb_frame_apb
   logic    [         7:0] guard_syms_q;
   logic    [         3:0] p1_miss_max_q;
   logic    [         7:0] win_advance_q;
+  logic    [         7:0] dp_interval_q;
+  logic    [ MetricW-1:0] dp_threshold_q;
+  logic    [         7:0] loss_syms_q;
+  logic    [ MetricW-1:0] loss_threshold_q;
+  logic    [        31:0] dp_word;
+  logic    [        31:0] loss_word;
   logic    [        31:0] ctrl_word;
   logic    [        31:0] ctrl_next;
   logic    [         5:0] range_next;
@@ -161,6 +171,21 @@ module zb_frame_apb
         RegL1Pre:      dec = DEC_L1PRE;
         RegAcq:        dec = DEC_ACQ;
         RegWinAdvance: dec = DEC_WIN_ADVANCE;
+        RegDpCfg:      dec = DEC_DP_CFG;
+        RegLossCfg:    dec = DEC_LOSS_CFG;
+        RegWinTiming:  dec = DEC_STAT;
+        RegWinMetric: begin
+          dec = DEC_STAT;
+          dec_index = 4'd1;
+        end
+        RegWinPaths: begin
+          dec = DEC_STAT;
+          dec_index = 4'd2;
+        end
+        RegTrackStat: begin
+          dec = DEC_STAT;
+          dec_index = 4'd3;
+        end
         RegMerLast:    dec = DEC_MER_LAST;
         RegMerPtr:     dec = DEC_MER_PTR;
         RegBankCommit: dec = DEC_COMMIT;
@@ -185,8 +210,8 @@ module zb_frame_apb
 
   always_comb begin
     case (dec)
-      DEC_ID, DEC_STATUS, DEC_BANK_STATUS, DEC_P1_LAST, DEC_CNT, DEC_MER_LAST, DEC_MER_PTR,
-          DEC_MER_HIST:
+      DEC_ID, DEC_STATUS, DEC_BANK_STATUS, DEC_P1_LAST, DEC_STAT, DEC_CNT, DEC_MER_LAST,
+          DEC_MER_PTR, DEC_MER_HIST:
       dec_read_only = 1'b1;
       default: dec_read_only = 1'b0;
     endcase
@@ -276,6 +301,9 @@ module zb_frame_apb
       DEC_L1PRE:       read_data = 32'(l1pre_cells_q);
       DEC_ACQ:         read_data = acq_word;
       DEC_WIN_ADVANCE: read_data = 32'(win_advance_q);
+      DEC_DP_CFG:      read_data = dp_word;
+      DEC_LOSS_CFG:    read_data = loss_word;
+      DEC_STAT:        read_data = stat_i[dec_index[1:0]];
       DEC_CNT:         read_data = cnt_i[dec_index];
       DEC_MER_LAST:    read_data = mer_last_i;
       DEC_MER_PTR:     read_data = mer_ptr_i;
@@ -324,6 +352,12 @@ module zb_frame_apb
     acq_word                          = '0;
     acq_word[AcqGuardSymsLsb+:8]      = guard_syms_q;
     acq_word[AcqMissMaxLsb+:4]        = p1_miss_max_q;
+    dp_word                           = '0;
+    dp_word[DpIntervalLsb+:8]         = dp_interval_q;
+    dp_word[DpThreshLsb+:MetricW]     = dp_threshold_q;
+    loss_word                         = '0;
+    loss_word[LossSymsLsb+:8]         = loss_syms_q;
+    loss_word[LossThreshLsb+:MetricW] = loss_threshold_q;
   end
 
   assign ctrl_next   = merge(ctrl_word, pwdata_i, byte_mask) & CtrlWritable;
@@ -333,23 +367,27 @@ module zb_frame_apb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q          <= ResetCtrl[CtrlRunBit];
-      soft_rst_q     <= ResetCtrl[CtrlSoftRstBit];
-      hold_loops_q   <= ResetCtrl[CtrlHoldLoopsBit];
-      hold_noise_q   <= ResetCtrl[CtrlHoldNoiseBit];
-      hold_window_q  <= ResetCtrl[CtrlHoldWindowBit];
-      cell_form_q    <= ResetCtrl[CtrlCellFormBit];
-      irq_mask_q     <= ResetIrqMask;
-      p1_threshold_q <= ResetP1Thresh[15:0];
-      s_threshold_q  <= ResetP1Thresh[31:16];
-      p1_range_q     <= ResetP1Range[5:0];
-      ratio_q        <= ResetRatio;
-      nco_freq_q     <= ResetNcoFreq;
-      noise_var_q    <= ResetNoiseVar;
-      l1pre_cells_q  <= ResetL1Pre[15:0];
-      guard_syms_q   <= ResetAcq[7:0];
-      p1_miss_max_q  <= ResetAcq[11:8];
-      win_advance_q  <= ResetWinAdvance[7:0];
+      run_q            <= ResetCtrl[CtrlRunBit];
+      soft_rst_q       <= ResetCtrl[CtrlSoftRstBit];
+      hold_loops_q     <= ResetCtrl[CtrlHoldLoopsBit];
+      hold_noise_q     <= ResetCtrl[CtrlHoldNoiseBit];
+      hold_window_q    <= ResetCtrl[CtrlHoldWindowBit];
+      cell_form_q      <= ResetCtrl[CtrlCellFormBit];
+      irq_mask_q       <= ResetIrqMask;
+      p1_threshold_q   <= ResetP1Thresh[15:0];
+      s_threshold_q    <= ResetP1Thresh[31:16];
+      p1_range_q       <= ResetP1Range[5:0];
+      ratio_q          <= ResetRatio;
+      nco_freq_q       <= ResetNcoFreq;
+      noise_var_q      <= ResetNoiseVar;
+      l1pre_cells_q    <= ResetL1Pre[15:0];
+      guard_syms_q     <= ResetAcq[7:0];
+      p1_miss_max_q    <= ResetAcq[11:8];
+      win_advance_q    <= ResetWinAdvance[7:0];
+      dp_interval_q    <= ResetDpCfg[DpIntervalLsb+:8];
+      dp_threshold_q   <= ResetDpCfg[DpThreshLsb+:MetricW];
+      loss_syms_q      <= ResetLossCfg[LossSymsLsb+:8];
+      loss_threshold_q <= ResetLossCfg[LossThreshLsb+:MetricW];
     end else if (write) begin
       case (dec)
         DEC_CTRL: begin
@@ -383,6 +421,14 @@ module zb_frame_apb
         DEC_WIN_ADVANCE: begin
           win_advance_q <= 8'(merge(32'(win_advance_q), pwdata_i, byte_mask));
         end
+        DEC_DP_CFG: begin
+          dp_interval_q  <= 8'(merge(dp_word, pwdata_i, byte_mask) >> DpIntervalLsb);
+          dp_threshold_q <= MetricW'(merge(dp_word, pwdata_i, byte_mask) >> DpThreshLsb);
+        end
+        DEC_LOSS_CFG: begin
+          loss_syms_q      <= 8'(merge(loss_word, pwdata_i, byte_mask) >> LossSymsLsb);
+          loss_threshold_q <= MetricW'(merge(loss_word, pwdata_i, byte_mask) >> LossThreshLsb);
+        end
         default:       ;
       endcase
     end
@@ -390,28 +436,26 @@ module zb_frame_apb
 
   // banks are added by the bank registers
   always_comb begin
-    cfg_o              = '0;
-    cfg_o.run          = run_q;
-    cfg_o.hold_loops   = hold_loops_q;
-    cfg_o.hold_noise   = hold_noise_q;
-    cfg_o.hold_window  = hold_window_q;
-    cfg_o.cell_form    = cell_form_q;
-    cfg_o.p1_threshold = p1_threshold_q;
-    cfg_o.s_threshold  = s_threshold_q;
-    cfg_o.p1_range     = p1_range_q;
-    cfg_o.ratio        = ratio_q;
-    cfg_o.nco_freq     = nco_freq_q;
-    cfg_o.noise_var    = noise_var_q;
-    cfg_o.l1pre_cells  = l1pre_cells_q;
-    cfg_o.guard_syms   = guard_syms_q;
-    cfg_o.p1_miss_max  = p1_miss_max_q;
-    cfg_o.win_advance  = win_advance_q;
-
-    // tracking settings, fixed until they get registers
-    cfg_o.dp_interval    = 8'd8;
-    cfg_o.dp_threshold   = 16'h0800;
-    cfg_o.loss_syms      = 8'd8;
-    cfg_o.loss_threshold = 16'h1000;
+    cfg_o                = '0;
+    cfg_o.run            = run_q;
+    cfg_o.hold_loops     = hold_loops_q;
+    cfg_o.hold_noise     = hold_noise_q;
+    cfg_o.hold_window    = hold_window_q;
+    cfg_o.cell_form      = cell_form_q;
+    cfg_o.p1_threshold   = p1_threshold_q;
+    cfg_o.s_threshold    = s_threshold_q;
+    cfg_o.p1_range       = p1_range_q;
+    cfg_o.ratio          = ratio_q;
+    cfg_o.nco_freq       = nco_freq_q;
+    cfg_o.noise_var      = noise_var_q;
+    cfg_o.l1pre_cells    = l1pre_cells_q;
+    cfg_o.guard_syms     = guard_syms_q;
+    cfg_o.p1_miss_max    = p1_miss_max_q;
+    cfg_o.win_advance    = win_advance_q;
+    cfg_o.dp_interval    = dp_interval_q;
+    cfg_o.dp_threshold   = dp_threshold_q;
+    cfg_o.loss_syms      = loss_syms_q;
+    cfg_o.loss_threshold = loss_threshold_q;
   end
 
   assign soft_rst_o       = soft_rst_q;

@@ -43,6 +43,7 @@ module zb_frame_ctrl
     output zb_guard_e anchor_guard_o,
     input logic guard_valid_i,
     input zb_guard_res_t guard_i,
+    input zb_win_stat_t win_stat_i,
     output logic plan_valid_o,
     input logic plan_ready_i,
     output zb_sym_desc_t plan_o,
@@ -51,6 +52,7 @@ module zb_frame_ctrl
     // pilot tracking
     output logic int_valid_o,
     output logic signed [7:0] int_off_o,
+    input zb_track_stat_t track_stat_i,
     // FFT
     output logic fft_hold_o,
     output logic fft_drop_o,
@@ -73,12 +75,13 @@ module zb_frame_ctrl
   logic            [        31:0] bank_status;
   logic            [        31:0] irq_status;
   logic            [  NumIrq-1:0] irq_mask;
-  logic            [        31:0] p1_last         [           3];
-  logic            [        31:0] cnt             [      NumCnt];
+  logic            [        31:0] p1_last          [           3];
+  logic            [        31:0] cnt              [      NumCnt];
   logic            [        31:0] mer_last;
   logic            [        31:0] mer_ptr;
-  logic            [        31:0] mer_hist        [MerHistDepth];
+  logic            [        31:0] mer_hist         [MerHistDepth];
   logic            [        31:0] bank_rdata;
+  logic            [        31:0] stat             [     NumStat];
   logic                           shadow_busy;
 
   logic                           irq_clear;
@@ -110,6 +113,7 @@ module zb_frame_ctrl
   zb_fft_size_e                   frame_fft;
   zb_guard_e                      frame_guard;
   logic                           frame_miso;
+  logic                           frame_fef;
   logic            [    FrmW-1:0] frame_idx;
   logic                           ev_p1_low;
   logic                           ev_p1_miss;
@@ -119,6 +123,11 @@ module zb_frame_ctrl
   logic                           ev_lock_gained;
   logic                           ev_lock_lost;
   logic                           ev_frame;
+  logic                           ev_fef;
+  logic                           ev_loss;
+  logic                           ev_int_slip;
+  logic                           ev_profile;
+  logic                           ev_profile_abort;
 
   // ===========================================================================
   // Register file
@@ -144,6 +153,7 @@ module zb_frame_ctrl
       .mer_ptr_i       (mer_ptr),
       .mer_hist_i      (mer_hist),
       .bank_rdata_i    (bank_rdata),
+      .stat_i          (stat),
       .shadow_busy_i   (shadow_busy),
       .cfg_o           (apb_cfg),
       .soft_rst_o      (soft_rst_o),
@@ -226,6 +236,7 @@ module zb_frame_ctrl
       .p1_i             (p1_i),
       .peak_valid_i     (peak_valid_i),
       .peak_end_i       (peak_end_i),
+      .loss_i           (ev_loss),
       .acq_start_o      (acq_start_o),
       .acq_p1_o         (acq_p1_o),
       .timer_stop_o     (timer_stop_o),
@@ -252,12 +263,14 @@ module zb_frame_ctrl
       .fft_o            (frame_fft),
       .guard_o          (frame_guard),
       .miso_o           (frame_miso),
+      .fef_o            (frame_fef),
       .frame_idx_o      (frame_idx),
       .ev_p1_low_o      (ev_p1_low),
       .ev_p1_miss_o     (ev_p1_miss),
       .ev_guard_fail_o  (ev_guard_fail),
       .ev_unsupported_o (ev_unsupported),
       .ev_param_needed_o(ev_param_needed),
+      .ev_fef_o         (ev_fef),
       .ev_frame_o       (ev_frame)
   );
 
@@ -300,6 +313,7 @@ module zb_frame_ctrl
     status[StatusActiveValidBit] = active_valid;
     status[StatusShadowBankBit]  = shadow;
     status[StatusShadowBusyBit]  = shadow_busy;
+    status[StatusFefBit]         = frame_fef;
     status[StatusFftLsb+:3]      = frame_fft;
     status[StatusGuardLsb+:3]    = frame_guard;
     status[StatusMisoBit]        = frame_miso;
@@ -336,6 +350,48 @@ module zb_frame_ctrl
   end
 
   // ===========================================================================
+  // Window control and tracking status
+  // ===========================================================================
+  zb_win_stat_t       win_stat_q;
+  logic signed  [7:0] slip_off_q;
+
+  // reports from a datapath in soft reset are ignored like every other event
+  assign ev_loss          = win_stat_i.lost && dp_active_q;
+  assign ev_profile       = win_stat_i.profile_done && dp_active_q;
+  assign ev_profile_abort = win_stat_i.profile_abort && dp_active_q;
+  assign ev_int_slip      = track_stat_i.int_slip && dp_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_stat_q <= '0;
+      slip_off_q <= '0;
+    end else begin
+      if (dp_active_q) begin
+        win_stat_q <= win_stat_i;
+      end
+      if (ev_int_slip) begin
+        slip_off_q <= track_stat_i.int_off;
+      end
+    end
+  end
+
+  // the pulses of the copy are not read, the events above count them
+  logic unused_stat_pulses;
+  assign unused_stat_pulses = ^{win_stat_q.lost, win_stat_q.profile_done, win_stat_q.profile_abort};
+
+  always_comb begin
+    for (int i = 0; i < NumStat; i++) begin
+      stat[i] = '0;
+    end
+    stat[0][WinFineLsb+:MoveW]    = win_stat_q.fine_timing;
+    stat[0][WinFracLsb+:PhaseW]   = win_stat_q.frac_off;
+    stat[1][WinGuardLsb+:MetricW] = win_stat_q.guard_metric;
+    stat[2][WinFirstLsb+:MoveW]   = win_stat_q.path_first;
+    stat[2][WinLastLsb+:MoveW]    = win_stat_q.path_last;
+    stat[3][TrackIntLsb+:8]       = slip_off_q;
+  end
+
+  // ===========================================================================
   // MER, counters and interrupts
   // ===========================================================================
   zb_frame_mer u_mer (
@@ -367,6 +423,11 @@ module zb_frame_ctrl
     cnt_event[CNT_PARAM_NEEDED]  = ev_param_needed;
     cnt_event[CNT_APB_ERR]       = apb_err;
     cnt_event[CNT_FRAMES]        = ev_frame;
+    cnt_event[CNT_LOSS]          = ev_loss;
+    cnt_event[CNT_INT_SLIP]      = ev_int_slip;
+    cnt_event[CNT_FEF]           = ev_fef;
+    cnt_event[CNT_PROFILES]      = ev_profile;
+    cnt_event[CNT_PROFILE_ABORT] = ev_profile_abort;
   end
 
   zb_frame_cnt u_cnt (
@@ -393,6 +454,8 @@ module zb_frame_ctrl
     irq_event[IRQ_LOCK_GAINED]   = ev_lock_gained;
     irq_event[IRQ_LOCK_LOST]     = ev_lock_lost;
     irq_event[IRQ_COMMIT_DONE]   = commit_done;
+    irq_event[IRQ_LOSS]          = ev_loss;
+    irq_event[IRQ_INT_SLIP]      = ev_int_slip;
   end
 
   zb_frame_irq u_irq (

@@ -23,6 +23,8 @@ module zb_frame_fsm
     input  zb_p1_res_t                  p1_i,
     input  logic                        peak_valid_i,
     input  logic            [SidxW-1:0] peak_end_i,
+    // window control loss report
+    input  logic                        loss_i,
     // window control
     output logic                        acq_start_o,
     output zb_p1_res_t                  acq_p1_o,
@@ -52,6 +54,7 @@ module zb_frame_fsm
     output zb_fft_size_e                fft_o,
     output zb_guard_e                   guard_o,
     output logic                        miso_o,
+    output logic                        fef_o,
     output logic            [ FrmW-1:0] frame_idx_o,
     // events
     output logic                        ev_p1_low_o,
@@ -59,6 +62,7 @@ module zb_frame_fsm
     output logic                        ev_guard_fail_o,
     output logic                        ev_unsupported_o,
     output logic                        ev_param_needed_o,
+    output logic                        ev_fef_o,
     output logic                        ev_frame_o
 );
 
@@ -77,6 +81,8 @@ module zb_frame_fsm
   // trial peak, which is later than any trial result (70 samples of peak hold
   // and 5,000 clocks of decode at 5 clocks per sample).
   localparam logic [SidxW-1:0] RestoreLead = 32'd1280;
+  // Shorter FEFs would put the next T2 P1 before the FEF P1 decode.
+  localparam logic [23:0] FefTimedMin = 24'd4096;
 
   // ===========================================================================
   // State
@@ -87,6 +93,8 @@ module zb_frame_fsm
   logic                            miso_q;
   zb_guard_e                       guard_q;
   logic                            fef_q;
+  logic                            fef_timed_q;
+  logic                            fef_anchor_q;
   logic                            lock_q;
   logic                            active_valid_q;
   logic                            active_q;
@@ -232,7 +240,15 @@ module zb_frame_fsm
   assign n_p2          = LenW'(n_p2_of(fft_q));
   assign frame_len     = n_p2 + LenW'(active_bank.l_data) + LenW'(active_bank.fc_present);
   assign committed_len = n_p2 + LenW'(committed_bank.l_data) + LenW'(committed_bank.fc_present);
-  assign sym           = LenW'(next_sym_q);
+
+  // A run that starts on a data symbol needs its Dy - 1 later symbols in the frame
+  logic [LenW-1:0] committed_dy;
+  logic            commit_in_frame;
+
+  assign committed_dy = (committed_bank.dy == DY_2) ? LenW'(2) : LenW'(4);
+  assign commit_in_frame = (sym < n_p2) ||
+      ((committed_bank.dy != DY_16) && (sym + committed_dy <= committed_len));
+  assign sym = LenW'(next_sym_q);
 
   // ===========================================================================
   // Frame cell index of the next symbol
@@ -297,15 +313,17 @@ module zb_frame_fsm
   // ===========================================================================
   typedef enum logic [3:0] {
     ACT_NONE,
-    ACT_ACQUIRE,  // acquisition from a P1, lock dropped
-    ACT_RETIME,   // new grid from a P1 of the same mode, lock kept
-    ACT_CONFIRM,  // expected P1 found
-    ACT_FEF,      // expected slot held a FEF P1
-    ACT_MISS,     // expected P1 missing, flywheel
-    ACT_LOST,     // back to SEARCH
-    ACT_STOP,     // back to IDLE
-    ACT_ANCHOR,   // trial grid from a P1 peak, decode pending
-    ACT_RESTORE   // trial decode failed, previous grid resumed
+    ACT_ACQUIRE,    // acquisition from a P1, lock dropped
+    ACT_RETIME,     // new grid from a P1 of the same mode, lock kept
+    ACT_CONFIRM,    // expected P1 found
+    ACT_FEF,        // expected slot held a FEF P1
+    ACT_MISS,       // expected P1 missing, flywheel
+    ACT_LOST,       // back to SEARCH
+    ACT_STOP,       // back to IDLE
+    ACT_ANCHOR,     // trial grid from a P1 peak, decode pending
+    ACT_RESTORE,    // trial decode failed, previous grid resumed
+    ACT_FEF_TIMED,  // FEF of the bank's length, grid anchored past it
+    ACT_LOSS        // window control lost the signal, back to SEARCH
   } zb_action_e;
 
   zb_action_e action;
@@ -314,6 +332,11 @@ module zb_frame_fsm
   logic       start_match;
   logic       anchor_due;
   logic       anchor_open;
+  logic       fef_timed;
+  logic       in_fef;
+
+  assign in_fef    = fef_q || fef_timed_q;
+  assign fef_timed = active_valid_q && (active_bank.fef_len >= FefTimedMin);
 
   assign miss_due = p1_wait_q && p1_after_q && (deadline_q == DecodeDeadline);
   assign anchor_due = anchor_wait_q && (deadline_q == DecodeDeadline);
@@ -333,7 +356,9 @@ module zb_frame_fsm
         action = ACT_LOST;
       end
     end else if (state_q == FS_TRACK) begin
-      if (anchor_wait_q) begin
+      if (loss_i && !in_fef) begin
+        action = ACT_LOSS;
+      end else if (anchor_wait_q) begin
         if (trial_result) begin
           if (p1_pass) begin
             action = p1_same_mode ? ACT_CONFIRM : ACT_ACQUIRE;
@@ -355,7 +380,7 @@ module zb_frame_fsm
           action = ACT_ACQUIRE;
         end
       end else if (p1_valid_q && p1_q.ok && (p1_kind == S1_FEF) && p1_in_window) begin
-        action = ACT_FEF;
+        action = fef_timed ? ACT_FEF_TIMED : ACT_FEF;
       end else if (miss_due) begin
         action = (miss_q >= p1_miss_max_i) ? ACT_LOST : ACT_MISS;
       end else if (peak_valid_q && anchor_open) begin
@@ -366,7 +391,7 @@ module zb_frame_fsm
 
   // a frame starts at the guard result or once the P1 slot of the last frame is issued
   assign frame_start = ((state_q == FS_GUARD) && guard_valid_i && guard_i.found && run_i &&
-                        !restore_q) || (plan_load && next_is_p1);
+                        !restore_q && !fef_anchor_q) || (plan_load && next_is_p1);
   assign start_match = (state_q == FS_GUARD) ? guard_match : committed_match;
 
   // ===========================================================================
@@ -380,6 +405,8 @@ module zb_frame_fsm
       miso_q        <= 1'b0;
       guard_q       <= GI_1_128;
       fef_q         <= 1'b0;
+      fef_timed_q   <= 1'b0;
+      fef_anchor_q  <= 1'b0;
       acq_start_q   <= 1'b0;
       acq_p1_q      <= '0;
       timer_stop_q  <= 1'b0;
@@ -452,6 +479,7 @@ module zb_frame_fsm
         ACT_ACQUIRE, ACT_RETIME: begin
           state_q       <= FS_GUARD;
           fef_q         <= 1'b0;
+          fef_timed_q   <= 1'b0;
           acq_start_q   <= 1'b1;
           acq_p1_q      <= p1_q;
           fft_q         <= p1_fft;
@@ -467,6 +495,7 @@ module zb_frame_fsm
           end
         end
         ACT_CONFIRM: begin
+          fef_timed_q   <= 1'b0;
           p1_window_q   <= 1'b0;
           p1_armed_q    <= 1'b0;
           p1_wait_q     <= 1'b0;
@@ -509,14 +538,34 @@ module zb_frame_fsm
           timer_stop_q <= 1'b1;
           fft_drop_q   <= 1'b1;
         end
+        ACT_FEF_TIMED: begin
+          // the next T2 P1 ends fef_len samples after the FEF P1 end
+          state_q      <= FS_GUARD;
+          fef_timed_q  <= 1'b1;
+          fef_anchor_q <= 1'b1;
+          anchor_q     <= 1'b1;
+          anchor_end_q <= pred_end_q + SidxW'(active_bank.fef_len);
+          timer_stop_q <= 1'b1;
+          fft_drop_q   <= 1'b1;
+          pred_end_q   <= pred_end_q + SidxW'(active_bank.fef_len);
+          p1_window_q  <= 1'b1;
+          p1_armed_q   <= 1'b1;
+          p1_wait_q    <= 1'b1;
+          p1_after_q   <= 1'b0;
+          miss_q       <= '0;
+        end
         ACT_MISS: begin
+          fef_timed_q <= 1'b0;
           p1_window_q <= 1'b0;
           p1_wait_q   <= 1'b0;
           miss_q      <= miss_q + 1'b1;
         end
-        ACT_LOST, ACT_STOP: begin
+        ACT_LOST, ACT_STOP, ACT_LOSS: begin
           state_q       <= (action == ACT_STOP) ? FS_IDLE : FS_SEARCH;
           fef_q         <= 1'b0;
+          fef_timed_q   <= 1'b0;
+          fef_anchor_q  <= 1'b0;
+          restore_q     <= 1'b0;
           p1_window_q   <= 1'b0;
           p1_armed_q    <= 1'b0;
           p1_wait_q     <= 1'b0;
@@ -532,13 +581,14 @@ module zb_frame_fsm
           if (state_q == FS_IDLE && run_i) begin
             state_q <= FS_SEARCH;
           end else if (state_q == FS_GUARD && guard_valid_i && guard_i.found) begin
-            state_q     <= FS_TRACK;
-            guard_q     <= guard_i.guard;
-            miss_q      <= '0;
-            restore_q   <= 1'b0;
-            restored_q  <= restore_q;
+            state_q      <= FS_TRACK;
+            guard_q      <= guard_i.guard;
+            miss_q       <= '0;
+            restore_q    <= 1'b0;
+            restored_q   <= restore_q;
+            fef_anchor_q <= 1'b0;
             // an anchored grid keeps the carrier offset already applied
-            int_valid_q <= !anchor_wait_q && !restore_q;
+            int_valid_q  <= !anchor_wait_q && !restore_q && !fef_anchor_q;
             if (!restore_q) begin
               p2_done_q <= 1'b0;
             end
@@ -553,7 +603,9 @@ module zb_frame_fsm
   // ===========================================================================
   logic leave_plan;
 
-  assign leave_plan = (action != ACT_NONE) && (action != ACT_CONFIRM) && (action != ACT_MISS);
+  // a timed FEF keeps the bank of the frame it belongs to
+  assign leave_plan = (action != ACT_NONE) && (action != ACT_CONFIRM) && (action != ACT_MISS) &&
+      (action != ACT_FEF_TIMED);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -568,7 +620,7 @@ module zb_frame_fsm
       grid_frame_idx_q   <= '0;
       grid_frame_count_q <= '0;
     end else begin
-      if (action == ACT_ANCHOR && !anchor_wait_q) begin
+      if ((action == ACT_ANCHOR && !anchor_wait_q) || action == ACT_FEF_TIMED) begin
         grid_frame_idx_q   <= frame_idx_q;
         grid_frame_count_q <= frame_count_q;
       end
@@ -591,13 +643,17 @@ module zb_frame_fsm
           active_valid_q <= start_match;
           active_q       <= committed_idx_i;
         end else if (commit_done_i && state_q == FS_TRACK && !fef_q && !anchor_wait_q &&
-                     !restored_q && !active_valid_q && committed_match &&
-                     (sym <= committed_len)) begin
+                     !restored_q && !active_valid_q && committed_match && commit_in_frame) begin
           // a matching commit in the parameters-needed state takes the next symbol
           active_valid_q <= 1'b1;
           active_q       <= committed_idx_i;
         end
-        if (state_q == FS_GUARD && guard_valid_i && guard_i.found && restore_q) begin
+        if (state_q == FS_GUARD && guard_valid_i && guard_i.found && fef_anchor_q) begin
+          // the frame index taken at the P1 slot passes to the frame after the FEF
+          next_sym_q    <= guard_i.first_sym;
+          frame_idx_q   <= grid_frame_idx_q;
+          frame_count_q <= grid_frame_count_q;
+        end else if (state_q == FS_GUARD && guard_valid_i && guard_i.found && restore_q) begin
           next_sym_q    <= grid_sym_q + guard_i.first_sym;
           frame_idx_q   <= grid_frame_idx_q;
           frame_count_q <= grid_frame_count_q;
@@ -652,7 +708,7 @@ module zb_frame_fsm
 
   always_comb begin
     lock_next = lock_q;
-    if (action == ACT_ACQUIRE || action == ACT_LOST || action == ACT_STOP) begin
+    if (action == ACT_ACQUIRE || action == ACT_LOST || action == ACT_STOP || action == ACT_LOSS) begin
       lock_next = 1'b0;
     end else if (state_q == FS_TRACK && !anchor_wait_q && plan_take && plan_q.deliver) begin
       lock_next = 1'b1;
@@ -670,7 +726,7 @@ module zb_frame_fsm
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign search_en_o = (state_q == FS_SEARCH) || anchor_wait_q || restore_q ||
+  assign search_en_o = (state_q == FS_SEARCH) || anchor_wait_q || restore_q || fef_anchor_q ||
       ((state_q == FS_TRACK) && (!active_valid_q || fef_q || p1_window_q));
 
   // a P1 fraction steers the NCO only in SEARCH, later ones would move it in mid-symbol
@@ -697,15 +753,16 @@ module zb_frame_fsm
   assign fft_o = fft_q;
   assign guard_o = guard_q;
   assign miso_o = miso_q;
+  assign fef_o = in_fef;
   assign frame_idx_o = frame_idx_q;
 
   assign ev_p1_low_o = p1_valid_q && !p1_q.ok;
   assign ev_p1_miss_o = (action == ACT_MISS) || ((action == ACT_LOST) && state_q == FS_TRACK);
   assign ev_guard_fail_o = (action == ACT_LOST) && (state_q == FS_GUARD);
-  assign ev_unsupported_o  = p1_valid_q && p1_q.ok && p1_t2 && !p1_supported &&
-      (state_q == FS_SEARCH || state_q == FS_TRACK);
+  assign ev_unsupported_o = p1_valid_q && p1_q.ok && p1_t2 && !p1_supported;
   assign ev_param_needed_o = frame_start && !start_match;
   assign ev_frame_o = frame_start;
+  assign ev_fef_o = (action == ACT_FEF) || (action == ACT_FEF_TIMED);
 
   // ===========================================================================
   // Assertions
@@ -728,5 +785,7 @@ module zb_frame_fsm
   `ZB_ASSERT(anchor_with_stop, anchor_valid_o |-> timer_stop_o && state_q == FS_GUARD)
   `ZB_ASSERT(anchor_wait_no_window, anchor_wait_q |-> !p1_wait_q)
   `ZB_ASSERT(restore_only_after_trial, action == ACT_RESTORE |-> anchor_wait_q)
+  `ZB_ASSERT_NEVER(fef_anchor_and_trial, fef_anchor_q && (anchor_wait_q || restore_q))
+  `ZB_ASSERT(fef_timed_with_bank, fef_timed_q |-> active_valid_q || state_q != FS_TRACK)
 
 endmodule

@@ -29,6 +29,12 @@ package zb_frame_regs_pkg;
   localparam logic [RegAddrW-1:0] RegL1Pre = 12'h04C;
   localparam logic [RegAddrW-1:0] RegAcq = 12'h050;
   localparam logic [RegAddrW-1:0] RegWinAdvance = 12'h054;
+  localparam logic [RegAddrW-1:0] RegDpCfg = 12'h058;
+  localparam logic [RegAddrW-1:0] RegLossCfg = 12'h05C;
+  localparam logic [RegAddrW-1:0] RegWinTiming = 12'h060;
+  localparam logic [RegAddrW-1:0] RegWinMetric = 12'h064;
+  localparam logic [RegAddrW-1:0] RegWinPaths = 12'h068;
+  localparam logic [RegAddrW-1:0] RegTrackStat = 12'h06C;
   localparam logic [RegAddrW-1:0] RegCntBase = 12'h080;
   localparam logic [RegAddrW-1:0] RegMerLast = 12'h0C0;
   localparam logic [RegAddrW-1:0] RegMerPtr = 12'h0C4;
@@ -59,10 +65,15 @@ package zb_frame_regs_pkg;
     CNT_COMMIT_REJECT = 4'd6,
     CNT_PARAM_NEEDED  = 4'd7,
     CNT_APB_ERR       = 4'd8,
-    CNT_FRAMES        = 4'd9
+    CNT_FRAMES        = 4'd9,
+    CNT_LOSS          = 4'd10,
+    CNT_INT_SLIP      = 4'd11,
+    CNT_FEF           = 4'd12,
+    CNT_PROFILES      = 4'd13,
+    CNT_PROFILE_ABORT = 4'd14
   } zb_cnt_e;
 
-  localparam int NumCnt = 10;
+  localparam int NumCnt = 15;
 
   // ===========================================================================
   // Interrupt bits
@@ -79,10 +90,12 @@ package zb_frame_regs_pkg;
     IRQ_APB_ERR       = 4'd8,
     IRQ_LOCK_GAINED   = 4'd9,
     IRQ_LOCK_LOST     = 4'd10,
-    IRQ_COMMIT_DONE   = 4'd11
+    IRQ_COMMIT_DONE   = 4'd11,
+    IRQ_LOSS          = 4'd12,
+    IRQ_INT_SLIP      = 4'd13
   } zb_irq_e;
 
-  localparam int NumIrq = 12;
+  localparam int NumIrq = 14;
 
   // ===========================================================================
   // Frame states, as seen in STATUS
@@ -135,6 +148,7 @@ package zb_frame_regs_pkg;
   localparam int StatusActiveValidBit = 6;
   localparam int StatusShadowBankBit = 7;
   localparam int StatusShadowBusyBit = 8;
+  localparam int StatusFefBit = 9;
   localparam int StatusFftLsb = 12;  // 3 bits
   localparam int StatusGuardLsb = 16;  // 3 bits
   localparam int StatusMisoBit = 19;
@@ -154,6 +168,21 @@ package zb_frame_regs_pkg;
   localparam int SThreshLsb = 16;
   localparam int AcqGuardSymsLsb = 0;  // 8 bits
   localparam int AcqMissMaxLsb = 8;  // 4 bits
+
+  // DP_CFG, LOSS_CFG
+  localparam int DpIntervalLsb = 0;  // 8 bits
+  localparam int DpThreshLsb = 16;  // 16 bits
+  localparam int LossSymsLsb = 0;  // 8 bits
+  localparam int LossThreshLsb = 16;  // 16 bits
+
+  // WIN_TIMING, WIN_METRIC, WIN_PATHS, TRACK_STAT
+  localparam int WinFineLsb = 0;  // 16 bits, signed
+  localparam int WinFracLsb = 16;  // 16 bits, signed
+  localparam int WinGuardLsb = 0;  // 16 bits
+  localparam int WinFirstLsb = 0;  // 16 bits, signed
+  localparam int WinLastLsb = 16;  // 16 bits, signed
+  localparam int TrackIntLsb = 0;  // 8 bits, signed
+  localparam int NumStat = 4;  // status words from window control and tracking
 
   // P1_LAST0, P1_LAST1, P1_LAST2 (end index)
   localparam int P1LastS1Lsb = 0;  // 3 bits
@@ -201,6 +230,8 @@ package zb_frame_regs_pkg;
   localparam logic [31:0] ResetL1Pre = 32'h0000_0730;  // 1840 cells
   localparam logic [31:0] ResetAcq = 32'h0000_0304;
   localparam logic [31:0] ResetWinAdvance = 32'h0000_0004;
+  localparam logic [31:0] ResetDpCfg = 32'h0800_0008;
+  localparam logic [31:0] ResetLossCfg = 32'h1000_0008;
 
   // ===========================================================================
   // Table windows

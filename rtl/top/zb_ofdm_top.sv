@@ -278,6 +278,14 @@ module zb_ofdm_top
       .err_o       (err)
   );
 
+  // Window control and pilot tracking do not report status yet, so the
+  // frame controller sees no loss, profile or carrier slip.
+  zb_win_stat_t   win_stat;
+  zb_track_stat_t track_stat;
+
+  assign win_stat   = '0;
+  assign track_stat = '0;
+
   zb_frame_ctrl u_frame_ctrl (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -312,6 +320,7 @@ module zb_ofdm_top
       .anchor_guard_o(anchor_guard),
       .guard_valid_i (guard_valid),
       .guard_i       (guard),
+      .win_stat_i    (win_stat),
       .plan_valid_o  (plan_valid),
       .plan_ready_i  (plan_ready),
       .plan_o        (plan),
@@ -319,6 +328,7 @@ module zb_ofdm_top
       .tick_i        (tick),
       .int_valid_o   (int_valid),
       .int_off_o     (int_off),
+      .track_stat_i  (track_stat),
       .fft_hold_o    (fft_hold),
       .fft_drop_o    (fft_drop),
       .fft_eof_o     (fft_eof),
