@@ -1316,7 +1316,9 @@ matches. While no committed bank matches (STATUS.PARAM_NEEDED), the P2 symbols
 are delivered with the default segments (L1PRE cells of BPSK, then equalized
 cells), data symbols are sequenced without end and not delivered, the P1
 detector searches continuously, and the next T2 P1 of the same mode
-re-anchors the grid and starts the next frame (section 9.3). PARAM_NEEDED is raised and counted at
+re-anchors the grid and starts the next frame (section 9.3). Once a frame
+length has been learned (section 9.3), the data symbols end at that length
+and a P1 slot follows, as with a bank. PARAM_NEEDED is raised and counted at
 every frame start without a match. A commit that matches the current frame
 and is accepted in that state takes effect from the next symbol whose
 descriptor has not been generated, with index l, when either of the
@@ -1434,7 +1436,9 @@ integer offset is applied. The first symbol of the trial grid is P2 symbol 0
 when its window start lies more than 4 samples after the last sample received
 at the anchor, and P2 symbol 1 otherwise. The peak is decided about 70 samples
 after the P1 end, so symbol 0 is windowed for guards longer than about 75
-samples plus WIN_ADVANCE. The trial counts as a frame start, fft_hold stays
+samples plus WIN_ADVANCE. At shorter guards the first whole P2 comes from the
+frame after the first confirmed trial, through the learned frame length
+described below. The trial counts as a frame start, fft_hold stays
 high until the trial is resolved, and lock does not rise from a symbol of a
 trial.
 
@@ -1472,6 +1476,25 @@ parameters-needed state with lock kept and searches continuously. The frame
 was closed by the trial, so a commit takes effect at the next frame start and
 not within the resumed frame. For the same reason a commit made while a trial
 waits for its decode takes effect at the next frame start.
+
+The frame length is learned at a trial. The P1 of the trial starts 2,048
+samples before the P1 end given with the peak. When the last slot boundary of
+the grid in use before the peak, or the boundary one or two slot lengths
+before it, lies within G + 32 samples of that start, the symbol index of that
+slot is taken as the frame length L, provided L is above N_P2 and the trial
+grid starts at P2 symbol 1. A trial that is confirmed sets the learned length
+to L. A trial that windows P2 symbol 0 itself, and a trial moved to a
+stronger peak, learn no length. While a length is learned and no
+bank matches, every frame is sequenced as N_P2 P2 symbols and L - N_P2 data
+symbols that are not delivered, followed by a P1 slot. The grid is carried
+across the P1 slot, so P2 symbol 0 of the next frame is windowed at every
+guard length, and each P1 slot is a frame start (PARAM_NEEDED is raised and
+counted at each). The P1 is checked in its window as in the first table of
+this section, with two differences: a peak starts no trial, and a T2 P1 of
+the same mode outside the window re-times the grid through the guard search
+with lock kept. A missing P1 keeps the learned length. A trial peak, a
+re-time, a restart of acquisition, a FEF P1, a loss, a return to SEARCH or
+IDLE and a soft reset clear it.
 
 In the streams measured for the reset value of P1_THRESH, no P2 or data
 symbol of any FFT size and guard crosses the correlator threshold (P1

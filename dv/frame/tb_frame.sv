@@ -261,13 +261,13 @@ module tb_frame;
     int           fef_len;
   } bench_bank_t;
 
-  bench_bank_t  b_bank              [2];
+  bench_bank_t  b_bank                                                 [2];
   bit           b_committed = 1'b0;
   int           b_committed_idx = 0;
   int           b_shadow = 0;
 
   // plan model
-  zb_sym_desc_t wq                  [$];
+  zb_sym_desc_t wq                                                     [$];
   bit           ready_enable = 1'b0;
   int           ready_pct = 70;
   int           ready_hold_sym = -1;
@@ -282,6 +282,7 @@ module tb_frame;
   zb_guard_e    m_gi;
   bit           m_miso;
   int           m_take_after = -1;
+  int           m_learned = -1;  // frame length learned without a bank
   longint       m_samp;
   int           plan_count = 0;
   // without a matching bank a descriptor names the shadow bank
@@ -405,8 +406,11 @@ module tb_frame;
     if (m_sym < n_p2) begin
       e.slot = SLOT_P2;
       e.deliver = 1'b1;
-    end else if (!m_active) begin
+    end else if (!m_active && !(m_learned > 0 && m_sym >= m_learned)) begin
       e.slot = SLOT_DATA;
+    end else if (!m_active) begin
+      e.slot = SLOT_P1;
+      is_p1  = 1'b1;
     end else if (m_sym < n_p2 + b_bank[m_bank].l_data) begin
       e.slot = SLOT_DATA;
       e.deliver = 1'b1;
@@ -2057,6 +2061,156 @@ module tb_frame;
     wq.delete();
   endtask
 
+  // A stop while the resumed grid of a failed trial waits for its answer
+  // must not leave the next acquisition taken as a resumed grid.
+  task automatic test_restore_stop();
+    logic [31:0] p1_end;
+    logic [31:0] frames;
+    int int_before;
+
+    tb_log::section = "stop before a resumed grid";
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
+    clocks(4);
+    m_on = 1'b0;
+    m_frame_next = 0;
+    m_seq = 0;
+    m_learned = -1;
+    wq.delete();
+    commit_expect(good_bank(FFT_8K, GI_1_32, 20, 1'b0), 0);
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_RUN"));
+    clocks(4);
+    m_samp = m_samp + 64'd100000;
+    ready_enable = 1'b1;
+    acquire(S2_2K, FFT_2K, GI_1_128, 2);
+    ticks(12);
+    p1_end = 32'(m_samp) + 32'd700;
+    anchor_start(p1_end, 0, 1'b1);
+    ticks(1);
+    m_on = 1'b0;
+    p1_send(3'd0, S2_2K, 1'b0, p1_end);
+    expect_state(int'(FS_GUARD), "waiting for the resumed grid");
+    host.wr(reg_addr("ZB_REG_CTRL"), 0);
+    clocks(4);
+    wq.delete();
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_RUN"));
+    clocks(4);
+    host.rd(reg_addr("ZB_REG_CNT_FRAMES"), frames);
+    int_before = n_int;
+    m_samp = m_samp + 64'd100000;
+    acquire(S2_2K, FFT_2K, GI_1_128, 0);
+    check(n_int == int_before + 1, "no integer offset after the stop");
+    expect_cnt("FRAMES", int'(frames) + 1);
+    ticks(4);
+    host.wr(reg_addr("ZB_REG_CTRL"), 0);
+    clocks(4);
+    wq.delete();
+  endtask
+
+  // ===========================================================================
+  // Frame length learned at a trial
+  // ===========================================================================
+  task automatic test_learned();
+    logic [31:0] status;
+    logic [31:0] p1_start;
+    logic [31:0] p1_end;
+    logic [31:0] start;
+    logic [31:0] slot_p1;
+    logic [31:0] needed;
+    logic [31:0] frames;
+    zb_sym_desc_t d;
+    int len;
+    int slot;
+    int acq_before;
+    int anchor_before;
+
+    tb_log::section = "learned frame length";
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
+    clocks(4);
+    m_on = 1'b0;
+    m_frame_next = 0;
+    m_seq = 0;
+    m_learned = -1;
+    wq.delete();
+    host.wr(reg_addr("ZB_REG_ACQ"), 32'h304);
+    host.wr(reg_addr("ZB_REG_CNT_CLEAR"), tb_header::get("ZB_CNT_CLEAR_ALL"));
+    // a committed 8K bank leaves every 2K frame without parameters
+    commit_expect(good_bank(FFT_8K, GI_1_32, 20, 1'b0), 0);
+    host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_RUN"));
+    clocks(4);
+    m_samp = m_samp + 64'd100000;
+    ready_enable = 1'b1;
+    check_shadow = 1'b1;
+    acquire(S2_2K, FFT_2K, GI_1_128, 2);
+
+    // 8 P2 and 10 data symbols, so each P1 starts at the slot of symbol 18.
+    // A trial that windows P2 symbol 0 learns nothing, one that starts at
+    // symbol 1 learns the length.
+    len = n_p2_for(FFT_2K) + 10;
+    for (int t = 0; t < 2; t++) begin
+      slot_p1 = '0;
+      do begin
+        tick_one(d, start);
+        if (int'(d.sym_idx) == len) slot_p1 = start;
+      end while (int'(d.sym_idx) != len + 1);
+      p1_end = slot_p1 + 32'd2048 + 32'd3;
+      anchor_start(p1_end, t, 1'b1);
+      slot   = 2048 + guard_samples(FFT_2K, GI_1_128);
+      m_samp = longint'(p1_end) + longint'(t * slot);
+      ticks(1);
+      p1_send(3'd0, S2_2K, 1'b1, p1_end);
+      check(!fft_hold, "FFT held after the trial decode");
+    end
+    m_learned = len;
+
+    // the next frame keeps the grid across a P1 slot at the learned length
+    host.rd(reg_addr("ZB_REG_CNT_PARAM_NEEDED"), needed);
+    host.rd(reg_addr("ZB_REG_CNT_FRAMES"), frames);
+    ticks_until_p1(p1_start, len + 2);
+    check(p1_start == p1_end + 32'(len * (2048 + guard_samples(FFT_2K, GI_1_128))), $sformatf(
+          "learned P1 slot at %0d, expected %0d",
+          p1_start,
+          p1_end + 32'(len * (2048 + guard_samples(
+              FFT_2K, GI_1_128
+          )))
+          ));
+    expect_cnt("PARAM_NEEDED", int'(needed) + 1);
+    expect_cnt("FRAMES", int'(frames) + 1);
+    tick_one(d, start);
+    check(d.slot == SLOT_P2 && d.sym_idx == 0, "P2 symbol 0 not sequenced after the learned slot");
+    check(fft_hold, "FFT not held after the learned P1 slot");
+    anchor_before = n_anchor;
+    acq_before = n_acq;
+    peak_send(p1_start + 32'd2048 - 32'd6);
+    check(n_anchor == anchor_before, "trial started at the learned P1 slot");
+    p1_send(3'd0, S2_2K, 1'b1, p1_start + 32'd2048 - 32'd6);
+    check(!fft_hold && n_acq == acq_before, "P1 at the learned slot not confirmed");
+    expect_state(int'(FS_TRACK), "after the P1 at the learned slot");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) != 0 && (status & tb_header::get(
+          "ZB_STATUS_LOCK")) != 0, "state after the learned slot");
+
+    tb_log::section = "learned length, P1 off the slot";
+    ticks_until_p1(p1_start, len + 2);
+    tick_one(d, start);
+    m_on = 1'b0;
+    m_learned = -1;
+    acq_before = n_acq;
+    p1_send(3'd0, S2_2K, 1'b1, p1_start + 32'd2048 + 32'(guard_samples(FFT_2K, GI_1_128
+            ) + P1TimingErr + 1));
+    check(n_acq == acq_before + 1, "P1 off the learned slot did not re-time");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_LOCK")) != 0, "re-time dropped the lock");
+    m_samp = 64'(p1_start) + 64'd2048 + 64'd100;
+    model_start(0);
+    guard_send(1'b1, GI_1_128, 32'(m_samp), 0);
+    ticks(len + 4);
+
+    check_shadow = 1'b0;
+    host.wr(reg_addr("ZB_REG_CTRL"), 0);
+    clocks(4);
+    wq.delete();
+  endtask
+
   // ===========================================================================
   // Window control and tracking status
   // ===========================================================================
@@ -2564,6 +2718,8 @@ module tb_frame;
     test_anchor();
     test_random();
     test_commit_length();
+    test_learned();
+    test_restore_stop();
     test_loss();
     test_fef();
     test_unsupported();

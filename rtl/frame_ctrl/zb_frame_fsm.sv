@@ -122,6 +122,12 @@ module zb_frame_fsm
   logic            [     FrmW-1:0] grid_frame_idx_q;
   logic            [     FrmW-1:0] grid_frame_count_q;
 
+  // frame length found at a trial, used while no bank matches
+  logic                            cand_valid_q;
+  logic            [     SymW-1:0] cand_len_q;
+  logic                            learned_q;
+  logic            [     SymW-1:0] learned_len_q;
+
   logic                            plan_valid_q;
   zb_sym_desc_t                    plan_q;
   logic            [     SymW-1:0] next_sym_q;
@@ -251,6 +257,39 @@ module zb_frame_fsm
   assign sym = LenW'(next_sym_q);
 
   // ===========================================================================
+  // Frame length from a trial peak
+  // ===========================================================================
+  // The P1 of a frame starts on a slot boundary of the grid of the frame
+  // before it. The peak is decided about 70 samples after the P1 end, so that
+  // boundary is the last tick or one of the two before it (1K slots are 1,032
+  // samples at the least), and its symbol index is the frame length.
+  logic [SidxW-1:0] trial_p1_start;
+  logic [SidxW-1:0] slot_start     [3];
+  logic [SidxW-1:0] slot_dev       [3];
+  logic             learn_found;
+  logic [ SymW-1:0] learn_len;
+
+  assign trial_p1_start = peak_end_q - P1Len;
+  assign slot_start[0]  = last_start_q;
+  assign slot_start[1]  = last_start_q - grid_len;
+  assign slot_start[2]  = last_start_q - (grid_len << 1);
+
+  always_comb begin
+    learn_found = 1'b0;
+    learn_len   = '0;
+    for (int m = 0; m < 3; m++) begin
+      slot_dev[m] = slot_start[m] - trial_p1_start;
+      if (slot_dev[m][SidxW-1]) begin
+        slot_dev[m] = -slot_dev[m];
+      end
+      if (!learn_found && slot_dev[m] <= p1_range && LenW'(last_sym_q) > n_p2 + LenW'(m)) begin
+        learn_found = 1'b1;
+        learn_len   = last_sym_q - SymW'(m);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Frame cell index of the next symbol
   // ===========================================================================
   // The base is formed from the symbol index rather than accumulated, so a
@@ -289,9 +328,12 @@ module zb_frame_fsm
     if (sym < n_p2) begin
       next_desc.slot    = SLOT_P2;
       next_desc.deliver = 1'b1;
-    end else if (!active_valid_q) begin
+    end else if (!active_valid_q && !(learned_q && sym >= LenW'(learned_len_q))) begin
       // open-ended until the next P1, never delivered
       next_desc.slot = SLOT_DATA;
+    end else if (!active_valid_q) begin
+      next_desc.slot = SLOT_P1;
+      next_is_p1     = 1'b1;
     end else if (sym < frame_len - LenW'(active_bank.fc_present)) begin
       next_desc.slot    = SLOT_DATA;
       next_desc.deliver = 1'b1;
@@ -341,7 +383,7 @@ module zb_frame_fsm
   assign miss_due = p1_wait_q && p1_after_q && (deadline_q == DecodeDeadline);
   assign anchor_due = anchor_wait_q && (deadline_q == DecodeDeadline);
   // the peak arrives before the decode, so the mode is checked when it comes
-  assign anchor_open = !active_valid_q && !fef_q && (p2_done_q || anchor_wait_q);
+  assign anchor_open = !active_valid_q && !fef_q && !learned_q && (p2_done_q || anchor_wait_q);
 
   always_comb begin
     action = ACT_NONE;
@@ -430,6 +472,10 @@ module zb_frame_fsm
       last_sym_q    <= '0;
       grid_start_q  <= '0;
       grid_sym_q    <= '0;
+      cand_valid_q  <= 1'b0;
+      cand_len_q    <= '0;
+      learned_q     <= 1'b0;
+      learned_len_q <= '0;
     end else begin
       acq_start_q  <= 1'b0;
       timer_stop_q <= 1'b0;
@@ -473,6 +519,27 @@ module zb_frame_fsm
           p1_after_q <= 1'b1;
           deadline_q <= TickLatency + 1'b1;
         end
+      end
+
+      // the length is learned from a confirmed trial and kept by its frames
+      case (action)
+        ACT_ANCHOR: begin
+          learned_q    <= 1'b0;
+          cand_valid_q <= !anchor_wait_q && learn_found;
+          cand_len_q   <= learn_len;
+        end
+        ACT_CONFIRM: begin
+          if (anchor_wait_q) begin
+            learned_q     <= cand_valid_q;
+            learned_len_q <= cand_len_q;
+          end
+        end
+        ACT_NONE, ACT_MISS, ACT_FEF_TIMED, ACT_RESTORE: ;
+        default: learned_q <= 1'b0;
+      endcase
+      // a trial that windows P2 symbol 0 itself needs no learned length
+      if (state_q == FS_GUARD && guard_valid_i && anchor_wait_q && guard_i.first_sym == '0) begin
+        cand_valid_q <= 1'b0;
       end
 
       case (action)
@@ -708,7 +775,8 @@ module zb_frame_fsm
 
   always_comb begin
     lock_next = lock_q;
-    if (action == ACT_ACQUIRE || action == ACT_LOST || action == ACT_STOP || action == ACT_LOSS) begin
+    if (action == ACT_ACQUIRE || action == ACT_LOST || action == ACT_STOP ||
+        action == ACT_LOSS) begin
       lock_next = 1'b0;
     end else if (state_q == FS_TRACK && !anchor_wait_q && plan_take && plan_q.deliver) begin
       lock_next = 1'b1;
@@ -775,7 +843,11 @@ module zb_frame_fsm
   `ZB_ASSERT(plan_only_in_track,
              plan_valid_o |-> state_q == FS_TRACK || acq_start_o || timer_stop_o)
   `ZB_ASSERT_NEVER(plan_take_in_flush, plan_take && (acq_start_o || timer_stop_o))
-  `ZB_ASSERT(plan_no_p1_without_bank, plan_valid_o && plan_o.slot == SLOT_P1 |-> plan_o.bank_valid)
+  logic plan_flush;
+  assign plan_flush = acq_start_o || timer_stop_o;
+  `ZB_ASSERT(
+      plan_no_p1_without_length,
+      plan_valid_o && plan_o.slot == SLOT_P1 && !plan_flush |-> plan_o.bank_valid || learned_q)
   `ZB_ASSERT(plan_deliver_not_p1, plan_valid_o && plan_o.deliver |-> plan_o.slot != SLOT_P1)
   `ZB_ASSERT(lock_only_in_frame, lock_o |-> state_q == FS_GUARD || state_q == FS_TRACK)
   `ZB_ASSERT_NEVER(acq_and_stop, acq_start_o && timer_stop_o)
