@@ -74,7 +74,7 @@ have no backpressure. Data ports hold their last value between strobes.
    * - ``cfg_i``
      - in
      - ``zb_cfg_t``
-     - Fields used: ``nco_freq``, ``ratio``, ``hold_loops``
+     - Fields used: ``nco_freq``, ``ratio``, ``hold_loops``, ``run``
    * - ``fd_valid_i``, ``fd_ready_i``, ``fd_i``
      - in
      - ``zb_fd_beat_t``
@@ -115,6 +115,10 @@ have no backpressure. Data ports hold their last value between strobes.
      - out
      - 32 bits signed
      - NCO frequency word and its load strobe
+   * - ``stat_o``
+     - out
+     - ``zb_track_stat_t``
+     - Integer carrier slip (section 7)
 
 3 Carrier Class
 ===============
@@ -177,7 +181,8 @@ The store is split into two banks by the parity of j, because a CP is read
 in the clock in which it is taken and written one clock later. A CP with an
 even index taken on the last beat of a symbol, followed in the next clock by
 a CP on carrier 0 of the next symbol, would meet in one bank, and the tables
-must not be set up that way.
+must not be set up that way. The read data is registered before the
+products are formed.
 
 S has 32 bits per component and starts from 0 in every symbol. It cannot
 overflow, because a term lies within plus and minus 2^20 and there are at
@@ -242,9 +247,9 @@ which ``cpe_valid_o`` is high, and are listed in the table below.
    * - Kind
      - Latency
    * - First, CP
-     - 21 after the ``eos`` beat
+     - 22 after the ``eos`` beat
    * - Differential
-     - 22 after the ``eos`` beat or 17 after the matching ``diff_valid_i``,
+     - 23 after the ``eos`` beat or 17 after the matching ``diff_valid_i``,
        whichever is later
 
 The last 32 published phases are kept in a history addressed by ``seq mod
@@ -284,7 +289,8 @@ each counted measurement is a residual on top of the earlier correction.
 
 I is the integer correction. ``int_valid_i`` keeps ``int_off_i`` pending (a
 later value replaces one still pending), and the first ``tick_valid_i`` in a
-later clock adds the sign-extended ``int_off << 22`` to I. C is the carrier
+later clock adds the sign-extended ``int_off << 22`` to I. A slip of the
+integer check (section 7.4) is added to I in the same way. C is the carrier
 loop output (6.3). F, I and C are cleared only by reset, and a rise of
 ``cfg_i.run`` keeps them.
 
@@ -294,7 +300,7 @@ the event and ``nco_freq_o`` changing with it, on the events below:
 - the first clock after reset,
 - a clock where ``cfg_i.run`` is 1 and was 0 in the clock before,
 - ``frac_valid_i`` with ``frac_en_i`` high,
-- ``tick_valid_i`` with an integer offset pending,
+- ``tick_valid_i`` with an integer offset or a slip pending,
 - ``tick_valid_i`` when ``cfg_i.nco_freq`` differs from the value used in
   the last load,
 - ``tick_valid_i`` when C differs from the value used in the last load.
@@ -369,7 +375,76 @@ Such a symbol still has its common phase formed and published as in section
 5, but it makes no loop update, so the NCO word and the ratio loaded at the
 following slot boundaries are those that the loops already held.
 
-7 Assertions
+7 Integer Carrier Check
+=======================
+
+7.1 Design
+----------
+
+A carrier offset of a whole data carrier, left over from a P1 integer search
+on a carrier boundary or from a large drift, moves every pilot by one or more
+carriers. The common phase cannot see it, because the CP sum then compares
+data cells. The check compares the amplitude at the CP positions of each
+data symbol with the amplitude one and two carriers to either side, where the
+boosted CPs land after such a slip, and corrects the NCO when a shift other
+than 0 wins in two adjacent symbols.
+
+7.2 Amplitude Sums
+------------------
+
+For every tapped beat the amplitude below is formed once (17 bits unsigned,
+``|-32768| = 32768``) and shared by the five sums:
+
+``a = max(|re|, |im|) + (min(|re|, |im|) >> 1)``
+
+Let beat ``k`` be the ``k``-th beat of a symbol (from 0). For every beat
+``k`` whose tag has ``cont`` set, and for ``s = -2 .. 2``, the amplitude of
+beat ``k + s`` of the same symbol is added to ``A(s)``. A position before
+the first beat or after the ``eos`` beat of the symbol adds nothing. The
+carrier stream holds every active carrier in ascending order, so beat
+positions are carrier indices. The five sums are exact in 27 bits unsigned
+and start from 0 in every symbol. A CP may be a neighbour of another CP, and
+its amplitude then enters both sums.
+
+7.3 Decision
+------------
+
+A symbol with at least one ``cont`` tag is checked unless it is muted
+(7.4). Its decision w is found by one comparator in five steps, in the
+order ``s = 0, -1, +1, -2, +2``. w starts at 0, and a later shift replaces
+w when its sum is strictly larger than ``A(w)``. A winner other than 0 must
+then also pass the margin ``A(w) > A(0) + (A(0) >> 2)``, otherwise w is 0.
+
+A slip is declared when a checked symbol with ``w != 0`` is adjacent (6.3)
+to the previous symbol, and that symbol was checked with the same w. The
+check then starts again, so a third symbol with the same w needs a fourth
+one. A symbol that is not checked, or not adjacent, starts the history
+afresh.
+
+On a slip ``stat_o.int_slip`` is high for one clock, at most 16 clocks after
+the ``eos`` beat of the second symbol, and ``stat_o.int_off`` takes w (data
+carriers, signed 8 bits) in the same clock and holds it. Both reset to 0.
+
+7.4 Correction and Muting
+-------------------------
+
+With n = log2 N of the second symbol, the word step ``w << (32 - n)``
+(sign-extended, modulo 2^32) becomes pending in the clock of the pulse, and
+the first ``tick_valid_i`` in a later clock adds it to I (6.1) and loads the
+NCO. A positive w means the pilots appear w carriers above their list
+positions, and the step raises the NCO word, which removes the offset.
+
+From the pulse on, every symbol is muted until the step has been applied and
+a symbol arrives whose ``seq`` minus the ``seq`` of the descriptor of the
+applying tick, read as signed 8 bits, is 0 or more. That symbol and all
+later ones are derotated with the corrected word, because the window of a
+slot starts after the tick that applies the step.
+
+While ``cfg_i.hold_loops`` is 1, a slip is still declared and reported, but
+no step becomes pending and nothing is muted, so the NCO word stays bit-true
+with the host value in the tests that hold the loops.
+
+8 Assertions
 ============
 
 The unit checks the properties below with concurrent assertions.
@@ -394,8 +469,10 @@ The unit checks the properties below with concurrent assertions.
      - C does not change in the clock after ``cfg_i.hold_loops`` is 1
    * - ``cordic_overlap``
      - A sum never enters the CORDIC while the previous one is still in it
+   * - ``slip_pending_muted``
+     - No slip is declared while a step is pending
 
-8 Unit Test
+9 Unit Test
 ===========
 
 The testbench (``make test-window``) drives one 1K case of P2, data and

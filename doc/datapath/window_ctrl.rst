@@ -475,3 +475,174 @@ The unit checks the properties below with concurrent assertions.
    * - ``decide_after_freeze``
      - The decision is known before the sample at offset
        ``(3 + C)(N + Gmax) + 64``
+
+9 Tracking and Loss
+===================
+
+9.1 Measurement Windows
+-----------------------
+
+Once the timer runs, the guard correlator keeps measuring the cyclic prefix
+of every symbol against the grid that places the windows. The segment
+buffer, the products of section 4.1 and the CORDIC of section 4.5 are idle
+after the guard decision, so the measurement uses them again. The fields it
+produces leave on ``stat_o`` (section 9.5).
+
+A tick whose descriptor has ``slot`` ``SLOT_P2``, ``SLOT_DATA`` or
+``SLOT_FC`` arms the measurement of the next symbol. With N and
+``G = guard_len(fft_size, guard)`` of the tick descriptor and ``B`` the
+tick's ``start``, the next boundary is ``B' = B + N + G`` and the window
+starts at ``W = B' - (G >> 1)``. The window holds the offsets
+``o = 0, s, 2s, ...`` below ``2G``. For each of them the sample with index
+``W + o`` (value a) is stored, and the term of section 4.1 is formed when
+the sample ``W + o + N`` (value b) arrives. The stride s is the smallest of
+1, 2, 4, 8 and 16 with ``4 G <= s D``, with D of section 3.2, so two
+windows fit the buffer while one is read and the next one written.
+
+The table below lists some strides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Mode
+     - s, Large
+     - s, Small
+   * - 1K to 4K, every guard
+     - 1
+     - 1 or 2
+   * - 32K, guard 1/128
+     - 1
+     - not supported
+   * - 32K, guard 1/4
+     - 8
+     - not supported
+   * - 16K, guard 1/4
+     - 4
+     - 8
+
+Consecutive arms form a run. An arm continues the run when its ``B``
+equals the ``B'`` of the previous arm and its FFT size and guard equal those
+of the previous arm. Any other arm first voids every window still in
+progress and starts a new run. A window is published only if the tick at
+its own boundary ``B'`` armed the next window, that is, if the slot that
+follows is a symbol of the same mode. A window before a P1 or FEF slot is
+therefore never published. ``acq_start_i`` and ``timer_stop_i`` void every
+window in progress, and so does an anchor, which comes with
+``timer_stop_i``. Note that at 32K with a guard of 19/128 or 1/4 the reads
+of the last window before a P1 run past the first symbol tick after that
+P1, so that window is voided as well.
+
+9.2 Bins
+--------
+
+Each term (c, e) of section 4.1 at offset o goes to bin ``i = floor(8 o / G)``
+(0 to 15). The bins keep exact sums ``R(i)`` of c (complex, 39 bits per
+component) and ``E(i)`` of e (39 bits unsigned), cleared when the window
+begins. Every bin receives at least one term, because ``8 s <= G`` in every
+mode.
+
+9.3 Peak, Fine Timing and Carrier Phase
+---------------------------------------
+
+After the last term of the window (offset ``2G - s``), the nine moving sums
+below are formed exactly for ``j = 0 .. 8``:
+
+- ``M(j) = R(j) + R(j+1) + ... + R(j+7)`` (complex, 42 bits per component),
+- ``F(j) = E(j) + E(j+1) + ... + E(j+7)`` (42 bits unsigned).
+
+``m(j)`` and ``p(j)`` are the ``out_mag`` and ``out_phase`` results of
+``zb_cordic_vec`` (section 4.5, Width 46, Iter 12) on ``M(j)``. The peak
+``j*`` is the smallest j with the largest ``m(j)``. The results are:
+
+- ``fine_timing = ((j* G) >> 3) - (G >> 1)``, signed, in samples. It is 0
+  when the prefix starts exactly at ``B'`` and positive when it starts later.
+  Its resolution is ``G / 8``.
+- ``frac_off = -p(j*)`` modulo 2^16, read as signed 16 bits. A carrier
+  offset of f carriers (``|f| < 0.5``) turns b by ``2 pi f`` against a, so
+  ``frac_off`` is close to ``f 2^16``.
+- ``guard_metric``, the normalized correlation ``2 |M| / F`` at the peak in
+  Q0.16, computed as below with ``m = m(j*)`` and
+  ``d = (F(j*) * 843) >> 10``. The factor 843/1024 is half the CORDIC gain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - ``guard_metric``
+   * - ``d = 0``
+     - 0
+   * - ``m >= d``
+     - 65535
+   * - otherwise
+     - ``floor(m 2^16 / d)``, by a restoring divider of 16 steps
+
+Under a 0 dB echo of delay T the moving sum is nearly flat over T, so
+``fine_timing`` reports the first of several equal peaks and
+``guard_metric`` falls towards ``(2G - T) / 2G``. Fine timing is a status
+value for the host and for loss detection. It never moves the window, which
+is placed from the delay profile.
+
+The fields change together in one clock, at most 200 clocks after the term
+at offset ``2G - s`` is formed, and hold their values until the next
+published window.
+
+9.4 Loss of Signal
+------------------
+
+A counter of weak symbols counts the published windows with
+``guard_metric < cfg_i.loss_threshold``. A window with a metric at or above
+the threshold clears it. When the count reaches ``cfg_i.loss_syms``,
+``lost`` is high for one clock, in the clock in which the fields of that
+window change, and the counter restarts from 0. A ``cfg_i.loss_syms`` of 0
+turns the detection off. Reset and ``acq_start_i`` clear the counter, and
+voided windows leave it unchanged. The frame controller decides what a loss
+does to the frame state.
+
+With noise alone, ``guard_metric`` falls only as the number of terms in the
+moving sum grows, to about ``0.9 / sqrt(G / s)`` with a further rise from the
+choice of the largest of nine sums. At 1K with a guard of 1/128 (8 terms) it
+stays near 0.5, so ``cfg_i.loss_threshold`` must be chosen for the guard in
+use.
+
+9.5 Status Fields
+-----------------
+
+The fields of ``zb_win_stat_t`` written by the guard correlator are listed
+below. The other fields come from the delay profile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``lost``
+     - One-clock pulse of section 9.4
+   * - ``fine_timing``
+     - Section 9.3, samples, signed 16 bits
+   * - ``frac_off``
+     - Section 9.3, 2^-16 carrier, signed 16 bits
+   * - ``guard_metric``
+     - Section 9.3, Q0.16
+
+All four reset to 0.
+
+9.6 Assertions
+--------------
+
+The tracking measurement adds the properties below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - Property
+   * - ``track_fifo_overrun``
+     - A tracking write never reaches the oldest unread sample
+   * - ``track_run_depth``
+     - No more than three windows of a run are in progress
+   * - ``track_busy_term``
+     - No tracking term arrives while the previous window is evaluated

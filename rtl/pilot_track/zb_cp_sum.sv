@@ -276,6 +276,50 @@ module zb_cp_sum
   end
 
   // ===========================================================================
+  // Store read register
+  // ===========================================================================
+  // The macro output is registered before the products, because the store
+  // access and a multiply-accumulate do not fit one clock in the flat top.
+  logic                      t2b_valid_q;
+  logic                      t2b_match_q;
+  logic                      t2b_eos_q;
+  logic signed  [   FdW-1:0] t2b_re_q;
+  logic signed  [   FdW-1:0] t2b_im_q;
+  zb_cpe_kind_e              t2b_kind_q;
+  logic                      t2b_adjacent_q;
+  logic         [  SeqW-1:0] t2b_seq_q;
+  logic                      t2b_flip_q;
+  logic                      t2b_hi_q;
+  zb_fft_size_e              t2b_size_q;
+  logic         [StoreW-1:0] t2b_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t2b_valid_q <= 1'b0;
+      t2b_match_q <= 1'b0;
+      t2b_eos_q   <= 1'b0;
+    end else begin
+      t2b_valid_q <= t2_valid_q;
+      t2b_match_q <= t2_match_q;
+      t2b_eos_q   <= t2_valid_q && t2_eos_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t2_valid_q) begin
+      t2b_re_q       <= t2_re_q;
+      t2b_im_q       <= t2_im_q;
+      t2b_kind_q     <= t2_kind_q;
+      t2b_adjacent_q <= t2_adjacent_q;
+      t2b_seq_q      <= t2_seq_q;
+      t2b_flip_q     <= flip;
+      t2b_hi_q       <= t2_hi_q;
+      t2b_size_q     <= t2_size_q;
+      t2b_prev_q     <= store_rdata[t2_odd_q];
+    end
+  end
+
+  // ===========================================================================
   // Products
   // ===========================================================================
   logic                      t3_term_q;
@@ -294,9 +338,9 @@ module zb_cp_sum
   logic signed  [ ProdW-1:0] y_re;
   logic signed  [ ProdW-1:0] y_im;
 
-  assign prev = store_rdata[t2_odd_q];
-  assign x_re = ProdW'(t2_re_q);
-  assign x_im = ProdW'(t2_im_q);
+  assign prev = t2b_prev_q;
+  assign x_re = ProdW'(t2b_re_q);
+  assign x_im = ProdW'(t2b_im_q);
   assign y_re = ProdW'(signed'(prev[FdW-1:0]));
   assign y_im = ProdW'(signed'(prev[StoreW-1:FdW]));
 
@@ -305,19 +349,19 @@ module zb_cp_sum
       t3_term_q <= 1'b0;
       t3_eos_q  <= 1'b0;
     end else begin
-      t3_term_q <= t2_match_q && (t2_kind_q == KIND_CP);
-      t3_eos_q  <= t2_valid_q && t2_eos_q;
+      t3_term_q <= t2b_match_q && (t2b_kind_q == KIND_CP);
+      t3_eos_q  <= t2b_eos_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (t2_valid_q) begin
-      t3_kind_q <= t2_kind_q;
-      t3_adjacent_q <= t2_adjacent_q;
-      t3_seq_q <= t2_seq_q;
-      t3_flip_q <= flip;
-      t3_hi_q <= t2_hi_q;
-      t3_size_q <= t2_size_q;
+    if (t2b_valid_q) begin
+      t3_kind_q <= t2b_kind_q;
+      t3_adjacent_q <= t2b_adjacent_q;
+      t3_seq_q <= t2b_seq_q;
+      t3_flip_q <= t2b_flip_q;
+      t3_hi_q <= t2b_hi_q;
+      t3_size_q <= t2b_size_q;
       t3_re_q <= x_re * y_re + x_im * y_im;
       t3_im_q <= x_im * y_re - x_re * y_im;
     end
