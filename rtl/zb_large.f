@@ -33,6 +33,7 @@ rtl/pilot_track/zb_cp_sum.sv
 rtl/pilot_track/zb_cpe_phase.sv
 rtl/pilot_track/zb_loop_steer.sv
 rtl/pilot_track/zb_track_loops.sv
+rtl/pilot_track/zb_int_check.sv
 rtl/pilot_track/zb_pilot_track.sv
 rtl/common/zb_car_class.sv
 rtl/chan_est/zb_ce_pkg.sv

@@ -45,6 +45,7 @@ module tb_pilot_track;
   logic                     ratio_load;
   logic signed [  NcoW-1:0] nco_freq;
   logic                     nco_load;
+  zb_track_stat_t           stat;
 
   initial begin
     clk = 1'b0;
@@ -74,7 +75,8 @@ module tb_pilot_track;
       .ratio_o     (ratio),
       .ratio_load_o(ratio_load),
       .nco_freq_o  (nco_freq),
-      .nco_load_o  (nco_load)
+      .nco_load_o  (nco_load),
+      .stat_o      (stat)
   );
 
   // ===========================================================================
@@ -108,6 +110,7 @@ module tb_pilot_track;
   int            cur_seq;
   int            cur_car;
   bit            loop_phase;
+  bit            int_phase;
 
   task automatic fail(input string msg);
     errors++;
@@ -118,7 +121,7 @@ module tb_pilot_track;
   // Common phase monitor
   // ===========================================================================
   always @(posedge clk) begin
-    if (rst_n && cpe_valid && !loop_phase) begin
+    if (rst_n && cpe_valid && !loop_phase && !int_phase) begin
       checks++;
       if (cpe_seen >= num_expect) begin
         fail("unexpected common phase");
@@ -407,7 +410,7 @@ module tb_pilot_track;
     if (!rst_n) begin
       m_carrier = 0;
       m_timing  = 0;
-    end else if (loop_phase) begin
+    end else if (loop_phase && !int_phase) begin
       if ((u_dut.delta_valid || u_dut.slope_valid) && !loop_adjacent) begin
         fail($sformatf("loop error after seq %0d, which is not adjacent", loop_prev_seq));
       end
@@ -820,6 +823,124 @@ module tb_pilot_track;
   endtask
 
   // ===========================================================================
+  // Integer carrier check
+  // ===========================================================================
+  // 1K data symbols from the generator, some with every carrier moved by one
+  // or two places. Sums, decisions and slips come from its NumPy model, and
+  // the NCO integer term must move by the applied steps only.
+  localparam int IntCars = 853;
+  localparam int IntMaxCp = 64;
+
+  int slips_seen;
+  int slip_off_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && stat.int_slip) begin
+      slips_seen++;
+      slip_off_seen = int'(stat.int_off);
+    end
+  end
+
+  task automatic run_int_check(input string dir);
+    int fd_in;
+    int num_cp, num_syms, step_total, car;
+    int seq, sym, hold, tick_seq, w, slip, re, im;
+    int sums[5];
+    int slips_before;
+    int slips_total;
+    logic [NcoW-1:0] int_start;
+    zb_fd_beat_t beat;
+
+    fd_in = $fopen({dir, "/../track_vec/int_check.txt"}, "r");
+    if (fd_in == 0) begin
+      $fatal(1, "no integer check vectors next to %s", dir);
+    end
+    void'($fscanf(fd_in, "%d %d %d", num_cp, num_syms, step_total));
+    for (int k = 0; k < (1 << CarW); k++) begin
+      cp_flag[1][k] = 1'b0;
+    end
+    for (int j = 0; j < num_cp; j++) begin
+      void'($fscanf(fd_in, "%d", car));
+      cp_flag[1][car] = 1'b1;
+    end
+
+    loop_phase = 1'b1;
+    int_phase = 1'b1;
+    slips_total = 0;
+    int_start = u_dut.u_loop_steer.int_acc_q;
+    for (int s = 0; s < num_syms; s++) begin
+      void'($fscanf(fd_in, "%d %d %d %d %d %d %d %d %d %d %d", seq, sym, hold, tick_seq, sums[0],
+                    sums[1], sums[2], sums[3], sums[4], w, slip));
+      cfg.hold_loops = hold[0];
+
+      // the tick of the slot whose window is tick_seq
+      @(negedge clk);
+      tick_valid <= 1'b1;
+      tick.desc.seq <= SeqW'(tick_seq);
+      @(negedge clk);
+      tick_valid <= 1'b0;
+      repeat (3) @(negedge clk);
+
+      slips_before = slips_seen;
+      for (int k = 0; k < IntCars; k++) begin
+        void'($fscanf(fd_in, "%d %d", re, im));
+        beat = '0;
+        beat.re = FdW'(re);
+        beat.im = FdW'(im);
+        beat.car = CarW'(k);
+        beat.sos = (k == 0);
+        beat.eos = (k == IntCars - 1);
+        beat.mark = MARK_NONE;
+        beat.desc.seq = SeqW'(seq);
+        beat.desc.slot = SLOT_DATA;
+        beat.desc.bank = 1'b1;
+        beat.desc.sym_idx = SymW'(sym);
+        beat.desc.fft_size = FFT_1K;
+        offer_beat(beat);
+      end
+      @(negedge clk);
+      fd_valid <= 1'b0;
+      repeat (40) @(negedge clk);
+
+      for (int i = 0; i < 5; i++) begin
+        checks++;
+        if (int'(u_dut.u_int_check.final_q[i]) != sums[i]) begin
+          fail($sformatf("int symbol %0d: shift %0d sum %0d, model %0d", seq, i - 2,
+                         u_dut.u_int_check.final_q[i], sums[i]));
+        end
+      end
+      checks++;
+      if (slips_seen - slips_before != slip) begin
+        fail($sformatf("int symbol %0d: %0d slips, model %0d", seq, slips_seen - slips_before,
+                       slip));
+      end else if (slip != 0 && slip_off_seen != w) begin
+        fail($sformatf("int symbol %0d: slip of %0d carriers, model %0d", seq, slip_off_seen, w));
+      end
+      slips_total += slip;
+      $display("int symbol %0d: sums %0d %0d %0d %0d %0d, slip %0d (%0d)", seq, sums[0], sums[1],
+               sums[2], sums[3], sums[4], slips_seen - slips_before, slip);
+    end
+    $fclose(fd_in);
+
+    // a last tick takes any step still pending
+    @(negedge clk);
+    tick_valid <= 1'b1;
+    @(negedge clk);
+    tick_valid <= 1'b0;
+    repeat (3) @(negedge clk);
+    checks++;
+    if (u_dut.u_loop_steer.int_acc_q - int_start != NcoW'(step_total)) begin
+      fail($sformatf("integer term moved by %h, model %h",
+                     u_dut.u_loop_steer.int_acc_q - int_start, NcoW'(step_total)));
+    end
+    $display("integer check: %0d slips, integer term moved by %h", slips_total,
+             u_dut.u_loop_steer.int_acc_q - int_start);
+    int_phase = 1'b0;
+    loop_phase = 1'b0;
+    cfg.hold_loops = 1'b1;
+  endtask
+
+  // ===========================================================================
   // Stimulus files
   // ===========================================================================
   task automatic load_files(input string dir);
@@ -913,6 +1034,9 @@ module tb_pilot_track;
     cur_seq = -1;
     cur_car = 0;
     loop_phase = 1'b0;
+    int_phase = 1'b0;
+    slips_seen = 0;
+    slip_off_seen = 0;
     for (int s = 0; s < 256; s++) begin
       eos_time[s]  = 0;
       diff_time[s] = 0;
@@ -994,6 +1118,11 @@ module tb_pilot_track;
     repeat (20) @(negedge clk);
 
     run_loops();
+    checks++;
+    if (slips_seen != 0) begin
+      fail($sformatf("%0d integer slips before the integer part", slips_seen));
+    end
+    run_int_check(dir);
 
     $display(
         "tb_pilot_track: %0d checks, %0d steering checks, %0d phases, %0d NCO loads, %0d errors",

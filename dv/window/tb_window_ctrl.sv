@@ -37,6 +37,7 @@ module tb_window_ctrl;
   zb_tick_t             tick;
   logic                 win_valid;
   zb_win_cmd_t          win;
+  zb_win_stat_t         stat;
 
   initial begin
     clk = 1'b0;
@@ -64,7 +65,8 @@ module tb_window_ctrl;
       .tick_valid_o  (tick_valid),
       .tick_o        (tick),
       .win_valid_o   (win_valid),
-      .win_o         (win)
+      .win_o         (win),
+      .stat_o        (stat)
   );
 
   // ===========================================================================

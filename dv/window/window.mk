@@ -16,7 +16,7 @@ WINDOW_WC_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv rtl/common/zb_cord
 WINDOW_PT_SRC := rtl/common/zb_pkg.sv rtl/pilot_track/zb_pilot_track_pkg.sv \
   rtl/common/zb_ram_sp.sv rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_vec.sv \
   rtl/pilot_track/zb_cp_sum.sv rtl/pilot_track/zb_cpe_phase.sv \
-  rtl/pilot_track/zb_loop_steer.sv rtl/pilot_track/zb_track_loops.sv \
+  rtl/pilot_track/zb_loop_steer.sv rtl/pilot_track/zb_track_loops.sv rtl/pilot_track/zb_int_check.sv \
   rtl/pilot_track/zb_pilot_track.sv \
   dv/window/tb_pilot_track.sv
 
@@ -64,3 +64,39 @@ $(WINDOW_BUILD)/pt/Vtb_pilot_track: $(WINDOW_PT_SRC) rtl/common/zb_assert.svh
 	@mkdir -p $(WINDOW_BUILD)
 	$(VERILATOR) $(WINDOW_VFLAGS) --top-module tb_pilot_track --Mdir $(WINDOW_BUILD)/pt \
 	  $(WINDOW_PT_SRC) > $(WINDOW_BUILD)/pt.log 2>&1 || (cat $(WINDOW_BUILD)/pt.log; false)
+
+# =============================================================================
+# Guard tracking and integer carrier check
+# =============================================================================
+WINDOW_TRACK_VEC := $(WINDOW_BUILD)/track_vec
+WINDOW_GT_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv rtl/common/zb_cordic_vec.sv \
+  rtl/window_ctrl/zb_guard_metric.sv rtl/window_ctrl/zb_guard_corr.sv dv/window/tb_guard_track.sv
+WINDOW_TRACK_GEN := dv/window/gen_track_vectors.py dv/model/zb_model/cordic.py
+
+.PHONY: test-guard-track
+
+test-window: test-guard-track $(WINDOW_TRACK_VEC)/gt_cases.txt
+
+test-guard-track: $(WINDOW_BUILD)/gt/Vtb_guard_track $(WINDOW_BUILD)/gts/Vtb_guard_track \
+                  $(WINDOW_TRACK_VEC)/gt_cases.txt $(WINDOW_TRACK_VEC)_small/gt_cases.txt
+	$(WINDOW_BUILD)/gt/Vtb_guard_track +vec=$(WINDOW_TRACK_VEC) +verilator+rand+reset+2 \
+	  +verilator+seed+17
+	$(WINDOW_BUILD)/gts/Vtb_guard_track +vec=$(WINDOW_TRACK_VEC)_small +verilator+rand+reset+2 \
+	  +verilator+seed+19
+
+$(WINDOW_TRACK_VEC)/gt_cases.txt: $(WINDOW_TRACK_GEN)
+	$(PYTHON) dv/window/gen_track_vectors.py $(WINDOW_TRACK_VEC)
+
+$(WINDOW_TRACK_VEC)_small/gt_cases.txt: $(WINDOW_TRACK_GEN)
+	$(PYTHON) dv/window/gen_track_vectors.py $(WINDOW_TRACK_VEC)_small --small
+
+$(WINDOW_BUILD)/gt/Vtb_guard_track: $(WINDOW_GT_SRC) rtl/common/zb_assert.svh
+	@mkdir -p $(WINDOW_BUILD)
+	$(VERILATOR) $(WINDOW_VFLAGS) --top-module tb_guard_track --Mdir $(WINDOW_BUILD)/gt \
+	  $(WINDOW_GT_SRC) > $(WINDOW_BUILD)/gt.log 2>&1 || (cat $(WINDOW_BUILD)/gt.log; false)
+
+$(WINDOW_BUILD)/gts/Vtb_guard_track: $(WINDOW_GT_SRC) rtl/common/zb_assert.svh
+	@mkdir -p $(WINDOW_BUILD)
+	$(VERILATOR) $(WINDOW_VFLAGS) +define+ZB_SMALL --top-module tb_guard_track \
+	  --Mdir $(WINDOW_BUILD)/gts $(WINDOW_GT_SRC) > $(WINDOW_BUILD)/gts.log 2>&1 \
+	  || (cat $(WINDOW_BUILD)/gts.log; false)

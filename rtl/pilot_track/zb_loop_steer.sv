@@ -14,6 +14,8 @@ module zb_loop_steer
     input  logic signed [PhaseW-1:0] frac_i,
     input  logic                     int_valid_i,
     input  logic signed [       7:0] int_off_i,
+    input  logic                     slip_apply_i,
+    input  logic signed [  NcoW-1:0] slip_step_i,
     input  logic                     tick_valid_i,
     input  logic signed [  NcoW-1:0] carrier_i,
     input  logic signed [RatioW-1:0] timing_i,
@@ -65,12 +67,13 @@ module zb_loop_steer
   logic signed [NcoW-1:0] int_next;
 
   assign frac_event = frac_valid_i;
-  assign int_event  = tick_valid_i && int_pend_q;
+  assign int_event  = (tick_valid_i && int_pend_q) || slip_apply_i;
   assign cfg_event  = tick_valid_i && (cfg_nco_freq_i != cfg_nco_q);
   assign loop_event = tick_valid_i && (carrier_i != carrier_used_q);
   assign nco_event  = init_q || run_rise || frac_event || int_event || cfg_event || loop_event;
   assign frac_next  = frac_acc_q + (frac_event ? (NcoW'(frac_i) <<< FracShift) : '0);
-  assign int_next   = int_acc_q + (int_event ? (NcoW'(int_val_q) <<< IntShift) : '0);
+  assign int_next   = int_acc_q + ((tick_valid_i && int_pend_q) ? (NcoW'(int_val_q) <<< IntShift) : '0)
+      + (slip_apply_i ? slip_step_i : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,7 +96,7 @@ module zb_loop_steer
       if (int_valid_i) begin
         int_pend_q <= 1'b1;
         int_val_q  <= int_off_i;
-      end else if (int_event) begin
+      end else if (tick_valid_i) begin
         int_pend_q <= 1'b0;
       end
     end
@@ -142,5 +145,6 @@ module zb_loop_steer
   `ZB_ASSERT(ratio_stable, !ratio_load_o |-> $stable(ratio_o))
   `ZB_ASSERT_KNOWN(nco_load_known, nco_load_o)
   `ZB_ASSERT_KNOWN(ratio_load_known, ratio_load_o)
+  `ZB_ASSERT(slip_at_tick, slip_apply_i |-> tick_valid_i)
 
 endmodule

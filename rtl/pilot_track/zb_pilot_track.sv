@@ -34,7 +34,7 @@ module zb_pilot_track
     input  logic signed [       7:0] int_off_i,
     // slot boundaries
     input  logic                     tick_valid_i,
-    // boundaries matter here, not their descriptors
+    // boundaries matter here, and the sequence number of their descriptors
     /* verilator lint_off UNUSEDSIGNAL */
     input  zb_tick_t                 tick_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -42,7 +42,9 @@ module zb_pilot_track
     output logic        [RatioW-1:0] ratio_o,
     output logic                     ratio_load_o,
     output logic signed [  NcoW-1:0] nco_freq_o,
-    output logic                     nco_load_o
+    output logic                     nco_load_o,
+    // residual integer carrier slip
+    output zb_track_stat_t           stat_o
 );
 
   `include "zb_assert.svh"
@@ -134,6 +136,28 @@ module zb_pilot_track
   );
 
   // ===========================================================================
+  // Integer carrier check
+  // ===========================================================================
+  logic                   slip_apply;
+  logic signed [NcoW-1:0] slip_step;
+
+  zb_int_check u_int_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .hold_i      (cfg_i.hold_loops),
+      .fd_valid_i  (fd_valid_i),
+      .fd_ready_i  (fd_ready_i),
+      .fd_i        (fd_i),
+      .tag_valid_i (tag_valid_i),
+      .tag_i       (tag_i),
+      .tick_valid_i(tick_valid_i),
+      .tick_seq_i  (tick_i.desc.seq),
+      .apply_o     (slip_apply),
+      .step_o      (slip_step),
+      .stat_o      (stat_o)
+  );
+
+  // ===========================================================================
   // Steering
   // ===========================================================================
   zb_loop_steer u_loop_steer (
@@ -146,6 +170,8 @@ module zb_pilot_track
       .frac_i        (frac_i),
       .int_valid_i   (int_valid_i),
       .int_off_i     (int_off_i),
+      .slip_apply_i  (slip_apply),
+      .slip_step_i   (slip_step),
       .tick_valid_i  (tick_valid_i),
       .carrier_i     (carrier),
       .timing_i      (timing),

@@ -98,6 +98,11 @@ module zb_ofdm_top
   zb_tick_t                   tick;
   logic                       win_valid;
   zb_win_cmd_t                win;
+  // status for the frame controller, which has no port for it yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  zb_win_stat_t               win_stat;
+  zb_track_stat_t             track_stat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                       int_valid;
   logic signed   [       7:0] int_off;
@@ -196,7 +201,8 @@ module zb_ofdm_top
       .tick_valid_o  (tick_valid),
       .tick_o        (tick),
       .win_valid_o   (win_valid),
-      .win_o         (win)
+      .win_o         (win),
+      .stat_o        (win_stat)
   );
 
   zb_fft u_fft (
@@ -239,7 +245,8 @@ module zb_ofdm_top
       .ratio_o     (ratio),
       .ratio_load_o(ratio_load),
       .nco_freq_o  (nco_freq),
-      .nco_load_o  (nco_load)
+      .nco_load_o  (nco_load),
+      .stat_o      (track_stat)
   );
 
   zb_chan_est u_chan_est (

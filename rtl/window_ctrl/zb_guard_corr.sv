@@ -22,7 +22,13 @@ module zb_guard_corr
     output logic                      done_o,
     output zb_guard_res_t             result_o,
     output logic          [SidxW-1:0] first_start_o,
-    output logic          [SlotW-1:0] symbol_len_o
+    output logic          [SlotW-1:0] symbol_len_o,
+    // tracking of every symbol prefix on the timer grid
+    input  logic                      tick_valid_i,
+    input  zb_tick_t                  tick_i,
+    input  logic          [      7:0] loss_syms_i,
+    input  logic          [MetricW-1:0] loss_threshold_i,
+    output zb_win_stat_t              stat_o
 );
 
   `include "zb_assert.svh"
@@ -166,14 +172,23 @@ module zb_guard_corr
   logic signed [  TdW-1:0] s2_im_q;
   logic        [SidxW-1:0] offset_q;
   logic        [SidxW-1:0] partner_q;
+  logic                    track_valid_q;
+  logic        [SidxW-1:0] track_wr_off_q;
+  logic        [SidxW-1:0] track_rd_off_q;
+  logic        [SidxW-1:0] track_wr_base_q;
+  logic        [SidxW-1:0] track_rd_base_q;
+  logic        [SidxW-1:0] track_fft_len;
+  logic                    track_restart;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
+      s1_valid_q    <= 1'b0;
+      s2_valid_q    <= 1'b0;
+      track_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= td_valid_i;
-      s2_valid_q <= s1_valid_q && busy_q && !start_i && !abort_i;
+      s1_valid_q    <= td_valid_i;
+      s2_valid_q    <= s1_valid_q && busy_q && !start_i && !abort_i;
+      track_valid_q <= s1_valid_q && !busy_q && !start_i && !abort_i && !track_restart;
     end
   end
 
@@ -188,6 +203,8 @@ module zb_guard_corr
       s2_im_q   <= s1_im_q;
       offset_q  <= s1_idx_q - end_q;
       partner_q <= s1_idx_q - end_q - fft_len;
+      track_wr_off_q <= s1_idx_q - track_wr_base_q;
+      track_rd_off_q <= s1_idx_q - track_fft_len - track_rd_base_q;
     end
   end
 
@@ -336,6 +353,138 @@ module zb_guard_corr
   end
 
   // ===========================================================================
+  // Tracking windows
+  // ===========================================================================
+  // Every symbol tick arms the window around the prefix of the next symbol,
+  // from half a guard before its boundary to one and a half guards after.
+  // Windows of one run are one period apart, so a write and a read tracker
+  // with a count of armed windows each walk them in order.
+  localparam int LeftW = 2;
+
+  zb_fft_size_e                  arm_size;
+  logic         [ GuardLenW-1:0] arm_glen;
+  logic         [     SidxW-1:0] arm_bound;
+  logic         [     SidxW-1:0] arm_base;
+  logic                          arm;
+  logic                          arm_cont;
+  logic                          track_run_q;
+  zb_fft_size_e                  track_size_q;
+  zb_guard_e                     track_guard_q;
+  logic         [     SidxW-1:0] track_bound_q;
+  logic         [ GuardLenW-1:0] track_glen_q;
+  logic         [StrideLogW-1:0] track_stride_log_q;
+  logic         [     LeftW-1:0] track_wr_left_q;
+  logic         [     LeftW-1:0] track_rd_left_q;
+  logic         [ GuardLenW-1:0] track_stride;
+  logic         [           3:0] track_stride_mask;
+  logic         [     SidxW-1:0] track_span;
+  logic         [     SidxW-1:0] track_period;
+  logic                          track_wr;
+  logic                          track_rd;
+  logic                          track_wr_end;
+  logic                          track_rd_end;
+  logic                          track_rd_first;
+  logic                          track_rd_keep;
+  logic         [ GuardLenW-1:0] track_acc_q;
+  logic         [           3:0] track_bin_q;
+  logic         [ GuardLenW-1:0] track_acc;
+  logic         [           3:0] track_bin;
+  logic         [ GuardLenW-1:0] track_acc_next;
+
+  function automatic logic [StrideLogW-1:0] track_stride_log2(logic [GuardLenW-1:0] length);
+    for (int s = 0; s < 4; s++) begin
+      if ((32'(length) << 2) <= (BufDepth << s)) begin
+        return StrideLogW'(s);
+      end
+    end
+    return StrideLogW'(4);
+  endfunction
+
+  assign arm_size = tick_i.desc.fft_size;
+  assign arm_glen = guard_len(arm_size, tick_i.desc.guard);
+  assign arm_bound = tick_i.start + (SidxW'(1'b1) << fft_log2(arm_size)) + SidxW'(arm_glen);
+  assign arm_base = arm_bound - SidxW'(arm_glen >> 1);
+  assign arm = tick_valid_i && !busy_q && !start_i && !abort_i
+      && (tick_i.desc.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC});
+  assign arm_cont = track_run_q && (tick_i.start == track_bound_q)
+      && (arm_size == track_size_q) && (tick_i.desc.guard == track_guard_q);
+  assign track_restart = arm && !arm_cont;
+
+  assign track_fft_len = SidxW'(1'b1) << fft_log2(track_size_q);
+  assign track_stride = GuardLenW'(1) << track_stride_log_q;
+  assign track_stride_mask = 4'(track_stride - 1'b1);
+  assign track_span = SidxW'(track_glen_q) << 1;
+  assign track_period = track_fft_len + SidxW'(track_glen_q);
+
+  assign track_wr = track_valid_q && (track_wr_left_q != '0) && (track_wr_off_q < track_span)
+      && ((track_wr_off_q[3:0] & track_stride_mask) == 4'b0000);
+  assign track_rd = track_valid_q && (track_rd_left_q != '0) && (track_rd_off_q < track_span)
+      && ((track_rd_off_q[3:0] & track_stride_mask) == 4'b0000);
+  assign track_wr_end = track_wr && (track_wr_off_q == track_span - SidxW'(track_stride));
+  assign track_rd_end = track_rd && (track_rd_off_q == track_span - SidxW'(track_stride));
+  assign track_rd_first = track_rd_off_q == '0;
+  // the window is kept only if the tick at its own boundary armed the next
+  assign track_rd_keep = track_rd_left_q > LeftW'(1);
+
+  // bin of a term is floor(8 o / G), stepped without a divider
+  assign track_acc = track_rd_first ? '0 : track_acc_q;
+  assign track_bin = track_rd_first ? '0 : track_bin_q;
+  assign track_acc_next = track_acc + (track_stride << 3);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_run_q        <= 1'b0;
+      track_size_q       <= FFT_1K;
+      track_guard_q      <= GI_1_128;
+      track_bound_q      <= '0;
+      track_glen_q       <= '0;
+      track_stride_log_q <= '0;
+      track_wr_left_q    <= '0;
+      track_rd_left_q    <= '0;
+      track_wr_base_q    <= '0;
+      track_rd_base_q    <= '0;
+      track_acc_q        <= '0;
+      track_bin_q        <= '0;
+    end else if (start_i || abort_i) begin
+      track_run_q     <= 1'b0;
+      track_wr_left_q <= '0;
+      track_rd_left_q <= '0;
+    end else if (track_restart) begin
+      track_run_q        <= 1'b1;
+      track_size_q       <= arm_size;
+      track_guard_q      <= tick_i.desc.guard;
+      track_bound_q      <= arm_bound;
+      track_glen_q       <= arm_glen;
+      track_stride_log_q <= track_stride_log2(arm_glen);
+      track_wr_left_q    <= LeftW'(1);
+      track_rd_left_q    <= LeftW'(1);
+      track_wr_base_q    <= arm_base;
+      track_rd_base_q    <= arm_base;
+    end else begin
+      if (arm) begin
+        track_bound_q <= arm_bound;
+      end
+      track_wr_left_q <= track_wr_left_q + LeftW'(arm) - LeftW'(track_wr_end);
+      track_rd_left_q <= track_rd_left_q + LeftW'(arm) - LeftW'(track_rd_end);
+      if (track_wr_end) begin
+        track_wr_base_q <= track_wr_base_q + track_period;
+      end
+      if (track_rd_end) begin
+        track_rd_base_q <= track_rd_base_q + track_period;
+      end
+      if (track_rd) begin
+        if (track_acc_next >= track_glen_q) begin
+          track_acc_q <= track_acc_next - track_glen_q;
+          track_bin_q <= track_bin + 1'b1;
+        end else begin
+          track_acc_q <= track_acc_next;
+          track_bin_q <= track_bin;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // FIFO pointers and buffer requests
   // ===========================================================================
   logic        [ BufAddrW-1:0] fifo_wr_ptr_q;
@@ -362,28 +511,45 @@ module zb_guard_corr
       fifo_rd_ptr_q <= '0;
       s3_wr_q       <= 1'b0;
       s3_rd_q       <= 1'b0;
+    end else if (track_restart) begin
+      fifo_wr_ptr_q <= '0;
+      fifo_rd_ptr_q <= '0;
+      s3_wr_q       <= win_wr || track_wr;
+      s3_rd_q       <= win_rd || track_rd;
     end else begin
-      s3_wr_q <= win_wr;
-      s3_rd_q <= win_rd;
-      if (win_wr) begin
+      s3_wr_q <= win_wr || track_wr;
+      s3_rd_q <= win_rd || track_rd;
+      if (win_wr || track_wr) begin
         fifo_wr_ptr_q <= fifo_wr_ptr_q + 1'b1;
       end
-      if (win_rd) begin
+      if (win_rd || track_rd) begin
         fifo_rd_ptr_q <= fifo_rd_ptr_q + 1'b1;
       end
     end
   end
 
+  // tracking tags travel with each read
+  logic       s3_track_q;
+  logic       s3_tfirst_q;
+  logic       s3_tlast_q;
+  logic       s3_tkeep_q;
+  logic [3:0] s3_tbin_q;
+
   always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
+    if (s2_valid_q || track_valid_q) begin
       s3_wr_addr_q <= fifo_wr_ptr_q;
       s3_rd_addr_q <= fifo_rd_ptr_q;
-      s3_add_q     <= rd_in;
+      s3_add_q     <= s2_valid_q ? rd_in : '0;
       s3_main_q    <= rd_main;
       s3_ref_q     <= rd_ref;
-      s3_last_q    <= rd_last;
+      s3_last_q    <= s2_valid_q && rd_last;
       s3_re_q      <= s2_re_q;
       s3_im_q      <= s2_im_q;
+      s3_track_q   <= track_valid_q;
+      s3_tfirst_q  <= track_rd_first;
+      s3_tlast_q   <= track_rd_end;
+      s3_tkeep_q   <= track_rd_keep;
+      s3_tbin_q    <= track_bin;
     end
   end
 
@@ -418,6 +584,26 @@ module zb_guard_corr
   logic        [  SampleW-1:0] buf_rdata;
   logic        [  SampleW-1:0] buf_rdata_q;
   logic                        flush;
+  logic                        s4_track_q;
+  logic                        s4_tfirst_q;
+  logic                        s4_tlast_q;
+  logic                        s4_tkeep_q;
+  logic        [          3:0] s4_tbin_q;
+  logic                        s5_track_q;
+  logic                        s5_tfirst_q;
+  logic                        s5_tlast_q;
+  logic                        s5_tkeep_q;
+  logic        [          3:0] s5_tbin_q;
+  logic                        s6_track_q;
+  logic                        s6_tfirst_q;
+  logic                        s6_tlast_q;
+  logic                        s6_tkeep_q;
+  logic        [          3:0] s6_tbin_q;
+  logic                        s7_track_q;
+  logic                        s7_tfirst_q;
+  logic                        s7_tlast_q;
+  logic                        s7_tkeep_q;
+  logic        [          3:0] s7_tbin_q;
 
   assign flush = start_i || abort_i;
 
@@ -442,6 +628,11 @@ module zb_guard_corr
       s4_last_q    <= s3_last_q;
       s4_re_q      <= s3_re_q;
       s4_im_q      <= s3_im_q;
+      s4_track_q  <= s3_track_q;
+      s4_tfirst_q <= s3_tfirst_q;
+      s4_tlast_q  <= s3_tlast_q;
+      s4_tkeep_q  <= s3_tkeep_q;
+      s4_tbin_q   <= s3_tbin_q;
     end
     if (s4_rd_q) begin
       s5_add_q  <= s4_add_q;
@@ -450,6 +641,11 @@ module zb_guard_corr
       s5_last_q <= s4_last_q;
       s5_re_q   <= s4_re_q;
       s5_im_q   <= s4_im_q;
+      s5_track_q  <= s4_track_q;
+      s5_tfirst_q <= s4_tfirst_q;
+      s5_tlast_q  <= s4_tlast_q;
+      s5_tkeep_q  <= s4_tkeep_q;
+      s5_tbin_q   <= s4_tbin_q;
     end
     if (s5_valid_q) begin
       buf_rdata_q <= buf_rdata;
@@ -459,6 +655,11 @@ module zb_guard_corr
       s6_last_q   <= s5_last_q;
       s6_re_q     <= s5_re_q;
       s6_im_q     <= s5_im_q;
+      s6_track_q  <= s5_track_q;
+      s6_tfirst_q <= s5_tfirst_q;
+      s6_tlast_q  <= s5_tlast_q;
+      s6_tkeep_q  <= s5_tkeep_q;
+      s6_tbin_q   <= s5_tbin_q;
     end
   end
 
@@ -520,6 +721,11 @@ module zb_guard_corr
       s7_corr_re_q <= corr_re;
       s7_corr_im_q <= corr_im;
       s7_energy_q  <= energy;
+      s7_track_q  <= s6_track_q;
+      s7_tfirst_q <= s6_tfirst_q;
+      s7_tlast_q  <= s6_tlast_q;
+      s7_tkeep_q  <= s6_tkeep_q;
+      s7_tbin_q   <= s6_tbin_q;
     end
   end
 
@@ -541,7 +747,17 @@ module zb_guard_corr
       .term_energy_i (s7_energy_q),
       .result_valid_o(metric_valid),
       .result_found_o(metric_found),
-      .result_guard_o(metric_guard)
+      .result_guard_o(metric_guard),
+      .loss_clear_i  (start_i),
+      .track_valid_i (s7_valid_q && s7_track_q),
+      .track_first_i (s7_tfirst_q),
+      .track_last_i  (s7_tlast_q),
+      .track_keep_i  (s7_tkeep_q),
+      .track_bin_i   (s7_tbin_q),
+      .track_glen_i  (track_glen_q),
+      .loss_syms_i   (loss_syms_i),
+      .loss_thresh_i (loss_threshold_i),
+      .stat_o        (stat_o)
   );
 
   assign decided = busy_q && metric_valid;
@@ -590,5 +806,8 @@ module zb_guard_corr
   `ZB_ASSERT_NEVER(fifo_overrun, win_wr && (fifo_wr_ptr_q + 1'b1 == fifo_rd_ptr_q))
   `ZB_ASSERT_NEVER(decide_after_freeze, decided && frozen_q)
   `ZB_ASSERT_KNOWN(done_known, done_o)
+  `ZB_ASSERT_NEVER(track_fifo_overrun, track_wr && (fifo_wr_ptr_q + 1'b1 == fifo_rd_ptr_q))
+  `ZB_ASSERT_NEVER(track_run_depth, arm && arm_cont && (track_rd_left_q == '1))
+  `ZB_ASSERT_NEVER(track_during_search, track_valid_q && s2_valid_q)
 
 endmodule

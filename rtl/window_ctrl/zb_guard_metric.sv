@@ -25,7 +25,18 @@ module zb_guard_metric
     // decision after the last term of the search
     output logic                        result_valid_o,
     output logic                        result_found_o,
-    output logic        [          2:0] result_guard_o
+    output logic        [          2:0] result_guard_o,
+    // tracking terms, one window around each symbol prefix
+    input  logic                        loss_clear_i,
+    input  logic                        track_valid_i,
+    input  logic                        track_first_i,
+    input  logic                        track_last_i,
+    input  logic                        track_keep_i,
+    input  logic        [          3:0] track_bin_i,
+    input  logic        [         13:0] track_glen_i,
+    input  logic        [          7:0] loss_syms_i,
+    input  logic        [  MetricW-1:0] loss_thresh_i,
+    output zb_win_stat_t                stat_o
 );
 
   `include "zb_assert.svh"
@@ -117,11 +128,19 @@ module zb_guard_metric
   logic        [  CordicW:0] cordic_mag;
   logic        [ PhaseW-1:0] cordic_phase;
 
+  logic                      track_feed;
+  logic signed [CordicW-1:0] track_feed_re;
+  logic signed [CordicW-1:0] track_feed_im;
+
   always_comb begin
     feed_valid = 1'b0;
     feed_re = '0;
     feed_im = '0;
-    if (seq_q && !cand_skip) begin
+    if (track_feed) begin
+      feed_valid = 1'b1;
+      feed_re = track_feed_re;
+      feed_im = track_feed_im;
+    end else if (seq_q && !cand_skip) begin
       if (step_q < StepW'(NumSums)) begin
         feed_valid = 1'b1;
         feed_re = CordicW'(sum_re_q[cand_q][step_q[1:0]]);
@@ -220,6 +239,246 @@ module zb_guard_metric
     end
   end
 
+
+  // ===========================================================================
+  // Tracking bins
+  // ===========================================================================
+  // The bins of a window fill in order, so they sit in a shift chain whose
+  // last entry takes the terms of the open bin. The evaluation rotates the
+  // chain, which puts the bins it adds and drops at fixed taps.
+  localparam int NumBins = 16;
+  localparam int PeakBins = 8;
+  localparam int BinW = TermW + 10;
+  localparam int MoveSumW = BinW + 3;
+  localparam int TrackMagW = CordicW + 1;
+  localparam int DivW = MoveSumW + 2;
+  localparam int HalfGainNum = 843;
+  localparam int HalfGainShift = 10;
+  localparam int DivSteps = 16;
+  localparam int JW = 4;
+
+  typedef enum logic [2:0] {
+    TRACK_IDLE,
+    TRACK_SUM,
+    TRACK_FEED,
+    TRACK_WAIT,
+    TRACK_NEXT,
+    TRACK_DIV,
+    TRACK_PUBLISH
+  } track_state_e;
+
+  track_state_e                  track_state_q;
+  logic signed  [      BinW-1:0] bin_re_q    [NumBins];
+  logic signed  [      BinW-1:0] bin_im_q    [NumBins];
+  logic         [      BinW-1:0] bin_e_q     [NumBins];
+  logic         [           3:0] open_bin_q;
+  logic                          track_new_bin;
+  logic                          rotate;
+
+  logic         [        JW-1:0] track_j_q;
+
+  assign track_new_bin = track_first_i || (track_bin_i != open_bin_q);
+  assign rotate = (track_state_q == TRACK_SUM) ||
+      ((track_state_q == TRACK_NEXT) && (track_j_q != JW'(PeakBins)));
+
+  always_ff @(posedge clk_i) begin
+    if (track_valid_i && track_state_q == TRACK_IDLE) begin
+      if (track_new_bin) begin
+        for (int i = 0; i < NumBins - 1; i++) begin
+          bin_re_q[i] <= bin_re_q[i+1];
+          bin_im_q[i] <= bin_im_q[i+1];
+          bin_e_q[i]  <= bin_e_q[i+1];
+        end
+        bin_re_q[NumBins-1] <= BinW'(term_re_i);
+        bin_im_q[NumBins-1] <= BinW'(term_im_i);
+        bin_e_q[NumBins-1]  <= BinW'(term_energy_i);
+      end else begin
+        bin_re_q[NumBins-1] <= bin_re_q[NumBins-1] + BinW'(term_re_i);
+        bin_im_q[NumBins-1] <= bin_im_q[NumBins-1] + BinW'(term_im_i);
+        bin_e_q[NumBins-1]  <= bin_e_q[NumBins-1] + BinW'(term_energy_i);
+      end
+    end else if (rotate) begin
+      for (int i = 0; i < NumBins; i++) begin
+        bin_re_q[i] <= bin_re_q[(i+1)%NumBins];
+        bin_im_q[i] <= bin_im_q[(i+1)%NumBins];
+        bin_e_q[i]  <= bin_e_q[(i+1)%NumBins];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_bin_q <= '0;
+    end else if (track_valid_i) begin
+      open_bin_q <= track_bin_i;
+    end
+  end
+
+  // ===========================================================================
+  // Tracking peak search
+  // ===========================================================================
+  // After eight rotations the chain holds bin j + 8 at tap 0 and bin j at
+  // tap 8, so each later step adds one bin and drops one.
+  logic        [           3:0] track_count_q;
+  logic signed [  MoveSumW-1:0] move_re_q;
+  logic signed [  MoveSumW-1:0] move_im_q;
+  logic        [  MoveSumW-1:0] move_e_q;
+  logic        [ TrackMagW-1:0] best_mag_q;
+  logic        [    PhaseW-1:0] best_phase_q;
+  logic        [  MoveSumW-1:0] best_e_q;
+  logic        [        JW-1:0] best_j_q;
+  logic        [      DivW-1:0] div_den_q;
+  logic        [      DivW-1:0] div_rem_q;
+  logic        [   MetricW-1:0] div_quot_q;
+  logic        [           4:0] div_step_q;
+  logic        [      DivW-1:0] div_shift;
+  logic        [MoveSumW+HalfGainShift-1:0] den_product;
+  logic                         take_peak;
+
+  assign track_feed = track_state_q == TRACK_FEED;
+  assign track_feed_re = CordicW'(move_re_q);
+  assign track_feed_im = CordicW'(move_im_q);
+  assign take_peak = (track_j_q == '0) || (cordic_mag > best_mag_q);
+  assign den_product = (MoveSumW+HalfGainShift)'(best_e_q) * (MoveSumW+HalfGainShift)'(HalfGainNum);
+  assign div_shift = div_rem_q << 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_state_q <= TRACK_IDLE;
+      track_count_q <= '0;
+      track_j_q     <= '0;
+      move_re_q     <= '0;
+      move_im_q     <= '0;
+      move_e_q      <= '0;
+      best_mag_q    <= '0;
+      best_phase_q  <= '0;
+      best_e_q      <= '0;
+      best_j_q      <= '0;
+      div_den_q     <= '0;
+      div_rem_q     <= '0;
+      div_quot_q    <= '0;
+      div_step_q    <= '0;
+    end else if (clear_i) begin
+      track_state_q <= TRACK_IDLE;
+    end else begin
+      case (track_state_q)
+        TRACK_IDLE: begin
+          if (track_valid_i && track_last_i && track_keep_i) begin
+            track_state_q <= TRACK_SUM;
+            track_count_q <= '0;
+            track_j_q     <= '0;
+            move_re_q     <= '0;
+            move_im_q     <= '0;
+            move_e_q      <= '0;
+          end
+        end
+        TRACK_SUM: begin
+          move_re_q     <= move_re_q + MoveSumW'(bin_re_q[0]);
+          move_im_q     <= move_im_q + MoveSumW'(bin_im_q[0]);
+          move_e_q      <= move_e_q + MoveSumW'(bin_e_q[0]);
+          track_count_q <= track_count_q + 1'b1;
+          if (track_count_q == 4'(PeakBins - 1)) begin
+            track_state_q <= TRACK_FEED;
+          end
+        end
+        TRACK_FEED: begin
+          track_state_q <= TRACK_WAIT;
+        end
+        TRACK_WAIT: begin
+          if (cordic_valid) begin
+            track_state_q <= TRACK_NEXT;
+            if (take_peak) begin
+              best_mag_q   <= cordic_mag;
+              best_phase_q <= cordic_phase;
+              best_e_q     <= move_e_q;
+              best_j_q     <= track_j_q;
+            end
+          end
+        end
+        TRACK_NEXT: begin
+          if (track_j_q == JW'(PeakBins)) begin
+            track_state_q <= TRACK_DIV;
+            div_den_q     <= DivW'(den_product >> HalfGainShift);
+            div_rem_q     <= DivW'(best_mag_q);
+            div_quot_q    <= '0;
+            div_step_q    <= '0;
+          end else begin
+            track_state_q <= TRACK_FEED;
+            track_j_q     <= track_j_q + 1'b1;
+            move_re_q     <= move_re_q + MoveSumW'(bin_re_q[0]) - MoveSumW'(bin_re_q[PeakBins]);
+            move_im_q     <= move_im_q + MoveSumW'(bin_im_q[0]) - MoveSumW'(bin_im_q[PeakBins]);
+            move_e_q      <= move_e_q + MoveSumW'(bin_e_q[0]) - MoveSumW'(bin_e_q[PeakBins]);
+          end
+        end
+        TRACK_DIV: begin
+          // restoring division of a magnitude below the divisor, one bit a clock
+          if (div_step_q == '0 && (div_den_q == '0 || div_rem_q >= div_den_q)) begin
+            div_quot_q    <= (div_den_q == '0) ? '0 : '1;
+            track_state_q <= TRACK_PUBLISH;
+          end else begin
+            if (div_shift >= div_den_q) begin
+              div_rem_q  <= div_shift - div_den_q;
+              div_quot_q <= {div_quot_q[MetricW-2:0], 1'b1};
+            end else begin
+              div_rem_q  <= div_shift;
+              div_quot_q <= {div_quot_q[MetricW-2:0], 1'b0};
+            end
+            div_step_q <= div_step_q + 1'b1;
+            if (div_step_q == 5'(DivSteps - 1)) begin
+              track_state_q <= TRACK_PUBLISH;
+            end
+          end
+        end
+        default: begin
+          track_state_q <= TRACK_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Tracking status and loss
+  // ===========================================================================
+  logic                        publish;
+  zb_win_stat_t                stat_q;
+  logic        [          7:0] weak_count_q;
+  logic        [          7:0] weak_next;
+  logic                        below_threshold;
+  logic        [   JW+14-1:0] peak_pos;
+  logic signed [    MoveW-1:0] fine_timing;
+
+  assign publish = (track_state_q == TRACK_PUBLISH) && !clear_i;
+  assign below_threshold = div_quot_q < loss_thresh_i;
+  assign weak_next = (weak_count_q == '1) ? weak_count_q : weak_count_q + 1'b1;
+  assign peak_pos = (JW+14)'(best_j_q) * (JW+14)'(track_glen_i);
+  assign fine_timing = MoveW'(peak_pos >> 3) - MoveW'(track_glen_i >> 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q       <= '0;
+      weak_count_q <= '0;
+    end else begin
+      stat_q.lost <= 1'b0;
+      if (loss_clear_i) begin
+        weak_count_q <= '0;
+      end else if (publish) begin
+        stat_q.fine_timing  <= fine_timing;
+        stat_q.frac_off     <= -best_phase_q;
+        stat_q.guard_metric <= div_quot_q;
+        if (!below_threshold) begin
+          weak_count_q <= '0;
+        end else if (loss_syms_i != '0 && weak_next >= loss_syms_i) begin
+          stat_q.lost  <= 1'b1;
+          weak_count_q <= '0;
+        end else begin
+          weak_count_q <= weak_next;
+        end
+      end
+    end
+  end
+
+  assign stat_o = stat_q;
+
   // ===========================================================================
   // Result
   // ===========================================================================
@@ -259,5 +518,8 @@ module zb_guard_metric
 
   `ZB_ASSERT(cordic_in_step, cordic_due |-> cordic_valid)
   `ZB_ASSERT_KNOWN(result_valid_known, result_valid_o)
+  `ZB_ASSERT_NEVER(track_busy_term, track_valid_i && (track_state_q != TRACK_IDLE))
+  `ZB_ASSERT_NEVER(track_feed_clash, track_feed && seq_q)
+  `ZB_ASSERT_KNOWN(lost_known, stat_o.lost)
 
 endmodule

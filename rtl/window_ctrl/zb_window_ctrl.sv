@@ -30,7 +30,9 @@ module zb_window_ctrl
     output zb_tick_t                  tick_o,
     // FFT windows
     output logic                      win_valid_o,
-    output zb_win_cmd_t               win_o
+    output zb_win_cmd_t               win_o,
+    // tracking status for the frame controller
+    output zb_win_stat_t              stat_o
 );
 
   `include "zb_assert.svh"
@@ -65,7 +67,12 @@ module zb_window_ctrl
       .done_o       (guard_done),
       .result_o     (guard_res),
       .first_start_o(first_start),
-      .symbol_len_o (symbol_len)
+      .symbol_len_o (symbol_len),
+      .tick_valid_i (tick_valid_o),
+      .tick_i       (tick_o),
+      .loss_syms_i  (cfg_i.loss_syms),
+      .loss_threshold_i(cfg_i.loss_threshold),
+      .stat_o       (stat_o)
   );
 
   // ===========================================================================

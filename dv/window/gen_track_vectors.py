@@ -1,0 +1,358 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_track_vectors.py : guard tracking and integer check stimulus
+# =============================================================================
+"""Write the stimulus and expected values of the tracking unit tests.
+
+The expected values follow the Window Control datasheet, section 9, and the
+Pilot Tracking datasheet, section 7, computed here with NumPy and the model
+CORDIC. Each case is also checked against the offsets it was built with.
+
+Usage: gen_track_vectors.py OUTDIR [--small]
+"""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+from zb_model import cordic  # noqa: E402
+
+GUARD_NUM = {0: (1, 128), 1: (1, 32), 2: (1, 16), 3: (19, 256), 4: (1, 8), 5: (19, 128),
+             6: (1, 4)}
+SLOT_P1 = 0
+SLOT_DATA = 2
+LOSS_SYMS = 4
+LOSS_THRESHOLD = 0x6666
+
+
+def guard_len(log2n, guard):
+    num, den = GUARD_NUM[guard]
+    return (1 << log2n) * num // den
+
+
+# =============================================================================
+# Guard tracking model
+# =============================================================================
+def stride(g_len, depth):
+    for s in (1, 2, 4, 8, 16):
+        if 4 * g_len <= s * depth:
+            return s
+    raise ValueError("guard too long for the buffer")
+
+
+def measure(x, first_idx, bound, log2n, g_len, depth):
+    """Fields of one window around the prefix that starts at bound."""
+    n = 1 << log2n
+    s = stride(g_len, depth)
+    start = bound - g_len // 2
+    offs = np.arange(0, 2 * g_len, s)
+    a = x[start + offs - first_idx]
+    b = x[start + offs + n - first_idx]
+    c_re = a[:, 0] * b[:, 0] + a[:, 1] * b[:, 1]
+    c_im = a[:, 1] * b[:, 0] - a[:, 0] * b[:, 1]
+    e = (a * a).sum(axis=1) + (b * b).sum(axis=1)
+    bins = (8 * offs) // g_len
+    r_re = np.bincount(bins, c_re, 16).astype(np.int64)
+    r_im = np.bincount(bins, c_im, 16).astype(np.int64)
+    r_e = np.bincount(bins, e, 16).astype(np.int64)
+    # exact sums: bincount works in floats, so repeat in integers
+    for i in range(16):
+        sel = bins == i
+        r_re[i] = int(c_re[sel].sum())
+        r_im[i] = int(c_im[sel].sum())
+        r_e[i] = int(e[sel].sum())
+    best = None
+    for j in range(9):
+        m_re = int(r_re[j:j + 8].sum())
+        m_im = int(r_im[j:j + 8].sum())
+        f = int(r_e[j:j + 8].sum())
+        mag, phase = cordic.vector(m_re, m_im, 46, 12)
+        if best is None or mag > best[0]:
+            best = (mag, phase, f, j)
+    mag, phase, f, j = best
+    den = (f * 843) >> 10
+    if den == 0:
+        metric = 0
+    elif mag >= den:
+        metric = 65535
+    else:
+        metric = (mag << 16) // den
+    fine = ((j * g_len) >> 3) - (g_len >> 1)
+    frac = (-phase) & 0xFFFF
+    if frac >= 32768:
+        frac -= 65536
+    done_idx = start + 2 * g_len - s + n
+    return fine, frac, metric, done_idx
+
+
+def ofdm_stream(rng, log2n, g_len, symbols, signal, rms=1200.0):
+    """Symbols of random body with their cyclic prefix, or noise."""
+    n = 1 << log2n
+    parts = []
+    for live in signal[:symbols]:
+        body = (rng.standard_normal(n) + 1j * rng.standard_normal(n)) / np.sqrt(2)
+        if live:
+            parts.append(np.concatenate([body[-g_len:], body]))
+        else:
+            parts.append((rng.standard_normal(n + g_len) + 1j * rng.standard_normal(n + g_len))
+                         / np.sqrt(2))
+    return np.concatenate(parts) * rms
+
+
+def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier, snr_db,
+                     depth, p1_after=None):
+    """One run of symbols, optionally split by a P1 slot, then checked.
+
+    signal holds one flag per symbol (True for an OFDM symbol, False for
+    noise alone). The ticks lie grid_err samples after the true prefix
+    starts. p1_after puts a 2048-sample P1 slot after that symbol.
+    """
+    n = 1 << log2n
+    g_len = guard_len(log2n, guard)
+    period = n + g_len
+    first_idx = 5000
+    lead = 700
+    nsym = len(signal)
+
+    # stream: lead noise, symbols, optional P1 slot in the middle, tail noise
+    pieces = [(rng.standard_normal(lead) + 1j * rng.standard_normal(lead)) / np.sqrt(2) * 1200.0]
+    starts = []
+    pos = first_idx + lead
+    for k in range(nsym):
+        if p1_after is not None and k == p1_after + 1:
+            p1 = (rng.standard_normal(2048) + 1j * rng.standard_normal(2048)) / np.sqrt(2) * 1200.0
+            pieces.append(p1)
+            pos += 2048
+        pieces.append(ofdm_stream(rng, log2n, g_len, 1, [signal[k]]))
+        starts.append(pos)
+        pos += period
+    tail = n + 2 * g_len
+    pieces.append((rng.standard_normal(tail) + 1j * rng.standard_normal(tail)) / np.sqrt(2)
+                  * 1200.0)
+    sig = np.concatenate(pieces)
+    idx = first_idx + np.arange(sig.size)
+    sig = sig * np.exp(2j * np.pi * carrier * idx / n)
+    noise = (rng.standard_normal(sig.size) + 1j * rng.standard_normal(sig.size)) / np.sqrt(2)
+    sig = sig + noise * 1200.0 * 10 ** (-snr_db / 20)
+    x = np.stack([np.round(sig.real), np.round(sig.imag)], axis=1)
+    x = np.clip(x, -8192, 8191).astype(np.int64)
+
+    # ticks on the grid, with a P1 slot tick where one is placed
+    ticks = []
+    for k in range(nsym):
+        if p1_after is not None and k == p1_after + 1:
+            ticks.append((starts[k] - 2048 + grid_err, SLOT_P1))
+        ticks.append((starts[k] + grid_err, SLOT_DATA))
+
+    # windows: armed by symbol ticks, kept when the tick at their boundary
+    # arms the next one, voided by a restart before their last term
+    stream_end = first_idx + x.shape[0]
+    windows = []
+    run_bound = None
+    for start, slot in ticks:
+        if slot != SLOT_DATA:
+            continue
+        if run_bound is not None and start == run_bound:
+            for w in windows:
+                if w["bound"] == start:
+                    w["keep"] = True
+        else:
+            for w in windows:
+                if w["done"] == start:
+                    raise SystemExit("%s: restart in the clock of a last term" % name)
+                if w["done"] > start:
+                    w["void"] = True
+        bound = start + period
+        fine, frac, metric, done = measure(x, first_idx, bound, log2n, g_len, depth) \
+            if bound + n + 2 * g_len < stream_end else (0, 0, 0, stream_end)
+        windows.append({"bound": bound, "fine": fine, "frac": frac, "metric": metric,
+                        "done": done, "keep": False, "void": False})
+        run_bound = bound
+    expect = []
+    count = 0
+    for w in windows:
+        if w["keep"] and not w["void"] and w["done"] < stream_end:
+            lost = 0
+            if w["metric"] < LOSS_THRESHOLD:
+                count += 1
+                if count >= LOSS_SYMS:
+                    lost = 1
+                    count = 0
+            else:
+                count = 0
+            expect.append((w["fine"], w["frac"], w["metric"], lost, w["bound"]))
+
+    # checks against the offsets the case was built with
+    step = max(g_len // 8, g_len // 4 if g_len < 64 else 0)
+    for fine, frac, metric, lost, bound in expect:
+        k = next((k for k in range(nsym) if starts[k] + grid_err == bound), None)
+        if k is None or not signal[k]:
+            continue
+        if abs(fine + grid_err) > step:
+            raise SystemExit("%s: fine timing %d for a grid %d late" % (name, fine, grid_err))
+        turn = (frac / 65536.0 - carrier + 0.5) % 1.0 - 0.5
+        if abs(turn) > (0.02 if g_len >= 64 else 0.06):
+            raise SystemExit("%s: carrier phase %d for %.3f carriers" % (name, frac, carrier))
+        if metric < (0xE000 if g_len >= 64 else 0xA000):
+            raise SystemExit("%s: metric %d at %d dB" % (name, metric, snr_db))
+
+    with open(outdir / ("gt_%s.txt" % name), "w") as f:
+        f.write("%d %d %d %d %d %d %d %d\n" % (log2n, guard, LOSS_SYMS, LOSS_THRESHOLD,
+                                               first_idx, x.shape[0], len(ticks), len(expect)))
+        for re, im in x:
+            f.write("%d %d\n" % (re, im))
+        for seq, (start, slot) in enumerate(ticks):
+            f.write("%d %d %d\n" % (start, slot, seq & 0xFF))
+        for fine, frac, metric, lost, bound in expect:
+            f.write("%d %d %d %d %d\n" % (fine, frac, metric, lost, bound))
+    losses = sum(e[3] for e in expect)
+    print("guard case %s: %d windows, %d losses, metrics %s" % (
+        name, len(expect), losses, [e[2] for e in expect]))
+    return name
+
+
+# =============================================================================
+# Integer check model
+# =============================================================================
+K_1K = 853
+
+
+def amplitude(re, im):
+    a_re = np.abs(re)
+    a_im = np.abs(im)
+    return np.maximum(a_re, a_im) + (np.minimum(a_re, a_im) >> 1)
+
+
+def shift_sums(re, im, cp):
+    amp = amplitude(re, im)
+    sums = []
+    for s in (-2, -1, 0, 1, 2):
+        total = 0
+        for k in cp:
+            if 0 <= k + s < len(amp):
+                total += int(amp[k + s])
+        sums.append(total)
+    return sums
+
+
+def decide(sums):
+    order = [2, 1, 3, 0, 4]
+    best = 2
+    for i in order[1:]:
+        if sums[i] > sums[best]:
+            best = i
+    if best != 2 and not sums[best] > sums[2] + (sums[2] >> 2):
+        best = 2
+    return best - 2
+
+
+def write_int_case(outdir, rng):
+    cp = np.sort(rng.choice(np.arange(1, K_1K - 1), 14, replace=False))
+    amp_data = 6000.0
+    boost = 1.5
+    # (shift on air, hold loops, symbol index step) per symbol
+    plan = [(0, 0, 1), (0, 0, 1), (1, 0, 1), (1, 0, 1), (1, 0, 1), (1, 0, 1), (0, 0, 1),
+            (-1, 0, 1), (0, 0, 1), (-2, 1, 1), (-2, 1, 1), (-2, 1, 1), (-2, 1, 1),
+            (0, 0, 1), (1, 0, 1), (1, 0, 3), (1, 0, 1)]
+    # the tick before symbol 4 applies the step; its window is two symbols on
+    tick_ahead = 2
+
+    rows = []
+    hist = None
+    prev = None
+    pend = False
+    wait = False
+    wait_seq = 0
+    step_total = 0
+    applied_after = {}
+    sym = 0
+    for i, (shift, hold, sym_step) in enumerate(plan):
+        seq = i
+        sym = sym + sym_step if i else 0
+        tick_seq = (seq + tick_ahead) & 0xFF
+
+        # the tick before this symbol
+        if pend:
+            pend = False
+            wait = True
+            wait_seq = tick_seq
+            step_total += applied_after.pop("step")
+
+        cells = (rng.choice([-1, 1], K_1K) + 1j * rng.choice([-1, 1], K_1K)) / np.sqrt(2)
+        cells *= np.where(rng.random(K_1K) < 0.5, 1.0, 1.0 / 3.0) * 1.5
+        cells[cp] = boost * np.exp(2j * np.pi * rng.random(cp.size))
+        air = np.zeros(K_1K, complex)
+        if shift >= 0:
+            air[shift:] = cells[:K_1K - shift]
+        else:
+            air[:shift] = cells[-shift:]
+        air = air * amp_data + (rng.standard_normal(K_1K) + 1j * rng.standard_normal(K_1K)) * 300
+        re = np.clip(np.round(air.real), -32768, 32767).astype(np.int64)
+        im = np.clip(np.round(air.imag), -32768, 32767).astype(np.int64)
+
+        sums = shift_sums(re, im, cp)
+        w = decide(sums)
+        adjacent = prev is not None and sym == prev + 1
+        muted = pend or (wait and ((seq - wait_seq) & 0xFF) >= 128)
+        checked = not muted
+        slip = checked and hist is not None and adjacent and w != 0 and w == hist
+        if not checked or slip:
+            hist = None
+        else:
+            hist = w
+        if wait and not muted:
+            wait = False
+        if slip and not hold:
+            pend = True
+            applied_after["step"] = w << 22
+        rows.append((seq, sym, hold, tick_seq, sums, w, int(slip), re, im))
+        prev = sym
+        print("int symbol %d: shift %d sums %s decision %d slip %d" % (seq, shift, sums, w,
+                                                                       int(slip)))
+
+    # the testbench ends with one more tick
+    if pend:
+        step_total += applied_after.pop("step")
+    if sum(r[6] for r in rows) != 3:
+        raise SystemExit("integer case: expected three slips")
+    with open(outdir / "int_check.txt", "w") as f:
+        f.write("%d %d %d\n" % (len(cp), len(rows), step_total & 0xFFFFFFFF))
+        f.write(" ".join(str(int(k)) for k in cp) + "\n")
+        for seq, sym, hold, tick_seq, sums, w, slip, re, im in rows:
+            f.write("%d %d %d %d %s %d %d\n" % (seq, sym, hold, tick_seq,
+                                                " ".join(str(v) for v in sums), w, slip))
+            for r, q in zip(re, im):
+                f.write("%d %d\n" % (r, q))
+
+
+# =============================================================================
+# Main
+# =============================================================================
+def main():
+    outdir = Path(sys.argv[1])
+    small = "--small" in sys.argv[2:]
+    depth = 2048 if small else 4096
+    outdir.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(20261222)
+
+    names = []
+    signal = [True] * 8 + [False] * 10
+    names.append(write_guard_case(outdir, "1k_16", rng, 10, 2, signal, -5, 0.13, 25.0, depth,
+                                  p1_after=3))
+    names.append(write_guard_case(outdir, "1k_128", rng, 10, 0, [True] * 6, 2, -0.21, 25.0,
+                                  depth))
+    names.append(write_guard_case(outdir, "8k_4", rng, 13, 6, [True] * 5, -300, -0.31, 25.0,
+                                  depth))
+    if not small:
+        names.append(write_guard_case(outdir, "32k_4", rng, 15, 6, [True] * 4, 700, 0.42, 25.0,
+                                      depth))
+    with open(outdir / "gt_cases.txt", "w") as f:
+        f.write("\n".join(names) + "\n")
+
+    write_int_case(outdir, np.random.default_rng(20261223))
+
+
+if __name__ == "__main__":
+    main()
