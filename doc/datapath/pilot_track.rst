@@ -471,6 +471,12 @@ The unit checks the properties below with concurrent assertions.
      - A sum never enters the CORDIC while the previous one is still in it
    * - ``slip_pending_muted``
      - No slip is declared while a step is pending
+   * - ``tag_aligned_check``
+     - The integer check sees a tag in the clock after each tapped beat
+   * - ``eos_during_decision``
+     - No symbol ends while the decision of the previous one runs
+   * - ``slip_at_tick``
+     - A slip step is added to the NCO word only in the clock of a tick
 
 9 Unit Test
 ===========
@@ -518,6 +524,18 @@ and, for kind CP, its slope within the 5.4 tolerance. The results of
        adjacent symbol updated, slopes within the tolerance
    * - Loops held again, carrier offset 90,000
      - Word and ratio unchanged
+
+The integer part sends 17 1K data symbols with 14 CPs at 1.5 times the
+data amplitude, built by ``dv/window/gen_track_vectors.py``, where the
+whole symbol is moved by 0, +1, -1 or -2 carriers. The five sums of every
+symbol, each slip and its offset are compared with the NumPy model of
+section 7, and so is the movement of the integer term of the NCO word. The
+model moves two symbols after the first slip by one carrier, as the FFT
+still holds them, and these symbols are muted. A slip of -2 is declared
+with ``cfg_i.hold_loops`` set and must leave the word alone, and a pair of
+shifted symbols with a gap in ``sym_idx`` must not slip. The run declares
+the three slips of the model, and the integer term moves by two steps of
+2^22, as the model gives.
 
 The last part was also run once by hand against the RTL without the
 adjacency rule, and it failed at each of the three chained symbols that are

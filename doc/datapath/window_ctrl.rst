@@ -646,3 +646,51 @@ The tracking measurement adds the properties below.
      - No more than three windows of a run are in progress
    * - ``track_busy_term``
      - No tracking term arrives while the previous window is evaluated
+   * - ``track_during_search``
+     - No tracking term is formed while a guard search runs
+   * - ``track_feed_clash``
+     - The tracking evaluation and the guard decision never feed the CORDIC
+       in one clock
+   * - ``lost_known``
+     - ``lost`` is never unknown
+
+9.7 Unit Test
+-------------
+
+``make test-guard-track`` (part of ``make test-window``) drives the guard
+correlator alone with ticks that the testbench places. The stimulus and the
+expected fields come from ``dv/window/gen_track_vectors.py``, which computes
+every window of section 9 with NumPy and the model CORDIC, and which also
+checks each measured signal window against the timing error and carrier
+offset the case was built with. The cases are listed below, at 25 dB SNR.
+Every field of every published window must equal the expected value, the
+number of published windows and of losses must match, and no other window
+may be published.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Case
+     - Stimulus
+     - Result
+   * - 1K, guard 1/16
+     - Ticks 5 samples early, 0.13 carriers, a P1 slot after the fourth
+       symbol, then ten symbols of noise alone (``loss_syms`` 4,
+       ``loss_threshold`` 0x6666)
+     - 16 windows, none at the P1 slot, metrics 0.91 to 0.99 with signal and
+       0.11 to 0.31 with noise, ``lost`` after the fourth and the eighth
+       noise window
+   * - 1K, guard 1/128
+     - Ticks 2 samples late, -0.21 carriers
+     - 5 windows, fine timing -2 or 0
+   * - 8K, guard 1/4
+     - Ticks 300 samples early, -0.31 carriers (stride 2, Small 4)
+     - 4 windows, fine timing 256, carrier phase within 0.001 carrier
+   * - 32K, guard 1/4, Large only
+     - Ticks 700 samples late, 0.42 carriers (stride 8)
+     - 3 windows, fine timing -1024
+
+All cases pass in both builds. The tracking measurement was not checked
+against a delay profile or at the top level with a channel model, and no
+reset in the middle of a window is tested in this bench.

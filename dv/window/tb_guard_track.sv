@@ -8,22 +8,22 @@ module tb_guard_track;
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
-  logic                           clk;
-  logic                           rst_n;
-  logic                           td_valid;
-  zb_td_t                         td;
-  logic                           start;
-  logic                           abort;
-  zb_p1_res_t                     p1;
-  logic                           done;
-  zb_guard_res_t                  result;
-  logic           [    SidxW-1:0] first_start;
-  logic           [         16:0] symbol_len;
-  logic                           tick_valid;
-  zb_tick_t                       tick;
-  logic           [          7:0] loss_syms;
-  logic           [  MetricW-1:0] loss_threshold;
-  zb_win_stat_t                   stat;
+  logic                        clk;
+  logic                        rst_n;
+  logic                        td_valid;
+  zb_td_t                      td;
+  logic                        start;
+  logic                        abort;
+  zb_p1_res_t                  p1;
+  logic                        done;
+  zb_guard_res_t               result;
+  logic          [  SidxW-1:0] first_start;
+  logic          [       16:0] symbol_len;
+  logic                        tick_valid;
+  zb_tick_t                    tick;
+  logic          [        7:0] loss_syms;
+  logic          [MetricW-1:0] loss_threshold;
+  zb_win_stat_t                stat;
 
   initial begin
     clk = 1'b0;
@@ -31,37 +31,37 @@ module tb_guard_track;
   end
 
   zb_guard_corr u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .td_valid_i      (td_valid),
-      .td_i            (td),
-      .start_i         (start),
-      .abort_i         (abort),
-      .p1_i            (p1),
-      .done_o          (done),
-      .result_o        (result),
-      .first_start_o   (first_start),
-      .symbol_len_o    (symbol_len),
-      .tick_valid_i    (tick_valid),
-      .tick_i          (tick),
-      .loss_syms_i     (loss_syms),
-      .loss_threshold_i(loss_threshold),
-      .stat_o          (stat)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .td_valid_i   (td_valid),
+      .td_i         (td),
+      .start_i      (start),
+      .abort_i      (abort),
+      .p1_i         (p1),
+      .done_o       (done),
+      .result_o     (result),
+      .first_start_o(first_start),
+      .symbol_len_o (symbol_len),
+      .tick_valid_i (tick_valid),
+      .tick_i       (tick),
+      .loss_syms_i  (loss_syms),
+      .loss_thresh_i(loss_threshold),
+      .stat_o       (stat)
   );
 
   // ===========================================================================
   // Scoreboard
   // ===========================================================================
-  int errors;
-  int checks;
-  int seen;
-  int lost_seen;
-  int num_expect;
-  int exp_fine    [];
-  int exp_frac    [];
-  int exp_metric  [];
-  int exp_lost    [];
-  int exp_bound   [];
+  int   errors;
+  int   checks;
+  int   seen;
+  int   lost_seen;
+  int   num_expect;
+  int   exp_fine    [];
+  int   exp_frac    [];
+  int   exp_metric  [];
+  int   exp_lost    [];
+  int   exp_bound   [];
   logic published_q;
 
   task automatic fail(input string msg);
@@ -84,8 +84,17 @@ module tb_guard_track;
                      int'(stat.lost) != exp_lost[seen]) begin
           fail($sformatf(
                "window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d, model %0d %0d %0d %0d",
-               seen, exp_bound[seen], int'(stat.fine_timing), int'(stat.frac_off),
-               stat.guard_metric, stat.lost, exp_fine[seen], exp_frac[seen], exp_metric[seen], exp_lost[seen]));
+               seen,
+               exp_bound[seen],
+               int'(stat.fine_timing),
+               int'(stat.frac_off),
+               stat.guard_metric,
+               stat.lost,
+               exp_fine[seen],
+               exp_frac[seen],
+               exp_metric[seen],
+               exp_lost[seen]
+               ));
         end else begin
           $display("window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d", seen,
                    exp_bound[seen], int'(stat.fine_timing), int'(stat.frac_off), stat.guard_metric,
@@ -120,18 +129,28 @@ module tb_guard_track;
     if (fd_in == 0) begin
       $fatal(1, "no case file %s", path);
     end
-    void'($fscanf(fd_in, "%d %d %d %d %d %d %d %d", log2n, guard, syms, threshold, first_idx,
-                  num_samples, num_ticks, num_expect));
-    sample_re = new[num_samples];
-    sample_im = new[num_samples];
+    void'($fscanf(
+        fd_in,
+        "%d %d %d %d %d %d %d %d",
+        log2n,
+        guard,
+        syms,
+        threshold,
+        first_idx,
+        num_samples,
+        num_ticks,
+        num_expect
+    ));
+    sample_re  = new[num_samples];
+    sample_im  = new[num_samples];
     tick_start = new[num_ticks];
-    tick_slot = new[num_ticks];
-    tick_seq = new[num_ticks];
-    exp_fine = new[num_expect];
-    exp_frac = new[num_expect];
+    tick_slot  = new[num_ticks];
+    tick_seq   = new[num_ticks];
+    exp_fine   = new[num_expect];
+    exp_frac   = new[num_expect];
     exp_metric = new[num_expect];
-    exp_lost = new[num_expect];
-    exp_bound = new[num_expect];
+    exp_lost   = new[num_expect];
+    exp_bound  = new[num_expect];
     for (int i = 0; i < num_samples; i++) begin
       void'($fscanf(fd_in, "%d %d", sample_re[i], sample_im[i]));
     end
@@ -140,8 +159,15 @@ module tb_guard_track;
     end
     exp_losses = 0;
     for (int i = 0; i < num_expect; i++) begin
-      void'($fscanf(fd_in, "%d %d %d %d %d", exp_fine[i], exp_frac[i], exp_metric[i],
-                    exp_lost[i], exp_bound[i]));
+      void'($fscanf(
+          fd_in,
+          "%d %d %d %d %d",
+          exp_fine[i],
+          exp_frac[i],
+          exp_metric[i],
+          exp_lost[i],
+          exp_bound[i]
+      ));
       exp_losses += exp_lost[i];
     end
     $fclose(fd_in);
@@ -224,7 +250,9 @@ module tb_guard_track;
     if (fd_list == 0) begin
       $fatal(1, "no case list in %s", dir);
     end
-    while ($fscanf(fd_list, "%s", name) == 1) begin
+    while ($fscanf(
+        fd_list, "%s", name
+    ) == 1) begin
       run_case({dir, "/gt_", name, ".txt"});
     end
     $fclose(fd_list);

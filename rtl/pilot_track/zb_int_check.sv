@@ -5,25 +5,25 @@
 module zb_int_check
   import zb_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         hold_i,
-    input  logic                         fd_valid_i,
-    input  logic                         fd_ready_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      hold_i,
+    input  logic                      fd_valid_i,
+    input  logic                      fd_ready_i,
     // the check reads the carrier values and a few descriptor fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  zb_fd_beat_t                  fd_i,
+    input  zb_fd_beat_t               fd_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         tag_valid_i,
+    input  logic                      tag_valid_i,
     // only the continual pilot bit of the tag is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  zb_car_tag_t                  tag_i,
+    input  zb_car_tag_t               tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         tick_valid_i,
-    input  logic           [   SeqW-1:0] tick_seq_i,
-    output logic                         apply_o,
-    output logic signed    [   NcoW-1:0] step_o,
-    output zb_track_stat_t               stat_o
+    input  logic                      tick_valid_i,
+    input  logic           [SeqW-1:0] tick_seq_i,
+    output logic                      apply_o,
+    output logic signed    [NcoW-1:0] step_o,
+    output zb_track_stat_t            stat_o
 );
 
   `include "zb_assert.svh"
@@ -36,12 +36,12 @@ module zb_int_check
   // ===========================================================================
   // Tap and amplitude
   // ===========================================================================
-  logic                   tap;
-  logic        [FdW-1:0] abs_re;
-  logic        [FdW-1:0] abs_im;
-  logic        [FdW-1:0] amp_max;
-  logic        [FdW-1:0] amp_min;
-  logic        [AmpW-1:0] amp;
+  logic            tap;
+  logic [ FdW-1:0] abs_re;
+  logic [ FdW-1:0] abs_im;
+  logic [ FdW-1:0] amp_max;
+  logic [ FdW-1:0] amp_min;
+  logic [AmpW-1:0] amp;
 
   assign tap = fd_valid_i && fd_ready_i && (fd_i.mark == MARK_NONE);
 
@@ -134,18 +134,18 @@ module zb_int_check
   // amplitude to the shifts whose CP is at c, c-1 or c-2, and the amplitudes
   // of c-1 and c-2 to the negative shifts of a CP at c, so no sum waits for
   // a later beat and nothing drains at the end of a symbol.
-  logic        [AmpW-1:0] amp1_q;
-  logic        [AmpW-1:0] amp2_q;
-  logic                   cont1_q;
-  logic                   cont2_q;
-  logic        [AmpW-1:0] near1;
-  logic        [AmpW-1:0] near2;
-  logic                   cp_back1;
-  logic                   cp_back2;
-  logic        [SumW-1:0] sum_q     [NumShifts];
-  logic        [SumW-1:0] final_q   [NumShifts];
-  logic        [SumW-1:0] sum_next  [NumShifts];
-  logic        [AmpW-1:0] addend    [NumShifts];
+  logic [AmpW-1:0] amp1_q;
+  logic [AmpW-1:0] amp2_q;
+  logic            cont1_q;
+  logic            cont2_q;
+  logic [AmpW-1:0] near1;
+  logic [AmpW-1:0] near2;
+  logic            cp_back1;
+  logic            cp_back2;
+  logic [SumW-1:0] sum_q    [NumShifts];
+  logic [SumW-1:0] final_q  [NumShifts];
+  logic [SumW-1:0] sum_next [NumShifts];
+  logic [AmpW-1:0] addend   [NumShifts];
 
   assign near1 = sos ? '0 : amp1_q;
   assign near2 = sos ? '0 : amp2_q;
@@ -196,18 +196,18 @@ module zb_int_check
   localparam int StepW = 3;
   localparam int StepMargin = NumShifts;
 
-  logic                   dec_q;
-  logic       [StepW-1:0] step_q;
-  logic                   dec_cp_q;
-  logic                   dec_adjacent_q;
-  logic       [ SeqW-1:0] dec_seq_q;
-  zb_fft_size_e           dec_size_q;
-  logic       [      2:0] best_q;
-  logic       [      2:0] cand;
-  logic       [ SumW-1:0] cmp_a;
-  logic       [ SumW-1:0] cmp_b;
-  logic                   greater;
-  logic                   dec_last;
+  logic                     dec_q;
+  logic         [StepW-1:0] step_q;
+  logic                     dec_cp_q;
+  logic                     dec_adjacent_q;
+  logic         [ SeqW-1:0] dec_seq_q;
+  zb_fft_size_e             dec_size_q;
+  logic         [      2:0] best_q;
+  logic         [      2:0] cand;
+  logic         [ SumW-1:0] cmp_a;
+  logic         [ SumW-1:0] cmp_b;
+  logic                     greater;
+  logic                     dec_last;
 
   always_comb begin
     case (step_q)
@@ -263,21 +263,21 @@ module zb_int_check
   // ===========================================================================
   // Slip history, muting and correction
   // ===========================================================================
-  logic                          hist_valid_q;
-  logic        [            2:0] hist_q;
-  logic                          pend_q;
-  logic                          wait_q;
-  logic        [       SeqW-1:0] wait_seq_q;
-  logic signed [       NcoW-1:0] step_word_q;
-  zb_track_stat_t                stat_q;
-  logic        [            2:0] winner;
-  logic signed [       OffW-1:0] winner_off;
-  logic        [       SeqW-1:0] seq_after;
-  logic                          muted;
-  logic                          checked;
-  logic                          slip;
-  logic                          apply;
-  logic        [            4:0] word_shift;
+  logic                      hist_valid_q;
+  logic           [     2:0] hist_q;
+  logic                      pend_q;
+  logic                      wait_q;
+  logic           [SeqW-1:0] wait_seq_q;
+  logic signed    [NcoW-1:0] step_word_q;
+  zb_track_stat_t            stat_q;
+  logic           [     2:0] winner;
+  logic signed    [OffW-1:0] winner_off;
+  logic           [SeqW-1:0] seq_after;
+  logic                      muted;
+  logic                      checked;
+  logic                      slip;
+  logic                      apply;
+  logic           [     4:0] word_shift;
 
   assign winner = (best_q != 3'd2 && greater) ? best_q : 3'd2;
   assign winner_off = OffW'(signed'({1'b0, winner}) - 4'sd2);

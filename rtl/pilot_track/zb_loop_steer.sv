@@ -67,11 +67,11 @@ module zb_loop_steer
   logic signed [NcoW-1:0] int_next;
 
   assign frac_event = frac_valid_i;
-  assign int_event  = (tick_valid_i && int_pend_q) || slip_apply_i;
-  assign cfg_event  = tick_valid_i && (cfg_nco_freq_i != cfg_nco_q);
+  assign int_event = (tick_valid_i && int_pend_q) || slip_apply_i;
+  assign cfg_event = tick_valid_i && (cfg_nco_freq_i != cfg_nco_q);
   assign loop_event = tick_valid_i && (carrier_i != carrier_used_q);
-  assign nco_event  = init_q || run_rise || frac_event || int_event || cfg_event || loop_event;
-  assign frac_next  = frac_acc_q + (frac_event ? (NcoW'(frac_i) <<< FracShift) : '0);
+  assign nco_event = init_q || run_rise || frac_event || int_event || cfg_event || loop_event;
+  assign frac_next = frac_acc_q + (frac_event ? (NcoW'(frac_i) <<< FracShift) : '0);
   assign int_next   = int_acc_q + ((tick_valid_i && int_pend_q) ? (NcoW'(int_val_q) <<< IntShift) : '0)
       + (slip_apply_i ? slip_step_i : '0);
 

@@ -5,46 +5,46 @@
 module zb_pilot_track
   import zb_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // the NCO word, the ratio and the loop hold are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  zb_cfg_t                  cfg_i,
+    input  zb_cfg_t                     cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // carrier stream tap, never stalls the stream
-    input  logic                     fd_valid_i,
-    input  logic                     fd_ready_i,
+    input  logic                        fd_valid_i,
+    input  logic                        fd_ready_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  zb_fd_beat_t              fd_i,
+    input  zb_fd_beat_t                 fd_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // carrier class from the channel estimator, one clock after the beat
-    input  logic                     tag_valid_i,
-    input  zb_car_tag_t              tag_i,
+    input  logic                        tag_valid_i,
+    input  zb_car_tag_t                 tag_i,
     // differential sums of symbols without continual pilots
-    input  logic                     diff_valid_i,
-    input  zb_diff_t                 diff_i,
+    input  logic                        diff_valid_i,
+    input  zb_diff_t                    diff_i,
     // common phase per symbol
-    output logic                     cpe_valid_o,
-    output zb_cpe_t                  cpe_o,
+    output logic                        cpe_valid_o,
+    output zb_cpe_t                     cpe_o,
     // acquisition offsets from the P1 detector
-    input  logic                     frac_valid_i,
-    input  logic signed [PhaseW-1:0] frac_i,
-    input  logic                     frac_en_i,
-    input  logic                     int_valid_i,
-    input  logic signed [       7:0] int_off_i,
+    input  logic                        frac_valid_i,
+    input  logic signed    [PhaseW-1:0] frac_i,
+    input  logic                        frac_en_i,
+    input  logic                        int_valid_i,
+    input  logic signed    [       7:0] int_off_i,
     // slot boundaries
-    input  logic                     tick_valid_i,
+    input  logic                        tick_valid_i,
     // boundaries matter here, and the sequence number of their descriptors
     /* verilator lint_off UNUSEDSIGNAL */
-    input  zb_tick_t                 tick_i,
+    input  zb_tick_t                    tick_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // steering of input conditioning
-    output logic        [RatioW-1:0] ratio_o,
-    output logic                     ratio_load_o,
-    output logic signed [  NcoW-1:0] nco_freq_o,
-    output logic                     nco_load_o,
+    output logic           [RatioW-1:0] ratio_o,
+    output logic                        ratio_load_o,
+    output logic signed    [  NcoW-1:0] nco_freq_o,
+    output logic                        nco_load_o,
     // residual integer carrier slip
-    output zb_track_stat_t           stat_o
+    output zb_track_stat_t              stat_o
 );
 
   `include "zb_assert.svh"

@@ -98,11 +98,6 @@ module zb_ofdm_top
   zb_tick_t                   tick;
   logic                       win_valid;
   zb_win_cmd_t                win;
-  // status for the frame controller, which has no port for it yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  zb_win_stat_t               win_stat;
-  zb_track_stat_t             track_stat;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                       int_valid;
   logic signed   [       7:0] int_off;
@@ -179,6 +174,12 @@ module zb_ofdm_top
       .p1_valid_o    (p1_valid),
       .p1_o          (p1)
   );
+
+  // status for the frame controller, which has no port for it yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  zb_win_stat_t   win_stat;
+  zb_track_stat_t track_stat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   zb_window_ctrl u_window_ctrl (
       .clk_i         (clk_i),

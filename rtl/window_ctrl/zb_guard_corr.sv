@@ -9,26 +9,26 @@ module zb_guard_corr
     localparam int BufAddrW = $clog2(BufDepth),
     localparam int SlotW    = 17
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      td_valid_i,
-    input  zb_td_t                    td_i,
-    input  logic                      start_i,
-    input  logic                      abort_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        td_valid_i,
+    input  zb_td_t                      td_i,
+    input  logic                        start_i,
+    input  logic                        abort_i,
     // only end_idx and s2 of the P1 result are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  zb_p1_res_t                p1_i,
+    input  zb_p1_res_t                  p1_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                      done_o,
-    output zb_guard_res_t             result_o,
-    output logic          [SidxW-1:0] first_start_o,
-    output logic          [SlotW-1:0] symbol_len_o,
+    output logic                        done_o,
+    output zb_guard_res_t               result_o,
+    output logic          [  SidxW-1:0] first_start_o,
+    output logic          [  SlotW-1:0] symbol_len_o,
     // tracking of every symbol prefix on the timer grid
-    input  logic                      tick_valid_i,
-    input  zb_tick_t                  tick_i,
-    input  logic          [      7:0] loss_syms_i,
-    input  logic          [MetricW-1:0] loss_threshold_i,
-    output zb_win_stat_t              stat_o
+    input  logic                        tick_valid_i,
+    input  zb_tick_t                    tick_i,
+    input  logic          [        7:0] loss_syms_i,
+    input  logic          [MetricW-1:0] loss_thresh_i,
+    output zb_win_stat_t                stat_o
 );
 
   `include "zb_assert.svh"
@@ -199,9 +199,9 @@ module zb_guard_corr
       s1_idx_q <= td_i.idx;
     end
     if (s1_valid_q) begin
-      s2_re_q   <= s1_re_q;
-      s2_im_q   <= s1_im_q;
-      offset_q  <= s1_idx_q - end_q;
+      s2_re_q <= s1_re_q;
+      s2_im_q <= s1_im_q;
+      offset_q <= s1_idx_q - end_q;
       partner_q <= s1_idx_q - end_q - fft_len;
       track_wr_off_q <= s1_idx_q - track_wr_base_q;
       track_rd_off_q <= s1_idx_q - track_fft_len - track_rd_base_q;
@@ -628,24 +628,24 @@ module zb_guard_corr
       s4_last_q    <= s3_last_q;
       s4_re_q      <= s3_re_q;
       s4_im_q      <= s3_im_q;
-      s4_track_q  <= s3_track_q;
-      s4_tfirst_q <= s3_tfirst_q;
-      s4_tlast_q  <= s3_tlast_q;
-      s4_tkeep_q  <= s3_tkeep_q;
-      s4_tbin_q   <= s3_tbin_q;
+      s4_track_q   <= s3_track_q;
+      s4_tfirst_q  <= s3_tfirst_q;
+      s4_tlast_q   <= s3_tlast_q;
+      s4_tkeep_q   <= s3_tkeep_q;
+      s4_tbin_q    <= s3_tbin_q;
     end
     if (s4_rd_q) begin
-      s5_add_q  <= s4_add_q;
+      s5_add_q <= s4_add_q;
       s5_main_q <= s4_main_q;
-      s5_ref_q  <= s4_ref_q;
+      s5_ref_q <= s4_ref_q;
       s5_last_q <= s4_last_q;
-      s5_re_q   <= s4_re_q;
-      s5_im_q   <= s4_im_q;
-      s5_track_q  <= s4_track_q;
+      s5_re_q <= s4_re_q;
+      s5_im_q <= s4_im_q;
+      s5_track_q <= s4_track_q;
       s5_tfirst_q <= s4_tfirst_q;
-      s5_tlast_q  <= s4_tlast_q;
-      s5_tkeep_q  <= s4_tkeep_q;
-      s5_tbin_q   <= s4_tbin_q;
+      s5_tlast_q <= s4_tlast_q;
+      s5_tkeep_q <= s4_tkeep_q;
+      s5_tbin_q <= s4_tbin_q;
     end
     if (s5_valid_q) begin
       buf_rdata_q <= buf_rdata;
@@ -721,11 +721,11 @@ module zb_guard_corr
       s7_corr_re_q <= corr_re;
       s7_corr_im_q <= corr_im;
       s7_energy_q  <= energy;
-      s7_track_q  <= s6_track_q;
-      s7_tfirst_q <= s6_tfirst_q;
-      s7_tlast_q  <= s6_tlast_q;
-      s7_tkeep_q  <= s6_tkeep_q;
-      s7_tbin_q   <= s6_tbin_q;
+      s7_track_q   <= s6_track_q;
+      s7_tfirst_q  <= s6_tfirst_q;
+      s7_tlast_q   <= s6_tlast_q;
+      s7_tkeep_q   <= s6_tkeep_q;
+      s7_tbin_q    <= s6_tbin_q;
     end
   end
 
@@ -756,7 +756,7 @@ module zb_guard_corr
       .track_bin_i   (s7_tbin_q),
       .track_glen_i  (track_glen_q),
       .loss_syms_i   (loss_syms_i),
-      .loss_thresh_i (loss_threshold_i),
+      .loss_thresh_i (loss_thresh_i),
       .stat_o        (stat_o)
   );
 

@@ -9,34 +9,34 @@ module zb_guard_metric
     localparam int TermW     = 2 * TdW + 1,
     localparam int SumW      = TermW + 15
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        clear_i,
-    input  logic        [NumGuards-1:0] mask_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         clear_i,
+    input  logic         [NumGuards-1:0] mask_i,
     // one correlation term, added to the window sums of every marked guard
-    input  logic                        term_valid_i,
-    input  logic        [NumGuards-1:0] term_add_i,
-    input  logic        [NumGuards-1:0] term_main_i,
-    input  logic        [NumGuards-1:0] term_ref_i,
-    input  logic                        term_last_i,
-    input  logic signed [    TermW-1:0] term_re_i,
-    input  logic signed [    TermW-1:0] term_im_i,
-    input  logic        [    TermW-1:0] term_energy_i,
+    input  logic                         term_valid_i,
+    input  logic         [NumGuards-1:0] term_add_i,
+    input  logic         [NumGuards-1:0] term_main_i,
+    input  logic         [NumGuards-1:0] term_ref_i,
+    input  logic                         term_last_i,
+    input  logic signed  [    TermW-1:0] term_re_i,
+    input  logic signed  [    TermW-1:0] term_im_i,
+    input  logic         [    TermW-1:0] term_energy_i,
     // decision after the last term of the search
-    output logic                        result_valid_o,
-    output logic                        result_found_o,
-    output logic        [          2:0] result_guard_o,
+    output logic                         result_valid_o,
+    output logic                         result_found_o,
+    output logic         [          2:0] result_guard_o,
     // tracking terms, one window around each symbol prefix
-    input  logic                        loss_clear_i,
-    input  logic                        track_valid_i,
-    input  logic                        track_first_i,
-    input  logic                        track_last_i,
-    input  logic                        track_keep_i,
-    input  logic        [          3:0] track_bin_i,
-    input  logic        [         13:0] track_glen_i,
-    input  logic        [          7:0] loss_syms_i,
-    input  logic        [  MetricW-1:0] loss_thresh_i,
-    output zb_win_stat_t                stat_o
+    input  logic                         loss_clear_i,
+    input  logic                         track_valid_i,
+    input  logic                         track_first_i,
+    input  logic                         track_last_i,
+    input  logic                         track_keep_i,
+    input  logic         [          3:0] track_bin_i,
+    input  logic         [         13:0] track_glen_i,
+    input  logic         [          7:0] loss_syms_i,
+    input  logic         [  MetricW-1:0] loss_thresh_i,
+    output zb_win_stat_t                 stat_o
 );
 
   `include "zb_assert.svh"
@@ -267,15 +267,15 @@ module zb_guard_metric
     TRACK_PUBLISH
   } track_state_e;
 
-  track_state_e                  track_state_q;
-  logic signed  [      BinW-1:0] bin_re_q    [NumBins];
-  logic signed  [      BinW-1:0] bin_im_q    [NumBins];
-  logic         [      BinW-1:0] bin_e_q     [NumBins];
-  logic         [           3:0] open_bin_q;
-  logic                          track_new_bin;
-  logic                          rotate;
+  track_state_e            track_state_q;
+  logic signed  [BinW-1:0] bin_re_q      [NumBins];
+  logic signed  [BinW-1:0] bin_im_q      [NumBins];
+  logic         [BinW-1:0] bin_e_q       [NumBins];
+  logic         [     3:0] open_bin_q;
+  logic                    track_new_bin;
+  logic                    rotate;
 
-  logic         [        JW-1:0] track_j_q;
+  logic         [  JW-1:0] track_j_q;
 
   assign track_new_bin = track_first_i || (track_bin_i != open_bin_q);
   assign rotate = (track_state_q == TRACK_SUM) ||
@@ -319,21 +319,21 @@ module zb_guard_metric
   // ===========================================================================
   // After eight rotations the chain holds bin j + 8 at tap 0 and bin j at
   // tap 8, so each later step adds one bin and drops one.
-  logic        [           3:0] track_count_q;
-  logic signed [  MoveSumW-1:0] move_re_q;
-  logic signed [  MoveSumW-1:0] move_im_q;
-  logic        [  MoveSumW-1:0] move_e_q;
-  logic        [ TrackMagW-1:0] best_mag_q;
-  logic        [    PhaseW-1:0] best_phase_q;
-  logic        [  MoveSumW-1:0] best_e_q;
-  logic        [        JW-1:0] best_j_q;
-  logic        [      DivW-1:0] div_den_q;
-  logic        [      DivW-1:0] div_rem_q;
-  logic        [   MetricW-1:0] div_quot_q;
-  logic        [           4:0] div_step_q;
-  logic        [      DivW-1:0] div_shift;
+  logic        [                       3:0] track_count_q;
+  logic signed [              MoveSumW-1:0] move_re_q;
+  logic signed [              MoveSumW-1:0] move_im_q;
+  logic        [              MoveSumW-1:0] move_e_q;
+  logic        [             TrackMagW-1:0] best_mag_q;
+  logic        [                PhaseW-1:0] best_phase_q;
+  logic        [              MoveSumW-1:0] best_e_q;
+  logic        [                    JW-1:0] best_j_q;
+  logic        [                  DivW-1:0] div_den_q;
+  logic        [                  DivW-1:0] div_rem_q;
+  logic        [               MetricW-1:0] div_quot_q;
+  logic        [                       4:0] div_step_q;
+  logic        [                  DivW-1:0] div_shift;
   logic        [MoveSumW+HalfGainShift-1:0] den_product;
-  logic                         take_peak;
+  logic                                     take_peak;
 
   assign track_feed = track_state_q == TRACK_FEED;
   assign track_feed_re = CordicW'(move_re_q);
@@ -439,18 +439,18 @@ module zb_guard_metric
   // ===========================================================================
   // Tracking status and loss
   // ===========================================================================
-  logic                        publish;
-  zb_win_stat_t                stat_q;
-  logic        [          7:0] weak_count_q;
-  logic        [          7:0] weak_next;
-  logic                        below_threshold;
-  logic        [   JW+14-1:0] peak_pos;
-  logic signed [    MoveW-1:0] fine_timing;
+  logic                     publish;
+  zb_win_stat_t             stat_q;
+  logic         [      7:0] weak_count_q;
+  logic         [      7:0] weak_next;
+  logic                     below_threshold;
+  logic         [JW+14-1:0] peak_pos;
+  logic signed  [MoveW-1:0] fine_timing;
 
   assign publish = (track_state_q == TRACK_PUBLISH) && !clear_i;
   assign below_threshold = div_quot_q < loss_thresh_i;
   assign weak_next = (weak_count_q == '1) ? weak_count_q : weak_count_q + 1'b1;
-  assign peak_pos = (JW+14)'(best_j_q) * (JW+14)'(track_glen_i);
+  assign peak_pos = (JW + 14)'(best_j_q) * (JW + 14)'(track_glen_i);
   assign fine_timing = MoveW'(peak_pos >> 3) - MoveW'(track_glen_i >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -71,7 +71,7 @@ module zb_window_ctrl
       .tick_valid_i (tick_valid_o),
       .tick_i       (tick_o),
       .loss_syms_i  (cfg_i.loss_syms),
-      .loss_threshold_i(cfg_i.loss_threshold),
+      .loss_thresh_i(cfg_i.loss_threshold),
       .stat_o       (stat_o)
   );
 
