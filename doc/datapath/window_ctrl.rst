@@ -690,7 +690,15 @@ may be published.
    * - 32K, guard 1/4, Large only
      - Ticks 700 samples late, 0.42 carriers (stride 8)
      - 3 windows, fine timing -1024
+   * - 1K, guard 1/16, reset
+     - Datapath reset 300 samples into the third symbol, while a window is
+       read, with a sample in the first clock after it, then noise alone
+     - Fields 0 in reset, the open windows voided, a new run from the next
+       tick, losses counted from the reset
+   * - 1K, guard 1/32, abort
+     - ``abort_i`` (the stop of window control) inside the last term span of a
+       window, during noise alone
+     - That window voided, the weak count kept across the abort
 
 All cases pass in both builds. The tracking measurement was not checked
-against a delay profile or at the top level with a channel model, and no
-reset in the middle of a window is tested in this bench.
+against a delay profile or at the top level with a channel model.

@@ -102,12 +102,14 @@ def ofdm_stream(rng, log2n, g_len, symbols, signal, rms=1200.0):
 
 
 def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier, snr_db,
-                     depth, p1_after=None):
+                     depth, p1_after=None, cut=None):
     """One run of symbols, optionally split by a P1 slot, then checked.
 
     signal holds one flag per symbol (True for an OFDM symbol, False for
     noise alone). The ticks lie grid_err samples after the true prefix
-    starts. p1_after puts a 2048-sample P1 slot after that symbol.
+    starts. p1_after puts a 2048-sample P1 slot after that symbol. cut is
+    (symbol, offset, kind): a reset (kind 1) or an abort (kind 2) right
+    after the sample that lies offset samples after that symbol's tick.
     """
     n = 1 << log2n
     g_len = guard_len(log2n, guard)
@@ -149,9 +151,22 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
     # windows: armed by symbol ticks, kept when the tick at their boundary
     # arms the next one, voided by a restart before their last term
     stream_end = first_idx + x.shape[0]
+    cut_idx, cut_kind = -1, 0
+    if cut is not None:
+        cut_idx = starts[cut[0]] + grid_err + cut[1]
+        cut_kind = cut[2]
     windows = []
     run_bound = None
+    cut_done = cut is None
     for start, slot in ticks:
+        if not cut_done and start > cut_idx:
+            for w in windows:
+                if w["done"] == cut_idx:
+                    raise SystemExit("%s: cut in the clock of a last term" % name)
+                if w["done"] > cut_idx:
+                    w["void"] = True
+            run_bound = None
+            cut_done = True
         if slot != SLOT_DATA:
             continue
         if run_bound is not None and start == run_bound:
@@ -173,6 +188,9 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
     expect = []
     count = 0
     for w in windows:
+        if cut_kind == 1 and w["done"] > cut_idx:
+            count = 0
+            cut_kind = -1
         if w["keep"] and not w["void"] and w["done"] < stream_end:
             lost = 0
             if w["metric"] < LOSS_THRESHOLD:
@@ -199,8 +217,9 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
             raise SystemExit("%s: metric %d at %d dB" % (name, metric, snr_db))
 
     with open(outdir / ("gt_%s.txt" % name), "w") as f:
-        f.write("%d %d %d %d %d %d %d %d\n" % (log2n, guard, LOSS_SYMS, LOSS_THRESHOLD,
-                                               first_idx, x.shape[0], len(ticks), len(expect)))
+        f.write("%d %d %d %d %d %d %d %d %d %d\n" % (
+            log2n, guard, LOSS_SYMS, LOSS_THRESHOLD, first_idx, x.shape[0], len(ticks),
+            len(expect), cut_idx, cut[2] if cut is not None else 0))
         for re, im in x:
             f.write("%d %d\n" % (re, im))
         for seq, (start, slot) in enumerate(ticks):
@@ -348,6 +367,11 @@ def main():
     if not small:
         names.append(write_guard_case(outdir, "32k_4", rng, 15, 6, [True] * 4, 700, 0.42, 25.0,
                                       depth))
+    # a reset inside a signal window, then noise, and an abort inside a window
+    names.append(write_guard_case(outdir, "1k_16_reset", rng, 10, 2, [True] * 5 + [False] * 9,
+                                  -5, 0.13, 25.0, depth, cut=(2, 300, 1)))
+    names.append(write_guard_case(outdir, "1k_32_abort", rng, 10, 1, [True] * 3 + [False] * 9,
+                                  3, -0.05, 25.0, depth, cut=(5, 1040, 2)))
     with open(outdir / "gt_cases.txt", "w") as f:
         f.write("\n".join(names) + "\n")
 

@@ -117,6 +117,7 @@ module tb_guard_track;
   task automatic run_case(input string path);
     int fd_in;
     int log2n, guard, syms, threshold, first_idx, num_samples, num_ticks;
+    int cut_idx, cut_kind;
     int next_tick;
     int tick_start[];
     int tick_slot[];
@@ -131,7 +132,7 @@ module tb_guard_track;
     end
     void'($fscanf(
         fd_in,
-        "%d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d",
         log2n,
         guard,
         syms,
@@ -139,7 +140,9 @@ module tb_guard_track;
         first_idx,
         num_samples,
         num_ticks,
-        num_expect
+        num_expect,
+        cut_idx,
+        cut_kind
     ));
     sample_re  = new[num_samples];
     sample_im  = new[num_samples];
@@ -205,7 +208,26 @@ module tb_guard_track;
       end
       @(negedge clk);
       tick_valid <= 1'b0;
-      repeat (2) @(negedge clk);
+
+      // reset or abort between two samples, the next sample in the first
+      // clock after it
+      if (first_idx + i == cut_idx && cut_kind == 1) begin
+        rst_n = 1'b0;
+        @(negedge clk);
+        checks++;
+        if (stat != '0) begin
+          fail("status not cleared by reset");
+        end
+        rst_n = 1'b1;
+        @(negedge clk);
+      end else if (first_idx + i == cut_idx && cut_kind == 2) begin
+        abort <= 1'b1;
+        @(negedge clk);
+        abort <= 1'b0;
+        @(negedge clk);
+      end else begin
+        repeat (2) @(negedge clk);
+      end
     end
     repeat (300) @(negedge clk);
 
