@@ -438,7 +438,10 @@ From the pulse on, every symbol is muted until the step has been applied and
 a symbol arrives whose ``seq`` minus the ``seq`` of the descriptor of the
 applying tick, read as signed 8 bits, is 0 or more. That symbol and all
 later ones are derotated with the corrected word, because the window of a
-slot starts after the tick that applies the step.
+slot starts after the tick that applies the step. Whether a symbol is muted
+is decided in the clock after its ``eos`` beat. A symbol cut short by a
+marker has no ``eos`` beat and no decision, and the next ``sos`` beat
+starts new sums.
 
 While ``cfg_i.hold_loops`` is 1, a slip is still declared and reported, but
 no step becomes pending and nothing is muted, so the NCO word stays bit-true

@@ -537,10 +537,10 @@ P1, so that window is voided as well.
 --------
 
 Each term (c, e) of section 4.1 at offset o goes to bin ``i = floor(8 o / G)``
-(0 to 15). The bins keep exact sums ``R(i)`` of c (complex, 39 bits per
-component) and ``E(i)`` of e (39 bits unsigned), cleared when the window
-begins. Every bin receives at least one term, because ``8 s <= G`` in every
-mode.
+(0 to 15). The bins keep exact sums ``R(i)`` of c (complex, 36 bits per
+component) and ``E(i)`` of e (36 bits unsigned), cleared when the window
+begins. Every bin receives at least one and at most D / 32 terms, because
+``8 s <= G`` and ``4 G <= s D`` in every mode.
 
 9.3 Peak, Fine Timing and Carrier Phase
 ---------------------------------------
@@ -548,8 +548,8 @@ mode.
 After the last term of the window (offset ``2G - s``), the nine moving sums
 below are formed exactly for ``j = 0 .. 8``:
 
-- ``M(j) = R(j) + R(j+1) + ... + R(j+7)`` (complex, 42 bits per component),
-- ``F(j) = E(j) + E(j+1) + ... + E(j+7)`` (42 bits unsigned).
+- ``M(j) = R(j) + R(j+1) + ... + R(j+7)`` (complex, 39 bits per component),
+- ``F(j) = E(j) + E(j+1) + ... + E(j+7)`` (39 bits unsigned).
 
 ``m(j)`` and ``p(j)`` are the ``out_mag`` and ``out_phase`` results of
 ``zb_cordic_vec`` (section 4.5, Width 46, Iter 12) on ``M(j)``. The peak

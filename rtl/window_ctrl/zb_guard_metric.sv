@@ -248,10 +248,11 @@ module zb_guard_metric
   // chain, which puts the bins it adds and drops at fixed taps.
   localparam int NumBins = 16;
   localparam int PeakBins = 8;
-  localparam int BinW = TermW + 10;
+  // at most 128 terms a bin, because 8 s <= G and 4 G <= s D
+  localparam int BinW = TermW + 7;
   localparam int MoveSumW = BinW + 3;
-  localparam int TrackMagW = CordicW + 1;
   localparam int DivW = MoveSumW + 2;
+  localparam int TrackMagW = DivW;
   localparam int HalfGainNum = 843;
   localparam int HalfGainShift = 10;
   localparam int DivSteps = 16;
@@ -338,7 +339,7 @@ module zb_guard_metric
   assign track_feed = track_state_q == TRACK_FEED;
   assign track_feed_re = CordicW'(move_re_q);
   assign track_feed_im = CordicW'(move_im_q);
-  assign take_peak = (track_j_q == '0) || (cordic_mag > best_mag_q);
+  assign take_peak = (track_j_q == '0) || (cordic_mag > (CordicW + 1)'(best_mag_q));
   assign den_product = (MoveSumW+HalfGainShift)'(best_e_q) * (MoveSumW+HalfGainShift)'(HalfGainNum);
   assign div_shift = div_rem_q << 1;
 
@@ -388,7 +389,7 @@ module zb_guard_metric
           if (cordic_valid) begin
             track_state_q <= TRACK_NEXT;
             if (take_peak) begin
-              best_mag_q   <= cordic_mag;
+              best_mag_q   <= TrackMagW'(cordic_mag);
               best_phase_q <= cordic_phase;
               best_e_q     <= move_e_q;
               best_j_q     <= track_j_q;
@@ -399,7 +400,7 @@ module zb_guard_metric
           if (track_j_q == JW'(PeakBins)) begin
             track_state_q <= TRACK_DIV;
             div_den_q     <= DivW'(den_product >> HalfGainShift);
-            div_rem_q     <= DivW'(best_mag_q);
+            div_rem_q     <= best_mag_q;
             div_quot_q    <= '0;
             div_step_q    <= '0;
           end else begin
