@@ -557,7 +557,8 @@ below are formed exactly for ``j = 0 .. 8``:
 
 - ``fine_timing = ((j* G) >> 3) - (G >> 1)``, signed, in samples. It is 0
   when the prefix starts exactly at ``B'`` and positive when it starts later.
-  Its resolution is ``G / 8``.
+  Its resolution is ``G / 8`` and its range is ``-G/2`` to ``+G/2``, so a
+  prefix further away reads as the end of the range.
 - ``frac_off = -p(j*)`` modulo 2^16, read as signed 16 bits. A carrier
   offset of f carriers (``|f| < 0.5``) turns b by ``2 pi f`` against a, so
   ``frac_off`` is close to ``f 2^16``.
@@ -701,4 +702,9 @@ may be published.
      - That window voided, the weak count kept across the abort
 
 All cases pass in both builds. The tracking measurement was not checked
-against a delay profile or at the top level with a channel model.
+against a delay profile, and no top-level case checks its fields. Printed
+once from the top level, ``awgn_1k`` gave fine timing 0 and metrics of
+0.93 to 0.99 in all 80 symbol windows, and ``two_path_1k`` gave fine timing
+from 0 to +64 (the end of the range, in 35 of 80 windows) and metrics of
+0.60 to 0.82, because the echo lengthens the correlated span. The two
+windows after the end of the stimulus read noise in both cases.
