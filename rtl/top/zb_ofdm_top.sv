@@ -175,11 +175,9 @@ module zb_ofdm_top
       .p1_o          (p1)
   );
 
-  // status for the frame controller, which has no port for it yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  // status for the frame controller
   zb_win_stat_t   win_stat;
   zb_track_stat_t track_stat;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   zb_window_ctrl u_window_ctrl (
       .clk_i         (clk_i),
@@ -285,14 +283,6 @@ module zb_ofdm_top
       .err_valid_o (err_valid),
       .err_o       (err)
   );
-
-  // Window control and pilot tracking do not report status yet, so the
-  // frame controller sees no loss, profile or carrier slip.
-  zb_win_stat_t   win_stat;
-  zb_track_stat_t track_stat;
-
-  assign win_stat   = '0;
-  assign track_stat = '0;
 
   zb_frame_ctrl u_frame_ctrl (
       .clk_i         (clk_i),
