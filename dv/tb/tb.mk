@@ -18,7 +18,8 @@ TB_RUNS       := $(BUILD)/tb
 TB_KNOWN      := $(TB_DIR)/known_failing.txt
 TB_TIMEOUT    ?= 1800
 TB_BASE_CASE  ?= awgn_1k
-TB_BENCH_RUNS := $(foreach t,hard_reset soft_reset apb_errors,$(t)_large $(t)_small)
+TB_BENCH_RUNS := $(foreach t,hard_reset soft_reset apb_errors reg_map bank_commit reg_update,$(t)_large \
+                   $(t)_small)
 TB_MODEL      := $(wildcard dv/model/zb_model/*.py)
 
 TB_FILELIST_large ?= rtl/zb_large.f

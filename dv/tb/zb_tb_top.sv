@@ -453,7 +453,8 @@ module zb_tb_top;
     void'($value$plusargs("reset_beats=%d", reset_beats));
     void'($value$plusargs("reset_quiet=%d", reset_quiet));
     if (test != "case") case_name = {case_name, "+", test};
-    if (test != "case" && test != "hard_reset" && test != "soft_reset" && test != "apb_errors")
+    if (test != "case" && test != "hard_reset" && test != "soft_reset" && test != "apb_errors" &&
+        test != "reg_map" && test != "bank_commit" && test != "reg_update")
       cfg_fail($sformatf("test %s unknown", test));
 
     read_cfg({case_dir, "/case.cfg"});
@@ -469,10 +470,16 @@ module zb_tb_top;
     por_n = 1'b1;
     @(posedge clk);
 
-    // The APB test runs alone. Every other test plays the case, and a reset
+    // The register tests run alone. Every other test plays the case, and a reset
     // test interrupts it.
     if (test == "apb_errors") begin
       u_apb_test.run();
+    end else if (test == "reg_map") begin
+      u_apb_test.run_map();
+    end else if (test == "bank_commit") begin
+      u_apb_test.run_commit();
+    end else if (test == "reg_update") begin
+      u_apb_test.run_update();
     end else begin
       fork
         u_host.run({case_dir, "/host.txt"});
