@@ -83,7 +83,7 @@ def signal_writes(host, cfg, case_host):
                | field(regs, "ZB_BOOST1_TI", case_host.get("ti_weight", 0x4000)))
 
 
-def l1_writes(host, cfg, case_host):
+def l1_writes(host, cfg, case_host, commit=True):
     """Shadow bank values read from L1, then the commit."""
     regs = host.regs
     counts = tx.data_cells_per_symbol(cfg)
@@ -116,6 +116,8 @@ def l1_writes(host, cfg, case_host):
                    field(regs, "ZB_SEG_CONS", cons)
                    | (regs["ZB_SEG_ROTATED"] if seg.rotated else 0)
                    | field(regs, "ZB_SEG_FEC", seg.fec_cells))
+    if not commit:
+        return
     host.write(regs["ZB_REG_BANK_COMMIT"], regs["ZB_BANK_COMMIT_GO"])
     host.read(regs["ZB_REG_BANK_STATUS"], regs["ZB_BANK_COMMITTED"],
               regs["ZB_BANK_COMMITTED"] | regs["ZB_BANK_REJECTED"])
@@ -182,11 +184,18 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
     host.write(regs["ZB_REG_IRQ_MASK"], case_host.get("irq_mask", 0))
 
     commit = commit_mode(case)
+    bank_cfg = frames[case_host.get("commit_frame", 0)]
     if commit == "before_p1":
-        signal_writes(host, frames[0], case_host)
-        l1_writes(host, frames[0], case_host)
+        signal_writes(host, bank_cfg, case_host)
+        l1_writes(host, bank_cfg, case_host)
     elif not case.get("noise_only", False):
-        signal_writes(host, frames[0], case_host)
+        signal_writes(host, bank_cfg, case_host)
+
+    # the same frame in the other bank, left for a commit during the run
+    if commit == "before_p1" and case_host.get("second_bank", False):
+        host.comment("second bank, not committed")
+        signal_writes(host, bank_cfg, case_host)
+        l1_writes(host, bank_cfg, case_host, commit=False)
 
     if case_host.get("bank_reset_check", False):
         bank_is_reset(host, regs)
@@ -229,12 +238,6 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
                   regs["ZB_STATUS_FRAME_MASK"])
         host.read(regs["ZB_REG_CNT_PARAM_NEEDED"], count, 0xFFFFFFFF)
 
-    if case_host.get("expect_no_lock", False):
-        host.comment("no lock and no lock event over the whole input")
-        host.wait_samples(input_samples)
-        host.read(regs["ZB_REG_STATUS"], 0, regs["ZB_STATUS_LOCK"])
-        host.read(regs["ZB_REG_IRQ_STATUS"], 0, regs["ZB_IRQ_LOCK_GAINED"])
-
     if case_host.get("expect_track", False):
         cfg = frames[-1]
         host.comment("locked on the transmitted mode at the end of the input")
@@ -250,6 +253,13 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
         host.read(regs["ZB_REG_STATUS"], want, mask)
 
     host_events(host, case, frames, tx_out)
+
+    # after the timed reads, which may fall inside the input
+    if case_host.get("expect_no_lock", False):
+        host.comment("no lock and no lock event over the whole input")
+        host.wait_samples(input_samples)
+        host.read(regs["ZB_REG_STATUS"], 0, regs["ZB_STATUS_LOCK"])
+        host.read(regs["ZB_REG_IRQ_STATUS"], 0, regs["ZB_IRQ_LOCK_GAINED"])
     return host
 
 
@@ -358,18 +368,43 @@ def host_events(host, case, frames, tx_out):
         host.lines.append("STALL %d" % stall["clocks"])
 
     checks = []
-    for check in case_host.get("reads", []):
+    for order, check in enumerate(case_host.get("reads", []) + case_host.get("steps", [])):
         sample = event_sample(tx_out, ratio, check) if tx_out is not None else None
-        checks.append((float("inf") if sample is None else sample, check))
-    for sample, check in sorted(checks, key=lambda item: item[0]):
-        addr, value, mask = register_check(regs, check["reg"], check["fields"])
-        host.comment("%s at %s" % (check["reg"], "the end of the input" if sample == float("inf")
+        checks.append((float("inf") if sample is None else sample, order, check))
+    for sample, _, check in sorted(checks, key=lambda item: item[:2]):
+        host.comment("%s at %s" % (check.get("reg", "table %s" % check.get("table")),
+                                   "the end of the input" if sample == float("inf")
                                    else "input sample %d" % sample))
         if sample == float("inf"):
             host.wait_samples(int((len(tx_out.samples) - 1) * ratio))
         else:
             host.wait_samples(sample)
-        host.read(addr, value, mask)
+        step_lines(host, check)
+
+
+def step_lines(host, step):
+    """One timed host step: a read checked by fields, or a write."""
+    regs = host.regs
+    op = step.get("op", "read")
+    if op == "read":
+        # "spec" gives a field that the header does not define yet
+        if "spec" in step:
+            spec = step["spec"]
+            host.read(spec["addr"], spec["value"], spec.get("mask", 0xFFFFFFFF))
+        else:
+            addr, value, mask = register_check(regs, step["reg"], step["fields"])
+            host.read(addr, value, mask)
+        return
+    if "table" in step:
+        addr = (step["table"] << 16) | (step.get("word", 0) << 2)
+    else:
+        addr = regs["ZB_REG_" + step["reg"]]
+    if op == "write":
+        host.write(addr, step["value"])
+    elif op == "write_error":
+        host.lines.append("WE %05x %08x" % (addr, step["value"] & 0xFFFFFFFF))
+    else:
+        raise ValueError("step op must be read, write or write_error")
 
 
 # =============================================================================
@@ -483,8 +518,30 @@ def write_case(case, outdir):
 
     save_model(case, built, outdir)
     if case.get("mode", "metric") == "bittrue":
-        write_expect(case, built, outdir)
+        result = write_expect(case, built, outdir)
+        if case.get("host", {}).get("mer_readback", False):
+            host.lines += mer_lines(regs, result["symbols"], len(built["input"]))
+            with open(os.path.join(outdir, "host.txt"), "w") as handle:
+                handle.write(host.text())
     return built
+
+
+def mer_lines(regs, symbols, input_samples, settle_clocks=100000):
+    """MER_PTR, MER_LAST and the history after the last symbol, from the model."""
+    host = HostScript(regs)
+    words = [s["mer"] for s in symbols]
+    depth = regs["ZB_MER_HIST_DEPTH"]
+    history = [0] * depth
+    for index, word in enumerate(words):
+        history[index % depth] = word
+    host.comment("MER registers after %d measured symbols" % len(words))
+    host.wait_samples(input_samples)
+    host.wait_clocks(settle_clocks)
+    host.read(regs["ZB_REG_MER_PTR"], len(words) % depth, 0xFFFFFFFF)
+    host.read(regs["ZB_REG_MER_LAST"], words[-1] if words else 0, 0xFFFFFFFF)
+    for index, word in enumerate(history):
+        host.read(regs["ZB_REG_MER_HIST0"] + 4 * index, word, 0xFFFFFFFF)
+    return host.lines
 
 
 def flow_lines(case, built, regs):
@@ -534,6 +591,7 @@ def write_expect(case, built, outdir):
     with open(os.path.join(outdir, "expect.hex"), "w") as handle:
         for llr_i, llr_q, user, last in result["beats"]:
             handle.write(eq_demap.beat_line(llr_i, llr_q, user, last) + "\n")
+    return result
 
 
 def save_model(case, built, outdir):

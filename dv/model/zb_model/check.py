@@ -192,7 +192,20 @@ class Checker:
                 best = (score, frame)
         if best is None:
             raise Miss("first delivered symbol %d matches no transmitted symbol" % user["sym_idx"])
+        if self.check.get("fef_keeps_index", False):
+            return self.t2_frames().index(best[1]) - user["frame_idx"]
         return best[1] - user["frame_idx"]
+
+    def t2_frames(self):
+        """Transmitted frames that are not FEF intervals."""
+        return [index for index, cfg in enumerate(self.frames) if not cfg.fef]
+
+    def tx_frame(self, frame):
+        """A FEF takes no frame index, so count only the T2 frames when asked."""
+        if not self.check.get("fef_keeps_index", False):
+            return frame
+        t2 = self.t2_frames()
+        return t2[frame] if 0 <= frame < len(t2) else len(self.frames)
 
     def run(self):
         beats = read_beats(os.path.join(self.outdir, "out.hex"))
@@ -225,6 +238,7 @@ class Checker:
             user = symbol[0][2]
             frame = user["frame_idx"] + frame_shift
             frame -= sum(1 for gap in self.check.get("frame_gaps", []) if frame > gap)
+            frame = self.tx_frame(frame)
             key = (frame, user["sym_idx"])
 
             # The receiver flywheels over the missing P1 after the last frame
