@@ -11,6 +11,7 @@ module zb_tb_reset
     parameter int unsigned ResetCycles  = 8,
     parameter int unsigned FirstBound   = 32,   // cycles for the first access after reset
     parameter int unsigned ReleaseWaits = 2,    // two synchronizer stages, then one wait state
+    parameter int unsigned SoftRelease  = 2,    // datapath out of reset after the clearing write
     parameter int unsigned StallCycles  = 256,  // sink stall kept during the soft reset
     parameter int unsigned DrainCycles  = 512,
     parameter int unsigned StatusPolls  = 16,
@@ -176,6 +177,13 @@ module zb_tb_reset
     if (zb_tb_top.u_apb.last_waits != 0)
       fail($sformatf(
            "%s: access after the first one took %0d wait states", which, zb_tb_top.u_apb.last_waits
+           ));
+    if (!release_hard && ready_after > SoftRelease)
+      fail($sformatf(
+           "%s: s_axis tready high %0d cycles after the clearing write, expected %0d",
+           which,
+           ready_after,
+           SoftRelease
            ));
     if (zb_tb_top.u_src.lost != lost_before)
       fail($sformatf("%s: first input sample not accepted within %0d cycles", which, FirstBound));
