@@ -716,6 +716,31 @@ def gen_case(name, outdir):
 # =============================================================================
 # Model run
 # =============================================================================
+def miso_tags(cells, first_line):
+    """Pair role of every MISO cell, for the float reference (section 10.1)."""
+    tags = {}
+    held = None
+    count = 0
+    for line, c in enumerate(cells[first_line:], start=first_line):
+        if c["mark"] != MARK_NONE:
+            if held is not None:
+                tags[held] = ("erased",)
+            held = None
+            continue
+        count = 0 if c["sos"] else count + 1
+        if not c["miso"]:
+            continue
+        if count % 2:
+            tags[held] = ("pair", held, line, 0)
+            tags[line] = ("pair", held, line, 1)
+            held = None
+        elif c["eos"]:
+            tags[line] = ("single", line, None)
+        else:
+            held = line
+    return tags
+
+
 def model_run(cfg, cells, first_line):
     """Model beats and symbol reports for the cells after the last reset."""
     change = cfg.noise_change
@@ -731,6 +756,7 @@ def model_run(cfg, cells, first_line):
     model = eq_demap.EqDemap(hold_noise=bool(cfg.hold_noise), noise_var=noise_var,
                              cell_form=bool(cfg.cell_form), l1pre_cells=cfg.l1pre_cells,
                              segments=segments, n_seg={0: cfg.n_seg[0], 1: cfg.n_seg[1]})
+    tags = miso_tags(cells, first_line)
     items = []
     for line, c in enumerate(cells[first_line:], start=first_line):
         if change and line == change[0]:
@@ -743,7 +769,8 @@ def model_run(cfg, cells, first_line):
                           slot=SLOT_NAME.get(c["slot"], "DATA"), sym_idx=c["sym"],
                           frame_idx=c["frame"], bank=c["bank"], bank_valid=c["bank_valid"],
                           cell_base=c["cell_base"], h2_re=c["h2_re"], h2_im=c["h2_im"],
-                          miso=c["miso"], last=c["last"], meta=dict(line=line)))
+                          miso=c["miso"], last=c["last"],
+                          meta=dict(line=line, miso=tags.get(line))))
     return model.run(items), model.reports
 
 
