@@ -21,6 +21,14 @@ slot boundary it takes one descriptor of the symbol plan from the frame
 controller, reports the boundary on ``tick_valid_o`` and, for a symbol that
 is delivered, sends the FFT a window command.
 
+Once symbols are processed, the unit measures the delay profile of the
+channel from the time-interpolated pilot grid of the channel estimator,
+transformed by the aux transform that it borrows from the P1 detector between
+P1 symbols. From the earliest and latest paths it places the window inside
+the ISI-free zone, where every path sees only its own symbol, and signals each
+move to the FFT so that pilots from both sides of a move still interpolate
+(section 7).
+
 The submodules are listed below.
 
 .. list-table::
@@ -35,6 +43,11 @@ The submodules are listed below.
      - Window sums, balance angles and guard decision
    * - ``zb_symbol_timer``
      - Slot boundaries, plan handshake, ticks and window commands
+   * - ``zb_delay_profile``
+     - Profile jobs: tap selection, aux transform loading, bin powers and
+       path scan
+   * - ``zb_win_place``
+     - Path arc, placement rule and window offsets
    * - ``zb_cordic_vec``
      - Magnitudes and angles of the window sums (shared module)
 
@@ -65,7 +78,9 @@ value between strobes.
    * - ``cfg_i``
      - in
      - ``zb_cfg_t``
-     - Fields used: ``win_advance``, ``bank[b].fef_len``
+     - Fields used: ``win_advance``, ``hold_window``, ``dp_interval``,
+       ``dp_threshold``, ``bank[b].fef_len``, ``bank[b].l_data``,
+       ``bank[b].fc_present``
    * - ``td_valid_i``, ``td_i``
      - in
      - ``zb_td_t``
@@ -102,6 +117,22 @@ value between strobes.
      - out
      - ``zb_win_cmd_t``
      - FFT window command (section 6)
+   * - ``dp_valid_i``, ``dp_i``
+     - in
+     - ``zb_dp_tap_t``
+     - Time-interpolated grid values from the channel estimator (7.1)
+   * - ``aux_o``
+     - out
+     - ``zb_aux_req_t``
+     - Aux transform request, load, start and bin reads (7.3)
+   * - ``aux_i``
+     - in
+     - ``zb_aux_rsp_t``
+     - Grant, abort, done and bin read data of the aux transform (7.3)
+   * - ``stat_o``
+     - out
+     - ``zb_win_stat_t``
+     - Profile status (7.8). The other fields are driven 0 by this section
 
 ``plan_ready_o`` is high for one cycle at each slot boundary and low at all
 other times, including reset and any cycle with ``timer_stop_i`` or
@@ -364,10 +395,10 @@ fields below.
    * - Field
      - Value
    * - ``start``
-     - ``B + G - A``, with ``G = guard_len(d.fft_size, d.guard)`` and the
-       advance ``A = min(cfg_i.win_advance, G >> 1)``
+     - ``B + G - A - Dt``, with ``G = guard_len(d.fft_size, d.guard)``, the
+       advance A of section 6.3 and the placement offset Dt of section 7.6
    * - ``move``
-     - 0
+     - ``Dt - Dr``, the offset from the phase reference of section 7.6
    * - ``desc``
      - d with ``seq`` replaced by the window count
 
@@ -375,23 +406,26 @@ The window count starts at 0 after reset, is stamped into every window, and
 then advances by one, wrapping at 256. The tick carries the same ``seq`` as
 the window of its slot, and a tick without a window carries the count of the
 next window. The count is not cleared by ``acq_start_i`` or
-``timer_stop_i``. Window start is always at least ``G >> 1`` samples (4 at
-the shortest guard) after the boundary, so the command reaches the FFT before
-its start sample.
+``timer_stop_i``. Window start is always at least one sample after the
+boundary (A + Dt is at most G - 1), so the command reaches the FFT before
+its start sample, which arrives at least 5 clocks after the boundary sample.
 
 6.3 Window Advance
 ------------------
 
-The window is placed ``A`` samples into the guard rather than at its end. A
-P1 end detected a fraction of a sample late would otherwise move every
-window of the frame onto the first samples of the next symbol, and at 1K
-that costs more than 1 dB of MER in white noise. Inside the guard the window
-sees a cyclic shift of the symbol, which the FFT turns into the phase slope
-``-2 pi k A / N`` across carriers. The slope is the same in every symbol of
-a frame, so the channel estimate absorbs it and no ``move`` is signalled.
-The limit of half a guard keeps the advance clear of echoes that use the
-first part of the guard. ``cfg_i.win_advance`` is read for each window, so
-a change takes effect at the next window command.
+The window is placed A samples into the guard rather than at its end. On a
+grid from a guard search, A is ``G >> 1``, the middle of the guard. Under an
+echo the P1 end lies anywhere between the first and the last path, so the
+middle of the guard is the one position that keeps every echo of up to half
+a guard ISI-free before any delay profile is known. On an anchored grid,
+A is ``min(cfg_i.win_advance, G >> 1)``, because an anchor is decided about
+70 samples after the P1 end and a larger advance would put the window of
+symbol 0 in the past at short guards. A is fixed when the timer starts and
+is kept until the next start.
+
+Inside the guard the window sees a cyclic shift of the symbol, which the FFT
+turns into the phase slope ``-2 pi k A / N`` across carriers. The slope is
+the same in every symbol, so the channel estimate absorbs it.
 
 6.4 Anchor
 ----------
@@ -399,7 +433,7 @@ a change takes effect at the next window command.
 An anchor restarts the timer at a P1 end E given by the frame controller,
 with the FFT size and guard of the frame, and runs no guard search. It
 arrives together with ``timer_stop_i``, which clears the old grid in the
-same cycle. With ``G`` and ``A`` of section 6.2 for the anchored mode and
+same cycle. With ``G`` and ``A`` of section 6.3 for the anchored mode and
 ``I`` the index of the last TD sample received before the anchor, the first
 symbol is chosen as below.
 
@@ -425,7 +459,273 @@ sends one guard result with ``found = 1``, the given guard,
 from B with the miss length ``N + G``. A stop or an ``acq_start_i`` in that
 clock cancels both.
 
-7 Restart and Stop
+7 Delay Profile and Placement
+=============================
+
+7.1 Grid Values
+---------------
+
+The channel estimator passes every time-interpolated value of its Dx grid to
+window control on ``dp_valid_i`` and ``dp_i``, in grid order, one value per
+strobe, as its frequency interpolator takes it. The fields of ``dp_i`` are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``re``, ``im``
+     - Grid value h(g), 16 bits signed each, derotated by the common phase of
+       its symbol
+   * - ``first``
+     - 1 for the first value of a symbol (g = 0)
+   * - ``grid_last``
+     - Index Kg of the last grid value of the symbol
+   * - ``spacing_log2``
+     - sl, where the grid spacing is s = 3 * 2^sl carriers (sl = 0 for P2
+       symbols, log2(Dx / 3) otherwise)
+   * - ``desc``
+     - Descriptor of the symbol, as stamped by the window command
+
+Value g belongs to active carrier ``g * s``. A symbol gives Kg + 1 values.
+
+7.2 Job Start
+-------------
+
+A profile job covers the grid values of one symbol. It starts at the
+``first`` strobe of a symbol when all of the conditions below hold, and
+otherwise the symbol is not profiled:
+
+1. the timer runs and ``cfg_i.hold_window`` is 0,
+2. no job is running,
+3. the job is due: no job has completed since the timer started, or
+   ``(desc.seq - S) mod 256 >= cfg_i.dp_interval``, where S is the ``seq`` of
+   the symbol of the last completed job,
+4. ``desc.slot`` is ``SLOT_P2``, or it is ``SLOT_DATA`` or ``SLOT_FC`` with
+   ``desc.bank_valid`` set,
+5. the last descriptor taken by the timer, t, has the same ``frame_idx`` as
+   ``desc``, its slot is ``SLOT_P2``, ``SLOT_DATA`` or ``SLOT_FC``, and it
+   leaves at least 2 symbols (``DpLeadSyms``) before the end of its frame,
+   that is ``F - 1 - t.sym_idx >= 2``. With ``t.bank_valid`` set, F is
+   ``n_p2 + l_data + fc_present`` of bank ``t.bank`` (``n_p2`` is 16, 8, 4,
+   2, 1 and 1 for 1K to 32K). Without it, F is ``n_p2`` when t is a P2 slot
+   and 0 otherwise,
+6. the aux transform is granted in that clock (7.3).
+
+Condition 5 is the no-job zone around an expected P1. The next P1 of a frame
+with a matching bank starts no earlier than two whole symbols after the
+boundary of t, and a job lasts less than two symbols of every mode unless the
+channel estimator is held by backpressure (7.7). Without a matching bank the
+P1 position is not known, and only P2 symbols that are followed by at least
+two more P2 symbols start a job. A symbol that is not profiled leaves the job
+due, so the next symbol that meets the conditions is tried.
+
+7.3 Aux Transform Loan
+----------------------
+
+The aux transform belongs to the P1 detector, which lends it on request. The
+request ``aux_o.req`` is raised at a job start and held until the job ends.
+The detector grants it (``aux_i.gnt`` high in the same clock) only while no
+P1 decode runs and no peak decision is made in that clock, and then keeps
+the grant until the request falls. While granted, the aux load, start and bin
+read inputs of ``zb_p1_aux`` are driven from ``aux_o``.
+
+A peak decision of the P1 detector while the aux transform is lent aborts the
+job: in that clock ``aux_i.abort`` is high, the grant falls, the aux transform
+is flushed and window control drops the job without a placement. The decode
+of the new peak then waits 32 clocks, as after an abandoned decode, before
+it loads part A, so no butterfly of the job writes into its data. A timer
+stop or start, and a window command with ``sym_idx = 0`` (7.6), also end a
+running job without a placement, because the job's delays would then be
+measured from another phase reference.
+
+7.4 Transform Input
+-------------------
+
+The decimation m depends on the guard of the profiled symbol and on sl, so
+that the delay span of the profile, N / (s * 2^m) samples, is at least four
+guards where the grid allows it:
+
+  m = max(0, m0 - sl),   m0 = 3 for guard 1/128, 1 for 1/32, 0 otherwise.
+
+With M = 2^m, the job takes the grid values with g mod M = 0 and g < 1024 M,
+so it loads L = min(1024, (Kg >> m) + 1) values. Value j (j = 0 .. L-1) is
+h(j M), and it is loaded conjugated into aux position j:
+
+  a(j) = ( h(jM).re , sat16(-h(jM).im) )   for j < L,
+  a(j) = 0                                 for L <= j < 1024.
+
+Positions are written in pairs (2i, 2i+1) as the values arrive, and after
+value L-1 the remaining pairs up to 1023 are written with zeros, one pair per
+clock. Then the aux transform runs as in the P1 detector document, section 6,
+and gives the bins Y(b), b = 0..1023, in natural order. No window is applied.
+
+A path of delay d samples (measured from the phase reference of the profiled
+symbol, 7.6) appears at bin ``b = d * 1024 * s * M / N`` modulo 1024. One bin
+is ``2^e / 3`` samples with
+
+  e = log2 N - 10 - sl - m,
+
+where N is the FFT length of the profiled symbol, and e lies between -3 and 5.
+
+7.5 Bin Power and Paths
+-----------------------
+
+The job reads the bins twice. The first pass reads b = 0..1023 and forms
+
+  P(b) = Y(b).re^2 + Y(b).im^2   (32 bits unsigned, exact),
+
+and Pmax, the largest P(b). If Pmax is 0 the job ends without a placement.
+
+The second pass reads the bins in scan order from a reference bin br: scan
+position q = 0..1023 reads bin ``(br + q) mod 1024``. The reference is the
+point of the delay axis that the paths are expected to surround, r samples
+after the phase reference:
+
+  r  = (placed ? (G >> 1) : A) - Mv,
+  br = (3 * r * 64) >>> (e + 6)        (floor, signed),
+
+where ``placed`` is set once a job has completed since the timer started, A
+is the advance of section 6.3, G the guard and Mv = Dt - Dr the current move
+(7.6). The bin at scan position q is a hit when
+
+  P(b) * 2^16 >= cfg_i.dp_threshold * Pmax   (48 bits unsigned).
+
+The strongest bin is always a hit. Over the hits, in scan order, the job keeps
+the first position q0, the last position q1, the number of hits, and the
+largest gap between two consecutive hits, gmax = q - q_prev, with the hit
+before it at ga and the hit after it at gb. A gap that equals the largest so
+far does not replace it.
+
+Two arcs of the circular delay axis hold every hit. Arc A contains the
+reference and runs from gb - 1024 to ga. Arc B does not contain it and runs
+from q0 to q1. Arc A is taken when there are at least two hits and its
+length in samples is at most one guard:
+
+  (1024 - gmax) * 2^(e+6) <= 3 * G * 64.
+
+Its signed scan positions are then ``xf = gb - 1024`` and ``xl = ga``.
+Otherwise arc B is taken with ``xf = q0`` and ``xl = q1``, and when
+``q0 + q1 >= 1024`` both are reduced by 1024, which puts the arc on the side
+of the reference that it is nearer to. The path delays, in samples from the
+phase reference, are
+
+  pf = cv(br + xf),   pl = cv(br + xl),
+  cv(v) = (v * 21846 * 2^(e+6) + 2^21) >>> 22   (exact, signed).
+
+A 1K P2 profile (L = 285, s = 3, m = 0) has bins of a third of a sample, and
+the first side lobes of a path, at -13 dB, lie about 1.7 samples from it.
+With ``dp_threshold`` below that level the side lobes widen the measured
+spread by about 2 samples on each side, which keeps the placement symmetric
+and adds a margin of that size.
+
+7.6 Placement
+-------------
+
+The timer keeps three values, all reset to 0 when it starts:
+
+- Dt, the placement offset. The window starts A + Dt samples before the end
+  of the guard of its slot, so a larger Dt moves the window earlier.
+- Dr, the phase reference of the frame. At every window command whose
+  descriptor has ``sym_idx = 0`` (the first P2 of a frame), Dr is set to Dt
+  before the command is formed, so that command carries ``move = 0``.
+- ``placed``, set at every completed job.
+
+A window with ``move = Mv`` is rotated by the FFT (FFT document, section 4.7)
+so that its carriers equal those of a window at offset Dr. The grid values of
+every symbol of a frame therefore show the paths at the same delays, measured
+from the phase reference, whatever moves were made. Channel estimation,
+common phase and the tracking loops never combine symbols of two frames, so
+the reference is moved to the window at each frame start, which keeps the
+paths inside the delay band of the interpolation taps.
+
+A window is ISI-free when every path sees only its own symbol. With U the
+index of the first useful sample of the symbol on a path of delay 0 and the
+path delays tau (samples, 0 for the earliest possible), a window starting at
+index w is ISI-free when ``U + max(tau) - G <= w <= U + min(tau)``.
+
+When a job ends with pf and pl, the window of offset Mv = Dt - Dr sees the
+paths at pf + Mv and pl + Mv. The window stays where it is if
+
+  pf + Mv >= 0   and   pl + Mv <= G.
+
+Otherwise the window is moved to the middle of the ISI-free zone:
+
+  Mn = (G - pf - pl) >>> 1,
+  Dt = clamp(Dr + Mn, -(G >> 1), G - A - 1).
+
+The lower limit keeps the window within half a guard after the end of the
+guard. The upper limit keeps its start after the boundary. A new Dt applies
+to every window command formed at least one clock after the job ends. When
+the spread pl - pf exceeds G no ISI-free zone exists and the same rule
+centres the window on the paths. While ``cfg_i.hold_window`` is 1 no job
+starts and Dt keeps its value.
+
+With A, Dt and Dr of one slot, the window starts at ``B + G - A - Dt`` and
+carries ``move = Dt - Dr``. From the first job after a timer start on, a
+window leaves the ISI-free zone only when the channel changes by more than
+the margin of 7.5 between two jobs or when the spread exceeds the guard.
+
+7.7 Job Timing
+--------------
+
+The table below gives the clocks of a job after its last grid value. The
+values arrive at the pace of the frequency interpolator, at most one per
+clock and about one per 4 s clocks (the channel estimator document,
+section 6), so loading the 285 values of a 1K P2 takes about 3,400 clocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20
+
+   * - Step
+     - Clocks
+   * - Zero fill of positions L to 1023
+     - at most 512
+   * - Transform, five passes of 256 butterflies and their drains
+     - 1,325
+   * - First bin pass
+     - 1,027
+   * - Second bin pass
+     - 1,027
+   * - Arc, conversion and placement
+     - 8
+
+A job therefore ends at most about 3,900 clocks after its last value, less
+than 800 samples at 5 clocks per sample. A job whose symbol is held in the
+channel estimator by output backpressure can run into the next P1, and the
+abort rule of 7.3 then frees the aux transform.
+
+7.8 Status
+----------
+
+``stat_o`` carries the profile fields below. ``profile_done`` and
+``profile_abort`` are one-clock pulses, and the path fields hold their last
+value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``profile_done``
+     - Pulse when a job completes with Pmax above 0, in the clock the new Dt
+       is set
+   * - ``profile_abort``
+     - Pulse when a P1 peak decision aborts a job (7.3)
+   * - ``path_first``
+     - ``pf - A - Dr``, the earliest path against the end of the guard of the
+       grid, samples, saturated to 16 bits
+   * - ``path_last``
+     - ``pl - A - Dr``, the latest path on the same scale
+
+``lost``, ``fine_timing``, ``frac_off`` and ``guard_metric`` are driven 0
+until the guard correlator provides them.
+
+8 Restart and Stop
 ==================
 
 ``acq_start_i`` aborts a running search or timer and starts a new search
@@ -434,7 +734,7 @@ An abort sends no guard result, tick or window. A strobe already in its
 output register in the cycle of the abort still leaves. When both inputs are
 high in one cycle, the stop wins.
 
-8 Assertions
+9 Assertions
 ============
 
 The unit checks the properties below with concurrent assertions.
