@@ -390,7 +390,7 @@ after rst_ni. A soft reset changes no register.
    * - 0x054
      - WIN_ADVANCE
      - RW
-     - 0x00000004
+     - 0x000000FF
      - FFT window advance into the guard, samples
    * - 0x080 to 0x0A4
      - CNT_*
@@ -688,14 +688,16 @@ sets for the mode. ACQ bits 11:8 give the number of consecutive missing P1s
 that are tolerated (section 9.3).
 
 WIN_ADVANCE bits 7:0 move the FFT window of every P2, data and frame-closing
-symbol into its guard. With G the guard length and G/2 rounded down, the
-window starts at slot start + G - min(WIN_ADVANCE, G/2). The advance keeps a
-P1 end detected a fraction of a sample late from putting the next symbol
-into the window. A constant advance only adds a phase slope across the
-carriers, which the channel estimate absorbs. The value is read for every
-window, so it should be changed only while CTRL.RUN is 0, because a change
-between two symbols whose pilots are interpolated together adds a phase
-step that the estimate does not remove.
+symbol into its guard before the delay profile places it. With G the guard
+length, the window of a grid from a guard search starts at slot start + G -
+min(WIN_ADVANCE, G/2), and that of an anchored grid at slot start + G -
+min(WIN_ADVANCE, G/8), both rounded down. The reset value puts the window in
+the middle of the guard wherever G/2 is at most 255, which keeps every echo
+of up to half a guard ISI-free while the P1 end lies anywhere between the
+paths. A constant advance only adds a phase slope across the carriers, which
+the channel estimate absorbs. The value is taken when the symbol timer
+starts. The delay profile then moves the window as the window control
+datapath section specifies.
 
 The equalizer reports signal power S and error power E once per symbol, and
 the MER of the symbol is stored as unsigned Q8.8 dB. MER_LAST and each history
@@ -1281,7 +1283,7 @@ integer offset is applied. The first symbol of the trial grid is P2 symbol 0
 when its window start lies more than 4 samples after the last sample received
 at the anchor, and P2 symbol 1 otherwise. The peak is decided about 70 samples
 after the P1 end, so symbol 0 is windowed for guards longer than about 75
-samples plus WIN_ADVANCE. The trial counts as a frame start, fft_hold stays
+samples plus min(WIN_ADVANCE, G/8). The trial counts as a frame start, fft_hold stays
 high until the trial is resolved, and lock does not rise from a symbol of a
 trial.
 

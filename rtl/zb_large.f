@@ -28,6 +28,8 @@ rtl/p1_detect/zb_p1_detect.sv
 rtl/window_ctrl/zb_guard_metric.sv
 rtl/window_ctrl/zb_guard_corr.sv
 rtl/window_ctrl/zb_symbol_timer.sv
+rtl/window_ctrl/zb_delay_profile.sv
+rtl/window_ctrl/zb_win_place.sv
 rtl/window_ctrl/zb_window_ctrl.sv
 rtl/pilot_track/zb_cp_sum.sv
 rtl/pilot_track/zb_cpe_phase.sv

@@ -215,7 +215,7 @@
 #define ZB_ACQ_RESET            0x00000304u
 #define ZB_WIN_ADVANCE_MASK     0x000000FFu
 #define ZB_WIN_ADVANCE_SHIFT    0u
-#define ZB_WIN_ADVANCE_RESET    0x00000004u
+#define ZB_WIN_ADVANCE_RESET    0x000000FFu
 
 /* =============================================================================
  * MER (unsigned Q8.8 dB)

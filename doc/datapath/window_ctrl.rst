@@ -414,14 +414,15 @@ its start sample, which arrives at least 5 clocks after the boundary sample.
 ------------------
 
 The window is placed A samples into the guard rather than at its end. On a
-grid from a guard search, A is ``G >> 1``, the middle of the guard. Under an
-echo the P1 end lies anywhere between the first and the last path, so the
+grid from a guard search, A is ``min(cfg_i.win_advance, G >> 1)``. Under an
+echo the P1 end lies anywhere between the first and the last path, and the
 middle of the guard is the one position that keeps every echo of up to half
-a guard ISI-free before any delay profile is known. On an anchored grid,
-A is ``min(cfg_i.win_advance, G >> 1)``, because an anchor is decided about
-70 samples after the P1 end and a larger advance would put the window of
-symbol 0 in the past at short guards. A is fixed when the timer starts and
-is kept until the next start.
+a guard ISI-free before any delay profile is known, so the reset value of
+``win_advance`` (255) selects it wherever ``G >> 1`` is at most 255. On an
+anchored grid, A is ``min(cfg_i.win_advance, G >> 3)``, because an anchor is
+decided about 70 samples after the P1 end and a larger advance would put the
+window of symbol 0 in the past at short guards. A is taken from
+``cfg_i.win_advance`` when the timer starts and kept until the next start.
 
 Inside the guard the window sees a cyclic shift of the symbol, which the FFT
 turns into the phase slope ``-2 pi k A / N`` across carriers. The slope is
@@ -512,7 +513,11 @@ otherwise the symbol is not profiled:
    ``n_p2 + l_data + fc_present`` of bank ``t.bank`` (``n_p2`` is 16, 8, 4,
    2, 1 and 1 for 1K to 32K). Without it, F is ``n_p2`` when t is a P2 slot
    and 0 otherwise,
-6. the aux transform is granted in that clock (7.3).
+6. the symbol was windowed at or after the last move of the phase
+   reference: ``(desc.seq - R) mod 256 < 128``, where R is the window count
+   of the window that moved it (7.6), or of the first window after the timer
+   start,
+7. the aux transform is granted in the clock after that strobe (7.3).
 
 Condition 5 is the no-job zone around an expected P1. The next P1 of a frame
 with a matching bank starts no earlier than two whole symbols after the
@@ -526,10 +531,11 @@ due, so the next symbol that meets the conditions is tried.
 ----------------------
 
 The aux transform belongs to the P1 detector, which lends it on request. The
-request ``aux_o.req`` is raised at a job start and held until the job ends.
-The detector grants it (``aux_i.gnt`` high in the same clock) only while no
-P1 decode runs and no peak decision is made in that clock, and then keeps
-the grant until the request falls. While granted, the aux load, start and bin
+request ``aux_o.req`` is raised in the clock after the ``first`` strobe of a
+job and held until the job ends. The detector grants it (``aux_i.gnt`` high
+in the same clock) only while no P1 decode runs and no peak decision is made
+in that clock, and then keeps the grant until the request falls. A job whose
+first request is not granted ends at once. While granted, the aux load, start and bin
 read inputs of ``zb_p1_aux`` are driven from ``aux_o``.
 
 A peak decision of the P1 detector while the aux transform is lent aborts the
@@ -602,9 +608,15 @@ far does not replace it.
 Two arcs of the circular delay axis hold every hit. Arc A contains the
 reference and runs from gb - 1024 to ga. Arc B does not contain it and runs
 from q0 to q1. Arc A is taken when there are at least two hits and its
-length in samples is at most one guard:
+length LA = 1024 - gmax, in bins, is at most half the axis or at most five
+quarters of a guard:
 
-  (1024 - gmax) * 2^(e+6) <= 3 * G * 64.
+  LA <= 512   or   LA * 2^(e+8) <= 960 * G.
+
+Arc B is then left for a single group of hits away from the reference. Where
+the axis spans less than 2.5 guards (guards 1/16 and longer at s = 3), a
+pair of paths more than half the axis apart is read as surrounding the
+reference, which holds when the reference lies between them.
 
 Its signed scan positions are then ``xf = gb - 1024`` and ``xl = ga``.
 Otherwise arc B is taken with ``xf = q0`` and ``xl = q1``, and when
@@ -633,6 +645,15 @@ The timer keeps three values, all reset to 0 when it starts:
   before the command is formed, so that command carries ``move = 0``.
 - ``placed``, set at every completed job.
 
+The first job of a timer run that moves the window also marks the phase
+reference for a move. Dr is then set to Dt at the next window command of a
+P2 symbol, as at a frame start, and that command carries ``move = 0``.
+Without it the grid values of the acquisition frame would show the paths
+where the P1 end put them, which can lie outside the delay band of the
+interpolation taps. P2 symbols take their pilots from their own slot, so no
+time interpolation spans that move. Symbols windowed before a move of the
+reference are not profiled afterwards (7.2).
+
 A window with ``move = Mv`` is rotated by the FFT (FFT document, section 4.7)
 so that its carriers equal those of a window at offset Dr. The grid values of
 every symbol of a frame therefore show the paths at the same delays, measured
@@ -649,7 +670,11 @@ index w is ISI-free when ``U + max(tau) - G <= w <= U + min(tau)``.
 When a job ends with pf and pl, the window of offset Mv = Dt - Dr sees the
 paths at pf + Mv and pl + Mv. The window stays where it is if
 
-  pf + Mv >= 0   and   pl + Mv <= G.
+  pf + Mv >= (G >> 4)   and   pl + Mv <= G - (G >> 4).
+
+The margin of a sixteenth of the guard keeps the window off the edges of the
+zone, where the spread of the resampler and the side lobes of 7.5 would let
+a little of the next symbol in.
 
 Otherwise the window is moved to the middle of the ISI-free zone:
 
@@ -660,13 +685,15 @@ The lower limit keeps the window within half a guard after the end of the
 guard. The upper limit keeps its start after the boundary. A new Dt applies
 to every window command formed at least one clock after the job ends. When
 the spread pl - pf exceeds G no ISI-free zone exists and the same rule
-centres the window on the paths. While ``cfg_i.hold_window`` is 1 no job
+centres the window on the paths. A spread above G - 2 (G >> 4) moves the
+window to the same middle at every job, which leaves it in place. While ``cfg_i.hold_window`` is 1 no job
 starts and Dt keeps its value.
 
 With A, Dt and Dr of one slot, the window starts at ``B + G - A - Dt`` and
 carries ``move = Dt - Dr``. From the first job after a timer start on, a
 window leaves the ISI-free zone only when the channel changes by more than
-the margin of 7.5 between two jobs or when the spread exceeds the guard.
+the margins of 7.5 and of the rule above between two jobs, or when the
+spread exceeds the guard.
 
 7.7 Job Timing
 --------------
@@ -775,3 +802,40 @@ The unit checks the properties below with concurrent assertions.
    * - ``decide_after_freeze``
      - The decision is known before the sample at offset
        ``(3 + C)(N + Gmax) + 64``
+   * - ``win_after_boundary``
+     - A window starts at least one sample after its slot boundary
+   * - ``advance_in_guard``
+     - The advance of a window is at most half its guard
+   * - ``dp_one_symbol``
+     - No ``first`` strobe arrives while a job loads its values
+   * - ``dp_grant_held``
+     - The grant stays from the load to the end of a job unless recalled
+   * - ``dp_load_pairs_even``
+     - Every aux load writes an even position and the one after it
+   * - ``dp_strongest_hits``
+     - Every completed job has at least one hit
+   * - ``dp_abort_only_lent``
+     - A recall reaches window control only while a job holds the transform
+   * - ``place_arc_ordered``
+     - The earliest path of an arc never lies after its latest path
+   * - ``place_limits_ordered``
+     - The placement limits ``-(G >> 1)`` and ``G - A - 1`` are ordered
+   * - ``profile_done_and_abort``
+     - A job never completes and aborts in one clock
+
+10 Verification
+===============
+
+``make test-window`` runs ``tb_win_place`` in addition to the guard and timer
+bench. It drives ``zb_delay_profile`` and ``zb_win_place`` with the
+``zb_p1_aux`` transform lent as by the P1 detector, and compares the path
+fields and the placement offset of each job with an independent calculation
+of section 7 in ``dv/window/gen_place_vectors.py``, which uses the bit-true
+transform of the model. The 14 jobs cover 1K to 32K, P2 and data grids with
+Dx 3 to 12, guards 1/128 to 1/4, echoes inside and outside the ISI-free
+zone, both arcs, the clamp of Dt, kept windows on later jobs and an all-zero
+profile. The bench also checks the start rules of section 7.2 (interval,
+frame end, other frame, held window, refused grant) and the abort of a job
+by a P1 peak during the load and during the transform, and by a frame start.
+All jobs and rules pass in the Large build. The bench was not run in the
+Small build.

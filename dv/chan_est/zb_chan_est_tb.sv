@@ -45,6 +45,8 @@ module zb_chan_est_tb;
   logic          cell_valid;
   logic          cell_ready;
   zb_cell_beat_t out_cell;
+  logic          dp_valid;
+  zb_dp_tap_t    dp;
 
   zb_chan_est u_dut (
       .clk_i         (clk),
@@ -63,8 +65,34 @@ module zb_chan_est_tb;
       .cpe_i         (cpe),
       .cell_valid_o  (cell_valid),
       .cell_ready_i  (cell_ready),
-      .cell_o        (out_cell)
+      .cell_o        (out_cell),
+      .dp_valid_o    (dp_valid),
+      .dp_o          (dp)
   );
+
+  // every symbol passes its whole grid to the delay profile tap, first value first
+  int dp_count = 0;
+  int dp_last = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_count = 0;
+      dp_last  = -1;
+    end else if (dp_valid) begin
+      if (dp.first) begin
+        if (dp_last >= 0 && dp_count != dp_last + 1) begin
+          errors++;
+          $display("ERROR dp tap: %0d grid values, expected %0d", dp_count, dp_last + 1);
+        end
+        dp_count = 0;
+        dp_last  = int'(dp.grid_last);
+      end else if (dp_last < 0) begin
+        errors++;
+        $display("ERROR dp tap: grid value before the first of a symbol");
+      end
+      dp_count++;
+    end
+  end
 
   // ===========================================================================
   // Case files

@@ -66,6 +66,8 @@ module tb_p1_detect;
   assign td_valid = use_cond ? cond_valid : file_valid;
   assign td       = use_cond ? cond_td : file_td;
 
+  zb_aux_rsp_t aux_rsp;
+
   zb_p1_detect dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -80,8 +82,17 @@ module tb_p1_detect;
       .peak_valid_o  (peak_valid),
       .peak_end_o    (peak_end),
       .p1_valid_o    (p1_valid),
-      .p1_o          (p1)
+      .p1_o          (p1),
+      .aux_req_i     ('0),
+      .aux_rsp_o     (aux_rsp)
   );
+
+  // nothing asks for the aux transform here, so it is never lent
+  always @(posedge clk) begin
+    if (rst_n && aux_rsp != '0) begin
+      $error("aux transform lent without a request");
+    end
+  end
 
   // ===========================================================================
   // Clock and cycle count

@@ -37,6 +37,8 @@ module tb_window_ctrl;
   zb_tick_t             tick;
   logic                 win_valid;
   zb_win_cmd_t          win;
+  zb_aux_req_t          aux_req;
+  zb_win_stat_t         stat;
 
   initial begin
     clk = 1'b0;
@@ -64,7 +66,12 @@ module tb_window_ctrl;
       .tick_valid_o  (tick_valid),
       .tick_o        (tick),
       .win_valid_o   (win_valid),
-      .win_o         (win)
+      .win_o         (win),
+      .dp_valid_i    (1'b0),
+      .dp_i          ('0),
+      .aux_o         (aux_req),
+      .aux_i         ('0),
+      .stat_o        (stat)
   );
 
   // ===========================================================================
@@ -82,6 +89,7 @@ module tb_window_ctrl;
   logic          [ 7:0] exp_seq;
   logic                 timer_armed;
   logic                 anchor_take;
+  logic                 grid_anchored;
   logic                 guard_seen;
   int                   guards_seen;
   zb_guard_res_t        guard_seen_res;
@@ -103,14 +111,17 @@ module tb_window_ctrl;
     endcase
   endfunction
 
-  // window start after the slot boundary: the guard less the advance, which
-  // is limited to half the guard
-  function automatic int window_offset(zb_sym_desc_t d);
+  // window start after the slot boundary: the guard less the advance, which is
+  // limited to half the guard on a searched grid and to an eighth on an
+  // anchored one
+  function automatic int window_offset(zb_sym_desc_t d, logic anchored);
     int g;
     int adv;
-    g   = int'(guard_len(d.fft_size, d.guard));
-    adv = int'(cfg.win_advance);
-    if (2 * adv > g) adv = g / 2;
+    int limit;
+    g     = int'(guard_len(d.fft_size, d.guard));
+    adv   = int'(cfg.win_advance);
+    limit = anchored ? g / 8 : g / 2;
+    if (adv > limit) adv = limit;
     return g - adv;
   endfunction
 
@@ -151,7 +162,7 @@ module tb_window_ctrl;
       t.desc.seq = exp_seq;
       exp_ticks.push_back(t);
       if (t.desc.deliver && t.desc.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC}) begin
-        w.start = exp_bound + 32'(window_offset(t.desc));
+        w.start = exp_bound + 32'(window_offset(t.desc, grid_anchored));
         w.move  = '0;
         w.desc  = t.desc;
         exp_wins.push_back(w);
@@ -270,6 +281,7 @@ module tb_window_ctrl;
 
     n = 1 << log2n;
     base = next_idx;
+    grid_anchored = 1'b0;
     // no advance, the default, and one past half of every guard in turn
     cfg.win_advance = advances[case_count%3];
     case_count++;
@@ -451,7 +463,8 @@ module tb_window_ctrl;
     d = '0;
     d.fft_size = size;
     d.guard = gi;
-    first_window = p1_end + 32'(window_offset(d));
+    first_window = p1_end + 32'(window_offset(d, 1'b1));
+    grid_anchored = 1'b1;
     first = ($signed(first_window - last_sent) > 4) ? 0 : 1;
 
     // a grid left running by the last anchor is stopped by this one
@@ -555,6 +568,7 @@ module tb_window_ctrl;
     exp_bound = '0;
     timer_armed = 1'b0;
     anchor_take = 1'b0;
+    grid_anchored = 1'b0;
     td_valid = 1'b0;
     td = '0;
     acq_start = 1'b0;
@@ -623,7 +637,7 @@ module tb_window_ctrl;
         rst_n = 1'b0;
         repeat (3) @(negedge clk);
         checks++;
-        if (plan_ready || tick_valid || win_valid || guard_valid) begin
+        if (plan_ready || tick_valid || win_valid || guard_valid || aux_req.req) begin
           fail("outputs active in reset");
         end
         rst_n   = 1'b1;

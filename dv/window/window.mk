@@ -11,7 +11,8 @@ WINDOW_VFLAGS := --binary --timing --assert -O2 $(VL_OPT_FULL) $(VL_BUILD_FLAGS)
 
 WINDOW_WC_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv rtl/common/zb_cordic_vec.sv \
   rtl/window_ctrl/zb_guard_metric.sv rtl/window_ctrl/zb_guard_corr.sv \
-  rtl/window_ctrl/zb_symbol_timer.sv \
+  rtl/window_ctrl/zb_symbol_timer.sv rtl/window_ctrl/zb_delay_profile.sv \
+  rtl/window_ctrl/zb_win_place.sv \
   rtl/window_ctrl/zb_window_ctrl.sv dv/window/tb_window_ctrl.sv
 WINDOW_PT_SRC := rtl/common/zb_pkg.sv rtl/pilot_track/zb_pilot_track_pkg.sv \
   rtl/common/zb_ram_sp.sv rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_vec.sv \
@@ -20,17 +21,31 @@ WINDOW_PT_SRC := rtl/common/zb_pkg.sv rtl/pilot_track/zb_pilot_track_pkg.sv \
   rtl/pilot_track/zb_pilot_track.sv \
   dv/window/tb_pilot_track.sv
 
-.PHONY: test-window test-window-sweep
+WINDOW_WP_SRC := rtl/common/zb_pkg.sv rtl/fft/zb_fft_pkg.sv rtl/common/zb_ram_2p.sv \
+  rtl/fft/zb_fft_addr.sv rtl/fft/zb_fft_twiddle_rom.sv rtl/fft/zb_fft_twiddle.sv \
+  rtl/fft/zb_fft_bfly.sv rtl/p1_detect/zb_p1_aux.sv \
+  rtl/window_ctrl/zb_delay_profile.sv rtl/window_ctrl/zb_win_place.sv \
+  dv/window/tb_win_place.sv
+
+.PHONY: test-window test-window-sweep test-window-place
 
 test-window: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_BUILD)/wcs/Vtb_window_ctrl \
              $(WINDOW_BUILD)/pt/Vtb_pilot_track $(WINDOW_VEC)/guard_cases.txt \
-             $(WINDOW_VEC)_small/guard_cases.txt
+             $(WINDOW_VEC)_small/guard_cases.txt $(WINDOW_BUILD)/wp/Vtb_win_place \
+             $(WINDOW_BUILD)/place/place_cases.txt
 	$(WINDOW_BUILD)/wc/Vtb_window_ctrl +vec=$(WINDOW_VEC) +verilator+rand+reset+2 \
 	  +verilator+seed+7
 	$(WINDOW_BUILD)/wcs/Vtb_window_ctrl +vec=$(WINDOW_VEC)_small +verilator+rand+reset+2 \
 	  +verilator+seed+9
 	$(WINDOW_BUILD)/pt/Vtb_pilot_track +vec=$(WINDOW_VEC) +verilator+rand+reset+2 \
 	  +verilator+seed+11
+	$(WINDOW_BUILD)/wp/Vtb_win_place +vec=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
+	  +verilator+seed+17
+
+# delay profile jobs and placement against the generator's calculation
+test-window-place: $(WINDOW_BUILD)/wp/Vtb_win_place $(WINDOW_BUILD)/place/place_cases.txt
+	$(WINDOW_BUILD)/wp/Vtb_win_place +vec=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
+	  +verilator+seed+17
 
 # every guard of the 1K, 8K and 32K S2 groups under a 0 dB echo, outside CI
 test-window-sweep: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_VEC)_sweep/guard_cases.txt
@@ -64,3 +79,11 @@ $(WINDOW_BUILD)/pt/Vtb_pilot_track: $(WINDOW_PT_SRC) rtl/common/zb_assert.svh
 	@mkdir -p $(WINDOW_BUILD)
 	$(VERILATOR) $(WINDOW_VFLAGS) --top-module tb_pilot_track --Mdir $(WINDOW_BUILD)/pt \
 	  $(WINDOW_PT_SRC) > $(WINDOW_BUILD)/pt.log 2>&1 || (cat $(WINDOW_BUILD)/pt.log; false)
+
+$(WINDOW_BUILD)/place/place_cases.txt: dv/window/gen_place_vectors.py dv/model/zb_model/fft.py
+	$(PYTHON) dv/window/gen_place_vectors.py $(WINDOW_BUILD)/place > /dev/null
+
+$(WINDOW_BUILD)/wp/Vtb_win_place: $(WINDOW_WP_SRC) rtl/common/zb_assert.svh
+	@mkdir -p $(WINDOW_BUILD)
+	$(VERILATOR) $(WINDOW_VFLAGS) --top-module tb_win_place --Mdir $(WINDOW_BUILD)/wp \
+	  $(WINDOW_WP_SRC) > $(WINDOW_BUILD)/wp.log 2>&1 || (cat $(WINDOW_BUILD)/wp.log; false)

@@ -27,7 +27,10 @@ module zb_chan_est
     // cell stream
     output logic          cell_valid_o,
     input  logic          cell_ready_i,
-    output zb_cell_beat_t cell_o
+    output zb_cell_beat_t cell_o,
+    // time-interpolated grid values for the delay profile
+    output logic          dp_valid_o,
+    output zb_dp_tap_t    dp_o
 );
 
   `include "zb_assert.svh"
@@ -253,6 +256,33 @@ module zb_chan_est
   );
 
   // ===========================================================================
+  // Delay profile tap
+  // ===========================================================================
+  logic dp_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dp_first_q <= 1'b0;
+    end else if (sym_start) begin
+      dp_first_q <= 1'b1;
+    end else if (dp_valid_o) begin
+      dp_first_q <= 1'b0;
+    end
+  end
+
+  assign dp_valid_o = grid_valid && grid_ready;
+
+  always_comb begin
+    dp_o              = '0;
+    dp_o.re           = grid.re;
+    dp_o.im           = grid.im;
+    dp_o.first        = dp_first_q;
+    dp_o.grid_last    = CarW'(sym.grid_last);
+    dp_o.spacing_log2 = sym.spacing_log2;
+    dp_o.desc         = sym.desc;
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
   `ZB_ASSERT_HOLD(ce_fd_hold, fd_valid_i, fd_ready_o, fd_i)
@@ -261,5 +291,6 @@ module zb_chan_est
   `ZB_ASSERT_KNOWN(ce_cell_valid_known, cell_valid_o)
   `ZB_ASSERT_KNOWN(ce_fd_ready_known, fd_ready_o)
   `ZB_ASSERT_KNOWN(ce_tag_valid_known, tag_valid_o)
+  `ZB_ASSERT_KNOWN(ce_dp_valid_known, dp_valid_o)
 
 endmodule

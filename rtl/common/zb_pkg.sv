@@ -330,19 +330,19 @@ package zb_pkg;
     logic                   hold_noise;
     logic                   hold_window;
     logic                   cell_form;
-    logic [MetricW-1:0]     p1_threshold;  // normalized, Q0.16
-    logic [MetricW-1:0]     s_threshold;   // S1/S2 decode metric, Q0.16
-    logic [5:0]             p1_range;      // integer search, P1 carriers
-    logic [RatioW-1:0]      ratio;         // resampler nominal ratio
-    logic signed [NcoW-1:0] nco_freq;      // host carrier offset
-    logic [PowW-1:0]        noise_var;     // host noise variance
-    logic [15:0]            l1pre_cells;   // default BPSK cells in P2
-    logic [7:0]             guard_syms;    // symbols tried before giving up
+    logic [MetricW-1:0]     p1_threshold;    // normalized, Q0.16
+    logic [MetricW-1:0]     s_threshold;     // S1/S2 decode metric, Q0.16
+    logic [5:0]             p1_range;        // integer search, P1 carriers
+    logic [RatioW-1:0]      ratio;           // resampler nominal ratio
+    logic signed [NcoW-1:0] nco_freq;        // host carrier offset
+    logic [PowW-1:0]        noise_var;       // host noise variance
+    logic [15:0]            l1pre_cells;     // default BPSK cells in P2
+    logic [7:0]             guard_syms;      // symbols tried before giving up
     logic [3:0]             p1_miss_max;
-    logic [7:0]             win_advance;   // FFT window moved into the guard, samples
-    logic [7:0]             dp_interval;   // symbols between delay-profile jobs
-    logic [MetricW-1:0]     dp_threshold;  // path level against the strongest, Q0.16
-    logic [7:0]             loss_syms;     // weak guard symbols before lock is lost
+    logic [7:0]             win_advance;     // FFT window moved into the guard, samples
+    logic [7:0]             dp_interval;     // symbols between delay-profile jobs
+    logic [MetricW-1:0]     dp_threshold;    // path level against the strongest, Q0.16
+    logic [7:0]             loss_syms;       // weak guard symbols before lock is lost
     logic [MetricW-1:0]     loss_threshold;  // guard metric, Q0.16
     zb_bank_t [1:0]         bank;
   } zb_cfg_t;
@@ -361,9 +361,55 @@ package zb_pkg;
     logic signed [MoveW-1:0]  path_last;      // latest path against the grid, samples
   } zb_win_stat_t;
 
+  // time-interpolated grid value of the channel estimator, for the delay profile
   typedef struct packed {
-    logic                    int_slip;  // pulse, residual integer carrier offset seen
-    logic signed [7:0]       int_off;   // data carriers
+    logic signed [HW-1:0] re;
+    logic signed [HW-1:0] im;
+    logic                 first;         // grid index 0 of a symbol
+    logic [CarW-1:0]      grid_last;     // last grid index of the symbol
+    logic [1:0]           spacing_log2;  // grid spacing 3 * 2**spacing_log2 carriers
+    zb_sym_desc_t         desc;
+  } zb_dp_tap_t;
+
+  // aux transform of the P1 detector, lent to window control
+  typedef struct packed {
+    logic                    req;
+    logic                    clr;
+    logic                    flush;
+    logic                    load_valid;
+    logic [9:0]              load_pos;
+    logic signed [1:0][15:0] load_re;
+    logic signed [1:0][15:0] load_im;
+    logic                    start;
+    logic                    rd_valid;
+    logic [9:0]              rd_bin;
+  } zb_aux_req_t;
+
+  // bins of a delay profile that hold paths, in scan order from ref_bin
+  typedef struct packed {
+    logic [9:0]         hit_first;
+    logic [9:0]         hit_last;
+    logic [9:0]         gap_from;   // hit before the largest gap
+    logic [9:0]         gap_to;     // hit after it
+    logic [10:0]        gap_max;
+    logic               two_hits;
+    logic signed [25:0] ref_bin;
+    logic signed [3:0]  bin_log2;   // one bin is 2**bin_log2 / 3 samples
+    logic [13:0]        guard;
+  } zb_dp_res_t;
+
+  typedef struct packed {
+    logic               gnt;
+    logic               recall;    // pulse, a P1 peak took the transform back
+    logic               done;
+    logic               rd_valid;
+    logic signed [15:0] rd_re;
+    logic signed [15:0] rd_im;
+  } zb_aux_rsp_t;
+
+  typedef struct packed {
+    logic              int_slip;  // pulse, residual integer carrier offset seen
+    logic signed [7:0] int_off;   // data carriers
   } zb_track_stat_t;
 
   // ===========================================================================

@@ -200,7 +200,7 @@ package zb_frame_regs_pkg;
   localparam logic [31:0] ResetNoiseVar = 32'h0002_8F5C;
   localparam logic [31:0] ResetL1Pre = 32'h0000_0730;  // 1840 cells
   localparam logic [31:0] ResetAcq = 32'h0000_0304;
-  localparam logic [31:0] ResetWinAdvance = 32'h0000_0004;
+  localparam logic [31:0] ResetWinAdvance = 32'h0000_00FF;
 
   // ===========================================================================
   // Table windows

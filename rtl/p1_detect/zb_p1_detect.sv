@@ -25,7 +25,10 @@ module zb_p1_detect
     output logic        [ SidxW-1:0] peak_end_o,
     // decode result, one per detected peak
     output logic                     p1_valid_o,
-    output zb_p1_res_t               p1_o
+    output zb_p1_res_t               p1_o,
+    // aux transform lent to window control between decodes
+    input  zb_aux_req_t              aux_req_i,
+    output zb_aux_rsp_t              aux_rsp_o
 );
 
   `include "zb_assert.svh"
@@ -205,6 +208,8 @@ module zb_p1_detect
   logic signed [7:0] search_shift;
   logic decode_start;
   logic signed [7:0] int_off_q;
+  logic lent_q;
+  logic [FlushW-1:0] lend_drain_q;
 
   // A decision during a decode abandons that decode and restarts on the new
   // peak once the pipelines behind the flush have drained.
@@ -224,7 +229,8 @@ module zb_p1_detect
       dec_frac_q <= '0;
     end else if (decide) begin
       state_q    <= P1_FLUSH;
-      flush_q    <= decode_busy ? FlushW'(FlushClocks) : '0;
+      // butterflies of a loan may still be in flight
+      flush_q    <= (decode_busy || lent_q || lend_drain_q != '0) ? FlushW'(FlushClocks) : '0;
       dec_idx_q  <= peak_idx;
       dec_frac_q <= peak_frac;
     end else begin
@@ -267,6 +273,30 @@ module zb_p1_detect
   assign load_frac  = dec_frac_q;
 
   // ===========================================================================
+  // Aux transform loan
+  // ===========================================================================
+  logic lend;
+  logic lend_abort;
+
+  // A peak decision takes the transform back at once and flushes it.
+  assign lend = aux_req_i.req && !decide && (lent_q || (state_q == P1_IDLE));
+  assign lend_abort = lent_q && decide;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lent_q       <= 1'b0;
+      lend_drain_q <= '0;
+    end else begin
+      lent_q <= lend;
+      if (lent_q && !lend) begin
+        lend_drain_q <= FlushW'(FlushClocks);
+      end else if (lend_drain_q != '0) begin
+        lend_drain_q <= lend_drain_q - 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Aux transform, integer search and decode
   // ===========================================================================
   logic aux_rd_valid_in;
@@ -282,20 +312,40 @@ module zb_p1_detect
   assign aux_rd_valid_in = search_rd_valid || decode_rd_valid;
   assign aux_rd_bin      = search_rd_valid ? search_rd_bin : decode_rd_bin;
 
+  logic aux_clr;
+  logic aux_flush;
+  logic aux_load_valid;
+  logic [Log2N-1:0] aux_load_pos;
+  logic signed [1:0][SmpW-1:0] aux_load_re;
+  logic signed [1:0][SmpW-1:0] aux_load_im;
+  logic aux_start_in;
+  logic aux_rd_valid_mux;
+  logic [Log2N-1:0] aux_rd_bin_mux;
+
+  assign aux_clr          = lend ? aux_req_i.clr : load_start;
+  assign aux_flush        = flush || lend_abort || (lend && aux_req_i.flush);
+  assign aux_load_valid   = lend ? aux_req_i.load_valid : load_valid;
+  assign aux_load_pos     = lend ? aux_req_i.load_pos : load_pos;
+  assign aux_load_re      = lend ? aux_req_i.load_re : load_re;
+  assign aux_load_im      = lend ? aux_req_i.load_im : load_im;
+  assign aux_start_in     = lend ? aux_req_i.start : aux_start;
+  assign aux_rd_valid_mux = lend ? aux_req_i.rd_valid : aux_rd_valid_in;
+  assign aux_rd_bin_mux   = lend ? aux_req_i.rd_bin : aux_rd_bin;
+
   zb_p1_aux u_aux (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clr_i       (load_start),
-      .flush_i     (flush),
-      .load_valid_i(load_valid),
-      .load_pos_i  (load_pos),
-      .load_re_i   (load_re),
-      .load_im_i   (load_im),
-      .start_i     (aux_start),
+      .clr_i       (aux_clr),
+      .flush_i     (aux_flush),
+      .load_valid_i(aux_load_valid),
+      .load_pos_i  (aux_load_pos),
+      .load_re_i   (aux_load_re),
+      .load_im_i   (aux_load_im),
+      .start_i     (aux_start_in),
       .done_o      (aux_done),
       .busy_o      (aux_busy),
-      .rd_valid_i  (aux_rd_valid_in),
-      .rd_bin_i    (aux_rd_bin),
+      .rd_valid_i  (aux_rd_valid_mux),
+      .rd_bin_i    (aux_rd_bin_mux),
       .rd_valid_o  (aux_rd_valid),
       .rd_re_o     (aux_rd_re),
       .rd_im_o     (aux_rd_im)
@@ -390,6 +440,18 @@ module zb_p1_detect
   assign peak_valid_o = decide;
   assign peak_end_o   = peak_idx + 1'b1;
 
+  always_comb begin
+    aux_rsp_o          = '0;
+    aux_rsp_o.gnt      = lend;
+    aux_rsp_o.recall   = lend_abort;
+    aux_rsp_o.done     = aux_done && lent_q;
+    aux_rsp_o.rd_valid = aux_rd_valid && lent_q;
+    if (lent_q) begin
+      aux_rsp_o.rd_re = aux_rd_re;
+      aux_rsp_o.rd_im = aux_rd_im;
+    end
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -397,6 +459,10 @@ module zb_p1_detect
   `ZB_ASSERT(one_result_per_decision, decode_done |-> state_q == P1_DECODE)
   `ZB_ASSERT(load_after_drain, load_start |-> !aux_busy && !load_busy)
   `ZB_ASSERT(aux_idle_at_start, aux_start |-> !aux_busy)
+  `ZB_ASSERT(lend_only_idle, lend |-> state_q == P1_IDLE)
+  `ZB_ASSERT(lend_no_decode_load, lent_q |-> !load_valid && !aux_start)
+  `ZB_ASSERT(lend_abort_drops, lend_abort |=> !lent_q)
+  `ZB_ASSERT_KNOWN(lend_known, lend)
   `ZB_ASSERT(bin_readers_exclusive, !(search_rd_valid && decode_rd_valid))
   `ZB_ASSERT_KNOWN(frac_valid_known, frac_valid_o)
   `ZB_ASSERT_KNOWN(p1_valid_known, p1_valid_o)

@@ -98,6 +98,11 @@ module zb_ofdm_top
   zb_tick_t                   tick;
   logic                       win_valid;
   zb_win_cmd_t                win;
+  logic                       dp_valid;
+  zb_dp_tap_t                 dp;
+  zb_aux_req_t                aux_req;
+  zb_aux_rsp_t                aux_rsp;
+  zb_win_stat_t               win_stat;
 
   logic                       int_valid;
   logic signed   [       7:0] int_off;
@@ -172,7 +177,9 @@ module zb_ofdm_top
       .peak_valid_o  (peak_valid),
       .peak_end_o    (peak_end),
       .p1_valid_o    (p1_valid),
-      .p1_o          (p1)
+      .p1_o          (p1),
+      .aux_req_i     (aux_req),
+      .aux_rsp_o     (aux_rsp)
   );
 
   zb_window_ctrl u_window_ctrl (
@@ -196,7 +203,12 @@ module zb_ofdm_top
       .tick_valid_o  (tick_valid),
       .tick_o        (tick),
       .win_valid_o   (win_valid),
-      .win_o         (win)
+      .win_o         (win),
+      .dp_valid_i    (dp_valid),
+      .dp_i          (dp),
+      .aux_o         (aux_req),
+      .aux_i         (aux_rsp),
+      .stat_o        (win_stat)
   );
 
   zb_fft u_fft (
@@ -259,7 +271,9 @@ module zb_ofdm_top
       .cpe_i         (cpe),
       .cell_valid_o  (cell_valid),
       .cell_ready_i  (cell_ready),
-      .cell_o        (cell_beat)
+      .cell_o        (cell_beat),
+      .dp_valid_o    (dp_valid),
+      .dp_o          (dp)
   );
 
   zb_eq_demap u_eq_demap (
@@ -327,6 +341,10 @@ module zb_ofdm_top
       .err_valid_i   (err_valid),
       .err_i         (err)
   );
+
+  // the frame controller has no status port for window control yet
+  logic unused_win_stat;
+  assign unused_win_stat = ^win_stat;
 
   // ===========================================================================
   // Output port

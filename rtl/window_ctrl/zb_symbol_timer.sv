@@ -9,7 +9,7 @@ module zb_symbol_timer
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
-    // only the FEF lengths and the window advance of the configuration are used
+    // only the FEF lengths of the configuration are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  zb_cfg_t                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -18,6 +18,7 @@ module zb_symbol_timer
     input  logic                     start_i,
     input  logic         [SidxW-1:0] first_start_i,
     input  logic         [SlotW-1:0] symbol_len_i,
+    input  logic         [     13:0] advance_i,
     input  logic                     stop_i,
     input  logic                     plan_valid_i,
     output logic                     plan_ready_o,
@@ -25,7 +26,16 @@ module zb_symbol_timer
     output logic                     tick_valid_o,
     output zb_tick_t                 tick_o,
     output logic                     win_valid_o,
-    output zb_win_cmd_t              win_o
+    output zb_win_cmd_t              win_o,
+    // window placement
+    input  logic signed  [MoveW-1:0] offset_i,
+    input  logic signed  [MoveW-1:0] ref_offset_i,
+    input  logic                     ref_pending_i,
+    output logic                     run_o,
+    output zb_sym_desc_t             last_o,
+    output logic                     relatch_o,
+    output logic         [ SeqW-1:0] next_seq_o,
+    output logic         [     13:0] advance_o
 );
 
   `include "zb_assert.svh"
@@ -49,6 +59,7 @@ module zb_symbol_timer
   // Boundary detection
   // ===========================================================================
   logic               run_q;
+  logic [       13:0] advance_q;
   logic [  SidxW-1:0] bound_q;
   logic [  SlotW-1:0] miss_len_q;
   logic               hit_q;
@@ -66,6 +77,7 @@ module zb_symbol_timer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q      <= 1'b0;
+      advance_q  <= '0;
       bound_q    <= '0;
       miss_len_q <= '0;
       hit_q      <= 1'b0;
@@ -75,6 +87,7 @@ module zb_symbol_timer
       hit_q <= 1'b0;
     end else if (start_i) begin
       run_q      <= 1'b1;
+      advance_q  <= advance_i;
       bound_q    <= first_start_i;
       miss_len_q <= symbol_len_i;
       hit_q      <= 1'b0;
@@ -103,16 +116,16 @@ module zb_symbol_timer
   zb_sym_desc_t              stamped;
   logic                      window;
   logic         [GuardW-1:0] guard_samples;
-  logic         [GuardW-1:0] advance_max;
-  logic         [GuardW-1:0] advance;
+  logic                      relatch;
+  zb_sym_desc_t              last_q;
 
   assign window = plan_i.deliver && (plan_i.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC});
-
-  // window advance into the guard, at most half the guard
   assign guard_samples = guard_len(plan_i.fft_size, plan_i.guard);
-  assign advance_max = guard_samples >> 1;
-  assign advance = (GuardW'(cfg_i.win_advance) > advance_max) ? advance_max :
-      GuardW'(cfg_i.win_advance);
+
+  // the first P2 of a frame, or the next P2 after a first placement, takes
+  // the window as its phase reference
+  assign relatch = take && window && (plan_i.slot == SLOT_P2) &&
+      ((plan_i.sym_idx == '0) || ref_pending_i);
 
   always_comb begin
     stamped = plan_i;
@@ -126,16 +139,18 @@ module zb_symbol_timer
       tick_q       <= '0;
       win_valid_q  <= 1'b0;
       win_q        <= '0;
+      last_q       <= '0;
     end else begin
       tick_valid_q <= take;
       win_valid_q  <= take && window;
       if (take) begin
         tick_q.start <= bound_q;
         tick_q.desc  <= stamped;
+        last_q       <= stamped;
         if (window) begin
           seq_q       <= seq_q + 1'b1;
-          win_q.start <= bound_q + SidxW'(guard_samples - advance);
-          win_q.move  <= '0;
+          win_q.start <= bound_q + SidxW'(guard_samples - advance_q) - SidxW'(offset_i);
+          win_q.move  <= relatch ? '0 : offset_i - ref_offset_i;
           win_q.desc  <= stamped;
         end
       end
@@ -146,6 +161,11 @@ module zb_symbol_timer
   assign tick_o = tick_q;
   assign win_valid_o = win_valid_q;
   assign win_o = win_q;
+  assign run_o = run_q;
+  assign last_o = last_q;
+  assign relatch_o = relatch;
+  assign next_seq_o = seq_q;
+  assign advance_o = advance_q;
 
   // ===========================================================================
   // Assertions
@@ -154,6 +174,10 @@ module zb_symbol_timer
   `ZB_ASSERT_NEVER(plan_missed_sticky, missed_q)
   `ZB_ASSERT_NEVER(fef_len_nonzero, take && plan_i.slot == SLOT_FEF && fef_len == '0)
   `ZB_ASSERT(plan_ready_pulse, plan_ready_o |=> !plan_ready_o)
+  // the window starts after its boundary
+  `ZB_ASSERT(win_after_boundary, take && window |-> $signed
+                                 (MoveW'(guard_samples) - MoveW'(advance_q) - offset_i) > 0)
+  `ZB_ASSERT(advance_in_guard, take && window |-> advance_q <= (guard_samples >> 1))
   `ZB_ASSERT_KNOWN(tick_valid_known, tick_valid_o)
   `ZB_ASSERT_KNOWN(win_valid_known, win_valid_o)
 

@@ -30,7 +30,15 @@ module zb_window_ctrl
     output zb_tick_t                  tick_o,
     // FFT windows
     output logic                      win_valid_o,
-    output zb_win_cmd_t               win_o
+    output zb_win_cmd_t               win_o,
+    // grid values of the channel estimator
+    input  logic                      dp_valid_i,
+    input  zb_dp_tap_t                dp_i,
+    // aux transform lent by the P1 detector
+    output zb_aux_req_t               aux_o,
+    input  zb_aux_rsp_t               aux_i,
+    // status for the frame controller
+    output zb_win_stat_t              stat_o
 );
 
   `include "zb_assert.svh"
@@ -83,6 +91,7 @@ module zb_window_ctrl
   zb_guard_res_t              anchor_res_q;
   logic          [ SidxW-1:0] anchor_start_q;
   logic          [ SlotW-1:0] anchor_len_q;
+  logic          [GuardW-1:0] anchor_res_adv_q;
   logic                       anchor_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -94,7 +103,9 @@ module zb_window_ctrl
   end
 
   assign anchor_guard_len = guard_len(anchor_fft_i, anchor_guard_i);
-  assign anchor_advance_max = anchor_guard_len >> 1;
+  // An anchor is decided about 70 samples after the P1 end, so its advance is
+  // held to an eighth of the guard to keep the first window ahead.
+  assign anchor_advance_max = anchor_guard_len >> 3;
   assign anchor_advance = (GuardW'(cfg_i.win_advance) > anchor_advance_max) ?
       anchor_advance_max : GuardW'(cfg_i.win_advance);
   assign anchor_symbol_len = (SlotW'(1) << fft_log2(anchor_fft_i)) + SlotW'(anchor_guard_len);
@@ -107,10 +118,11 @@ module zb_window_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      anchor_done_q  <= 1'b0;
-      anchor_res_q   <= '0;
+      anchor_done_q <= 1'b0;
+      anchor_res_q <= '0;
       anchor_start_q <= '0;
-      anchor_len_q   <= '0;
+      anchor_len_q <= '0;
+      anchor_res_adv_q <= '0;
     end else begin
       anchor_done_q <= anchor_valid_i;
       if (anchor_valid_i) begin
@@ -120,6 +132,7 @@ module zb_window_ctrl
         anchor_res_q.first_sym <= anchor_late ? SymW'(1) : '0;
         anchor_start_q <= anchor_late ? anchor_end_i + SidxW'(anchor_symbol_len) : anchor_end_i;
         anchor_len_q <= anchor_symbol_len;
+        anchor_res_adv_q <= anchor_advance;
       end
     end
   end
@@ -132,24 +145,120 @@ module zb_window_ctrl
   // ===========================================================================
   // Symbol timer
   // ===========================================================================
+  logic                      timer_start;
+  logic                      timer_stop;
+  logic         [GuardW-1:0] search_guard_len;
+  logic         [GuardW-1:0] search_advance_max;
+  logic         [GuardW-1:0] search_advance;
+  logic         [GuardW-1:0] start_advance;
+  logic signed  [ MoveW-1:0] offset;
+  logic signed  [ MoveW-1:0] ref_offset;
+  logic signed  [ MoveW-1:0] move;
+  logic                      placed;
+  logic                      timer_run;
+  zb_sym_desc_t              timer_last;
+  logic                      relatch;
+  logic         [  SeqW-1:0] next_seq;
+  logic                      ref_pending;
+  logic         [GuardW-1:0] advance;
+
+  assign timer_start = (guard_done && guard_res.found) || anchor_done;
+  assign timer_stop = timer_stop_i || acq_start_i;
+
+  // the advance is fixed for the whole grid when the timer starts
+  assign search_guard_len = guard_len(s2_fft(acq_p1_i.s2[3:1]), guard_res.guard);
+  assign search_advance_max = search_guard_len >> 1;
+  assign search_advance = (GuardW'(cfg_i.win_advance) > search_advance_max) ?
+      search_advance_max : GuardW'(cfg_i.win_advance);
+  assign start_advance = anchor_done ? anchor_res_adv_q : search_advance;
+
   zb_symbol_timer u_symbol_timer (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
       .td_valid_i   (td_valid_i),
       .td_idx_i     (td_i.idx),
-      .start_i      ((guard_done && guard_res.found) || anchor_done),
+      .start_i      (timer_start),
       .first_start_i(anchor_done ? anchor_start_q : first_start),
       .symbol_len_i (anchor_done ? anchor_len_q : symbol_len),
-      .stop_i       (timer_stop_i || acq_start_i),
+      .advance_i    (start_advance),
+      .stop_i       (timer_stop),
       .plan_valid_i (plan_valid_i),
       .plan_ready_o (plan_ready_o),
       .plan_i       (plan_i),
       .tick_valid_o (tick_valid_o),
       .tick_o       (tick_o),
       .win_valid_o  (win_valid_o),
-      .win_o        (win_o)
+      .win_o        (win_o),
+      .offset_i     (offset),
+      .ref_offset_i (ref_offset),
+      .ref_pending_i(ref_pending),
+      .run_o        (timer_run),
+      .last_o       (timer_last),
+      .relatch_o    (relatch),
+      .next_seq_o   (next_seq),
+      .advance_o    (advance)
   );
+
+  // ===========================================================================
+  // Delay profile and placement
+  // ===========================================================================
+  logic                    restart;
+  logic                    res_valid;
+  zb_dp_res_t              res;
+  logic                    profile_abort;
+  logic                    profile_done;
+  logic signed [MoveW-1:0] path_first;
+  logic signed [MoveW-1:0] path_last;
+
+  assign restart = timer_start || timer_stop;
+
+  zb_delay_profile u_delay_profile (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_i),
+      .dp_valid_i (dp_valid_i),
+      .dp_i       (dp_i),
+      .run_i      (timer_run),
+      .last_i     (timer_last),
+      .restart_i  (restart),
+      .relatch_i  (relatch),
+      .next_seq_i (next_seq),
+      .advance_i  (advance),
+      .move_i     (move),
+      .placed_i   (placed),
+      .aux_o      (aux_o),
+      .aux_i      (aux_i),
+      .res_valid_o(res_valid),
+      .res_o      (res),
+      .abort_o    (profile_abort)
+  );
+
+  zb_win_place u_win_place (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .restart_i    (restart),
+      .relatch_i    (relatch),
+      .advance_i    (advance),
+      .res_valid_i  (res_valid),
+      .res_i        (res),
+      .offset_o     (offset),
+      .ref_offset_o (ref_offset),
+      .move_o       (move),
+      .placed_o     (placed),
+      .ref_pending_o(ref_pending),
+      .done_o       (profile_done),
+      .path_first_o (path_first),
+      .path_last_o  (path_last)
+  );
+
+  always_comb begin
+    stat_o               = '0;
+    stat_o.profile_done  = profile_done;
+    stat_o.profile_abort = profile_abort;
+    stat_o.path_first    = path_first;
+    stat_o.path_last     = path_last;
+  end
 
   // ===========================================================================
   // Assertions
@@ -185,5 +294,7 @@ module zb_window_ctrl
   `ZB_ASSERT(anchor_lead_bound, anchor_valid_i |-> anchor_lead > -$signed(SidxW'(anchor_symbol_len)
                                                                              ))
   `ZB_ASSERT_KNOWN(plan_ready_known, plan_ready_o)
+  `ZB_ASSERT_NEVER(profile_done_and_abort, stat_o.profile_done && stat_o.profile_abort)
+  `ZB_ASSERT(aux_req_only_running, aux_o.req |-> timer_run || $past(timer_run))
 
 endmodule

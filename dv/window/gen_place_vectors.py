@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_place_vectors.py : delay profile and placement vectors
+# =============================================================================
+"""Grid values and expected placements for tb_win_place.
+
+The expected paths and offsets follow the Window Control datapath document,
+section 7, written out here independently of the RTL. The aux transform is
+the bit-true FFT pass model of dv/model.
+"""
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+from zb_model import fft  # noqa: E402
+
+GUARD_CODES = {"1/128": 0, "1/32": 1, "1/16": 2, "19/256": 3, "1/8": 4, "19/128": 5, "1/4": 6}
+SIZE_CODES = {"1K": 0, "2K": 1, "4K": 2, "8K": 3, "16K": 4, "32K": 5}
+P2_GRID_LAST = {"1K": 284, "2K": 568, "4K": 1136, "8K": 2272, "16K": 4544, "32K": 9088}
+BINS = 1024
+THIRD = 21846
+
+
+def guard_len(size, guard):
+    n = 1024 << SIZE_CODES[size]
+    return {0: n >> 7, 1: n >> 5, 2: n >> 4, 3: (n >> 8) * 19, 4: n >> 3,
+            5: (n >> 7) * 19, 6: n >> 2}[GUARD_CODES[guard]]
+
+
+def sat16(value):
+    return max(-32768, min(32767, value))
+
+
+# =============================================================================
+# Section 7 of the window control document
+# =============================================================================
+
+
+class Placer:
+    """Placement state of one timer run: offset Dt, reference Dr, placed."""
+
+    def __init__(self, advance):
+        self.advance = advance
+        self.offset = 0
+        self.reference = 0
+        self.placed = False
+        self.pending = False
+
+    def job(self, values, size, guard, spacing_log2, grid_last, threshold):
+        """One job on the grid values; returns (done, path_first, path_last)."""
+        g_len = guard_len(size, guard)
+        base = {"1/128": 3, "1/32": 1}.get(guard, 0)
+        decim = max(0, base - spacing_log2)
+        step = 1 << decim
+        count = min(BINS, (grid_last >> decim) + 1)
+        a_re = np.zeros(BINS, dtype=np.int64)
+        a_im = np.zeros(BINS, dtype=np.int64)
+        for j in range(count):
+            re, im = values[j * step]
+            a_re[j] = re
+            a_im[j] = sat16(-im)
+        out_re, out_im, _ = fft.passes(a_re, a_im, 10)
+        pos = fft.bin_position(10)
+        y_re = out_re[pos]
+        y_im = out_im[pos]
+        power = [int(r) * int(r) + int(i) * int(i) for r, i in zip(y_re, y_im)]
+        strongest = max(power)
+        if strongest == 0:
+            return False, None, None
+
+        e = SIZE_CODES[size] - spacing_log2 - decim
+        move = self.offset - self.reference
+        r = ((g_len >> 1) if self.placed else self.advance) - move
+        ref_bin = (3 * r * 64) >> (e + 6)
+        limit = threshold * strongest
+        hits = [q for q in range(BINS) if (power[(ref_bin + q) % BINS] << 16) >= limit]
+        gap_max, gap_from, gap_to = 0, 0, 0
+        for before, after in zip(hits, hits[1:]):
+            if after - before > gap_max:
+                gap_max, gap_from, gap_to = after - before, before, after
+        arc = BINS - gap_max
+        if len(hits) >= 2 and (arc <= BINS // 2 or arc * (1 << (e + 8)) <= 960 * g_len):
+            first, last = gap_to - BINS, gap_from
+        else:
+            first, last = hits[0], hits[-1]
+            if hits[0] + hits[-1] >= BINS:
+                first -= BINS
+                last -= BINS
+
+        def samples(v):
+            return (v * THIRD * (1 << (e + 6)) + (1 << 21)) >> 22
+
+        pf = samples(ref_bin + first)
+        pl = samples(ref_bin + last)
+        first_out = pf - self.advance - self.reference
+        last_out = pl - self.advance - self.reference
+        margin = g_len >> 4
+        if not (pf + move >= margin and pl + move <= g_len - margin):
+            centre = (g_len - pf - pl) >> 1
+            target = self.reference + centre
+            self.offset = max(-(g_len >> 1), min(g_len - self.advance - 1, target))
+            # the reference follows at the next P2 window, which the bench
+            # does not send between jobs
+            self.pending = self.pending or not self.placed
+        self.placed = True
+        return True, first_out, last_out
+
+
+# =============================================================================
+# Channels
+# =============================================================================
+
+
+def grid_values(size, spacing_log2, paths, rng, amplitude=3000.0, noise=0.02):
+    """Grid values of a channel with paths (delay from the phase reference, gain)."""
+    n = 1024 << SIZE_CODES[size]
+    grid_last = P2_GRID_LAST[size] >> spacing_log2
+    car = np.arange(grid_last + 1) * (3 << spacing_log2)
+    h = np.zeros(len(car), dtype=complex)
+    for delay, gain in paths:
+        h += gain * np.exp(-2j * np.pi * car * delay / n)
+    h = amplitude * h
+    h += amplitude * noise * (rng.standard_normal(len(car)) + 1j * rng.standard_normal(len(car)))
+    values = [(sat16(int(round(v.real))), sat16(int(round(v.imag)))) for v in h]
+    return grid_last, values
+
+
+# =============================================================================
+# Cases
+# =============================================================================
+
+# (name, restart advance or None to continue, size, guard, sl, paths, threshold)
+CASES = [
+    ("q50_inside", 128, "1K", "1/4", 0, [(118, 1.0), (246, 1j)], 0x0800),
+    ("q90_late", 128, "1K", "1/4", 0, [(71, 1.0), (301, 1j)], 0x0800),
+    ("q90_again", None, "1K", "1/4", 0, [(71, 1.0), (301, 1j)], 0x0800),
+    ("q90_early", 128, "1K", "1/4", 0, [(-44, 1.0), (186, 1j)], 0x0800),
+    ("g128_ideal", 4, "1K", "1/128", 0, [(4, 1.0)], 0x0800),
+    ("g8_dx6", 64, "1K", "1/8", 1, [(20, 1.0), (90, -0.7)], 0x0800),
+    ("anchor_late", 4, "1K", "1/8", 0, [(-36, 1.0), (24, 0.8j)], 0x0800),
+    ("anchor_kept", None, "1K", "1/8", 0, [(-36, 1.0), (24, 0.8j)], 0x0800),
+    ("anchor_drift", None, "1K", "1/8", 0, [(-100, 1.0), (-20, 0.8j)], 0x0800),
+    ("k8_long", 512, "8K", "1/8", 0, [(212, 1.0), (912, 1.0)], 0x0800),
+    ("k8_dx12", 256, "8K", "1/16", 2, [(300, 1.0)], 0x4000),
+    ("k32_short", 128, "32K", "1/128", 0, [(40, 1.0), (250, 1j)], 0x0800),
+    ("k2_19_128", 152, "2K", "19/128", 0, [(10, 1.0), (200, 0.9), (290, 0.5j)], 0x2000),
+    ("silent", 128, "1K", "1/4", 0, [], 0x0800),
+]
+
+
+def main(outdir):
+    os.makedirs(outdir, exist_ok=True)
+    rng = np.random.default_rng(29)
+    placer = None
+    with open(os.path.join(outdir, "place_cases.txt"), "w") as index:
+        for seq, (name, advance, size, guard, sl, paths, threshold) in enumerate(CASES):
+            if advance is not None:
+                placer = Placer(advance)
+            # delays are given for a reference at the starting advance, so a
+            # moved phase reference shows the same channel later by its offset
+            shifted = [(delay + placer.reference, gain) for delay, gain in paths]
+            grid_last, values = grid_values(size, sl, shifted, rng,
+                                            noise=0.0 if not paths else 0.02)
+            done, first, last = placer.job(values, size, guard, sl, grid_last, threshold)
+            with open(os.path.join(outdir, name + ".txt"), "w") as handle:
+                for re, im in values:
+                    handle.write("%04x %04x\n" % (re & 0xFFFF, im & 0xFFFF))
+            index.write("%s %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+                name, 1 if advance is not None else 0, advance or 0, SIZE_CODES[size],
+                GUARD_CODES[guard], sl, grid_last, seq * 8, threshold, int(done),
+                first if done else 0, last if done else 0, placer.offset))
+            print("%-12s done %d paths %s..%s offset %d" % (name, done, first, last, placer.offset))
+
+
+if __name__ == "__main__":
+    main(sys.argv[1] if len(sys.argv) > 1 else "build/window/place")

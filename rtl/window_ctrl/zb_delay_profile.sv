@@ -1,0 +1,509 @@
+// =============================================================================
+// zb_delay_profile.sv : delay profile jobs on the lent aux transform
+// =============================================================================
+
+module zb_delay_profile
+  import zb_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // only the delay profile fields and the frame lengths are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  zb_cfg_t                  cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // grid values of the channel estimator
+    input  logic                     dp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  zb_dp_tap_t               dp_i,
+    // timer state
+    input  logic                     run_i,
+    input  zb_sym_desc_t             last_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     restart_i,
+    input  logic                     relatch_i,
+    // window count of the next window
+    input  logic         [ SeqW-1:0] next_seq_i,
+    // placement state that sets the scan reference
+    input  logic         [     13:0] advance_i,
+    input  logic signed  [MoveW-1:0] move_i,
+    input  logic                     placed_i,
+    // aux transform of the P1 detector
+    output zb_aux_req_t              aux_o,
+    input  zb_aux_rsp_t              aux_i,
+    // result
+    output logic                     res_valid_o,
+    output zb_dp_res_t               res_o,
+    output logic                     abort_o
+);
+
+  `include "zb_assert.svh"
+
+  localparam int Bins = 1024;
+  localparam int PosW = 10;
+  localparam int CountW = 11;
+  localparam int GridW = CarW;
+  localparam int PowerW = 32;
+  localparam int LimitW = PowerW + MetricW;
+  localparam int RefW = 26;
+  localparam int ReadLatency = 2;
+  // aux read, square, sum
+  localparam int PipeDepth = ReadLatency + 2;
+  localparam logic [SymW:0] LeadSyms = 13'd2;
+
+  typedef enum logic [3:0] {
+    DP_IDLE,
+    DP_LOAD,
+    DP_FILL,
+    DP_START,
+    DP_XFORM,
+    DP_PASS1,
+    DP_LIMIT,
+    DP_PASS2,
+    DP_RESULT,
+    DP_CANCEL
+  } dp_state_e;
+
+  function automatic logic [7:0] n_p2_of(zb_fft_size_e size);
+    case (size)
+      FFT_1K:  return 8'd16;
+      FFT_2K:  return 8'd8;
+      FFT_4K:  return 8'd4;
+      FFT_8K:  return 8'd2;
+      default: return 8'd1;
+    endcase
+  endfunction
+
+  function automatic logic signed [15:0] conj_im(input logic signed [15:0] value);
+    return (value == -16'sd32768) ? 16'sd32767 : -value;
+  endfunction
+
+  // ===========================================================================
+  // Job start
+  // ===========================================================================
+  dp_state_e            state_q;
+  logic                 done_any_q;
+  logic      [SeqW-1:0] seq_last_q;
+  logic      [  SymW:0] frame_len;
+  logic                 slot_ok;
+  logic                 last_ok;
+  logic                 due;
+  logic                 eligible;
+  logic                 begin_job;
+  logic                 cancel;
+  logic      [SeqW-1:0] seq_gap;
+  logic      [SeqW-1:0] ref_seq_q;
+  logic      [SeqW-1:0] ref_age;
+  logic                 same_ref;
+
+  always_comb begin
+    frame_len = '0;
+    if (last_i.bank_valid) begin
+      frame_len = (SymW + 1)'(n_p2_of(last_i.fft_size)) + (SymW + 1)
+          '(cfg_i.bank[last_i.bank].l_data) + (SymW + 1)'(cfg_i.bank[last_i.bank].fc_present);
+    end else if (last_i.slot == SLOT_P2) begin
+      frame_len = (SymW + 1)'(n_p2_of(last_i.fft_size));
+    end
+  end
+
+  assign slot_ok = (dp_i.desc.slot == SLOT_P2) ||
+      ((dp_i.desc.slot inside {SLOT_DATA, SLOT_FC}) && dp_i.desc.bank_valid);
+
+  // no job may still run when the next P1 is due
+  assign last_ok = (last_i.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC}) &&
+      (last_i.frame_idx == dp_i.desc.frame_idx) &&
+      (frame_len >= (SymW + 1)'(last_i.sym_idx) + LeadSyms + 1'b1);
+
+  assign seq_gap = dp_i.desc.seq - seq_last_q;
+
+  // only symbols windowed after the last move of the phase reference
+  assign ref_age = dp_i.desc.seq - ref_seq_q;
+  assign same_ref = !ref_age[SeqW-1];
+  assign due = !done_any_q || (seq_gap >= cfg_i.dp_interval);
+  assign eligible = run_i && !cfg_i.hold_window && slot_ok && last_ok && due && same_ref;
+  assign begin_job = (state_q == DP_IDLE) && dp_valid_i && dp_i.first && eligible && !restart_i &&
+      !relatch_i;
+  assign cancel = restart_i || relatch_i;
+
+  // ===========================================================================
+  // Job geometry
+  // ===========================================================================
+  logic        [       1:0] decim_q;
+  logic signed [       3:0] bin_log2_q;
+  logic        [CountW-1:0] count_q;
+  logic        [      13:0] guard_q;
+  logic        [  SeqW-1:0] seq_q;
+  logic        [       1:0] decim;
+  logic        [       1:0] decim_base;
+  logic        [ GridW-1:0] kept_last;
+  logic        [CountW-1:0] count;
+  logic        [      13:0] guard_samples;
+
+  assign guard_samples = guard_len(dp_i.desc.fft_size, dp_i.desc.guard);
+
+  // span of at least four guards where the grid allows it
+  always_comb begin
+    case (dp_i.desc.guard)
+      GI_1_128: decim_base = 2'd3;
+      GI_1_32:  decim_base = 2'd1;
+      default:  decim_base = 2'd0;
+    endcase
+    decim = (decim_base > dp_i.spacing_log2) ? decim_base - dp_i.spacing_log2 : 2'd0;
+  end
+
+  assign kept_last = dp_i.grid_last >> decim;
+  assign count = (kept_last >= GridW'(Bins - 1)) ? CountW'(Bins) : CountW'(kept_last + 1'b1);
+
+  // ===========================================================================
+  // Loading
+  // ===========================================================================
+  logic        [ GridW-1:0]       grid_q;
+  logic        [CountW-1:0]       pos_q;
+  logic signed [      15:0]       hold_re_q;
+  logic signed [      15:0]       hold_im_q;
+  logic                           taken;
+  logic        [       1:0]       decim_use;
+  logic        [CountW-1:0]       count_use;
+  logic        [CountW-1:0]       pos_next;
+  logic        [ GridW-1:0]       grid_index;
+  logic        [CountW-1:0]       value_index;
+  logic                           value_last;
+  logic                           wr_valid_q;
+  logic        [  PosW-1:0]       wr_pos_q;
+  logic signed [       1:0][15:0] wr_re_q;
+  logic signed [       1:0][15:0] wr_im_q;
+  logic                           clr_q;
+  logic                           loaded_q;
+
+  // the first value arrives with the start, later ones during DP_LOAD
+  assign decim_use = begin_job ? decim : decim_q;
+  assign count_use = begin_job ? count : count_q;
+  assign grid_index = (state_q == DP_IDLE) ? '0 : grid_q;
+  assign value_index = CountW'(grid_index >> decim_use);
+  assign taken = dp_valid_i && ((state_q == DP_LOAD) || begin_job) &&
+      ((grid_index & ((GridW'(1) << decim_use) - 1'b1)) == '0) && (value_index < count_use);
+  assign value_last = (value_index == count_use - 1'b1);
+  assign pos_next = (value_index | CountW'(1)) + 1'b1;
+
+  // ===========================================================================
+  // Bin passes
+  // ===========================================================================
+  logic        [CountW-1:0] rd_cnt_q;
+  logic        [CountW-1:0] ret_cnt_q;
+  logic        [  PosW-1:0] scan_base_q;
+  logic                     rd_issue;
+  logic        [  PosW-1:0] q_pipe_q         [PipeDepth];
+  logic                     sq_valid_q;
+  logic        [  PosW-1:0] sq_pos_q;
+  logic        [PowerW-1:0] sq_re_q;
+  logic        [PowerW-1:0] sq_im_q;
+  logic                     pw_valid_q;
+  logic        [  PosW-1:0] pw_pos_q;
+  logic        [PowerW-1:0] pw_q;
+  logic        [PowerW-1:0] pmax_q;
+  logic        [LimitW-1:0] limit_q;
+  logic                     limit_ready_q;
+  logic signed [  RefW-1:0] ref_bin_q;
+  logic signed [      16:0] reference;
+  logic signed [  RefW-1:0] reference_scaled;
+  logic        [       4:0] ref_shift;
+  logic                     hit;
+  logic                     seen_q;
+  logic                     two_q;
+  logic        [  PosW-1:0] first_q;
+  logic        [  PosW-1:0] prev_q;
+  logic        [    PosW:0] gap_max_q;
+  logic        [  PosW-1:0] gap_from_q;
+  logic        [  PosW-1:0] gap_to_q;
+  logic        [    PosW:0] gap;
+
+  assign rd_issue = ((state_q == DP_PASS1) || (state_q == DP_PASS2)) && !rd_cnt_q[PosW];
+
+  // reference that the paths are expected to surround, in samples
+  assign reference = $signed({3'b0, placed_i ? (guard_q >> 1) : advance_i}) - 17'(move_i);
+  assign reference_scaled = (RefW'(reference) <<< 7) + (RefW'(reference) <<< 6);
+  assign ref_shift = {bin_log2_q[3], bin_log2_q} + 5'd6;
+
+  assign hit = pw_valid_q && ({pw_q, 16'h0} >= limit_q);
+  assign gap = {1'b0, pw_pos_q} - {1'b0, prev_q};
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= DP_IDLE;
+      done_any_q    <= 1'b0;
+      seq_last_q    <= '0;
+      ref_seq_q     <= '0;
+      decim_q       <= '0;
+      bin_log2_q    <= '0;
+      count_q       <= '0;
+      guard_q       <= '0;
+      seq_q         <= '0;
+      grid_q        <= '0;
+      pos_q         <= '0;
+      hold_re_q     <= '0;
+      hold_im_q     <= '0;
+      wr_valid_q    <= 1'b0;
+      wr_pos_q      <= '0;
+      wr_re_q       <= '0;
+      wr_im_q       <= '0;
+      clr_q         <= 1'b0;
+      loaded_q      <= 1'b0;
+      rd_cnt_q      <= '0;
+      ret_cnt_q     <= '0;
+      scan_base_q   <= '0;
+      pmax_q        <= '0;
+      limit_q       <= '0;
+      limit_ready_q <= 1'b0;
+      ref_bin_q     <= '0;
+      seen_q        <= 1'b0;
+      two_q         <= 1'b0;
+      first_q       <= '0;
+      prev_q        <= '0;
+      gap_max_q     <= '0;
+      gap_from_q    <= '0;
+      gap_to_q      <= '0;
+    end else begin
+      wr_valid_q    <= 1'b0;
+      clr_q         <= 1'b0;
+      limit_ready_q <= 1'b0;
+      if (restart_i) begin
+        done_any_q <= 1'b0;
+      end
+      if (restart_i || relatch_i) begin
+        ref_seq_q <= next_seq_i;
+      end
+
+      // loading
+      if (begin_job) begin
+        decim_q <= decim;
+        bin_log2_q <= $signed(
+            {1'b0, dp_i.desc.fft_size}
+        ) - $signed(
+            {2'b0, dp_i.spacing_log2}
+        ) - $signed(
+            {2'b0, decim}
+        );
+        count_q <= count;
+        guard_q <= guard_samples;
+        seq_q <= dp_i.desc.seq;
+        grid_q <= GridW'(1);
+        clr_q <= 1'b1;
+        loaded_q <= taken && value_last;
+      end else if (state_q == DP_LOAD && dp_valid_i) begin
+        grid_q <= grid_q + 1'b1;
+      end
+
+      if (taken) begin
+        if (!value_index[0]) begin
+          hold_re_q <= dp_i.re;
+          hold_im_q <= conj_im(dp_i.im);
+        end
+        if (value_index[0] || value_last) begin
+          wr_valid_q <= 1'b1;
+          wr_pos_q   <= PosW'(value_index & ~CountW'(1));
+          wr_re_q[0] <= value_index[0] ? hold_re_q : dp_i.re;
+          wr_im_q[0] <= value_index[0] ? hold_im_q : conj_im(dp_i.im);
+          wr_re_q[1] <= value_index[0] ? dp_i.re : '0;
+          wr_im_q[1] <= value_index[0] ? conj_im(dp_i.im) : '0;
+        end
+        if (value_last) begin
+          pos_q <= pos_next;
+        end
+      end
+
+      if (state_q == DP_FILL) begin
+        wr_valid_q <= 1'b1;
+        wr_pos_q   <= PosW'(pos_q);
+        wr_re_q    <= '0;
+        wr_im_q    <= '0;
+        pos_q      <= pos_q + CountW'(2);
+      end
+
+      // bin reads
+      if (rd_issue) begin
+        rd_cnt_q <= rd_cnt_q + 1'b1;
+      end
+      if (pw_valid_q) begin
+        ret_cnt_q <= ret_cnt_q + 1'b1;
+      end
+      if (state_q == DP_PASS1 && pw_valid_q && pw_q > pmax_q) begin
+        pmax_q <= pw_q;
+      end
+
+      // path scan
+      if (state_q == DP_PASS2 && hit) begin
+        seen_q <= 1'b1;
+        prev_q <= pw_pos_q;
+        if (!seen_q) begin
+          first_q <= pw_pos_q;
+        end else begin
+          two_q <= 1'b1;
+          if (gap > gap_max_q) begin
+            gap_max_q  <= gap;
+            gap_from_q <= prev_q;
+            gap_to_q   <= pw_pos_q;
+          end
+        end
+      end
+
+      case (state_q)
+        DP_IDLE: begin
+          if (begin_job) begin
+            state_q <= DP_LOAD;
+          end
+        end
+        DP_LOAD: begin
+          if (!aux_i.gnt) begin
+            // the transform was not free at the start of this symbol
+            state_q <= DP_IDLE;
+          end else if (loaded_q) begin
+            state_q <= (pos_q >= CountW'(Bins)) ? DP_START : DP_FILL;
+          end else if (taken && value_last) begin
+            state_q <= (pos_next >= CountW'(Bins)) ? DP_START : DP_FILL;
+          end
+        end
+        DP_FILL: begin
+          if (pos_q >= CountW'(Bins - 2)) begin
+            state_q <= DP_START;
+          end
+        end
+        DP_START: begin
+          state_q <= DP_XFORM;
+        end
+        DP_XFORM: begin
+          rd_cnt_q  <= '0;
+          ret_cnt_q <= '0;
+          pmax_q    <= '0;
+          if (aux_i.done) begin
+            state_q <= DP_PASS1;
+          end
+        end
+        DP_PASS1: begin
+          if (ret_cnt_q == CountW'(Bins - 1) && pw_valid_q) begin
+            state_q <= DP_LIMIT;
+          end
+        end
+        DP_LIMIT: begin
+          limit_q       <= LimitW'(pmax_q) * LimitW'(cfg_i.dp_threshold);
+          ref_bin_q     <= reference_scaled >>> ref_shift;
+          limit_ready_q <= 1'b1;
+          rd_cnt_q      <= '0;
+          ret_cnt_q     <= '0;
+          seen_q        <= 1'b0;
+          two_q         <= 1'b0;
+          gap_max_q     <= '0;
+          if (limit_ready_q) begin
+            scan_base_q <= ref_bin_q[PosW-1:0];
+            state_q     <= (pmax_q == '0) ? DP_CANCEL : DP_PASS2;
+          end
+        end
+        DP_PASS2: begin
+          if (ret_cnt_q == CountW'(Bins - 1) && pw_valid_q) begin
+            state_q <= DP_RESULT;
+          end
+        end
+        DP_RESULT: begin
+          state_q <= DP_IDLE;
+          if (!cancel) begin
+            done_any_q <= 1'b1;
+            seq_last_q <= seq_q;
+          end
+        end
+        default: begin
+          state_q <= DP_IDLE;
+        end
+      endcase
+
+      // A cancel flushes the lent transform for one clock before it is
+      // returned, so no butterfly of the job outlives it.
+      if (aux_i.recall) begin
+        state_q <= DP_IDLE;
+      end else if (cancel && !(state_q inside {DP_IDLE, DP_CANCEL})) begin
+        state_q <= DP_CANCEL;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Bin power pipeline
+  // ===========================================================================
+  logic [PosW-1:0] rd_bin;
+
+  assign rd_bin = (state_q == DP_PASS2) ? scan_base_q + rd_cnt_q[PosW-1:0] : rd_cnt_q[PosW-1:0];
+
+  always_ff @(posedge clk_i) begin
+    q_pipe_q[0] <= rd_cnt_q[PosW-1:0];
+    for (int s = 1; s < PipeDepth; s++) begin
+      q_pipe_q[s] <= q_pipe_q[s-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_valid_q <= 1'b0;
+      sq_pos_q   <= '0;
+      sq_re_q    <= '0;
+      sq_im_q    <= '0;
+      pw_valid_q <= 1'b0;
+      pw_pos_q   <= '0;
+      pw_q       <= '0;
+    end else begin
+      sq_valid_q <= aux_i.rd_valid && (state_q inside {DP_PASS1, DP_PASS2});
+      sq_pos_q   <= q_pipe_q[ReadLatency-1];
+      sq_re_q    <= PowerW'($signed(aux_i.rd_re) * $signed(aux_i.rd_re));
+      sq_im_q    <= PowerW'($signed(aux_i.rd_im) * $signed(aux_i.rd_im));
+      pw_valid_q <= sq_valid_q && (state_q inside {DP_PASS1, DP_PASS2});
+      pw_pos_q   <= sq_pos_q;
+      pw_q       <= sq_re_q + sq_im_q;
+    end
+  end
+
+  // ===========================================================================
+  // Aux requests
+  // ===========================================================================
+  always_comb begin
+    aux_o            = '0;
+    aux_o.req        = !(state_q inside {DP_IDLE, DP_RESULT});
+    aux_o.clr        = clr_q;
+    aux_o.flush      = (state_q == DP_CANCEL);
+    aux_o.load_valid = wr_valid_q && (state_q inside {DP_LOAD, DP_FILL, DP_START});
+    aux_o.load_pos   = wr_pos_q;
+    aux_o.load_re    = wr_re_q;
+    aux_o.load_im    = wr_im_q;
+    aux_o.start      = (state_q == DP_START);
+    aux_o.rd_valid   = rd_issue;
+    aux_o.rd_bin     = rd_bin;
+  end
+
+  // ===========================================================================
+  // Result
+  // ===========================================================================
+  assign res_valid_o     = (state_q == DP_RESULT) && !cancel;
+  assign res_o.hit_first = first_q;
+  assign res_o.hit_last  = prev_q;
+  assign res_o.gap_from  = gap_from_q;
+  assign res_o.gap_to    = gap_to_q;
+  assign res_o.gap_max   = gap_max_q;
+  assign res_o.two_hits  = two_q;
+  assign res_o.ref_bin   = ref_bin_q;
+  assign res_o.bin_log2  = bin_log2_q;
+  assign res_o.guard     = guard_q;
+  assign abort_o         = aux_i.recall;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ZB_ASSERT(dp_one_symbol, state_q == DP_LOAD && dp_valid_i |-> !dp_i.first)
+  `ZB_ASSERT(dp_grant_held,
+             !(state_q inside {DP_IDLE, DP_LOAD, DP_RESULT}) && !aux_i.recall |-> aux_i.gnt)
+  `ZB_ASSERT(dp_load_pairs_even, aux_o.load_valid |-> !aux_o.load_pos[0])
+  `ZB_ASSERT(dp_fill_in_range, state_q == DP_FILL |-> pos_q < CountW'(Bins))
+  `ZB_ASSERT(dp_bin_log2_range, state_q != DP_IDLE |-> bin_log2_q >= -4'sd3 && bin_log2_q <= 4'sd5)
+  `ZB_ASSERT(dp_strongest_hits, state_q == DP_RESULT |-> seen_q)
+  `ZB_ASSERT(dp_abort_only_lent, aux_i.recall |-> state_q != DP_IDLE)
+  `ZB_ASSERT_KNOWN(dp_req_known, aux_o.req)
+  `ZB_ASSERT_KNOWN(dp_res_valid_known, res_valid_o)
+
+endmodule
