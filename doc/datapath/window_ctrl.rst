@@ -839,3 +839,57 @@ frame end, other frame, held window, refused grant) and the abort of a job
 by a P1 peak during the load and during the transform, and by a frame start.
 All jobs and rules pass in the Large build. The bench was not run in the
 Small build.
+
+The top-level cases ``guard_echo_1k_*`` send a 1K frame pair with every guard
+through a 0 dB echo at 10, 50 and 90 percent of the guard at 25 dB SNR. All
+21 pass their MER check in the Large build (``make test``). The table below
+gives the measured MER of the cases with an echo at 90 percent. The float
+model places its windows at WIN_ADVANCE and never moves them, so with the
+reset value it sees the echo's ISI itself. The last column is therefore the
+float model with a 4-sample advance, which the earlier runs gave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Case
+     - MER, dB
+     - Float model, dB
+     - Float model, 4-sample advance, dB
+   * - ``guard_echo_1k_1_128_p90``
+     - 21.62
+     - 21.06
+     - 21.06
+   * - ``guard_echo_1k_1_32_p90``
+     - 22.93
+     - 16.45
+     - 24.07
+   * - ``guard_echo_1k_1_16_p90``
+     - 22.17
+     - 12.42
+     - 24.66
+   * - ``guard_echo_1k_19_256_p90``
+     - 20.35
+     - 11.76
+     - 24.44
+   * - ``guard_echo_1k_1_8_p90``
+     - 18.82
+     - 7.12
+     - 24.32
+   * - ``guard_echo_1k_19_128_p90``
+     - 15.43
+     - 5.08
+     - 24.09
+   * - ``guard_echo_1k_1_4_p90``
+     - 8.23
+     - -1.84
+     - 22.09
+
+The acquisition frame is windowed with ISI until its first profile, about
+two symbols after the first delivered one. Those symbols set the shortfall
+at guards up to 1/32. At longer guards the placed windows of the second
+frame also stay 2 to 3 dB below the float model, and with guard 1/4, where
+the placed window sees the paths at 11 and 245 samples, every symbol stays
+near 11.5 dB. Both grow with the echo span against N/Dx of the
+interpolation taps, which this section does not change. The Small build was not
+run with these cases.
