@@ -837,8 +837,7 @@ zone, both arcs, the clamp of Dt, kept windows on later jobs and an all-zero
 profile. The bench also checks the start rules of section 7.2 (interval,
 frame end, other frame, held window, refused grant) and the abort of a job
 by a P1 peak during the load and during the transform, and by a frame start.
-All jobs and rules pass in the Large build. The bench was not run in the
-Small build.
+All jobs and rules pass in the Large and the Small build.
 
 The top-level cases ``guard_echo_1k_*`` send a 1K frame pair with every guard
 through a 0 dB echo at 10, 50 and 90 percent of the guard at 25 dB SNR. All

@@ -32,7 +32,7 @@ WINDOW_WP_SRC := rtl/common/zb_pkg.sv rtl/fft/zb_fft_pkg.sv rtl/common/zb_ram_2p
 test-window: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_BUILD)/wcs/Vtb_window_ctrl \
              $(WINDOW_BUILD)/pt/Vtb_pilot_track $(WINDOW_VEC)/guard_cases.txt \
              $(WINDOW_VEC)_small/guard_cases.txt $(WINDOW_BUILD)/wp/Vtb_win_place \
-             $(WINDOW_BUILD)/place/place_cases.txt
+             $(WINDOW_BUILD)/wps/Vtb_win_place $(WINDOW_BUILD)/place/place_cases.txt
 	$(WINDOW_BUILD)/wc/Vtb_window_ctrl +vec=$(WINDOW_VEC) +verilator+rand+reset+2 \
 	  +verilator+seed+7
 	$(WINDOW_BUILD)/wcs/Vtb_window_ctrl +vec=$(WINDOW_VEC)_small +verilator+rand+reset+2 \
@@ -41,11 +41,16 @@ test-window: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_BUILD)/wcs/Vtb_window_c
 	  +verilator+seed+11
 	$(WINDOW_BUILD)/wp/Vtb_win_place +vec=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
 	  +verilator+seed+17
+	$(WINDOW_BUILD)/wps/Vtb_win_place +vec=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
+	  +verilator+seed+19
 
 # delay profile jobs and placement against the generator's calculation
-test-window-place: $(WINDOW_BUILD)/wp/Vtb_win_place $(WINDOW_BUILD)/place/place_cases.txt
+test-window-place: $(WINDOW_BUILD)/wp/Vtb_win_place $(WINDOW_BUILD)/wps/Vtb_win_place \
+                   $(WINDOW_BUILD)/place/place_cases.txt
 	$(WINDOW_BUILD)/wp/Vtb_win_place +vec=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
 	  +verilator+seed+17
+	$(WINDOW_BUILD)/wps/Vtb_win_place +vec=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
+	  +verilator+seed+19
 
 # every guard of the 1K, 8K and 32K S2 groups under a 0 dB echo, outside CI
 test-window-sweep: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_VEC)_sweep/guard_cases.txt
@@ -87,3 +92,9 @@ $(WINDOW_BUILD)/wp/Vtb_win_place: $(WINDOW_WP_SRC) rtl/common/zb_assert.svh
 	@mkdir -p $(WINDOW_BUILD)
 	$(VERILATOR) $(WINDOW_VFLAGS) --top-module tb_win_place --Mdir $(WINDOW_BUILD)/wp \
 	  $(WINDOW_WP_SRC) > $(WINDOW_BUILD)/wp.log 2>&1 || (cat $(WINDOW_BUILD)/wp.log; false)
+
+$(WINDOW_BUILD)/wps/Vtb_win_place: $(WINDOW_WP_SRC) rtl/common/zb_assert.svh
+	@mkdir -p $(WINDOW_BUILD)
+	$(VERILATOR) $(WINDOW_VFLAGS) +define+ZB_SMALL --top-module tb_win_place \
+	  --Mdir $(WINDOW_BUILD)/wps $(WINDOW_WP_SRC) > $(WINDOW_BUILD)/wps.log 2>&1 \
+	  || (cat $(WINDOW_BUILD)/wps.log; false)
