@@ -421,7 +421,7 @@ module zb_delay_profile
       if (aux_i.recall) begin
         state_q <= DP_IDLE;
       end else if (cancel && !(state_q inside {DP_IDLE, DP_CANCEL})) begin
-        state_q <= DP_CANCEL;
+        state_q <= aux_i.gnt ? DP_CANCEL : DP_IDLE;
       end
     end
   end
