@@ -21,6 +21,14 @@ slot boundary it takes one descriptor of the symbol plan from the frame
 controller, reports the boundary on ``tick_valid_o`` and, for a symbol that
 is delivered, sends the FFT a window command.
 
+Once symbols are processed, the unit measures the delay profile of the
+channel from the time-interpolated pilot grid of the channel estimator,
+transformed by the aux transform that it borrows from the P1 detector between
+P1 symbols. From the earliest and latest paths it places the window inside
+the ISI-free zone, where every path sees only its own symbol, and signals each
+move to the FFT so that pilots from both sides of a move still interpolate
+(section 7).
+
 The submodules are listed below.
 
 .. list-table::
@@ -35,6 +43,11 @@ The submodules are listed below.
      - Window sums, balance angles and guard decision
    * - ``zb_symbol_timer``
      - Slot boundaries, plan handshake, ticks and window commands
+   * - ``zb_delay_profile``
+     - Profile jobs: tap selection, aux transform loading, bin powers and
+       path scan
+   * - ``zb_win_place``
+     - Path arc, placement rule and window offsets
    * - ``zb_cordic_vec``
      - Magnitudes and angles of the window sums (shared module)
 
@@ -65,7 +78,9 @@ value between strobes.
    * - ``cfg_i``
      - in
      - ``zb_cfg_t``
-     - Fields used: ``win_advance``, ``bank[b].fef_len``
+     - Fields used: ``win_advance``, ``hold_window``, ``dp_interval``,
+       ``dp_threshold``, ``bank[b].fef_len``, ``bank[b].l_data``,
+       ``bank[b].fc_present``
    * - ``td_valid_i``, ``td_i``
      - in
      - ``zb_td_t``
@@ -102,6 +117,22 @@ value between strobes.
      - out
      - ``zb_win_cmd_t``
      - FFT window command (section 6)
+   * - ``dp_valid_i``, ``dp_i``
+     - in
+     - ``zb_dp_tap_t``
+     - Time-interpolated grid values from the channel estimator (7.1)
+   * - ``aux_o``
+     - out
+     - ``zb_aux_req_t``
+     - Aux transform request, load, start and bin reads (7.3)
+   * - ``aux_i``
+     - in
+     - ``zb_aux_rsp_t``
+     - Grant, abort, done and bin read data of the aux transform (7.3)
+   * - ``stat_o``
+     - out
+     - ``zb_win_stat_t``
+     - Profile status (7.8). The other fields are driven 0 by this section
 
 ``plan_ready_o`` is high for one cycle at each slot boundary and low at all
 other times, including reset and any cycle with ``timer_stop_i`` or
@@ -364,10 +395,10 @@ fields below.
    * - Field
      - Value
    * - ``start``
-     - ``B + G - A``, with ``G = guard_len(d.fft_size, d.guard)`` and the
-       advance ``A = min(cfg_i.win_advance, G >> 1)``
+     - ``B + G - A - Dt``, with ``G = guard_len(d.fft_size, d.guard)``, the
+       advance A of section 6.3 and the placement offset Dt of section 7.6
    * - ``move``
-     - 0
+     - ``Dt - Dr``, the offset from the phase reference of section 7.6
    * - ``desc``
      - d with ``seq`` replaced by the window count
 
@@ -375,23 +406,27 @@ The window count starts at 0 after reset, is stamped into every window, and
 then advances by one, wrapping at 256. The tick carries the same ``seq`` as
 the window of its slot, and a tick without a window carries the count of the
 next window. The count is not cleared by ``acq_start_i`` or
-``timer_stop_i``. Window start is always at least ``G >> 1`` samples (4 at
-the shortest guard) after the boundary, so the command reaches the FFT before
-its start sample.
+``timer_stop_i``. Window start is always at least one sample after the
+boundary (A + Dt is at most G - 1), so the command reaches the FFT before
+its start sample, which arrives at least 5 clocks after the boundary sample.
 
 6.3 Window Advance
 ------------------
 
-The window is placed ``A`` samples into the guard rather than at its end. A
-P1 end detected a fraction of a sample late would otherwise move every
-window of the frame onto the first samples of the next symbol, and at 1K
-that costs more than 1 dB of MER in white noise. Inside the guard the window
-sees a cyclic shift of the symbol, which the FFT turns into the phase slope
-``-2 pi k A / N`` across carriers. The slope is the same in every symbol of
-a frame, so the channel estimate absorbs it and no ``move`` is signalled.
-The limit of half a guard keeps the advance clear of echoes that use the
-first part of the guard. ``cfg_i.win_advance`` is read for each window, so
-a change takes effect at the next window command.
+The window is placed A samples into the guard rather than at its end. On a
+grid from a guard search, A is ``min(cfg_i.win_advance, G >> 1)``. Under an
+echo the P1 end lies anywhere between the first and the last path, and the
+middle of the guard is the one position that keeps every echo of up to half
+a guard ISI-free before any delay profile is known, so the reset value of
+``win_advance`` (255) selects it wherever ``G >> 1`` is at most 255. On an
+anchored grid, A is ``min(cfg_i.win_advance, G >> 3)``, because an anchor is
+decided about 70 samples after the P1 end and a larger advance would put the
+window of symbol 0 in the past at short guards. A is taken from
+``cfg_i.win_advance`` when the timer starts and kept until the next start.
+
+Inside the guard the window sees a cyclic shift of the symbol, which the FFT
+turns into the phase slope ``-2 pi k A / N`` across carriers. The slope is
+the same in every symbol, so the channel estimate absorbs it.
 
 6.4 Anchor
 ----------
@@ -399,7 +434,7 @@ a change takes effect at the next window command.
 An anchor restarts the timer at a P1 end E given by the frame controller,
 with the FFT size and guard of the frame, and runs no guard search. It
 arrives together with ``timer_stop_i``, which clears the old grid in the
-same cycle. With ``G`` and ``A`` of section 6.2 for the anchored mode and
+same cycle. With ``G`` and ``A`` of section 6.3 for the anchored mode and
 ``I`` the index of the last TD sample received before the anchor, the first
 symbol is chosen as below.
 
@@ -425,7 +460,299 @@ sends one guard result with ``found = 1``, the given guard,
 from B with the miss length ``N + G``. A stop or an ``acq_start_i`` in that
 clock cancels both.
 
-7 Restart and Stop
+7 Delay Profile and Placement
+=============================
+
+7.1 Grid Values
+---------------
+
+The channel estimator passes every time-interpolated value of its Dx grid to
+window control on ``dp_valid_i`` and ``dp_i``, in grid order, one value per
+strobe, as its frequency interpolator takes it. The fields of ``dp_i`` are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``re``, ``im``
+     - Grid value h(g), 16 bits signed each, derotated by the common phase of
+       its symbol
+   * - ``first``
+     - 1 for the first value of a symbol (g = 0)
+   * - ``grid_last``
+     - Index Kg of the last grid value of the symbol
+   * - ``spacing_log2``
+     - sl, where the grid spacing is s = 3 * 2^sl carriers (sl = 0 for P2
+       symbols, log2(Dx / 3) otherwise)
+   * - ``desc``
+     - Descriptor of the symbol, as stamped by the window command
+
+Value g belongs to active carrier ``g * s``. A symbol gives Kg + 1 values.
+
+7.2 Job Start
+-------------
+
+A profile job covers the grid values of one symbol. It starts at the
+``first`` strobe of a symbol when all of the conditions below hold, and
+otherwise the symbol is not profiled:
+
+1. the timer runs and ``cfg_i.hold_window`` is 0,
+2. no job is running,
+3. the job is due: no job has completed since the timer started, or
+   ``(desc.seq - S) mod 256 >= cfg_i.dp_interval``, where S is the ``seq`` of
+   the symbol of the last completed job,
+4. ``desc.slot`` is ``SLOT_P2``, or it is ``SLOT_DATA`` or ``SLOT_FC`` with
+   ``desc.bank_valid`` set,
+5. the last descriptor taken by the timer, t, has the same ``frame_idx`` as
+   ``desc``, its slot is ``SLOT_P2``, ``SLOT_DATA`` or ``SLOT_FC``, and it
+   leaves at least 2 symbols (``DpLeadSyms``) before the end of its frame,
+   that is ``F - 1 - t.sym_idx >= 2``. With ``t.bank_valid`` set, F is
+   ``n_p2 + l_data + fc_present`` of bank ``t.bank`` (``n_p2`` is 16, 8, 4,
+   2, 1 and 1 for 1K to 32K). Without it, F is ``n_p2`` when t is a P2 slot
+   and 0 otherwise,
+6. the symbol was windowed at or after the last move of the phase
+   reference: ``(desc.seq - R) mod 256 < 128``, where R is the window count
+   of the window that moved it (7.6), or of the first window after the timer
+   start,
+7. the aux transform is granted in the clock after that strobe (7.3).
+
+Condition 5 is the no-job zone around an expected P1. The next P1 of a frame
+with a matching bank starts no earlier than two whole symbols after the
+boundary of t, and a job lasts less than two symbols of every mode unless the
+channel estimator is held by backpressure (7.7). Without a matching bank the
+P1 position is not known, and only P2 symbols that are followed by at least
+two more P2 symbols start a job. A symbol that is not profiled leaves the job
+due, so the next symbol that meets the conditions is tried.
+
+7.3 Aux Transform Loan
+----------------------
+
+The aux transform belongs to the P1 detector, which lends it on request. The
+request ``aux_o.req`` is raised in the clock after the ``first`` strobe of a
+job and held until the job ends. The detector grants it (``aux_i.gnt`` high
+in the same clock) only while no P1 decode runs and no peak decision is made
+in that clock, and then keeps the grant until the request falls. A job whose
+first request is not granted ends at once. While granted, the aux load, start and bin
+read inputs of ``zb_p1_aux`` are driven from ``aux_o``.
+
+A peak decision of the P1 detector while the aux transform is lent aborts the
+job: in that clock ``aux_i.abort`` is high, the grant falls, the aux transform
+is flushed and window control drops the job without a placement. The decode
+of the new peak then waits 32 clocks, as after an abandoned decode, before
+it loads part A, so no butterfly of the job writes into its data. A timer
+stop or start, and a window command with ``sym_idx = 0`` (7.6), also end a
+running job without a placement, because the job's delays would then be
+measured from another phase reference.
+
+7.4 Transform Input
+-------------------
+
+The decimation m depends on the guard of the profiled symbol and on sl, so
+that the delay span of the profile, N / (s * 2^m) samples, is at least four
+guards where the grid allows it:
+
+  m = max(0, m0 - sl),   m0 = 3 for guard 1/128, 1 for 1/32, 0 otherwise.
+
+With M = 2^m, the job takes the grid values with g mod M = 0 and g < 1024 M,
+so it loads L = min(1024, (Kg >> m) + 1) values. Value j (j = 0 .. L-1) is
+h(j M), and it is loaded conjugated into aux position j:
+
+  a(j) = ( h(jM).re , sat16(-h(jM).im) )   for j < L,
+  a(j) = 0                                 for L <= j < 1024.
+
+Positions are written in pairs (2i, 2i+1) as the values arrive, and after
+value L-1 the remaining pairs up to 1023 are written with zeros, one pair per
+clock. Then the aux transform runs as in the P1 detector document, section 6,
+and gives the bins Y(b), b = 0..1023, in natural order. No window is applied.
+
+A path of delay d samples (measured from the phase reference of the profiled
+symbol, 7.6) appears at bin ``b = d * 1024 * s * M / N`` modulo 1024. One bin
+is ``2^e / 3`` samples with
+
+  e = log2 N - 10 - sl - m,
+
+where N is the FFT length of the profiled symbol, and e lies between -3 and 5.
+
+7.5 Bin Power and Paths
+-----------------------
+
+The job reads the bins twice. The first pass reads b = 0..1023 and forms
+
+  P(b) = Y(b).re^2 + Y(b).im^2   (32 bits unsigned, exact),
+
+and Pmax, the largest P(b). If Pmax is 0 the job ends without a placement.
+
+The second pass reads the bins in scan order from a reference bin br: scan
+position q = 0..1023 reads bin ``(br + q) mod 1024``. The reference is the
+point of the delay axis that the paths are expected to surround, r samples
+after the phase reference:
+
+  r  = (placed ? (G >> 1) : A) - Mv,
+  br = (3 * r * 64) >>> (e + 6)        (floor, signed),
+
+where ``placed`` is set once a job has completed since the timer started, A
+is the advance of section 6.3, G the guard and Mv = Dt - Dr the current move
+(7.6). The bin at scan position q is a hit when
+
+  P(b) * 2^16 >= cfg_i.dp_threshold * Pmax   (48 bits unsigned).
+
+The strongest bin is always a hit. Over the hits, in scan order, the job keeps
+the first position q0, the last position q1, the number of hits, and the
+largest gap between two consecutive hits, gmax = q - q_prev, with the hit
+before it at ga and the hit after it at gb. A gap that equals the largest so
+far does not replace it.
+
+Two arcs of the circular delay axis hold every hit. Arc A contains the
+reference and runs from gb - 1024 to ga. Arc B does not contain it and runs
+from q0 to q1. Arc A is taken when there are at least two hits and its
+length LA = 1024 - gmax, in bins, is at most half the axis or at most five
+quarters of a guard:
+
+  LA <= 512   or   LA * 2^(e+8) <= 960 * G.
+
+Arc B is then left for a single group of hits away from the reference. Where
+the axis spans less than 2.5 guards (guards 1/16 and longer at s = 3), a
+pair of paths more than half the axis apart is read as surrounding the
+reference, which holds when the reference lies between them.
+
+Its signed scan positions are then ``xf = gb - 1024`` and ``xl = ga``.
+Otherwise arc B is taken with ``xf = q0`` and ``xl = q1``, and when
+``q0 + q1 >= 1024`` both are reduced by 1024, which puts the arc on the side
+of the reference that it is nearer to. The path delays, in samples from the
+phase reference, are
+
+  pf = cv(br + xf),   pl = cv(br + xl),
+  cv(v) = (v * 21846 * 2^(e+6) + 2^21) >>> 22   (exact, signed).
+
+A 1K P2 profile (L = 285, s = 3, m = 0) has bins of a third of a sample, and
+the first side lobes of a path, at -13 dB, lie about 1.7 samples from it.
+With ``dp_threshold`` below that level the side lobes widen the measured
+spread by about 2 samples on each side, which keeps the placement symmetric
+and adds a margin of that size.
+
+7.6 Placement
+-------------
+
+The timer keeps three values, all reset to 0 when it starts:
+
+- Dt, the placement offset. The window starts A + Dt samples before the end
+  of the guard of its slot, so a larger Dt moves the window earlier.
+- Dr, the phase reference of the frame. At every window command whose
+  descriptor has ``sym_idx = 0`` (the first P2 of a frame), Dr is set to Dt
+  before the command is formed, so that command carries ``move = 0``.
+- ``placed``, set at every completed job.
+
+The first job of a timer run that moves the window also marks the phase
+reference for a move. Dr is then set to Dt at the next window command of a
+P2 symbol, as at a frame start, and that command carries ``move = 0``.
+Without it the grid values of the acquisition frame would show the paths
+where the P1 end put them, which can lie outside the delay band of the
+interpolation taps. P2 symbols take their pilots from their own slot, so no
+time interpolation spans that move. Symbols windowed before a move of the
+reference are not profiled afterwards (7.2).
+
+A window with ``move = Mv`` is rotated by the FFT (FFT document, section 4.7)
+so that its carriers equal those of a window at offset Dr. The grid values of
+every symbol of a frame therefore show the paths at the same delays, measured
+from the phase reference, whatever moves were made. Channel estimation,
+common phase and the tracking loops never combine symbols of two frames, so
+the reference is moved to the window at each frame start, which keeps the
+paths inside the delay band of the interpolation taps.
+
+A window is ISI-free when every path sees only its own symbol. With U the
+index of the first useful sample of the symbol on a path of delay 0 and the
+path delays tau (samples, 0 for the earliest possible), a window starting at
+index w is ISI-free when ``U + max(tau) - G <= w <= U + min(tau)``.
+
+When a job ends with pf and pl, the window of offset Mv = Dt - Dr sees the
+paths at pf + Mv and pl + Mv. The window stays where it is if
+
+  pf + Mv >= (G >> 4)   and   pl + Mv <= G - (G >> 4).
+
+The margin of a sixteenth of the guard keeps the window off the edges of the
+zone, where the spread of the resampler and the side lobes of 7.5 would let
+a little of the next symbol in.
+
+Otherwise the window is moved to the middle of the ISI-free zone:
+
+  Mn = (G - pf - pl) >>> 1,
+  Dt = clamp(Dr + Mn, -(G >> 1), G - A - 1).
+
+The lower limit keeps the window within half a guard after the end of the
+guard. The upper limit keeps its start after the boundary. A new Dt applies
+to every window command formed at least one clock after the job ends. When
+the spread pl - pf exceeds G no ISI-free zone exists and the same rule
+centres the window on the paths. A spread above G - 2 (G >> 4) moves the
+window to the same middle at every job, which leaves it in place. While ``cfg_i.hold_window`` is 1 no job
+starts and Dt keeps its value.
+
+With A, Dt and Dr of one slot, the window starts at ``B + G - A - Dt`` and
+carries ``move = Dt - Dr``. From the first job after a timer start on, a
+window leaves the ISI-free zone only when the channel changes by more than
+the margins of 7.5 and of the rule above between two jobs, or when the
+spread exceeds the guard.
+
+7.7 Job Timing
+--------------
+
+The table below gives the clocks of a job after its last grid value. The
+values arrive at the pace of the frequency interpolator, at most one per
+clock and about one per 4 s clocks (the channel estimator document,
+section 6), so loading the 285 values of a 1K P2 takes about 3,400 clocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20
+
+   * - Step
+     - Clocks
+   * - Zero fill of positions L to 1023
+     - at most 512
+   * - Transform, five passes of 256 butterflies and their drains
+     - 1,325
+   * - First bin pass
+     - 1,027
+   * - Second bin pass
+     - 1,027
+   * - Arc, conversion and placement
+     - 8
+
+A job therefore ends at most about 3,900 clocks after its last value, less
+than 800 samples at 5 clocks per sample. A job whose symbol is held in the
+channel estimator by output backpressure can run into the next P1, and the
+abort rule of 7.3 then frees the aux transform.
+
+7.8 Status
+----------
+
+``stat_o`` carries the profile fields below. ``profile_done`` and
+``profile_abort`` are one-clock pulses, and the path fields hold their last
+value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``profile_done``
+     - Pulse when a job completes with Pmax above 0, in the clock the new Dt
+       is set
+   * - ``profile_abort``
+     - Pulse when a P1 peak decision aborts a job (7.3)
+   * - ``path_first``
+     - ``pf - A - Dr``, the earliest path against the end of the guard of the
+       grid, samples, saturated to 16 bits
+   * - ``path_last``
+     - ``pl - A - Dr``, the latest path on the same scale
+
+``lost``, ``fine_timing``, ``frac_off`` and ``guard_metric`` are driven 0
+until the guard correlator provides them.
+
+8 Restart and Stop
 ==================
 
 ``acq_start_i`` aborts a running search or timer and starts a new search
@@ -434,7 +761,7 @@ An abort sends no guard result, tick or window. A strobe already in its
 output register in the cycle of the abort still leaves. When both inputs are
 high in one cycle, the stop wins.
 
-8 Assertions
+9 Assertions
 ============
 
 The unit checks the properties below with concurrent assertions.
@@ -475,18 +802,39 @@ The unit checks the properties below with concurrent assertions.
    * - ``decide_after_freeze``
      - The decision is known before the sample at offset
        ``(3 + C)(N + Gmax) + 64``
+   * - ``win_after_boundary``
+     - A window starts at least one sample after its slot boundary
+   * - ``advance_in_guard``
+     - The advance of a window is at most half its guard
+   * - ``dp_one_symbol``
+     - No ``first`` strobe arrives while a job loads its values
+   * - ``dp_grant_held``
+     - The grant stays from the load to the end of a job unless recalled
+   * - ``dp_load_pairs_even``
+     - Every aux load writes an even position and the one after it
+   * - ``dp_strongest_hits``
+     - Every completed job has at least one hit
+   * - ``dp_abort_only_lent``
+     - A recall reaches window control only while a job holds the transform
+   * - ``place_arc_ordered``
+     - The earliest path of an arc never lies after its latest path
+   * - ``place_limits_ordered``
+     - The placement limits ``-(G >> 1)`` and ``G - A - 1`` are ordered
+   * - ``profile_done_and_abort``
+     - A job never completes and aborts in one clock
 
-9 Tracking and Loss
-===================
 
-9.1 Measurement Windows
------------------------
+10 Tracking and Loss
+====================
+
+10.1 Measurement Windows
+------------------------
 
 Once the timer runs, the guard correlator keeps measuring the cyclic prefix
 of every symbol against the grid that places the windows. The segment
 buffer, the products of section 4.1 and the CORDIC of section 4.5 are idle
 after the guard decision, so the measurement uses them again. The fields it
-produces leave on ``stat_o`` (section 9.5).
+produces leave on ``stat_o`` (section 10.5).
 
 A tick whose descriptor has ``slot`` ``SLOT_P2``, ``SLOT_DATA`` or
 ``SLOT_FC`` arms the measurement of the next symbol. With N and
@@ -533,8 +881,8 @@ window in progress, and so does an anchor, which comes with
 of the last window before a P1 run past the first symbol tick after that
 P1, so that window is voided as well.
 
-9.2 Bins
---------
+10.2 Bins
+---------
 
 Each term (c, e) of section 4.1 at offset o goes to bin ``i = floor(8 o / G)``
 (0 to 15). The bins keep exact sums ``R(i)`` of c (complex, 36 bits per
@@ -542,8 +890,8 @@ component) and ``E(i)`` of e (36 bits unsigned), cleared when the window
 begins. Every bin receives at least one and at most D / 32 terms, because
 ``8 s <= G`` and ``4 G <= s D`` in every mode.
 
-9.3 Peak, Fine Timing and Carrier Phase
----------------------------------------
+10.3 Peak, Fine Timing and Carrier Phase
+----------------------------------------
 
 After the last term of the window (offset ``2G - s``), the nine moving sums
 below are formed exactly for ``j = 0 .. 8``:
@@ -589,8 +937,8 @@ The fields change together in one clock, at most 200 clocks after the term
 at offset ``2G - s`` is formed, and hold their values until the next
 published window.
 
-9.4 Loss of Signal
-------------------
+10.4 Loss of Signal
+-------------------
 
 A counter of weak symbols counts the published windows with
 ``guard_metric < cfg_i.loss_threshold``. A window with a metric at or above
@@ -607,8 +955,8 @@ choice of the largest of nine sums. At 1K with a guard of 1/128 (8 terms) it
 stays near 0.5, so ``cfg_i.loss_threshold`` must be chosen for the guard in
 use.
 
-9.5 Status Fields
------------------
+10.5 Status Fields
+------------------
 
 The fields of ``zb_win_stat_t`` written by the guard correlator are listed
 below. The other fields come from the delay profile.
@@ -620,7 +968,7 @@ below. The other fields come from the delay profile.
    * - Field
      - Value
    * - ``lost``
-     - One-clock pulse of section 9.4
+     - One-clock pulse of section 10.4
    * - ``fine_timing``
      - Section 9.3, samples, signed 16 bits
    * - ``frac_off``
@@ -630,8 +978,8 @@ below. The other fields come from the delay profile.
 
 All four reset to 0.
 
-9.6 Assertions
---------------
+10.6 Assertions
+---------------
 
 The tracking measurement adds the properties below.
 
@@ -655,8 +1003,8 @@ The tracking measurement adds the properties below.
    * - ``lost_known``
      - ``lost`` is never unknown
 
-9.7 Unit Test
--------------
+10.7 Unit Test
+--------------
 
 ``make test-guard-track`` (part of ``make test-window``) drives the guard
 correlator alone with ticks that the testbench places. The stimulus and the
@@ -708,3 +1056,73 @@ once from the top level, ``awgn_1k`` gave fine timing 0 and metrics of
 from 0 to +64 (the end of the range, in 35 of 80 windows) and metrics of
 0.60 to 0.82, because the echo lengthens the correlated span. The two
 windows after the end of the stimulus read noise in both cases.
+
+11 Verification
+===============
+
+``make test-window`` runs ``tb_win_place`` in addition to the guard and timer
+bench. It drives ``zb_delay_profile`` and ``zb_win_place`` with the
+``zb_p1_aux`` transform lent as by the P1 detector, and compares the path
+fields and the placement offset of each job with an independent calculation
+of section 7 in ``dv/window/gen_place_vectors.py``, which uses the bit-true
+transform of the model. The 14 jobs cover 1K to 32K, P2 and data grids with
+Dx 3 to 12, guards 1/128 to 1/4, echoes inside and outside the ISI-free
+zone, both arcs, the clamp of Dt, kept windows on later jobs and an all-zero
+profile. The bench also checks the start rules of section 7.2 (interval,
+frame end, other frame, held window, refused grant) and the abort of a job
+by a P1 peak during the load and during the transform, and by a frame start.
+All jobs and rules pass in the Large and the Small build.
+
+The top-level cases ``guard_echo_1k_*`` send a 1K frame pair with every guard
+through a 0 dB echo at 10, 50 and 90 percent of the guard at 25 dB SNR. All
+21 pass their MER check in the Large build (``make test``). The table below
+gives the measured MER of the cases with an echo at 90 percent. The float
+model places its windows at WIN_ADVANCE and never moves them, so with the
+reset value it sees the echo's ISI itself. The last column is therefore the
+float model with a 4-sample advance, which the earlier runs gave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Case
+     - MER, dB
+     - Float model, dB
+     - Float model, 4-sample advance, dB
+   * - ``guard_echo_1k_1_128_p90``
+     - 21.62
+     - 21.06
+     - 21.06
+   * - ``guard_echo_1k_1_32_p90``
+     - 22.93
+     - 16.45
+     - 24.07
+   * - ``guard_echo_1k_1_16_p90``
+     - 22.17
+     - 12.42
+     - 24.66
+   * - ``guard_echo_1k_19_256_p90``
+     - 20.35
+     - 11.76
+     - 24.44
+   * - ``guard_echo_1k_1_8_p90``
+     - 18.82
+     - 7.12
+     - 24.32
+   * - ``guard_echo_1k_19_128_p90``
+     - 15.43
+     - 5.08
+     - 24.09
+   * - ``guard_echo_1k_1_4_p90``
+     - 8.23
+     - -1.84
+     - 22.09
+
+The acquisition frame is windowed with ISI until its first profile, about
+two symbols after the first delivered one. Those symbols set the shortfall
+at guards up to 1/32. At longer guards the placed windows of the second
+frame also stay 2 to 3 dB below the float model, and with guard 1/4, where
+the placed window sees the paths at 11 and 245 samples, every symbol stays
+near 11.5 dB. Both grow with the echo span against N/Dx of the
+interpolation taps, which this section does not change. The Small build was not
+run with these cases.
