@@ -85,7 +85,7 @@ $(WINDOW_BUILD)/pt/Vtb_pilot_track: $(WINDOW_PT_SRC) rtl/common/zb_assert.svh
 	$(VERILATOR) $(WINDOW_VFLAGS) --top-module tb_pilot_track --Mdir $(WINDOW_BUILD)/pt \
 	  $(WINDOW_PT_SRC) > $(WINDOW_BUILD)/pt.log 2>&1 || (cat $(WINDOW_BUILD)/pt.log; false)
 
-# ======================================================================
+# =============================================================================
 # Guard tracking and integer carrier check
 # =============================================================================
 WINDOW_TRACK_VEC := $(WINDOW_BUILD)/track_vec
@@ -120,7 +120,7 @@ $(WINDOW_BUILD)/gts/Vtb_guard_track: $(WINDOW_GT_SRC) rtl/common/zb_assert.svh
 	$(VERILATOR) $(WINDOW_VFLAGS) +define+ZB_SMALL --top-module tb_guard_track \
 	  --Mdir $(WINDOW_BUILD)/gts $(WINDOW_GT_SRC) > $(WINDOW_BUILD)/gts.log 2>&1 \
 	  || (cat $(WINDOW_BUILD)/gts.log; false)
-=======
+
 $(WINDOW_BUILD)/place/place_cases.txt: dv/window/gen_place_vectors.py dv/model/zb_model/fft.py
 	$(PYTHON) dv/window/gen_place_vectors.py $(WINDOW_BUILD)/place > /dev/null
 

@@ -102,7 +102,6 @@ module zb_ofdm_top
   zb_dp_tap_t                 dp;
   zb_aux_req_t                aux_req;
   zb_aux_rsp_t                aux_rsp;
-  zb_win_stat_t               win_stat;
 
   logic                       int_valid;
   logic signed   [       7:0] int_off;
@@ -348,10 +347,6 @@ module zb_ofdm_top
       .err_valid_i   (err_valid),
       .err_i         (err)
   );
-
-  // the frame controller has no status port for window control yet
-  logic unused_win_stat;
-  assign unused_win_stat = ^win_stat;
 
   // ===========================================================================
   // Output port
