@@ -87,6 +87,7 @@ $(foreach c,$(TB_CASE_NAMES),$(eval $(call TB_CASE_RULE,$(c))))
 # soft-bit runs whose reference comes from an equalized-cell run of the same input
 tb-run-llr_quality_1k: tb-run-eqcell_quality_1k
 tb-run-rotated_fade_1k: tb-run-rotated_fade_cells_1k
+tb-run-rotated_short_block_1k: tb-run-rotated_short_block_cells_1k
 $(foreach r,$(TB_BENCH_RUNS),$(eval $(call TB_BENCH_RULE,$(r))))
 
 TB_RESULTS = $(foreach c,$(TB_CASE_NAMES),$(TB_CASES)/$(c)/result) \
