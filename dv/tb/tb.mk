@@ -88,6 +88,7 @@ $(foreach c,$(TB_CASE_NAMES),$(eval $(call TB_CASE_RULE,$(c))))
 tb-run-llr_quality_1k: tb-run-eqcell_quality_1k
 tb-run-rotated_fade_1k: tb-run-rotated_fade_cells_1k
 tb-run-rotated_short_block_1k: tb-run-rotated_short_block_cells_1k
+tb-run-rotated_stall_16k: tb-run-rotated_stall_cells_16k
 $(foreach r,$(TB_BENCH_RUNS),$(eval $(call TB_BENCH_RULE,$(r))))
 
 TB_RESULTS = $(foreach c,$(TB_CASE_NAMES),$(TB_CASES)/$(c)/result) \

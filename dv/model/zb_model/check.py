@@ -233,6 +233,8 @@ class Checker:
         compared = 0
         skipped = 0
         faded = 0
+        early = 0
+        mer_from = self.check.get("mer_from_frame", 0)
         erased = 0
         llr_margin = self.check.get("llr_margin", DEFAULT_LLR_MARGIN)
 
@@ -303,6 +305,9 @@ class Checker:
                     if gain is not None and gain[index] < self.check["mer_gain_db"]:
                         faded += 1
                         continue
+                    if frame < mer_from:
+                        early += 1
+                        continue
                     mer_rtl.append((cell[0][0] + 1j * cell[0][1]) / 4096.0)
                     mer_ref.append(tx_cells[index])
                     mer_float.append(eq_cells[index])
@@ -356,6 +361,9 @@ class Checker:
             if faded:
                 self.report.append("%d equalized cells with a float channel power below %.1f dB of the "
                                    "symbol mean left out of the MER" % (faded, self.check["mer_gain_db"]))
+            if early:
+                self.report.append("%d equalized cells of frames before frame %d left out of the MER"
+                                   % (early, mer_from))
             self.report.append("MER %.2f dB over %d cells, float model %.2f dB, target %.2f dB or more "
                                "(model - %.2f dB): %s"
                                % (rtl, len(mer_rtl), ref, ref - margin, margin, verdict))

@@ -281,6 +281,21 @@ def blocks(low, high, fec_cells):
     return [(first, min(first + step, high)) for first in range(low, high, step)]
 
 
+def walk_blocks(low, high, fec_cells, present):
+    """Blocks of the segment cells [low, high) that were delivered.
+
+    The walk opens a block at the first delivered cell of every contiguous
+    run, so a frame joined in mid-segment has its blocks counted from there,
+    and a run cut by a drop ends with a short block.
+    """
+    found = []
+    inside = np.concatenate([[False], present[low:high], [False]]).astype(np.int8)
+    edges = np.flatnonzero(np.diff(inside))
+    for start, stop in zip(edges[0::2], edges[1::2]):
+        found += blocks(low + int(start), low + int(stop), fec_cells)
+    return found
+
+
 class Quality:
     """Sign and magnitude figures of one constellation group."""
 
@@ -519,9 +534,74 @@ def latency(checker, outdir, cfg):
 # =============================================================================
 
 
+class OwnCells:
+    """Signs and CSI of the accepted cells against the equalized-cell run."""
+
+    def __init__(self):
+        self.compared = 0
+        self.agree = 0
+        self.cells = 0
+        self.csi_differ = 0
+        self.csi_worst = 0.0
+        self.misses = []
+        self.problems = []
+
+    def add(self, frame, cfg, llr, csi_llr, present, erased, cells_checker, cells_found):
+        _, y, csi, _ = frame_arrays(cells_checker, cells_found, frame)
+        missing = present & np.isnan(y)
+        if np.any(missing):
+            self.problems.append("frame %d: %d accepted cells missing from the equalized-cell run"
+                                 % (frame, int(np.sum(missing))))
+            present = present & ~missing
+        starts = [s.start for s in cfg.segments] + [len(y)]
+        for index, seg in enumerate(cfg.segments):
+            low, high = min(seg.start, len(y)), min(starts[index + 1], len(y))
+            if high <= low or seg.cell_form:
+                continue
+            rotated = seg.rotated and seg.cons != "BPSK" and seg.fec_cells > 0
+            bits = tx.BITS_PER_CELL[seg.cons]
+            for first, last in walk_blocks(low, high, seg.fec_cells if rotated else 0, present):
+                c = csi[first:last]
+                z = y[first:last] * (1 + 1 / np.maximum(c, 1 / 16.0))
+                if rotated:
+                    c_q = np.roll(c, -1)
+                    x = z.real + 1j * np.roll(z.imag, -1)
+                    ref = float_rx.maxlog_llr(x, c, c_q, seg.cons, True)
+                    want_csi = np.minimum(c, c_q)
+                    counted = np.abs(ref) > ROTATED_SIGN_MIN
+                else:
+                    c_q = c
+                    ref = float_rx.maxlog_llr(z, c, c, seg.cons)
+                    want_csi = c
+                    counted = np.broadcast_to((c >= CSI_LSB)[:, None], ref.shape)
+                ref = np.clip(ref, -LLR_MAX, LLR_MAX)
+                counted = counted & (np.maximum(c, c_q) < CSI_SIGN_LIMIT)[:, None]
+                keep = ~erased[first:last]
+                got = llr[first:last, :bits][keep]
+                ref, counted = ref[keep], counted[keep]
+                self.cells += int(np.sum(keep))
+                deviation = np.abs(csi_llr[first:last][keep] - want_csi[keep]) / np.maximum(want_csi[keep], 1)
+                self.csi_worst = max(self.csi_worst, float(np.max(deviation, initial=0.0)))
+                self.csi_differ += int(np.sum(deviation > 0))
+                agree_bit = np.where(got == 0, np.abs(ref) < ZERO_AGREE, np.sign(got) == np.sign(ref))
+                use = np.any(counted, axis=1)
+                self.compared += int(np.sum(use))
+                good = np.all(agree_bit | ~counted, axis=1)
+                self.agree += int(np.sum(use & good))
+                self.misses += [(frame, first + int(at)) for at in np.flatnonzero(keep)[np.flatnonzero(use & ~good)]]
+
+
 def sink_stall(checker, outdir):
     found, _ = delivered(checker, outdir)
     stall_frame = checker.case["host"]["sink_stall"]["frame"]
+    cells_checker = cells_found = None
+    own = OwnCells()
+    if "cells_case" in checker.check:
+        companion = os.path.join(os.path.dirname(os.path.abspath(outdir)), checker.check["cells_case"])
+        if not os.path.exists(os.path.join(companion, "out.hex")):
+            raise Miss("equalized-cell run %s has no out.hex" % companion)
+        cells_checker = Checker(companion)
+        cells_found, _ = delivered(cells_checker, companion)
     margin = checker.check.get("llr_margin", 1.0)
     first_frame = min(f for f, _ in found)
     compared = agree = 0
@@ -544,7 +624,7 @@ def sink_stall(checker, outdir):
                 raise Miss("frame %d: symbols %d onward missing outside the stall"
                            % (frame, indices[start + len(present)]))
 
-        llr, _, _, erased = frame_arrays(checker, found, frame)
+        llr, _, csi_llr, erased = frame_arrays(checker, found, frame)
         cfg = checker.frames[frame]
         last_cell = max(int(r[3] + r[4]) for r in rows if (frame, int(r[2])) in found) - 1
         for at in np.flatnonzero(erased):
@@ -553,7 +633,8 @@ def sink_stall(checker, outdir):
                 raise Miss("frame %d: erased cell at frame cell %d" % (frame, at))
             cut += 1
         model = checker.model["llr%d" % frame]
-        delivered_cells = ~np.isnan(llr[:, 0]) & ~erased
+        present = ~np.isnan(llr[:, 0])
+        delivered_cells = present & ~erased
         for seg_index, seg in enumerate(cfg.segments):
             bits = tx.BITS_PER_CELL[seg.cons]
             mask = delivered_cells & (segment_index(cfg, len(llr)) == seg_index)
@@ -564,12 +645,18 @@ def sink_stall(checker, outdir):
             use = np.any(sure, axis=1)
             compared += int(np.sum(use))
             agree += int(np.sum(use & np.all(~sure | (np.sign(got) == np.sign(ref)), axis=1)))
+        if cells_found is not None:
+            own.add(frame, cfg, llr, csi_llr, present, erased, cells_checker, cells_found)
 
         if frame in truncated:
             expect_cut = False
             seg = tx.segment_of(cfg, last_cell)
             if seg.rotated and seg.fec_cells:
-                position = (last_cell - seg.start) % seg.fec_cells
+                # blocks count from the first delivered cell of the run, not from the entry
+                run_start = last_cell
+                while run_start > seg.start and present[run_start - 1]:
+                    run_start -= 1
+                position = (last_cell - run_start) % seg.fec_cells
                 following = tx.segment_of(cfg, last_cell + 1)
                 expect_cut = position != seg.fec_cells - 1 and following is seg
             if expect_cut != bool(erased[last_cell]):
@@ -578,12 +665,36 @@ def sink_stall(checker, outdir):
     if stall_frame not in truncated:
         raise Miss("frame %d: no symbol dropped by the stall" % stall_frame)
     rate = agree / max(compared, 1)
+    need = checker.check.get("llr_agree", 0.999)
     checker.report.append("stall drops frame %d from a symbol boundary, frames %d to %d otherwise whole, "
                           "%d cut rotated cells flagged erased; LLR signs of the accepted cells agree on "
-                          "%.5f of %d cells" % (stall_frame, first_frame, len(checker.frames) - 1, cut,
-                                                rate, compared))
-    if rate < checker.check.get("llr_agree", 0.999):
-        raise Miss("LLR sign agreement %.5f of the accepted cells" % rate)
+                          "%.5f of %d cells with the float receiver" % (stall_frame, first_frame,
+                                                                       len(checker.frames) - 1, cut,
+                                                                       rate, compared))
+    if cells_found is None:
+        if rate < need:
+            raise Miss("LLR sign agreement %.5f of the accepted cells" % rate)
+        return
+
+    # The float receiver has its own channel estimate, so with an
+    # equalized-cell run its figure is gated only by receiver_agree. The
+    # channel estimate of the symbols just before the drop, and of the
+    # frames after it, need not match the run without the stall, so CSI is
+    # reported rather than compared.
+    own_rate = own.agree / max(own.compared, 1)
+    checker.report.append("accepted cells against max-log on the equalized-cell run: signs agree on %.5f of "
+                          "%d cells, target %.5f or more; tuser.csi differs on %d of %d cells, by at most "
+                          "%.1f%%" % (own_rate, own.compared, need, own.csi_differ, own.cells,
+                                      100 * own.csi_worst))
+    if own.misses:
+        checker.report.append("first sign differences at frame cells %s"
+                              % ", ".join("%d:%d" % miss for miss in own.misses[:4]))
+    if own.problems:
+        raise Miss("; ".join(own.problems[:3]))
+    if not own.compared or own_rate < need:
+        raise Miss("LLR sign agreement %.5f of the accepted cells against their own equalized cells" % own_rate)
+    if rate < checker.check.get("receiver_agree", 0.0):
+        raise Miss("LLR sign agreement %.5f of the accepted cells with the float receiver" % rate)
 
 
 # =============================================================================
