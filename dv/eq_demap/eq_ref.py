@@ -716,99 +716,36 @@ def gen_case(name, outdir):
 # =============================================================================
 # MISO pairs
 # =============================================================================
-def sat_bits(value, bits):
-    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, value))
+def tag_miso_pairs(items):
+    """Mark the meta of every MISO cell with its pair for the float reference.
 
-
-def alamouti_products(first, second):
-    """P and A of both cells of a pair from the derotated cells and channels."""
-    r0 = eq_demap.derotate(first["re"], first["im"], first["phase"])
-    r1 = eq_demap.derotate(second["re"], second["im"], second["phase"])
-    a = (first["h_re"], first["h_im"])
-    b = (first["h2_re"], first["h2_im"])
-    c = (second["h_re"], second["h_im"])
-    d = (second["h2_re"], second["h2_im"])
-    p0 = (a[0] * r0[0] + a[1] * r0[1] + d[0] * r1[0] + d[1] * r1[1],
-          a[0] * r0[1] - a[1] * r0[0] + d[1] * r1[0] - d[0] * r1[1])
-    p1 = (c[0] * r1[0] + c[1] * r1[1] - b[0] * r0[0] - b[1] * r0[1],
-          c[0] * r1[1] - c[1] * r1[0] - b[1] * r0[0] + b[0] * r0[1])
-    a0 = a[0] ** 2 + a[1] ** 2 + d[0] ** 2 + d[1] ** 2
-    a1 = c[0] ** 2 + c[1] ** 2 + b[0] ** 2 + b[1] ** 2
-    top = (1 << 32) - 1
-    return ((sat_bits(p0[0], 38), sat_bits(p0[1], 38), min(a0, top)),
-            (sat_bits(p1[0], 38), sat_bits(p1[1], 38), min(a1, top)))
-
-
-class MisoEqDemap(eq_demap.EqDemap):
-    """The model with the modified-Alamouti pairs of section 10 in front of it."""
-
-    def reset(self):
-        super().reset()
-        self.held = None
-        self.combined = None
-        self.miso_now = False
-
-    def equalize(self, cell, cons):
-        if self.combined is None:
-            return super().equalize(cell, cons)
-        p_re, p_im, power = self.combined
-        s2 = self.s2
-        m_sum, e_sum = eq_demap.recip(min(power + s2, eq_demap.POWER_MAX))
-        m_a, e_a = eq_demap.recip(power)
-        noise_m, noise_e = eq_demap.recip(s2)
-        rnd, sat, usat = eq_demap.rnd, eq_demap.sat, eq_demap.usat
-        csi = usat(rnd(power * noise_m, noise_e + 8), 26)
-        out = dict(y=(sat(rnd(p_re * m_sum, e_sum + 10), 16), sat(rnd(p_im * m_sum, e_sum + 10), 16)),
-                   csi=min(rnd(csi, 6), 65535), rr=0, ri=0, hr=0, hi=0)
-        if cons in eq_demap.DIM_BITS:
-            scale = rnd(m_a * eq_demap.SQRT_E[cons], 14)
-            out["u"] = (sat(rnd(p_re * scale, e_a + 6), 22),
-                        0 if cons == "BPSK" else sat(rnd(p_im * scale, e_a + 6), 22))
-            out["w"] = min(rnd(csi * eq_demap.INV_E[cons], 16), (1 << 30) - 1)
-        return out
-
-    def error_terms(self, eq, cons):
-        if self.combined is None and not self.miso_now:
-            super().error_terms(eq, cons)
-
-    def one(self, cell, meta, combined, erased=False):
-        self.combined = combined
-        self.miso_now = bool(cell.get("miso"))
-        beats = super().cell(cell, meta)
-        self.combined = None
-        self.miso_now = False
-        if erased:
-            # a rotated half pair leaves later, cut by the marker, and is erased there
-            beats = [(b[0], b[1], dict(b[2], erased=1)) + tuple(b[3:])
-                     if (b[2]["car"], b[2]["sym_idx"]) == (cell["car"], cell["sym_idx"]) else b
-                     for b in beats]
-        return beats
-
-    def cell(self, cell, meta=None):
-        meta = dict(meta or {})
-        if not cell.get("miso"):
-            return self.one(cell, meta, None)
-        if self.held is None:
-            if cell["eos"]:
-                unpaired = dict(cell, h_re=sat_bits(cell["h_re"] + cell["h2_re"], 16),
-                                h_im=sat_bits(cell["h_im"] + cell["h2_im"], 16))
-                return self.one(unpaired, dict(meta, miso=("single", meta.get("line"))), None)
-            self.held = (cell, meta)
-            return []
-        first, first_meta = self.held
-        self.held = None
-        p0, p1 = alamouti_products(first, cell)
-        pair = ("pair", first_meta.get("line"), meta.get("line"))
-        return (self.one(first, dict(first_meta, miso=pair + (0,)), p0)
-                + self.one(cell, dict(meta, miso=pair + (1,)), p1))
-
-    def marker(self):
-        beats = []
-        if self.held is not None:
-            first, first_meta = self.held
-            self.held = None
-            beats = self.one(first, dict(first_meta, miso=("erased",)), (0, 0, 0), erased=True)
-        return beats + super().marker()
+    A pair is ("pair", first line, second line, position), an unpaired last
+    cell ("single", line, None) and a first cell ended by a marker ("erased",).
+    """
+    held = None
+    position = 0
+    for item in items:
+        if "mark" in item:
+            if held is not None:
+                held["meta"]["miso"] = ("erased",)
+            held = None
+            continue
+        if "noise_var" in item:
+            continue
+        position = 0 if item["sos"] else position + 1
+        if not item["miso"]:
+            continue
+        line = item["meta"]["line"]
+        if position % 2 == 0 and not item["eos"]:
+            held = item
+        elif position % 2 == 1:
+            first = held["meta"]["line"]
+            held["meta"]["miso"] = ("pair", first, line, 0)
+            item["meta"]["miso"] = ("pair", first, line, 1)
+            held = None
+        else:
+            item["meta"]["miso"] = ("single", line, None)
+    return items
 
 
 # =============================================================================
@@ -842,7 +779,7 @@ def model_run(cfg, cells, first_line):
                           frame_idx=c["frame"], bank=c["bank"], bank_valid=c["bank_valid"],
                           cell_base=c["cell_base"], h2_re=c["h2_re"], h2_im=c["h2_im"],
                           miso=c["miso"], last=c["last"], meta=dict(line=line)))
-    return model.run(items), model.reports
+    return model.run(tag_miso_pairs(items)), model.reports
 
 
 # =============================================================================
