@@ -714,33 +714,43 @@ def gen_case(name, outdir):
 
 
 # =============================================================================
+# MISO pairs
+# =============================================================================
+def tag_miso_pairs(items):
+    """Mark the meta of every MISO cell with its pair for the float reference.
+
+    A pair is ("pair", first line, second line, position), an unpaired last
+    cell ("single", line, None) and a first cell ended by a marker ("erased",).
+    """
+    held = None
+    position = 0
+    for item in items:
+        if "mark" in item:
+            if held is not None:
+                held["meta"]["miso"] = ("erased",)
+            held = None
+            continue
+        if "noise_var" in item:
+            continue
+        position = 0 if item["sos"] else position + 1
+        if not item["miso"]:
+            continue
+        line = item["meta"]["line"]
+        if position % 2 == 0 and not item["eos"]:
+            held = item
+        elif position % 2 == 1:
+            first = held["meta"]["line"]
+            held["meta"]["miso"] = ("pair", first, line, 0)
+            item["meta"]["miso"] = ("pair", first, line, 1)
+            held = None
+        else:
+            item["meta"]["miso"] = ("single", line, None)
+    return items
+
+
+# =============================================================================
 # Model run
 # =============================================================================
-def miso_tags(cells, first_line):
-    """Pair role of every MISO cell, for the float reference (section 10.1)."""
-    tags = {}
-    held = None
-    count = 0
-    for line, c in enumerate(cells[first_line:], start=first_line):
-        if c["mark"] != MARK_NONE:
-            if held is not None:
-                tags[held] = ("erased",)
-            held = None
-            continue
-        count = 0 if c["sos"] else count + 1
-        if not c["miso"]:
-            continue
-        if count % 2:
-            tags[held] = ("pair", held, line, 0)
-            tags[line] = ("pair", held, line, 1)
-            held = None
-        elif c["eos"]:
-            tags[line] = ("single", line, None)
-        else:
-            held = line
-    return tags
-
-
 def model_run(cfg, cells, first_line):
     """Model beats and symbol reports for the cells after the last reset."""
     change = cfg.noise_change
@@ -756,7 +766,6 @@ def model_run(cfg, cells, first_line):
     model = eq_demap.EqDemap(hold_noise=bool(cfg.hold_noise), noise_var=noise_var,
                              cell_form=bool(cfg.cell_form), l1pre_cells=cfg.l1pre_cells,
                              segments=segments, n_seg={0: cfg.n_seg[0], 1: cfg.n_seg[1]})
-    tags = miso_tags(cells, first_line)
     items = []
     for line, c in enumerate(cells[first_line:], start=first_line):
         if change and line == change[0]:
@@ -769,9 +778,8 @@ def model_run(cfg, cells, first_line):
                           slot=SLOT_NAME.get(c["slot"], "DATA"), sym_idx=c["sym"],
                           frame_idx=c["frame"], bank=c["bank"], bank_valid=c["bank_valid"],
                           cell_base=c["cell_base"], h2_re=c["h2_re"], h2_im=c["h2_im"],
-                          miso=c["miso"], last=c["last"],
-                          meta=dict(line=line, miso=tags.get(line))))
-    return model.run(items), model.reports
+                          miso=c["miso"], last=c["last"], meta=dict(line=line)))
+    return model.run(tag_miso_pairs(items)), model.reports
 
 
 # =============================================================================
