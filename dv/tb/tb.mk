@@ -67,6 +67,24 @@ $(TB_CASES)/%/generated: dv/tests/cases/%.yaml $(TB_MODEL)
 
 tb_build = $(if $(filter $(1),$(TB_SMALL_CASES)),small,large)
 
+# Large cases that also run on the Small build, each from its own case
+# directory so that the two runs never share an output file
+TB_ALSO_SMALL := awgn_1k two_path_1k p1_to_llr_1k_ideal cold_start_1k sink_stall_1k \
+                 fc_backpressure_1k p2_segments_1k rotated_sink_stall guard_echo_1k_1_4_p50 \
+                 mid_frame_commit_segments noise_only fef_only_1k fef_between_frames_1k
+TB_SMALL_RUNS := $(addsuffix _small,$(TB_ALSO_SMALL))
+
+$(TB_CASES)/%_small/generated: dv/tests/cases/%.yaml $(TB_MODEL)
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@$(PYTHON) -m zb_model.cases $< $(@D) > $(@D)/cases.log 2>&1 && touch $@ || true
+
+define TB_SMALL_RULE
+.PHONY: tb-run-$(1)_small
+tb-run-$(1)_small: $(BUILD)/tb_small/V$(TB_TOP) $(TB_CASES)/$(1)_small/generated
+	@$(TB_DIR)/run_case.sh $(1)_small $$< $(TB_CASES)/$(1)_small $(TB_CASES)/$(1)_small
+endef
+
 define TB_CASE_RULE
 .PHONY: tb-run-$(1)
 tb-run-$(1): $(BUILD)/tb_$(call tb_build,$(1))/V$(TB_TOP) $(TB_CASES)/$(1)/generated
@@ -84,6 +102,7 @@ tb-run-$(1): $(BUILD)/tb_$(call tb_bench_build,$(1))/V$(TB_TOP) $(TB_CASES)/$(TB
 endef
 
 $(foreach c,$(TB_CASE_NAMES),$(eval $(call TB_CASE_RULE,$(c))))
+$(foreach c,$(TB_ALSO_SMALL),$(eval $(call TB_SMALL_RULE,$(c))))
 
 # soft-bit runs whose reference comes from an equalized-cell run of the same input
 tb-run-llr_quality_1k: tb-run-eqcell_quality_1k
@@ -92,10 +111,10 @@ tb-run-rotated_short_block_1k: tb-run-rotated_short_block_cells_1k
 tb-run-rotated_stall_16k: tb-run-rotated_stall_cells_16k
 $(foreach r,$(TB_BENCH_RUNS),$(eval $(call TB_BENCH_RULE,$(r))))
 
-TB_RESULTS = $(foreach c,$(TB_CASE_NAMES),$(TB_CASES)/$(c)/result) \
+TB_RESULTS = $(foreach c,$(TB_CASE_NAMES) $(TB_SMALL_RUNS),$(TB_CASES)/$(c)/result) \
              $(foreach r,$(TB_BENCH_RUNS),$(TB_RUNS)/$(r)/result)
 
-test-top: $(addprefix tb-run-,$(TB_CASE_NAMES) $(TB_BENCH_RUNS))
+test-top: $(addprefix tb-run-,$(TB_CASE_NAMES) $(TB_SMALL_RUNS) $(TB_BENCH_RUNS))
 	@pass=0; fail=0; known=0; \
 	for result in $(TB_RESULTS); do \
 	  case "$$(cut -d' ' -f1 $$result 2>/dev/null)" in \
