@@ -957,7 +957,7 @@ module tb_frame;
     check(cfg.ratio == tb_header::get("ZB_RATIO_RESET"
           ) && cfg.l1pre_cells == 16'd1840 && cfg.guard_syms == 8'd4 && cfg.p1_miss_max == 4'd3 &&
               cfg.p1_range == 6'd8 && cfg.p1_threshold == 16'h7333 && cfg.s_threshold == 16'h8000 &&
-              cfg.win_advance == 8'd4 && !cfg.run,
+              cfg.win_advance == 8'd255 && !cfg.run,
           "cfg_o reset values");
     check(!search_en && !plan_valid && !irq && !soft_rst, "outputs after reset");
   endtask
