@@ -48,6 +48,13 @@ elif [ $# -eq 0 ] && grep -Eq '^mode[[:space:]]*=[[:space:]]*metric' "$case_dir/
     reason="metric check: $(tail -1 "$out_dir/check.log")"
   fi
 fi
+
+# every case run, bit-true or metric, keeps its windows in the ISI-free zone
+if [ "$status" = PASS ] && [ $# -eq 0 ] &&
+  ! "$PYTHON" -m zb_model.check_window "$case_dir" > "$out_dir/window.log" 2>&1; then
+  status=FAIL
+  reason="window check: $(tail -1 "$out_dir/window.log")"
+fi
 seconds=$(($(date +%s) - start))
 
 # line and result, a known failure marked as such

@@ -23,6 +23,10 @@ lint_off -rule BLKSEQ -file "*dv/tb/zb_tb_reset.sv"
 // edge. Only its script tasks read them, after that edge.
 lint_off -rule BLKSEQ -file "*dv/tb/zb_host.sv"
 
+// The window monitor counts input samples and writes its log with blocking
+// updates on the sampling edge. The DUT never reads them.
+lint_off -rule BLKSEQ -file "*dv/tb/zb_tb_win_monitor.sv"
+
 // =============================================================================
 // UNUSEDSIGNAL
 // =============================================================================
@@ -36,6 +40,9 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_tb_scoreboard.sv" -match "*'user'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_tb_protocol.sv" -match "*'m_user'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_host.sv" -match "*'out_user'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_tb_top.sv" -match "*'user'*"
+
+// Only the descriptor fields that the window check reads are logged.
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/zb_tb_win_monitor.sv" -match "*'desc'*"
 
 // A handler parses its whole line again, so the command word it already
 // matched is read into a variable that is never used.

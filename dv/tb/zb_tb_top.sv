@@ -219,6 +219,17 @@ module zb_tb_top;
       .done_o      (reset_done)
   );
 
+  zb_tb_win_monitor u_win_mon (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .s_tvalid_i  (s_tvalid),
+      .s_tready_i  (s_tready),
+      .tick_valid_i(u_dut.tick_valid),
+      .tick_i      (u_dut.tick),
+      .win_valid_i (u_dut.win_valid),
+      .win_i       (u_dut.win)
+  );
+
   zb_tb_apb_test u_apb_test (
       .clk_i(clk),
       .irq_i(irq)
@@ -371,6 +382,7 @@ module zb_tb_top;
     u_sink.close();
     if (symbols_fd != 0) $fclose(symbols_fd);
     symbols_fd = 0;
+    u_win_mon.close();
     u_scb.final_check();
 
     total = cfg_errors + u_apb.errors + u_src.errors + u_sink.errors + u_host.errors +
@@ -461,6 +473,7 @@ module zb_tb_top;
 
     u_sink.configure(ready_pct, seed, out_path);
     symbols_fd = $fopen({case_dir, "/symbols.txt"}, "w");
+    if (test == "case") u_win_mon.open({case_dir, "/windows.txt"});
     if (mode == "bittrue" && test == "case") u_scb.open_expect({case_dir, "/expect.hex"});
 
     // power-on reset, released on a falling edge

@@ -421,8 +421,11 @@ def build(case):
         samples = np.zeros_like(samples)
 
     paths = [(float(d), gain_of(g)) for d, g in ch.get("paths", [[0, 1]])]
-    if paths != [(0.0, 1 + 0j)]:
-        samples = channel.multipath(samples, paths)
+    doppler = ch.get("doppler")
+    if doppler is not None and len(doppler) != len(paths):
+        raise ValueError("channel.doppler needs one frequency per path")
+    if paths != [(0.0, 1 + 0j)] or doppler:
+        samples = channel.multipath(samples, paths, doppler)
     cfo = ch.get("cfo_carriers", 0.0) / frames[0].n
     if cfo or ch.get("cfo_ramp", 0.0):
         samples = channel.carrier_offset(samples, cfo, ch.get("cfo_ramp", 0.0))
@@ -546,6 +549,9 @@ def save_model(case, built, outdir):
     table = np.array([[s.frame_idx, SLOT_CODE[s.slot], s.sym_idx, s.cell_base, s.cells] for s in symbols],
                      dtype=np.int64).reshape(-1, 5)
     expect["symbols"] = table
+    expect["useful"] = np.array([s.useful for s in symbols], dtype=np.float64)
+    expect["guard_len"] = np.array([s.g for s in symbols], dtype=np.int64)
+    expect["fft_len"] = np.array([s.n for s in symbols], dtype=np.int64)
     expect["data_carriers"] = (np.concatenate([np.flatnonzero(s.cls == tx.CAR_DATA) for s in symbols])
                                if symbols else np.zeros(0, np.int64))
 

@@ -169,3 +169,47 @@ def window_starts(end, size, guard_code, slots, advance=4, first_sym=2):
             out.append((slot, boundary, boundary + offset))
             boundary += n + g
     return out
+
+
+# =============================================================================
+# Window against the transmitted symbol
+# =============================================================================
+# A TD sample leaves input conditioning 23 clocks after the input strobe that
+# made it, and the timer sends its tick two clocks after the boundary sample.
+TD_LATENCY = 25
+FARROW_DELAY = 2
+ISI_TOLERANCE = 1.0
+
+
+def input_sample(cycle, strobes, strobe_cycle, spacing, latency=TD_LATENCY):
+    """Input position of the TD sample that a tick in clock cycle stands for.
+
+    strobes counts the input samples accepted before that clock and
+    strobe_cycle is the clock of the newest one. Strobes are spacing clocks
+    apart, so the TD sample was made by the newest strobe at or before
+    cycle - latency. The Farrow output lies FARROW_DELAY input samples behind
+    the strobe, plus a fraction mu taken as one half.
+    """
+    made = cycle - latency
+    back = 0 if strobe_cycle <= made else -(-(strobe_cycle - made) // spacing)
+    return strobes - 1 - back - FARROW_DELAY + 0.5
+
+
+def local_ratio(tick_index, tick_input, order):
+    """Input samples per TD sample around a tick, from the ticks beside it."""
+    for other in (order + 1, order - 1):
+        if 0 <= other < len(tick_index) and tick_index[other] != tick_index[order]:
+            span = tick_index[other] - tick_index[order]
+            if abs(span) > 512:
+                return (tick_input[other] - tick_input[order]) / span
+    raise ValueError("no tick beside tick %d to measure the ratio" % order)
+
+
+def isi_free_zone(guard, delays):
+    """Window starts against the useful part that hold no other symbol.
+
+    Every path of delay d carries the symbol over [u - G + d, u + N + d), so
+    the window [w, w + N) sees one symbol from every path exactly when
+    u - G + max(d) <= w <= u + min(d).
+    """
+    return -guard + max(delays), min(delays)

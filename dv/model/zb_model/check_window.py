@@ -1,0 +1,172 @@
+# =============================================================================
+# check_window.py : FFT windows against the ISI-free zone
+# =============================================================================
+
+import os
+import sys
+
+import numpy as np
+import yaml
+
+from . import SLOT_CODE, window
+
+SLOT_NAME = {v: k for k, v in SLOT_CODE.items()}
+FFT_NAME = {0: "1K", 1: "2K", 2: "4K", 3: "8K", 4: "16K", 5: "32K"}
+
+
+class Miss(Exception):
+    pass
+
+
+# =============================================================================
+# Monitor log
+# =============================================================================
+
+
+def read_log(path):
+    """Ticks and windows of windows.txt as lists of dicts."""
+    ticks = []
+    windows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            if parts[0] not in ("T", "W") or len(parts) != 14:
+                raise Miss("%s:%d: unparsed line" % (path, number))
+            values = [int(v) for v in parts[1:]]
+            entry = dict(cycle=values[0], strobes=values[1], strobe_cycle=values[2], start=values[3],
+                         move=values[4] - ((values[4] & 0x8000) << 1), slot=values[5],
+                         frame=values[6], sym=values[7], fft=values[8], guard=values[9],
+                         deliver=values[10], seq=values[11], last=values[12])
+            (ticks if parts[0] == "T" else windows).append(entry)
+    return ticks, windows
+
+
+# =============================================================================
+# Check
+# =============================================================================
+
+
+def unwrap(values, width=32):
+    """TD indices as a rising sequence across the 32-bit wrap."""
+    out = []
+    base = 0
+    previous = None
+    for value in values:
+        if previous is not None and value + base < previous - (1 << (width - 1)):
+            base += 1 << width
+        out.append(value + base)
+        previous = out[-1]
+    return out
+
+
+def run(case_dir, report):
+    model = np.load(os.path.join(case_dir, "model.npz"), allow_pickle=False)
+    case = yaml.safe_load(str(model["case"]))
+    if "useful" not in model:
+        raise Miss("model.npz holds no symbol positions")
+    spacing = int(case.get("tb", {}).get("spacing", 5))
+    dc = case.get("downconverter", {})
+    rate = dc.get("ratio", 1.4) * (1 + dc.get("ppm", 0.0) * 1e-6)
+    paths = case.get("channel", {}).get("paths", [[0, 1]])
+    delays = [float(d) for d, _ in paths]
+    tolerance = case.get("check", {}).get("isi_tolerance", window.ISI_TOLERANCE)
+
+    path = os.path.join(case_dir, "windows.txt")
+    if not os.path.exists(path):
+        raise Miss("no windows.txt from the bench")
+    ticks, windows = read_log(path)
+    delivered = [w for w in windows if w["deliver"]]
+    if not delivered:
+        if int(model["noise_only"]):
+            report.append("no window command, no signal sent: ok")
+            return
+        raise Miss("no window command for a delivered symbol")
+
+    table = model["symbols"]
+    useful = model["useful"]
+    guards = model["guard_len"]
+    if not ticks:
+        raise Miss("window commands without slot ticks")
+
+    # TD index to input sample at every tick
+    tick_index = unwrap([t["start"] for t in ticks])
+    tick_input = [window.input_sample(t["cycle"], t["strobes"], t["strobe_cycle"], spacing) for t in ticks]
+    by_seq = {}
+    for order, tick in enumerate(ticks):
+        if tick["slot"] != SLOT_CODE["P1"]:
+            by_seq.setdefault(tick["seq"], []).append(order)
+
+    results = []
+    shift = None
+    beyond = 0
+    tail_start = useful[-1] + model["fft_len"][-1]
+    for win in delivered:
+        candidates = [o for o in by_seq.get(win["seq"], []) if ticks[o]["cycle"] == win["cycle"]]
+        if len(candidates) != 1:
+            raise Miss("window seq %d at clock %d has no tick in its clock" % (win["seq"], win["cycle"]))
+        order = candidates[0]
+        start = tick_index[order] + ((win["start"] - ticks[order]["start"] + (1 << 31)) % (1 << 32)) - (1 << 31)
+        slope = window.local_ratio(tick_index, tick_input, order)
+        position = tick_input[order] + (start - tick_index[order]) * slope
+        when = position / rate
+
+        # The receiver flywheels past the last frame into the tail, which
+        # carries no symbol.
+        if when >= tail_start:
+            beyond += 1
+            continue
+        row = int(np.argmin(np.abs(useful - when)))
+        frame, slot, sym_idx = int(table[row, 0]), int(table[row, 1]), int(table[row, 2])
+        if (slot, sym_idx) != (win["slot"], win["sym"]):
+            raise Miss("window of frame %d %s symbol %d starts %.1f samples from %s symbol %d of frame %d"
+                       % (win["frame"], SLOT_NAME.get(win["slot"], "?"), win["sym"], when - useful[row],
+                          SLOT_NAME.get(slot, "?"), sym_idx, frame))
+        if shift is None:
+            shift = (frame - win["frame"]) % 256
+        if (frame - win["frame"]) % 256 != shift:
+            raise Miss("window of frame %d symbol %d lies in transmitted frame %d, a frame slip"
+                       % (win["frame"], win["sym"], frame))
+        low, high = window.isi_free_zone(int(guards[row]), delays)
+        offset = when - useful[row]
+        results.append((frame, sym_idx, offset, low, high))
+
+    if not results:
+        raise Miss("no window of a delivered symbol lies on a transmitted symbol")
+    offsets = np.array([r[2] for r in results])
+    outside = [r for r in results if r[2] < r[3] - tolerance or r[2] > r[4] + tolerance]
+    low = min(r[3] for r in results)
+    high = max(r[4] for r in results)
+    verdict = "ok" if not outside else "MISS"
+    report.append("ISI-free zone: %d delivered windows from %.1f to %.1f samples against the useful part, "
+                  "zone %.1f to %.1f (tolerance %.1f), target every window inside: %s"
+                  % (len(results), offsets.min(), offsets.max(), low, high, tolerance, verdict))
+    if beyond:
+        report.append("%d windows after the last transmitted symbol not checked" % beyond)
+    if outside:
+        first = outside[0]
+        raise Miss("%d of %d windows leave the ISI-free zone, first frame %d symbol %d at %.1f "
+                   "(zone %.1f to %.1f)" % ((len(outside), len(results)) + first))
+
+
+def main(argv):
+    if len(argv) != 2:
+        print("usage: python3 -m zb_model.check_window <case-dir>")
+        return 2
+    report = []
+    try:
+        run(argv[1], report)
+    except Miss as miss:
+        for line in report:
+            print("  " + line)
+        print("FAIL %s: %s" % (argv[1], miss))
+        return 1
+    for line in report:
+        print("  " + line)
+    print("PASS %s" % argv[1])
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
