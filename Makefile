@@ -59,7 +59,7 @@ elab-%:
 UNIT_MK := $(sort $(wildcard dv/*/*.mk))
 include $(UNIT_MK)
 
-UNIT_TESTS := $(filter-out tb,$(basename $(notdir $(UNIT_MK))))
+UNIT_TESTS := $(filter-out tb long,$(basename $(notdir $(UNIT_MK))))
 
 # The top-level testbench builds are the longest path, so they start first.
 test: build-tb-large build-tb-small test-top model-selftest $(addprefix test-,$(UNIT_TESTS))

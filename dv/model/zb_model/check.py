@@ -210,6 +210,7 @@ class Checker:
         mer_rtl = []
         mer_ref = []
         mer_float = []
+        mer_symbols = []
         agree = 0
         compared = 0
         skipped = 0
@@ -304,6 +305,7 @@ class Checker:
                     agree += 1
             if user["slot"] == SLOT_CODE["DATA"]:
                 data_frames.add(frame)
+            mer_symbols.append((key, len(mer_rtl)))
             if "csi_db" in self.check:
                 self.check_csi(symbol, cells, frame, row, key, order, csi_dev, csi_flagged)
 
@@ -338,6 +340,9 @@ class Checker:
         else:
             self.report.append("MER not measured, no equalized cell (target model - %.2f dB)" % margin)
 
+        if "mer_symbol_margin" in self.check:
+            self.check_symbol_mer(mer_symbols, mer_rtl, mer_ref, mer_float)
+
         need = self.check.get("llr_agree", DEFAULT_AGREE)
         if compared:
             rate = agree / compared
@@ -355,6 +360,29 @@ class Checker:
             raise Miss("no cell compared")
         if "csi_db" in self.check:
             self.report_csi(csi_dev, csi_flagged)
+
+    def check_symbol_mer(self, ends, got, sent, model):
+        """MER of every symbol against the float model on the same symbol."""
+        margin = self.check["mer_symbol_margin"]
+        got, sent, model = np.array(got), np.array(sent), np.array(model)
+        worst = None
+        low = 0
+        for key, high in ends:
+            if high > low:
+                rtl = mer_db(got[low:high], sent[low:high])
+                ref = mer_db(model[low:high], sent[low:high])
+                if worst is None or ref - rtl > worst[0]:
+                    worst = (ref - rtl, rtl, ref, key)
+            low = high
+        if worst is None:
+            raise Miss("symbol MER target set but no equalized cell delivered")
+        verdict = "ok" if worst[0] <= margin else "MISS"
+        self.report.append("MER per symbol: worst frame %d symbol %d at %.2f dB against %.2f dB from the "
+                           "float model, target within %.2f dB: %s"
+                           % (worst[3] + (worst[1], worst[2], margin, verdict)))
+        if verdict != "ok":
+            raise Miss("frame %d symbol %d: MER %.2f dB is more than %.2f dB below the float model (%.2f dB)"
+                       % (worst[3] + (worst[1], margin, worst[2])))
 
     def check_complete(self, seen, frame_shift):
         """Every symbol of the frames after the partial ones leaves."""

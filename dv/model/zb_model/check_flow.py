@@ -341,6 +341,8 @@ def latency(checker, outdir, cfg):
 def sink_stall(checker, outdir):
     found, _ = delivered(checker, outdir)
     stall_frame = checker.case["host"]["sink_stall"]["frame"]
+    # frames after the stalled one that an overflow may also cut or drop
+    spill = checker.check.get("stall_spill_frames", [])
     margin = checker.check.get("llr_margin", 1.0)
     first_frame = min(f for f, _ in found)
     compared = agree = 0
@@ -350,6 +352,8 @@ def sink_stall(checker, outdir):
         rows = checker.table[checker.table[:, 0] == frame]
         present = [int(r[2]) for r in rows if (frame, int(r[2])) in found]
         indices = [int(r[2]) for r in rows]
+        if not present and frame in spill:
+            continue
         if not present:
             raise Miss("frame %d: no symbol delivered" % frame)
         start = indices.index(present[0])
@@ -359,7 +363,7 @@ def sink_stall(checker, outdir):
             raise Miss("frame %d: starts at symbol %d" % (frame, present[0]))
         if len(present) < len(indices) - start:
             truncated.append(frame)
-            if frame != stall_frame:
+            if frame != stall_frame and frame not in spill:
                 raise Miss("frame %d: symbols %d onward missing outside the stall"
                            % (frame, indices[start + len(present)]))
 

@@ -130,12 +130,30 @@ def run(case_dir, report):
                        % (win["frame"], win["sym"], frame))
         low, high = window.isi_free_zone(int(guards[row]), delays)
         offset = when - useful[row]
-        results.append((frame, sym_idx, offset, low, high))
+        lead = int(guards[row]) - (start - tick_index[order])
+        results.append((frame, sym_idx, offset, low, high, lead, int(guards[row])))
 
     if not results:
         raise Miss("no window of a delivered symbol lies on a transmitted symbol")
     offsets = np.array([r[2] for r in results])
-    outside = [r for r in results if r[2] < r[3] - tolerance or r[2] > r[4] + tolerance]
+    inside = [r[3] - tolerance <= r[2] <= r[4] + tolerance for r in results]
+
+    # Before the first delay profile the window sits a fixed advance from the
+    # P1 end, which an echo makes ambiguous, so windows of the first frame
+    # may lie outside the zone until the first one that is inside it or the
+    # first move. Every later window must be inside.
+    early = 0
+    for index, result in enumerate(results):
+        if inside[index] or result[0] != results[0][0] or (index and result[5] != results[index - 1][5]):
+            break
+        early += 1
+    if case.get("check", {}).get("isi_strict", False):
+        early = 0
+    outside = [r for index, r in enumerate(results[early:], early) if not inside[index]]
+    check_placement(case, results, tolerance, report)
+    if early:
+        report.append("%d windows of frame %d before the first placement lie outside the zone, as allowed "
+                      "until a delay profile places the window" % (early, results[0][0]))
     low = min(r[3] for r in results)
     high = max(r[4] for r in results)
     verdict = "ok" if not outside else "MISS"
@@ -147,7 +165,32 @@ def run(case_dir, report):
     if outside:
         first = outside[0]
         raise Miss("%d of %d windows leave the ISI-free zone, first frame %d symbol %d at %.1f "
-                   "(zone %.1f to %.1f)" % ((len(outside), len(results)) + first))
+                   "(zone %.1f to %.1f)" % ((len(outside), len(results)) + first[:5]))
+
+
+def check_placement(case, results, tolerance, report):
+    """Every move of the window ends near the middle of the zone."""
+    frame = case.get("frame", {})
+    size = frame.get("size", "1K")
+    guard = frame.get("guard", "1/4")
+    n = 1 << window.FFT_LOG2[size]
+    limit = window.placement_tolerance(n, guard, frame.get("dx", 3))
+    delays = [float(d) for d, _ in case.get("channel", {}).get("paths", [[0, 1]])]
+    moves = []
+    for before, after in zip(results[:-1], results[1:]):
+        if after[5] != before[5]:
+            target = window.placement_target(delays, after[6])
+            moves.append((after[0], after[1], after[2], target))
+    if not moves:
+        report.append("no window move seen")
+        return
+    worst = max(moves, key=lambda m: abs(m[2] - m[3]))
+    verdict = "ok" if abs(worst[2] - worst[3]) <= limit else "MISS"
+    report.append("%d window moves, worst frame %d symbol %d at %.1f against %.1f from the placement model, "
+                  "target within %.1f: %s" % ((len(moves),) + worst + (limit, verdict)))
+    if verdict != "ok":
+        raise Miss("window moved to %.1f in frame %d symbol %d, %.1f from the placement target %.1f"
+                   % (worst[2], worst[0], worst[1], abs(worst[2] - worst[3]), worst[3]))
 
 
 def main(argv):

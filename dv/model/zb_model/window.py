@@ -213,3 +213,88 @@ def isi_free_zone(guard, delays):
     u - G + max(d) <= w <= u + min(d).
     """
     return -guard + max(delays), min(delays)
+
+
+# =============================================================================
+# Delay profile and placement
+# =============================================================================
+AUX_N = 1024
+DP_LEAD_SYMS = 2
+PROFILE_M0 = {"1/128": 3, "1/32": 1}
+PROFILE_SIDE_LOBE = 2.0
+
+
+def profile_decimation(guard, spacing_log2):
+    """m, so that the profile spans at least four guards where the grid allows."""
+    return max(0, PROFILE_M0.get(guard, 0) - spacing_log2)
+
+
+def bin_exponent(n, spacing_log2, m):
+    """e, where one bin is 2^e / 3 samples."""
+    return int(n).bit_length() - 1 - 10 - spacing_log2 - m
+
+
+def profile_power(grid, m):
+    """P(b) of the conjugated, decimated grid values through a 1K transform."""
+    grid = np.asarray(grid, dtype=complex)
+    step = 1 << m
+    taken = np.conj(grid[::step][:AUX_N])
+    loaded = np.zeros(AUX_N, dtype=complex)
+    loaded[:len(taken)] = taken
+    return np.abs(np.fft.fft(loaded)) ** 2
+
+
+def reference_bin(r, e):
+    return (3 * r * 64) >> (e + 6)
+
+
+def bin_delay(v, e):
+    """cv(v): scan position against bin 0 to samples, rounded as specified."""
+    return (v * 21846 * (1 << (e + 6)) + (1 << 21)) >> 22
+
+
+def scan_paths(power, br, threshold, e, guard):
+    """(pf, pl) in samples from the phase reference, or None without power."""
+    power = np.asarray(power, dtype=float)
+    peak = float(power.max())
+    if peak <= 0:
+        return None
+    order = (br + np.arange(AUX_N)) % AUX_N
+    hits = np.flatnonzero(power[order] * 65536 >= threshold * peak)
+    q0, q1 = int(hits[0]), int(hits[-1])
+    gap, ga, gb = 0, q1, q0
+    for before, after in zip(hits[:-1], hits[1:]):
+        if after - before > gap:
+            gap, ga, gb = int(after - before), int(before), int(after)
+    if len(hits) >= 2 and (AUX_N - gap) * (1 << (e + 6)) <= 3 * guard * 64:
+        first, last = gb - AUX_N, ga
+    else:
+        first, last = q0, q1
+        if q0 + q1 >= AUX_N:
+            first, last = first - AUX_N, last - AUX_N
+    return bin_delay(br + first, e), bin_delay(br + last, e)
+
+
+def place(first, last, guard, advance, offset, reference):
+    """New placement offset Dt for paths at first and last (section 7.6)."""
+    move = offset - reference
+    if first + move >= 0 and last + move <= guard:
+        return offset
+    middle = (guard - first - last) >> 1
+    return int(np.clip(reference + middle, -(guard >> 1), guard - advance - 1))
+
+
+def placement_target(delays, guard):
+    """Window start against the useful part that a placement from the true
+    path delays gives: the middle of the ISI-free zone."""
+    low, high = isi_free_zone(guard, delays)
+    return 0.5 * (low + high)
+
+
+def placement_tolerance(n, guard, dx):
+    """Samples a placed window may lie from the target: the largest bin of a
+    P2 or data profile, the side lobes and the index mapping."""
+    sl = max(0, int(dx // 3).bit_length() - 1)
+    e = max(bin_exponent(n, 0, profile_decimation(guard, 0)),
+            bin_exponent(n, sl, profile_decimation(guard, sl)))
+    return (2.0 ** e) / 3 + PROFILE_SIDE_LOBE + ISI_TOLERANCE

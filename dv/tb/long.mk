@@ -1,0 +1,35 @@
+# =============================================================================
+# long.mk : top-level runs kept out of CI
+# =============================================================================
+
+LONG_CASE_YAML  := $(sort $(wildcard dv/tests/cases/long/*.yaml))
+LONG_CASE_NAMES := $(basename $(notdir $(LONG_CASE_YAML)))
+ACQ_SWEEP_YAML  := dv/tests/cases/sweep/acq_sweep.yaml
+LONG_SIM        := $(BUILD)/tb_large/Vzb_tb_top
+LONG_CASES      := $(BUILD)/cases/long
+
+.PHONY: test-long test-sfn-echo-long test-track-200 test-acq-sweep
+
+# =============================================================================
+# Long cases
+# =============================================================================
+# Each runs like a CI case, from its own folder of case YAMLs, on the Large
+# build. This file is read before tb.mk, so it names the bench itself.
+define LONG_CASE_RULE
+.PHONY: tb-run-$(1)
+tb-run-$(1): $(LONG_SIM) $(LONG_CASES)/$(1)/generated
+	@dv/tb/run_case.sh $(1) $$< $(LONG_CASES)/$(1) $(LONG_CASES)/$(1)
+endef
+
+$(foreach c,$(LONG_CASE_NAMES),$(eval $(call LONG_CASE_RULE,$(c))))
+
+test-sfn-echo-long: tb-run-sfn_echo_32k_frames
+test-track-200: tb-run-track_ramp_8k_200
+test-long: $(addprefix tb-run-,$(LONG_CASE_NAMES))
+
+# =============================================================================
+# Cold acquisition sweep
+# =============================================================================
+# Cases run JOBS at a time, and the figure is printed with every miss.
+test-acq-sweep: $(LONG_SIM) $(ACQ_SWEEP_YAML)
+	@dv/tb/run_sweep.sh $(ACQ_SWEEP_YAML) $< $(BUILD)/sweep/acq $(JOBS)
