@@ -645,6 +645,20 @@ BANDWIDTH_RATIO = {"1.7": 12.8 * 71 / 131, "5": 2.24, "6": 12.8 * 7 / 48, "7": 1
 SWEEP_COLUMNS = ("name", "seed", "size", "guard", "dx", "dy", "cons", "bandwidth", "l_data")
 
 
+def rotated_segments(frame, cons, fec_cells):
+    """Whole rotated FEC blocks over the data symbols, the rest unrotated.
+
+    P2 is left unrotated and the rotated run ends on a block boundary, so no
+    rotated cell waits across a frame end for a partner that never comes.
+    """
+    cfg = tx.FrameConfig(**dict(frame, segments=[{"start": 0, "cons": cons}]))
+    counts = tx.data_cells_per_symbol(cfg)
+    p2_cells = int(sum(c for (slot, _), c in zip(cfg.symbol_plan(), counts) if slot == "P2"))
+    end = p2_cells + (int(sum(counts)) - p2_cells) // fec_cells * fec_cells
+    return [{"start": p2_cells, "cons": cons, "rotated": True, "fec_cells": fec_cells},
+            {"start": end, "cons": cons}]
+
+
 def expand(sweep):
     """Case dicts of a sweep file: a base case and one row per case."""
     cases = []
@@ -656,12 +670,12 @@ def expand(sweep):
         case["name"] = values["name"]
         case["seed"] = values["seed"]
         cons = str(values["cons"])
-        data = {"start": case.pop("data_start", 600), "cons": cons.replace("R", "")}
+        frame = dict(case.get("frame", {}), size=values["size"], guard=values["guard"],
+                     dx=values["dx"], dy=values["dy"], l_data=values["l_data"])
+        frame["segments"] = [{"start": 0, "cons": "BPSK"}, {"start": 600, "cons": cons.lstrip("R")}]
         if cons.startswith("R"):
-            data.update(rotated=True, fec_cells=sweep.get("fec_cells", 800))
-        case["frame"] = dict(case.get("frame", {}), size=values["size"], guard=values["guard"],
-                             dx=values["dx"], dy=values["dy"], l_data=values["l_data"],
-                             segments=[{"start": 0, "cons": "BPSK"}, data])
+            frame["segments"] += rotated_segments(frame, cons.lstrip("R"), sweep.get("fec_cells", 800))
+        case["frame"] = frame
         case.setdefault("downconverter", {})["ratio"] = round(BANDWIDTH_RATIO[str(values["bandwidth"])], 9)
         case["bandwidth_mhz"] = values["bandwidth"]
         cases.append(case)
