@@ -502,6 +502,14 @@ def flow_lines(case, built, regs):
         host.wait_samples(int((symbol.useful + symbol.n) * ratio))
         host.lines.append("STALL %d" % stall["clocks"])
 
+    # register reads that must wait for the stall, in the form of host.reads
+    for check in case.get("host", {}).get("reads_after_stall", []):
+        addr, value, mask = register_check(regs, check["reg"], check["fields"])
+        sample = event_sample(built["tx"], ratio, check)
+        host.comment("%s after the stall" % check["reg"])
+        host.wait_samples(len(built["input"]) if sample is None else sample)
+        host.read(addr, value, mask)
+
     overflows = case.get("host", {}).get("expect_overflows")
     if overflows is not None:
         host.comment("input overflows over the whole input")
