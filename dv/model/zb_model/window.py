@@ -177,6 +177,7 @@ def window_starts(end, size, guard_code, slots, advance=4, first_sym=2):
 # A TD sample leaves input conditioning 23 clocks after the input strobe that
 # made it, and the timer sends its tick two clocks after the boundary sample.
 TD_LATENCY = 25
+WIN_ADVANCE_RESET = 4
 FARROW_DELAY = 2
 ISI_TOLERANCE = 1.0
 
