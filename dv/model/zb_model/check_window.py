@@ -9,6 +9,8 @@ import numpy as np
 import yaml
 
 from . import SLOT_CODE, window
+from . import check
+from .check import group_symbols, read_beats
 
 SLOT_NAME = {v: k for k, v in SLOT_CODE.items()}
 FFT_NAME = {0: "1K", 1: "2K", 2: "4K", 3: "8K", 4: "16K", 5: "32K"}
@@ -77,7 +79,24 @@ def run(case_dir, report):
     if not os.path.exists(path):
         raise Miss("no windows.txt from the bench")
     ticks, windows = read_log(path)
-    delivered = [w for w in windows if w["deliver"]]
+
+    # Windows of symbols that left on m_axis. A window collected after a P1
+    # that changes the mode is dropped with its symbol, and where one frame
+    # and symbol index was windowed twice the later window is the one whose
+    # cells left.
+    left = set()
+    for symbol in group_symbols(read_beats(os.path.join(case_dir, "out.hex"))):
+        user = symbol[0][2]
+        if not user["aborted"]:
+            left.add((user["frame_idx"], user["sym_idx"]))
+    latest = {}
+    for index, win in enumerate(windows):
+        if win["deliver"] and (win["frame"], win["sym"]) in left:
+            latest[(win["frame"], win["sym"])] = index
+    delivered = [windows[index] for index in sorted(latest.values())]
+    if len(latest) != len(left):
+        missing = sorted(left - set(latest))[:4]
+        raise Miss("%d delivered symbols have no window command, first %s" % (len(left) - len(latest), missing))
     if not delivered:
         if int(model["noise_only"]):
             report.append("no window command, no signal sent: ok")
@@ -93,13 +112,16 @@ def run(case_dir, report):
     # TD index to input sample at every tick
     tick_index = unwrap([t["start"] for t in ticks])
     tick_input = [window.input_sample(t["cycle"], t["strobes"], t["strobe_cycle"], spacing) for t in ticks]
+    tick_input = window.late_ticks(tick_index, tick_input, dc.get("ratio", 1.4))
     by_seq = {}
     for order, tick in enumerate(ticks):
         if tick["slot"] != SLOT_CODE["P1"]:
             by_seq.setdefault(tick["seq"], []).append(order)
 
     results = []
-    shift = None
+    frames_seen = {}
+    fft_lens = model["fft_len"]
+    size_of = {1 << (10 + code): name for code, name in FFT_NAME.items()}
     beyond = 0
     tail_start = useful[-1] + model["fft_len"][-1]
     for win in delivered:
@@ -119,15 +141,19 @@ def run(case_dir, report):
             continue
         row = int(np.argmin(np.abs(useful - when)))
         frame, slot, sym_idx = int(table[row, 0]), int(table[row, 1]), int(table[row, 2])
+        if FFT_NAME.get(win["fft"]) != size_of[int(fft_lens[row])]:
+            raise Miss("window of frame %d %s symbol %d is a %s window over a %s symbol"
+                       % (win["frame"], SLOT_NAME.get(win["slot"], "?"), win["sym"],
+                          FFT_NAME.get(win["fft"], "?"), size_of[int(fft_lens[row])]))
         if (slot, sym_idx) != (win["slot"], win["sym"]):
             raise Miss("window of frame %d %s symbol %d starts %.1f samples from %s symbol %d of frame %d"
                        % (win["frame"], SLOT_NAME.get(win["slot"], "?"), win["sym"], when - useful[row],
                           SLOT_NAME.get(slot, "?"), sym_idx, frame))
-        if shift is None:
-            shift = (frame - win["frame"]) % 256
-        if (frame - win["frame"]) % 256 != shift:
-            raise Miss("window of frame %d symbol %d lies in transmitted frame %d, a frame slip"
-                       % (win["frame"], win["sym"], frame))
+        # The frame index may skip at a restart, but one frame index never
+        # spans two transmitted frames.
+        if frames_seen.setdefault(win["frame"], frame) != frame:
+            raise Miss("windows of frame %d lie in transmitted frames %d and %d, a frame slip"
+                       % (win["frame"], frames_seen[win["frame"]], frame))
         low, high = window.isi_free_zone(int(guards[row]), delays)
         offset = when - useful[row]
         lead = int(guards[row]) - (start - tick_index[order])
@@ -183,7 +209,7 @@ def check_placement(case, results, tolerance, report):
     moves = []
     for before, after in zip(results[:-1], results[1:]):
         starts = (after[6] >> 1, min(advance, after[6] >> 1))
-        if after[5] != before[5] and after[5] not in starts:
+        if after[5] != before[5] and after[5] not in starts and after[6] == before[6]:
             target = window.placement_target(delays, after[6])
             moves.append((after[0], after[1], after[2], target))
     if not moves:
@@ -205,7 +231,7 @@ def main(argv):
     report = []
     try:
         run(argv[1], report)
-    except Miss as miss:
+    except (Miss, check.Miss) as miss:
         for line in report:
             print("  " + line)
         print("FAIL %s: %s" % (argv[1], miss))

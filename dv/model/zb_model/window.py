@@ -196,6 +196,30 @@ def input_sample(cycle, strobes, strobe_cycle, spacing, latency=TD_LATENCY):
     return strobes - 1 - back - FARROW_DELAY + 0.5
 
 
+def late_ticks(tick_index, tick_input, ratio, slack=2.0):
+    """Input positions with late ticks taken from the two ticks after them.
+
+    The first boundary of an anchored grid normally lies in the past and is
+    ticked at the next sample, so its clock stands for a later TD sample than
+    its index. Such a tick lies more than slack input samples behind the line
+    through the next two ticks, when those two agree with the nominal ratio
+    within the tracking range.
+    """
+    fixed = list(tick_input)
+    for i in range(len(tick_input) - 2):
+        near, far = i + 1, i + 2
+        span = tick_index[far] - tick_index[near]
+        if tick_index[near] <= tick_index[i] or span <= 512:
+            continue
+        measured = (tick_input[far] - tick_input[near]) / span
+        if abs(measured / ratio - 1) > 1e-3:
+            continue
+        predicted = tick_input[near] - (tick_index[near] - tick_index[i]) * measured
+        if tick_input[i] - predicted > slack:
+            fixed[i] = predicted
+    return fixed
+
+
 def local_ratio(tick_index, tick_input, order):
     """Input samples per TD sample around a tick, from the ticks beside it."""
     for other in (order + 1, order - 1):
