@@ -9,7 +9,7 @@ import sys
 import numpy as np
 import yaml
 
-from . import CONST_CODE, DX_CODE, DY_CODE, FFT_CODE, GUARD_CODE, SLOT_CODE
+from . import CONST_CODE, DX_CODE, DY_CODE, FFT_CODE, GUARD_CODE, SLOT_CODE, fft_n
 from . import channel, eq_demap, float_rx, rx_chain, tables, tx
 
 HEADER = os.path.join(os.path.dirname(__file__), "..", "..", "..", "sw", "zb_ofdm_regs.h")
@@ -684,6 +684,10 @@ def expand(sweep):
         if cons.startswith("R"):
             frame["segments"] += rotated_segments(frame, cons.lstrip("R"), sweep.get("fec_cells", 800))
         case["frame"] = frame
+
+        # The last symbols of the last frame wait for the missing P1 after it,
+        # so the tail holds a P1 window and a few symbols of the largest size.
+        case["tail"] = max(case.get("tail", 0), 3 * fft_n(values["size"]) + 2048)
         case.setdefault("downconverter", {})["ratio"] = round(BANDWIDTH_RATIO[str(values["bandwidth"])], 9)
         case["bandwidth_mhz"] = values["bandwidth"]
         cases.append(case)
