@@ -47,6 +47,8 @@ for name in $names; do
       why="first data $frames frames after the first P1"
     else
       why=$(grep -m1 -o 'no data beat within [0-9]* frames' "$log" 2>/dev/null)
+      [ -n "$why" ] ||
+        why=$(sed -n -E 's/^TB RESULT: FAIL [^ ]* \((.*)\)$/no data beat before the run ended (\1)/p' "$log" 2>/dev/null)
     fi
     printf 'MISS  %-16s %s, run %s\n' "$name" "${why:-no data beat logged}" "${checked:-none}"
   fi
