@@ -9,7 +9,7 @@ import sys
 import numpy as np
 import yaml
 
-from . import CONST_CODE, DX_CODE, DY_CODE, FFT_CODE, GUARD_CODE, SLOT_CODE
+from . import CONST_CODE, DX_CODE, DY_CODE, FFT_CODE, GUARD_CODE, SLOT_CODE, fft_n
 from . import channel, eq_demap, float_rx, rx_chain, tables, tx
 
 HEADER = os.path.join(os.path.dirname(__file__), "..", "..", "..", "sw", "zb_ofdm_regs.h")
@@ -467,12 +467,16 @@ def build(case):
         samples = np.zeros_like(samples)
 
     paths = [(float(d), gain_of(g)) for d, g in ch.get("paths", [[0, 1]])]
+    doppler = ch.get("doppler")
     if out.group2 is not None:
         paths2 = [(float(d), gain_of(g)) for d, g in ch.get("paths2", ch.get("paths", [[0, 1]]))]
-        samples = channel.two_groups(samples, out.group2, paths, paths2, ch.get("doppler"),
+        samples = channel.two_groups(samples, out.group2, paths, paths2, doppler,
                                      ch.get("doppler2"))
-    elif paths != [(0.0, 1 + 0j)] or ch.get("doppler"):
-        samples = channel.multipath(samples, paths, ch.get("doppler"))
+    else:
+        if doppler is not None and len(doppler) != len(paths):
+            raise ValueError("channel.doppler needs one frequency per path")
+        if paths != [(0.0, 1 + 0j)] or doppler:
+            samples = channel.multipath(samples, paths, doppler)
     cfo = ch.get("cfo_carriers", 0.0) / frames[0].n
     if cfo or ch.get("cfo_ramp", 0.0):
         samples = channel.carrier_offset(samples, cfo, ch.get("cfo_ramp", 0.0))
@@ -573,6 +577,14 @@ def flow_lines(case, built, regs):
         host.wait_samples(int((symbol.useful + symbol.n) * ratio))
         host.lines.append("STALL %d" % stall["clocks"])
 
+    # register reads that must wait for the stall, in the form of host.reads
+    for check in case.get("host", {}).get("reads_after_stall", []):
+        addr, value, mask = register_check(regs, check["reg"], check["fields"])
+        sample = event_sample(built["tx"], ratio, check)
+        host.comment("%s after the stall" % check["reg"])
+        host.wait_samples(len(built["input"]) if sample is None else sample)
+        host.read(addr, value, mask)
+
     overflows = case.get("host", {}).get("expect_overflows")
     if overflows is not None:
         host.comment("input overflows over the whole input")
@@ -621,6 +633,9 @@ def save_model(case, built, outdir):
     table = np.array([[s.frame_idx, SLOT_CODE[s.slot], s.sym_idx, s.cell_base, s.cells] for s in symbols],
                      dtype=np.int64).reshape(-1, 5)
     expect["symbols"] = table
+    expect["useful"] = np.array([s.useful for s in symbols], dtype=np.float64)
+    expect["guard_len"] = np.array([s.g for s in symbols], dtype=np.int64)
+    expect["fft_len"] = np.array([s.n for s in symbols], dtype=np.int64)
     expect["data_carriers"] = (np.concatenate([np.flatnonzero(s.cls == tx.CAR_DATA) for s in symbols])
                                if symbols else np.zeros(0, np.int64))
 
@@ -711,9 +726,70 @@ def measured_csi(out, result):
     return {index: np.concatenate(parts) for index, parts in by_frame.items()}
 
 
+# =============================================================================
+# Sweeps
+# =============================================================================
+# Input rate of 12.8 MHz (a strobe every 5 clocks) over the elementary rate
+# of each channel bandwidth
+BANDWIDTH_RATIO = {"1.7": 12.8 * 71 / 131, "5": 2.24, "6": 12.8 * 7 / 48, "7": 1.6, "8": 1.4,
+                   "10": 1.12}
+SWEEP_COLUMNS = ("name", "seed", "size", "guard", "dx", "dy", "cons", "bandwidth", "l_data")
+
+
+def rotated_segments(frame, cons, fec_cells):
+    """Whole rotated FEC blocks over the data symbols, the rest unrotated.
+
+    P2 is left unrotated and the rotated run ends on a block boundary, so no
+    rotated cell waits across a frame end for a partner that never comes.
+    """
+    cfg = tx.FrameConfig(**dict(frame, segments=[{"start": 0, "cons": cons}]))
+    counts = tx.data_cells_per_symbol(cfg)
+    p2_cells = int(sum(c for (slot, _), c in zip(cfg.symbol_plan(), counts) if slot == "P2"))
+    end = p2_cells + (int(sum(counts)) - p2_cells) // fec_cells * fec_cells
+    return [{"start": p2_cells, "cons": cons, "rotated": True, "fec_cells": fec_cells},
+            {"start": end, "cons": cons}]
+
+
+def expand(sweep):
+    """Case dicts of a sweep file: a base case and one row per case."""
+    cases = []
+    for row in sweep["cases"]:
+        if len(row) != len(SWEEP_COLUMNS):
+            raise ValueError("sweep row %s needs %d columns" % (row, len(SWEEP_COLUMNS)))
+        values = dict(zip(SWEEP_COLUMNS, row))
+        case = yaml.safe_load(yaml.safe_dump(sweep["base"]))
+        case["name"] = values["name"]
+        case["seed"] = values["seed"]
+        cons = str(values["cons"])
+        frame = dict(case.get("frame", {}), size=values["size"], guard=values["guard"],
+                     dx=values["dx"], dy=values["dy"], l_data=values["l_data"])
+        frame["segments"] = [{"start": 0, "cons": "BPSK"}, {"start": 600, "cons": cons.lstrip("R")}]
+        if cons.startswith("R"):
+            frame["segments"] += rotated_segments(frame, cons.lstrip("R"), sweep.get("fec_cells", 800))
+        case["frame"] = frame
+
+        # The last symbols of the last frame wait for the missing P1 after it,
+        # so the tail holds a P1 window and a few symbols of the largest size.
+        case["tail"] = max(case.get("tail", 0), 3 * fft_n(values["size"]) + 2048)
+        case.setdefault("downconverter", {})["ratio"] = round(BANDWIDTH_RATIO[str(values["bandwidth"])], 9)
+        case["bandwidth_mhz"] = values["bandwidth"]
+        cases.append(case)
+    return cases
+
+
 def main(argv):
+    if len(argv) == 4 and argv[1] == "--expand":
+        with open(argv[2]) as handle:
+            sweep = yaml.safe_load(handle)
+        os.makedirs(argv[3], exist_ok=True)
+        for case in expand(sweep):
+            with open(os.path.join(argv[3], case["name"] + ".yaml"), "w") as handle:
+                handle.write("# generated by zb_model.cases --expand from %s\n" % os.path.basename(argv[2]))
+                yaml.safe_dump(case, handle, sort_keys=False)
+        return 0
     if len(argv) != 3:
         print("usage: python3 -m zb_model.cases <case.yaml> <outdir>")
+        print("       python3 -m zb_model.cases --expand <sweep.yaml> <yaml-dir>")
         return 2
     with open(argv[1]) as handle:
         case = yaml.safe_load(handle)

@@ -169,3 +169,157 @@ def window_starts(end, size, guard_code, slots, advance=4, first_sym=2):
             out.append((slot, boundary, boundary + offset))
             boundary += n + g
     return out
+
+
+# =============================================================================
+# Window against the transmitted symbol
+# =============================================================================
+# A TD sample leaves input conditioning 23 clocks after the input strobe that
+# made it, and the timer sends its tick two clocks after the boundary sample.
+TD_LATENCY = 25
+WIN_ADVANCE_RESET = 4
+FARROW_DELAY = 2
+ISI_TOLERANCE = 1.0
+
+
+def input_sample(cycle, strobes, strobe_cycle, spacing, latency=TD_LATENCY):
+    """Input position of the TD sample that a tick in clock cycle stands for.
+
+    strobes counts the input samples accepted before that clock and
+    strobe_cycle is the clock of the newest one. Strobes are spacing clocks
+    apart, so the TD sample was made by the newest strobe at or before
+    cycle - latency. The Farrow output lies FARROW_DELAY input samples behind
+    the strobe, plus a fraction mu taken as one half.
+    """
+    made = cycle - latency
+    back = 0 if strobe_cycle <= made else -(-(strobe_cycle - made) // spacing)
+    return strobes - 1 - back - FARROW_DELAY + 0.5
+
+
+def late_ticks(tick_index, tick_input, ratio, slack=2.0):
+    """Input positions with late ticks taken from the two ticks after them.
+
+    The first boundary of an anchored grid normally lies in the past and is
+    ticked at the next sample, so its clock stands for a later TD sample than
+    its index. Such a tick lies more than slack input samples behind the line
+    through the next two ticks, when those two agree with the nominal ratio
+    within the tracking range.
+    """
+    fixed = list(tick_input)
+    for i in range(len(tick_input) - 2):
+        near, far = i + 1, i + 2
+        span = tick_index[far] - tick_index[near]
+        if tick_index[near] <= tick_index[i] or span <= 512:
+            continue
+        measured = (tick_input[far] - tick_input[near]) / span
+        if abs(measured / ratio - 1) > 1e-3:
+            continue
+        predicted = tick_input[near] - (tick_index[near] - tick_index[i]) * measured
+        if tick_input[i] - predicted > slack:
+            fixed[i] = predicted
+    return fixed
+
+
+def local_ratio(tick_index, tick_input, order):
+    """Input samples per TD sample around a tick, from the ticks beside it."""
+    for other in (order + 1, order - 1):
+        if 0 <= other < len(tick_index) and tick_index[other] != tick_index[order]:
+            span = tick_index[other] - tick_index[order]
+            if abs(span) > 512:
+                return (tick_input[other] - tick_input[order]) / span
+    raise ValueError("no tick beside tick %d to measure the ratio" % order)
+
+
+def isi_free_zone(guard, delays):
+    """Window starts against the useful part that hold no other symbol.
+
+    Every path of delay d carries the symbol over [u - G + d, u + N + d), so
+    the window [w, w + N) sees one symbol from every path exactly when
+    u - G + max(d) <= w <= u + min(d).
+    """
+    return -guard + max(delays), min(delays)
+
+
+# =============================================================================
+# Delay profile and placement
+# =============================================================================
+AUX_N = 1024
+DP_LEAD_SYMS = 2
+PROFILE_M0 = {"1/128": 3, "1/32": 1}
+PROFILE_SIDE_LOBE = 2.0
+
+
+def profile_decimation(guard, spacing_log2):
+    """m, so that the profile spans at least four guards where the grid allows."""
+    return max(0, PROFILE_M0.get(guard, 0) - spacing_log2)
+
+
+def bin_exponent(n, spacing_log2, m):
+    """e, where one bin is 2^e / 3 samples."""
+    return int(n).bit_length() - 1 - 10 - spacing_log2 - m
+
+
+def profile_power(grid, m):
+    """P(b) of the conjugated, decimated grid values through a 1K transform."""
+    grid = np.asarray(grid, dtype=complex)
+    step = 1 << m
+    taken = np.conj(grid[::step][:AUX_N])
+    loaded = np.zeros(AUX_N, dtype=complex)
+    loaded[:len(taken)] = taken
+    return np.abs(np.fft.fft(loaded)) ** 2
+
+
+def reference_bin(r, e):
+    return (3 * r * 64) >> (e + 6)
+
+
+def bin_delay(v, e):
+    """cv(v): scan position against bin 0 to samples, rounded as specified."""
+    return (v * 21846 * (1 << (e + 6)) + (1 << 21)) >> 22
+
+
+def scan_paths(power, br, threshold, e, guard):
+    """(pf, pl) in samples from the phase reference, or None without power."""
+    power = np.asarray(power, dtype=float)
+    peak = float(power.max())
+    if peak <= 0:
+        return None
+    order = (br + np.arange(AUX_N)) % AUX_N
+    hits = np.flatnonzero(power[order] * 65536 >= threshold * peak)
+    q0, q1 = int(hits[0]), int(hits[-1])
+    gap, ga, gb = 0, q1, q0
+    for before, after in zip(hits[:-1], hits[1:]):
+        if after - before > gap:
+            gap, ga, gb = int(after - before), int(before), int(after)
+    if len(hits) >= 2 and (AUX_N - gap) * (1 << (e + 6)) <= 3 * guard * 64:
+        first, last = gb - AUX_N, ga
+    else:
+        first, last = q0, q1
+        if q0 + q1 >= AUX_N:
+            first, last = first - AUX_N, last - AUX_N
+    return bin_delay(br + first, e), bin_delay(br + last, e)
+
+
+def place(first, last, guard, advance, offset, reference):
+    """New placement offset Dt for paths at first and last (section 7.6)."""
+    move = offset - reference
+    if first + move >= 0 and last + move <= guard:
+        return offset
+    middle = (guard - first - last) >> 1
+    return int(np.clip(reference + middle, -(guard >> 1), guard - advance - 1))
+
+
+def placement_target(delays, guard):
+    """Window start against the useful part that a placement from the true
+    path delays gives: the middle of the ISI-free zone."""
+    low, high = isi_free_zone(guard, delays)
+    return 0.5 * (low + high)
+
+
+def placement_tolerance(n, guard, dx):
+    """Samples a placed window may lie from the target: the largest bin of a
+    P2 or data profile, the side lobes and the index mapping."""
+    sl = max(0, int(dx // 3).bit_length() - 1)
+    e = max(bin_exponent(n, 0, profile_decimation(guard, 0)),
+            bin_exponent(n, sl, profile_decimation(guard, sl)))
+    return (2.0 ** e) / 3 + PROFILE_SIDE_LOBE + ISI_TOLERANCE

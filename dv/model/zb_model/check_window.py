@@ -1,0 +1,246 @@
+# =============================================================================
+# check_window.py : FFT windows against the ISI-free zone
+# =============================================================================
+
+import os
+import sys
+
+import numpy as np
+import yaml
+
+from . import SLOT_CODE, window
+from . import check
+from .check import group_symbols, read_beats
+
+SLOT_NAME = {v: k for k, v in SLOT_CODE.items()}
+FFT_NAME = {0: "1K", 1: "2K", 2: "4K", 3: "8K", 4: "16K", 5: "32K"}
+
+
+class Miss(Exception):
+    pass
+
+
+# =============================================================================
+# Monitor log
+# =============================================================================
+
+
+def read_log(path):
+    """Ticks and windows of windows.txt as lists of dicts."""
+    ticks = []
+    windows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            if parts[0] not in ("T", "W") or len(parts) != 14:
+                raise Miss("%s:%d: unparsed line" % (path, number))
+            values = [int(v) for v in parts[1:]]
+            entry = dict(cycle=values[0], strobes=values[1], strobe_cycle=values[2], start=values[3],
+                         move=values[4] - ((values[4] & 0x8000) << 1), slot=values[5],
+                         frame=values[6], sym=values[7], fft=values[8], guard=values[9],
+                         deliver=values[10], seq=values[11], last=values[12])
+            (ticks if parts[0] == "T" else windows).append(entry)
+    return ticks, windows
+
+
+# =============================================================================
+# Check
+# =============================================================================
+
+
+def unwrap(values, width=32):
+    """TD indices as a rising sequence across the 32-bit wrap."""
+    out = []
+    base = 0
+    previous = None
+    for value in values:
+        if previous is not None and value + base < previous - (1 << (width - 1)):
+            base += 1 << width
+        out.append(value + base)
+        previous = out[-1]
+    return out
+
+
+def run(case_dir, report):
+    model = np.load(os.path.join(case_dir, "model.npz"), allow_pickle=False)
+    case = yaml.safe_load(str(model["case"]))
+    if "useful" not in model:
+        raise Miss("model.npz holds no symbol positions")
+    spacing = int(case.get("tb", {}).get("spacing", 5))
+    dc = case.get("downconverter", {})
+    rate = dc.get("ratio", 1.4) * (1 + dc.get("ppm", 0.0) * 1e-6)
+    paths = case.get("channel", {}).get("paths", [[0, 1]])
+    delays = [float(d) for d, _ in paths]
+    tolerance = case.get("check", {}).get("isi_tolerance", window.ISI_TOLERANCE)
+
+    path = os.path.join(case_dir, "windows.txt")
+    if not os.path.exists(path):
+        raise Miss("no windows.txt from the bench")
+    ticks, windows = read_log(path)
+
+    # Windows of symbols that left on m_axis. A window collected after a P1
+    # that changes the mode is dropped with its symbol, and where one frame
+    # and symbol index was windowed twice the later window is the one whose
+    # cells left.
+    left = set()
+    for symbol in group_symbols(read_beats(os.path.join(case_dir, "out.hex"))):
+        user = symbol[0][2]
+        if not user["aborted"]:
+            left.add((user["frame_idx"], user["sym_idx"]))
+    latest = {}
+    for index, win in enumerate(windows):
+        if win["deliver"] and (win["frame"], win["sym"]) in left:
+            latest[(win["frame"], win["sym"])] = index
+    delivered = [windows[index] for index in sorted(latest.values())]
+    if len(latest) != len(left):
+        missing = sorted(left - set(latest))[:4]
+        raise Miss("%d delivered symbols have no window command, first %s" % (len(left) - len(latest), missing))
+    if not delivered:
+        if int(model["noise_only"]):
+            report.append("no window command, no signal sent: ok")
+            return
+        raise Miss("no window command for a delivered symbol")
+
+    table = model["symbols"]
+    useful = model["useful"]
+    guards = model["guard_len"]
+    if not ticks:
+        raise Miss("window commands without slot ticks")
+
+    # TD index to input sample at every tick
+    tick_index = unwrap([t["start"] for t in ticks])
+    tick_input = [window.input_sample(t["cycle"], t["strobes"], t["strobe_cycle"], spacing) for t in ticks]
+    tick_input = window.late_ticks(tick_index, tick_input, dc.get("ratio", 1.4))
+    by_seq = {}
+    for order, tick in enumerate(ticks):
+        if tick["slot"] != SLOT_CODE["P1"]:
+            by_seq.setdefault(tick["seq"], []).append(order)
+
+    results = []
+    frames_seen = {}
+    fft_lens = model["fft_len"]
+    size_of = {1 << (10 + code): name for code, name in FFT_NAME.items()}
+    beyond = 0
+    tail_start = useful[-1] + model["fft_len"][-1]
+    for win in delivered:
+        candidates = [o for o in by_seq.get(win["seq"], []) if ticks[o]["cycle"] == win["cycle"]]
+        if len(candidates) != 1:
+            raise Miss("window seq %d at clock %d has no tick in its clock" % (win["seq"], win["cycle"]))
+        order = candidates[0]
+        start = tick_index[order] + ((win["start"] - ticks[order]["start"] + (1 << 31)) % (1 << 32)) - (1 << 31)
+        slope = window.local_ratio(tick_index, tick_input, order)
+        position = tick_input[order] + (start - tick_index[order]) * slope
+        when = position / rate
+
+        # The receiver flywheels past the last frame into the tail, which
+        # carries no symbol.
+        if when >= tail_start:
+            beyond += 1
+            continue
+        row = int(np.argmin(np.abs(useful - when)))
+        frame, slot, sym_idx = int(table[row, 0]), int(table[row, 1]), int(table[row, 2])
+        if FFT_NAME.get(win["fft"]) != size_of[int(fft_lens[row])]:
+            raise Miss("window of frame %d %s symbol %d is a %s window over a %s symbol"
+                       % (win["frame"], SLOT_NAME.get(win["slot"], "?"), win["sym"],
+                          FFT_NAME.get(win["fft"], "?"), size_of[int(fft_lens[row])]))
+        if (slot, sym_idx) != (win["slot"], win["sym"]):
+            raise Miss("window of frame %d %s symbol %d starts %.1f samples from %s symbol %d of frame %d"
+                       % (win["frame"], SLOT_NAME.get(win["slot"], "?"), win["sym"], when - useful[row],
+                          SLOT_NAME.get(slot, "?"), sym_idx, frame))
+        # The frame index may skip at a restart, but one frame index never
+        # spans two transmitted frames.
+        if frames_seen.setdefault(win["frame"], frame) != frame:
+            raise Miss("windows of frame %d lie in transmitted frames %d and %d, a frame slip"
+                       % (win["frame"], frames_seen[win["frame"]], frame))
+        low, high = window.isi_free_zone(int(guards[row]), delays)
+        offset = when - useful[row]
+        lead = int(guards[row]) - (start - tick_index[order])
+        results.append((frame, sym_idx, offset, low, high, lead, int(guards[row])))
+
+    if not results:
+        raise Miss("no window of a delivered symbol lies on a transmitted symbol")
+    offsets = np.array([r[2] for r in results])
+    inside = [r[3] - tolerance <= r[2] <= r[4] + tolerance for r in results]
+
+    # Before the first delay profile the window sits a fixed advance from the
+    # P1 end, which an echo makes ambiguous, so windows of the first frame
+    # may lie outside the zone until the first one that is inside it or the
+    # first move. Every later window must be inside.
+    early = 0
+    for index, result in enumerate(results):
+        if inside[index] or result[0] != results[0][0] or (index and result[5] != results[index - 1][5]):
+            break
+        early += 1
+    if case.get("check", {}).get("isi_strict", False):
+        early = 0
+    outside = [r for index, r in enumerate(results[early:], early) if not inside[index]]
+    check_placement(case, results, tolerance, report)
+    if early:
+        report.append("%d windows of frame %d before the first placement lie outside the zone, as allowed "
+                      "until a delay profile places the window" % (early, results[0][0]))
+    low = min(r[3] for r in results)
+    high = max(r[4] for r in results)
+    verdict = "ok" if not outside else "MISS"
+    report.append("ISI-free zone: %d delivered windows from %.1f to %.1f samples against the useful part, "
+                  "zone %.1f to %.1f (tolerance %.1f), target every window inside: %s"
+                  % (len(results), offsets.min(), offsets.max(), low, high, tolerance, verdict))
+    if beyond:
+        report.append("%d windows after the last transmitted symbol not checked" % beyond)
+    if outside:
+        first = outside[0]
+        raise Miss("%d of %d windows leave the ISI-free zone, first frame %d symbol %d at %.1f "
+                   "(zone %.1f to %.1f)" % ((len(outside), len(results)) + first[:5]))
+
+
+def check_placement(case, results, tolerance, report):
+    """Every move of the window ends near the middle of the zone."""
+    frame = case.get("frame", {})
+    size = frame.get("size", "1K")
+    guard = frame.get("guard", "1/4")
+    n = 1 << window.FFT_LOG2[size]
+    limit = window.placement_tolerance(n, guard, frame.get("dx", 3))
+    delays = [float(d) for d, _ in case.get("channel", {}).get("paths", [[0, 1]])]
+    # A timer start puts the window back at the advance alone (Dt = 0), on
+    # the middle of the guard or at WIN_ADVANCE, so only other changes are
+    # placements.
+    advance = case.get("host", {}).get("win_advance", window.WIN_ADVANCE_RESET)
+    moves = []
+    for before, after in zip(results[:-1], results[1:]):
+        starts = (after[6] >> 1, min(advance, after[6] >> 1))
+        if after[5] != before[5] and after[5] not in starts and after[6] == before[6]:
+            target = window.placement_target(delays, after[6])
+            moves.append((after[0], after[1], after[2], target))
+    if not moves:
+        report.append("no window move seen")
+        return
+    worst = max(moves, key=lambda m: abs(m[2] - m[3]))
+    verdict = "ok" if abs(worst[2] - worst[3]) <= limit else "MISS"
+    report.append("%d window moves, worst frame %d symbol %d at %.1f against %.1f from the placement model, "
+                  "target within %.1f: %s" % ((len(moves),) + worst + (limit, verdict)))
+    if verdict != "ok":
+        raise Miss("window moved to %.1f in frame %d symbol %d, %.1f from the placement target %.1f"
+                   % (worst[2], worst[0], worst[1], abs(worst[2] - worst[3]), worst[3]))
+
+
+def main(argv):
+    if len(argv) != 2:
+        print("usage: python3 -m zb_model.check_window <case-dir>")
+        return 2
+    report = []
+    try:
+        run(argv[1], report)
+    except (Miss, check.Miss) as miss:
+        for line in report:
+            print("  " + line)
+        print("FAIL %s: %s" % (argv[1], miss))
+        return 1
+    for line in report:
+        print("  " + line)
+    print("PASS %s" % argv[1])
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
