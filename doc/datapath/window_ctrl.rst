@@ -275,14 +275,24 @@ and Iter 12. For each candidate:
   bits, plain shifts without rounding), which holds when the main halves of
   the compared symbols carry a mean correlation coefficient above about
   0.34, that is, when the candidate's grid still meets a prefix in every
-  compared symbol.
+  compared symbol,
+- where C is 3, also the reference gate ``|Rm(g)| - (F(g) >> 4) > 0``
+  (signed, 48 bits), which holds when the main half of the reference symbol
+  carries a correlation coefficient above about 0.23 against the mean energy
+  of one compared main half. With three compared symbols a wrong candidate
+  whose grid meets a prefix in one of them reaches a mean of about 0.33,
+  close to the gate, while its reference window holds noise. Its balance
+  angle ``Ar(g)`` is then random and can beat the transmitted guard (8K,
+  guard 1/4, taken as 1/32). With C = 7 the reference window holds as few
+  as 8 terms at 1K, too few for a gate on one symbol, so no reference gate
+  applies.
 
 4.4 Decision
 ------------
 
-A candidate that passes its gate replaces the best so far if there is none
+A candidate that passes its gates replaces the best so far if there is none
 yet or if its ``d(g)`` is strictly smaller, so a tie keeps the shorter
-guard. The guard is found if any candidate passes its gate. The decision
+guard. The guard is found if any candidate passes its gates. The decision
 takes 34 clocks per candidate, which is less than the 64 samples of margin
 that section 5 leaves before the first slot.
 

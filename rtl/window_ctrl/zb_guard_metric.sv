@@ -183,6 +183,14 @@ module zb_guard_metric
   assign phi_eighth = GateW'(phi_q[cand_q] >> 3);
   assign gate_value = signed'(GateW'(mag_q[3])) - signed'(phi_scaled) + signed'(phi_eighth);
 
+  // With three compared symbols one of them can meet a prefix by chance and
+  // lift the mean above the gate, so the reference symbol must hold one too.
+  logic                    full_set;
+  logic signed [GateW-1:0] ref_value;
+
+  assign full_set  = &mask_i;
+  assign ref_value = signed'(GateW'(mag_q[1])) - signed'(GateW'(phi_q[cand_q] >> 4));
+
   assign distance = (angle_cmp_q >= angle_ref_q) ? angle_cmp_q - angle_ref_q
       : angle_ref_q - angle_cmp_q;
   assign take = gate_q && (!best_valid_q || (distance < best_distance_q));
@@ -215,7 +223,7 @@ module zb_guard_metric
       best_valid_q <= 1'b0;
     end else if (seq_q) begin
       if (step_q == StepW'(StepGate)) begin
-        gate_q <= gate_value > 0;
+        gate_q <= (gate_value > 0) && (full_set || ref_value > 0);
       end
       if (cand_skip || step_q == StepW'(StepEval)) begin
         if (!cand_skip && take) begin

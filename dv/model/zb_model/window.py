@@ -128,6 +128,8 @@ def search(td_re, td_im, end, s2, start_offset, depth=4096):
         a_q = angle(magnitude(qp), magnitude(qm))
         distance = abs(a_q - a_r)
         gate = magnitude(qm) - ((13 * energy) >> 5) + (energy >> 3) > 0
+        if compared != 7:
+            gate = gate and magnitude(rm) - (energy >> 4) > 0
         metrics[g] = dict(ar=a_r, aq=a_q, d=distance, gate=gate, energy=energy)
         if gate and (best is None or distance < metrics[best]["d"]):
             best = g
