@@ -291,6 +291,14 @@ expected beats that never came are errors. In a metric case the bench writes
 ``out.hex`` and ``python3 -m zb_model.check <case-dir>`` compares MER, LLR
 sign agreement, cell order and cell count against the model after the run.
 
+The floating-point model that gives the reference MER places every window
+of a frame in the middle of the ISI-free zone, to the nearest sample, as
+computed from the true path delays of the case (both transmitter groups in
+MISO). It does so from the first symbol on and never moves the window. It
+ignores WIN_ADVANCE, so ISI from a badly placed window counts against the
+design and never against the reference. A case can still fix the offset
+with ``float_window_offset``.
+
 3.4 End of Test
 ---------------
 

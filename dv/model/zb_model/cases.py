@@ -10,7 +10,7 @@ import numpy as np
 import yaml
 
 from . import CONST_CODE, DX_CODE, DY_CODE, FFT_CODE, GUARD_CODE, SLOT_CODE, fft_n
-from . import channel, eq_demap, float_rx, rx_chain, tables, tx
+from . import channel, eq_demap, float_rx, rx_chain, tables, tx, window
 
 HEADER = os.path.join(os.path.dirname(__file__), "..", "..", "..", "sw", "zb_ofdm_regs.h")
 
@@ -654,7 +654,7 @@ def save_model(case, built, outdir):
                                            remove_slope="float_window_offset" in case)
         else:
             result = float_rx.receive(built["rx"], out, noise_var, cfo=built["cfo"],
-                                      window_offset=float_window_offset(case, built["frames"][0]),
+                                      window_offset=lambda cfg: float_window_offset(case, cfg),
                                       loops=float_loops(case, built),
                                       remove_slope="float_window_offset" in case)
         received = [f for f in out.frames if f.symbols]
@@ -678,11 +678,18 @@ def save_model(case, built, outdir):
 
 
 def float_window_offset(case, cfg):
-    """Window start against the useful part, as placed by WIN_ADVANCE."""
+    """Window start against the useful part: the middle of the ISI-free zone.
+
+    The zone comes from the true path delays of the channel (both groups in
+    MISO), so the float model is not hurt by ISI from its first symbol on.
+    """
     if "float_window_offset" in case:
         return case["float_window_offset"]
-    advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
-    return -min(int(advance), cfg.g // 2)
+    ch = case.get("channel", {})
+    delays = [float(d) for d, _ in ch.get("paths", [[0, 1]])]
+    delays += [float(d) for d, _ in ch.get("paths2", [])]
+    low, high = window.isi_free_zone(cfg.g, delays)
+    return int(np.floor(0.5 * (low + high) + 0.5))
 
 
 def float_loops(case, built):

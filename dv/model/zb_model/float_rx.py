@@ -349,7 +349,8 @@ def receive(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3,
     """Run the floating-point receiver over the elementary-rate samples.
 
     samples must be time-aligned with the transmitter output. window_offset
-    moves every FFT window from the start of the useful part, and cfo (cycles
+    moves every FFT window from the start of the useful part, either one value
+    for every frame or a function of the frame's configuration, and cfo (cycles
     per sample) is removed before the FFT. noise_var is per sample. Without
     remove_slope the phase slope of the window offset is left to the channel
     estimate, as in the design.
@@ -358,9 +359,10 @@ def receive(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3,
     hold), the samples are ignored and the front end is a TrackedFrontEnd
     run over every symbol of the stream in order.
     """
+    offset_of = window_offset if callable(window_offset) else (lambda cfg: window_offset)
     tracked = {}
     if loops is not None:
-        tracked = tracked_spectra(tx_out, loops, cfo, window_offset)
+        tracked = tracked_spectra(tx_out, loops, cfo, offset_of)
     elif cfo:
         samples = samples * np.exp(-2j * np.pi * cfo * np.arange(len(samples)))
     result = FloatResult()
@@ -379,17 +381,18 @@ def receive(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3,
                 re, im = tables.fi_taps(dx, cfg.size, cfg.guard, first_tap)
                 taps[dx] = (re + 1j * im) / tables.Q14
         carrier_noise = noise_var * cfg.k_total / cfg.n
+        offset = offset_of(cfg)
 
         received = []
         for sym in frame.symbols:
             if loops is not None:
                 y = tracked[(frame.frame_idx, sym.slot, sym.sym_idx)]
             else:
-                y = fft_symbol(samples, sym.useful + window_offset, cfg)
-            if window_offset and remove_slope:
+                y = fft_symbol(samples, sym.useful + offset, cfg)
+            if offset and remove_slope:
                 bins = carrier_bin(np.arange(cfg.k_total), cfg.size, cfg.ext)
                 signed = np.where(bins >= cfg.n // 2, bins - cfg.n, bins)
-                y = y * np.exp(-2j * np.pi * signed * window_offset / cfg.n)
+                y = y * np.exp(-2j * np.pi * signed * offset / cfg.n)
             received.append((sym.slot, sym.sym_idx, y))
         estimates = FrameEstimator(cfg, taps, first_tap).estimate(received)
 
@@ -432,7 +435,7 @@ def frame_llrs(cfg, cells, csi):
     return llrs
 
 
-def tracked_spectra(tx_out, loops, cfo, window_offset):
+def tracked_spectra(tx_out, loops, cfo, offset_of):
     """Carriers of every symbol through the tracked front end, keyed by symbol."""
     front = TrackedFrontEnd(loops["input"], loops["ratio"], cfo, loops.get("hold", False))
     ordered = [(frame, sym) for frame in tx_out.frames for sym in frame.symbols]
@@ -443,6 +446,6 @@ def tracked_spectra(tx_out, loops, cfo, window_offset):
             later = ordered[index + LOOP_DELAY]
             ahead = later[1].useful - later[0].cfg.g
         out[(frame.frame_idx, sym.slot, sym.sym_idx)] = front.symbol(
-            frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful + window_offset, ahead)
+            frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful + offset_of(frame.cfg), ahead)
     out["history"] = front.history
     return out
