@@ -10,6 +10,7 @@ import yaml
 
 from . import SLOT_CODE, window
 from . import check
+from .cases import read_header
 from .check import group_symbols, read_beats
 
 SLOT_NAME = {v: k for k, v in SLOT_CODE.items()}
@@ -202,13 +203,16 @@ def check_placement(case, results, tolerance, report):
     n = 1 << window.FFT_LOG2[size]
     limit = window.placement_tolerance(n, guard, frame.get("dx", 3))
     delays = [float(d) for d, _ in case.get("channel", {}).get("paths", [[0, 1]])]
-    # A timer start puts the window back at the advance alone (Dt = 0), on
-    # the middle of the guard or at WIN_ADVANCE, so only other changes are
-    # placements.
-    advance = case.get("host", {}).get("win_advance", window.WIN_ADVANCE_RESET)
+    # A timer start puts the window back at the advance alone (Dt = 0), at
+    # most half the guard after a guard search and an eighth of it after an
+    # anchor, which only the first symbol of a new frame can follow. Only
+    # other changes are placements.
+    advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
     moves = []
     for before, after in zip(results[:-1], results[1:]):
-        starts = (after[6] >> 1, min(advance, after[6] >> 1))
+        starts = [after[6] >> 1, min(advance, after[6] >> 1)]
+        if after[0] != before[0] and after[1] <= 1:
+            starts.append(min(advance, after[6] >> 3))
         if after[5] != before[5] and after[5] not in starts and after[6] == before[6]:
             target = window.placement_target(delays, after[6])
             moves.append((after[0], after[1], after[2], target))
