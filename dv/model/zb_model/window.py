@@ -6,7 +6,8 @@
 Follows the Window Control datapath document: mode of a search (3.1),
 windows and stride (3.2), late search (3.3), correlation and window sums
 (4.1, 4.2), balance angles and decision (4.3, 4.4), vectoring CORDIC (4.5),
-guard result (5) and slot boundaries and window commands (6).
+guard result (5), slot boundaries and window commands (6), and delay
+profile and placement (7).
 """
 
 import numpy as np
@@ -144,9 +145,11 @@ def search(td_re, td_im, end, s2, start_offset, depth=4096):
 # =============================================================================
 
 
-def window_advance(size, guard_code, advance):
-    """Samples that the window moves into the guard, at most half of it."""
-    return min(int(advance), guard_len(size, guard_code) // 2)
+def window_advance(size, guard_code, advance, anchored=False):
+    """Samples that the window moves into the guard: at most half of it on a
+    grid from a guard search, at most an eighth on an anchored grid."""
+    guard = guard_len(size, guard_code)
+    return min(int(advance), guard >> 3 if anchored else guard >> 1)
 
 
 def window_starts(end, size, guard_code, slots, advance=4, first_sym=2):
@@ -177,7 +180,7 @@ def window_starts(end, size, guard_code, slots, advance=4, first_sym=2):
 # A TD sample leaves input conditioning 23 clocks after the input strobe that
 # made it, and the timer sends its tick two clocks after the boundary sample.
 TD_LATENCY = 25
-WIN_ADVANCE_RESET = 4
+WIN_ADVANCE_RESET = 255
 FARROW_DELAY = 2
 ISI_TOLERANCE = 1.0
 
@@ -278,6 +281,11 @@ def bin_delay(v, e):
     return (v * 21846 * (1 << (e + 6)) + (1 << 21)) >> 22
 
 
+def scan_reference(guard, advance, move, placed):
+    """r, the point of the delay axis that the paths are expected to surround."""
+    return ((guard >> 1) if placed else advance) - move
+
+
 def scan_paths(power, br, threshold, e, guard):
     """(pf, pl) in samples from the phase reference, or None without power."""
     power = np.asarray(power, dtype=float)
@@ -291,7 +299,10 @@ def scan_paths(power, br, threshold, e, guard):
     for before, after in zip(hits[:-1], hits[1:]):
         if after - before > gap:
             gap, ga, gb = int(after - before), int(before), int(after)
-    if len(hits) >= 2 and (AUX_N - gap) * (1 << (e + 6)) <= 3 * guard * 64:
+
+    # arc around the reference, else the group away from it
+    span = AUX_N - gap
+    if len(hits) >= 2 and (span <= AUX_N // 2 or span * (1 << (e + 8)) <= 960 * guard):
         first, last = gb - AUX_N, ga
     else:
         first, last = q0, q1
@@ -303,7 +314,8 @@ def scan_paths(power, br, threshold, e, guard):
 def place(first, last, guard, advance, offset, reference):
     """New placement offset Dt for paths at first and last (section 7.6)."""
     move = offset - reference
-    if first + move >= 0 and last + move <= guard:
+    margin = guard >> 4
+    if first + move >= margin and last + move <= guard - margin:
         return offset
     middle = (guard - first - last) >> 1
     return int(np.clip(reference + middle, -(guard >> 1), guard - advance - 1))
