@@ -10,6 +10,7 @@ import yaml
 
 from . import SLOT_CODE, window
 from . import check
+from .cases import read_header
 from .check import group_symbols, read_beats
 
 SLOT_NAME = {v: k for k, v in SLOT_CODE.items()}
@@ -157,7 +158,7 @@ def run(case_dir, report):
         low, high = window.isi_free_zone(int(guards[row]), delays)
         offset = when - useful[row]
         lead = int(guards[row]) - (start - tick_index[order])
-        results.append((frame, sym_idx, offset, low, high, lead, int(guards[row])))
+        results.append((frame, sym_idx, offset, low, high, lead, int(guards[row]), order))
 
     if not results:
         raise Miss("no window of a delivered symbol lies on a transmitted symbol")
@@ -176,7 +177,7 @@ def run(case_dir, report):
     if case.get("check", {}).get("isi_strict", False):
         early = 0
     outside = [r for index, r in enumerate(results[early:], early) if not inside[index]]
-    check_placement(case, results, tolerance, report)
+    check_placement(case, results, ticks, tick_index, report)
     if early:
         report.append("%d windows of frame %d before the first placement lie outside the zone, as allowed "
                       "until a delay profile places the window" % (early, results[0][0]))
@@ -194,24 +195,85 @@ def run(case_dir, report):
                    "(zone %.1f to %.1f)" % ((len(outside), len(results)) + first[:5]))
 
 
-def check_placement(case, results, tolerance, report):
-    """Every move of the window ends near the middle of the zone."""
+def slot_length(tick):
+    """Samples to the next boundary after a tick, None for a FEF slot."""
+    if tick["slot"] == SLOT_CODE["P1"]:
+        return 2048
+    if tick["slot"] == SLOT_CODE["FEF"]:
+        return None
+    size = FFT_NAME[tick["fft"]]
+    return (1 << window.FFT_LOG2[size]) + window.guard_len(size, tick["guard"])
+
+
+def restart_possible(ticks, tick_index, before, after):
+    """A timer start may lie between the ticks of orders before and after.
+
+    A start follows a P1 (a guard search or an anchor), so it needs a P1 or
+    FEF slot between the two, a boundary off the grid or a change of guard.
+    """
+    if ticks[before]["guard"] != ticks[after]["guard"] or ticks[before]["fft"] != ticks[after]["fft"]:
+        return True
+    for k in range(before + 1, after + 1):
+        length = slot_length(ticks[k - 1])
+        if length is None or ticks[k - 1]["slot"] == SLOT_CODE["P1"]:
+            return True
+        if tick_index[k] != tick_index[k - 1] + length:
+            return True
+    return False
+
+
+def check_placement(case, results, ticks, tick_index, report):
+    """Every move of the window ends at the clamped middle of the zone.
+
+    lead is A + Dt, the samples from the window start to the end of the
+    guard. A timer start resets Dt to 0, so its first window has lead A,
+    min(WIN_ADVANCE, G >> 1) on a grid from a guard search and
+    min(WIN_ADVANCE, G >> 3) on an anchored grid. Any other change of lead
+    is a placement.
+    """
     frame = case.get("frame", {})
     size = frame.get("size", "1K")
     guard = frame.get("guard", "1/4")
     n = 1 << window.FFT_LOG2[size]
     limit = window.placement_tolerance(n, guard, frame.get("dx", 3))
     delays = [float(d) for d, _ in case.get("channel", {}).get("paths", [[0, 1]])]
-    # A timer start puts the window back at the advance alone (Dt = 0), on
-    # the middle of the guard or at WIN_ADVANCE, so only other changes are
-    # placements.
-    advance = case.get("host", {}).get("win_advance", window.WIN_ADVANCE_RESET)
+    advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
+
+    # timer starts
+    advances = [None] * len(results)
+    fresh = [True] + [restart_possible(ticks, tick_index, a[7], b[7]) for a, b in zip(results[:-1], results[1:])]
+    started = [False] * len(results)
+    for index, result in enumerate(results):
+        grids = (min(advance, result[6] >> 1), min(advance, result[6] >> 3))
+        if fresh[index] and result[5] in grids:
+            advances[index] = result[5]
+            started[index] = True
+        elif not fresh[index]:
+            advances[index] = advances[index - 1]
+
+    # placements
     moves = []
-    for before, after in zip(results[:-1], results[1:]):
-        starts = (after[6] >> 1, min(advance, after[6] >> 1))
-        if after[5] != before[5] and after[5] not in starts and after[6] == before[6]:
-            target = window.placement_target(delays, after[6])
-            moves.append((after[0], after[1], after[2], target))
+    kept = []
+    for index in range(1, len(results)):
+        before, after = results[index - 1], results[index]
+        if after[5] == before[5] or started[index]:
+            continue
+        g = after[6]
+        middle = window.placement_target(delays, g)
+        base = after[2] + after[5]
+        candidates = [advances[index]] if advances[index] is not None else \
+            [min(advance, g >> 1), min(advance, g >> 3)]
+        expected = min((base - float(np.clip(base - middle, a - (g >> 1), g - 1)) for a in candidates),
+                       key=lambda value: abs(after[2] - value))
+        moves.append((after[0], after[1], after[2], expected))
+
+        # A window is moved only when a path lies within G >> 4 of an edge.
+        if not fresh[index]:
+            margin = g >> 4
+            if before[3] + margin + limit <= before[2] <= before[4] - margin - limit:
+                kept.append((after[0], after[1], before[2], before[3] + margin, before[4] - margin))
+
+    report.append("%d timer starts seen, WIN_ADVANCE %d" % (sum(started), advance))
     if not moves:
         report.append("no window move seen")
         return
@@ -222,6 +284,11 @@ def check_placement(case, results, tolerance, report):
     if verdict != "ok":
         raise Miss("window moved to %.1f in frame %d symbol %d, %.1f from the placement target %.1f"
                    % (worst[2], worst[0], worst[1], abs(worst[2] - worst[3]), worst[3]))
+    verdict = "ok" if not kept else "MISS"
+    report.append("%d moves of a window that lay inside the keep band: %s" % (len(kept), verdict))
+    if kept:
+        raise Miss("window moved in frame %d symbol %d from %.1f, inside the keep band %.1f to %.1f"
+                   % kept[0])
 
 
 def main(argv):
