@@ -165,22 +165,30 @@ def run(case_dir, report):
     offsets = np.array([r[2] for r in results])
     inside = [r[3] - tolerance <= r[2] <= r[4] + tolerance for r in results]
 
-    # Before the first delay profile the window sits a fixed advance from the
-    # P1 end, which an echo makes ambiguous, so windows of the first frame
-    # may lie outside the zone until the first one that is inside it or the
-    # first move. Every later window must be inside.
-    early = 0
+    # Until the first job of a timer run places the window, it sits at the
+    # advance alone from a P1 end that an echo makes ambiguous, so those
+    # windows may lie outside the zone. The first job is due at once, so the
+    # allowance ends at the first move or with the frame after the start.
+    advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
+    _, started, _ = timer_starts(results, ticks, tick_index, advance)
+    exempt = [False] * len(results)
+    run_start = None
     for index, result in enumerate(results):
-        if inside[index] or result[0] != results[0][0] or (index and result[5] != results[index - 1][5]):
-            break
-        early += 1
+        if started[index]:
+            run_start = index
+        elif run_start is not None and result[5] != results[index - 1][5]:
+            run_start = None
+        if run_start is not None and result[0] <= results[run_start][0] + 1:
+            exempt[index] = not inside[index]
     if case.get("check", {}).get("isi_strict", False):
-        early = 0
-    outside = [r for index, r in enumerate(results[early:], early) if not inside[index]]
+        exempt = [False] * len(results)
+    early = sum(exempt)
+    outside = [r for index, r in enumerate(results) if not inside[index] and not exempt[index]]
     check_placement(case, results, ticks, tick_index, report)
+
     if early:
-        report.append("%d windows of frame %d before the first placement lie outside the zone, as allowed "
-                      "until a delay profile places the window" % (early, results[0][0]))
+        report.append("%d windows after a timer start and before its first placement lie outside the zone, "
+                      "as allowed until a delay profile places the window" % early)
     low = min(r[3] for r in results)
     high = max(r[4] for r in results)
     verdict = "ok" if not outside else "MISS"
@@ -222,6 +230,22 @@ def restart_possible(ticks, tick_index, before, after):
     return False
 
 
+def timer_starts(results, ticks, tick_index, advance):
+    """Per window: a start may precede it, it is the first of a timer run,
+    and the advance A of its run where known."""
+    advances = [None] * len(results)
+    fresh = [True] + [restart_possible(ticks, tick_index, a[7], b[7]) for a, b in zip(results[:-1], results[1:])]
+    started = [False] * len(results)
+    for index, result in enumerate(results):
+        grids = (min(advance, result[6] >> 1), min(advance, result[6] >> 3))
+        if fresh[index] and result[5] in grids:
+            advances[index] = result[5]
+            started[index] = True
+        elif not fresh[index]:
+            advances[index] = advances[index - 1]
+    return fresh, started, advances
+
+
 def check_placement(case, results, ticks, tick_index, report):
     """Every move of the window ends at the clamped middle of the zone.
 
@@ -239,17 +263,7 @@ def check_placement(case, results, ticks, tick_index, report):
     delays = [float(d) for d, _ in case.get("channel", {}).get("paths", [[0, 1]])]
     advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
 
-    # timer starts
-    advances = [None] * len(results)
-    fresh = [True] + [restart_possible(ticks, tick_index, a[7], b[7]) for a, b in zip(results[:-1], results[1:])]
-    started = [False] * len(results)
-    for index, result in enumerate(results):
-        grids = (min(advance, result[6] >> 1), min(advance, result[6] >> 3))
-        if fresh[index] and result[5] in grids:
-            advances[index] = result[5]
-            started[index] = True
-        elif not fresh[index]:
-            advances[index] = advances[index - 1]
+    fresh, started, advances = timer_starts(results, ticks, tick_index, advance)
 
     # placements
     moves = []
