@@ -85,8 +85,10 @@ def run(case_dir, report):
     # that changes the mode is dropped with its symbol, and where one frame
     # and symbol index was windowed twice the later window is the one whose
     # cells left.
+    # A stream that ends inside a rotated block leaves its last symbol open,
+    # and the flow check judges that symbol.
     left = set()
-    for symbol in group_symbols(read_beats(os.path.join(case_dir, "out.hex"))):
+    for symbol in group_symbols(read_beats(os.path.join(case_dir, "out.hex")), open_end=True):
         user = symbol[0][2]
         if not user["aborted"]:
             left.add((user["frame_idx"], user["sym_idx"]))
@@ -158,29 +160,37 @@ def run(case_dir, report):
         low, high = window.isi_free_zone(int(guards[row]), delays)
         offset = when - useful[row]
         lead = int(guards[row]) - (start - tick_index[order])
-        results.append((frame, sym_idx, offset, low, high, lead, int(guards[row])))
+        results.append((frame, sym_idx, offset, low, high, lead, int(guards[row]), order))
 
     if not results:
         raise Miss("no window of a delivered symbol lies on a transmitted symbol")
     offsets = np.array([r[2] for r in results])
     inside = [r[3] - tolerance <= r[2] <= r[4] + tolerance for r in results]
 
-    # Before the first delay profile the window sits a fixed advance from the
-    # P1 end, which an echo makes ambiguous, so windows of the first frame
-    # may lie outside the zone until the first one that is inside it or the
-    # first move. Every later window must be inside.
-    early = 0
+    # Until the first job of a timer run places the window, it sits at the
+    # advance alone from a P1 end that an echo makes ambiguous, so those
+    # windows may lie outside the zone. The first job is due at once, so the
+    # allowance ends at the first move or with the frame after the start.
+    advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
+    _, started, _ = timer_starts(results, ticks, tick_index, advance)
+    exempt = [False] * len(results)
+    run_start = None
     for index, result in enumerate(results):
-        if inside[index] or result[0] != results[0][0] or (index and result[5] != results[index - 1][5]):
-            break
-        early += 1
+        if started[index]:
+            run_start = index
+        elif run_start is not None and result[5] != results[index - 1][5]:
+            run_start = None
+        if run_start is not None and result[0] <= results[run_start][0] + 1:
+            exempt[index] = not inside[index]
     if case.get("check", {}).get("isi_strict", False):
-        early = 0
-    outside = [r for index, r in enumerate(results[early:], early) if not inside[index]]
-    check_placement(case, results, tolerance, report)
+        exempt = [False] * len(results)
+    early = sum(exempt)
+    outside = [r for index, r in enumerate(results) if not inside[index] and not exempt[index]]
+    check_placement(case, results, ticks, tick_index, report)
+
     if early:
-        report.append("%d windows of frame %d before the first placement lie outside the zone, as allowed "
-                      "until a delay profile places the window" % (early, results[0][0]))
+        report.append("%d windows after a timer start and before its first placement lie outside the zone, "
+                      "as allowed until a delay profile places the window" % early)
     low = min(r[3] for r in results)
     high = max(r[4] for r in results)
     verdict = "ok" if not outside else "MISS"
@@ -195,27 +205,91 @@ def run(case_dir, report):
                    "(zone %.1f to %.1f)" % ((len(outside), len(results)) + first[:5]))
 
 
-def check_placement(case, results, tolerance, report):
-    """Every move of the window ends near the middle of the zone."""
+def slot_length(tick):
+    """Samples to the next boundary after a tick, None for a FEF slot."""
+    if tick["slot"] == SLOT_CODE["P1"]:
+        return 2048
+    if tick["slot"] == SLOT_CODE["FEF"]:
+        return None
+    size = FFT_NAME[tick["fft"]]
+    return (1 << window.FFT_LOG2[size]) + window.guard_len(size, tick["guard"])
+
+
+def restart_possible(ticks, tick_index, before, after):
+    """A timer start may lie between the ticks of orders before and after.
+
+    A start follows a P1 (a guard search or an anchor), so it needs a P1 or
+    FEF slot between the two, a boundary off the grid or a change of guard.
+    """
+    if ticks[before]["guard"] != ticks[after]["guard"] or ticks[before]["fft"] != ticks[after]["fft"]:
+        return True
+    for k in range(before + 1, after + 1):
+        length = slot_length(ticks[k - 1])
+        if length is None or ticks[k - 1]["slot"] == SLOT_CODE["P1"]:
+            return True
+        if tick_index[k] != tick_index[k - 1] + length:
+            return True
+    return False
+
+
+def timer_starts(results, ticks, tick_index, advance):
+    """Per window: a start may precede it, it is the first of a timer run,
+    and the advance A of its run where known."""
+    advances = [None] * len(results)
+    fresh = [True] + [restart_possible(ticks, tick_index, a[7], b[7]) for a, b in zip(results[:-1], results[1:])]
+    started = [False] * len(results)
+    for index, result in enumerate(results):
+        grids = (min(advance, result[6] >> 1), min(advance, result[6] >> 3))
+        if fresh[index] and result[5] in grids:
+            advances[index] = result[5]
+            started[index] = True
+        elif not fresh[index]:
+            advances[index] = advances[index - 1]
+    return fresh, started, advances
+
+
+def check_placement(case, results, ticks, tick_index, report):
+    """Every move of the window ends at the clamped middle of the zone.
+
+    lead is A + Dt, the samples from the window start to the end of the
+    guard. A timer start resets Dt to 0, so its first window has lead A,
+    min(WIN_ADVANCE, G >> 1) on a grid from a guard search and
+    min(WIN_ADVANCE, G >> 3) on an anchored grid. Any other change of lead
+    is a placement.
+    """
     frame = case.get("frame", {})
     size = frame.get("size", "1K")
     guard = frame.get("guard", "1/4")
     n = 1 << window.FFT_LOG2[size]
     limit = window.placement_tolerance(n, guard, frame.get("dx", 3))
     delays = [float(d) for d, _ in case.get("channel", {}).get("paths", [[0, 1]])]
-    # A timer start puts the window back at the advance alone (Dt = 0), at
-    # most half the guard after a guard search and an eighth of it after an
-    # anchor, which only the first symbol of a new frame can follow. Only
-    # other changes are placements.
     advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
+
+    fresh, started, advances = timer_starts(results, ticks, tick_index, advance)
+
+    # placements
     moves = []
-    for before, after in zip(results[:-1], results[1:]):
-        starts = [after[6] >> 1, min(advance, after[6] >> 1)]
-        if after[0] != before[0] and after[1] <= 1:
-            starts.append(min(advance, after[6] >> 3))
-        if after[5] != before[5] and after[5] not in starts and after[6] == before[6]:
-            target = window.placement_target(delays, after[6])
-            moves.append((after[0], after[1], after[2], target))
+    kept = []
+    for index in range(1, len(results)):
+        before, after = results[index - 1], results[index]
+        if after[5] == before[5] or started[index]:
+            continue
+        g = after[6]
+        middle = window.placement_target(delays, g)
+        base = after[2] + after[5]
+        candidates = [advances[index]] if advances[index] is not None else \
+            [min(advance, g >> 1), min(advance, g >> 3)]
+        expected = min((base - float(np.clip(base - middle, a - (g >> 1), g - 1)) for a in candidates),
+                       key=lambda value: abs(after[2] - value))
+        moves.append((after[0], after[1], after[2], expected))
+
+        # A window is moved only when a path lies within G >> 4 of an edge.
+        if not fresh[index]:
+            margin = g >> 4
+            if before[3] + margin + limit <= before[2] <= before[4] - margin - limit:
+                kept.append((after[0], after[1], before[2], before[3] + margin, before[4] - margin))
+
+    report.append("%d timer starts seen, WIN_ADVANCE %d" % (sum(started), advance))
     if not moves:
         report.append("no window move seen")
         return
@@ -226,6 +300,11 @@ def check_placement(case, results, tolerance, report):
     if verdict != "ok":
         raise Miss("window moved to %.1f in frame %d symbol %d, %.1f from the placement target %.1f"
                    % (worst[2], worst[0], worst[1], abs(worst[2] - worst[3]), worst[3]))
+    verdict = "ok" if not kept else "MISS"
+    report.append("%d moves of a window that lay inside the keep band: %s" % (len(kept), verdict))
+    if kept:
+        raise Miss("window moved in frame %d symbol %d from %.1f, inside the keep band %.1f to %.1f"
+                   % kept[0])
 
 
 def main(argv):
