@@ -39,10 +39,12 @@ test with its present status.
        state takes effect at the next symbol boundary of the current frame,
        and time interpolation restarts there.
      - ``cold_start_1k`` follows the host procedure, commits after the first
-       complete P2 and measures the first data beat 1.97 frames after the
-       first P1, but fails its MER check by 0.03 dB (known issue).
-       ``p1_to_llr_1k_ideal`` commits before the first P1 and passes. The
-       sweep over every mode is not written yet.
+       complete P2, measures the first data beat 1.97 frames after the first
+       P1 and passes. ``p1_to_llr_1k_ideal`` commits before the first P1 and
+       passes. ``cold_acq_1k_gi128``, ``cold_acq_1k_dx12`` and
+       ``cold_acq_2k_rot`` run in CI and the sweep over every mode runs
+       outside it (``make test-acq-sweep``). Short guards miss (CR-14, known
+       issue).
    * - DR-2
      - Cold start at 8K with reset-default parameters. The P1 of frame 2 is
        predicted from the wrong L_data, missed, and frame 2's P2 is windowed
@@ -52,8 +54,7 @@ test with its present status.
        the P1 detector searches continuously, and the next valid P1 ends the
        frame. The windowed P1 check is used only with a matching bank.
      - ``cold_start_stale_defaults``: the second P1 is found, frame 1's P2
-       is delivered whole and data follows within two frames. The case fails
-       its MER check by 0.03 dB (known issue).
+       is delivered whole and data follows within two frames. Passes.
    * - DR-3
      - 32K, guard 256, a 0 dB echo at 230 samples. Re-timing from every P1
        moves P2 and the first data symbols outside the ISI-free zone.
@@ -61,7 +62,11 @@ test with its present status.
      - In TRACK the symbol grid is carried across P1 by the window timer and
        the detected P1 end only selects the boundary. From the first window
        placed by a delay profile, the window never leaves the ISI-free zone.
-     - ``sfn_echo_32k`` with the ISI-free-zone checker. Not written yet.
+     - Window placement from the delay profile is built. The ISI-free-zone
+       check runs in every top-level case. ``sfn_echo_32k`` (CI) and
+       ``sfn_echo_32k_frames`` (``make test-sfn-echo-long``) pass, and so do
+       the 1K ``guard_echo`` cases at 10 and 50 percent of the guard. Six
+       cases at 90 percent miss the MER target (known issue).
    * - DR-4
      - PP7 (Dy 4). Readers of the last data symbols run after the next frame's
        P2 and first data symbol are written and lose the occurrences they
@@ -73,7 +78,8 @@ test with its present status.
      - ``fc_backpressure_1k`` (frame-closing symbol at 40 percent sink
        ready, bit-true) and ``p2_16_sink_stall_1k`` pass, and the channel
        estimator bench covers the frame-closing symbol and markers.
-       ``doppler_frame_end`` is not written yet.
+       ``doppler_frame_end`` passes. ``doppler_frame_end_fc`` fails on the
+       window timing, not on the interpolation (known issue).
    * - DR-5
      - An 8K bank stays in use when the next P1 signals 32K, so 100 symbols
        are sequenced with the wrong geometry and delivered as valid.
@@ -83,8 +89,10 @@ test with its present status.
        predicted frame end ends the frame.
      - ``test-frame`` covers a mode change and bank matching at the unit.
        ``fft_size_change_stale_bank`` at the top delivers no cell of the
-       wrong mode and resumes after the commit, but fails on the cells of a
-       late commit (CR-15).
+       wrong mode, resumes after the commit and passes. ``regs_track_1k_ideal``
+       checks that the bank in use refuses writes, and
+       ``small_unsupported_p1s`` that the Small build ignores 32K and MISO
+       P1s.
    * - DR-6
      - 16K rotated 64QAM, a sink stall drops the rest of the frame. The last
        cell of the last kept symbol waits for a Q component that never comes.
@@ -93,9 +101,9 @@ test with its present status.
        block are demapped with the missing component at zero CSI, flagged as
        erased, and the symbol is closed with tlast.
      - ``test-eq_demap`` covers a marker inside an open rotated block
-       (erased flag, zero CSI). ``rotated_sink_stall`` at the top (1K,
-       rotated 16QAM and QPSK) passes. The 16K rotated 64QAM case is not
-       written.
+       (erased flag, zero CSI). ``rotated_sink_stall`` (1K, rotated 16QAM
+       and QPSK) and ``rotated_stall_16k`` (16K rotated 64QAM, one overflow,
+       the cut cell erased) pass at the top.
    * - DR-7
      - MISO with Dx 6. The P2 seed gives H1+H2 where the data pilots give
        H1-H2, and the P2-to-data phase step is off by 45 degrees.
@@ -103,7 +111,10 @@ test with its present status.
      - H1 and H2 are separated on the P2 grid and recombined with each grid
        carrier's data-symbol sign. The phase step uses carriers whose sign
        agrees in both symbols (see R2-5).
-     - ``miso_dx6_dx12``. Not built yet.
+     - Built. ``test-chan_est`` MISO cases at Dx 3, 6 and 12 against the
+       model, and ``miso_dx3_1k``, ``miso_dx6_1k`` and ``miso_dx12_1k`` at
+       the top (H2 different from H1 and time-varying, MER against the float
+       model) pass. The phase step of R2-5 is not built.
    * - DR-8
      - Soft reset while a beat waits on a stalled sink, and an APB write in
        the first cycle after rst_ni rises.
@@ -112,7 +123,9 @@ test with its present status.
        tlast and the aborted flag closes the symbol. PREADY and both stream
        ports are gated by the synchronized reset.
      - ``hard_reset`` and ``soft_reset`` of the top-level testbench on both
-       builds (sink stalled, first-cycle access). Pass.
+       builds: the sink holds a presented beat, the first access after each
+       reset is a write that must land, and ``s_axis`` must be ready within
+       two cycles. Pass.
    * - DR-9
      - 1K with an 8-sample guard. A single-port transform and search take
        7,500 to 12,700 clocks, longer than one symbol, and part A can be
@@ -122,9 +135,12 @@ test with its present status.
        within 5,000 clocks of the P1 end, post-P1 symbols computed only after
        the decode confirms the mode (see R2-6), and no delay-profile job near
        an expected P1.
-     - Decode latency measured by ``test-p1`` (at most 4,375 clocks).
-       ``fft_size_change_1k_gi128`` runs and fails (CR-14).
-       ``p1_during_profile_job`` is not written yet.
+     - Decode latency measured by ``test-p1`` (at most 4,358 clocks).
+       Profile jobs start only with two symbols left in the frame, and a P1
+       peak takes the aux transform back. ``tb_win_place`` covers the start
+       rules and aborts during the load and the transform.
+       ``p1_during_profile_job`` passes at the top.
+       ``fft_size_change_1k_gi128`` fails (CR-14).
    * - DR-10
      - 10 MHz with the down-converter at exactly 1/T and a receiver 50 ppm
        slow. Outputs land 2 to 3 clocks apart.
@@ -133,8 +149,9 @@ test with its present status.
        resampler never interpolates. The spacing is asserted.
      - Spacing assertion in input conditioning, in every test.
        ``ratio_min_1k`` (ratio 1.001) and ``throughput_32k`` (ratio 1.001,
-       strobes 5 clocks apart) pass. A case at the largest tracking
-       excursion is not written yet.
+       strobes 5 clocks apart) pass. ``ratio_min_track_max`` (ratio 1.001,
+       -480 ppm) fires no spacing assertion but fails the ISI-free-zone check
+       (known issue).
    * - DR-11
      - P2 carries L1-pre in BPSK, then L1-post in another constellation, then
        data. One P2 constellation per bank delays L1-post by a frame.
@@ -142,7 +159,8 @@ test with its present status.
      - A per-frame segment table of up to 16 entries walked by a running cell
        counter, with defaults before any commit.
      - ``p2_segments_1k`` (BPSK L1-pre, 16QAM L1-post, data segment, a data
-       symbol across two segments, bit-true) passes.
+       symbol across two segments, bit-true) and ``rotated_short_block_1k``
+       (rotated segments ending in short blocks) pass.
    * - R2-1
      - 32K, guard 2,048, two equal paths 1,843 samples apart. Noise makes the
        late path's P1 peak win, and the detected end is 1,843 samples late,
@@ -186,7 +204,8 @@ test with its present status.
        re-anchors the symbol grid, keeping guard and carrier offset, so its
        first P2 is processed.
      - The re-anchor is built and covered by the anchor sections of
-       ``test-frame`` and ``test-window``. FEF sequencing is not built, so
+       ``test-frame`` and ``test-window``. FEF sequencing is built and
+       ``fef_between_frames_1k`` covers timed FEF intervals with a bank.
        ``cold_start_fef_every_frame`` is not written yet.
    * - R2-5
      - MISO, Dx 6, Dy 2, one P2. Every pilot shared by P2 and data symbol 1
@@ -196,7 +215,9 @@ test with its present status.
      - H1 and H2 are separated on the P2 grid and recombined with the data
        symbol's pilot signs, and that recombined P2 reference enters the
        differential sum at every shared pilot.
-     - ``miso_dx6_dy2_phase``. Not built yet (MISO).
+     - Not built. The sum is formed over the carriers whose sign agrees,
+       which here are the two edge pilots. ``miso_dx6_dy2_phase`` is not
+       written (known issue).
    * - R2-6
      - TRACK with a matching bank, an impulse burst destroys one P1. The FFT
        waits for a decode that never comes, both sets fill, and the frame is
@@ -251,9 +272,10 @@ list of the README.
      - The path is registered (CR-11). The next flat run failed by 0.23 ns
        on the channel estimator's tap RAM and pilot tracking's continual
        pilot store, each read into a multiply and accumulate in the same
-       cycle. The same register is their fix and is not made yet.
-     - ``make synth`` flat run (``syn/README.rst``). Missed by 0.23 ns after
-       two runs, listed.
+       cycle. Both macro outputs are now registered.
+     - ``make synth``. The channel estimator and pilot tracking unit runs
+       pass with 4.88 and 5.56 ns. The flat top of the merged design was not
+       run again (known issue).
    * - CR-3
      - ``two_path_1k``: 1K, guard 1/8, a 0 dB echo at 70 samples. The echo
        stretches the correlated span, guard detection picks 19/128 and no
@@ -350,8 +372,11 @@ list of the README.
        first path and the next symbol leaks in (MER 13 to 19 dB where the
        same receiver with an ideal window reaches 24 dB).
      - High
-     - Not fixed. Window placement from the delay profile is not built.
-     - ``guard_echo_1k_*`` cases (six fail on MER). Known issue.
+     - The window is placed from the delay profile of the interpolated
+       pilot grid, and until the first profile it sits in the middle of the
+       guard (WIN_ADVANCE reset 255, limited to half the guard).
+     - The 21 ``guard_echo_1k_*`` cases. Those at 10 and 50 percent pass; six
+       at 90 percent miss (known issue).
    * - CR-13
      - The model's tap generator fitted the interpolation taps to the
        mirrored delay band (-70 to +6 samples at 1K 1/16), so the team's
@@ -364,15 +389,21 @@ list of the README.
        below about 75 samples, a re-anchor starts at P2 symbol 1, so no whole
        P2 is delivered and the host never commits.
      - High
-     - Not fixed.
-     - ``fft_size_change_1k_gi128``. Known issue.
+     - Partly fixed. A confirmed trial that starts at P2 symbol 1 learns the
+       frame length, so the next frame carries the grid across its P1 and
+       delivers a whole P2, one frame after the first trial.
+     - ``fft_size_change_1k_gi128``, ``cold_acq_1k_gi128``,
+       ``cold_acq_1k_dx12``. Known issue.
    * - CR-15
      - ``fft_size_change_stale_bank``: a commit that takes effect with fewer
        than Dy-1 data symbols left in the frame starts an unseeded
        interpolation run, and its cells are delivered as valid.
      - Medium
-     - Not fixed.
-     - ``fft_size_change_stale_bank``. Known issue.
+     - A commit in the parameters-needed state takes effect only at a P2
+       symbol, or with Dy 2 or 4 when the Dy-1 later symbols lie in the
+       frame (interface section 9.2).
+     - ``fft_size_change_stale_bank`` and the late-commit sections of
+       ``test-frame``. Pass.
    * - CR-16
      - Cold start with reset-default parameters. The last P2 of one frame is
        chained to the first P2 of the next across undelivered slots, and the
@@ -388,7 +419,8 @@ list of the README.
        search compares symbols up to first_sym (7 at 32K), so a frame shorter
        than that cannot be acquired.
      - Medium
-     - Not fixed. The minimum frame length is not yet stated.
+     - The minimum frame length is stated (interface section 9.1). The
+       search rule is unchanged.
      - ``p1_false_peaks_32k``. Known issue.
    * - CR-18
      - 8K, guard 1/8, Dx 6. The delay band is 85 percent of N/Dx, and eight
@@ -406,3 +438,97 @@ list of the README.
      - The fold was taken back. ``test-p1`` does not yet compare the count
        and position of the decisions with the model.
      - ``fc_backpressure_1k``. The unit check is a known issue.
+   * - CR-20
+     - RUN cleared between a failed trial and its resumed-grid answer. A
+       flag stayed set, so the next acquisition got no integer offset and no
+       frame start.
+     - Medium
+     - The flag is cleared at every stop or loss.
+     - ``test-frame`` section "stop before a resumed grid".
+   * - CR-21
+     - MISO: the second cell of a pair and a direct cell of the next window
+       meet at the combiner in one clock.
+     - High
+     - After a pair's second cell, or a marker that ends a pair, only the
+       first cell of a new pair is accepted.
+     - ``test-eq_demap`` ``miso_marker``, assertion
+       ``mmse_second_meets_cell``.
+   * - CR-22
+     - MISO: a drop marker arrives between the two cells of a pair.
+     - High
+     - The first cell leaves as an erased half pair with zero LLRs and CSI.
+     - ``test-eq_demap`` ``miso_marker`` and ``miso_rotated``.
+   * - CR-23
+     - MISO symbol with an odd number of data cells.
+     - Medium
+     - The unpaired last cell is sent by both groups and equalized with
+       H1 + H2, outside the error power.
+     - ``test-eq_demap`` ``miso_pairs``.
+   * - CR-24
+     - MISO 256QAM back to back reached only 0.222 cells per clock.
+     - Medium
+     - A ninth cell FIFO slot in the Large build.
+     - ``test-eq_demap`` ``miso_rate`` (0.250 cells per clock).
+   * - CR-25
+     - ``llr_quality_1k``: 256QAM signs agreed on 99.88 percent. Every
+       disagreeing bit was an LLR rounded to zero where the exhaustive
+       reference gave just over 1/32 nat.
+     - Medium
+     - A magnitude that rounds to zero while w D is at least 2^18 leaves as
+       one.
+     - ``llr_quality_1k`` (100 percent for every constellation),
+       ``test-eq_demap`` ``sign_256qam``.
+   * - CR-26
+     - A rotated segment whose length is not a multiple of its FEC block
+       cut and erased the last cell of the frame.
+     - Medium
+     - A cell is also the last of its block when it is the last cell of the
+       last symbol of the frame, so a short last block closes cyclically.
+     - ``test-eq_demap`` ``rot_short``, ``rotated_short_block_1k``.
+   * - CR-27
+     - A leftover whole-carrier offset moves every pilot, and the
+       differential phase sum cannot see it.
+     - High
+     - Integer carrier check on the pilots of each data symbol, with a slip
+       declared when the same shift wins in two adjacent symbols.
+     - ``test-window`` (``tb_pilot_track``, integer part).
+   * - CR-28
+     - A slip correction applied while the FFT still holds uncorrected
+       symbols would be declared again and doubled.
+     - High
+     - Symbols are ignored until the one stamped at the applying tick.
+     - ``tb_pilot_track`` symbols 4 and 5.
+   * - CR-29
+     - A guard tracking window starts before the tick of its own symbol.
+     - Medium
+     - The window is armed one tick early and kept only if the next tick
+       continues the run.
+     - ``test-window`` (``tb_guard_track``).
+   * - CR-30
+     - 1K, guard 1/4, echo at 128 samples. Symbols before the first delay
+       profile carried ISI with a 4-sample advance (MER 4.1 dB).
+     - High
+     - WIN_ADVANCE resets to 255, which the timer limits to half the guard,
+       and to G/8 on an anchored grid.
+     - ``guard_echo_1k_*_p50``.
+   * - CR-31
+     - Guard 1/32, 90 percent echo. The phase ramp kept the acquisition
+       frame's paths outside the band of the interpolation taps (6.9 dB).
+     - Medium
+     - The phase reference moves at the next P2 after the first placement.
+     - ``guard_echo_1k_1_32_p90``.
+   * - CR-32
+     - Side lobes widened a 0.9-guard echo beyond the guard, the wrong side
+       of the delay axis was chosen and the window moved back and forth every
+       eight symbols.
+     - High
+     - The reference side is kept up to half the axis or 1.25 guards.
+     - ``guard_echo_1k_1_32_p90``, ``guard_echo_1k_1_128_p90``,
+       ``tb_win_place``.
+   * - CR-33
+     - When the equalizer bench took its expected values from the model, the
+       float reference lost the MISO pair of each cell and silently checked
+       MISO cells as single-antenna cells.
+     - Medium
+     - The bench tags each cell with its pair role from the cell stream.
+     - ``test-eq_demap`` MISO runs.

@@ -529,6 +529,112 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - Every PSLVERR case that can be provoked without traffic, with its
        counter, sticky bit and interrupt, byte strobes and register field
        rules
+   * - ``reg_map_large``, ``reg_map_small``
+     - Bench
+     - Every register of the C header at its address against its reset
+       define, writable bits against the field masks, read-only writes
+       refused without effect, every unmapped offset refused
+   * - ``bank_commit_large``, ``bank_commit_small``
+     - Bench
+     - Each commit reject reason with its flag, counter, sticky bit and
+       interrupt, both banks kept, the first reason winning, shadow bank flip
+   * - ``reg_update_large``, ``reg_update_small``
+     - Bench
+     - Delay-profile, loss and tracking status registers, their counters and
+       interrupt bits
+   * - ``regs_track_1k_ideal``
+     - Bit-true
+     - Shadow bank in use refusing BANK, SEG, commit and table writes (DR-5),
+       MER last value and the 16-entry history against the model
+   * - ``fef_between_frames_1k``, ``fef_open_between_frames_1k``
+     - Metric
+     - Timed and open FEF intervals between T2 frames, lock held, no cells,
+       STATUS.FEF and CNT_FEF, no frame index for a FEF
+   * - ``small_unsupported_p1s``
+     - Metric, Small
+     - A 32K and a MISO P1 ignored and counted as unsupported, then 1K SISO
+       frames delivered
+   * - ``miso_dx3_1k``, ``miso_dx6_1k``, ``miso_dx12_1k``
+     - Metric
+     - MISO with H2 different from H1 and time-varying, Dx 3, 6 and 12,
+       modified-Alamouti pairs, MER and LLR signs against the float model
+       (DR-7)
+   * - ``rotated_fade_1k``, ``rotated_fade_cells_1k``
+     - Metric
+     - A 0 dB antiphase echo nulls every eighth carrier. Points with one
+       component's CSI below 1 percent of the other's agree with max-log on
+       the block's own cells
+   * - ``rotated_short_block_1k``, ``rotated_short_block_cells_1k``
+     - Metric
+     - Rotated segments ending in short blocks, closed by the next entry and
+       by the frame end (DR-11)
+   * - ``rotated_open_end_1k``
+     - Metric
+     - A stream that ends inside a rotated P2 block
+   * - ``rotated_stall_16k``, ``rotated_stall_cells_16k``
+     - Metric
+     - 16K rotated 64QAM with a stall of 300,000 clocks: one overflow, the
+       cut cell erased, accepted cells against max-log on their own cells
+       (DR-6)
+   * - ``sfn_echo_32k``
+     - Metric
+     - Use case 1, short: 256QAM, 32K, guard 1/128, 25 dB SNR, 0 dB echo at
+       90 percent of the guard (DR-3)
+   * - ``track_ramp_8k``
+     - Metric
+     - Use case 1, short: 8K with a carrier-offset ramp and 50 ppm sampling
+       offset over about 20 symbols, no cell slip
+   * - ``cold_acq_1k_gi128``, ``cold_acq_1k_dx12``, ``cold_acq_2k_rot``
+     - Metric
+     - Use case 2, short: cold acquisition with the host committing after
+       the first whole P2, first data within two frames (DR-1)
+   * - ``cfo_p1_integer_1k``, ``cfo_data_integer_2k``,
+       ``cfo_data_half_2k``, ``cfo_both_integer_2k``
+     - Metric
+     - Carrier offset on an integer-carrier boundary and at a half carrier,
+       for P1 carriers and for data carriers
+   * - ``doppler_frame_end``, ``doppler_frame_end_fc``
+     - Metric
+     - Time-varying channel across frame ends without and with a
+       frame-closing symbol (DR-4)
+   * - ``ratio_min_track_max``
+     - Metric
+     - Resampler ratio 1.001 with a -480 ppm sampling offset, spacing
+       assertion on (DR-10)
+   * - ``p1_during_profile_job``
+     - Metric
+     - A P1 while the channel estimator is held at a frame end, during a
+       delay-profile job (DR-9)
+   * - ``<case>_small``
+     - As the case
+     - Thirteen Large cases run again on the Small build (``TB_ALSO_SMALL``
+       in ``dv/tb/tb.mk``)
+
+The long runs below sit outside ``make test`` (``dv/tb/long.mk``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Runs
+   * - ``make test-sfn-echo-long``
+     - ``sfn_echo_32k_frames``: use case 1 over several 32K frames
+   * - ``make test-track-200``
+     - ``track_ramp_8k_200``: 200 symbols at 8K with the ramp and 50 ppm
+   * - ``make test-acq-sweep``
+     - Use case 2: cold acquisition over FFT size, guard, pilot geometry,
+       constellation and ratio, with the share of cases within two frames
+       and every miss printed
+   * - ``make test-long``
+     - All of the above
+
+Every top-level case also runs the ISI-free-zone check
+(``zb_model.check_window``). A monitor logs every window command and slot
+tick, the check places each delivered window on the transmitter timeline
+from the documented latencies, and fails the case when a window leaves the
+zone computed from the path delays (one sample of tolerance) or a move
+differs from the placement rule of the window control section.
 
 The cases below are planned for the design-review findings and do not exist
 yet. Each is a case YAML for the model's case generator.
@@ -540,28 +646,10 @@ yet. Each is a case YAML for the model's case generator.
    * - Case
      - Finding
      - Covers
-   * - ``cold_start_sweep``
-     - DR-1
-     - First valid data cell within two frames of the first P1 over every
-       mode (``cold_start_1k`` measures it at 1K)
-   * - ``sfn_echo_32k``
-     - DR-3
-     - 0 dB echo at 90% of the guard over several frames, window inside the
-       ISI-free zone
-   * - ``doppler_frame_end``
-     - DR-4
-     - Time interpolation across frame ends, with and without a
-       frame-closing symbol
-   * - ``miso_dx6_dx12``, ``miso_dx6_dy2_phase``
-     - DR-7, R2-5
-     - MISO seed and phase step with Dx of 6 and 12
-   * - ``p1_during_profile_job``
-     - DR-9
-     - P1 during a delay-profile job
-   * - ``ratio_min_track_max``
-     - DR-10
-     - Lowest resampler ratio with the largest tracking excursion (the
-       lowest ratio alone is in ``ratio_min_1k``)
+   * - ``miso_dx6_dy2_phase``
+     - R2-5
+     - MISO phase step from P2 into the first data symbol with Dx 6, Dy 2
+       and an odd P2 count
    * - ``p1_late_path_32k``, ``p1_jitter_gi8``, ``sfn_late_lock_dx12``
      - R2-1, R2-2
      - P1 timing with equal paths far apart, late-path lock

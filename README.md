@@ -18,10 +18,10 @@ standard.
                +-- steering - pilot_track <-- phase sums --+
                               |                            |
                               v                            |
-                          chan_est (LS, cell store, TI, FI)
-                              |
-                              v
-                          eq_demap (MMSE, CSI, LLR) --> m_axis (2x16 LLR, tuser)
+                          chan_est (LS, cell store, TI, FI, MISO) -- grid --> window_ctrl
+                              |                                    (delay profile in
+                              v                                     the aux transform)
+                          eq_demap (MMSE, Alamouti, CSI, LLR) --> m_axis (2x16 LLR, tuser)
 ```
 
 ## Features
@@ -42,6 +42,12 @@ What the block does today, each item exercised by the tests named below:
 - Guard detection by symbol period over the guards allowed by S2, which
   holds under a 0 dB echo anywhere inside the guard, symbol timer carried
   across P1, FFT window commands with a programmable advance into the guard.
+- Window placement from the delay profile: the interpolated pilot grid of the
+  channel estimator goes through the P1 detector's aux transform, lent
+  between P1s, and the window is moved into the middle of the ISI-free zone
+  when the paths come near its edges. A P1 takes the transform back.
+- Guard tracking of every symbol (fine timing, cyclic-prefix phase, guard
+  metric) with loss of signal after a programmed number of weak symbols.
 - Memory-based FFT from 1K to 32K: two sets of four single-port banks used
   ping-pong, one radix-4 butterfly per clock, block floating point, unload in
   carrier order with a phase ramp for window moves.
@@ -49,21 +55,30 @@ What the block does today, each item exercised by the tests named below:
   over shared pilots for P2 and frame-closing symbols. Sampling offset from
   the phase slope across carriers, and carrier and timing loops that steer
   the NCO and the resampler at symbol boundaries, updated only from adjacent
-  symbols and held by CTRL.HOLD_LOOPS.
+  symbols and held by CTRL.HOLD_LOOPS. A residual integer carrier offset is
+  found from the pilots and corrected at a symbol boundary.
 - Channel estimation at every size and pilot geometry (Dx 3 to 24, Dy 2, 4
   and 16): one carrier classifier whose tag also serves pilot tracking,
   four-slot cell store, reader-side time interpolation with a pilot store,
   eight programmable frequency-interpolation taps, LS values through the
-  shared reciprocal.
+  shared reciprocal. In MISO (Large) the two transmitter groups' channels
+  are separated in frequency interpolation, the P2 seed is separated and
+  recombined with the data-symbol signs, and the phase sum keeps only
+  carriers whose second-group sign agrees.
 - MMSE equalization with a table-and-Newton reciprocal, CSI, max-log LLRs for
   BPSK to 256QAM, rotated constellations with the cyclic Q-delay and a
-  16-candidate search, per-frame cell segments, equalized-cell output form.
+  16-candidate search, per-frame cell segments (a short last block closes
+  cyclically), modified-Alamouti combining of MISO cell pairs (Large),
+  equalized-cell output form.
   Cells whose CSI comes from the reset value of NOISE_VAR before any measured
   symbol are flagged (tuser.csi_default).
 - Frame state machine (SEARCH, GUARD, TRACK), parameter banks tied to the P1
   mode with commit validation, parameters-needed state with trial grids that
-  only a decoded P1 keeps, per-symbol MER with a 16-entry history, counters
-  and maskable interrupts for the error table.
+  only a decoded P1 keeps, a learned frame length, timed and open FEF
+  intervals, per-symbol MER with a 16-entry history, counters and maskable
+  interrupts for the error table, loss and carrier slip, and status
+  registers for the window and tracking measurements. The Small build
+  ignores a 32K or MISO P1 and flags it as unsupported.
 - Input overflow drops the rest of the frame with every accepted cell
   delivered once, and an open rotated block is closed with its cut cell
   erased.
@@ -71,7 +86,7 @@ What the block does today, each item exercised by the tests named below:
   specification (a presented output beat is held, then one terminating beat),
   checked by port assertions in the top level.
 
-Two builds come from one source: Large (`rtl/zb_large.f`: 32K, MISO fields,
+Two builds come from one source: Large (`rtl/zb_large.f`: 32K, MISO,
 extended carriers) and Small (`rtl/zb_small.f`: 16K, SISO, normal carriers,
 about half the SRAM).
 
@@ -115,9 +130,10 @@ time and ends with the pass and fail counts. Runs listed in
 CI (`.ci/run`) installs the Python packages, runs `make lint test elab` and
 then `make mutants`. Outside CI are `make synth` (synthesis and timing of
 every unit of both builds and of the flat Large top, about an hour on eight
-cores), `make test-window-sweep` (the 60-case guard sweep at 1K, 8K and 32K)
-and `make p1-metric` (the P1 threshold measurement), because each would
-exceed the CI time aim on its own. `make pnr` is not provided yet, and there
+cores), `make test-window-sweep` (the 60-case guard sweep at 1K, 8K and 32K),
+`make p1-metric` (the P1 threshold measurement) and the long top-level runs
+`make test-sfn-echo-long`, `make test-track-200` and `make test-acq-sweep`
+(use cases 1 and 2), because each would exceed the CI time aim on its own. `make pnr` is not provided yet, and there
 are no coverage or formal targets yet.
 
 ## Measured results
