@@ -36,7 +36,7 @@ def delivered(checker, outdir):
     found = {}
     for symbol in symbols:
         user = symbol[0][2]
-        key = (user["frame_idx"] + shift, user["sym_idx"])
+        key = (checker.tx_frame(user["frame_idx"] + shift), user["sym_idx"])
         if key in found:
             raise Miss("frame %d symbol %d delivered twice" % key)
         found[key] = cell_beats(symbol)
@@ -155,6 +155,7 @@ def cell_flow(checker, outdir):
         user = symbol[0][2]
         frame = user["frame_idx"] + shift
         frame -= sum(1 for gap in gaps if frame > gap)
+        frame = checker.tx_frame(frame)
         key = (frame, user["sym_idx"])
         is_open = bool(left) and number == len(stream) - 1
         for beat in symbol:
@@ -508,7 +509,7 @@ def latency(checker, outdir, cfg):
     worst = None
     values = []
     for cycle, _, frame, sym in rows:
-        key = (frame + shift, sym)
+        key = (checker.tx_frame(frame + shift), sym)
         if key not in ends:
             continue
         end, period = ends[key]
