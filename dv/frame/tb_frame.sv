@@ -1460,8 +1460,10 @@ module tb_frame;
     check(!frac_en, "P1 fraction taken during the FEF");
     rd_status(status);
     check((status & tb_header::get("ZB_STATUS_LOCK")) != 0, "lock lost in the FEF");
-    m_on   = 1'b0;
+    m_on = 1'b0;
     m_samp = m_samp + 64'd50000;
+    // the frame index of the FEF slot passes to the re-timed frame
+    m_frame_next = m_frame;
     acquire(S2_8K, FFT_8K, GI_1_32, 0, 1'b1);
     rd_status(status);
     check((status & tb_header::get("ZB_STATUS_LOCK")) != 0,
@@ -2406,6 +2408,7 @@ module tb_frame;
 
     tb_log::section = "loss with a P1 result";
     m_samp = m_samp + 64'd40000;
+    m_frame_next = m_frame;
     acquire(S2_8K, FFT_8K, GI_1_32, 0, 1'b1);
     ticks(2);
     m_on = 1'b0;

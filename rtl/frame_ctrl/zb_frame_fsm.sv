@@ -95,6 +95,7 @@ module zb_frame_fsm
   logic                            fef_q;
   logic                            fef_timed_q;
   logic                            fef_anchor_q;
+  logic                            fef_retime_q;
   logic                            lock_q;
   logic                            active_valid_q;
   logic                            active_q;
@@ -433,7 +434,7 @@ module zb_frame_fsm
 
   // a frame starts at the guard result or once the P1 slot of the last frame is issued
   assign frame_start = ((state_q == FS_GUARD) && guard_valid_i && guard_i.found && run_i &&
-                        !restore_q && !fef_anchor_q) || (plan_load && next_is_p1);
+                        !restore_q && !fef_anchor_q && !fef_retime_q) || (plan_load && next_is_p1);
   assign start_match = (state_q == FS_GUARD) ? guard_match : committed_match;
 
   // ===========================================================================
@@ -449,6 +450,7 @@ module zb_frame_fsm
       fef_q         <= 1'b0;
       fef_timed_q   <= 1'b0;
       fef_anchor_q  <= 1'b0;
+      fef_retime_q  <= 1'b0;
       acq_start_q   <= 1'b0;
       acq_p1_q      <= '0;
       timer_stop_q  <= 1'b0;
@@ -547,6 +549,7 @@ module zb_frame_fsm
           state_q       <= FS_GUARD;
           fef_q         <= 1'b0;
           fef_timed_q   <= 1'b0;
+          fef_retime_q  <= (action == ACT_RETIME) && fef_q;
           acq_start_q   <= 1'b1;
           acq_p1_q      <= p1_q;
           fft_q         <= p1_fft;
@@ -632,6 +635,7 @@ module zb_frame_fsm
           fef_q         <= 1'b0;
           fef_timed_q   <= 1'b0;
           fef_anchor_q  <= 1'b0;
+          fef_retime_q  <= 1'b0;
           restore_q     <= 1'b0;
           p1_window_q   <= 1'b0;
           p1_armed_q    <= 1'b0;
@@ -654,6 +658,7 @@ module zb_frame_fsm
             restore_q    <= 1'b0;
             restored_q   <= restore_q;
             fef_anchor_q <= 1'b0;
+            fef_retime_q <= 1'b0;
             // an anchored grid keeps the carrier offset already applied
             int_valid_q  <= !anchor_wait_q && !restore_q && !fef_anchor_q;
             if (!restore_q) begin
@@ -687,7 +692,8 @@ module zb_frame_fsm
       grid_frame_idx_q   <= '0;
       grid_frame_count_q <= '0;
     end else begin
-      if ((action == ACT_ANCHOR && !anchor_wait_q) || action == ACT_FEF_TIMED) begin
+      if ((action == ACT_ANCHOR && !anchor_wait_q) || action == ACT_FEF_TIMED ||
+          action == ACT_FEF) begin
         grid_frame_idx_q   <= frame_idx_q;
         grid_frame_count_q <= frame_count_q;
       end
@@ -720,6 +726,13 @@ module zb_frame_fsm
           next_sym_q    <= guard_i.first_sym;
           frame_idx_q   <= grid_frame_idx_q;
           frame_count_q <= grid_frame_count_q;
+        end else if (state_q == FS_GUARD && guard_valid_i && guard_i.found && fef_retime_q) begin
+          // as above after an open FEF, with the bank taken as at a frame start
+          next_sym_q     <= guard_i.first_sym;
+          frame_idx_q    <= grid_frame_idx_q;
+          frame_count_q  <= grid_frame_count_q;
+          active_valid_q <= guard_match;
+          active_q       <= committed_idx_i;
         end else if (state_q == FS_GUARD && guard_valid_i && guard_i.found && restore_q) begin
           next_sym_q    <= grid_sym_q + guard_i.first_sym;
           frame_idx_q   <= grid_frame_idx_q;
