@@ -64,9 +64,11 @@ test with its present status.
        placed by a delay profile, the window never leaves the ISI-free zone.
      - Window placement from the delay profile is built. The ISI-free-zone
        check runs in every top-level case. ``sfn_echo_32k`` (CI) and
-       ``sfn_echo_32k_frames`` (``make test-sfn-echo-long``) pass, and so do
-       the 1K ``guard_echo`` cases at 10 and 50 percent of the guard. Six
-       cases at 90 percent miss the MER target (known issue).
+       ``sfn_echo_32k_frames`` (``make test-sfn-echo-long``) meet the MER
+       target, and 13 of the 14 1K ``guard_echo`` cases at 10 and 50 percent
+       of the guard pass. The acquisition frame is windowed with ISI until
+       its first profile, so the seven cases at 90 percent miss and the
+       first windows of ``sfn_echo_32k`` leave the zone (known issue).
    * - DR-4
      - PP7 (Dy 4). Readers of the last data symbols run after the next frame's
        P2 and first data symbol are written and lose the occurrences they
@@ -78,8 +80,7 @@ test with its present status.
      - ``fc_backpressure_1k`` (frame-closing symbol at 40 percent sink
        ready, bit-true) and ``p2_16_sink_stall_1k`` pass, and the channel
        estimator bench covers the frame-closing symbol and markers.
-       ``doppler_frame_end`` passes. ``doppler_frame_end_fc`` fails on the
-       window timing, not on the interpolation (known issue).
+       ``doppler_frame_end`` and ``doppler_frame_end_fc`` pass.
    * - DR-5
      - An 8K bank stays in use when the next P1 signals 32K, so 100 symbols
        are sequenced with the wrong geometry and delivered as valid.
@@ -150,8 +151,9 @@ test with its present status.
      - Spacing assertion in input conditioning, in every test.
        ``ratio_min_1k`` (ratio 1.001) and ``throughput_32k`` (ratio 1.001,
        strobes 5 clocks apart) pass. ``ratio_min_track_max`` (ratio 1.001,
-       -480 ppm) fires no spacing assertion but fails the ISI-free-zone check
-       (known issue).
+       -480 ppm) fires no spacing assertion and keeps every window ISI-free,
+       but its first profile reads a time-interpolation replica and moves
+       the window to the clamp (known issue).
    * - DR-11
      - P2 carries L1-pre in BPSK, then L1-post in another constellation, then
        data. One P2 constellation per bank delays L1-post by a frame.
@@ -375,8 +377,9 @@ list of the README.
      - The window is placed from the delay profile of the interpolated
        pilot grid, and until the first profile it sits in the middle of the
        guard (WIN_ADVANCE reset 255, limited to half the guard).
-     - The 21 ``guard_echo_1k_*`` cases. Those at 10 and 50 percent pass; six
-       at 90 percent miss (known issue).
+     - The 21 ``guard_echo_1k_*`` cases. 13 of the 14 at 10 and 50 percent
+       pass; the seven at 90 percent miss on the acquisition frame (known
+       issue).
    * - CR-13
      - The model's tap generator fitted the interpolation taps to the
        mirrored delay band (-70 to +6 samples at 1K 1/16), so the team's
@@ -532,3 +535,26 @@ list of the README.
      - Medium
      - The bench tags each cell with its pair role from the cell stream.
      - ``test-eq_demap`` MISO runs.
+   * - CR-34
+     - 8K, guard 1/4, cold acquisition. With three compared symbols a wrong
+       1/32 candidate met a prefix in one of them and passed the mean gate,
+       so no bank matched and no data was delivered.
+     - High
+     - With three compared symbols a candidate must also pass a reference
+       gate of a sixteenth of the window energy.
+     - ``make test-window-sweep``, ``acq_8k_gi4`` of ``make test-acq-sweep``.
+   * - CR-35
+     - Open FEF interval between T2 frames. The T2 P1 after it re-timed the
+       grid and counted a new frame start, so each FEF took a frame index.
+     - Medium
+     - A re-time out of an open FEF restores the index and count saved at
+       the FEF and raises no frame start.
+     - ``fef_open_between_frames_1k``, ``test-frame``.
+   * - CR-36
+     - ``ratio_min_track_max``: the first delay profile, taken while the
+       sampling drift is uncorrected, reads a time-interpolation replica of
+       the single path as a second path and moves the window to the clamp.
+     - Medium
+     - Not fixed. Profiles could wait until the timing loop has run Dy
+       symbols.
+     - ``ratio_min_track_max``. Known issue.

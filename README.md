@@ -147,23 +147,28 @@ the make target that measured it.
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | FFT bit-true against the model, 1K to 32K, both builds | every carrier | every run | `make test-fft` |
 | FFT compute, 32K | about 65,600 clocks | 65,601 clocks | `make test-fft` |
-| P1 decode after the P1 end | at most 5,000 clocks | at most 4,375 clocks | `make test-p1` |
+| P1 decode after the P1 end | at most 5,000 clocks | at most 4,358 clocks | `make test-p1` |
 | Highest P1 correlator metric of a data or P2 prefix, every size and guard | below the reset threshold 0.45 | 0.323 (1K, guard 1/4) | `make p1-metric` |
 | Guard found under a 0 dB echo at 10, 50 and 90 percent of every guard of the S2 group, 1K, 8K and 32K, 25 dB SNR | every case | 60 of 60 | `make test-window-sweep` |
-| Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16 | every cell and H | 17 of 17 runs | `make test-chan_est` |
-| Demapper against the model, every constellation, rotated too | every beat | 29 of 29 runs | `make test-eq_demap` |
+| Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16, MISO at Dx 3, 6 and 12 | every cell, H1 and H2 | 24 of 24 runs | `make test-chan_est` |
+| Demapper against the model, every constellation, rotated and MISO pairs | every beat | 36 of 36 runs | `make test-eq_demap` |
+| Delay-profile placement against an independent calculation, 1K to 32K, both builds | every job | 14 of 14 jobs and the start and abort rules | `make test-window` |
 | Top level, bit-true cases (`p1_to_llr_1k_ideal`, `p2_segments_1k`, `advance_clamp_1k`, `cfo_boundary_1k_ideal`, `fc_backpressure_1k`) | every beat | every beat equal | `make test` |
 | Top level, 1K AWGN 20 dB (`awgn_1k`), equalized MER | within 0.5 dB of the float model (18.73 dB) | 18.71 dB | `make test` |
-| Use case 3, LLR signs against an exhaustive float max-log demapper on the block's own cells (`llr_quality_1k`) | at least 99.9 percent per constellation | 100 percent for BPSK, QPSK, 16QAM, rotated 16QAM to 256QAM, 99.98 percent for 64QAM, 99.88 percent for 256QAM | `make test` |
+| Use case 3, LLR signs against an exhaustive float max-log demapper on the block's own cells (`llr_quality_1k`) | at least 99.9 percent per constellation | 100 percent for every constellation, rotated and not | `make test` |
 | Use case 3, LLR magnitude against the bound of the equalizer datapath section | every bit | every bit | `make test` |
 | Use case 4, 32K, guard 1/128, strobes 5 clocks apart, 256QAM, sink ready 70 percent (`throughput_32k`) | no overflow, latency at most Dy + 2 = 6 symbol periods | no overflow, latency 4.26 median, 4.42 worst | `make test` |
 | Cold start, first data beat after the first P1 (`cold_start_1k`) | within two frames | 1.97 frames | `make test` |
-| Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
+| Use case 2, cold acquisition over 23 seeded modes | 95 percent within two frames | 14 of 23 (60.9 percent), measured before the three-symbol guard gate | `make test-acq-sweep` |
+| Use case 1, 32K, guard 1/128, 256QAM, 25 dB, 0 dB echo at 90 percent of the guard (`sfn_echo_32k_frames`, 61 symbols) | MER within 0.5 dB of the float model | 9.45 dB against 8.52 dB, measured before the delay-profile placement and the ISI-free float reference were merged | `make test-sfn-echo-long` |
+| Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, 17.49 dB against 16.05 dB, measured before the delay-profile placement was merged | `make test-track-200` |
+| 0 dB echo at 10 and 50 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model with an ISI-free window | 13 of 14 | `make test` |
+| Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
 | Top level, cases and bench tests run | every run | 35 pass, 23 known failing (listed below) | `make test` |
-| Timing at 64 MHz, slow and fast corners, every unit and the flat Large top | no negative setup slack | every unit of both builds meets both corners (worst 1.10 ns slow), the flat Large top misses the slow corner by 0.23 ns and meets the fast one (7.64 ns) | `make synth` |
-| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 144,596 and P1 detector 123,640 miss, every other unit is under 80,000 (largest FFT 68,597), flat top 501,722 | `make synth` |
+| Timing at 64 MHz, slow and fast corners, every unit and the flat Large top | no negative setup slack | every unit run meets both corners; the units changed since the last full run were run again (window control 3.97 ns, channel estimator 4.88 ns, pilot tracking 5.56 ns, equalizer 1.82 ns, frame controller 5.19 ns slow); the flat Large top of the merged design was not run (known issues) | `make synth` |
+| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 150,406 and P1 detector 123,485 miss, every other unit is under 80,000 (channel estimator 76,842, window control 70,439, FFT 68,597, pilot tracking 27,811, frame controller 25,040) | `make synth` |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small | `make synth` |
-| Mutants, 32 one-line faults over the eight units (15 in control logic) | every one killed, at most two waived | 30 killed, 2 waived as equivalent | `make mutants` |
+| Mutants, 33 one-line faults over the eight units (15 in control logic) | every one killed, at most two waived | 31 killed, 2 waived as equivalent | `make mutants` |
 | `make lint test elab` in a clean clone, 8 idle cores, Python packages installed first | about ten minutes | about 10.5 minutes | `bash .ci/run` |
 
 ## Known issues
@@ -172,72 +177,85 @@ Each line is a failing test, a missed target, a weakness or a feature not
 yet built. The failing top-level runs are listed with their reasons in
 `dv/tb/known_failing.txt`.
 
-- Window placement under a 0 dB echo: the window is placed a fixed advance
-  from the detected P1 end, which lies anywhere between the two paths, so it
-  can start up to 20 samples late and the next symbol leaks in. 17 of the 21
-  `guard_echo_1k_*` cases find the right guard and deliver every symbol but
-  miss the MER target (4.1 to 19.3 dB against 20.9 to 25.0 dB from the float
-  model with the true timing). Placement from the delay profile is not built.
+- Use case 1 under a 0 dB echo at 90 percent of the guard: the acquisition
+  frame is windowed with ISI until its first delay profile, about two
+  symbols after the first delivered one, because the P2 of that frame is
+  not profiled. Six `guard_echo_1k_*_p90` cases miss the MER target (18.8 to
+  23.0 dB against 24.1 to 24.9 dB from the float model with an ISI-free
+  window; 9.1 against 21.6 dB at guard 1/4), while their later frames are
+  within 0.4 dB. `sfn_echo_32k` meets its MER but its first three windows
+  of frame 1 lie outside the ISI-free zone.
+- `guard_echo_1k_1_4_p50`: the window is ISI-free but the keep rule leaves
+  it at -81.5 samples, where the eight interpolation taps fit the echo
+  worse (21.17 against 22.46 dB), on both builds.
+- `guard_echo_1k_1_128_p90`: the ISI-free zone is 0.8 samples wide and the
+  placed window starts 0.8 samples past it (21.62 against 24.85 dB).
 - Eight frequency-interpolation taps cannot flatten a delay band near N/Dx:
   at 8K, guard 1/8 and Dx 6 (85 percent of N/Dx) the error reaches -14.7 dB
   at the band edge (`make model-selftest` prints it), and the 1K guard 1/4
-  cases with Dx 3 sit at the same ratio.
-- Parameters-needed state at guards below about 75 samples: a re-anchor
-  starts at P2 symbol 1, so no whole P2 is delivered and the host never
-  commits (`fft_size_change_1k_gi128`).
-- A commit that takes effect with fewer than Dy - 1 data symbols left in the
-  frame starts an unseeded interpolation run whose cells are delivered as
-  valid (`fft_size_change_stale_bank`).
-- The guard search compares symbols up to first_sym (7 at 8K and 32K, up to
-  13 at 1K and 16K), so a frame with fewer symbols after its P1 cannot be
-  acquired, lock comes later than before, and no minimum frame length is
-  stated yet (`p1_false_peaks_32k`).
-- `cold_start_1k` and `cold_start_stale_defaults` miss the MER target by
-  0.03 dB with the loops running (22.11 dB against 22.64 dB). The float
-  receiver windows every symbol and updates its loops on symbols that the
-  block does not compute.
-- Unrotated 256QAM LLR signs agree with the exhaustive max-log demapper on
-  99.88 percent of cells, below 99.9 (`llr_quality_1k`).
-- The equalizer maps to 144,596 cells against its budget of 60,000 after two
-  attempts (`make synth`). The exact metric and LLR definitions need about
-  47,000 cells of arithmetic at four candidates per clock, so the budget
-  needs narrower arithmetic in the specification.
-- The P1 detector maps to 123,649 cells against the unit budget of 80,000
-  after two attempts. The second attempt reached 102,252 cells but moved the
-  peak decision by one sample against the specification and was taken back.
-  The budget needs the detector split into two layout units or the aux
-  transform moved to the main FFT.
+  cases with Dx 3 sit at the same ratio. Delay centring in the interpolator
+  (channel estimator section 12) is not built.
+- Use case 2 misses: 14 of 23 seeded cases give their first valid data
+  within two frames of the first P1 (60.9 percent against 95 percent,
+  `make test-acq-sweep`, measured before the three-symbol reference gate
+  that fixed `acq_8k_gi4`). At guards below about 75 samples the first
+  trial frame starts at P2 symbol 1, so the first whole P2 and the commit
+  come a frame late (`cold_acq_1k_gi128`, `cold_acq_1k_dx12`,
+  `fft_size_change_1k_gi128`). With Dy 16, data after a mid-frame commit is
+  not valid until the next frame. `cold_acq_2k_rot` acquires in 1.78 frames
+  but its default-segment P2 cells miss the MER target by 0.07 dB, and at 8K
+  to 32K the P2 cells delivered before the commit sit 3 to 5 dB below the
+  float model.
+- `ratio_min_track_max` (ratio 1.001, -480 ppm): the first delay profile,
+  taken while the sampling drift is not yet corrected, reads a
+  time-interpolation replica of the path, and the window moves to the clamp
+  of the placement rule. Every window stays ISI-free.
+- `p1_false_peaks_32k`: a frame must hold first_sym symbols after its P1
+  (7 at 8K and 32K) to be acquired, as the interface specification states.
+- MISO phase step from P2 into the first data symbol with Dx of 6 or more,
+  Dy 2 and an odd P2 count rests on the two edge pilots (R2-5), and no case
+  covers it. MISO cells are left out of the error power, so MISO frames
+  measure no noise variance or MER and take their CSI from NOISE_VAR.
+- The equalizer maps to 150,406 cells against its budget of 60,000 (best
+  144,596 before MISO combining, after two attempts, `make synth`). The
+  exact metric and LLR definitions need about 47,000 cells of arithmetic at
+  four candidates per clock, so the budget needs narrower arithmetic in the
+  specification.
+- The P1 detector maps to 123,485 cells against the unit budget of 80,000
+  after two attempts. The budget needs the detector split into two layout
+  units or the aux transform moved to the main FFT.
 - `test-p1` does not compare the count and position of the peak decisions
   with the model, so a decision one sample off passes it.
-- A rotated segment whose length is not a multiple of its FEC block cuts and
-  erases the last cell of the frame, and the scoreboard fails a stream that
-  stops inside a rotated block, so the rotated cases use whole blocks and an
-  unrotated P2.
-- The flat Large top misses the slow corner by 0.23 ns after two runs
-  (`make synth`): the channel estimator's interpolation tap RAM and pilot
-  tracking's continual-pilot store feed a multiply and accumulate in the
-  same cycle. Both pass in their unit runs (1.10 and 1.30 ns). Registering
-  the macro outputs, as was done in window control, is the fix and is not
-  made yet.
+- Both receivers lose about 7 dB of MER near the band centre in the rotated
+  1K and 16K cases at ratio 1.4. The cause is not found.
+- A frame joined in the middle of a rotated segment counts its blocks from
+  the first delivered cell, so about two cells per block of the acquisition
+  frame are paired with the wrong partner and not flagged.
+- The default LOSS_CFG threshold (0x1000) never detects noise at short
+  guards, where noise alone measures 0.1 to 0.5, so it must be set per
+  guard. No top-level case checks loss or the tracking status fields.
+- At 32K with guard 19/128 or 1/4 the last tracking window before a P1 is
+  always discarded. At 1K the integer carrier check can miss a -2 shift for
+  a symbol.
+- The flat Large top met the slow corner by 0.30 ns on a tree with the
+  pilot tracking fix and without the channel estimator fix and the delay
+  profile. The merged design was synthesized unit by unit only (window
+  control 70,439 cells, channel estimator 76,842, pilot tracking 27,811,
+  frame controller 25,040, all meeting both corners). Hold slack is
+  negative (about -0.9 ns) before clock tree synthesis, and `make pnr` is
+  not provided yet.
 - The P1 detector holds more RAM than the 80 Kbit of the plan, and the P1
-  tables now add a 256 x 32 RAM. `syn/README.rst` gives the inventory.
-- Hold slack is negative (about -0.9 ns) before clock tree synthesis, and
-  `make pnr` is not provided yet.
+  tables add a 256 x 32 RAM. `syn/README.rst` gives the inventory.
 - The cubic Farrow resampler interpolates with an error of -25 dB at ratio
   1.4 (-48 dB at 2.8). The float model runs the same Farrow, so the MER
-  comparison is fair, but the absolute MER of use case 1 near ratio 1 is
-  limited by it.
+  comparison is fair, but the absolute MER near ratio 1 is limited by it.
 - The bench takes whole clocks between input strobes, so `throughput_32k`
   runs at 5 clocks per strobe, 12 percent faster than a 10 MHz channel at
   ratio 1.001.
-- One hold bit (CTRL.HOLD_LOOPS) serves both loops, the loops' signs and
-  gains are checked at the unit only, and no top-level case has a carrier
-  ramp or sampling offset.
-- Not built yet: delay-profile window placement and fine timing, loss
-  detection, centring of the delay profile in the interpolation taps, the
-  residual integer carrier check, MISO and modified-Alamouti combining, FEF
-  interval sequencing, lending of the aux transform, erasure of rotated
-  partners from before a mid-frame start.
-- Use cases 1 and 2 (32K SFN echo over 200 symbols, cold acquisition sweep
-  over every mode) have no top-level test yet. Coverage and formal targets
-  are not in CI yet.
+- One hold bit (CTRL.HOLD_LOOPS) serves both loops.
+- BANK_FEF_INT is not used, so a FEF P1 that is not decoded is flywheeled
+  as T2 symbols. `cold_start_fef_every_frame` is not written.
+- Not built yet: delay centring in the interpolation taps, erasure of
+  rotated partners from before a mid-frame start, the recombined P2
+  reference of R2-5.
+- Coverage and formal targets are not in CI yet.
