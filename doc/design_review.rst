@@ -112,10 +112,11 @@ test with its present status.
      - H1 and H2 are separated on the P2 grid and recombined with each grid
        carrier's data-symbol sign. The phase step uses carriers whose sign
        agrees in both symbols (see R2-5).
-     - Built. ``test-chan_est`` MISO cases at Dx 3, 6 and 12 against the
-       model, and ``miso_dx3_1k``, ``miso_dx6_1k`` and ``miso_dx12_1k`` at
-       the top (H2 different from H1 and time-varying, MER against the float
-       model) pass. The phase step of R2-5 is not built.
+     - Built. ``test-chan_est`` MISO cases at Dx 3, 6 and 12 pass against
+       the model. ``miso_dx3_1k``, ``miso_dx6_1k`` and ``miso_dx12_1k`` at
+       the top (H2 different from H1 and time-varying) passed before the
+       delay-profile placement and fail with it (CR-37, known issue). The
+       phase step of R2-5 is not built.
    * - DR-8
      - Soft reset while a beat waits on a stalled sink, and an APB write in
        the first cycle after rst_ni rises.
@@ -558,3 +559,18 @@ list of the README.
      - Not fixed. Profiles could wait until the timing loop has run Dy
        symbols.
      - ``ratio_min_track_max``. Known issue.
+   * - CR-37
+     - MISO at 1K, guard 1/8, with the delay-profile placement. The phase
+       reference is taken at the window, which sits near the middle of the
+       guard, so the channel seen by the estimator has a slope of about G/2
+       samples that the separation of neighbouring grid values cannot
+       stand. The MISO grid also shows the second group's paths half the
+       delay axis away, so placements jump between their limits. MER falls
+       to 1.6 dB (Dx 3).
+     - High
+     - Not fixed. A phase reference just before the earliest path and a
+       profile of the even grid values of MISO symbols brought Dx 3 back to
+       21.3 dB but broke two bit-true cases until the model follows the
+       reference rule, and left LLR sign agreement at 99.5 to 99.9 percent,
+       so it was taken back.
+     - ``miso_dx3_1k``, ``miso_dx6_1k``, ``miso_dx12_1k``. Known issue.

@@ -212,6 +212,13 @@ yet built. The failing top-level runs are listed with their reasons in
   of the placement rule. Every window stays ISI-free.
 - `p1_false_peaks_32k`: a frame must hold first_sym symbols after its P1
   (7 at 8K and 32K) to be acquired, as the interface specification states.
+- MISO with the delay-profile placement: the phase reference sits at the
+  window near the middle of the guard, and the slope of about G/2 samples
+  breaks the separation of neighbouring grid values, while the second
+  group's paths show half the delay axis away in the profile. The three
+  `miso_dx*_1k` cases fail (MER 1.6 and -2.4 dB at Dx 3 and 6, a window
+  outside the zone at Dx 12). They passed with the fixed window before the
+  placement was merged.
 - MISO phase step from P2 into the first data symbol with Dx of 6 or more,
   Dy 2 and an odd P2 count rests on the two edge pilots (R2-5), and no case
   covers it. MISO cells are left out of the error power, so MISO frames
