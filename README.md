@@ -165,8 +165,8 @@ the make target that measured it.
 | 0 dB echo at 10 and 50 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model with an ISI-free window | 13 of 14 | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
 | Top level, cases and bench tests run | every run | 35 pass, 23 known failing (listed below) | `make test` |
-| Timing at 64 MHz, slow and fast corners, every unit and the flat Large top | no negative setup slack | every unit run meets both corners; the units changed since the last full run were run again (window control 3.97 ns, channel estimator 4.88 ns, pilot tracking 5.56 ns, equalizer 1.82 ns, frame controller 5.19 ns slow); the flat Large top of the merged design was not run (known issues) | `make synth` |
-| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 150,406 and P1 detector 123,485 miss, every other unit is under 80,000 (channel estimator 76,842, window control 70,439, FFT 68,597, pilot tracking 27,811, frame controller 25,040) | `make synth` |
+| Timing at 64 MHz, slow and fast corners, every unit and the flat Large top | no negative setup slack | every unit run meets both corners; the units changed since the last full run were run again (window control 4.26 ns, channel estimator 4.88 ns, pilot tracking 5.56 ns, equalizer 1.82 ns, frame controller 5.19 ns slow); the flat Large top of the merged design was not run (known issues) | `make synth` |
+| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 150,406, P1 detector 123,485 and window control 82,559 miss, every other unit is under 80,000 (channel estimator 76,842, FFT 68,597, pilot tracking 27,811, frame controller 25,040) | `make synth` |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small | `make synth` |
 | Mutants, 33 one-line faults over the eight units (15 in control logic) | every one killed, at most two waived | 31 killed, 2 waived as equivalent | `make mutants` |
 | `make lint test elab` in a clean clone, 8 idle cores, Python packages installed first | about ten minutes | about 10.5 minutes | `bash .ci/run` |
@@ -228,6 +228,10 @@ yet built. The failing top-level runs are listed with their reasons in
   exact metric and LLR definitions need about 47,000 cells of arithmetic at
   four candidates per clock, so the budget needs narrower arithmetic in the
   specification.
+- Window control maps to 82,559 cells against the unit budget of 80,000
+  after the delay profile and guard tracking were added (first attempt,
+  `make synth` unit target). Holding the tracking bins in the idle
+  acquisition sums would save about 5,000 cells.
 - The P1 detector maps to 123,485 cells against the unit budget of 80,000
   after two attempts. The budget needs the detector split into two layout
   units or the aux transform moved to the main FFT.
@@ -246,9 +250,9 @@ yet built. The failing top-level runs are listed with their reasons in
   a symbol.
 - The flat Large top met the slow corner by 0.30 ns on a tree with the
   pilot tracking fix and without the channel estimator fix and the delay
-  profile. The merged design was synthesized unit by unit only (window
-  control 70,439 cells, channel estimator 76,842, pilot tracking 27,811,
-  frame controller 25,040, all meeting both corners). Hold slack is
+  profile. The changed units were synthesized alone (window control on the
+  merged design, the others before their merge), all meeting both
+  corners. Hold slack is
   negative (about -0.9 ns) before clock tree synthesis, and `make pnr` is
   not provided yet.
 - The P1 detector holds more RAM than the 80 Kbit of the plan, and the P1
