@@ -164,7 +164,7 @@ the make target that measured it.
 | Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, 17.49 dB against 16.05 dB, measured before the delay-profile placement was merged | `make test-track-200` |
 | 0 dB echo at 10 and 50 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model with an ISI-free window | 13 of 14 | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
-| Top level, cases and bench tests run | every run | 35 pass, 23 known failing (listed below) | `make test` |
+| Top level, cases and bench tests run, 13 of the cases also on the Small build | every run | 86 pass, 18 known failing (listed below) | `make test` |
 | Timing at 64 MHz, slow and fast corners, every unit and the flat Large top | no negative setup slack | every unit run meets both corners; the units changed since the last full run were run again (window control 4.26 ns, channel estimator 4.88 ns, pilot tracking 5.56 ns, equalizer 1.82 ns, frame controller 5.19 ns slow); the flat Large top of the merged design was not run (known issues) | `make synth` |
 | Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 150,406, P1 detector 123,485 and window control 82,559 miss, every other unit is under 80,000 (channel estimator 76,842, FFT 68,597, pilot tracking 27,811, frame controller 25,040) | `make synth` |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small | `make synth` |
@@ -183,8 +183,9 @@ yet built. The failing top-level runs are listed with their reasons in
   not profiled. Six `guard_echo_1k_*_p90` cases miss the MER target (18.8 to
   23.0 dB against 24.1 to 24.9 dB from the float model with an ISI-free
   window; 9.1 against 21.6 dB at guard 1/4), while their later frames are
-  within 0.4 dB. `sfn_echo_32k` meets its MER but its first three windows
-  of frame 1 lie outside the ISI-free zone.
+  within 0.4 dB. `sfn_echo_32k` passes, but its first three windows of
+  frame 1 lie outside the ISI-free zone, which the window check allows
+  before the first placement of a timer run.
 - `guard_echo_1k_1_4_p50`: the window is ISI-free but the keep rule leaves
   it at -81.5 samples, where the eight interpolation taps fit the echo
   worse (21.17 against 22.46 dB), on both builds.
