@@ -68,7 +68,8 @@ test with its present status.
        target, and 13 of the 14 1K ``guard_echo`` cases at 10 and 50 percent
        of the guard pass. The acquisition frame is windowed with ISI until
        its first profile, so the seven cases at 90 percent miss and the
-       first windows of ``sfn_echo_32k`` leave the zone (known issue).
+       first windows of ``sfn_echo_32k`` lie outside the zone before its
+       first placement (known issue).
    * - DR-4
      - PP7 (Dy 4). Readers of the last data symbols run after the next frame's
        P2 and first data symbol are written and lose the occurrences they
