@@ -792,10 +792,10 @@ A single case is run by hand as follows::
 ========
 
 The bench builds on both file lists and runs every case and directed test
-listed in section 5. The latest run of ``make test`` gave 35 passing runs and
-23 known failures, and every one of the 23 is in ``dv/tb/known_failing.txt``
-with its reason. In the five bit-true cases every beat matched
-``expect.hex``. The failures group as listed below.
+listed in section 5. The latest run of ``make test`` in a clean clone gave
+86 passing runs and 18 known failures, and every one of the 18 is in
+``dv/tb/known_failing.txt`` with its reason. In the bit-true cases every
+beat matched ``expect.hex``. The failures group as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -803,24 +803,26 @@ with its reason. In the five bit-true cases every beat matched
 
    * - Runs
      - Cause
-   * - 17 ``guard_echo_1k_*`` cases
-     - The guard is found and every symbol delivered, but the window is
-       placed a fixed advance from a P1 end that lies between the two paths,
-       so the MER misses the floating-point model (CR-12)
-   * - ``cold_start_1k``, ``cold_start_stale_defaults``
-     - MER 0.03 dB outside the margin with the loops running
-   * - ``fft_size_change_1k_gi128``
-     - No whole P2 in the parameters-needed state at the shortest guard
-       (CR-14)
-   * - ``fft_size_change_stale_bank``
-     - Cells of a late commit from an unseeded interpolation run (CR-15)
+   * - Seven ``guard_echo_1k_*_p90`` cases
+     - The acquisition frame is windowed with ISI until its first delay
+       profile, and at guard 1/128 the zone is narrower than the placement
+       error. Later frames are within 0.4 dB of the float model
+   * - ``guard_echo_1k_1_4_p50`` and its Small run
+     - The window is kept ISI-free where the eight interpolation taps fit
+       the echo worse
+   * - ``cold_acq_1k_gi128``, ``cold_acq_1k_dx12``,
+       ``fft_size_change_1k_gi128``
+     - No whole P2 in the first trial frame at guards below about 75
+       samples (CR-14)
+   * - ``cold_acq_2k_rot``
+     - Default-segment P2 cells 0.07 dB outside the MER margin
+   * - ``miso_dx3_1k``, ``miso_dx6_1k``, ``miso_dx12_1k``
+     - MISO separation under the delay-profile placement (CR-37)
+   * - ``ratio_min_track_max``
+     - First profile under uncorrected sampling drift (CR-36)
    * - ``p1_false_peaks_32k``
      - Frames shorter than the guard search (CR-17)
-   * - ``llr_quality_1k``
-     - Unrotated 256QAM signs agree on 99.88 percent of cells
 
-The cases for DR-3, DR-7, R2-1, R2-2, R2-4, the Doppler case of DR-4, the
-profile-job case of DR-9 and the tracking excursion of DR-10 are not written,
-because delay-profile placement, MISO and FEF sequencing are not built and
-the loops have no top-level case yet. Cover properties are compiled but not
+The long runs of section 5 were last run before the final merges, and their
+figures in the README say so. Cover properties are compiled but not
 collected, because no run enables coverage yet.
