@@ -169,7 +169,7 @@ the make target that measured it.
 | Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 150,406, P1 detector 123,485 and window control 82,559 miss, every other unit is under 80,000 (channel estimator 76,842, FFT 68,597, pilot tracking 27,811, frame controller 25,040) | `make synth` |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small | `make synth` |
 | Mutants, 33 one-line faults over the eight units (15 in control logic) | every one killed, at most two waived | 31 killed, 2 waived as equivalent | `make mutants` |
-| `make lint test elab` in a clean clone, 8 idle cores, Python packages installed first | about ten minutes | about 10.5 minutes | `bash .ci/run` |
+| `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 21 minutes with one synthesis run sharing the machine, 32 minutes with `make mutants` (missed, known issue) | `bash .ci/run` |
 
 ## Known issues
 
@@ -270,4 +270,7 @@ yet built. The failing top-level runs are listed with their reasons in
 - Not built yet: delay centring in the interpolation taps, erasure of
   rotated partners from before a mid-frame start, the recombined P2
   reference of R2-5.
+- The CI run takes about 21 minutes for lint, test and elab in a clean
+  clone (aim ten), mostly from the two top-level testbench builds and the
+  16K rotated stall case with its companion, which run one after the other.
 - Coverage and formal targets are not in CI yet.
