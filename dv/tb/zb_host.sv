@@ -19,8 +19,10 @@ module zb_host
   int unsigned errors;
   int unsigned commands;
   bit          trace;
+  int          reads_fd;  // reads.txt of RV, open once used
 
   initial begin
+    reads_fd = 0;
     stall_o  = 1'b0;
     done_o   = 1'b0;
     errors   = 0;
@@ -192,6 +194,10 @@ module zb_host
         wait_data(path, line_no, line);
       end else if (command == "WAITOUT") begin
         wait_out(path, line_no, line);
+      end else if (command == "RV") begin
+        read_log(path, line_no, line);
+      end else if (command == "IRQ") begin
+        irq_level(path, line_no, line);
       end else if (command == "P2CLEAR") begin
         p2_run     = 0;
         p2_run_max = 0;
@@ -201,7 +207,58 @@ module zb_host
     end
 
     $fclose(fd);
-    done_o = 1'b1;
+    if (reads_fd != 0) $fclose(reads_fd);
+    reads_fd = 0;
+    done_o   = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Logged reads and interrupt level
+  // ===========================================================================
+  // RV <addr> reads a register and writes address, value and the input
+  // sample count to reads.txt beside the script, for a check after the run.
+  task automatic read_log(input string path, input int line_no, input string line);
+    string        command;
+    string        folder;
+    logic  [31:0] addr;
+    logic  [31:0] data;
+
+    if ($sscanf(line, "%s %h", command, addr) != 2 || addr >= (1 << ApbAddrW)) begin
+      fail($sformatf("%s:%0d: unparsed line", path, line_no));
+      return;
+    end
+    if (reads_fd == 0) begin
+      folder = "";
+      for (int i = path.len() - 1; i >= 0; i--) begin
+        if (path.substr(i, i) == "/") begin
+          folder = path.substr(0, i);
+          break;
+        end
+      end
+      reads_fd = $fopen({folder, "reads.txt"}, "w");
+      if (reads_fd == 0) begin
+        fail($sformatf("cannot open %sreads.txt", folder));
+        return;
+      end
+    end
+    zb_tb_top.u_apb.lock(HostId);
+    zb_tb_top.u_apb.read_value(addr[ApbAddrW-1:0], data);
+    zb_tb_top.u_apb.unlock(HostId);
+    $fwrite(reads_fd, "%05h %08h %0d\n", addr, data, samples_i);
+    $fflush(reads_fd);
+  endtask
+
+  // IRQ <level>: irq_o must be at that level now
+  task automatic irq_level(input string path, input int line_no, input string line);
+    string       command;
+    int unsigned level;
+
+    if ($sscanf(line, "%s %d", command, level) != 2 || level > 1) begin
+      fail($sformatf("%s:%0d: unparsed line", path, line_no));
+      return;
+    end
+    if (irq_i !== 1'(level))
+      fail($sformatf("irq_o is %b at input sample %0d, expected %0d", irq_i, samples_i, level));
   endtask
 
   // WAITDATA <first P1 sample> <frame samples> <frames allowed>, in input

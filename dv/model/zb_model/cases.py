@@ -184,6 +184,10 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
         host.write(regs["ZB_REG_WIN_ADVANCE"], field(regs, "ZB_WIN_ADVANCE", case_host["win_advance"]))
     if "l1pre_cells" in case_host:
         host.write(regs["ZB_REG_L1PRE"], case_host["l1pre_cells"])
+    if "loss_cfg" in case_host:
+        loss = case_host["loss_cfg"]
+        host.write(regs["ZB_REG_LOSS_CFG"], field(regs, "ZB_LOSS_CFG_SYMS", loss["syms"])
+                   | field(regs, "ZB_LOSS_CFG_THRESH", loss["thresh"]))
     host.write(regs["ZB_REG_IRQ_MASK"], case_host.get("irq_mask", 0))
 
     commit = commit_mode(case)
@@ -374,7 +378,10 @@ def host_events(host, case, frames, tx_out):
         sample = event_sample(tx_out, ratio, check) if tx_out is not None else None
         checks.append((float("inf") if sample is None else sample, order, check))
     for sample, _, check in sorted(checks, key=lambda item: item[:2]):
-        host.comment("%s at %s" % (check.get("reg", "table %s" % check.get("table")),
+        what = check.get("reg", "table %s" % check.get("table"))
+        if check.get("op") in ("log", "irq"):
+            what = "irq_o" if check["op"] == "irq" else " ".join(check["regs"])
+        host.comment("%s at %s" % (what,
                                    "the end of the input" if sample == float("inf")
                                    else "input sample %d" % sample))
         if sample == float("inf"):
@@ -388,6 +395,9 @@ def step_lines(host, step):
     """One timed host step: a read checked by fields, or a write."""
     regs = host.regs
     op = step.get("op", "read")
+    if op in ("log", "irq"):
+        status_step(host, step)
+        return
     if op == "read":
         # "spec" gives a field that the header does not define yet
         if "spec" in step:
@@ -407,6 +417,15 @@ def step_lines(host, step):
         host.lines.append("WE %05x %08x" % (addr, step["value"] & 0xFFFFFFFF))
     else:
         raise ValueError("step op must be read, write or write_error")
+
+
+def status_step(host, step):
+    """A read logged for the check after the run, or the level of irq_o."""
+    if step["op"] == "irq":
+        host.lines.append("IRQ %d" % step["level"])
+        return
+    for reg in step["regs"]:
+        host.lines.append("RV %05x" % host.regs["ZB_REG_" + reg])
 
 
 # =============================================================================
@@ -453,6 +472,43 @@ def p1_bursts(samples, case, out):
     return samples
 
 
+def symbol_at(out, point):
+    """First guard sample of a symbol, or of a P1 when no symbol is named."""
+    frame = out.frames[point["frame"]]
+    if point.get("symbol", "p1") == "p1":
+        return frame.p1.start
+    return frame.symbols[point["symbol"]].start
+
+
+def blank_signal(samples, out, spans):
+    """Signal removed over whole symbols, so only the added noise is left there."""
+    samples = np.array(samples, dtype=complex)
+    for span in spans:
+        low = symbol_at(out, span["start"])
+        high = symbol_at(out, span["end"]) if "end" in span else len(samples)
+        samples[low:high] = 0
+    return samples
+
+
+def gated_paths(samples, out, paths, doppler, path_from):
+    """Paths that start at a given P1 or symbol, the others always on.
+
+    path_from holds per path a frame index (its P1), a frame and symbol, or
+    None for a path that is present from the first sample.
+    """
+    if len(path_from) != len(paths):
+        raise ValueError("channel.path_from needs one entry per path")
+    total = np.zeros(len(samples), dtype=complex)
+    for index, (path, frame) in enumerate(zip(paths, path_from)):
+        rate = None if doppler is None else [doppler[index]]
+        one = channel.multipath(samples, [path], rate)
+        if frame is not None:
+            point = frame if isinstance(frame, dict) else {"frame": frame}
+            one[:symbol_at(out, point)] = 0
+        total += one
+    return total
+
+
 def build(case):
     """Transmitter, channel and down-converter for one case."""
     seed = case.get("seed", 1)
@@ -475,11 +531,15 @@ def build(case):
     else:
         if doppler is not None and len(doppler) != len(paths):
             raise ValueError("channel.doppler needs one frequency per path")
-        if paths != [(0.0, 1 + 0j)] or doppler:
+        if "path_from" in ch:
+            samples = gated_paths(samples, out, paths, doppler, ch["path_from"])
+        elif paths != [(0.0, 1 + 0j)] or doppler:
             samples = channel.multipath(samples, paths, doppler)
     cfo = ch.get("cfo_carriers", 0.0) / frames[0].n
     if cfo or ch.get("cfo_ramp", 0.0):
         samples = channel.carrier_offset(samples, cfo, ch.get("cfo_ramp", 0.0))
+
+    samples = blank_signal(samples, out, ch.get("blank", []))
 
     noise_var = 0.0
     if ch.get("snr_db") is not None:
@@ -696,7 +756,10 @@ def float_loops(case, built):
     """Tracked front end for the float model unless the case holds the loops."""
     if case.get("host", {}).get("hold_loops", False):
         return None
-    return dict(input=built["rx_input"], ratio=case.get("downconverter", {}).get("ratio", 1.4))
+    # A stream cut by noise would steer the float loops away while the
+    # design restarts them at its next acquisition, so such a case may hold them.
+    return dict(input=built["rx_input"], ratio=case.get("downconverter", {}).get("ratio", 1.4),
+                hold=case.get("float_hold_loops", False))
 
 
 def channel_gain(out, result):

@@ -716,6 +716,7 @@ def run(checker, cfg, failure):
     flow = checker.check.get("flow")
     if flow is None:
         return False
+    from . import check_track
     problems = []
     # Signs against the float receiver are printed and gated only by
     # receiver_agree, because its channel estimate is not the design's.
@@ -723,7 +724,9 @@ def run(checker, cfg, failure):
         checker.check["llr_agree"] = checker.check.get("receiver_agree", 0.0)
     steps = {"llr_quality": [checker.run, lambda: llr_quality(checker, checker.outdir)],
              "throughput": [checker.run, lambda: latency(checker, checker.outdir, cfg)],
-             "sink_stall": [lambda: sink_stall(checker, checker.outdir)]}
+             "sink_stall": [lambda: sink_stall(checker, checker.outdir)],
+             "loss": [lambda: check_track.loss_flow(checker)],
+             "track_status": [lambda: check_track.status_flow(checker)]}
     if flow not in steps:
         raise failure("check.flow %s unknown" % flow)
     for step in steps[flow]:

@@ -270,9 +270,13 @@ def check_placement(case, results, ticks, tick_index, report):
     # placements
     moves = []
     kept = []
+    unmodelled = 0
     for index in range(1, len(results)):
         before, after = results[index - 1], results[index]
         if after[5] == before[5] or started[index]:
+            continue
+        if in_blank(case, after[0], after[1]):
+            unmodelled += 1
             continue
         g = after[6]
         middle = window.placement_target(delays, g)
@@ -290,6 +294,9 @@ def check_placement(case, results, ticks, tick_index, report):
                 kept.append((after[0], after[1], before[2], before[3] + margin, before[4] - margin))
 
     report.append("%d timer starts seen, WIN_ADVANCE %d" % (sum(started), advance))
+    if unmodelled:
+        report.append("%d window moves from profiles of symbols without signal not compared with the "
+                      "placement model" % unmodelled)
     if not moves:
         report.append("no window move seen")
         return
@@ -305,6 +312,19 @@ def check_placement(case, results, ticks, tick_index, report):
     if kept:
         raise Miss("window moved in frame %d symbol %d from %.1f, inside the keep band %.1f to %.1f"
                    % kept[0])
+
+
+BLANK_LAG = 4  # symbols from a profiled symbol to the window its move reaches
+
+
+def in_blank(case, frame, symbol):
+    """A window that a profile of a symbol without signal may have moved."""
+    for span in case.get("channel", {}).get("blank", []):
+        start = (span["start"]["frame"], span["start"].get("symbol", 0))
+        end = span.get("end", {"frame": float("inf")})
+        if start <= (frame, symbol) <= (end["frame"], end.get("symbol", 0) + BLANK_LAG):
+            return True
+    return False
 
 
 def main(argv):

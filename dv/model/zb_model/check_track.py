@@ -1,0 +1,241 @@
+# =============================================================================
+# check_track.py : loss of signal and tracking status checks
+# =============================================================================
+
+import os
+
+import numpy as np
+
+from . import SLOT_CODE, window
+from .cases import read_header
+from .check import Miss
+from .check_window import read_log, unwrap
+
+METRIC_SLACK = 0.06      # Q0.16 metric as a fraction, noise and CORDIC rounding
+FRAC_LIMIT = 0.03        # carriers of residual offset while the loops run
+TIMING_SLACK = 1.0       # samples, tick to transmitter mapping
+GRID_TICKS = 4           # ticks before a read that give the grid offset
+SYMBOL_SLOTS = (SLOT_CODE["P2"], SLOT_CODE["DATA"], SLOT_CODE["FC"])
+
+# =============================================================================
+# Loss of signal
+# =============================================================================
+
+
+def loss_complete(checker):
+    """Completeness rule for a stream cut by a loss, in place of check_complete.
+
+    Frames before the cut run whole after the first one, which starts late.
+    The cut frame runs from symbol 0 without a gap and ends between the
+    first symbol without signal and the last one that may leave before the
+    loss takes effect. The frame after it is acquired again and runs to its
+    end, and every later frame runs whole.
+    """
+    loss = checker.check["loss"]
+    cut = loss["frame"]
+
+    def complete(seen, frame_shift):
+        table = checker.table
+        first = min(f for f, _ in seen)
+        last = checker.check.get("complete_to_frame", len(checker.frames) - 1)
+        if first >= cut:
+            raise Miss("first delivered frame %d is not before the cut frame %d" % (first, cut))
+        for frame in range(first, last + 1):
+            rows = [int(r[2]) for r in table[table[:, 0] == frame]]
+            got = sorted(s for f, s in seen if f == frame)
+            if frame == cut:
+                if not got or got != list(range(len(got))):
+                    raise Miss("cut frame %d: delivered symbols %s do not run from symbol 0" % (frame, got[:8]))
+                if not loss["first_noise"] <= got[-1] + 1 <= loss["last_delivered"] + 1:
+                    raise Miss("cut frame %d ends after symbol %d, expected between symbols %d and %d"
+                               % (frame, got[-1], loss["first_noise"] - 1, loss["last_delivered"]))
+                checker.report.append("cut frame %d: symbols 0 to %d delivered, signal gone from symbol %d, "
+                                      "target last symbol %d to %d: ok"
+                                      % (frame, got[-1], loss["first_noise"], loss["first_noise"] - 1,
+                                         loss["last_delivered"]))
+                continue
+            if frame in (first, cut + 1):
+                if not got or got != rows[rows.index(got[0]):]:
+                    raise Miss("frame %d: delivered symbols %s do not run to the end of the frame"
+                               % (frame, got[:8]))
+                continue
+            missing = [s for s in rows if s not in got]
+            if missing:
+                raise Miss("frame %d: symbols %s not delivered" % (frame, missing[:8]))
+        return first, last
+
+    return complete
+
+
+def loss_flow(checker):
+    """Order, carriers and MER of the case with a loss cut in its stream, and
+    the logged guard metrics on the right side of LOSS_CFG.THRESH."""
+    checker.check_complete = loss_complete(checker)
+    checker.run()
+
+    kinds = checker.check["loss"].get("metric_reads", [])
+    if not kinds:
+        return
+    regs = read_header()
+    threshold = checker.case["host"]["loss_cfg"]["thresh"]
+    metrics = [(value & 0xFFFF, sample) for addr, value, sample in read_values(checker.outdir)
+               if addr == regs["ZB_REG_WIN_METRIC"]]
+    if len(metrics) != len(kinds):
+        raise Miss("%d WIN_METRIC reads logged, expected %d" % (len(metrics), len(kinds)))
+    for kind, (metric, sample) in zip(kinds, metrics):
+        weak = metric < threshold
+        verdict = "ok" if weak == (kind == "weak") else "MISS"
+        checker.report.append("guard metric 0x%04x at input sample %d, LOSS_CFG.THRESH 0x%04x, target %s: %s"
+                              % (metric, sample, threshold, kind, verdict))
+        if verdict != "ok":
+            raise Miss("guard metric 0x%04x at input sample %d is not %s against 0x%04x"
+                       % (metric, sample, kind, threshold))
+
+
+# =============================================================================
+# Tracking status registers
+# =============================================================================
+
+
+def read_values(case_dir):
+    """Reads logged by the host: (address, value, input sample) in order."""
+    path = os.path.join(case_dir, "reads.txt")
+    if not os.path.exists(path):
+        raise Miss("no reads.txt from the host")
+    reads = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            if len(parts) != 3:
+                raise Miss("%s:%d: unparsed line" % (path, number))
+            reads.append((int(parts[0], 16), int(parts[1], 16), int(parts[2])))
+    return reads
+
+
+def signed(value, bits=16):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def grid_offsets(checker, case_dir):
+    """Per tick of a symbol slot: input sample of the tick and the offset f of
+    the transmitted prefix (delay 0) against the boundary, in samples."""
+    case = checker.case
+    dc = case.get("downconverter", {})
+    spacing = int(case.get("tb", {}).get("spacing", 5))
+    rate = dc.get("ratio", 1.4) * (1 + dc.get("ppm", 0.0) * 1e-6)
+    ticks, _ = read_log(os.path.join(case_dir, "windows.txt"))
+    if len(ticks) < 3:
+        raise Miss("too few slot ticks in windows.txt")
+    index = unwrap([t["start"] for t in ticks])
+    position = [window.input_sample(t["cycle"], t["strobes"], t["strobe_cycle"], spacing) for t in ticks]
+    position = window.late_ticks(index, position, dc.get("ratio", 1.4))
+    starts = checker.model["useful"] - checker.model["guard_len"]
+    out = []
+    for order, tick in enumerate(ticks):
+        if tick["slot"] not in SYMBOL_SLOTS:
+            continue
+        when = position[order] / rate
+        row = int(np.argmin(np.abs(starts - when)))
+        out.append((position[order], float(starts[row] - when), row))
+    return out
+
+
+def expected_metric(offset, guard, paths, snr_db):
+    """Guard metric of each moving sum j = 0..8 from the path delays and gains.
+
+    Sum j covers the offsets j G/8 - G/2 to j G/8 + G/2 against the
+    boundary, and path p correlates over its own prefix, offset + tau_p to
+    offset + tau_p + G.
+    """
+    power = np.array([abs(g) ** 2 for _, g in paths])
+    delays = np.array([d for d, _ in paths])
+    noise = 0.0 if snr_db is None else 10 ** (-snr_db / 10)
+    values = []
+    for j in range(9):
+        low = j * guard / 8 - guard / 2
+        overlap = np.clip(np.minimum(low + guard, offset + delays + guard) - np.maximum(low, offset + delays),
+                          0, None)
+        values.append(float(np.sum(power * overlap) / (guard * (np.sum(power) + noise))))
+    return values
+
+
+def status_flow(checker):
+    """WIN_TIMING, WIN_METRIC and WIN_PATHS against the channel model."""
+    checker.run()
+    case = checker.case
+    case_dir = checker.outdir
+    regs = read_header()
+    frame = case.get("frame", {})
+    n = 1 << window.FFT_LOG2[frame.get("size", "1K")]
+    guard = int(checker.model["guard_len"][0])
+    ch = case.get("channel", {})
+    from .cases import gain_of
+    paths = [(float(d), gain_of(g)) for d, g in ch.get("paths", [[0, 1]])]
+    tau_min = min(d for d, _ in paths)
+    tau_max = max(d for d, _ in paths)
+    tolerance = window.placement_tolerance(n, frame.get("guard", "1/4"), frame.get("dx", 3))
+
+    ticks = grid_offsets(checker, case_dir)
+    reads = read_values(case_dir)
+    values = {}
+    for addr, value, sample in reads:
+        values.setdefault(sample, {})[addr] = value
+    if not values:
+        raise Miss("no tracking status read logged")
+
+    problems = []
+    for sample in sorted(values):
+        got = values[sample]
+        before = [t for t in ticks if t[0] < sample][-GRID_TICKS:]
+        if len(before) < GRID_TICKS:
+            problems.append("read at input sample %d comes before %d symbol ticks" % (sample, GRID_TICKS))
+            continue
+        offset = float(np.median([t[1] for t in before]))
+        lines = []
+
+        if regs["ZB_REG_WIN_TIMING"] in got:
+            word = got[regs["ZB_REG_WIN_TIMING"]]
+            fine = signed(word)
+            frac = signed(word >> 16) / 65536.0
+            low = max(-(guard >> 1), offset + tau_min - guard / 8 - TIMING_SLACK)
+            high = min(guard >> 1, offset + tau_max + guard / 8 + TIMING_SLACK)
+            low, high = min(low, high), max(low, high)
+            fine_ok = low <= fine <= high
+            frac_ok = abs(frac) <= FRAC_LIMIT
+            lines.append("fine timing %d, expected %.1f to %.1f: %s" % (fine, low, high,
+                                                                      "ok" if fine_ok else "MISS"))
+            lines.append("carrier phase %+.4f carrier, target within %.2f: %s"
+                         % (frac, FRAC_LIMIT, "ok" if frac_ok else "MISS"))
+            if not fine_ok or not frac_ok:
+                problems.append("WIN_TIMING %08x at input sample %d: fine %d against %.1f to %.1f, "
+                                "carrier phase %+.4f" % (word, sample, fine, low, high, frac))
+
+        if regs["ZB_REG_WIN_METRIC"] in got:
+            metric = (got[regs["ZB_REG_WIN_METRIC"]] & 0xFFFF) / 65536.0
+            model = max(expected_metric(offset, guard, paths, ch.get("snr_db")))
+            metric_ok = abs(metric - model) <= METRIC_SLACK
+            lines.append("guard metric %.3f, model %.3f, target within %.2f: %s"
+                         % (metric, model, METRIC_SLACK, "ok" if metric_ok else "MISS"))
+            if not metric_ok:
+                problems.append("WIN_METRIC %.3f at input sample %d against %.3f from the channel"
+                                % (metric, sample, model))
+
+        if regs["ZB_REG_WIN_PATHS"] in got:
+            word = got[regs["ZB_REG_WIN_PATHS"]]
+            first, last = signed(word), signed(word >> 16)
+            want_first, want_last = offset + tau_min, offset + tau_max
+            paths_ok = abs(first - want_first) <= tolerance and abs(last - want_last) <= tolerance
+            lines.append("paths %d and %d, channel %.1f and %.1f, target within %.1f: %s"
+                         % (first, last, want_first, want_last, tolerance, "ok" if paths_ok else "MISS"))
+            if not paths_ok:
+                problems.append("WIN_PATHS %d and %d at input sample %d against %.1f and %.1f from the "
+                                "channel (tolerance %.1f)" % (first, last, sample, want_first, want_last,
+                                                              tolerance))
+
+        checker.report.append("status at input sample %d, prefix %.1f samples from the grid: %s"
+                              % (sample, offset, "; ".join(lines)))
+    if problems:
+        raise Miss("; ".join(problems))
