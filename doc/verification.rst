@@ -617,6 +617,11 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - WIN_TIMING, WIN_METRIC and WIN_PATHS read while locked on a 1K echo
        channel and compared with the grid placed on the transmitter timeline
        and the path delays. TRACK_STAT, CNT_INT_SLIP and CNT_LOSS stay 0
+   * - ``sfn_late_lock_dx12``
+     - Metric
+     - 4K, Dx 12, guard 1/16, two equal paths 0.9 of the guard apart with
+       the grid set on the late one, so the early path aliases in the Dx 12
+       profile and interpolation (R2-2, fix not built)
    * - ``<case>_small``
      - As the case
      - Thirteen Large cases run again on the Small build (``TB_ALSO_SMALL``
@@ -662,9 +667,9 @@ yet. Each is a case YAML for the model's case generator.
      - R2-5
      - MISO phase step from P2 into the first data symbol with Dx 6, Dy 2
        and an odd P2 count
-   * - ``p1_late_path_32k``, ``p1_jitter_gi8``, ``sfn_late_lock_dx12``
-     - R2-1, R2-2
-     - P1 timing with equal paths far apart, late-path lock
+   * - ``p1_late_path_32k``, ``p1_jitter_gi8``
+     - R2-1
+     - P1 timing with equal paths far apart
    * - ``cold_start_fef_every_frame``
      - R2-4
      - FEF after every frame with no committed bank
