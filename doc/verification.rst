@@ -605,13 +605,13 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - Metric
      - A P1 while the channel estimator is held at a frame end, during a
        delay-profile job (DR-9)
-   * - ``signal_loss_1k``
+   * - ``signal_loss_1k``, ``signal_loss_1k_gi128``
      - Metric
-     - The signal of a locked 1K stream (guard 1/16, LOSS_CFG 4 symbols
-       below 0x6666) replaced by noise for 14 symbols. LOSS, LOCK_LOST,
-       CNT_LOSS and ``irq_o`` through the LOSS mask, no missing P1, the frame
-       cut after the weak symbols, lock again from the next P1 and the MER
-       of the frames after it
+     - The signal of a locked 1K stream replaced by noise for 14 symbols,
+       with LOSS_CFG at 4 symbols below 0x6666 (guard 1/16) and below
+       0xC000 (guard 1/128). LOSS, LOCK_LOST, CNT_LOSS and ``irq_o`` through
+       the LOSS mask, no missing P1, the frame cut after the weak symbols,
+       lock again from the next P1 and the MER of the frame after that
    * - ``track_status_1k``
      - Metric
      - WIN_TIMING, WIN_METRIC and WIN_PATHS read while locked on a 1K echo
