@@ -617,6 +617,11 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - WIN_TIMING, WIN_METRIC and WIN_PATHS read while locked on a 1K echo
        channel and compared with the grid placed on the transmitter timeline
        and the path delays. TRACK_STAT, CNT_INT_SLIP and CNT_LOSS stay 0
+   * - ``int_slip_1k``
+     - Metric
+     - A host step of NCO_FREQ by one data carrier while tracking. Slip of
+       -1 in TRACK_STAT, CNT_INT_SLIP, INT_SLIP and ``irq_o`` through its
+       mask, lock kept, and the MER two frames later
    * - ``sfn_late_lock_dx12``
      - Metric
      - 4K, Dx 12, guard 1/16, two equal paths 0.9 of the guard apart with
