@@ -50,20 +50,100 @@ module zb_guard_metric
   localparam int StepW = 6;
 
   // ===========================================================================
+  // Tracking constants
+  // ===========================================================================
+  localparam int PeakBins = 8;
+  // at most 128 terms a bin, because 8 s <= G and 4 G <= s D
+  localparam int BinW = TermW + 7;
+  localparam int MoveSumW = BinW + 3;
+  localparam int DivW = MoveSumW + 2;
+  localparam int TrackMagW = DivW;
+  localparam int HalfGainNum = 843;
+  localparam int HalfGainShift = 10;
+  localparam int DivSteps = 16;
+  localparam int JW = 4;
+
+  // ===========================================================================
   // Window sums
   // ===========================================================================
   // Sum 0 and 1 are the pre and main halves of the reference symbol, sum 2
   // and 3 those of the compared symbols. Each term goes to one sum of each
   // marked guard, so one complex adder per guard is enough.
+  //
+  // The sums are idle once the guard is decided, so they also hold the
+  // tracking bins. Bin i keeps its c in sum i % 4 of guard i / 4, and its e in
+  // sum (i / 2) % 4 of guard 4 + i / 8, in the real part for an even i and in
+  // the imaginary part for an odd i.
   localparam int NumSums = 4;
+  localparam int CorrGuards = 4;
+  localparam int EnergyGuard = 4;
 
-  logic signed [SumW-1:0] sum_re_q[NumGuards] [NumSums];
-  logic signed [SumW-1:0] sum_im_q[NumGuards] [NumSums];
-  logic        [SumW-1:0] phi_q   [NumGuards];
-  logic        [     1:0] term_sel[NumGuards];
+  typedef enum logic [2:0] {
+    TRACK_IDLE,
+    TRACK_SUM,
+    TRACK_FEED,
+    TRACK_WAIT,
+    TRACK_NEXT,
+    TRACK_ADD,
+    TRACK_DIV,
+    TRACK_PUBLISH
+  } track_state_e;
+
+  track_state_e                 track_state_q;
+  logic                         track_term;
+  logic                         track_new_bin;
+  logic         [          3:0] open_bin_q;
+  logic signed  [     SumW-1:0] sum_re_q      [NumGuards] [NumSums];
+  logic signed  [     SumW-1:0] sum_im_q      [NumGuards] [NumSums];
+  logic         [     SumW-1:0] phi_q         [NumGuards];
+  logic         [NumGuards-1:0] sum_en;
+  logic         [          1:0] sum_sel       [NumGuards];
+  logic         [NumGuards-1:0] keep_re;
+  logic         [NumGuards-1:0] keep_im;
+  logic signed  [     SumW-1:0] addend_re     [NumGuards];
+  logic signed  [     SumW-1:0] addend_im     [NumGuards];
+  logic signed  [     SumW-1:0] base_re       [NumGuards];
+  logic signed  [     SumW-1:0] base_im       [NumGuards];
+
+  assign track_term = track_valid_i && (track_state_q == TRACK_IDLE);
+  assign track_new_bin = track_first_i || (track_bin_i != open_bin_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_bin_q <= '0;
+    end else if (track_valid_i) begin
+      open_bin_q <= track_bin_i;
+    end
+  end
 
   for (genvar g = 0; g < NumGuards; g++) begin : g_acc
-    assign term_sel[g] = {!term_ref_i[g], term_main_i[g]};
+    // slot and addend of the term
+    always_comb begin
+      sum_en[g]    = term_valid_i && term_add_i[g];
+      sum_sel[g]   = {!term_ref_i[g], term_main_i[g]};
+      keep_re[g]   = 1'b1;
+      keep_im[g]   = 1'b1;
+      addend_re[g] = SumW'(term_re_i);
+      addend_im[g] = SumW'(term_im_i);
+      if (track_term) begin
+        if (g < CorrGuards) begin
+          sum_en[g]  = track_bin_i[3:2] == 2'(g);
+          sum_sel[g] = track_bin_i[1:0];
+          keep_re[g] = !track_new_bin;
+          keep_im[g] = !track_new_bin;
+        end else begin
+          sum_en[g]    = (g - EnergyGuard < 2) && (track_bin_i[3] == 1'(g - EnergyGuard));
+          sum_sel[g]   = track_bin_i[2:1];
+          keep_re[g]   = !(track_new_bin && !track_bin_i[0]);
+          keep_im[g]   = !(track_new_bin && track_bin_i[0]);
+          addend_re[g] = track_bin_i[0] ? '0 : SumW'(term_energy_i);
+          addend_im[g] = track_bin_i[0] ? SumW'(term_energy_i) : '0;
+        end
+      end
+    end
+
+    assign base_re[g] = keep_re[g] ? sum_re_q[g][sum_sel[g]] : '0;
+    assign base_im[g] = keep_im[g] ? sum_im_q[g][sum_sel[g]] : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -78,15 +158,33 @@ module zb_guard_metric
           sum_im_q[g][k] <= '0;
         end
         phi_q[g] <= '0;
-      end else if (term_valid_i && term_add_i[g]) begin
-        sum_re_q[g][term_sel[g]] <= sum_re_q[g][term_sel[g]] + SumW'(term_re_i);
-        sum_im_q[g][term_sel[g]] <= sum_im_q[g][term_sel[g]] + SumW'(term_im_i);
-        if (term_sel[g] == 2'd3) begin
+      end else if (sum_en[g]) begin
+        sum_re_q[g][sum_sel[g]] <= base_re[g] + addend_re[g];
+        sum_im_q[g][sum_sel[g]] <= base_im[g] + addend_im[g];
+        if (!track_term && sum_sel[g] == 2'd3) begin
           phi_q[g] <= phi_q[g] + SumW'(term_energy_i);
         end
       end
     end
   end
+
+  // one read port over the sums, and one over the bin energies
+  logic        [      2:0] read_guard;
+  logic        [      1:0] read_sel;
+  logic        [      3:0] read_bin;
+  logic signed [ SumW-1:0] read_re;
+  logic signed [ SumW-1:0] read_im;
+  logic        [ BinW-1:0] read_energy;
+  logic                    seq_q;
+  logic        [      2:0] cand_q;
+  logic        [StepW-1:0] step_q;
+
+  assign read_guard = seq_q ? cand_q : {1'b0, read_bin[3:2]};
+  assign read_sel = seq_q ? step_q[1:0] : read_bin[1:0];
+  assign read_re = sum_re_q[read_guard][read_sel];
+  assign read_im = sum_im_q[read_guard][read_sel];
+  assign read_energy = BinW'(read_bin[0] ? sum_im_q[EnergyGuard+int'(read_bin[3])][read_bin[2:1]]
+      : sum_re_q[EnergyGuard+int'(read_bin[3])][read_bin[2:1]]);
 
   // ===========================================================================
   // Decision sequence
@@ -101,9 +199,6 @@ module zb_guard_metric
   localparam int StepGate = StepMagOut + NumSums;
   localparam int StepEval = StepAngleOut + 2;
 
-  logic                     seq_q;
-  logic        [       2:0] cand_q;
-  logic        [ StepW-1:0] step_q;
   logic                     cand_last;
   logic                     cand_skip;
   logic        [  MagW-1:0] mag_q           [NumSums];
@@ -143,8 +238,8 @@ module zb_guard_metric
     end else if (seq_q && !cand_skip) begin
       if (step_q < StepW'(NumSums)) begin
         feed_valid = 1'b1;
-        feed_re = CordicW'(sum_re_q[cand_q][step_q[1:0]]);
-        feed_im = CordicW'(sum_im_q[cand_q][step_q[1:0]]);
+        feed_re = CordicW'(read_re);
+        feed_im = CordicW'(read_im);
       end else if (step_q == StepW'(StepAngleIn)) begin
         feed_valid = 1'b1;
         feed_re = CordicW'(mag_q[0]);
@@ -188,7 +283,7 @@ module zb_guard_metric
   logic                    full_set;
   logic signed [GateW-1:0] ref_value;
 
-  assign full_set  = &mask_i;
+  assign full_set = &mask_i;
   assign ref_value = signed'(GateW'(mag_q[1])) - signed'(GateW'(phi_q[cand_q] >> 4));
 
   assign distance = (angle_cmp_q >= angle_ref_q) ? angle_cmp_q - angle_ref_q
@@ -249,86 +344,12 @@ module zb_guard_metric
 
 
   // ===========================================================================
-  // Tracking bins
-  // ===========================================================================
-  // The bins of a window fill in order, so they sit in a shift chain whose
-  // last entry takes the terms of the open bin. The evaluation rotates the
-  // chain, which puts the bins it adds and drops at fixed taps.
-  localparam int NumBins = 16;
-  localparam int PeakBins = 8;
-  // at most 128 terms a bin, because 8 s <= G and 4 G <= s D
-  localparam int BinW = TermW + 7;
-  localparam int MoveSumW = BinW + 3;
-  localparam int DivW = MoveSumW + 2;
-  localparam int TrackMagW = DivW;
-  localparam int HalfGainNum = 843;
-  localparam int HalfGainShift = 10;
-  localparam int DivSteps = 16;
-  localparam int JW = 4;
-
-  typedef enum logic [2:0] {
-    TRACK_IDLE,
-    TRACK_SUM,
-    TRACK_FEED,
-    TRACK_WAIT,
-    TRACK_NEXT,
-    TRACK_DIV,
-    TRACK_PUBLISH
-  } track_state_e;
-
-  track_state_e            track_state_q;
-  logic signed  [BinW-1:0] bin_re_q      [NumBins];
-  logic signed  [BinW-1:0] bin_im_q      [NumBins];
-  logic         [BinW-1:0] bin_e_q       [NumBins];
-  logic         [     3:0] open_bin_q;
-  logic                    track_new_bin;
-  logic                    rotate;
-
-  logic         [  JW-1:0] track_j_q;
-
-  assign track_new_bin = track_first_i || (track_bin_i != open_bin_q);
-  assign rotate = (track_state_q == TRACK_SUM) ||
-      ((track_state_q == TRACK_NEXT) && (track_j_q != JW'(PeakBins)));
-
-  always_ff @(posedge clk_i) begin
-    if (track_valid_i && track_state_q == TRACK_IDLE) begin
-      if (track_new_bin) begin
-        for (int i = 0; i < NumBins - 1; i++) begin
-          bin_re_q[i] <= bin_re_q[i+1];
-          bin_im_q[i] <= bin_im_q[i+1];
-          bin_e_q[i]  <= bin_e_q[i+1];
-        end
-        bin_re_q[NumBins-1] <= BinW'(term_re_i);
-        bin_im_q[NumBins-1] <= BinW'(term_im_i);
-        bin_e_q[NumBins-1]  <= BinW'(term_energy_i);
-      end else begin
-        bin_re_q[NumBins-1] <= bin_re_q[NumBins-1] + BinW'(term_re_i);
-        bin_im_q[NumBins-1] <= bin_im_q[NumBins-1] + BinW'(term_im_i);
-        bin_e_q[NumBins-1]  <= bin_e_q[NumBins-1] + BinW'(term_energy_i);
-      end
-    end else if (rotate) begin
-      for (int i = 0; i < NumBins; i++) begin
-        bin_re_q[i] <= bin_re_q[(i+1)%NumBins];
-        bin_im_q[i] <= bin_im_q[(i+1)%NumBins];
-        bin_e_q[i]  <= bin_e_q[(i+1)%NumBins];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_bin_q <= '0;
-    end else if (track_valid_i) begin
-      open_bin_q <= track_bin_i;
-    end
-  end
-
-  // ===========================================================================
   // Tracking peak search
   // ===========================================================================
-  // After eight rotations the chain holds bin j + 8 at tap 0 and bin j at
-  // tap 8, so each later step adds one bin and drops one.
+  // The first eight bins form M(0), and each later step drops bin j and adds
+  // bin j + 8, one bin a clock through the read port.
   logic        [                       3:0] track_count_q;
+  logic        [                    JW-1:0] track_j_q;
   logic signed [              MoveSumW-1:0] move_re_q;
   logic signed [              MoveSumW-1:0] move_im_q;
   logic        [              MoveSumW-1:0] move_e_q;
@@ -347,6 +368,15 @@ module zb_guard_metric
   assign track_feed = track_state_q == TRACK_FEED;
   assign track_feed_re = CordicW'(move_re_q);
   assign track_feed_im = CordicW'(move_im_q);
+  // bin read by the sum, drop and add steps
+  always_comb begin
+    case (track_state_q)
+      TRACK_SUM: read_bin = track_count_q;
+      TRACK_ADD: read_bin = track_j_q + 4'(PeakBins);
+      default:   read_bin = track_j_q;
+    endcase
+  end
+
   assign take_peak = (track_j_q == '0) || (cordic_mag > (CordicW + 1)'(best_mag_q));
   assign den_product = (MoveSumW+HalfGainShift)'(best_e_q) * (MoveSumW+HalfGainShift)'(HalfGainNum);
   assign div_shift = div_rem_q << 1;
@@ -382,9 +412,9 @@ module zb_guard_metric
           end
         end
         TRACK_SUM: begin
-          move_re_q     <= move_re_q + MoveSumW'(bin_re_q[0]);
-          move_im_q     <= move_im_q + MoveSumW'(bin_im_q[0]);
-          move_e_q      <= move_e_q + MoveSumW'(bin_e_q[0]);
+          move_re_q     <= move_re_q + MoveSumW'(read_re);
+          move_im_q     <= move_im_q + MoveSumW'(read_im);
+          move_e_q      <= move_e_q + MoveSumW'(read_energy);
           track_count_q <= track_count_q + 1'b1;
           if (track_count_q == 4'(PeakBins - 1)) begin
             track_state_q <= TRACK_FEED;
@@ -412,12 +442,18 @@ module zb_guard_metric
             div_quot_q    <= '0;
             div_step_q    <= '0;
           end else begin
-            track_state_q <= TRACK_FEED;
-            track_j_q     <= track_j_q + 1'b1;
-            move_re_q     <= move_re_q + MoveSumW'(bin_re_q[0]) - MoveSumW'(bin_re_q[PeakBins]);
-            move_im_q     <= move_im_q + MoveSumW'(bin_im_q[0]) - MoveSumW'(bin_im_q[PeakBins]);
-            move_e_q      <= move_e_q + MoveSumW'(bin_e_q[0]) - MoveSumW'(bin_e_q[PeakBins]);
+            track_state_q <= TRACK_ADD;
+            move_re_q     <= move_re_q - MoveSumW'(read_re);
+            move_im_q     <= move_im_q - MoveSumW'(read_im);
+            move_e_q      <= move_e_q - MoveSumW'(read_energy);
           end
+        end
+        TRACK_ADD: begin
+          track_state_q <= TRACK_FEED;
+          track_j_q     <= track_j_q + 1'b1;
+          move_re_q     <= move_re_q + MoveSumW'(read_re);
+          move_im_q     <= move_im_q + MoveSumW'(read_im);
+          move_e_q      <= move_e_q + MoveSumW'(read_energy);
         end
         TRACK_DIV: begin
           // restoring division of a magnitude below the divisor, one bit a clock
