@@ -40,7 +40,8 @@ The submodules are listed below.
    * - ``zb_guard_corr``
      - Segment buffer, candidate windows, correlation terms, symbol grids
    * - ``zb_guard_metric``
-     - Window sums, balance angles and guard decision
+     - Window sums, balance angles, guard decision, tracking bins and
+       vectoring CORDIC
    * - ``zb_symbol_timer``
      - Slot boundaries, plan handshake, ticks and window commands
    * - ``zb_delay_profile``
@@ -48,8 +49,6 @@ The submodules are listed below.
        path scan
    * - ``zb_win_place``
      - Path arc, placement rule and window offsets
-   * - ``zb_cordic_vec``
-     - Magnitudes and angles of the window sums (shared module)
 
 2 Ports
 =======
@@ -293,8 +292,9 @@ and Iter 12. For each candidate:
 A candidate that passes its gates replaces the best so far if there is none
 yet or if its ``d(g)`` is strictly smaller, so a tie keeps the shorter
 guard. The guard is found if any candidate passes its gates. The decision
-takes 34 clocks per candidate, which is less than the 64 samples of margin
-that section 5 leaves before the first slot.
+takes 32 clocks per candidate, so seven candidates (224 clocks) finish well
+inside the 64 samples of margin that section 5 leaves before the first slot,
+which last at least 320 clocks.
 
 4.5 Vectoring CORDIC
 --------------------
@@ -314,6 +314,13 @@ complement values of W + 2 bits. With input ``(x_in, y_in)``:
 
 The table T holds 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5,
 3, 1, 1, 0 (units of 2^-16 turn). The latency is I + 1 clocks.
+
+Window control computes the same steps in ``zb_guard_metric`` on one
+register set, with three micro-rotations a clock, because the decision and
+the tracking measurement need only one result at a time. The input is folded
+as it is registered, each later clock applies three micro-rotations, and the
+result is valid I / 3 + 1 clocks after the input (5 clocks with I = 12). The next input may be given in the
+clock in which the result is valid, never earlier.
 
 4.6 Performance
 ---------------
@@ -809,6 +816,8 @@ The unit checks the properties below with concurrent assertions.
      - No term arrives while the candidates are being decided
    * - ``cordic_in_step``
      - Every CORDIC result that the decision reads is valid in its clock
+   * - ``cordic_feed_busy``
+     - The CORDIC never takes an input while a result is pending
    * - ``decide_after_freeze``
      - The decision is known before the sample at offset
        ``(3 + C)(N + Gmax) + 64``
@@ -842,8 +851,9 @@ The unit checks the properties below with concurrent assertions.
 
 Once the timer runs, the guard correlator keeps measuring the cyclic prefix
 of every symbol against the grid that places the windows. The segment
-buffer, the products of section 4.1 and the CORDIC of section 4.5 are idle
-after the guard decision, so the measurement uses them again. The fields it
+buffer, the products of section 4.1, the window sums of section 4.2 and the
+CORDIC of section 4.5 are idle after the guard decision, so the measurement
+uses them again. The fields it
 produces leave on ``stat_o`` (section 10.5).
 
 A tick whose descriptor has ``slot`` ``SLOT_P2``, ``SLOT_DATA`` or
@@ -900,6 +910,12 @@ component) and ``E(i)`` of e (36 bits unsigned), cleared when the window
 begins. Every bin receives at least one and at most D / 32 terms, because
 ``8 s <= G`` and ``4 G <= s D`` in every mode.
 
+The bins are held in the window sums of section 4.2. Bin i keeps ``R(i)`` in
+sum i mod 4 of guard i / 4, and ``E(i)`` in sum (i / 2) mod 4 of guard
+4 + i / 8, in the real part for an even i and in the imaginary part for an
+odd i. Each bin is loaded by its first term, so values left by a guard
+search or an earlier window have no effect.
+
 10.3 Peak, Fine Timing and Carrier Phase
 ----------------------------------------
 
@@ -909,8 +925,8 @@ below are formed exactly for ``j = 0 .. 8``:
 - ``M(j) = R(j) + R(j+1) + ... + R(j+7)`` (complex, 39 bits per component),
 - ``F(j) = E(j) + E(j+1) + ... + E(j+7)`` (39 bits unsigned).
 
-``m(j)`` and ``p(j)`` are the ``out_mag`` and ``out_phase`` results of
-``zb_cordic_vec`` (section 4.5, Width 46, Iter 12) on ``M(j)``. The peak
+``m(j)`` and ``p(j)`` are the ``out_mag`` and ``out_phase`` results of the
+CORDIC of section 4.5 (Width 46, Iter 12) on ``M(j)``. The peak
 ``j*`` is the smallest j with the largest ``m(j)``. The results are:
 
 - ``fine_timing = ((j* G) >> 3) - (G >> 1)``, signed, in samples. It is 0
@@ -980,11 +996,11 @@ below. The other fields come from the delay profile.
    * - ``lost``
      - One-clock pulse of section 10.4
    * - ``fine_timing``
-     - Section 9.3, samples, signed 16 bits
+     - Section 10.3, samples, signed 16 bits
    * - ``frac_off``
-     - Section 9.3, 2^-16 carrier, signed 16 bits
+     - Section 10.3, 2^-16 carrier, signed 16 bits
    * - ``guard_metric``
-     - Section 9.3, Q0.16
+     - Section 10.3, Q0.16
 
 All four reset to 0.
 
@@ -1019,7 +1035,7 @@ The tracking measurement adds the properties below.
 ``make test-guard-track`` (part of ``make test-window``) drives the guard
 correlator alone with ticks that the testbench places. The stimulus and the
 expected fields come from ``dv/window/gen_track_vectors.py``, which computes
-every window of section 9 with NumPy and the model CORDIC, and which also
+every window of section 10 with NumPy and the model CORDIC, and which also
 checks each measured signal window against the timing error and carrier
 offset the case was built with. The cases are listed below, at 25 dB SNR.
 Every field of every published window must equal the expected value, the

@@ -9,7 +9,7 @@ WINDOW_VFLAGS := --binary --timing --assert -O2 $(VL_OPT_FULL) $(VL_BUILD_FLAGS)
   -Irtl/common \
   --x-assign unique --x-initial unique
 
-WINDOW_WC_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv rtl/common/zb_cordic_vec.sv \
+WINDOW_WC_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv \
   rtl/window_ctrl/zb_guard_metric.sv rtl/window_ctrl/zb_guard_corr.sv \
   rtl/window_ctrl/zb_symbol_timer.sv rtl/window_ctrl/zb_delay_profile.sv \
   rtl/window_ctrl/zb_win_place.sv \
@@ -89,7 +89,7 @@ $(WINDOW_BUILD)/pt/Vtb_pilot_track: $(WINDOW_PT_SRC) rtl/common/zb_assert.svh
 # Guard tracking and integer carrier check
 # =============================================================================
 WINDOW_TRACK_VEC := $(WINDOW_BUILD)/track_vec
-WINDOW_GT_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv rtl/common/zb_cordic_vec.sv \
+WINDOW_GT_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv \
   rtl/window_ctrl/zb_guard_metric.sv rtl/window_ctrl/zb_guard_corr.sv dv/window/tb_guard_track.sv
 WINDOW_TRACK_GEN := dv/window/gen_track_vectors.py dv/model/zb_model/cordic.py
 

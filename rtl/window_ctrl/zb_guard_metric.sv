@@ -46,7 +46,10 @@ module zb_guard_metric
   localparam int GateW = SumW + 4;
   localparam int AngleW = PhaseW + 1;
   localparam int CordicIter = 12;
-  localparam int CordicLat = CordicIter + 1;
+  localparam int CordicFold = 3;
+  localparam int CordicPasses = CordicIter / CordicFold;
+  localparam int CordicLat = CordicPasses + 1;
+  localparam int CordicIntW = CordicW + 2;
   localparam int StepW = 6;
 
   // ===========================================================================
@@ -178,9 +181,10 @@ module zb_guard_metric
   logic                    seq_q;
   logic        [      2:0] cand_q;
   logic        [StepW-1:0] step_q;
+  logic        [      1:0] feed_sum;
 
   assign read_guard = seq_q ? cand_q : {1'b0, read_bin[3:2]};
-  assign read_sel = seq_q ? step_q[1:0] : read_bin[1:0];
+  assign read_sel = seq_q ? feed_sum : read_bin[1:0];
   assign read_re = sum_re_q[read_guard][read_sel];
   assign read_im = sum_im_q[read_guard][read_sel];
   assign read_energy = BinW'(read_bin[0] ? sum_im_q[EnergyGuard+int'(read_bin[3])][read_bin[2:1]]
@@ -190,17 +194,19 @@ module zb_guard_metric
   // Decision sequence
   // ===========================================================================
   // Per candidate: four magnitudes, then the angles of (pre, main) for the
-  // reference and the compared symbols, all through one CORDIC. The steps
-  // follow the fixed CORDIC latency.
-  localparam int StepMagIn = 0;
-  localparam int StepMagOut = StepMagIn + CordicLat;
-  localparam int StepAngleIn = StepMagOut + NumSums;
+  // reference and the compared symbols, all through one CORDIC. The CORDIC
+  // takes a new input in the clock of each result, so the steps are spaced
+  // by its latency.
+  localparam int StepAngleIn = NumSums * CordicLat;
   localparam int StepAngleOut = StepAngleIn + CordicLat;
-  localparam int StepGate = StepMagOut + NumSums;
-  localparam int StepEval = StepAngleOut + 2;
+  localparam int StepGate = StepAngleIn + 1;
+  localparam int StepEval = StepAngleOut + CordicLat + 1;
 
   logic                     cand_last;
   logic                     cand_skip;
+  logic                     feed_mag;
+  logic                     take_mag;
+  logic        [       1:0] take_sum;
   logic        [  MagW-1:0] mag_q           [NumSums];
   logic signed [AngleW-1:0] angle_ref_q;
   logic signed [AngleW-1:0] angle_cmp_q;
@@ -214,6 +220,24 @@ module zb_guard_metric
 
   assign cand_last = cand_q == 3'(NumGuards - 1);
   assign cand_skip = !mask_i[cand_q];
+
+  // steps of the magnitude inputs and results
+  always_comb begin
+    feed_mag = 1'b0;
+    feed_sum = '0;
+    take_mag = 1'b0;
+    take_sum = '0;
+    for (int k = 0; k < NumSums; k++) begin
+      if (step_q == StepW'(k * CordicLat)) begin
+        feed_mag = 1'b1;
+        feed_sum = 2'(k);
+      end
+      if (step_q == StepW'((k + 1) * CordicLat)) begin
+        take_mag = 1'b1;
+        take_sum = 2'(k);
+      end
+    end
+  end
 
   // CORDIC feed
   logic                      feed_valid;
@@ -236,7 +260,7 @@ module zb_guard_metric
       feed_re = track_feed_re;
       feed_im = track_feed_im;
     end else if (seq_q && !cand_skip) begin
-      if (step_q < StepW'(NumSums)) begin
+      if (feed_mag) begin
         feed_valid = 1'b1;
         feed_re = CordicW'(read_re);
         feed_im = CordicW'(read_im);
@@ -244,7 +268,7 @@ module zb_guard_metric
         feed_valid = 1'b1;
         feed_re = CordicW'(mag_q[0]);
         feed_im = CordicW'(mag_q[1]);
-      end else if (step_q == StepW'(StepAngleIn + 1)) begin
+      end else if (step_q == StepW'(StepAngleOut)) begin
         feed_valid = 1'b1;
         feed_re = CordicW'(mag_q[2]);
         feed_im = CordicW'(mag_q[3]);
@@ -252,19 +276,113 @@ module zb_guard_metric
     end
   end
 
-  zb_cordic_vec #(
-      .Width(CordicW),
-      .Iter (CordicIter)
-  ) u_cordic (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (feed_valid),
-      .in_re_i    (feed_re),
-      .in_im_i    (feed_im),
-      .out_valid_o(cordic_valid),
-      .out_mag_o  (cordic_mag),
-      .out_phase_o(cordic_phase)
-  );
+  // ===========================================================================
+  // Vectoring CORDIC
+  // ===========================================================================
+  // The steps of zb_cordic_vec on one register set, three micro-rotations a
+  // clock. The input is folded in the first clock and the result is valid
+  // CordicLat clocks after it.
+  localparam logic [PhaseW-1:0] AtanTable[CordicIter] = '{
+      16'd8192,
+      16'd4836,
+      16'd2555,
+      16'd1297,
+      16'd651,
+      16'd326,
+      16'd163,
+      16'd81,
+      16'd41,
+      16'd20,
+      16'd10,
+      16'd5
+  };
+
+  logic                         cordic_busy_q;
+  logic                         cordic_valid_q;
+  logic        [           1:0] cordic_pass_q;
+  logic signed [CordicIntW-1:0] cordic_x_q;
+  logic signed [CordicIntW-1:0] cordic_y_q;
+  logic        [    PhaseW-1:0] cordic_z_q;
+  logic signed [CordicIntW-1:0] pass_x;
+  logic signed [CordicIntW-1:0] pass_y;
+  logic        [    PhaseW-1:0] pass_z;
+
+  // micro-rotations CordicFold p to CordicFold p + CordicFold - 1 of pass p
+  always_comb begin
+    logic signed [CordicIntW-1:0] x;
+    logic signed [CordicIntW-1:0] y;
+    logic signed [CordicIntW-1:0] x_shift;
+    logic signed [CordicIntW-1:0] y_shift;
+    logic        [    PhaseW-1:0] atan;
+    x = cordic_x_q;
+    y = cordic_y_q;
+    pass_z = cordic_z_q;
+    for (int k = 0; k < CordicFold; k++) begin
+      x_shift = '0;
+      y_shift = '0;
+      atan = '0;
+      for (int p = 0; p < CordicPasses; p++) begin
+        if (cordic_pass_q == 2'(p)) begin
+          x_shift = x >>> (CordicFold * p + k);
+          y_shift = y >>> (CordicFold * p + k);
+          atan = AtanTable[CordicFold*p+k];
+        end
+      end
+      if (y > 0) begin
+        x = x + y_shift;
+        y = y - x_shift;
+        pass_z = pass_z + atan;
+      end else begin
+        x = x - y_shift;
+        y = y + x_shift;
+        pass_z = pass_z - atan;
+      end
+    end
+    pass_x = x;
+    pass_y = y;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cordic_busy_q  <= 1'b0;
+      cordic_valid_q <= 1'b0;
+      cordic_pass_q  <= '0;
+    end else begin
+      cordic_valid_q <= cordic_busy_q && (cordic_pass_q == 2'(CordicPasses - 1));
+      if (feed_valid) begin
+        cordic_busy_q <= 1'b1;
+        cordic_pass_q <= '0;
+      end else if (cordic_busy_q) begin
+        cordic_pass_q <= cordic_pass_q + 1'b1;
+        if (cordic_pass_q == 2'(CordicPasses - 1)) begin
+          cordic_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // fold into the right half-plane, then rotate
+  always_ff @(posedge clk_i) begin
+    if (feed_valid) begin
+      if (feed_re < 0) begin
+        cordic_x_q <= -CordicIntW'(feed_re);
+        cordic_y_q <= -CordicIntW'(feed_im);
+        cordic_z_q <= PhaseW'(1) << (PhaseW - 1);
+      end else begin
+        cordic_x_q <= CordicIntW'(feed_re);
+        cordic_y_q <= CordicIntW'(feed_im);
+        cordic_z_q <= '0;
+      end
+    end else if (cordic_busy_q) begin
+      cordic_x_q <= pass_x;
+      cordic_y_q <= pass_y;
+      cordic_z_q <= pass_z;
+    end
+  end
+
+  assign cordic_valid = cordic_valid_q;
+  assign cordic_mag   = cordic_x_q[CordicW:0];
+  assign cordic_phase = cordic_z_q;
 
   // a magnitude of the sums never reaches bit MagW
   logic [CordicW-MagW:0] unused_mag_top;
@@ -291,13 +409,13 @@ module zb_guard_metric
   assign take = gate_q && (!best_valid_q || (distance < best_distance_q));
 
   always_ff @(posedge clk_i) begin
-    if (seq_q && (step_q >= StepW'(StepMagOut)) && (step_q < StepW'(StepMagOut + NumSums))) begin
-      mag_q[2'(step_q-StepW'(StepMagOut))] <= cordic_mag[MagW-1:0];
+    if (seq_q && take_mag) begin
+      mag_q[take_sum] <= cordic_mag[MagW-1:0];
     end
     if (seq_q && step_q == StepW'(StepAngleOut)) begin
       angle_ref_q <= AngleW'(signed'(cordic_phase));
     end
-    if (seq_q && step_q == StepW'(StepAngleOut + 1)) begin
+    if (seq_q && step_q == StepW'(StepAngleOut + CordicLat)) begin
       angle_cmp_q <= AngleW'(signed'(cordic_phase));
     end
   end
@@ -558,13 +676,14 @@ module zb_guard_metric
   `ZB_ASSERT_NEVER(term_during_decision, term_valid_i && seq_q)
   logic cordic_due;
 
-  assign cordic_due = seq_q && !cand_skip
-      && (step_q == StepW'(StepMagOut) || step_q == StepW'(StepAngleOut));
+  assign cordic_due = seq_q && !cand_skip && (take_mag || step_q == StepW'(StepAngleOut)
+      || step_q == StepW'(StepAngleOut + CordicLat));
 
   `ZB_ASSERT(cordic_in_step, cordic_due |-> cordic_valid)
   `ZB_ASSERT_KNOWN(result_valid_known, result_valid_o)
   `ZB_ASSERT_NEVER(track_busy_term, track_valid_i && (track_state_q != TRACK_IDLE))
   `ZB_ASSERT_NEVER(track_feed_clash, track_feed && seq_q)
+  `ZB_ASSERT_NEVER(cordic_feed_busy, feed_valid && cordic_busy_q)
   `ZB_ASSERT_KNOWN(lost_known, stat_o.lost)
 
 endmodule
