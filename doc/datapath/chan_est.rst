@@ -474,7 +474,8 @@ The cell store is one single-port RAM whose cycles alternate between writing
 and reading. Every write cycle serves the writer, which stores one word per
 two carriers, so the writer can take one carrier per clock. Read cycles are
 given, in order of priority, to the differential sum (one read of the
-previous slot per word that holds a shared pilot), to time interpolation
+previous slot per word that holds a shared pilot, two for a MISO pilot that
+takes the recombined value of 10.4), to time interpolation
 (one read per grid point, of the own slot or of the future slot) and to the
 carrier walk (one read per word of the own slot). The carrier walk sustains
 one data cell per four clocks.
@@ -678,15 +679,57 @@ the Dy = 16 average then use the store as in 5.5.
 10.4 Differential Phase Sum
 ---------------------------
 
-When symbol s is a MISO symbol, a carrier enters the sum of 4.4 only when it
-is an estimation pilot in both s and p and its sign bit b of 10.1 is the same
-in both, each taken with its own descriptor and class. A P2 symbol following
-a data symbol, or a data symbol following a P2 symbol, therefore keeps the
-shared pilots at even j and drops those at odd j when Dx is 6 or more. The
-edge pilot at carrier 0 always agrees. The one at K-1 agrees unless
-(K-1) / Dx is odd (1K with Dx 12, 2K with Dx 24). In the worst case (Dx of 6
-or more, Dy = 2 and one P2 symbol, so that the first data symbol l = 1 has
-its scattered pilots at odd j) only the two edge pilots enter the sum.
+When symbol s is a MISO symbol, the sum of 4.4 runs over the same carriers,
+those that are estimation pilots in both s and p, each classified with its
+own descriptor. The two symbols see the same channel at a shared pilot only
+where its sign bit b of 10.1 is the same in both. Where the bits differ, the
+carrier is handled by the pair of symbol types as given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Previous p, symbol s
+     - Shared pilot with different sign bits
+   * - P2, P2
+     - Never occurs
+   * - P2, data or frame-closing
+     - Enters the sum with the recombined P2 value v' in place of v
+   * - Data, frame-closing
+     - Never occurs, because both follow the scattered rule and the edge
+       bits of 10.1
+   * - Data or frame-closing, P2
+     - Left out of the sum
+
+The recombined value is the P2 reference of 10.3 formed from the stored
+values of p. At a shared carrier k with different bits, the P2 grid point
+m = k / 3 has the sign (-1)^m and s the opposite one, so the separation and
+recombination of 10.3 reduce to the mean of the two neighbouring P2 pilots:
+
+  v'.re = (v(k-3).re + v(k+3).re + 1) >>> 1
+
+and v'.im likewise. The sum is exact before the shift, so no saturation is
+needed. At k = K-1 the missing v(K+2) is replaced by v(K-4), which gives
+v' = v(K-4). Carrier 0 always has equal bits. The product term of the carrier
+is then c.re v'.re + c.im v'.im for re and c.im v'.re - c.re v'.im for im,
+accumulated with the other terms before the single rounding of 4.4.
+
+For Dx of 6 or more every Dx-grid carrier of a P2 symbol has b = 0, while the
+data and frame-closing bit is j mod 2 for grid carrier j. After a P2 symbol,
+the carriers at odd j therefore use v', and those at even j and carrier 0
+use v. The edge pilot at K-1 uses v' when (K-1) / Dx is odd (1K with Dx 12,
+2K with Dx 24). For Dx = 3 the bits always agree. With Dy = 2 and an odd
+number of P2 symbols, every scattered pilot of the first data symbol (l odd)
+lies at odd j and takes v'.
+
+A P2 symbol that follows a data or frame-closing symbol keeps only the
+carriers with equal bits, which are the pilots of p at even j and carrier 0.
+After a frame-closing symbol half of its grid remains. After a data symbol
+l whose scattered pilots lie at odd j (Dx of 6 or more, l odd) only the
+edge pilots remain, so that sum carries little more than noise.
+
+Each carrier that takes v' costs two reads of the previous slot instead of
+one, and the writer holds its next word write until both are granted.
 
 10.5 Cell Stream and Build
 --------------------------
@@ -761,8 +804,9 @@ at the time of writing.
      - 1K MISO, Dx 3, Dy 4, 4 P2, 10 data and a frame-closing symbol
      - 10,377 cells, 5 sums, pass
    * - ``miso_dx6_1k``
-     - 1K MISO, Dx 6, Dy 2, two frames of 3 P2 symbols, so that the first data
-       symbol's sum holds only the edge pilots (10.4)
+     - 1K MISO, Dx 6, Dy 2, two frames of 3 P2 symbols, so that every
+       scattered pilot of the first data symbol's sum takes the recombined
+       P2 value (10.4)
      - 14,688 cells, 8 sums, pass
    * - ``miso_dx12_2k``
      - 2K MISO, Dx 12, Dy 4, 2 P2, 9 data and a frame-closing symbol
@@ -770,6 +814,15 @@ at the time of writing.
    * - ``miso_dy16_1k``
      - 1K MISO, Dx 6, Dy 16, 2 P2, 18 data and a frame-closing symbol
      - 16,469 cells, 3 sums, pass
+   * - ``miso_dx6_p2_1k``
+     - 1K MISO, Dx 6, Dy 2, a frame of 1 P2 and 5 data symbols, then a frame
+       of 1 P2, 4 data and a frame-closing symbol
+     - 8,625 cells, 4 sums, pass
+   * - ``miso_dx12_p2_1k``
+     - 1K MISO, Dx 12, Dy 2, three frames of 1 P2 symbol (3 data symbols,
+       then only a frame-closing symbol, then 2 data and a frame-closing
+       symbol), so that the last carrier also takes the recombined value
+     - 7,205 cells, 6 sums, pass
    * - ``miso_siso_1k``
      - 1K MISO frame (Dx 12, Dy 4) on bank 0, then a SISO frame (Dx 3, Dy 4)
        on bank 1
@@ -784,7 +837,9 @@ of ``dy4_1k`` resets the unit after the tables are loaded and before the first
 cell leaves, so every continual pilot and reserved carrier must still be
 recognized from the tables written before the reset. ``miso_dx12_2k`` runs
 with the source and sink always ready (measured 3.99 clocks per data cell)
-and ``miso_dx6_1k`` with a reset in mid-traffic. The cases ``dy4_1k``,
+and ``miso_dx6_1k`` with a reset in mid-traffic. ``miso_dx6_p2_1k`` runs
+with the source and sink always ready, so that the writer meets the two
+reads of every recombined pilot at one carrier per clock. The cases ``dy4_1k``,
 ``dy4_8k`` and ``dy16_marker_1k`` also pass in the Small build, which is not
 part of the make target. Table writes during traffic are not covered by the
 unit test, and the MISO expected values come from a MISO layer in the case

@@ -5,7 +5,7 @@
 CHAN_EST_DIR   := $(BUILD)/chan_est
 CHAN_EST_CASES := dy4_1k dy2_fc_1k dy16_marker_1k unseeded_1k dy2_2k dy4_4k_fc dy4_8k \
                   dy4_16k_ext dy2_32k_ext amplitude_1k miso_dx3_1k miso_dx6_1k miso_dx12_2k \
-                  miso_dy16_1k miso_siso_1k
+                  miso_dy16_1k miso_siso_1k miso_dx6_p2_1k miso_dx12_p2_1k
 CHAN_EST_RTL   := rtl/common/zb_pkg.sv rtl/common/zb_fifo.sv rtl/common/zb_ram_sp.sv \
                   rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_rot.sv \
                   rtl/common/zb_car_class.sv rtl/chan_est/zb_ce_pkg.sv \
@@ -39,3 +39,4 @@ test-chan_est: $(CHAN_EST_BIN)
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy16_marker_1k +late_bank +cpe_delay_max=4000
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/miso_dx12_2k +fd_pct=100 +ready_pct=100 +rate_max=400
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/miso_dx6_1k +reset_at=30000 +verilator+rand+reset+2
+	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/miso_dx6_p2_1k +fd_pct=100 +ready_pct=100

@@ -67,6 +67,13 @@ CASES = {
                             + frame(0, 3, 6, False, 1, 0, 1, 0, miso=True)),
     "miso_dx12_2k": lambda: frame(1, 2, 9, True, 0, 0, 2, 1, miso=True),
     "miso_dy16_1k": lambda: frame(0, 2, 18, True, 0, 0, 1, 2, miso=True),
+    # one P2 puts every scattered pilot of the first data symbol on the
+    # mean of its P2 neighbours, and at 1K with Dx 12 the last carrier too
+    "miso_dx6_p2_1k": lambda: (frame(0, 1, 5, False, 0, 0, 1, 0, miso=True)
+                               + frame(0, 1, 4, True, 1, 0, 1, 0, miso=True)),
+    "miso_dx12_p2_1k": lambda: (frame(0, 1, 3, False, 0, 0, 2, 0, miso=True)
+                                + frame(0, 1, 0, True, 1, 0, 2, 0, miso=True)
+                                + frame(0, 1, 2, True, 2, 0, 2, 0, miso=True)),
     "miso_siso_1k": lambda: (frame(0, 2, 7, True, 0, 0, 2, 1, miso=True)
                              + frame(0, 2, 5, False, 1, 1, 0, 1)),
 }

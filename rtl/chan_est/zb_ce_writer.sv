@@ -213,6 +213,7 @@ module zb_ce_writer
   logic carrier_go;
   logic write_word;
   logic sym_alloc;
+  logic pair_hold;
 
   assign head_marker = head.mark != MARK_NONE;
   assign head_odd_or_end = head.car[0] || head.eos;
@@ -228,7 +229,7 @@ module zb_ce_writer
       (prev_desc_q.fft_size == head.desc.fft_size) && (prev_desc_q.ext == head.desc.ext);
 
   assign sym_alloc = (state_q == WR_IDLE) && head_valid && !diff_busy && alloc_ok_i;
-  assign write_word = (state_q == WR_SYM) && head_valid && head_odd_or_end;
+  assign write_word = (state_q == WR_SYM) && head_valid && head_odd_or_end && !pair_hold;
   assign carrier_go = (state_q == WR_SYM) && head_valid && (!head_odd_or_end || wr_gnt_i);
 
   always_comb begin
@@ -276,6 +277,7 @@ module zb_ce_writer
   // ===========================================================================
   zb_ce_cell_t low_q;
   logic low_shared_q;
+  logic low_mean_q;
   zb_ce_cell_t word_low;
   zb_ce_cell_t word_high;
 
@@ -308,7 +310,9 @@ module zb_ce_writer
   logic [ModW-1:0] prev_period;
   logic [ModW-1:0] prev_offset;
   logic [ModW-1:0] prev_dx;
-  logic sign_agrees;
+  logic bits_differ;
+  logic prev_p2;
+  logic mean;
 
   always_comb begin
     prev_dx = ModW'(dx_value(prev_desc_q.dx));
@@ -337,7 +341,8 @@ module zb_ce_writer
   endfunction
 
   assign prev_pilot = (prev_mod_q == prev_offset_q) || (head.car == '0) || (head.car == last_car_q);
-  assign shared = diff_active_q && head_pilot && prev_pilot && sign_agrees;
+  assign shared = diff_active_q && head_pilot && prev_pilot && (!bits_differ || prev_p2);
+  assign mean = shared && bits_differ;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -350,6 +355,7 @@ module zb_ce_writer
       prev_slot_q   <= '0;
       low_q         <= '0;
       low_shared_q  <= 1'b0;
+      low_mean_q    <= 1'b0;
     end else begin
       if (sym_alloc && !head_marker) begin
         prev_mod_q    <= '0;
@@ -364,6 +370,7 @@ module zb_ce_writer
         if (!head.car[0]) begin
           low_q        <= head_cell;
           low_shared_q <= shared;
+          low_mean_q   <= mean;
         end
       end
     end
@@ -372,14 +379,16 @@ module zb_ce_writer
   // ===========================================================================
   // Second-group sign of the previous symbol
   // ===========================================================================
-  // In MISO a pilot enters the sum only where the second group has the same
-  // sign in both symbols. The previous symbol's sign follows its own grid,
-  // except at the edge carriers, whose classifier bits are kept.
+  // In MISO a pilot whose second-group sign differs between the symbols is
+  // left out, unless the previous symbol is a P2 symbol, which gives the
+  // mean of its neighbours instead. The previous symbol's sign follows its
+  // own grid, except at the edge carriers, whose classifier bits are kept.
   if (BuildLarge) begin : g_miso
     logic [ModW-1:0] grid_mod_q;
     logic [ModW-1:0] grid_period_q;
     logic grid_odd_q;
     logic miso_q;
+    logic prev_p2_q;
     logic prev_first_q;
     logic prev_last_q;
     logic cur_first_q;
@@ -392,6 +401,7 @@ module zb_ce_writer
         grid_period_q <= ModW'(3);
         grid_odd_q    <= 1'b0;
         miso_q        <= 1'b0;
+        prev_p2_q     <= 1'b0;
         prev_first_q  <= 1'b0;
         prev_last_q   <= 1'b0;
         cur_first_q   <= 1'b0;
@@ -402,6 +412,7 @@ module zb_ce_writer
           grid_period_q <= (prev_desc_q.slot == SLOT_P2) ? ModW'(3) : prev_dx;
           grid_odd_q    <= 1'b0;
           miso_q        <= head.desc.miso;
+          prev_p2_q     <= prev_desc_q.slot == SLOT_P2;
           prev_first_q  <= cur_first_q;
           prev_last_q   <= cur_last_q;
         end else if (carrier_go) begin
@@ -431,9 +442,11 @@ module zb_ce_writer
       end
     end
 
-    assign sign_agrees = !miso_q || (head.miso_bit == prev_bit);
+    assign bits_differ = miso_q && (head.miso_bit != prev_bit);
+    assign prev_p2 = prev_p2_q;
   end else begin : g_siso
-    assign sign_agrees = 1'b1;
+    assign bits_differ = 1'b0;
+    assign prev_p2 = 1'b0;
   end
 
   // ===========================================================================
@@ -445,12 +458,21 @@ module zb_ce_writer
   zb_ce_cell_t cur_high_q;
   logic use_low_q;
   logic use_high_q;
+  logic pair_first_q;
+  logic pair_second_q;
+  logic pair_gap_q;
+  logic [WordW-1:0] pair_word_q;
+  logic pair_high_q;
   logic read_valid_q;
   logic [StoreWordW-1:0] read_data_q;
   zb_ce_cell_t read_low_q;
   zb_ce_cell_t read_high_q;
   logic read_use_low_q;
   logic read_use_high_q;
+  logic read_first_q;
+  logic read_second_q;
+  logic read_high_q_sel;
+  zb_ce_cell_t neighbour_q;
   logic prod_valid_q;
   logic signed [ProdW:0] prod_re_q;
   logic signed [ProdW:0] prod_im_q;
@@ -458,21 +480,56 @@ module zb_ce_writer
   logic signed [AccW-1:0] acc_im_q;
   logic sym_done_q;
   logic emit;
+  logic issue;
   zb_ce_cell_t prev_low;
   zb_ce_cell_t prev_high;
+  zb_ce_cell_t prev_neighbour;
+  zb_ce_cell_t prev_mean;
+  zb_ce_cell_t ref_low;
+  zb_ce_cell_t ref_high;
   logic signed [ProdW:0] term_re;
   logic signed [ProdW:0] term_im;
   logic word_shared;
   logic high_shared;
+  logic high_mean;
+  logic word_mean;
+  logic mean_high;
+  logic mean_last;
+  logic [WordW-1:0] below_word;
+  logic [WordW-1:0] above_word;
 
   assign high_shared = head.car[0] && shared;
   assign word_shared = head.car[0] ? (low_shared_q || high_shared) : shared;
+  assign high_mean = head.car[0] && mean;
+  assign word_mean = head.car[0] ? (low_mean_q || high_mean) : mean;
+  assign issue = write_word && wr_gnt_i && word_shared;
+
+  // Neighbours of the mean pilot k, at k-3 and k+3 in the other half. The
+  // last carrier takes k-3 twice, which gives that value exactly.
+  assign mean_high = high_mean;
+  assign mean_last = (wr_word_o == WordW'(last_car_q >> 1)) && (mean_high == last_car_q[0]);
+  assign below_word = mean_high ? wr_word_o - WordW'(1) : wr_word_o - WordW'(2);
+  assign above_word = mean_last ? below_word :
+      (mean_high ? wr_word_o + WordW'(2) : wr_word_o + WordW'(1));
 
   assign diff_req_o = rd_pend_q;
   assign diff_slot_o = prev_slot_q;
   assign diff_word_o = rd_word_q;
   assign prev_low = read_data_q[CellBits-1:0];
   assign prev_high = read_data_q[StoreWordW-1:CellBits];
+  assign prev_neighbour = read_high_q_sel ? prev_high : prev_low;
+
+  function automatic logic signed [CsW-1:0] half_sum(input logic signed [CsW-1:0] a,
+                                                     input logic signed [CsW-1:0] b);
+    logic signed [CsW:0] total;
+    total = (CsW + 1)'(a) + (CsW + 1)'(b) + (CsW + 1)'(1);
+    return total[CsW:1];
+  endfunction
+
+  assign prev_mean.re = half_sum(neighbour_q.re, prev_neighbour.re);
+  assign prev_mean.im = half_sum(neighbour_q.im, prev_neighbour.im);
+  assign ref_low = read_second_q ? prev_mean : prev_low;
+  assign ref_high = read_second_q ? prev_mean : prev_high;
 
   function automatic logic signed [ProdW:0] dot_term(input zb_ce_cell_t a, input zb_ce_cell_t b);
     return (ProdW + 1)'(a.re) * (ProdW + 1)'(b.re) + (ProdW + 1)'(a.im) * (ProdW + 1)'(b.im);
@@ -486,17 +543,22 @@ module zb_ce_writer
     term_re = '0;
     term_im = '0;
     if (read_use_low_q) begin
-      term_re = term_re + dot_term(read_low_q, prev_low);
-      term_im = term_im + cross_term(read_low_q, prev_low);
+      term_re = term_re + dot_term(read_low_q, ref_low);
+      term_im = term_im + cross_term(read_low_q, ref_low);
     end
     if (read_use_high_q) begin
-      term_re = term_re + dot_term(read_high_q, prev_high);
-      term_im = term_im + cross_term(read_high_q, prev_high);
+      term_re = term_re + dot_term(read_high_q, ref_high);
+      term_im = term_im + cross_term(read_high_q, ref_high);
     end
   end
 
-  assign diff_busy = rd_pend_q || diff_rvalid_i || read_valid_q || prod_valid_q || sym_done_q;
-  assign emit = sym_done_q && !rd_pend_q && !diff_rvalid_i && !read_valid_q && !prod_valid_q;
+  // The second read of a pair goes out two clocks after the first, in the
+  // next read turn, so the writer keeps off the store until it is granted.
+  assign pair_hold = pair_first_q || (rd_pend_q && pair_second_q);
+  assign diff_busy = rd_pend_q || pair_gap_q || diff_rvalid_i || read_valid_q || prod_valid_q ||
+      sym_done_q;
+  assign emit = sym_done_q && !rd_pend_q && !pair_gap_q && !diff_rvalid_i && !read_valid_q &&
+      !prod_valid_q;
 
   // The macro clock-to-output leaves no room for the products, so the read
   // word is registered first. The operands ride along because the next
@@ -509,6 +571,10 @@ module zb_ce_writer
       read_high_q     <= '0;
       read_use_low_q  <= 1'b0;
       read_use_high_q <= 1'b0;
+      read_first_q    <= 1'b0;
+      read_second_q   <= 1'b0;
+      read_high_q_sel <= 1'b0;
+      neighbour_q     <= '0;
     end else begin
       read_valid_q <= diff_rvalid_i;
       if (diff_rvalid_i) begin
@@ -517,37 +583,60 @@ module zb_ce_writer
         read_high_q     <= cur_high_q;
         read_use_low_q  <= use_low_q;
         read_use_high_q <= use_high_q;
+        read_first_q    <= pair_first_q;
+        read_second_q   <= pair_second_q;
+        read_high_q_sel <= pair_high_q;
+      end
+      if (read_valid_q && read_first_q) begin
+        neighbour_q <= prev_neighbour;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_pend_q    <= 1'b0;
-      rd_word_q    <= '0;
-      cur_low_q    <= '0;
-      cur_high_q   <= '0;
-      use_low_q    <= 1'b0;
-      use_high_q   <= 1'b0;
-      prod_valid_q <= 1'b0;
-      prod_re_q    <= '0;
-      prod_im_q    <= '0;
-      acc_re_q     <= '0;
-      acc_im_q     <= '0;
-      sym_done_q   <= 1'b0;
+      rd_pend_q     <= 1'b0;
+      rd_word_q     <= '0;
+      cur_low_q     <= '0;
+      cur_high_q    <= '0;
+      use_low_q     <= 1'b0;
+      use_high_q    <= 1'b0;
+      pair_first_q  <= 1'b0;
+      pair_second_q <= 1'b0;
+      pair_gap_q    <= 1'b0;
+      pair_word_q   <= '0;
+      pair_high_q   <= 1'b0;
+      prod_valid_q  <= 1'b0;
+      prod_re_q     <= '0;
+      prod_im_q     <= '0;
+      acc_re_q      <= '0;
+      acc_im_q      <= '0;
+      sym_done_q    <= 1'b0;
     end else begin
-      if (write_word && wr_gnt_i && word_shared) begin
-        rd_pend_q  <= 1'b1;
-        rd_word_q  <= wr_word_o;
-        cur_low_q  <= word_low;
-        cur_high_q <= word_high;
-        use_low_q  <= head.car[0] ? low_shared_q : shared;
-        use_high_q <= high_shared;
+      // read requests
+      if (issue) begin
+        rd_pend_q     <= 1'b1;
+        rd_word_q     <= word_mean ? below_word : wr_word_o;
+        cur_low_q     <= word_low;
+        cur_high_q    <= word_high;
+        use_low_q     <= head.car[0] ? low_shared_q : shared;
+        use_high_q    <= high_shared;
+        pair_first_q  <= word_mean;
+        pair_second_q <= 1'b0;
+        pair_word_q   <= above_word;
+        pair_high_q   <= !mean_high;
+      end else if (pair_gap_q) begin
+        rd_pend_q     <= 1'b1;
+        rd_word_q     <= pair_word_q;
+        pair_first_q  <= 1'b0;
+        pair_second_q <= 1'b1;
       end else if (diff_gnt_i) begin
         rd_pend_q <= 1'b0;
       end
+      pair_gap_q   <= diff_gnt_i && pair_first_q;
 
-      prod_valid_q <= read_valid_q;
+      // products and sums
+      prod_valid_q <= read_valid_q && !read_first_q;
       if (read_valid_q) begin
         prod_re_q <= term_re;
         prod_im_q <= term_im;
@@ -611,6 +700,8 @@ module zb_ce_writer
   `ZB_ASSERT(wr_sos_in_idle, head_valid && (state_q == WR_IDLE) && !head_marker |-> head.sos)
   `ZB_ASSERT(wr_no_marker_in_symbol, head_valid && (state_q == WR_SYM) |-> !head_marker)
   `ZB_ASSERT(wr_diff_read_once, rd_pend_q |-> diff_gnt_i)
+  `ZB_ASSERT(wr_mean_alone, issue && word_mean |-> !(low_shared_q && high_shared))
+  `ZB_ASSERT(wr_pair_in_order, pair_gap_q |-> !issue)
   `ZB_ASSERT_HOLD(wr_word_hold, wr_req_o, wr_gnt_i, {wr_word_o, wr_data_o})
   `ZB_ASSERT_KNOWN(wr_diff_valid_known, diff_valid_o)
 

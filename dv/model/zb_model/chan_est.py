@@ -8,7 +8,7 @@ quantization and pilot sign removal (4.1), slot ring (4.3), differential sum
 (4.4), reader order (5.1), LS from the shared reciprocal and derotation
 (5.2, 5.3), runs and pilot store (5.4), time interpolation (5.5), frequency
 interpolation (5.6), the cell stream (5.7) and MISO (10): second-group sign
-bits, separation into H1 and H2, the P2 seed and the sign filter of the
+bits, separation into H1 and H2, the P2 seed and the pilot rule of the
 differential sum.
 
 A symbol is a dict with the keys slot ("P2", "DATA", "FC"), sym_idx,
@@ -100,15 +100,26 @@ def sign_bits(entry, bank):
 
 
 def diff_sum(current, previous, banks=None):
-    """Differential sum of 4.4, or None when no sum is formed."""
+    """Differential sum of 4.4, with the MISO pilot rule of 10.4."""
     both = estimation_pilot(current["cls"]) & estimation_pilot(previous["cls"])
+    v_re = previous["q_re"].astype(object)
+    v_im = previous["q_im"].astype(object)
     if current.get("miso") and banks is not None:
-        both &= (sign_bits(current, banks[current["bank"]])
-                 == sign_bits(previous, banks[previous["bank"]]))
+        differ = (sign_bits(current, banks[current["bank"]])
+                  != sign_bits(previous, banks[previous["bank"]]))
+        if previous["slot"] == "P2":
+            v_re, v_im = v_re.copy(), v_im.copy()
+            k_total = len(v_re)
+            for k in np.flatnonzero(both & differ):
+                above = k + 3 if k + 3 < k_total else k - 3
+                v_re[k] = (previous["q_re"][k - 3] + previous["q_re"][above] + 1) >> 1
+                v_im[k] = (previous["q_im"][k - 3] + previous["q_im"][above] + 1) >> 1
+        else:
+            both &= ~differ
     c_re = current["q_re"][both].astype(object)
     c_im = current["q_im"][both].astype(object)
-    v_re = previous["q_re"][both].astype(object)
-    v_im = previous["q_im"][both].astype(object)
+    v_re = v_re[both]
+    v_im = v_im[both]
     re = sat32((int(np.sum(c_re * v_re + c_im * v_im)) + 8) >> 4)
     im = sat32((int(np.sum(c_im * v_re - c_re * v_im)) + 8) >> 4)
     return re, im
