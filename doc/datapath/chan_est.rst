@@ -474,8 +474,8 @@ The cell store is one single-port RAM whose cycles alternate between writing
 and reading. Every write cycle serves the writer, which stores one word per
 two carriers, so the writer can take one carrier per clock. Read cycles are
 given, in order of priority, to the differential sum (one read of the
-previous slot per word that holds a shared pilot, two for a MISO pilot that
-takes the recombined value of 10.4), to time interpolation
+previous slot per word that holds a shared pilot, two for a MISO pilot after
+a P2 symbol that takes the recombined value of 10.4), to time interpolation
 (one read per grid point, of the own slot or of the future slot) and to the
 carrier walk (one read per word of the own slot). The carrier walk sustains
 one data cell per four clocks.
@@ -683,7 +683,8 @@ When symbol s is a MISO symbol, the sum of 4.4 runs over the same carriers,
 those that are estimation pilots in both s and p, each classified with its
 own descriptor. The two symbols see the same channel at a shared pilot only
 where its sign bit b of 10.1 is the same in both. Where the bits differ, the
-carrier is handled by the pair of symbol types as given in the table below.
+value of the P2 symbol of the pair at that carrier is replaced by its
+recombined value, as given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -694,42 +695,44 @@ carrier is handled by the pair of symbol types as given in the table below.
    * - P2, P2
      - Never occurs
    * - P2, data or frame-closing
-     - Enters the sum with the recombined P2 value v' in place of v
+     - v is replaced by the recombined value v' of p
+   * - Data or frame-closing, P2
+     - c is replaced by the recombined value c' of s
    * - Data, frame-closing
      - Never occurs, because both follow the scattered rule and the edge
        bits of 10.1
-   * - Data or frame-closing, P2
-     - Left out of the sum
 
-The recombined value is the P2 reference of 10.3 formed from the stored
-values of p. At a shared carrier k with different bits, the P2 grid point
-m = k / 3 has the sign (-1)^m and s the opposite one, so the separation and
-recombination of 10.3 reduce to the mean of the two neighbouring P2 pilots:
+The recombined value is the P2 reference of 10.3, formed from the stored
+values of the P2 symbol of the pair. At a shared carrier k with different
+bits, the P2 grid point m = k / 3 has the sign (-1)^m and the other symbol
+the opposite one, so the separation and recombination of 10.3 reduce to the
+mean of the two neighbouring P2 pilots. After a P2 symbol
 
   v'.re = (v(k-3).re + v(k+3).re + 1) >>> 1
 
-and v'.im likewise. The sum is exact before the shift, so no saturation is
-needed. At k = K-1 the missing v(K+2) is replaced by v(K-4), which gives
-v' = v(K-4). Carrier 0 always has equal bits. The product term of the carrier
-is then c.re v'.re + c.im v'.im for re and c.im v'.re - c.re v'.im for im,
-accumulated with the other terms before the single rounding of 4.4.
+and v'.im likewise, and before a P2 symbol c' is formed in the same way from
+c(k-3) and c(k+3). The sum is exact before the shift, so no saturation is
+needed. At k = K-1 the missing value at K+2 is replaced by the one at K-4,
+which gives v' = v(K-4) (c' = c(K-4)). Carrier 0 always has equal bits. The
+product term of the carrier then uses v' (or c') in the formula of 4.4, and
+it is accumulated with the other terms before the single rounding.
 
 For Dx of 6 or more every Dx-grid carrier of a P2 symbol has b = 0, while the
-data and frame-closing bit is j mod 2 for grid carrier j. After a P2 symbol,
-the carriers at odd j therefore use v', and those at even j and carrier 0
-use v. The edge pilot at K-1 uses v' when (K-1) / Dx is odd (1K with Dx 12,
-2K with Dx 24). For Dx = 3 the bits always agree. With Dy = 2 and an odd
-number of P2 symbols, every scattered pilot of the first data symbol (l odd)
-lies at odd j and takes v'.
+data and frame-closing bit is j mod 2 for grid carrier j. The carriers at odd
+j therefore take the recombined value, and those at even j and carrier 0 do
+not. The edge pilot at K-1 takes it when (K-1) / Dx is odd (1K with Dx 12,
+2K with Dx 24). For Dx = 3 the bits always agree. In the worst case of the
+sign-agreement rule alone (Dx of 6 or more, Dy = 2 and an odd number of P2
+symbols, so that the first data symbol has its scattered pilots at odd j),
+every scattered pilot of that symbol takes v'. The same holds in the other
+direction for a P2 symbol after a data symbol with its pilots at odd j.
 
-A P2 symbol that follows a data or frame-closing symbol keeps only the
-carriers with equal bits, which are the pilots of p at even j and carrier 0.
-After a frame-closing symbol half of its grid remains. After a data symbol
-l whose scattered pilots lie at odd j (Dx of 6 or more, l odd) only the
-edge pilots remain, so that sum carries little more than noise.
-
-Each carrier that takes v' costs two reads of the previous slot instead of
-one, and the writer holds its next word write until both are granted.
+After a P2 symbol each carrier that takes v' costs two reads of the previous
+slot instead of one, and the writer holds its next word write until both
+are granted. Before a P2 symbol the writer keeps c(k-3) and forms c' when
+the P2 pilot at k+3 passes, and reads the previous slot at k when the word
+that holds k+3 is written. That word holds no other shared pilot, because
+K-1 and every Dx-grid carrier are multiples of 6 for Dx of 6 or more.
 
 10.5 Cell Stream and Build
 --------------------------

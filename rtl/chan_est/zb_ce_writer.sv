@@ -276,6 +276,8 @@ module zb_ce_writer
   // Word assembly
   // ===========================================================================
   zb_ce_cell_t low_q;
+  zb_ce_cell_t low_op_q;
+  zb_ce_cell_t head_op;
   logic low_shared_q;
   logic low_mean_q;
   zb_ce_cell_t word_low;
@@ -312,7 +314,11 @@ module zb_ce_writer
   logic [ModW-1:0] prev_dx;
   logic bits_differ;
   logic prev_p2;
+  logic cur_p2;
   logic mean;
+  logic defer;
+  logic substitute;
+  logic counted;
 
   always_comb begin
     prev_dx = ModW'(dx_value(prev_desc_q.dx));
@@ -341,8 +347,11 @@ module zb_ce_writer
   endfunction
 
   assign prev_pilot = (prev_mod_q == prev_offset_q) || (head.car == '0) || (head.car == last_car_q);
-  assign shared = diff_active_q && head_pilot && prev_pilot && (!bits_differ || prev_p2);
-  assign mean = shared && bits_differ;
+  assign shared = diff_active_q && head_pilot && prev_pilot && (!bits_differ || prev_p2 || cur_p2);
+  assign mean = shared && bits_differ && prev_p2;
+  assign defer = shared && bits_differ && cur_p2 && (head.car != last_car_q);
+  assign substitute = shared && bits_differ && cur_p2 && (head.car == last_car_q);
+  assign counted = shared && !defer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -354,6 +363,7 @@ module zb_ce_writer
       diff_emit_q   <= 1'b0;
       prev_slot_q   <= '0;
       low_q         <= '0;
+      low_op_q      <= '0;
       low_shared_q  <= 1'b0;
       low_mean_q    <= 1'b0;
     end else begin
@@ -369,7 +379,8 @@ module zb_ce_writer
         prev_mod_q <= (prev_mod_q == prev_period_q - 1'b1) ? '0 : prev_mod_q + 1'b1;
         if (!head.car[0]) begin
           low_q        <= head_cell;
-          low_shared_q <= shared;
+          low_op_q     <= head_op;
+          low_shared_q <= counted;
           low_mean_q   <= mean;
         end
       end
@@ -389,6 +400,7 @@ module zb_ce_writer
     logic grid_odd_q;
     logic miso_q;
     logic prev_p2_q;
+    logic cur_p2_q;
     logic prev_first_q;
     logic prev_last_q;
     logic cur_first_q;
@@ -402,6 +414,7 @@ module zb_ce_writer
         grid_odd_q    <= 1'b0;
         miso_q        <= 1'b0;
         prev_p2_q     <= 1'b0;
+        cur_p2_q      <= 1'b0;
         prev_first_q  <= 1'b0;
         prev_last_q   <= 1'b0;
         cur_first_q   <= 1'b0;
@@ -413,6 +426,7 @@ module zb_ce_writer
           grid_odd_q    <= 1'b0;
           miso_q        <= head.desc.miso;
           prev_p2_q     <= prev_desc_q.slot == SLOT_P2;
+          cur_p2_q      <= (head.desc.slot == SLOT_P2) && (prev_desc_q.slot != SLOT_P2);
           prev_first_q  <= cur_first_q;
           prev_last_q   <= cur_last_q;
         end else if (carrier_go) begin
@@ -444,9 +458,11 @@ module zb_ce_writer
 
     assign bits_differ = miso_q && (head.miso_bit != prev_bit);
     assign prev_p2 = prev_p2_q;
+    assign cur_p2 = cur_p2_q;
   end else begin : g_siso
     assign bits_differ = 1'b0;
     assign prev_p2 = 1'b0;
+    assign cur_p2 = 1'b0;
   end
 
   // ===========================================================================
@@ -491,6 +507,15 @@ module zb_ce_writer
   logic signed [ProdW:0] term_im;
   logic word_shared;
   logic high_shared;
+  zb_ce_cell_t op_low;
+  zb_ce_cell_t op_high;
+  logic defer_pending_q;
+  zb_ce_cell_t defer_below_q;
+  logic [WordW-1:0] defer_word_q;
+  logic defer_high_q;
+  zb_ce_cell_t p2_last_q;
+  zb_ce_cell_t recombined;
+  logic fire;
   logic high_mean;
   logic word_mean;
   logic mean_high;
@@ -498,11 +523,11 @@ module zb_ce_writer
   logic [WordW-1:0] below_word;
   logic [WordW-1:0] above_word;
 
-  assign high_shared = head.car[0] && shared;
-  assign word_shared = head.car[0] ? (low_shared_q || high_shared) : shared;
+  assign high_shared = head.car[0] && counted;
+  assign word_shared = head.car[0] ? (low_shared_q || high_shared) : counted;
   assign high_mean = head.car[0] && mean;
   assign word_mean = head.car[0] ? (low_mean_q || high_mean) : mean;
-  assign issue = write_word && wr_gnt_i && word_shared;
+  assign issue = write_word && wr_gnt_i && (word_shared || fire);
 
   // Neighbours of the mean pilot k, at k-3 and k+3 in the other half. The
   // last carrier takes k-3 twice, which gives that value exactly.
@@ -525,6 +550,43 @@ module zb_ce_writer
     total = (CsW + 1)'(a) + (CsW + 1)'(b) + (CsW + 1)'(1);
     return total[CsW:1];
   endfunction
+
+  // Pilots of a P2 symbol after a data symbol
+  // A pilot k with a different sign waits for the P2 pilot at k+3, which is
+  // always an odd carrier whose word holds no other shared pilot. The last
+  // carrier takes its neighbour below at once.
+  assign recombined.re = half_sum(defer_below_q.re, head_cell.re);
+  assign recombined.im = half_sum(defer_below_q.im, head_cell.im);
+  assign fire = write_word && wr_gnt_i && defer_pending_q && (head.car_class == CAR_P2);
+  assign head_op = substitute ? p2_last_q : head_cell;
+  assign op_low = head.car[0] ? low_op_q : head_op;
+  assign op_high = head.car[0] ? head_op : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      defer_pending_q <= 1'b0;
+      defer_below_q   <= '0;
+      defer_word_q    <= '0;
+      defer_high_q    <= 1'b0;
+      p2_last_q       <= '0;
+    end else begin
+      if (sym_alloc && !head_marker) begin
+        defer_pending_q <= 1'b0;
+      end else if (carrier_go) begin
+        if (defer) begin
+          defer_pending_q <= 1'b1;
+          defer_below_q   <= p2_last_q;
+          defer_word_q    <= WordW'(head.car >> 1);
+          defer_high_q    <= head.car[0];
+        end else if (fire) begin
+          defer_pending_q <= 1'b0;
+        end
+        if (head.car_class == CAR_P2) begin
+          p2_last_q <= head_cell;
+        end
+      end
+    end
+  end
 
   assign prev_mean.re = half_sum(neighbour_q.re, prev_neighbour.re);
   assign prev_mean.im = half_sum(neighbour_q.im, prev_neighbour.im);
@@ -614,12 +676,21 @@ module zb_ce_writer
       sym_done_q    <= 1'b0;
     end else begin
       // read requests
-      if (issue) begin
+      if (issue && fire) begin
+        rd_pend_q     <= 1'b1;
+        rd_word_q     <= defer_word_q;
+        cur_low_q     <= recombined;
+        cur_high_q    <= recombined;
+        use_low_q     <= !defer_high_q;
+        use_high_q    <= defer_high_q;
+        pair_first_q  <= 1'b0;
+        pair_second_q <= 1'b0;
+      end else if (issue) begin
         rd_pend_q     <= 1'b1;
         rd_word_q     <= word_mean ? below_word : wr_word_o;
-        cur_low_q     <= word_low;
-        cur_high_q    <= word_high;
-        use_low_q     <= head.car[0] ? low_shared_q : shared;
+        cur_low_q     <= op_low;
+        cur_high_q    <= op_high;
+        use_low_q     <= head.car[0] ? low_shared_q : counted;
         use_high_q    <= high_shared;
         pair_first_q  <= word_mean;
         pair_second_q <= 1'b0;
@@ -702,6 +773,8 @@ module zb_ce_writer
   `ZB_ASSERT(wr_diff_read_once, rd_pend_q |-> diff_gnt_i)
   `ZB_ASSERT(wr_mean_alone, issue && word_mean |-> !(low_shared_q && high_shared))
   `ZB_ASSERT(wr_pair_in_order, pair_gap_q |-> !issue)
+  `ZB_ASSERT(wr_fire_alone, fire |-> !word_shared)
+  `ZB_ASSERT(wr_fire_odd, carrier_go && defer_pending_q && (head.car_class == CAR_P2) |-> fire)
   `ZB_ASSERT_HOLD(wr_word_hold, wr_req_o, wr_gnt_i, {wr_word_o, wr_data_o})
   `ZB_ASSERT_KNOWN(wr_diff_valid_known, diff_valid_o)
 

@@ -99,25 +99,37 @@ def sign_bits(entry, bank):
     return np.where(cls == CAR_SCAT, (k // entry["dx"]) % 2, bits)
 
 
+def recombine(entry, carriers_k):
+    """Mean of the two neighbouring P2 pilots of each carrier (10.4)."""
+    q_re = entry["q_re"].astype(object)
+    q_im = entry["q_im"].astype(object)
+    k_total = len(q_re)
+    for k in carriers_k:
+        above = k + 3 if k + 3 < k_total else k - 3
+        q_re[k] = (entry["q_re"][k - 3] + entry["q_re"][above] + 1) >> 1
+        q_im[k] = (entry["q_im"][k - 3] + entry["q_im"][above] + 1) >> 1
+    return q_re, q_im
+
+
 def diff_sum(current, previous, banks=None):
     """Differential sum of 4.4, with the MISO pilot rule of 10.4."""
     both = estimation_pilot(current["cls"]) & estimation_pilot(previous["cls"])
+    c_re = current["q_re"].astype(object)
+    c_im = current["q_im"].astype(object)
     v_re = previous["q_re"].astype(object)
     v_im = previous["q_im"].astype(object)
     if current.get("miso") and banks is not None:
         differ = (sign_bits(current, banks[current["bank"]])
                   != sign_bits(previous, banks[previous["bank"]]))
+        recombined = np.flatnonzero(both & differ)
         if previous["slot"] == "P2":
-            v_re, v_im = v_re.copy(), v_im.copy()
-            k_total = len(v_re)
-            for k in np.flatnonzero(both & differ):
-                above = k + 3 if k + 3 < k_total else k - 3
-                v_re[k] = (previous["q_re"][k - 3] + previous["q_re"][above] + 1) >> 1
-                v_im[k] = (previous["q_im"][k - 3] + previous["q_im"][above] + 1) >> 1
+            v_re, v_im = recombine(previous, recombined)
+        elif current["slot"] == "P2":
+            c_re, c_im = recombine(current, recombined)
         else:
             both &= ~differ
-    c_re = current["q_re"][both].astype(object)
-    c_im = current["q_im"][both].astype(object)
+    c_re = c_re[both]
+    c_im = c_im[both]
     v_re = v_re[both]
     v_im = v_im[both]
     re = sat32((int(np.sum(c_re * v_re + c_im * v_im)) + 8) >> 4)
