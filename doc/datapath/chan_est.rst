@@ -327,14 +327,27 @@ the size), and so does every estimate H derived from it.
 5.4 Runs and the Pilot Store
 ----------------------------
 
-The pilot store holds one entry per Dx-grid carrier g (carrier k = g Dx) with
-a derotated value P (2x16 bits) and the index t of the symbol it came from.
-Only the reader writes it. A run is a sequence of symbols read with the same
-frame index, bank, FFT size, carrier set, Dx and Dy and no marker between
-them. A run starts after reset, after a marker, and at a symbol that differs
-from the previous one in any of these fields. Let r be the index of the first
-symbol of the run. A P2 symbol writes every grid carrier, so once a P2 symbol
-of the run has been read the run is seeded.
+The pilot store holds one entry per carrier k that is a multiple of 3, at
+address k / 3, with a derotated value P (2x16 bits) and the index t of the
+symbol it came from. Dx-grid carrier g (carrier k = g Dx) uses the entry at
+g Dx / 3, so the entries of every Dx lie on one layout. Only the reader
+writes the store. A run is a sequence of symbols read with the same frame
+index, bank, FFT size, carrier set, Dx and Dy and no marker between them. A
+run starts after reset, after a marker, and at a symbol that differs from the
+previous one in any of these fields, with the exception below. Let r be the
+index of the first symbol of the run. A P2 symbol writes every grid carrier
+of its Dx, so once a P2 symbol of the run has been read the run is seeded.
+
+A SISO data symbol with ``bank_valid`` = 1 continues the run of the symbol
+read before it when that symbol is a P2 symbol with ``bank_valid`` = 0 of the
+same frame index, bank, FFT size and carrier set, with no marker between
+them. The run then takes the Dx and Dy of the data symbol and stays seeded.
+This is the first symbol of a commit made in the parameters-needed state
+(Interface Specification, section 9.2). The P2 symbols of that state carry
+Dx = 3 and have written every entry, so the grid of any Dx is seeded,
+including the recursive average of Dy = 16. A MISO data symbol always starts
+a new run there, because the seed of 10.3 depends on the Dx of the data
+symbols.
 
 For a data symbol l the store entry of carrier g is usable when the run is
 seeded, or when r + ((g - r) mod Dy) < l, which means a pilot of this run has
@@ -350,7 +363,7 @@ frame-closing symbols always, and in a data symbol when g - l is a multiple
 of Dy, when g = 0, or when g S = K-1.
 
 P2 and frame-closing symbols use their own pilots, so T(g) = O. A P2 symbol
-also writes (O, l) into the store entry k / Dx for each k = g S that is a
+also writes (O, l) into the store entry k / 3 for each k = g S that is a
 multiple of Dx. A frame-closing symbol writes nothing.
 
 For a data symbol with Dy of 2 or 4, a grid point that is a pilot gives
@@ -572,9 +585,10 @@ future occurrence is taken past that point. Without a frame-closing symbol
 the last Dy-1 data symbols of a frame keep the latest past occurrence. A
 symbol of a new frame, a bank change or a geometry change starts a new run,
 and an unseeded run uses a past value only where its own pilots have already
-been written. The reader of a data symbol with Dy of 2 or 4 waits until the
-later symbols of 5.1 arrive, so the last symbol of a stream must carry
-``desc.last`` or be followed by a marker.
+been written. The first data symbol of a commit in the parameters-needed
+state is the exception of 5.4. The reader of a data symbol with Dy of 2 or 4
+waits until the later symbols of 5.1 arrive, so the last symbol of a stream
+must carry ``desc.last`` or be followed by a marker.
 
 The first symbol after the unit has been idle shares the read cycles with a
 writer that may run at one carrier per clock and read the previous slot for
@@ -658,9 +672,9 @@ H1 = (T(c-1) + 2 T(c) + T(c+1)) / 4, rounded as above.
 10.3 Seed from P2
 -----------------
 
-A MISO P2 symbol writes the pilot store entry j = k / Dx for each P2 grid
-point m whose carrier k = 3 m is a multiple of Dx, as in 5.5, but with the
-value that carrier has in a data symbol. H1 and H2 are separated on the P2
+A MISO P2 symbol writes the pilot store entry m for each P2 grid point m
+whose carrier k = 3 m is a multiple of Dx (grid carrier j = k / Dx), as in
+5.5, but with the value that carrier has in a data symbol. H1 and H2 are separated on the P2
 grid with the three-point sums (O(m-1) + 2 O(m) + O(m+1)) / 4 and
 (-1)^m (2 O(m) - O(m-1) - O(m+1)) / 4, and recombined with the data-symbol
 sign (-1)^j of the grid carrier. When (-1)^m equals (-1)^j the recombination
@@ -826,6 +840,11 @@ at the time of writing.
        then only a frame-closing symbol, then 2 data and a frame-closing
        symbol), so that the last carrier also takes the recombined value
      - 7,205 cells, 6 sums, pass
+   * - ``commit_1k``
+     - 1K, three frames that start with P2 symbols of the parameters-needed
+       state (Dx 3, Dy 2, ``bank_valid`` = 0) and continue with committed
+       symbols: Dx 6 with Dy 16, Dx 6 with Dy 4, and MISO Dx 6 with Dy 2
+     - 24,417 cells, 11 sums, pass
    * - ``miso_siso_1k``
      - 1K MISO frame (Dx 12, Dy 4) on bank 0, then a SISO frame (Dx 3, Dy 4)
        on bank 1

@@ -42,6 +42,17 @@ def frame(size, n_p2, n_data, fc, frame_idx, bank, dx, dy, ext=False, first=0, m
             for i, (slot, l) in enumerate(plan)]
 
 
+def open_p2(size, n_p2, frame_idx, bank, miso=False):
+    """P2 symbols of the parameters-needed state, with Dx 3, Dy 2 and no bank."""
+    return [dict(slot="P2", sym_idx=l, frame_idx=frame_idx, size=SIZES[size], ext=False, dx=3,
+                 dy=2, bank=bank, last=False, miso=miso, bank_valid=False) for l in range(n_p2)]
+
+
+def committed(symbols):
+    """Data and frame-closing symbols of a frame from the commit on."""
+    return [entry for entry in symbols if entry["slot"] != "P2"]
+
+
 def marker(mark):
     return dict(mark=mark)
 
@@ -74,6 +85,12 @@ CASES = {
     "miso_dx12_p2_1k": lambda: (frame(0, 1, 3, False, 0, 0, 2, 0, miso=True)
                                 + frame(0, 1, 0, True, 1, 0, 2, 0, miso=True)
                                 + frame(0, 1, 2, True, 2, 0, 2, 0, miso=True)),
+    # commits in the parameters-needed state: the first data symbol keeps the
+    # seed of the P2 symbols, which carry Dx 3 and Dy 2, in SISO only
+    "commit_1k": lambda: (open_p2(0, 2, 0, 0) + committed(frame(0, 2, 12, True, 0, 0, 1, 2))
+                          + open_p2(0, 3, 1, 0) + committed(frame(0, 3, 7, True, 1, 0, 1, 1))
+                          + open_p2(0, 2, 2, 1, miso=True)
+                          + committed(frame(0, 2, 5, False, 2, 1, 1, 0, miso=True))),
     "miso_siso_1k": lambda: (frame(0, 2, 7, True, 0, 0, 2, 1, miso=True)
                              + frame(0, 2, 5, False, 1, 1, 0, 1)),
 }
@@ -124,7 +141,7 @@ def miso_table(rng, k_max, entries, bank):
     """Second-group sign bits of one bank, random where the unit ignores them."""
     bits = rng.integers(0, 2, k_max)
     for entry in entries:
-        if "mark" in entry or entry["bank"] != bank:
+        if "mark" in entry or entry["bank"] != bank or not entry.get("bank_valid", True):
             continue
         k_total = carriers(entry["size"], entry["ext"])
         bits[0] = 0
@@ -149,7 +166,7 @@ def build_case(case):
     spacing = [3, 3]
     miso = [False, False]
     for entry in entries:
-        if "mark" not in entry:
+        if "mark" not in entry and entry.get("bank_valid", True):
             spacing[entry["bank"]] = entry["dx"]
             miso[entry["bank"]] = entry["miso"]
     k_max = max(carriers(e["size"], e["ext"]) for e in entries if "mark" not in e)
@@ -243,11 +260,11 @@ def write_tables(path, banks):
 
 def descriptor(entry):
     if "mark" in entry:
-        return f"0 0 0 0 0 0 0 0 0 {entry['seq']} 0"
+        return f"0 0 0 0 0 0 0 0 0 {entry['seq']} 0 1"
     return (f"{SLOT_CODE[entry['slot']]} {entry['sym_idx']} {entry['frame_idx']} "
             f"{FFT_CODE[entry['size']]} {int(entry['ext'])} {DX_CODE[entry['dx']]} "
             f"{DY_CODE[entry['dy']]} {int(entry['last'])} {entry['bank']} {entry['seq']} "
-            f"{int(entry['miso'])}")
+            f"{int(entry['miso'])} {int(entry.get('bank_valid', True))}")
 
 
 def write_case(outdir, entries, banks, phases, sums, cells):

@@ -139,7 +139,7 @@ module zb_chan_est_tb;
     int handle;
     int count;
     int mark, sos, eos, car, re, im, slot, sym_idx, frame_idx, size, ext, dx, dy, last;
-    int bank, seq, miso, h_re, h_im, phase, boost_sp, boost_p2, ti_weight;
+    int bank, seq, miso, bank_valid, h_re, h_im, phase, boost_sp, boost_p2, ti_weight;
     longint diff_re, diff_im;
     zb_fd_beat_t beat;
     cell_exp_t   cell_exp;
@@ -157,7 +157,7 @@ module zb_chan_est_tb;
     handle = open_case("beats.txt");
     while ($fscanf(
         handle,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         mark,
         sos,
         eos,
@@ -174,8 +174,9 @@ module zb_chan_est_tb;
         last,
         bank,
         seq,
-        miso
-    ) == 17) begin
+        miso,
+        bank_valid
+    ) == 18) begin
       beat = '0;
       beat.mark = zb_mark_e'(mark);
       beat.sos = sos[0];
@@ -193,7 +194,7 @@ module zb_chan_est_tb;
       beat.desc.last = last[0];
       beat.desc.bank = bank[0];
       beat.desc.miso = miso[0];
-      beat.desc.bank_valid = 1'b1;
+      beat.desc.bank_valid = bank_valid[0];
       beat.desc.deliver = 1'b1;
       beat.desc.seq = SeqW'(seq);
       // a frame-cell index per symbol, so that the descriptor check sees it

@@ -179,10 +179,18 @@ module zb_ce_reader_ctrl
   zb_ce_sym_t sym_q;
   logic start_q;
   logic fresh_run;
+  logic open_p2_q;
+  logic carry_on;
   logic [GridW-1:0] p2_grid_last;
   logic [1:0] spacing_log2;
 
-  assign fresh_run = new_run_q || (key_of(sym_q.desc) != key_q);
+  // The first data symbol of a commit in the parameters-needed state keeps
+  // the seed of the P2 symbols before it, which carry Dx 3 and no bank.
+  assign carry_on = open_p2_q && sym_q.desc.bank_valid && (sym_q.desc.slot == SLOT_DATA) &&
+      !sym_q.desc.miso && (sym_q.desc.frame_idx == key_q.frame_idx) &&
+      (sym_q.desc.bank == key_q.bank) && (sym_q.desc.fft_size == key_q.fft_size) &&
+      (sym_q.desc.ext == key_q.ext);
+  assign fresh_run = new_run_q || ((key_of(sym_q.desc) != key_q) && !carry_on);
   assign p2_grid_last = grid_last_p2(own.desc.fft_size, own.desc.ext);
   assign spacing_log2 = (own.desc.slot == SLOT_P2) ? 2'd0 : dx_log2(own.desc.dx);
 
@@ -195,6 +203,7 @@ module zb_ce_reader_ctrl
       seeded_q    <= 1'b0;
       run_start_q <= '0;
       key_q       <= '0;
+      open_p2_q   <= 1'b0;
       sym_q       <= '0;
       start_q     <= 1'b0;
     end else begin
@@ -236,6 +245,7 @@ module zb_ce_reader_ctrl
               sym_q.run_start <= run_start_q;
             end
             key_q     <= key_of(sym_q.desc);
+            open_p2_q <= (sym_q.desc.slot == SLOT_P2) && !sym_q.desc.bank_valid;
             new_run_q <= 1'b0;
             started_q <= 1'b1;
             start_q   <= 1'b1;

@@ -105,10 +105,10 @@ module zb_ce_time_interp
     band_in.past_usable = past_usable;
     band_in.future_sym  = future.sym;
     if (is_data) begin
-      band_in.store_addr  = grid_q;
+      band_in.store_addr  = grid_q << sym_i.dx_log2;
       band_in.store_write = own;
     end else begin
-      band_in.store_addr  = grid_q >> sym_i.dx_log2;
+      band_in.store_addr  = grid_q;
       band_in.store_write = is_p2 && ((grid_q & ((GridW'(1) << sym_i.dx_log2) - 1'b1)) == '0);
     end
   end

@@ -204,13 +204,14 @@ class ChanEst:
         self.store_re = None
         self.store_im = None
         self.store_tag = None
+        self.open_p2 = None
 
     def run_of(self, entry):
         return (entry["frame_idx"], entry["bank"], entry["size"], entry["ext"], entry["dx"], entry["dy"])
 
     def start_run(self, entry):
         k_total = carriers(entry["size"], entry["ext"])
-        grid = (k_total - 1) // entry["dx"] + 1
+        grid = (k_total - 1) // 3 + 1
         self.run_key = self.run_of(entry)
         self.run_first = entry["sym_idx"]
         self.seeded = False
@@ -224,12 +225,24 @@ class ChanEst:
         for index, entry in enumerate(entries):
             if "mark" in entry:
                 self.run_key = None
+                self.open_p2 = None
                 out.append(dict(mark=entry["mark"], desc=entry))
                 continue
-            if self.run_key != self.run_of(entry):
+            if self.continues(entry):
+                self.run_key = self.run_of(entry)
+            elif self.run_key != self.run_of(entry):
                 self.start_run(entry)
             out.append(self.read_symbol(entries, index, phases))
+            open_p2 = entry["slot"] == "P2" and not entry.get("bank_valid", True)
+            self.open_p2 = entry if open_p2 else None
         return out
+
+    def continues(self, entry):
+        """First symbol of a commit in the parameters-needed state (5.4)."""
+        p2 = self.open_p2
+        return (p2 is not None and entry["slot"] == "DATA" and entry.get("bank_valid", True)
+                and not entry.get("miso")
+                and all(p2[key] == entry[key] for key in ("frame_idx", "bank", "size", "ext")))
 
     def walk(self, entries, index):
         """Usable later entries of 5.1 as (offset, entry)."""
@@ -272,17 +285,18 @@ class ChanEst:
             if entry["slot"] == "P2":
                 on_dx = grid_k % dx == 0
                 s_re, s_im = (p2_seed(t_re, t_im, dx) if entry.get("miso") else (t_re, t_im))
-                self.store_re[grid_k[on_dx] // dx] = s_re[on_dx]
-                self.store_im[grid_k[on_dx] // dx] = s_im[on_dx]
-                self.store_tag[grid_k[on_dx] // dx] = l
+                self.store_re[grid_k[on_dx] // 3] = s_re[on_dx]
+                self.store_im[grid_k[on_dx] // 3] = s_im[on_dx]
+                self.store_tag[grid_k[on_dx] // 3] = l
                 self.seeded = True
         else:
             g = np.arange(grid)
             own = ((g - l) % dy == 0) | (g == 0) | (grid_k == k_total - 1)
             o_re, o_im = pilot_values(entry, bank, phase, grid_k)
             usable = self.seeded | (self.run_first + ((g - self.run_first) % dy) < l)
-            p_re = self.store_re[:grid]
-            p_im = self.store_im[:grid]
+            entry_k = grid_k // 3
+            p_re = self.store_re[entry_k]
+            p_im = self.store_im[entry_k]
             if dy == 16:
                 weight = bank["ti_weight"]
                 blend_re = sat16(p_re + (((o_re - p_re) * weight + 32768) >> 16))
@@ -310,8 +324,8 @@ class ChanEst:
                     f_re[sel], f_im[sel] = values
                     f_idx[sel] = source["sym_idx"]
                     future[sel] = True
-                span = f_idx - self.store_tag[:grid]
-                d = l - self.store_tag[:grid]
+                span = f_idx - self.store_tag[entry_k]
+                d = l - self.store_tag[entry_k]
                 weights = np.zeros(grid, np.int64)
                 for (s, dd), w in W_TABLE.items():
                     weights[(span == s) & (d == dd)] = w
@@ -326,10 +340,9 @@ class ChanEst:
                 t_re = np.where(own, o_re, t_re)
                 t_im = np.where(own, o_im, t_im)
                 w_re, w_im = o_re, o_im
-            own_write = own
-            self.store_re[own_write] = w_re[own_write]
-            self.store_im[own_write] = w_im[own_write]
-            self.store_tag[own_write] = l
+            self.store_re[entry_k[own]] = w_re[own]
+            self.store_im[entry_k[own]] = w_im[own]
+            self.store_tag[entry_k[own]] = l
 
         data = np.flatnonzero(entry["cls"] == CAR_DATA)
         if entry.get("miso"):
