@@ -715,6 +715,8 @@ recombined value, as given in the table below.
    * - Data, frame-closing
      - Never occurs, because both follow the scattered rule and the edge
        bits of 10.1
+   * - Any other pair (a bank or frame change without P2)
+     - Left out of the sum
 
 The recombined value is the P2 reference of 10.3, formed from the stored
 values of the P2 symbol of the pair. At a shared carrier k with different
@@ -735,11 +737,11 @@ For Dx of 6 or more every Dx-grid carrier of a P2 symbol has b = 0, while the
 data and frame-closing bit is j mod 2 for grid carrier j. The carriers at odd
 j therefore take the recombined value, and those at even j and carrier 0 do
 not. The edge pilot at K-1 takes it when (K-1) / Dx is odd (1K with Dx 12,
-2K with Dx 24). For Dx = 3 the bits always agree. In the worst case of the
-sign-agreement rule alone (Dx of 6 or more, Dy = 2 and an odd number of P2
-symbols, so that the first data symbol has its scattered pilots at odd j),
-every scattered pilot of that symbol takes v'. The same holds in the other
-direction for a P2 symbol after a data symbol with its pilots at odd j.
+2K with Dx 24). For Dx = 3 the bits always agree. With Dx of 6 or more,
+Dy = 2 and an odd number of P2 symbols, the first data symbol has all its
+scattered pilots at odd j, so every one of them takes v' and only the edge
+pilots can keep v. The same holds for a P2 symbol that follows a data
+symbol with its pilots at odd j, where every scattered pilot takes c'.
 
 After a P2 symbol each carrier that takes v' costs two reads of the previous
 slot instead of one, and the writer holds its next word write until both
