@@ -534,7 +534,7 @@ table below.
      - 1.31 Mbit
    * - Pilot store
      - ``zb_ram_2p``
-     - one 44-bit word per grid carrier
+     - one 44-bit word per carrier k = 3 m
      - 408 Kbit
      - 200 Kbit
    * - Carrier reference bits
