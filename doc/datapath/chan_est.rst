@@ -327,14 +327,27 @@ the size), and so does every estimate H derived from it.
 5.4 Runs and the Pilot Store
 ----------------------------
 
-The pilot store holds one entry per Dx-grid carrier g (carrier k = g Dx) with
-a derotated value P (2x16 bits) and the index t of the symbol it came from.
-Only the reader writes it. A run is a sequence of symbols read with the same
-frame index, bank, FFT size, carrier set, Dx and Dy and no marker between
-them. A run starts after reset, after a marker, and at a symbol that differs
-from the previous one in any of these fields. Let r be the index of the first
-symbol of the run. A P2 symbol writes every grid carrier, so once a P2 symbol
-of the run has been read the run is seeded.
+The pilot store holds one entry per carrier k that is a multiple of 3, at
+address k / 3, with a derotated value P (2x16 bits) and the index t of the
+symbol it came from. Dx-grid carrier g (carrier k = g Dx) uses the entry at
+g Dx / 3, so the entries of every Dx lie on one layout. Only the reader
+writes the store. A run is a sequence of symbols read with the same frame
+index, bank, FFT size, carrier set, Dx and Dy and no marker between them. A
+run starts after reset, after a marker, and at a symbol that differs from the
+previous one in any of these fields, with the exception below. Let r be the
+index of the first symbol of the run. A P2 symbol writes every grid carrier
+of its Dx, so once a P2 symbol of the run has been read the run is seeded.
+
+A SISO data symbol with ``bank_valid`` = 1 continues the run of the symbol
+read before it when that symbol is a P2 symbol with ``bank_valid`` = 0 of the
+same frame index, bank, FFT size and carrier set, with no marker between
+them. The run then takes the Dx and Dy of the data symbol and stays seeded.
+This is the first symbol of a commit made in the parameters-needed state
+(Interface Specification, section 9.2). The P2 symbols of that state carry
+Dx = 3 and have written every entry, so the grid of any Dx is seeded,
+including the recursive average of Dy = 16. A MISO data symbol always starts
+a new run there, because the seed of 10.3 depends on the Dx of the data
+symbols.
 
 For a data symbol l the store entry of carrier g is usable when the run is
 seeded, or when r + ((g - r) mod Dy) < l, which means a pilot of this run has
@@ -350,7 +363,7 @@ frame-closing symbols always, and in a data symbol when g - l is a multiple
 of Dy, when g = 0, or when g S = K-1.
 
 P2 and frame-closing symbols use their own pilots, so T(g) = O. A P2 symbol
-also writes (O, l) into the store entry k / Dx for each k = g S that is a
+also writes (O, l) into the store entry k / 3 for each k = g S that is a
 multiple of Dx. A frame-closing symbol writes nothing.
 
 For a data symbol with Dy of 2 or 4, a grid point that is a pilot gives
@@ -474,7 +487,8 @@ The cell store is one single-port RAM whose cycles alternate between writing
 and reading. Every write cycle serves the writer, which stores one word per
 two carriers, so the writer can take one carrier per clock. Read cycles are
 given, in order of priority, to the differential sum (one read of the
-previous slot per word that holds a shared pilot), to time interpolation
+previous slot per word that holds a shared pilot, two for a MISO pilot after
+a P2 symbol that takes the recombined value of 10.4), to time interpolation
 (one read per grid point, of the own slot or of the future slot) and to the
 carrier walk (one read per word of the own slot). The carrier walk sustains
 one data cell per four clocks.
@@ -520,7 +534,7 @@ table below.
      - 1.31 Mbit
    * - Pilot store
      - ``zb_ram_2p``
-     - one 44-bit word per grid carrier
+     - one 44-bit word per carrier k = 3 m
      - 408 Kbit
      - 200 Kbit
    * - Carrier reference bits
@@ -571,9 +585,10 @@ future occurrence is taken past that point. Without a frame-closing symbol
 the last Dy-1 data symbols of a frame keep the latest past occurrence. A
 symbol of a new frame, a bank change or a geometry change starts a new run,
 and an unseeded run uses a past value only where its own pilots have already
-been written. The reader of a data symbol with Dy of 2 or 4 waits until the
-later symbols of 5.1 arrive, so the last symbol of a stream must carry
-``desc.last`` or be followed by a marker.
+been written. The first data symbol of a commit in the parameters-needed
+state is the exception of 5.4. The reader of a data symbol with Dy of 2 or 4
+waits until the later symbols of 5.1 arrive, so the last symbol of a stream
+must carry ``desc.last`` or be followed by a marker.
 
 The first symbol after the unit has been idle shares the read cycles with a
 writer that may run at one carrier per clock and read the previous slot for
@@ -657,9 +672,9 @@ H1 = (T(c-1) + 2 T(c) + T(c+1)) / 4, rounded as above.
 10.3 Seed from P2
 -----------------
 
-A MISO P2 symbol writes the pilot store entry j = k / Dx for each P2 grid
-point m whose carrier k = 3 m is a multiple of Dx, as in 5.5, but with the
-value that carrier has in a data symbol. H1 and H2 are separated on the P2
+A MISO P2 symbol writes the pilot store entry m for each P2 grid point m
+whose carrier k = 3 m is a multiple of Dx (grid carrier j = k / Dx), as in
+5.5, but with the value that carrier has in a data symbol. H1 and H2 are separated on the P2
 grid with the three-point sums (O(m-1) + 2 O(m) + O(m+1)) / 4 and
 (-1)^m (2 O(m) - O(m-1) - O(m+1)) / 4, and recombined with the data-symbol
 sign (-1)^j of the grid carrier. When (-1)^m equals (-1)^j the recombination
@@ -678,15 +693,62 @@ the Dy = 16 average then use the store as in 5.5.
 10.4 Differential Phase Sum
 ---------------------------
 
-When symbol s is a MISO symbol, a carrier enters the sum of 4.4 only when it
-is an estimation pilot in both s and p and its sign bit b of 10.1 is the same
-in both, each taken with its own descriptor and class. A P2 symbol following
-a data symbol, or a data symbol following a P2 symbol, therefore keeps the
-shared pilots at even j and drops those at odd j when Dx is 6 or more. The
-edge pilot at carrier 0 always agrees. The one at K-1 agrees unless
-(K-1) / Dx is odd (1K with Dx 12, 2K with Dx 24). In the worst case (Dx of 6
-or more, Dy = 2 and one P2 symbol, so that the first data symbol l = 1 has
-its scattered pilots at odd j) only the two edge pilots enter the sum.
+When symbol s is a MISO symbol, the sum of 4.4 runs over the same carriers,
+those that are estimation pilots in both s and p, each classified with its
+own descriptor. The two symbols see the same channel at a shared pilot only
+where its sign bit b of 10.1 is the same in both. Where the bits differ, the
+value of the P2 symbol of the pair at that carrier is replaced by its
+recombined value, as given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Previous p, symbol s
+     - Shared pilot with different sign bits
+   * - P2, P2
+     - Never occurs
+   * - P2, data or frame-closing
+     - v is replaced by the recombined value v' of p
+   * - Data or frame-closing, P2
+     - c is replaced by the recombined value c' of s
+   * - Data, frame-closing
+     - Never occurs, because both follow the scattered rule and the edge
+       bits of 10.1
+   * - Any other pair (a bank or frame change without P2)
+     - Left out of the sum
+
+The recombined value is the P2 reference of 10.3, formed from the stored
+values of the P2 symbol of the pair. At a shared carrier k with different
+bits, the P2 grid point m = k / 3 has the sign (-1)^m and the other symbol
+the opposite one, so the separation and recombination of 10.3 reduce to the
+mean of the two neighbouring P2 pilots. After a P2 symbol
+
+  v'.re = (v(k-3).re + v(k+3).re + 1) >>> 1
+
+and v'.im likewise, and before a P2 symbol c' is formed in the same way from
+c(k-3) and c(k+3). The sum is exact before the shift, so no saturation is
+needed. At k = K-1 the missing value at K+2 is replaced by the one at K-4,
+which gives v' = v(K-4) (c' = c(K-4)). Carrier 0 always has equal bits. The
+product term of the carrier then uses v' (or c') in the formula of 4.4, and
+it is accumulated with the other terms before the single rounding.
+
+For Dx of 6 or more every Dx-grid carrier of a P2 symbol has b = 0, while the
+data and frame-closing bit is j mod 2 for grid carrier j. The carriers at odd
+j therefore take the recombined value, and those at even j and carrier 0 do
+not. The edge pilot at K-1 takes it when (K-1) / Dx is odd (1K with Dx 12,
+2K with Dx 24). For Dx = 3 the bits always agree. With Dx of 6 or more,
+Dy = 2 and an odd number of P2 symbols, the first data symbol has all its
+scattered pilots at odd j, so every one of them takes v' and only the edge
+pilots can keep v. The same holds for a P2 symbol that follows a data
+symbol with its pilots at odd j, where every scattered pilot takes c'.
+
+After a P2 symbol each carrier that takes v' costs two reads of the previous
+slot instead of one, and the writer holds its next word write until both
+are granted. Before a P2 symbol the writer keeps c(k-3) and forms c' when
+the P2 pilot at k+3 passes, and reads the previous slot at k when the word
+that holds k+3 is written. That word holds no other shared pilot, because
+K-1 and every Dx-grid carrier are multiples of 6 for Dx of 6 or more.
 
 10.5 Cell Stream and Build
 --------------------------
@@ -761,8 +823,9 @@ at the time of writing.
      - 1K MISO, Dx 3, Dy 4, 4 P2, 10 data and a frame-closing symbol
      - 10,377 cells, 5 sums, pass
    * - ``miso_dx6_1k``
-     - 1K MISO, Dx 6, Dy 2, two frames of 3 P2 symbols, so that the first data
-       symbol's sum holds only the edge pilots (10.4)
+     - 1K MISO, Dx 6, Dy 2, two frames of 3 P2 symbols, so that every
+       scattered pilot of the first data symbol's sum takes the recombined
+       P2 value (10.4)
      - 14,688 cells, 8 sums, pass
    * - ``miso_dx12_2k``
      - 2K MISO, Dx 12, Dy 4, 2 P2, 9 data and a frame-closing symbol
@@ -770,6 +833,20 @@ at the time of writing.
    * - ``miso_dy16_1k``
      - 1K MISO, Dx 6, Dy 16, 2 P2, 18 data and a frame-closing symbol
      - 16,469 cells, 3 sums, pass
+   * - ``miso_dx6_p2_1k``
+     - 1K MISO, Dx 6, Dy 2, a frame of 1 P2 and 5 data symbols, then a frame
+       of 1 P2, 4 data and a frame-closing symbol
+     - 8,625 cells, 4 sums, pass
+   * - ``miso_dx12_p2_1k``
+     - 1K MISO, Dx 12, Dy 2, three frames of 1 P2 symbol (3 data symbols,
+       then only a frame-closing symbol, then 2 data and a frame-closing
+       symbol), so that the last carrier also takes the recombined value
+     - 7,205 cells, 6 sums, pass
+   * - ``commit_1k``
+     - 1K, three frames that start with P2 symbols of the parameters-needed
+       state (Dx 3, Dy 2, ``bank_valid`` = 0) and continue with committed
+       symbols: Dx 6 with Dy 16, Dx 6 with Dy 4, and MISO Dx 6 with Dy 2
+     - 24,417 cells, 11 sums, pass
    * - ``miso_siso_1k``
      - 1K MISO frame (Dx 12, Dy 4) on bank 0, then a SISO frame (Dx 3, Dy 4)
        on bank 1
@@ -784,7 +861,9 @@ of ``dy4_1k`` resets the unit after the tables are loaded and before the first
 cell leaves, so every continual pilot and reserved carrier must still be
 recognized from the tables written before the reset. ``miso_dx12_2k`` runs
 with the source and sink always ready (measured 3.99 clocks per data cell)
-and ``miso_dx6_1k`` with a reset in mid-traffic. The cases ``dy4_1k``,
+and ``miso_dx6_1k`` with a reset in mid-traffic. ``miso_dx6_p2_1k`` runs
+with the source and sink always ready, so that the writer meets the two
+reads of every recombined pilot at one carrier per clock. The cases ``dy4_1k``,
 ``dy4_8k`` and ``dy16_marker_1k`` also pass in the Small build, which is not
 part of the make target. Table writes during traffic are not covered by the
 unit test, and the MISO expected values come from a MISO layer in the case

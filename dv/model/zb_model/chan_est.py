@@ -8,7 +8,7 @@ quantization and pilot sign removal (4.1), slot ring (4.3), differential sum
 (4.4), reader order (5.1), LS from the shared reciprocal and derotation
 (5.2, 5.3), runs and pilot store (5.4), time interpolation (5.5), frequency
 interpolation (5.6), the cell stream (5.7) and MISO (10): second-group sign
-bits, separation into H1 and H2, the P2 seed and the sign filter of the
+bits, separation into H1 and H2, the P2 seed and the pilot rule of the
 differential sum.
 
 A symbol is a dict with the keys slot ("P2", "DATA", "FC"), sym_idx,
@@ -99,16 +99,39 @@ def sign_bits(entry, bank):
     return np.where(cls == CAR_SCAT, (k // entry["dx"]) % 2, bits)
 
 
+def recombine(entry, carriers_k):
+    """Mean of the two neighbouring P2 pilots of each carrier (10.4)."""
+    q_re = entry["q_re"].astype(object)
+    q_im = entry["q_im"].astype(object)
+    k_total = len(q_re)
+    for k in carriers_k:
+        above = k + 3 if k + 3 < k_total else k - 3
+        q_re[k] = (entry["q_re"][k - 3] + entry["q_re"][above] + 1) >> 1
+        q_im[k] = (entry["q_im"][k - 3] + entry["q_im"][above] + 1) >> 1
+    return q_re, q_im
+
+
 def diff_sum(current, previous, banks=None):
-    """Differential sum of 4.4, or None when no sum is formed."""
+    """Differential sum of 4.4, with the MISO pilot rule of 10.4."""
     both = estimation_pilot(current["cls"]) & estimation_pilot(previous["cls"])
+    c_re = current["q_re"].astype(object)
+    c_im = current["q_im"].astype(object)
+    v_re = previous["q_re"].astype(object)
+    v_im = previous["q_im"].astype(object)
     if current.get("miso") and banks is not None:
-        both &= (sign_bits(current, banks[current["bank"]])
-                 == sign_bits(previous, banks[previous["bank"]]))
-    c_re = current["q_re"][both].astype(object)
-    c_im = current["q_im"][both].astype(object)
-    v_re = previous["q_re"][both].astype(object)
-    v_im = previous["q_im"][both].astype(object)
+        differ = (sign_bits(current, banks[current["bank"]])
+                  != sign_bits(previous, banks[previous["bank"]]))
+        recombined = np.flatnonzero(both & differ)
+        if previous["slot"] == "P2":
+            v_re, v_im = recombine(previous, recombined)
+        elif current["slot"] == "P2":
+            c_re, c_im = recombine(current, recombined)
+        else:
+            both &= ~differ
+    c_re = c_re[both]
+    c_im = c_im[both]
+    v_re = v_re[both]
+    v_im = v_im[both]
     re = sat32((int(np.sum(c_re * v_re + c_im * v_im)) + 8) >> 4)
     im = sat32((int(np.sum(c_im * v_re - c_re * v_im)) + 8) >> 4)
     return re, im
@@ -181,13 +204,14 @@ class ChanEst:
         self.store_re = None
         self.store_im = None
         self.store_tag = None
+        self.open_p2 = None
 
     def run_of(self, entry):
         return (entry["frame_idx"], entry["bank"], entry["size"], entry["ext"], entry["dx"], entry["dy"])
 
     def start_run(self, entry):
         k_total = carriers(entry["size"], entry["ext"])
-        grid = (k_total - 1) // entry["dx"] + 1
+        grid = (k_total - 1) // 3 + 1
         self.run_key = self.run_of(entry)
         self.run_first = entry["sym_idx"]
         self.seeded = False
@@ -201,12 +225,24 @@ class ChanEst:
         for index, entry in enumerate(entries):
             if "mark" in entry:
                 self.run_key = None
+                self.open_p2 = None
                 out.append(dict(mark=entry["mark"], desc=entry))
                 continue
-            if self.run_key != self.run_of(entry):
+            if self.continues(entry):
+                self.run_key = self.run_of(entry)
+            elif self.run_key != self.run_of(entry):
                 self.start_run(entry)
             out.append(self.read_symbol(entries, index, phases))
+            open_p2 = entry["slot"] == "P2" and not entry.get("bank_valid", True)
+            self.open_p2 = entry if open_p2 else None
         return out
+
+    def continues(self, entry):
+        """First symbol of a commit in the parameters-needed state (5.4)."""
+        p2 = self.open_p2
+        return (p2 is not None and entry["slot"] == "DATA" and entry.get("bank_valid", True)
+                and not entry.get("miso")
+                and all(p2[key] == entry[key] for key in ("frame_idx", "bank", "size", "ext")))
 
     def walk(self, entries, index):
         """Usable later entries of 5.1 as (offset, entry)."""
@@ -249,17 +285,18 @@ class ChanEst:
             if entry["slot"] == "P2":
                 on_dx = grid_k % dx == 0
                 s_re, s_im = (p2_seed(t_re, t_im, dx) if entry.get("miso") else (t_re, t_im))
-                self.store_re[grid_k[on_dx] // dx] = s_re[on_dx]
-                self.store_im[grid_k[on_dx] // dx] = s_im[on_dx]
-                self.store_tag[grid_k[on_dx] // dx] = l
+                self.store_re[grid_k[on_dx] // 3] = s_re[on_dx]
+                self.store_im[grid_k[on_dx] // 3] = s_im[on_dx]
+                self.store_tag[grid_k[on_dx] // 3] = l
                 self.seeded = True
         else:
             g = np.arange(grid)
             own = ((g - l) % dy == 0) | (g == 0) | (grid_k == k_total - 1)
             o_re, o_im = pilot_values(entry, bank, phase, grid_k)
             usable = self.seeded | (self.run_first + ((g - self.run_first) % dy) < l)
-            p_re = self.store_re[:grid]
-            p_im = self.store_im[:grid]
+            entry_k = grid_k // 3
+            p_re = self.store_re[entry_k]
+            p_im = self.store_im[entry_k]
             if dy == 16:
                 weight = bank["ti_weight"]
                 blend_re = sat16(p_re + (((o_re - p_re) * weight + 32768) >> 16))
@@ -287,8 +324,8 @@ class ChanEst:
                     f_re[sel], f_im[sel] = values
                     f_idx[sel] = source["sym_idx"]
                     future[sel] = True
-                span = f_idx - self.store_tag[:grid]
-                d = l - self.store_tag[:grid]
+                span = f_idx - self.store_tag[entry_k]
+                d = l - self.store_tag[entry_k]
                 weights = np.zeros(grid, np.int64)
                 for (s, dd), w in W_TABLE.items():
                     weights[(span == s) & (d == dd)] = w
@@ -303,10 +340,9 @@ class ChanEst:
                 t_re = np.where(own, o_re, t_re)
                 t_im = np.where(own, o_im, t_im)
                 w_re, w_im = o_re, o_im
-            own_write = own
-            self.store_re[own_write] = w_re[own_write]
-            self.store_im[own_write] = w_im[own_write]
-            self.store_tag[own_write] = l
+            self.store_re[entry_k[own]] = w_re[own]
+            self.store_im[entry_k[own]] = w_im[own]
+            self.store_tag[entry_k[own]] = l
 
         data = np.flatnonzero(entry["cls"] == CAR_DATA)
         if entry.get("miso"):
