@@ -192,6 +192,8 @@ module zb_host
         wait_data(path, line_no, line);
       end else if (command == "WAITOUT") begin
         wait_out(path, line_no, line);
+      end else if (command == "RLOG") begin
+        read_log(path, line_no, line);
       end else if (command == "P2CLEAR") begin
         p2_run     = 0;
         p2_run_max = 0;
@@ -269,6 +271,26 @@ module zb_host
           symbol,
           samples_i
       );
+  endtask
+
+  // RLOG <addr> <label>: read a register and print its value with the label
+  // and the input sample count, for checks made after the run
+  task automatic read_log(input string path, input int line_no, input string line);
+    string              command;
+    string              label;
+    logic        [31:0] addr;
+    logic        [31:0] data;
+
+    if ($sscanf(line, "%s %h %s", command, addr, label) != 3 || addr >= (1 << ApbAddrW)) begin
+      fail($sformatf("%s:%0d: unparsed line", path, line_no));
+      return;
+    end
+
+    zb_tb_top.u_apb.lock(HostId);
+    zb_tb_top.u_apb.read_value(addr[ApbAddrW-1:0], data);
+    zb_tb_top.u_apb.unlock(HostId);
+    $display("[%0t] host: RLOG %s %05x %08x at input sample %0d", $time, label, addr, data,
+             samples_i);
   endtask
 
 endmodule

@@ -229,6 +229,9 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
         host.comment("first data cell against the first P1")
         host.lines.append("WAITDATA %d %d %d" % (first, length, case_host["first_data_frames"]))
 
+    if "first_data_by_frame" in case_host and tx_out is not None:
+        first_data_by(host, case_host["first_data_by_frame"], tx_out, ratio)
+
     # Every frame start without a bank is counted, so a re-anchor on anything
     # but a T2 P1 shows as an extra frame. The count is read where the last
     # symbol ends, ahead of the noise that follows it.
@@ -264,6 +267,19 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
         host.read(regs["ZB_REG_STATUS"], 0, regs["ZB_STATUS_LOCK"])
         host.read(regs["ZB_REG_IRQ_STATUS"], 0, regs["ZB_IRQ_LOCK_GAINED"])
     return host
+
+
+def first_data_by(host, frame, tx_out, ratio):
+    """First data beat before the last symbol of a transmitted frame ends.
+
+    Frames of a FEF interval lie between T2 frames, so the limit is given as
+    the end of one transmitted frame rather than as a count of frame lengths.
+    """
+    first = int(tx_out.frames[0].p1.start * ratio)
+    last = tx_out.frames[frame].symbols[-1]
+    span = int((last.useful + last.n) * ratio) - first
+    host.comment("first data cell before the end of transmitted frame %d" % frame)
+    host.lines.append("WAITDATA %d %d 1" % (first, span))
 
 
 def cell_amplitude(cfg, level_dbfs, power):
@@ -374,7 +390,8 @@ def host_events(host, case, frames, tx_out):
         sample = event_sample(tx_out, ratio, check) if tx_out is not None else None
         checks.append((float("inf") if sample is None else sample, order, check))
     for sample, _, check in sorted(checks, key=lambda item: item[:2]):
-        host.comment("%s at %s" % (check.get("reg", "table %s" % check.get("table")),
+        what = check.get("reg") or ("table %s" % check["table"] if "table" in check else check.get("op"))
+        host.comment("%s at %s" % (what,
                                    "the end of the input" if sample == float("inf")
                                    else "input sample %d" % sample))
         if sample == float("inf"):
@@ -385,9 +402,12 @@ def host_events(host, case, frames, tx_out):
 
 
 def step_lines(host, step):
-    """One timed host step: a read checked by fields, or a write."""
+    """One timed host step: a read checked by fields, a logged read, a wait or a write."""
     regs = host.regs
     op = step.get("op", "read")
+    if op == "wait":
+        host.wait_clocks(step["clocks"])
+        return
     if op == "read":
         # "spec" gives a field that the header does not define yet
         if "spec" in step:
@@ -401,12 +421,14 @@ def step_lines(host, step):
         addr = (step["table"] << 16) | (step.get("word", 0) << 2)
     else:
         addr = regs["ZB_REG_" + step["reg"]]
-    if op == "write":
+    if op == "log":
+        host.lines.append("RLOG %05x %s" % (addr, step.get("label", step.get("reg", "reg")).lower()))
+    elif op == "write":
         host.write(addr, step["value"])
     elif op == "write_error":
         host.lines.append("WE %05x %08x" % (addr, step["value"] & 0xFFFFFFFF))
     else:
-        raise ValueError("step op must be read, write or write_error")
+        raise ValueError("step op must be read, log, wait, write or write_error")
 
 
 # =============================================================================
@@ -453,6 +475,53 @@ def p1_bursts(samples, case, out):
     return samples
 
 
+def step_position(out, step):
+    """Elementary sample where a channel step starts: a P1 or a symbol's guard."""
+    frame = out.frames[step["frame"]]
+    symbol = step.get("symbol", "p1")
+    if symbol == "p1":
+        return frame.p1.start
+    return next(s.start for s in frame.symbols if s.sym_idx == symbol)
+
+
+def path_steps(samples, out, ch):
+    """Change the gain of one path for the samples sent from a given P1 on.
+
+    The step acts at the transmitter, so the echo of the last symbol before
+    it keeps the old gain and the new gain starts with the P1 itself.
+    """
+    steps = ch.get("path_steps", [])
+    if not steps:
+        return samples
+    if out.group2 is not None:
+        raise ValueError("channel.path_steps is for one transmitter group")
+    paths = [(float(d), gain_of(g)) for d, g in ch.get("paths", [[0, 1]])]
+    gains = [g for _, g in paths]
+    for step in sorted(steps, key=lambda st: step_position(out, st)):
+        index = step["path"]
+        start = step_position(out, step)
+        source = np.zeros_like(out.samples)
+        source[start:] = out.samples[start:]
+        new = gain_of(step["gain"])
+        samples = samples + (new - gains[index]) * channel.multipath(source, [(paths[index][0], 1.0)])
+        gains[index] = new
+    return samples
+
+
+def phase_steps(samples, out, ch, undo=False):
+    """Receiver phase hits: every sample from a symbol's guard on turns by a step.
+
+    The floating-point model gets the same samples with the steps removed,
+    so its reference equals a receiver that knows the common phase exactly.
+    """
+    angle = np.zeros(len(samples))
+    for step in ch.get("phase_steps", []):
+        angle[step_position(out, step):] += np.deg2rad(step["degrees"])
+    if not np.any(angle):
+        return samples
+    return samples * np.exp((-1j if undo else 1j) * angle)
+
+
 def build(case):
     """Transmitter, channel and down-converter for one case."""
     seed = case.get("seed", 1)
@@ -477,9 +546,12 @@ def build(case):
             raise ValueError("channel.doppler needs one frequency per path")
         if paths != [(0.0, 1 + 0j)] or doppler:
             samples = channel.multipath(samples, paths, doppler)
+    samples = path_steps(samples, out, ch)
     cfo = ch.get("cfo_carriers", 0.0) / frames[0].n
     if cfo or ch.get("cfo_ramp", 0.0):
         samples = channel.carrier_offset(samples, cfo, ch.get("cfo_ramp", 0.0))
+
+    samples = phase_steps(samples, out, ch)
 
     noise_var = 0.0
     if ch.get("snr_db") is not None:
@@ -500,6 +572,7 @@ def build(case):
         re_q, im_q, gain, clipped = channel.quantize(resampled, level, out.power * path_power)
     ratio = dc.get("ratio", 1.4)
     front_end = float_rx.farrow_resample(resampled, ratio, len(samples))
+    front_end = phase_steps(front_end, out, ch, undo=True)
     return dict(frames=frames, tx=out, rx=front_end, rx_input=resampled, noise_var=noise_var,
                 cfo=cfo, input=channel.pack_input(re_q, im_q), gain=gain, clipped=clipped)
 

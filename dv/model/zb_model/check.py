@@ -561,6 +561,8 @@ def main(argv):
             raise Miss(str(miss))
         if not check_flow.run(checker, cfg, Miss):
             checker.run()
+        from . import check_seq
+        check_seq.run(checker, outdir, Miss)
     except Miss as miss:
         if checker:
             for line in checker.report:
