@@ -549,7 +549,38 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
    * - ``fef_between_frames_1k``, ``fef_open_between_frames_1k``
      - Metric
      - Timed and open FEF intervals between T2 frames, lock held, no cells,
-       STATUS.FEF and CNT_FEF, no frame index for a FEF
+       STATUS.FEF and CNT_FEF, no frame index for a FEF. The frame index of
+       the delivered cells of each T2 frame, CNT_FRAMES in the last frame,
+       and the counters and STATUS after the run, when the missing P1 after
+       the last frame has added one flywheel frame
+   * - ``cold_start_fef_every_frame``
+     - Metric
+     - 16K cold start with one P2 and a timed FEF after every frame, no bank
+       at the start (R2-4). The FEF P1 fails its trial, the T2 P1 after the
+       FEF re-anchors the grid, its P2 is delivered whole, the host commits
+       and data follows in that frame, and the next frame is delivered whole
+   * - ``miso_dx6_dy2_phase``
+     - Metric
+     - 16K MISO, Dx 6, Dy 2, one P2 symbol (R2-5). H1 + H2 is zero at both
+       edge carriers and the receiver phase turns by 90 degrees at data
+       symbol 1, so the phase step from the P2 needs the recombined P2
+       reference. MER of every symbol against the float model
+   * - ``p1_late_path_1k``
+     - Metric
+     - 1K, guard 1/8. A second path at 100 samples rises from 10 dB below to
+       6 dB above the first at a P1, so the detected P1 ends lie 100 samples
+       late, past half a guard (R2-1). Grid kept, lock held, every frame
+       whole, P1 ends logged against the grid
+   * - ``p1_jitter_gi8``
+     - Metric
+     - 1K, guard 1/128 (8 samples), every P1 after the first at 0 dB SNR, so
+       the detected ends scatter past half a guard (R2-1). Grid kept, lock
+       held, no missing P1, every frame whole
+   * - ``weak_echo_alias_1k``
+     - Metric
+     - 1K, guard 1/4, a path 10 dB down at 218 samples. The delay profile
+       spans 341 samples and the P1 end lies on the first path, so the
+       window placement must still read the weak path as late
    * - ``small_unsupported_p1s``
      - Metric, Small
      - A 32K and a MISO P1 ignored and counted as unsupported, then 1K SISO
@@ -646,16 +677,9 @@ yet. Each is a case YAML for the model's case generator.
    * - Case
      - Finding
      - Covers
-   * - ``miso_dx6_dy2_phase``
-     - R2-5
-     - MISO phase step from P2 into the first data symbol with Dx 6, Dy 2
-       and an odd P2 count
-   * - ``p1_late_path_32k``, ``p1_jitter_gi8``, ``sfn_late_lock_dx12``
+   * - ``p1_late_path_32k``, ``sfn_late_lock_dx12``
      - R2-1, R2-2
-     - P1 timing with equal paths far apart, late-path lock
-   * - ``cold_start_fef_every_frame``
-     - R2-4
-     - FEF after every frame with no committed bank
+     - P1 timing with equal paths 1,843 samples apart at 32K, late-path lock
 
 6 Cover Points
 ==============
