@@ -276,10 +276,10 @@ module zb_host
   // RLOG <addr> <label>: read a register and print its value with the label
   // and the input sample count, for checks made after the run
   task automatic read_log(input string path, input int line_no, input string line);
-    string              command;
-    string              label;
-    logic        [31:0] addr;
-    logic        [31:0] data;
+    string        command;
+    string        label;
+    logic  [31:0] addr;
+    logic  [31:0] data;
 
     if ($sscanf(line, "%s %h %s", command, addr, label) != 3 || addr >= (1 << ApbAddrW)) begin
       fail($sformatf("%s:%0d: unparsed line", path, line_no));
