@@ -571,6 +571,13 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        6 dB above the first at a P1, so the detected P1 ends lie 100 samples
        late, past half a guard (R2-1). Grid kept, lock held, every frame
        whole, P1 ends logged against the grid
+   * - ``p1_late_path_32k``
+     - Metric
+     - 32K, guard 1/16 (2,048 samples). Paths 1,843 samples apart swap
+       their levels (0 and -10 dB) at the P1 of frame 1, so every later P1
+       ends 1,843 samples late, past the decode deadline (R2-1). With
+       ACQ.MISS_MAX at 1 each P1 must still give a result, the grid and lock
+       must hold and frames 1 and 2 must be whole
    * - ``p1_jitter_gi8``
      - Metric
      - 1K, guard 1/128 (8 samples), every P1 after the first at 0 dB SNR, so
@@ -677,9 +684,10 @@ yet. Each is a case YAML for the model's case generator.
    * - Case
      - Finding
      - Covers
-   * - ``p1_late_path_32k``, ``sfn_late_lock_dx12``
-     - R2-1, R2-2
-     - P1 timing with equal paths 1,843 samples apart at 32K, late-path lock
+   * - ``sfn_late_lock_dx12``
+     - R2-2
+     - Late-path lock at 32K with Dx 12, frequency interpolation centred on
+       the measured delay profile
 
 6 Cover Points
 ==============

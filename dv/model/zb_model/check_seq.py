@@ -126,8 +126,13 @@ def p1_timing(checker, outdir, report):
         raise Miss("no P1 slot tick in windows.txt")
     cfg = checker.frames[0]
     limit = guard_len(cfg.size, cfg.guard) + P1_TIMING_ERROR
+    ends = unwrap(ends)
+    for number in range(1, len(ends)):
+        if ends[number] == ends[number - 1]:
+            raise Miss("P1_LAST2 read %d still shows the P1 end of read %d (%d), so the P1 before it gave "
+                       "no result" % (number + 1, number, ends[number]))
     offsets = []
-    for end in unwrap(ends):
+    for end in ends:
         predicted = min((start + P1_LENGTH for start, _ in slots), key=lambda p: abs(end - p))
         offsets.append(end - predicted)
     offsets = np.array(offsets)
