@@ -122,6 +122,9 @@ An unknown command or an unparsed line is an error.
      - APB write, PSLVERR is expected
    * - ``R <addr> <data> <mask>``
      - APB read, compared with ``data`` under ``mask``
+   * - ``RLOG <addr> <label>``
+     - APB read, printed to the log with the label and the input sample
+       count, for a check made after the run
    * - ``WAITCLK <n>``
      - Wait ``n`` clocks
    * - ``WAITSMP <n>``
