@@ -2,8 +2,18 @@
 # =============================================================================
 # run_case.sh : one top-level run, its line and its result file
 # =============================================================================
+# With --sim only the simulation runs, and with --check only the checks of an
+# earlier --sim run, so that a check that reads another run's output can wait
+# for that simulation alone.
 set -u
 
+phase=all
+case ${1:-} in
+  --sim | --check)
+    phase=${1#--}
+    shift
+    ;;
+esac
 name=$1
 sim=$2
 case_dir=$3
@@ -13,10 +23,8 @@ shift 4
 mkdir -p "$out_dir"
 result=$out_dir/result
 log=$out_dir/tb.log
+state=$out_dir/sim.status
 rm -f "$result"
-start=$(date +%s)
-status=PASS
-reason=""
 
 # simulation
 run_sim() {
@@ -37,12 +45,30 @@ run_sim() {
   return 1
 }
 
-if [ ! -f "$case_dir/generated" ]; then
+if [ "$phase" != check ]; then
+  rm -f "$state"
+  start=$(date +%s)
+  status=PASS
+  reason=""
+  if [ ! -f "$case_dir/generated" ]; then
+    status=FAIL
+    reason="case generation failed"
+  elif ! run_sim "$@"; then
+    status=FAIL
+  fi
+  printf '%s %d %s\n' "$status" "$start" "$reason" > "$state"
+  [ "$phase" = sim ] && exit 0
+fi
+
+# outcome of the simulation
+if ! { read -r status start reason < "$state"; } 2>/dev/null; then
   status=FAIL
-  reason="case generation failed"
-elif ! run_sim "$@"; then
-  status=FAIL
-elif [ $# -eq 0 ] && grep -Eq '^mode[[:space:]]*=[[:space:]]*metric' "$case_dir/case.cfg"; then
+  start=$(date +%s)
+  reason="no simulation result"
+fi
+
+if [ "$status" = PASS ] && [ $# -eq 0 ] &&
+  grep -Eq '^mode[[:space:]]*=[[:space:]]*metric' "$case_dir/case.cfg"; then
   if ! "$PYTHON" -m zb_model.check "$case_dir" > "$out_dir/check.log" 2>&1; then
     status=FAIL
     reason="metric check: $(tail -1 "$out_dir/check.log")"

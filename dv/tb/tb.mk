@@ -61,61 +61,86 @@ $(BUILD)/tb_%/V$(TB_TOP): $(TB_SOURCES) $(TB_WAIVERS) $(TB_HEADER) rtl/zb_%.f \
 # them. Runs named in the known-failing list are printed but do not set the
 # exit code. A case whose YAML holds "build: small" runs on the Small build,
 # and the bench tests run on the input of the base case, on both builds.
+#
+# A run is two targets, the simulation (tb-sim-<name>) and the checks with the
+# line (tb-run-<name>), so that a check that reads the output of another run
+# waits only for that simulation.
 $(TB_CASES)/%/generated: dv/tests/cases/%.yaml $(TB_MODEL)
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
-	@$(PYTHON) -m zb_model.cases $< $(@D) > $(@D)/cases.log 2>&1 && touch $@ || true
+	@$(PYTHON) -m zb_model.cases $< $(@D) > $(@D)/cases.log 2>&1 && files=$$(ls $(@D)) \
+	  && echo "$$files" > $(@D)/inputs && touch $@ || true
 
 tb_build = $(if $(filter $(1),$(TB_SMALL_CASES)),small,large)
+tb_sim   = $(BUILD)/tb_$(1)/V$(TB_TOP)
 
 # Large cases that also run on the Small build, each from its own case
-# directory so that the two runs never share an output file
+# directory so that the two runs never share an output file. The directory
+# gets a copy of the input of the Large run, which the model generated once.
 TB_ALSO_SMALL := awgn_1k two_path_1k p1_to_llr_1k_ideal cold_start_1k sink_stall_1k \
                  fc_backpressure_1k p2_segments_1k rotated_sink_stall guard_echo_1k_1_4_p50 \
                  mid_frame_commit_segments noise_only fef_only_1k fef_between_frames_1k
 TB_SMALL_RUNS := $(addsuffix _small,$(TB_ALSO_SMALL))
 
-$(TB_CASES)/%_small/generated: dv/tests/cases/%.yaml $(TB_MODEL)
+$(TB_CASES)/%_small/generated: $(TB_CASES)/%/generated
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
-	@$(PYTHON) -m zb_model.cases $< $(@D) > $(@D)/cases.log 2>&1 && touch $@ || true
+	@[ -f $< ] && sed 's|^|$(<D)/|' $(<D)/inputs | xargs cp -t $(@D) && touch $@ || true
 
 define TB_SMALL_RULE
-.PHONY: tb-run-$(1)_small
-tb-run-$(1)_small: $(BUILD)/tb_small/V$(TB_TOP) $(TB_CASES)/$(1)_small/generated
-	@$(TB_DIR)/run_case.sh $(1)_small $$< $(TB_CASES)/$(1)_small $(TB_CASES)/$(1)_small
+.PHONY: tb-sim-$(1)_small tb-run-$(1)_small
+tb-sim-$(1)_small: $(call tb_sim,small) $(TB_CASES)/$(1)_small/generated
+	@$(TB_DIR)/run_case.sh --sim $(1)_small $$< $(TB_CASES)/$(1)_small $(TB_CASES)/$(1)_small
+tb-run-$(1)_small: tb-sim-$(1)_small
+	@$(TB_DIR)/run_case.sh --check $(1)_small $(call tb_sim,small) $(TB_CASES)/$(1)_small \
+	  $(TB_CASES)/$(1)_small
 endef
 
 define TB_CASE_RULE
-.PHONY: tb-run-$(1)
-tb-run-$(1): $(BUILD)/tb_$(call tb_build,$(1))/V$(TB_TOP) $(TB_CASES)/$(1)/generated
-	@$(TB_DIR)/run_case.sh $(1) $$< $(TB_CASES)/$(1) $(TB_CASES)/$(1)
+.PHONY: tb-sim-$(1) tb-run-$(1)
+tb-sim-$(1): $(call tb_sim,$(call tb_build,$(1))) $(TB_CASES)/$(1)/generated
+	@$(TB_DIR)/run_case.sh --sim $(1) $$< $(TB_CASES)/$(1) $(TB_CASES)/$(1)
+tb-run-$(1): tb-sim-$(1)
+	@$(TB_DIR)/run_case.sh --check $(1) $(call tb_sim,$(call tb_build,$(1))) $(TB_CASES)/$(1) \
+	  $(TB_CASES)/$(1)
 endef
 
 tb_bench_build = $(lastword $(subst _, ,$(1)))
 tb_bench_test  = $(patsubst %_$(call tb_bench_build,$(1)),%,$(1))
+tb_bench_args  = $(TB_CASES)/$(TB_BASE_CASE) $(TB_RUNS)/$(1) +test=$(call tb_bench_test,$(1)) \
+                 +out=$(TB_RUNS)/$(1)/out.hex
 
 define TB_BENCH_RULE
-.PHONY: tb-run-$(1)
-tb-run-$(1): $(BUILD)/tb_$(call tb_bench_build,$(1))/V$(TB_TOP) $(TB_CASES)/$(TB_BASE_CASE)/generated
-	@$(TB_DIR)/run_case.sh $(1) $$< $(TB_CASES)/$(TB_BASE_CASE) $(TB_RUNS)/$(1) \
-	  +test=$(call tb_bench_test,$(1)) +out=$(TB_RUNS)/$(1)/out.hex
+.PHONY: tb-sim-$(1) tb-run-$(1)
+tb-sim-$(1): $(call tb_sim,$(call tb_bench_build,$(1))) $(TB_CASES)/$(TB_BASE_CASE)/generated
+	@$(TB_DIR)/run_case.sh --sim $(1) $$< $(call tb_bench_args,$(1))
+tb-run-$(1): tb-sim-$(1)
+	@$(TB_DIR)/run_case.sh --check $(1) $(call tb_sim,$(call tb_bench_build,$(1))) \
+	  $(call tb_bench_args,$(1))
 endef
 
 $(foreach c,$(TB_CASE_NAMES),$(eval $(call TB_CASE_RULE,$(c))))
 $(foreach c,$(TB_ALSO_SMALL),$(eval $(call TB_SMALL_RULE,$(c))))
-
-# soft-bit runs whose reference comes from an equalized-cell run of the same input
-tb-run-llr_quality_1k: tb-run-eqcell_quality_1k
-tb-run-rotated_fade_1k: tb-run-rotated_fade_cells_1k
-tb-run-rotated_short_block_1k: tb-run-rotated_short_block_cells_1k
-tb-run-rotated_stall_16k: tb-run-rotated_stall_cells_16k
 $(foreach r,$(TB_BENCH_RUNS),$(eval $(call TB_BENCH_RULE,$(r))))
+
+# soft-bit checks whose reference comes from an equalized-cell run of the same input
+tb-run-llr_quality_1k: tb-sim-eqcell_quality_1k
+tb-run-rotated_fade_1k: tb-sim-rotated_fade_cells_1k
+tb-run-rotated_short_block_1k: tb-sim-rotated_short_block_cells_1k
+tb-run-rotated_stall_16k: tb-sim-rotated_stall_cells_16k
+
+# Make starts runs in the order of the list below, and case generation with
+# them. The cases at 8K and above run longest, so they go first and the last
+# run to finish is a short one.
+TB_FIRST := $(basename $(notdir $(shell grep -l -E '^[[:space:]]+size:[[:space:]]*(8|16|32)K' \
+              $(TB_CASE_YAML) /dev/null)))
+TB_ORDER := $(filter $(TB_FIRST),$(TB_CASE_NAMES)) $(filter-out $(TB_FIRST),$(TB_CASE_NAMES)) \
+            $(TB_SMALL_RUNS) $(TB_BENCH_RUNS)
 
 TB_RESULTS = $(foreach c,$(TB_CASE_NAMES) $(TB_SMALL_RUNS),$(TB_CASES)/$(c)/result) \
              $(foreach r,$(TB_BENCH_RUNS),$(TB_RUNS)/$(r)/result)
 
-test-top: $(addprefix tb-run-,$(TB_CASE_NAMES) $(TB_SMALL_RUNS) $(TB_BENCH_RUNS))
+test-top: $(addprefix tb-run-,$(TB_ORDER))
 	@pass=0; fail=0; known=0; \
 	for result in $(TB_RESULTS); do \
 	  case "$$(cut -d' ' -f1 $$result 2>/dev/null)" in \
