@@ -24,18 +24,37 @@ $(CHAN_EST_BIN): $(CHAN_EST_RTL) dv/chan_est/zb_chan_est_tb.sv
 	  --top-module zb_chan_est_tb --Mdir $(CHAN_EST_DIR)/obj \
 	  $(CHAN_EST_RTL) dv/chan_est/zb_chan_est_tb.sv
 
-test-chan_est: $(CHAN_EST_BIN)
-	@set -e; for c in $(CHAN_EST_CASES); do \
-	  $(PYTHON) dv/chan_est/chan_est_ref.py $$c $(CHAN_EST_DIR)/cases/$$c; \
-	  $(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/$$c +verilator+rand+reset+2 \
-	    +verilator+seed+$$(( $$(echo $$c | cksum | cut -d' ' -f1) % 1000 + 1 )); \
-	done
+# Each case is generated and run as a target of its own, and the directed runs
+# below start once their case has been generated.
+CHAN_EST_DIRECTED := $(addprefix chan_est-directed-,1 2 3 4 5 6 7 8 9)
+
+.PHONY: $(addprefix chan_est-gen-,$(CHAN_EST_CASES)) $(addprefix chan_est-run-,$(CHAN_EST_CASES)) \
+        $(CHAN_EST_DIRECTED)
+
+$(addprefix chan_est-gen-,$(CHAN_EST_CASES)): chan_est-gen-%:
+	$(PYTHON) dv/chan_est/chan_est_ref.py $* $(CHAN_EST_DIR)/cases/$*
+
+$(addprefix chan_est-run-,$(CHAN_EST_CASES)): chan_est-run-%: $(CHAN_EST_BIN) chan_est-gen-%
+	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/$* +verilator+rand+reset+2 \
+	  +verilator+seed+$$(( $$(echo $* | cksum | cut -d' ' -f1) % 1000 + 1 ))
+
+chan_est-directed-1: $(CHAN_EST_BIN) chan_est-gen-dy4_1k
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy4_1k +fd_pct=100 +ready_pct=100 +rate_max=400
+chan_est-directed-2: $(CHAN_EST_BIN) chan_est-gen-dy4_8k
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy4_8k +fd_pct=100 +ready_pct=100 +rate_max=400
+chan_est-directed-3: $(CHAN_EST_BIN) chan_est-gen-dy2_fc_1k
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy2_fc_1k +fd_pct=100 +ready_pct=15
+chan_est-directed-4: $(CHAN_EST_BIN) chan_est-gen-dy4_1k
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy4_1k +reset_at=2 +verilator+rand+reset+2
+chan_est-directed-5: $(CHAN_EST_BIN) chan_est-gen-dy4_1k
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy4_1k +reset_at=21000 +verilator+rand+reset+2
+chan_est-directed-6: $(CHAN_EST_BIN) chan_est-gen-dy16_marker_1k
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy16_marker_1k +reset_at=9000 +verilator+rand+reset+2
+chan_est-directed-7: $(CHAN_EST_BIN) chan_est-gen-dy16_marker_1k
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/dy16_marker_1k +late_bank +cpe_delay_max=4000
+chan_est-directed-8: $(CHAN_EST_BIN) chan_est-gen-miso_dx12_2k
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/miso_dx12_2k +fd_pct=100 +ready_pct=100 +rate_max=400
+chan_est-directed-9: $(CHAN_EST_BIN) chan_est-gen-miso_dx6_1k
 	$(CHAN_EST_BIN) +case=$(CHAN_EST_DIR)/cases/miso_dx6_1k +reset_at=30000 +verilator+rand+reset+2
+
+test-chan_est: $(addprefix chan_est-run-,$(CHAN_EST_CASES)) $(CHAN_EST_DIRECTED)

@@ -36,18 +36,32 @@ $(EQ_DEMAP_BUILD)/recip/Vtb_recip: rtl/common/zb_recip.sv $(EQ_DEMAP_DIR)/tb_rec
 	  $(EQ_DEMAP_DIR)/eq_demap.vlt rtl/common/zb_recip.sv $(EQ_DEMAP_DIR)/tb_recip.sv \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-test-eq_demap: $(EQ_DEMAP_BUILD)/Vtb_eq_demap $(EQ_DEMAP_BUILD)/recip/Vtb_recip
-	@fails=0; \
-	if $(EQ_DEMAP_BUILD)/recip/Vtb_recip > $(EQ_DEMAP_BUILD)/recip/sim.log 2>&1; then \
-	  grep '^tb_recip' $(EQ_DEMAP_BUILD)/recip/sim.log; \
-	else tail -12 $(EQ_DEMAP_BUILD)/recip/sim.log; echo "recip: FAIL"; fails=1; fi; \
-	for c in $(EQ_DEMAP_CASES); do \
-	  d=$(EQ_DEMAP_BUILD)/$$c; \
-	  $(PYTHON) $(EQ_DEMAP_DIR)/eq_ref.py gen $$d --case $$c || exit 1; \
-	  if $(EQ_DEMAP_BUILD)/Vtb_eq_demap +dir=$$d +verilator+rand+reset+2 \
-	       > $$d/sim.log 2>&1 && $(PYTHON) $(EQ_DEMAP_DIR)/eq_ref.py check $$d; then :; \
-	  else tail -5 $$d/sim.log; echo "$$c: FAIL"; fails=$$((fails + 1)); fi; \
-	done; \
-	echo "test-eq_demap: $$fails of $(words recip $(EQ_DEMAP_CASES)) runs failed"; \
-	test $$fails -eq 0
+# Each run is a target of its own and leaves a result file, so the runs go in
+# parallel and every one is counted even when an earlier one failed.
+EQ_DEMAP_RUNS := recip $(EQ_DEMAP_CASES)
 
+.PHONY: $(addprefix eq_demap-run-,$(EQ_DEMAP_RUNS))
+
+eq_demap-run-recip: $(EQ_DEMAP_BUILD)/recip/Vtb_recip
+	@rm -f $(EQ_DEMAP_BUILD)/recip/result
+	@if $(EQ_DEMAP_BUILD)/recip/Vtb_recip > $(EQ_DEMAP_BUILD)/recip/sim.log 2>&1; then \
+	  grep '^tb_recip' $(EQ_DEMAP_BUILD)/recip/sim.log; echo PASS > $(EQ_DEMAP_BUILD)/recip/result; \
+	else tail -12 $(EQ_DEMAP_BUILD)/recip/sim.log; echo "recip: FAIL"; \
+	  echo FAIL > $(EQ_DEMAP_BUILD)/recip/result; fi
+
+$(addprefix eq_demap-run-,$(EQ_DEMAP_CASES)): eq_demap-run-%: $(EQ_DEMAP_BUILD)/Vtb_eq_demap
+	@d=$(EQ_DEMAP_BUILD)/$*; rm -f $$d/result; \
+	if ! $(PYTHON) $(EQ_DEMAP_DIR)/eq_ref.py gen $$d --case $*; then \
+	  echo "$*: FAIL (generation)"; mkdir -p $$d; echo FAIL > $$d/result; \
+	elif $(EQ_DEMAP_BUILD)/Vtb_eq_demap +dir=$$d +verilator+rand+reset+2 \
+	       > $$d/sim.log 2>&1 && $(PYTHON) $(EQ_DEMAP_DIR)/eq_ref.py check $$d; then \
+	  echo PASS > $$d/result; \
+	else tail -5 $$d/sim.log; echo "$*: FAIL"; echo FAIL > $$d/result; fi
+
+test-eq_demap: $(addprefix eq_demap-run-,$(EQ_DEMAP_RUNS))
+	@fails=0; \
+	for r in $(EQ_DEMAP_RUNS); do \
+	  [ "$$(cat $(EQ_DEMAP_BUILD)/$$r/result 2>/dev/null)" = PASS ] || fails=$$((fails + 1)); \
+	done; \
+	echo "test-eq_demap: $$fails of $(words $(EQ_DEMAP_RUNS)) runs failed"; \
+	test $$fails -eq 0

@@ -22,12 +22,13 @@ $(BUILD)/frame/%/Vtb_frame: $(FRAME_RTL) $(FRAME_TB) rtl/common/zb_assert.svh
 	$(VERILATOR) $(FRAME_VFLAGS) $(if $(filter small,$*),+define+ZB_SMALL) -Mdir $(@D) \
 	  $(FRAME_RTL) $(FRAME_TB) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-test-frame: $(addsuffix /Vtb_frame,$(addprefix $(BUILD)/frame/,$(FRAME_BUILDS)))
-	@for build in $(FRAME_BUILDS); do \
-	  $(BUILD)/frame/$$build/Vtb_frame +header=sw/zb_ofdm_regs.h +verilator+rand+reset+2 \
-	    > $(BUILD)/frame/$$build/run.log 2>&1; code=$$?; \
-	  grep -E 'FAIL|Assertion' $(BUILD)/frame/$$build/run.log | head -40; \
-	  grep -q '^TB RESULT: PASS' $(BUILD)/frame/$$build/run.log && [ $$code -eq 0 ] \
-	    || { echo "FAIL  frame_$$build"; exit 1; }; \
-	  echo "PASS  frame_$$build"; \
-	done
+.PHONY: $(addprefix frame-run-,$(FRAME_BUILDS))
+
+test-frame: $(addprefix frame-run-,$(FRAME_BUILDS))
+
+$(addprefix frame-run-,$(FRAME_BUILDS)): frame-run-%: $(BUILD)/frame/%/Vtb_frame
+	@$< +header=sw/zb_ofdm_regs.h +verilator+rand+reset+2 > $(<D)/run.log 2>&1; code=$$?; \
+	grep -E 'FAIL|Assertion' $(<D)/run.log | head -40; \
+	grep -q '^TB RESULT: PASS' $(<D)/run.log && [ $$code -eq 0 ] \
+	  || { echo "FAIL  frame_$*"; exit 1; }; \
+	echo "PASS  frame_$*"

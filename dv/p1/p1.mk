@@ -26,15 +26,24 @@ $(P1_BUILD)/Vtb_p1_detect: $(P1_RTL) $(P1_DIR)/tb_p1_detect.sv $(P1_DIR)/p1.vlt 
 	  $(P1_DIR)/tb_p1_detect.sv > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 	cp $(@D)/obj/Vtb_p1_detect $@
 
-test-p1: $(P1_BUILD)/Vtb_p1_detect
+# Each case is a target of its own and leaves a result file, so the cases go
+# in parallel and every one is counted even when an earlier one failed.
+.PHONY: $(addprefix p1-run-,$(P1_CASES))
+
+$(addprefix p1-run-,$(P1_CASES)): p1-run-%: $(P1_BUILD)/Vtb_p1_detect
+	@d=$(P1_BUILD)/$*; rm -f $$d/result; \
+	if ! $(PYTHON) $(P1_DIR)/p1_gen.py gen $$d --case $*; then \
+	  echo "$*: FAIL (generation)"; mkdir -p $$d; echo FAIL > $$d/result; \
+	elif $(P1_BUILD)/Vtb_p1_detect +dir=$$d +verilator+rand+reset+2 \
+	       > $$d/sim.log 2>&1 && ! grep -q "assertion" $$d/sim.log && \
+	     $(PYTHON) $(P1_DIR)/p1_gen.py check $$d; then \
+	  echo PASS > $$d/result; \
+	else tail -5 $$d/sim.log; echo "$*: FAIL"; echo FAIL > $$d/result; fi
+
+test-p1: $(addprefix p1-run-,$(P1_CASES))
 	@fails=0; \
 	for c in $(P1_CASES); do \
-	  d=$(P1_BUILD)/$$c; \
-	  $(PYTHON) $(P1_DIR)/p1_gen.py gen $$d --case $$c || exit 1; \
-	  if $(P1_BUILD)/Vtb_p1_detect +dir=$$d +verilator+rand+reset+2 \
-	       > $$d/sim.log 2>&1 && ! grep -q "assertion" $$d/sim.log && \
-	     $(PYTHON) $(P1_DIR)/p1_gen.py check $$d; then :; \
-	  else tail -5 $$d/sim.log; echo "$$c: FAIL"; fails=$$((fails + 1)); fi; \
+	  [ "$$(cat $(P1_BUILD)/$$c/result 2>/dev/null)" = PASS ] || fails=$$((fails + 1)); \
 	done; \
 	echo "test-p1: $$fails of $(words $(P1_CASES)) cases failed"; \
 	test $$fails -eq 0

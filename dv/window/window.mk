@@ -29,28 +29,30 @@ WINDOW_WP_SRC := rtl/common/zb_pkg.sv rtl/fft/zb_fft_pkg.sv rtl/common/zb_ram_2p
 
 .PHONY: test-window test-window-sweep test-window-place
 
-test-window: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_BUILD)/wcs/Vtb_window_ctrl \
-             $(WINDOW_BUILD)/pt/Vtb_pilot_track $(WINDOW_VEC)/guard_cases.txt \
-             $(WINDOW_VEC)_small/guard_cases.txt $(WINDOW_BUILD)/wp/Vtb_win_place \
-             $(WINDOW_BUILD)/wps/Vtb_win_place $(WINDOW_BUILD)/place/place_cases.txt
-	$(WINDOW_BUILD)/wc/Vtb_window_ctrl +vec=$(WINDOW_VEC) +verilator+rand+reset+2 \
-	  +verilator+seed+7
-	$(WINDOW_BUILD)/wcs/Vtb_window_ctrl +vec=$(WINDOW_VEC)_small +verilator+rand+reset+2 \
-	  +verilator+seed+9
-	$(WINDOW_BUILD)/pt/Vtb_pilot_track +vec=$(WINDOW_VEC) +verilator+rand+reset+2 \
-	  +verilator+seed+11
-	$(WINDOW_BUILD)/wp/Vtb_win_place +vec=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
-	  +verilator+seed+17
-	$(WINDOW_BUILD)/wps/Vtb_win_place +vec=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
-	  +verilator+seed+19
+# Each run is a target of its own, so the runs go in parallel.
+WINDOW_RUNS := wc wcs pt wp wps
+
+.PHONY: $(addprefix window-run-,$(WINDOW_RUNS))
+
+test-window: $(addprefix window-run-,$(WINDOW_RUNS))
+
+window-run-wc: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_VEC)/guard_cases.txt
+	$< +vec=$(WINDOW_VEC) +verilator+rand+reset+2 +verilator+seed+7
+
+window-run-wcs: $(WINDOW_BUILD)/wcs/Vtb_window_ctrl $(WINDOW_VEC)_small/guard_cases.txt
+	$< +vec=$(WINDOW_VEC)_small +verilator+rand+reset+2 +verilator+seed+9
+
+window-run-pt: $(WINDOW_BUILD)/pt/Vtb_pilot_track $(WINDOW_VEC)/guard_cases.txt
+	$< +vec=$(WINDOW_VEC) +verilator+rand+reset+2 +verilator+seed+11
+
+window-run-wp: $(WINDOW_BUILD)/wp/Vtb_win_place $(WINDOW_BUILD)/place/place_cases.txt
+	$< +vec=$(WINDOW_BUILD)/place +verilator+rand+reset+2 +verilator+seed+17
+
+window-run-wps: $(WINDOW_BUILD)/wps/Vtb_win_place $(WINDOW_BUILD)/place/place_cases.txt
+	$< +vec=$(WINDOW_BUILD)/place +verilator+rand+reset+2 +verilator+seed+19
 
 # delay profile jobs and placement against the generator's calculation
-test-window-place: $(WINDOW_BUILD)/wp/Vtb_win_place $(WINDOW_BUILD)/wps/Vtb_win_place \
-                   $(WINDOW_BUILD)/place/place_cases.txt
-	$(WINDOW_BUILD)/wp/Vtb_win_place +vec=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
-	  +verilator+seed+17
-	$(WINDOW_BUILD)/wps/Vtb_win_place +vec=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
-	  +verilator+seed+19
+test-window-place: window-run-wp window-run-wps
 
 # every guard of the 1K, 8K and 32K S2 groups under a 0 dB echo, outside CI
 test-window-sweep: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_VEC)_sweep/guard_cases.txt
@@ -97,12 +99,15 @@ WINDOW_TRACK_GEN := dv/window/gen_track_vectors.py dv/model/zb_model/cordic.py
 
 test-window: test-guard-track $(WINDOW_TRACK_VEC)/gt_cases.txt
 
-test-guard-track: $(WINDOW_BUILD)/gt/Vtb_guard_track $(WINDOW_BUILD)/gts/Vtb_guard_track \
-                  $(WINDOW_TRACK_VEC)/gt_cases.txt $(WINDOW_TRACK_VEC)_small/gt_cases.txt
-	$(WINDOW_BUILD)/gt/Vtb_guard_track +vec=$(WINDOW_TRACK_VEC) +verilator+rand+reset+2 \
-	  +verilator+seed+17
-	$(WINDOW_BUILD)/gts/Vtb_guard_track +vec=$(WINDOW_TRACK_VEC)_small +verilator+rand+reset+2 \
-	  +verilator+seed+19
+.PHONY: window-run-gt window-run-gts
+
+test-guard-track: window-run-gt window-run-gts
+
+window-run-gt: $(WINDOW_BUILD)/gt/Vtb_guard_track $(WINDOW_TRACK_VEC)/gt_cases.txt
+	$< +vec=$(WINDOW_TRACK_VEC) +verilator+rand+reset+2 +verilator+seed+17
+
+window-run-gts: $(WINDOW_BUILD)/gts/Vtb_guard_track $(WINDOW_TRACK_VEC)_small/gt_cases.txt
+	$< +vec=$(WINDOW_TRACK_VEC)_small +verilator+rand+reset+2 +verilator+seed+19
 
 $(WINDOW_TRACK_VEC)/gt_cases.txt: $(WINDOW_TRACK_GEN)
 	$(PYTHON) dv/window/gen_track_vectors.py $(WINDOW_TRACK_VEC)
