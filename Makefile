@@ -20,11 +20,13 @@ ifeq ($(filter -j% --jobserver-auth=%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS) --output-sync=target
 endif
 
-# Verilator builds compile with half the jobs each, because several run at
-# once. A bench that runs in about a second is compiled without optimization.
-VL_JOBS        ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 2 )))
-VL_BUILD_FLAGS := --build-jobs $(VL_JOBS)
-VL_OPT_FULL    := -CFLAGS -O2
+# Verilator leaves out its own -j when MAKEFLAGS names a jobserver, so every
+# build compiles in the slots of this make and --build-jobs only counts for a
+# build started by hand. Model code is compiled with -O2 and the code that
+# runs once at start-up (the __Slow files) without optimization. A bench that
+# runs in about a second is compiled without optimization.
+VL_BUILD_FLAGS := --build-jobs $(JOBS)
+VL_OPT_FULL    := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
 VL_OPT_NONE    := -CFLAGS -O0
 
 .PHONY: all lint test elab model mutants synth pnr clean
@@ -70,9 +72,9 @@ model-selftest:
 # =============================================================================
 # Outside CI
 # =============================================================================
-# one mutant per core, each copy's compile on two jobs
+# one mutant per core, each copy's make in the slots of this one
 mutants:
-	+VL_JOBS=2 $(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
+	+$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
 	  --build $(BUILD)/mutants --jobs $(JOBS)
 
 synth:
