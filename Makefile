@@ -25,9 +25,10 @@ endif
 # build started by hand. Model code is compiled with -O2 and the code that
 # runs once at start-up (the __Slow files) without optimization. A bench that
 # runs in about a second is compiled without optimization.
-VL_BUILD_FLAGS := --build-jobs $(JOBS)
-VL_OPT_FULL    := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
-VL_OPT_NONE    := -CFLAGS -O0
+VL_BUILD_FLAGS   := --build-jobs $(JOBS)
+VL_OPT_FULL_MAKE := OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0
+VL_OPT_FULL      := $(addprefix -MAKEFLAGS ,$(VL_OPT_FULL_MAKE))
+VL_OPT_NONE      := -CFLAGS -O0
 
 .PHONY: all lint test elab model mutants synth pnr clean
 .DEFAULT_GOAL := all

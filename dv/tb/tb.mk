@@ -26,9 +26,8 @@ TB_MODEL      := $(wildcard dv/model/zb_model/*.py)
 TB_FILELIST_large ?= rtl/zb_large.f
 TB_FILELIST_small ?= rtl/zb_small.f
 
-TB_VFLAGS := --binary --timing --assert -Wall --top-module $(TB_TOP) \
-             --x-initial unique --x-assign unique --timescale 1ns/100fs \
-             $(VL_BUILD_FLAGS) $(VL_OPT_FULL)
+TB_VFLAGS := --cc --exe --main --timing --assert -Wall --top-module $(TB_TOP) \
+             --x-initial unique --x-assign unique --timescale 1ns/100fs
 
 export TB_KNOWN TB_TIMEOUT PYTHON
 
@@ -43,6 +42,14 @@ build-tb-small: $(BUILD)/tb_small/V$(TB_TOP)
 # The register header becomes SystemVerilog defines (plain numeric values
 # only) in the same recipe as the build, so the build is the first job make
 # starts.
+#
+# The largest C++ file (the initial block of the bench, one coroutine that
+# cannot be split) takes longer to compile than all the others together, so
+# it is named first to the compile and never waits behind them. The compile
+# runs as a plain recipe line, as it would inside Verilator, so make -n only
+# prints it.
+TB_SUBMAKE := $(MAKE)
+
 $(BUILD)/tb_%/V$(TB_TOP): $(TB_SOURCES) $(TB_WAIVERS) $(TB_HEADER) rtl/zb_%.f \
                           $(wildcard rtl/*/*.sv rtl/*/*.svh)
 	@mkdir -p $(@D)
@@ -52,6 +59,9 @@ $(BUILD)/tb_%/V$(TB_TOP): $(TB_SOURCES) $(TB_WAIVERS) $(TB_HEADER) rtl/zb_%.f \
 	  $(TB_HEADER) > $(@D)/zb_ofdm_regs.svh
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(@D) $(TB_WAIVERS) -f $(TB_FILELIST_$*) +incdir+$(@D) \
 	  $(TB_SOURCES) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(TB_SUBMAKE) -C $(@D) -f V$(TB_TOP).mk $(VL_OPT_FULL_MAKE) \
+	  $$(basename $$(ls -S $(@D)/*.cpp | head -1) .cpp).o V$(TB_TOP) >> $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
 
 # =============================================================================
 # Case runs
