@@ -45,10 +45,12 @@ build-tb-small: $(BUILD)/tb_small/V$(TB_TOP)
 #
 # The largest C++ file (the initial block of the bench, one coroutine that
 # cannot be split) takes longer to compile than all the others together, so
-# it is named first to the compile and never waits behind them. The compile
-# runs as a plain recipe line, as it would inside Verilator, so make -n only
-# prints it.
+# it must never wait behind them. Its precompiled header is built alone first
+# and the file is then named as the first goal, which make starts at once. The
+# compile runs as a plain recipe line, as it would inside Verilator, so make -n
+# only prints it.
 TB_SUBMAKE := $(MAKE)
+TB_OBJMAKE  = $(TB_SUBMAKE) -C $(@D) -f V$(TB_TOP).mk $(VL_OPT_FULL_MAKE)
 
 $(BUILD)/tb_%/V$(TB_TOP): $(TB_SOURCES) $(TB_WAIVERS) $(TB_HEADER) rtl/zb_%.f \
                           $(wildcard rtl/*/*.sv rtl/*/*.svh)
@@ -59,9 +61,9 @@ $(BUILD)/tb_%/V$(TB_TOP): $(TB_SOURCES) $(TB_WAIVERS) $(TB_HEADER) rtl/zb_%.f \
 	  $(TB_HEADER) > $(@D)/zb_ofdm_regs.svh
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(@D) $(TB_WAIVERS) -f $(TB_FILELIST_$*) +incdir+$(@D) \
 	  $(TB_SOURCES) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
-	$(TB_SUBMAKE) -C $(@D) -f V$(TB_TOP).mk $(VL_OPT_FULL_MAKE) \
-	  $$(basename $$(ls -S $(@D)/*.cpp | head -1) .cpp).o V$(TB_TOP) >> $(@D)/build.log 2>&1 \
-	  || { tail -40 $(@D)/build.log; exit 1; }
+	{ $(TB_OBJMAKE) V$(TB_TOP)__pch.h.fast.gch && \
+	  $(TB_OBJMAKE) $$(basename $$(ls -S $(@D)/*.cpp | head -1) .cpp).o V$(TB_TOP); } \
+	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # =============================================================================
 # Case runs
