@@ -43,12 +43,15 @@ build-tb-small: $(BUILD)/tb_small/V$(TB_TOP)
 # only) in the same recipe as the build, so the build is the first job make
 # starts.
 #
-# The largest C++ file (the initial block of the bench, one coroutine that
-# cannot be split) takes longer to compile than all the others together, so
-# it must never wait behind them. Its precompiled header is built alone first
-# and the file is then named as the first goal, which make starts at once. The
-# compile runs as a plain recipe line, as it would inside Verilator, so make -n
-# only prints it.
+# The largest C++ file holds the initial block of the bench, one coroutine of
+# over 100,000 lines that cannot be split. With -O2 it takes about 9 minutes
+# of CPU to compile, against 40 seconds without optimization, and every case
+# waits for it, so it is compiled without optimization (and without the
+# precompiled header, which must match the optimization level). A 1K case then
+# takes about a third more CPU time (awgn_1k 28 s against 20 s). The header is
+# built alone first and the file is then named as the first goal, so make
+# starts it at once. The compile runs as a plain recipe line, as it would
+# inside Verilator, so make -n only prints it.
 TB_SUBMAKE := $(MAKE)
 TB_OBJMAKE  = $(TB_SUBMAKE) -C $(@D) -f V$(TB_TOP).mk $(VL_OPT_FULL_MAKE)
 
@@ -62,7 +65,9 @@ $(BUILD)/tb_%/V$(TB_TOP): $(TB_SOURCES) $(TB_WAIVERS) $(TB_HEADER) rtl/zb_%.f \
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(@D) $(TB_WAIVERS) -f $(TB_FILELIST_$*) +incdir+$(@D) \
 	  $(TB_SOURCES) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 	{ $(TB_OBJMAKE) V$(TB_TOP)__pch.h.fast.gch && \
-	  $(TB_OBJMAKE) $$(basename $$(ls -S $(@D)/*.cpp | head -1) .cpp).o V$(TB_TOP); } \
+	  largest=$$(basename $$(ls -S $(@D)/*.cpp | head -1) .cpp).o && \
+	  $(TB_OBJMAKE) --eval="$$largest: override OPT_FAST := -O0" \
+	    --eval="$$largest: override VK_PCH_I_FAST :=" $$largest V$(TB_TOP); } \
 	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # =============================================================================
