@@ -79,9 +79,9 @@ $(BUILD)/tb_%/V$(TB_TOP): $(TB_SOURCES) $(TB_WAIVERS) $(TB_HEADER) rtl/zb_%.f \
 # exit code. A case whose YAML holds "build: small" runs on the Small build,
 # and the bench tests run on the input of the base case, on both builds.
 #
-# A run is two targets, the simulation (tb-sim-<name>) and the checks with the
-# line (tb-run-<name>), so that a check that reads the output of another run
-# waits only for that simulation.
+# A soft-bit run whose reference comes from an equalized-cell run of the same
+# input is two targets, the simulation (tb-sim-<name>) and the checks with the
+# line (tb-run-<name>), so that only its checks wait for the other run.
 $(TB_CASES)/%/generated: dv/tests/cases/%.yaml $(TB_MODEL)
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
@@ -105,15 +105,18 @@ $(TB_CASES)/%_small/generated: $(TB_CASES)/%/generated
 	@[ -f $< ] && sed 's|^|$(<D)/|' $(<D)/inputs | xargs cp -t $(@D) && touch $@ || true
 
 define TB_SMALL_RULE
-.PHONY: tb-sim-$(1)_small tb-run-$(1)_small
-tb-sim-$(1)_small: $(call tb_sim,small) $(TB_CASES)/$(1)_small/generated
-	@$(TB_DIR)/run_case.sh --sim $(1)_small $$< $(TB_CASES)/$(1)_small $(TB_CASES)/$(1)_small
-tb-run-$(1)_small: tb-sim-$(1)_small
-	@$(TB_DIR)/run_case.sh --check $(1)_small $(call tb_sim,small) $(TB_CASES)/$(1)_small \
-	  $(TB_CASES)/$(1)_small
+.PHONY: tb-run-$(1)_small
+tb-run-$(1)_small: $(call tb_sim,small) $(TB_CASES)/$(1)_small/generated
+	@$(TB_DIR)/run_case.sh $(1)_small $$< $(TB_CASES)/$(1)_small $(TB_CASES)/$(1)_small
 endef
 
 define TB_CASE_RULE
+.PHONY: tb-run-$(1)
+tb-run-$(1): $(call tb_sim,$(call tb_build,$(1))) $(TB_CASES)/$(1)/generated
+	@$(TB_DIR)/run_case.sh $(1) $$< $(TB_CASES)/$(1) $(TB_CASES)/$(1)
+endef
+
+define TB_SPLIT_RULE
 .PHONY: tb-sim-$(1) tb-run-$(1)
 tb-sim-$(1): $(call tb_sim,$(call tb_build,$(1))) $(TB_CASES)/$(1)/generated
 	@$(TB_DIR)/run_case.sh --sim $(1) $$< $(TB_CASES)/$(1) $(TB_CASES)/$(1)
@@ -124,27 +127,26 @@ endef
 
 tb_bench_build = $(lastword $(subst _, ,$(1)))
 tb_bench_test  = $(patsubst %_$(call tb_bench_build,$(1)),%,$(1))
-tb_bench_args  = $(TB_CASES)/$(TB_BASE_CASE) $(TB_RUNS)/$(1) +test=$(call tb_bench_test,$(1)) \
-                 +out=$(TB_RUNS)/$(1)/out.hex
 
 define TB_BENCH_RULE
-.PHONY: tb-sim-$(1) tb-run-$(1)
-tb-sim-$(1): $(call tb_sim,$(call tb_bench_build,$(1))) $(TB_CASES)/$(TB_BASE_CASE)/generated
-	@$(TB_DIR)/run_case.sh --sim $(1) $$< $(call tb_bench_args,$(1))
-tb-run-$(1): tb-sim-$(1)
-	@$(TB_DIR)/run_case.sh --check $(1) $(call tb_sim,$(call tb_bench_build,$(1))) \
-	  $(call tb_bench_args,$(1))
+.PHONY: tb-run-$(1)
+tb-run-$(1): $(call tb_sim,$(call tb_bench_build,$(1))) $(TB_CASES)/$(TB_BASE_CASE)/generated
+	@$(TB_DIR)/run_case.sh $(1) $$< $(TB_CASES)/$(TB_BASE_CASE) $(TB_RUNS)/$(1) \
+	  +test=$(call tb_bench_test,$(1)) +out=$(TB_RUNS)/$(1)/out.hex
 endef
 
-$(foreach c,$(TB_CASE_NAMES),$(eval $(call TB_CASE_RULE,$(c))))
+# soft-bit runs and the equalized-cell runs that give their reference
+TB_SPLIT := llr_quality_1k rotated_fade_1k rotated_short_block_1k rotated_stall_16k
+
+$(foreach c,$(filter-out $(TB_SPLIT),$(TB_CASE_NAMES)),$(eval $(call TB_CASE_RULE,$(c))))
+$(foreach c,$(TB_SPLIT),$(eval $(call TB_SPLIT_RULE,$(c))))
 $(foreach c,$(TB_ALSO_SMALL),$(eval $(call TB_SMALL_RULE,$(c))))
 $(foreach r,$(TB_BENCH_RUNS),$(eval $(call TB_BENCH_RULE,$(r))))
 
-# soft-bit checks whose reference comes from an equalized-cell run of the same input
-tb-run-llr_quality_1k: tb-sim-eqcell_quality_1k
-tb-run-rotated_fade_1k: tb-sim-rotated_fade_cells_1k
-tb-run-rotated_short_block_1k: tb-sim-rotated_short_block_cells_1k
-tb-run-rotated_stall_16k: tb-sim-rotated_stall_cells_16k
+tb-run-llr_quality_1k: tb-run-eqcell_quality_1k
+tb-run-rotated_fade_1k: tb-run-rotated_fade_cells_1k
+tb-run-rotated_short_block_1k: tb-run-rotated_short_block_cells_1k
+tb-run-rotated_stall_16k: tb-run-rotated_stall_cells_16k
 
 # Make starts runs in the order of the list below, and case generation with
 # them. The cases at 8K and above run longest, so they go first and the last
