@@ -566,6 +566,11 @@ guards where the grid allows it:
 
   m = max(0, m0 - sl),   m0 = 3 for guard 1/128, 1 for 1/32, 0 otherwise.
 
+In a MISO symbol m is at least 1. Its grid values hold H1 + (-1)^g H2
+(channel estimator document, section 10.1), so the second transmitter would
+appear half the delay axis away from its paths, while the even values hold
+H1 + H2 and show the paths of both.
+
 With M = 2^m, the job takes the grid values with g mod M = 0 and g < 1024 M,
 so it loads L = min(1024, (Kg >> m) + 1) values. Value j (j = 0 .. L-1) is
 h(j M), and it is loaded conjugated into aux position j:
@@ -646,31 +651,59 @@ and adds a margin of that size.
 7.6 Placement
 -------------
 
-The timer keeps three values, all reset to 0 when it starts:
+The timer keeps four values, all reset to 0 when it starts:
 
 - Dt, the placement offset. The window starts A + Dt samples before the end
   of the guard of its slot, so a larger Dt moves the window earlier.
-- Dr, the phase reference of the frame. At every window command whose
-  descriptor has ``sym_idx = 0`` (the first P2 of a frame), Dr is set to Dt
-  before the command is formed, so that command carries ``move = 0``.
+- Dr, the phase reference of the frame, on the same scale as Dt.
+- E, the earliest path against the grid, set to ``pf - Dr`` at every
+  completed job. It does not depend on Dr, because pf is measured from the
+  reference in force when the profiled symbol was windowed.
 - ``placed``, set at every completed job.
 
-The first job of a timer run that moves the window also marks the phase
-reference for a move. Dr is then set to Dt at the next window command of a
-P2 symbol, as at a frame start, and that command carries ``move = 0``.
+Dr is taken anew at every window command whose descriptor has
+``sym_idx = 0`` (the first P2 of a frame), before the command is formed. In a
+SISO frame (``desc.miso = 0``) Dr is set to Dt, so that command carries
+``move = 0``. In a MISO frame Dr is set by the rule below, where G is the
+guard of the last profiled symbol:
+
+  Dr = Dt - A + 4                   before the first completed job,
+  Dr = clamp(-E, Dt - G, Dt + G)    after it,
+  Dr = Dt                           while ``cfg_i.hold_window`` is 1.
+
+The earliest profiled path then lies at the start of the reference window,
+and before any profile a path at the P1 end appears 4 samples after it. A
+path delay d in the reference window is a phase slope of ``2 pi k d / N``
+across the carriers. The MISO sums and differences of the channel estimator
+(channel estimator document, section 10.2) need that slope to be small
+between neighbouring pilots, and a window in the middle of the guard would
+give a slope of about G/2 samples. The side lobes of 7.5 put pf about
+2 samples before the earliest path, so that path is seen a little after the
+start. The clamp keeps ``|move|`` within one guard when a profile is wrong.
+While the window is held, every window carries ``move = 0``.
+
+The first window command of a timer run in a MISO frame also takes Dr by
+this rule, whatever its slot. Otherwise an acquisition frame whose first
+profile ends after its last P2 would keep the reference at the window until
+the next frame.
+
+The first job of a timer run that moves the window, and in a MISO symbol the
+first completed job, also marks the phase reference for a move. Dr is then
+taken by the rule of its frame at the next window command of a P2 symbol.
 Without it the grid values of the acquisition frame would show the paths
 where the P1 end put them, which can lie outside the delay band of the
 interpolation taps. P2 symbols take their pilots from their own slot, so no
 time interpolation spans that move. Symbols windowed before a move of the
-reference are not profiled afterwards (7.2).
+reference are not profiled afterwards (7.2), and a move ends a running job
+(7.3), so pf and pl of every job are measured against a single Dr.
 
 A window with ``move = Mv`` is rotated by the FFT (FFT document, section 4.7)
-so that its carriers equal those of a window at offset Dr. The grid values of
-every symbol of a frame therefore show the paths at the same delays, measured
-from the phase reference, whatever moves were made. Channel estimation,
-common phase and the tracking loops never combine symbols of two frames, so
-the reference is moved to the window at each frame start, which keeps the
-paths inside the delay band of the interpolation taps.
+so that its carriers equal those of a window at offset Dr, which need not be
+a window that the timer could place. The grid values of every symbol of a
+frame therefore show the paths at the same delays, measured from the phase
+reference, whatever moves were made. Channel estimation, common phase and the
+tracking loops never combine symbols of two frames, so the reference can be
+moved at each frame start.
 
 A window is ISI-free when every path sees only its own symbol. With U the
 index of the first useful sample of the symbol on a path of delay 0 and the

@@ -49,11 +49,11 @@ class Placer:
         self.placed = False
         self.pending = False
 
-    def job(self, values, size, guard, spacing_log2, grid_last, threshold):
+    def job(self, values, size, guard, spacing_log2, grid_last, threshold, miso=False):
         """One job on the grid values; returns (done, path_first, path_last)."""
         g_len = guard_len(size, guard)
         base = {"1/128": 3, "1/32": 1}.get(guard, 0)
-        decim = max(0, base - spacing_log2)
+        decim = max(1 if miso else 0, base - spacing_log2)
         step = 1 << decim
         count = min(BINS, (grid_last >> decim) + 1)
         a_re = np.zeros(BINS, dtype=np.int64)
@@ -98,13 +98,14 @@ class Placer:
         first_out = pf - self.advance - self.reference
         last_out = pl - self.advance - self.reference
         margin = g_len >> 4
-        if not (pf + move >= margin and pl + move <= g_len - margin):
+        keep = pf + move >= margin and pl + move <= g_len - margin
+        if not keep:
             centre = (g_len - pf - pl) >> 1
             target = self.reference + centre
             self.offset = max(-(g_len >> 1), min(g_len - self.advance - 1, target))
-            # the reference follows at the next P2 window, which the bench
-            # does not send between jobs
-            self.pending = self.pending or not self.placed
+        # the reference follows at the next P2 window, which the bench does
+        # not send between jobs
+        self.pending = self.pending or (not self.placed and (miso or not keep))
         self.placed = True
         return True, first_out, last_out
 
@@ -114,14 +115,19 @@ class Placer:
 # =============================================================================
 
 
-def grid_values(size, spacing_log2, paths, rng, amplitude=3000.0, noise=0.02):
-    """Grid values of a channel with paths (delay from the phase reference, gain)."""
+def grid_values(size, spacing_log2, paths, rng, amplitude=3000.0, noise=0.02, paths2=()):
+    """Grid values of a channel with paths (delay from the phase reference,
+    gain), and of a second MISO transmitter whose sign alternates over the
+    grid."""
     n = 1024 << SIZE_CODES[size]
     grid_last = P2_GRID_LAST[size] >> spacing_log2
     car = np.arange(grid_last + 1) * (3 << spacing_log2)
+    sign = 1 - 2 * (np.arange(grid_last + 1) % 2)
     h = np.zeros(len(car), dtype=complex)
     for delay, gain in paths:
         h += gain * np.exp(-2j * np.pi * car * delay / n)
+    for delay, gain in paths2:
+        h += sign * gain * np.exp(-2j * np.pi * car * delay / n)
     h = amplitude * h
     h += amplitude * noise * (rng.standard_normal(len(car)) + 1j * rng.standard_normal(len(car)))
     values = [(sat16(int(round(v.real))), sat16(int(round(v.imag)))) for v in h]
@@ -150,6 +156,16 @@ CASES = [
     ("silent", 128, "1K", "1/4", 0, [], 0x0800),
 ]
 
+# MISO cases: second transmitter paths of each
+MISO_PATHS = {
+    "miso_p2": [(-4, 0.8j), (-1, 0.3 + 0.2j)],
+    "miso_late": [(40, 0.9), (52, -0.4j)],
+}
+CASES += [
+    ("miso_p2", 64, "1K", "1/8", 0, [(-4, 1.0), (-1, 0.25)], 0x0800),
+    ("miso_late", 64, "1K", "1/8", 0, [(30, 1.0), (44, 0.5j)], 0x0800),
+]
+
 
 def main(outdir):
     os.makedirs(outdir, exist_ok=True)
@@ -162,16 +178,18 @@ def main(outdir):
             # delays are given for a reference at the starting advance, so a
             # moved phase reference shows the same channel later by its offset
             shifted = [(delay + placer.reference, gain) for delay, gain in paths]
+            shifted2 = [(delay + placer.reference, gain) for delay, gain in MISO_PATHS.get(name, [])]
+            miso = name in MISO_PATHS
             grid_last, values = grid_values(size, sl, shifted, rng,
-                                            noise=0.0 if not paths else 0.02)
-            done, first, last = placer.job(values, size, guard, sl, grid_last, threshold)
+                                            noise=0.0 if not paths else 0.02, paths2=shifted2)
+            done, first, last = placer.job(values, size, guard, sl, grid_last, threshold, miso)
             with open(os.path.join(outdir, name + ".txt"), "w") as handle:
                 for re, im in values:
                     handle.write("%04x %04x\n" % (re & 0xFFFF, im & 0xFFFF))
-            index.write("%s %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+            index.write("%s %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                 name, 1 if advance is not None else 0, advance or 0, SIZE_CODES[size],
                 GUARD_CODES[guard], sl, grid_last, seq * 8, threshold, int(done),
-                first if done else 0, last if done else 0, placer.offset))
+                first if done else 0, last if done else 0, placer.offset, int(miso)))
             print("%-12s done %d paths %s..%s offset %d" % (name, done, first, last, placer.offset))
 
 

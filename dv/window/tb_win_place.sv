@@ -30,6 +30,9 @@ module tb_win_place;
   logic                     abort;
   logic signed  [MoveW-1:0] offset;
   logic signed  [MoveW-1:0] ref_offset;
+  logic signed  [MoveW-1:0] ref_next;
+  logic                     miso_sym = 1'b0;
+  logic                     relatch_miso;
   logic signed  [MoveW-1:0] move;
   logic                     placed;
   logic                     done;
@@ -68,10 +71,13 @@ module tb_win_place;
       .restart_i    (restart),
       .relatch_i    (relatch),
       .advance_i    (advance),
+      .miso_i       (relatch_miso),
+      .hold_i       (cfg.hold_window),
       .res_valid_i  (res_valid),
       .res_i        (res),
       .offset_o     (offset),
       .ref_offset_o (ref_offset),
+      .ref_next_o   (ref_next),
       .move_o       (move),
       .placed_o     (placed),
       .ref_pending_o(ref_pending),
@@ -169,6 +175,7 @@ module tb_win_place;
     d.bank_valid = 1'b1;
     d.deliver    = 1'b1;
     d.seq        = SeqW'(seq);
+    d.miso       = miso_sym;
     return d;
   endfunction
 
@@ -231,14 +238,14 @@ module tb_win_place;
     int index;
     string name;
     int restart_flag, adv, size, guard, sl, grid_last, seq, threshold, exp_done;
-    int exp_first, exp_last, exp_offset;
+    int exp_first, exp_last, exp_offset, miso;
     int dones_before;
 
     index = $fopen({dir, "/place_cases.txt"}, "r");
     if (index == 0) $fatal(1, "no place_cases.txt in %s", dir);
     while ($fscanf(
         index,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d",
         name,
         restart_flag,
         adv,
@@ -251,14 +258,17 @@ module tb_win_place;
         exp_done,
         exp_first,
         exp_last,
-        exp_offset
-    ) == 13) begin
+        exp_offset,
+        miso
+    ) == 14) begin
       load_values(dir, name, grid_last);
       if (restart_flag != 0) pulse_restart(adv);
       cfg.dp_threshold = 16'(threshold);
       last = symbol(size, guard, seq, 0);
+      miso_sym = (miso != 0);
       dones_before = dones;
       send_symbol(size, guard, sl, grid_last, seq, -1);
+      miso_sym = 1'b0;
       wait_idle();
       checks++;
       if ((dones - dones_before) != exp_done) begin
@@ -287,10 +297,30 @@ module tb_win_place;
   // ===========================================================================
   // Job start and abort rules, on the first vector symbol
   // ===========================================================================
+  function automatic int expected_ref(input int first, input int adv, input int off);
+    int target;
+    int guard;
+    guard  = int'(guard_len(zb_fft_size_e'(0), zb_guard_e'(6)));
+    target = -(first + adv);
+    if (target < off - guard) target = off - guard;
+    if (target > off + guard) target = off + guard;
+    return target;
+  endfunction
+
+  task automatic pulse_relatch(input logic miso);
+    @(negedge clk_i);
+    relatch      <= 1'b1;
+    relatch_miso <= miso;
+    @(negedge clk_i);
+    relatch      <= 1'b0;
+    relatch_miso <= 1'b0;
+  endtask
+
   task automatic run_rules(input string dir);
     int dones_before;
     int aborts_before;
     int requests_before;
+    int ref_exp;
     logic signed [MoveW-1:0] offset_before;
 
     load_values(dir, "q90_late", 284);
@@ -384,10 +414,7 @@ module tb_win_place;
       send_symbol(0, 6, 0, 284, 70, -1);
       begin
         wait (aux_req.rd_valid);
-        @(negedge clk_i);
-        relatch <= 1'b1;
-        @(negedge clk_i);
-        relatch <= 1'b0;
+        pulse_relatch(1'b0);
       end
     join
     wait_idle();
@@ -405,10 +432,7 @@ module tb_win_place;
 
     // no job on a symbol windowed before the reference moved
     next_seq = 8'd90;
-    @(negedge clk_i);
-    relatch <= 1'b1;
-    @(negedge clk_i);
-    relatch <= 1'b0;
+    pulse_relatch(1'b0);
     send_symbol(0, 6, 0, 284, 89, -1);
     wait_idle();
     checks++;
@@ -417,6 +441,48 @@ module tb_win_place;
     wait_idle();
     checks++;
     if (dones != dones_before + 3) fail("no profile after the reference moved");
+
+    // a MISO frame start puts the reference at the earliest path, and a
+    // second one without a new profile keeps it
+    ref_exp = expected_ref(int'(path_first), 128, int'(offset));
+    for (int i = 0; i < 2; i++) begin
+      pulse_relatch(1'b1);
+      checks++;
+      if (ref_offset !== MoveW'(ref_exp) || move !== offset - MoveW'(ref_exp)) begin
+        fail($sformatf(
+             "MISO relatch %0d: reference %0d, expected %0d, offset %0d",
+             i,
+             ref_offset,
+             ref_exp,
+             offset
+             ));
+      end
+    end
+
+    // a SISO frame start takes the window again
+    pulse_relatch(1'b0);
+    checks++;
+    if (ref_offset !== offset || move !== '0) begin
+      fail($sformatf("SISO relatch after MISO: reference %0d, offset %0d", ref_offset, offset));
+    end
+
+    // before a profile the MISO reference lies 4 samples into the guard
+    pulse_restart(128);
+    pulse_relatch(1'b1);
+    checks++;
+    if (ref_offset !== -16'sd124 || move !== 16'sd124) begin
+      fail($sformatf("MISO relatch before a profile: reference %0d, move %0d", ref_offset, move));
+    end
+
+    // a held window keeps the reference at the window
+    pulse_restart(128);
+    cfg.hold_window = 1'b1;
+    pulse_relatch(1'b1);
+    cfg.hold_window = 1'b0;
+    checks++;
+    if (ref_offset !== '0 || move !== '0) begin
+      fail($sformatf("MISO relatch with a held window: reference %0d", ref_offset));
+    end
   endtask
 
   // ===========================================================================
@@ -439,6 +505,7 @@ module tb_win_place;
     last = '0;
     restart = 1'b0;
     relatch = 1'b0;
+    relatch_miso = 1'b0;
     next_seq = '0;
     advance = '0;
     grant_en = 1'b1;

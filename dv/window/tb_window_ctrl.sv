@@ -163,8 +163,11 @@ module tb_window_ctrl;
       exp_ticks.push_back(t);
       if (t.desc.deliver && t.desc.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC}) begin
         w.start = exp_bound + 32'(window_offset(t.desc, grid_anchored));
-        w.move  = '0;
-        w.desc  = t.desc;
+        // without a profile a MISO run takes its reference at its first
+        // window, 4 samples into the guard
+        w.move = t.desc.miso ? MoveW'(int'(guard_len(t.desc.fft_size, t.desc.guard)) -
+                                      window_offset(t.desc, grid_anchored) - 4) : '0;
+        w.desc = t.desc;
         exp_wins.push_back(w);
         exp_seq++;
       end
@@ -204,11 +207,13 @@ module tb_window_ctrl;
         w = exp_wins.pop_front();
         if (win !== w) begin
           fail($sformatf(
-               "window start %0d seq %0d, expected start %0d seq %0d",
+               "window start %0d seq %0d move %0d, expected start %0d seq %0d move %0d",
                win.start,
                win.desc.seq,
+               win.move,
                w.start,
-               w.desc.seq
+               w.desc.seq,
+               w.move
                ));
         end
       end
@@ -443,7 +448,7 @@ module tb_window_ctrl;
   // four samples after the last sample seen, otherwise the grid starts one
   // symbol later.
   task automatic run_anchor(input int log2n, input zb_guard_e gi, input int lag,
-                            input logic [7:0] advance);
+                            input logic [7:0] advance, input logic miso = 1'b0);
     zb_fft_size_e size;
     logic [31:0] p1_end;
     logic [31:0] first_window;
@@ -489,6 +494,7 @@ module tb_window_ctrl;
       d.fft_size = size;
       d.guard = gi;
       d.deliver = 1'b1;
+      d.miso = miso;
       plan_q.push_back(d);
     end
     for (int k = 0; k < 4; k++) begin
@@ -497,6 +503,7 @@ module tb_window_ctrl;
       d.sym_idx = SymW'(first + 3 + k);
       d.fft_size = size;
       d.guard = gi;
+      d.miso = miso;
       plan_q.push_back(d);
     end
     repeat (3) @(negedge clk);
@@ -618,10 +625,10 @@ module tb_window_ctrl;
     run_anchor(10, GI_1_8, 70, 8'd0);
     run_anchor(10, GI_1_128, 70, 8'd0);
     run_anchor(11, GI_1_32, 59, 8'd0);
-    run_anchor(11, GI_1_32, 60, 8'd0);
-    run_anchor(11, GI_1_32, 55, 8'd4);
-    run_anchor(11, GI_1_32, 56, 8'd4);
-    run_anchor(12, GI_1_4, 90, 8'd255);
+    run_anchor(11, GI_1_32, 60, 8'd0, 1'b1);
+    run_anchor(11, GI_1_32, 55, 8'd4, 1'b1);
+    run_anchor(11, GI_1_32, 56, 8'd4, 1'b1);
+    run_anchor(12, GI_1_4, 90, 8'd255, 1'b1);
     pulse_stop();
 
     // reset in mid-traffic, then a full case from the first clock after it

@@ -396,6 +396,7 @@ package zb_pkg;
     logic signed [25:0] ref_bin;
     logic signed [3:0]  bin_log2;   // one bin is 2**bin_log2 / 3 samples
     logic [13:0]        guard;
+    logic               miso;       // profiled symbol is a MISO symbol
   } zb_dp_res_t;
 
   typedef struct packed {

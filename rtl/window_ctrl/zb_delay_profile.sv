@@ -131,6 +131,7 @@ module zb_delay_profile
   logic signed [       3:0] bin_log2_q;
   logic        [CountW-1:0] count_q;
   logic        [      13:0] guard_q;
+  logic                     miso_q;
   logic        [  SeqW-1:0] seq_q;
   logic        [       1:0] decim;
   logic        [       1:0] decim_base;
@@ -148,6 +149,11 @@ module zb_delay_profile
       default:  decim_base = 2'd0;
     endcase
     decim = (decim_base > dp_i.spacing_log2) ? decim_base - dp_i.spacing_log2 : 2'd0;
+    // A MISO grid alternates the sign of the second transmitter, which puts
+    // its paths half the delay axis away, so only the even values are taken.
+    if (dp_i.desc.miso && (decim == 2'd0)) begin
+      decim = 2'd1;
+    end
   end
 
   assign kept_last = dp_i.grid_last >> decim;
@@ -239,6 +245,7 @@ module zb_delay_profile
       bin_log2_q    <= '0;
       count_q       <= '0;
       guard_q       <= '0;
+      miso_q        <= 1'b0;
       seq_q         <= '0;
       grid_q        <= '0;
       pos_q         <= '0;
@@ -287,6 +294,7 @@ module zb_delay_profile
         );
         count_q <= count;
         guard_q <= guard_samples;
+        miso_q <= dp_i.desc.miso;
         seq_q <= dp_i.desc.seq;
         grid_q <= GridW'(1);
         clr_q <= 1'b1;
@@ -490,6 +498,7 @@ module zb_delay_profile
   assign res_o.ref_bin   = ref_bin_q;
   assign res_o.bin_log2  = bin_log2_q;
   assign res_o.guard     = guard_q;
+  assign res_o.miso      = miso_q;
   assign abort_o         = aux_i.recall;
 
   // ===========================================================================

@@ -30,6 +30,7 @@ module zb_symbol_timer
     // window placement
     input  logic signed  [MoveW-1:0] offset_i,
     input  logic signed  [MoveW-1:0] ref_offset_i,
+    input  logic signed  [MoveW-1:0] ref_next_i,
     input  logic                     ref_pending_i,
     output logic                     run_o,
     output zb_sym_desc_t             last_o,
@@ -117,19 +118,32 @@ module zb_symbol_timer
   logic                      window;
   logic         [GuardW-1:0] guard_samples;
   logic                      relatch;
+  logic                      first_win_q;
   zb_sym_desc_t              last_q;
 
   assign window = plan_i.deliver && (plan_i.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC});
   assign guard_samples = guard_len(plan_i.fft_size, plan_i.guard);
 
-  // the first P2 of a frame, or the next P2 after a first placement, takes
-  // the window as its phase reference
-  assign relatch = take && window && (plan_i.slot == SLOT_P2) &&
-      ((plan_i.sym_idx == '0) || ref_pending_i);
+  // the first P2 of a frame, the next P2 after a first placement and the
+  // first MISO window of a run take a new phase reference
+  assign relatch = take && window && (((plan_i.slot == SLOT_P2) &&
+      ((plan_i.sym_idx == '0) || ref_pending_i)) || (first_win_q && plan_i.miso));
 
   always_comb begin
     stamped = plan_i;
     stamped.seq = seq_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_win_q <= 1'b0;
+    end else if (stop_i) begin
+      first_win_q <= 1'b0;
+    end else if (start_i) begin
+      first_win_q <= 1'b1;
+    end else if (take && window) begin
+      first_win_q <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -150,7 +164,7 @@ module zb_symbol_timer
         if (window) begin
           seq_q       <= seq_q + 1'b1;
           win_q.start <= bound_q + SidxW'(guard_samples - advance_q) - SidxW'(offset_i);
-          win_q.move  <= relatch ? '0 : offset_i - ref_offset_i;
+          win_q.move  <= offset_i - (relatch ? ref_next_i : ref_offset_i);
           win_q.desc  <= stamped;
         end
       end

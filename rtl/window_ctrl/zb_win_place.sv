@@ -11,12 +11,15 @@ module zb_win_place
     input  logic                    restart_i,
     input  logic                    relatch_i,
     input  logic        [     13:0] advance_i,
+    input  logic                    miso_i,
+    input  logic                    hold_i,
     // profile result
     input  logic                    res_valid_i,
     input  zb_dp_res_t              res_i,
     // offsets of the window from the grid and from the phase reference
     output logic signed [MoveW-1:0] offset_o,
     output logic signed [MoveW-1:0] ref_offset_o,
+    output logic signed [MoveW-1:0] ref_next_o,
     output logic signed [MoveW-1:0] move_o,
     output logic                    placed_o,
     output logic                    ref_pending_o,
@@ -34,6 +37,7 @@ module zb_win_place
   localparam int DelayW = 24;
   localparam int SpanW = 25;
   localparam logic [15:0] Third = 16'd21846;  // 2**16 / 3, rounded up
+  localparam int FirstLead = 4;
 
   function automatic logic signed [MoveW-1:0] sat_move(input logic signed [DelayW-1:0] value);
     if (value > DelayW'(32767)) begin
@@ -84,6 +88,7 @@ module zb_win_place
   logic signed [  BinW-1:0] last_bin_q;
   logic signed [       3:0] bin_log2_q;
   logic        [      13:0] guard_q;
+  logic                     res_miso_q;
   logic                     prod_valid_q;
   logic signed [ ProdW-1:0] first_prod_q;
   logic signed [ ProdW-1:0] last_prod_q;
@@ -104,6 +109,7 @@ module zb_win_place
       last_bin_q    <= '0;
       bin_log2_q    <= '0;
       guard_q       <= '0;
+      res_miso_q    <= 1'b0;
       prod_valid_q  <= 1'b0;
       first_prod_q  <= '0;
       last_prod_q   <= '0;
@@ -119,6 +125,7 @@ module zb_win_place
         last_bin_q  <= BinW'(res_i.ref_bin) + BinW'(last_pos);
         bin_log2_q  <= res_i.bin_log2;
         guard_q     <= res_i.guard;
+        res_miso_q  <= res_i.miso;
       end
       if (arc_valid_q) begin
         first_prod_q <= ProdW'(first_bin_q) * $signed({1'b0, Third});
@@ -151,6 +158,11 @@ module zb_win_place
   logic signed [DelayW-1:0] low_limit;
   logic signed [DelayW-1:0] high_limit;
   logic signed [ MoveW-1:0] placed_offset;
+  logic signed [ MoveW-1:0] first_q;
+  logic signed [DelayW-1:0] ref_target;
+  logic signed [DelayW-1:0] ref_low;
+  logic signed [DelayW-1:0] ref_high;
+  logic signed [ MoveW-1:0] ref_next;
 
   assign move_wide = DelayW'(offset_q - ref_q);
   assign guard_wide = $signed({10'b0, guard_q});
@@ -165,6 +177,18 @@ module zb_win_place
   assign placed_offset = MoveW'((target < low_limit) ? low_limit :
       (target > high_limit) ? high_limit : target);
 
+  // next phase reference
+  // A MISO window puts the reference at the earliest path rather than at the
+  // window, because the pair sums of the channel estimator fail on the phase
+  // slope of a path half a guard into it.
+  assign ref_target = placed_q ? -DelayW'(first_q) :
+      DelayW'(offset_q) - advance_wide + DelayW'(FirstLead);
+  assign ref_low = DelayW'(offset_q) - guard_wide;
+  assign ref_high = DelayW'(offset_q) + guard_wide;
+  assign ref_next = (hold_i || !miso_i) ? offset_q :
+      MoveW'((placed_q && ref_target < ref_low) ? ref_low :
+      (placed_q && ref_target > ref_high) ? ref_high : ref_target);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offset_q      <= '0;
@@ -172,6 +196,7 @@ module zb_win_place
       placed_q      <= 1'b0;
       done_q        <= 1'b0;
       ref_pending_q <= 1'b0;
+      first_q       <= '0;
       path_first_q  <= '0;
       path_last_q   <= '0;
     end else begin
@@ -182,21 +207,23 @@ module zb_win_place
         placed_q      <= 1'b0;
         ref_pending_q <= 1'b0;
       end else if (relatch_i) begin
-        ref_q         <= offset_q;
+        ref_q         <= ref_next;
         ref_pending_q <= 1'b0;
       end else if (delay_valid_q) begin
         done_q       <= 1'b1;
         placed_q     <= 1'b1;
+        first_q      <= sat_move(first_delay_q - DelayW'(ref_q));
         path_first_q <= sat_move(first_delay_q - advance_wide - DelayW'(ref_q));
         path_last_q  <= sat_move(last_delay_q - advance_wide - DelayW'(ref_q));
         if (!keep) begin
           offset_q <= placed_offset;
-          // The first placement of a grid also moves the phase reference at
-          // the next P2, because until the next frame the paths could lie
-          // outside the delay band of the interpolation taps.
-          if (!placed_q) begin
-            ref_pending_q <= 1'b1;
-          end
+        end
+        // The first placement of a grid also moves the phase reference at
+        // the next P2, because until the next frame the paths could lie
+        // outside the delay band of the interpolation taps. A MISO profile
+        // does so even when the window stays.
+        if (!placed_q && (!keep || res_miso_q)) begin
+          ref_pending_q <= 1'b1;
         end
       end
     end
@@ -204,6 +231,7 @@ module zb_win_place
 
   assign offset_o      = offset_q;
   assign ref_offset_o  = ref_q;
+  assign ref_next_o    = ref_next;
   assign move_o        = offset_q - ref_q;
   assign placed_o      = placed_q;
   assign done_o        = done_q;

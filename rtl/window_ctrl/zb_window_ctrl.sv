@@ -159,6 +159,7 @@ module zb_window_ctrl
   logic         [GuardW-1:0] start_advance;
   logic signed  [ MoveW-1:0] offset;
   logic signed  [ MoveW-1:0] ref_offset;
+  logic signed  [ MoveW-1:0] ref_next;
   logic signed  [ MoveW-1:0] move;
   logic                      placed;
   logic                      timer_run;
@@ -198,6 +199,7 @@ module zb_window_ctrl
       .win_o        (win_o),
       .offset_i     (offset),
       .ref_offset_i (ref_offset),
+      .ref_next_i   (ref_next),
       .ref_pending_i(ref_pending),
       .run_o        (timer_run),
       .last_o       (timer_last),
@@ -246,10 +248,13 @@ module zb_window_ctrl
       .restart_i    (restart),
       .relatch_i    (relatch),
       .advance_i    (advance),
+      .miso_i       (plan_i.miso),
+      .hold_i       (cfg_i.hold_window),
       .res_valid_i  (res_valid),
       .res_i        (res),
       .offset_o     (offset),
       .ref_offset_o (ref_offset),
+      .ref_next_o   (ref_next),
       .move_o       (move),
       .placed_o     (placed),
       .ref_pending_o(ref_pending),
