@@ -297,7 +297,10 @@ computed from the true path delays of the case (both transmitter groups in
 MISO). It does so from the first symbol on and never moves the window. It
 ignores WIN_ADVANCE, so ISI from a badly placed window counts against the
 design and never against the reference. A case can still fix the offset
-with ``float_window_offset``.
+with ``float_window_offset``. In a MISO frame every window is then rotated
+to the phase reference of the Window Control document, section 7.6, which
+starts at the earliest path of the delay profile of the first P2 symbol of
+the frame.
 
 3.4 End of Test
 ---------------

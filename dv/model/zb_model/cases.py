@@ -651,7 +651,8 @@ def save_model(case, built, outdir):
                 raise ValueError("a MISO case must hold the loops")
             result = eq_demap.receive_miso(built["rx"], out, noise_var, cfo=built["cfo"],
                                            window_offset=float_window_offset(case, built["frames"][0]),
-                                           remove_slope="float_window_offset" in case)
+                                           remove_slope="float_window_offset" in case,
+                                           reference=lambda cfg, grid: miso_reference(case, cfg, grid))
         else:
             result = float_rx.receive(built["rx"], out, noise_var, cfo=built["cfo"],
                                       window_offset=lambda cfg: float_window_offset(case, cfg),
@@ -690,6 +691,15 @@ def float_window_offset(case, cfg):
     delays += [float(d) for d, _ in ch.get("paths2", [])]
     low, high = window.isi_free_zone(cfg.g, delays)
     return int(np.floor(0.5 * (low + high) + 0.5))
+
+
+def miso_reference(case, cfg, grid):
+    """MISO phase reference of the float model, from the delay profile of the
+    first P2 symbol of the frame."""
+    if "float_window_offset" in case:
+        return 0
+    threshold = read_header()["ZB_DP_CFG_RESET"] >> 16
+    return window.miso_reference(cfg.n, cfg.guard, cfg.g, grid, float_window_offset(case, cfg), threshold)
 
 
 def float_loops(case, built):

@@ -64,6 +64,13 @@ def unwrap(values, width=32):
     return out
 
 
+def path_delays(case):
+    """Delays of every path, of both transmitter groups in MISO."""
+    channel = case.get("channel", {})
+    paths = channel.get("paths", [[0, 1]]) + channel.get("paths2", [])
+    return [float(d) for d, _ in paths]
+
+
 def run(case_dir, report):
     model = np.load(os.path.join(case_dir, "model.npz"), allow_pickle=False)
     case = yaml.safe_load(str(model["case"]))
@@ -72,8 +79,7 @@ def run(case_dir, report):
     spacing = int(case.get("tb", {}).get("spacing", 5))
     dc = case.get("downconverter", {})
     rate = dc.get("ratio", 1.4) * (1 + dc.get("ppm", 0.0) * 1e-6)
-    paths = case.get("channel", {}).get("paths", [[0, 1]])
-    delays = [float(d) for d, _ in paths]
+    delays = path_delays(case)
     tolerance = case.get("check", {}).get("isi_tolerance", window.ISI_TOLERANCE)
 
     path = os.path.join(case_dir, "windows.txt")
@@ -261,8 +267,8 @@ def check_placement(case, results, ticks, tick_index, report):
     size = frame.get("size", "1K")
     guard = frame.get("guard", "1/4")
     n = 1 << window.FFT_LOG2[size]
-    limit = window.placement_tolerance(n, guard, frame.get("dx", 3))
-    delays = [float(d) for d, _ in case.get("channel", {}).get("paths", [[0, 1]])]
+    limit = window.placement_tolerance(n, guard, frame.get("dx", 3), frame.get("miso", False))
+    delays = path_delays(case)
     advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
 
     fresh, started, advances = timer_starts(results, ticks, tick_index, advance)

@@ -551,8 +551,16 @@ def alamouti_float(y, h1, h2, noise_var):
     return point, unbiased, power / max(noise_var, 1e-30), power
 
 
-def receive_miso(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3, remove_slope=True):
-    """Floating-point MISO receiver with ideal timing, in the form of float_rx.receive."""
+def receive_miso(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3, remove_slope=True,
+                 reference=None):
+    """Floating-point MISO receiver with ideal timing, in the form of float_rx.receive.
+
+    reference, a function of the frame configuration and the LS values of
+    the P2 grid of the first symbol of the frame, gives the start of the
+    phase reference window against the useful part, and every window of the
+    frame is rotated to it. Without it the reference is the useful part
+    itself with remove_slope, and the window otherwise.
+    """
     from . import carrier_bin, tables
     from .chan_est import MisoFrameEstimator
     from .float_rx import FloatResult, fft_symbol, frame_llrs, mer_db
@@ -576,10 +584,16 @@ def receive_miso(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap
 
         received = []
         for sym in frame.symbols:
-            y = fft_symbol(samples, sym.useful + window_offset, cfg)
-            if window_offset and remove_slope:
-                y = y * np.exp(-2j * np.pi * signed * window_offset / cfg.n)
-            received.append((sym.slot, sym.sym_idx, y))
+            received.append((sym.slot, sym.sym_idx, fft_symbol(samples, sym.useful + window_offset, cfg)))
+        if reference is not None:
+            slot, sym_idx, y = received[0]
+            ls, _ = MisoFrameEstimator(cfg, {}).ls(slot, sym_idx, y)
+            move = window_offset - reference(cfg, ls[0::3])
+        else:
+            move = window_offset if remove_slope else 0
+        if move:
+            ramp = np.exp(-2j * np.pi * signed * move / cfg.n)
+            received = [(slot, sym_idx, y * ramp) for slot, sym_idx, y in received]
         if cfg.miso:
             estimates = MisoFrameEstimator(cfg, taps, first_tap - 0.5).estimate(received)
         else:

@@ -254,9 +254,11 @@ PROFILE_M0 = {"1/128": 3, "1/32": 1}
 PROFILE_SIDE_LOBE = 2.0
 
 
-def profile_decimation(guard, spacing_log2):
-    """m, so that the profile spans at least four guards where the grid allows."""
-    return max(0, PROFILE_M0.get(guard, 0) - spacing_log2)
+def profile_decimation(guard, spacing_log2, miso=False):
+    """m, so that the profile spans at least four guards where the grid
+    allows. A MISO grid is taken on its even values only, where the second
+    transmitter carries no alternating sign."""
+    return max(1 if miso else 0, PROFILE_M0.get(guard, 0) - spacing_log2)
 
 
 def bin_exponent(n, spacing_log2, m):
@@ -330,10 +332,33 @@ def placement_target(delays, guard):
     return 0.5 * (low + high)
 
 
-def placement_tolerance(n, guard, dx):
+def placement_tolerance(n, guard, dx, miso=False):
     """Samples a placed window may lie from the target: the largest bin of a
     P2 or data profile, the side lobes and the index mapping."""
     sl = max(0, int(dx // 3).bit_length() - 1)
-    e = max(bin_exponent(n, 0, profile_decimation(guard, 0)),
-            bin_exponent(n, sl, profile_decimation(guard, sl)))
+    e = max(bin_exponent(n, 0, profile_decimation(guard, 0, miso)),
+            bin_exponent(n, sl, profile_decimation(guard, sl, miso)))
     return (2.0 ** e) / 3 + PROFILE_SIDE_LOBE + ISI_TOLERANCE
+
+
+# =============================================================================
+# Phase reference
+# =============================================================================
+
+
+def miso_reference(n, guard, guard_samples, grid, window_offset, threshold):
+    """Start of the MISO phase reference window against the useful part.
+
+    grid holds the P2 grid values of a window that starts window_offset
+    samples from the useful part. Their delay profile (sections 7.4 and 7.5,
+    even values only) gives the earliest path pf, measured from that window,
+    and the reference starts at it (section 7.6).
+    """
+    m = profile_decimation(guard, 0, miso=True)
+    e = bin_exponent(n, 0, m)
+    power = profile_power(grid, m)
+    br = reference_bin(scan_reference(guard_samples, 0, 0, True), e)
+    paths = scan_paths(power, br, threshold, e, guard_samples)
+    if paths is None:
+        return window_offset
+    return window_offset + paths[0]
