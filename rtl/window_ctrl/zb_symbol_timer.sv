@@ -118,7 +118,7 @@ module zb_symbol_timer
   logic                      window;
   logic         [GuardW-1:0] guard_samples;
   logic                      relatch;
-  logic                      first_win_q;
+  logic                      first_window_q;
   zb_sym_desc_t              last_q;
 
   assign window = plan_i.deliver && (plan_i.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC});
@@ -127,7 +127,7 @@ module zb_symbol_timer
   // the first P2 of a frame, the next P2 after a first placement and the
   // first MISO window of a run take a new phase reference
   assign relatch = take && window && (((plan_i.slot == SLOT_P2) &&
-      ((plan_i.sym_idx == '0) || ref_pending_i)) || (first_win_q && plan_i.miso));
+      ((plan_i.sym_idx == '0) || ref_pending_i)) || (first_window_q && plan_i.miso));
 
   always_comb begin
     stamped = plan_i;
@@ -136,13 +136,13 @@ module zb_symbol_timer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_win_q <= 1'b0;
+      first_window_q <= 1'b0;
     end else if (stop_i) begin
-      first_win_q <= 1'b0;
+      first_window_q <= 1'b0;
     end else if (start_i) begin
-      first_win_q <= 1'b1;
+      first_window_q <= 1'b1;
     end else if (take && window) begin
-      first_win_q <= 1'b0;
+      first_window_q <= 1'b0;
     end
   end
 

@@ -158,7 +158,7 @@ module zb_win_place
   logic signed [DelayW-1:0] low_limit;
   logic signed [DelayW-1:0] high_limit;
   logic signed [ MoveW-1:0] placed_offset;
-  logic signed [ MoveW-1:0] first_q;
+  logic signed [ MoveW-1:0] earliest_q;
   logic signed [DelayW-1:0] ref_target;
   logic signed [DelayW-1:0] ref_low;
   logic signed [DelayW-1:0] ref_high;
@@ -181,7 +181,7 @@ module zb_win_place
   // A MISO window puts the reference at the earliest path rather than at the
   // window, because the pair sums of the channel estimator fail on the phase
   // slope of a path half a guard into it.
-  assign ref_target = placed_q ? -DelayW'(first_q) :
+  assign ref_target = placed_q ? -DelayW'(earliest_q) :
       DelayW'(offset_q) - advance_wide + DelayW'(FirstLead);
   assign ref_low = DelayW'(offset_q) - guard_wide;
   assign ref_high = DelayW'(offset_q) + guard_wide;
@@ -196,7 +196,7 @@ module zb_win_place
       placed_q      <= 1'b0;
       done_q        <= 1'b0;
       ref_pending_q <= 1'b0;
-      first_q       <= '0;
+      earliest_q    <= '0;
       path_first_q  <= '0;
       path_last_q   <= '0;
     end else begin
@@ -212,7 +212,7 @@ module zb_win_place
       end else if (delay_valid_q) begin
         done_q       <= 1'b1;
         placed_q     <= 1'b1;
-        first_q      <= sat_move(first_delay_q - DelayW'(ref_q));
+        earliest_q   <= sat_move(first_delay_q - DelayW'(ref_q));
         path_first_q <= sat_move(first_delay_q - advance_wide - DelayW'(ref_q));
         path_last_q  <= sat_move(last_delay_q - advance_wide - DelayW'(ref_q));
         if (!keep) begin
