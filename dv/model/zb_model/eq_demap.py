@@ -557,9 +557,9 @@ def receive_miso(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap
 
     reference, a function of the frame configuration and the LS values of
     the P2 grid of the first symbol of the frame, gives the start of the
-    phase reference window against the useful part, and every window of the
-    frame is rotated to it. Without it the reference is the useful part
-    itself with remove_slope, and the window otherwise.
+    phase reference window of a MISO frame against the useful part, and
+    every window of the frame is rotated to it. Otherwise the reference is
+    the useful part itself with remove_slope, and the window without it.
     """
     from . import carrier_bin, tables
     from .chan_est import MisoFrameEstimator
@@ -585,7 +585,7 @@ def receive_miso(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap
         received = []
         for sym in frame.symbols:
             received.append((sym.slot, sym.sym_idx, fft_symbol(samples, sym.useful + window_offset, cfg)))
-        if reference is not None:
+        if reference is not None and cfg.miso:
             slot, sym_idx, y = received[0]
             ls, _ = MisoFrameEstimator(cfg, {}).ls(slot, sym_idx, y)
             move = window_offset - reference(cfg, ls[0::3])
