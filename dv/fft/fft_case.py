@@ -53,12 +53,15 @@ class Case:
         im = np.clip(np.round(wave.imag), -TD_MAX - 1, TD_MAX).astype(int)
         self.samples.extend(zip(re.tolist(), im.tolist()))
 
-    def window(self, at, start, log2n, sym, slot, frame, move=0, ext=0, outcome="sym"):
+    def window(self, at, start, log2n, sym, slot, frame, move=0, ext=0, outcome="sym", deliver=1):
         """Window command issued before sample `at`; outcome is sym, drop or none."""
         size = log2n - 10
-        self.events.append((at, f"W {start} {size} {sym} {slot} {frame} {move} {ext} {self.seq}"))
+        self.events.append((at, f"W {start} {size} {sym} {slot} {frame} {move} {ext} {self.seq} "
+                                f"{deliver}"))
         entry = {"start": start, "log2n": log2n, "ext": ext, "move": move, "frame": frame,
                  "sym": sym, "seq": self.seq}
+        if not deliver:
+            return entry
         self.seq = (self.seq + 1) % 256
         if outcome == "sym":
             self.expect.append(dict(entry, kind="sym", carriers=CARRIERS[(log2n, ext)]))
@@ -246,7 +249,57 @@ def case_reset(_log2_max):
     return case
 
 
-CASES = {"sizes": case_sizes, "b2b": case_b2b, "hold_drop": case_hold_drop,
+def case_speculative(_log2_max):
+    """Speculative windows: freed, relabelled after a drop, cancelled, lost."""
+    case = Case(seed=18, ready=80)
+    case.config["tail"] = 30000
+    guard = 8
+    period = 1024 + guard
+    case.noise(period * 20, 1200.0)
+
+    # a speculative window that nothing relabels leaves nothing
+    w0 = case.window(0, guard, 10, 0, SLOT_P2, 0)
+    case.window(period, period + guard, 10, 9, SLOT_DATA, 0, outcome="none", deliver=0)
+
+    # relabelled while collected, after the drop and end of frame of a trial
+    start = 2 * period + guard
+    case.window(start - 600, start, 10, 10, SLOT_DATA, 0, outcome="none", deliver=0)
+    case.event(start + 60, "H 1")
+    case.event(start + 70, "D")
+    case.event(start + 70, "E")
+    case.marker(w0, MARK_EOF)
+    case.window(start + 75, start, 10, 0, SLOT_P2, 1)
+    case.window(start + period - 600, start + period, 10, 1, SLOT_DATA, 1)
+    case.event(start + period + 200, "H 0")
+
+    # a waiting speculative window outlives a drop, and a regular command
+    # with its start takes its place
+    start = 5 * period + guard
+    case.window(start - 900, start, 10, 11, SLOT_DATA, 1, outcome="none", deliver=0)
+    case.event(start - 500, "D")
+    case.window(start - 400, start, 10, 0, SLOT_P2, 2)
+
+    # a regular command with another start ends a speculative collection
+    start = 7 * period + guard
+    case.window(start - 500, start, 10, 12, SLOT_DATA, 2, outcome="none", deliver=0)
+    case.window(start + 300, start + period - 100, 10, 1, SLOT_DATA, 2)
+
+    # no free set at the speculative start, so its relabel is lost
+    case.event(10 * period + 500, "R 0")
+    start = 11 * period + guard
+    case.window(start - 500, start, 10, 0, SLOT_P2, 3)
+    case.window(start + period - 500, start + period, 10, 1, SLOT_DATA, 3)
+    start += 2 * period
+    case.window(start - 500, start, 10, 13, SLOT_DATA, 3, outcome="none", deliver=0)
+    case.window(start + 70, start, 10, 0, SLOT_P2, 4, outcome="drop")
+    case.window(start + period - 500, start + period, 10, 1, SLOT_DATA, 4, outcome="none")
+    case.event(start + period + 100, "R 80")
+    start += 3 * period
+    case.window(start - 500, start, 10, 0, SLOT_P2, 5)
+    return case
+
+
+CASES = {"speculative": case_speculative, "sizes": case_sizes, "b2b": case_b2b, "hold_drop": case_hold_drop,
          "overflow": case_overflow, "reset": case_reset, "b2b_max": case_b2b_max,
          "random": case_random}
 
