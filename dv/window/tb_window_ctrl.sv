@@ -114,6 +114,16 @@ module tb_window_ctrl;
   // window start after the slot boundary: the guard less the advance, which is
   // limited to half the guard on a searched grid and to an eighth on an
   // anchored one
+  function automatic int n_p2_of(zb_fft_size_e size);
+    case (size)
+      FFT_1K:  return 16;
+      FFT_2K:  return 8;
+      FFT_4K:  return 4;
+      FFT_8K:  return 2;
+      default: return 1;
+    endcase
+  endfunction
+
   function automatic int window_offset(zb_sym_desc_t d, logic anchored);
     int g;
     int adv;
@@ -149,6 +159,7 @@ module tb_window_ctrl;
     if (rst_n && plan_valid && plan_ready) begin
       zb_tick_t    t;
       zb_win_cmd_t w;
+      int spec_after;
       checks++;
       if (!timer_armed) begin
         fail("descriptor taken before the timer was armed");
@@ -167,6 +178,16 @@ module tb_window_ctrl;
         w.desc  = t.desc;
         exp_wins.push_back(w);
         exp_seq++;
+      end
+      // speculative P2 symbol 0 of an open-ended data slot (interface 9.3)
+      spec_after = n_p2_of(t.desc.fft_size);
+      if (!t.desc.deliver && !t.desc.bank_valid && t.desc.slot == SLOT_DATA &&
+          int'(t.desc.sym_idx) > spec_after) begin
+        w.start = ((t.desc.fft_size == FFT_1K) ? exp_bound - slot_len(t.desc) : exp_bound) +
+            32'(P1Len) + 32'(window_offset(t.desc, 1'b0));
+        w.move = '0;
+        w.desc = t.desc;
+        exp_wins.push_back(w);
       end
       anchor_take = 1'b0;
       exp_bound += slot_len(plan_q[0]);

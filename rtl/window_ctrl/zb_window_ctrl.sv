@@ -89,10 +89,14 @@ module zb_window_ctrl
   logic          [GuardW-1:0] anchor_guard_len;
   logic          [GuardW-1:0] anchor_advance_max;
   logic          [GuardW-1:0] anchor_advance;
+  logic          [GuardW-1:0] anchor_spec_max;
+  logic          [GuardW-1:0] anchor_spec_advance;
+  logic          [ SidxW-1:0] anchor_spec_window;
   logic          [ SlotW-1:0] anchor_symbol_len;
   logic          [ SidxW-1:0] anchor_window;
   logic signed   [ SidxW-1:0] anchor_lead;
   logic                       anchor_late;
+  logic                       anchor_spec;
   logic                       anchor_done_q;
   zb_guard_res_t              anchor_res_q;
   logic          [ SidxW-1:0] anchor_start_q;
@@ -112,15 +116,22 @@ module zb_window_ctrl
   // An anchor is decided about 70 samples after the P1 end, so its advance is
   // held to an eighth of the guard to keep the first window ahead.
   assign anchor_advance_max = anchor_guard_len >> 3;
-  assign anchor_advance = (GuardW'(cfg_i.win_advance) > anchor_advance_max) ?
+  // a grid that takes over a speculative window keeps the advance of a searched grid
+  assign anchor_spec_max = anchor_guard_len >> 1;
+  assign anchor_spec_advance = (GuardW'(cfg_i.win_advance) > anchor_spec_max) ?
+      anchor_spec_max : GuardW'(cfg_i.win_advance);
+  assign anchor_spec_window = anchor_end_i + SidxW'(anchor_guard_len - anchor_spec_advance);
+  assign anchor_advance = anchor_spec ? anchor_spec_advance :
+      (GuardW'(cfg_i.win_advance) > anchor_advance_max) ?
       anchor_advance_max : GuardW'(cfg_i.win_advance);
   assign anchor_symbol_len = (SlotW'(1) << fft_log2(anchor_fft_i)) + SlotW'(anchor_guard_len);
   assign anchor_window = anchor_end_i + SidxW'(anchor_guard_len - anchor_advance);
   assign anchor_lead = $signed(anchor_window - td_idx_q);
 
   // The peak is decided about 70 samples after the P1 end, so with a short
-  // guard the first window has begun and the grid starts one symbol later.
-  assign anchor_late = anchor_lead <= $signed(AnchorMargin);
+  // guard the first window has begun and the grid starts one symbol later,
+  // unless a speculative window of the timer already collects it.
+  assign anchor_late = (anchor_lead <= $signed(AnchorMargin)) && !anchor_spec;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,7 +214,9 @@ module zb_window_ctrl
       .last_o       (timer_last),
       .relatch_o    (relatch),
       .next_seq_o   (next_seq),
-      .advance_o    (advance)
+      .advance_o    (advance),
+      .spec_probe_i (anchor_spec_window),
+      .spec_hit_o   (anchor_spec)
   );
 
   // ===========================================================================
