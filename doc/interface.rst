@@ -1432,24 +1432,92 @@ trial grid, before the decode, because the decode comes too late for the first
 P2 symbol. A peak starts a trial only after the tick of the second data symbol
 of the current frame (symbol index n_P2 + 1 or later), so a peak during the P2
 symbols of a frame never touches them. The trial ends the frame (fft_drop and
-fft_eof), stops the timer and restarts it at the P1 end given with the peak,
-with the guard and carrier offset of the frame. No guard search is run and no
-integer offset is applied. The first symbol of the trial grid is P2 symbol 0
-when its window start lies more than 4 samples after the last sample received
-at the anchor, and P2 symbol 1 otherwise. The peak is decided about 70 samples
-after the P1 end, so symbol 0 is windowed for guards longer than about 75
-samples plus min(WIN_ADVANCE, G/8). At shorter guards the first whole P2
-comes from the frame after the first confirmed trial, through the learned
-frame length described below. The trial counts as a frame start, fft_hold stays
-high until the trial is resolved, and lock does not rise from a symbol of a
-trial.
+fft_eof), stops the timer and restarts it at the trial P1 end, with the guard
+and carrier offset of the frame. No guard search is run and no integer offset
+is applied. The P1 of the trial starts 2,048 samples before the P1 end given
+with the peak. When that start lies within G + 32 samples of a slot boundary b
+of the grid in use (the last tick or one of the two slot boundaries before
+it), the trial P1 end is b + 2,048, so the trial keeps the grid. Otherwise it
+is the P1 end given with the peak. The trial grid has no placement offset.
+Its advance is A_S = min(WIN_ADVANCE, G/2), as for a grid from a guard search,
+when the window of P2 symbol 0 with that advance (trial P1 end + G - A_S)
+equals the start of one of the two latest speculative windows described
+below. The trial grid then starts at P2 symbol 0 and takes over that window.
+Otherwise the advance is A_T = min(WIN_ADVANCE, G/8), and the first symbol is
+P2 symbol 0 when its window start (trial P1 end + G - A_T) lies more than 4
+samples after the last sample received at the anchor, and P2 symbol 1 when it
+does not. The peak is decided about 70 samples after the P1 end, so for guards
+up to about 75 samples plus the advance the window of P2 symbol 0 has already
+begun at the anchor, and only a speculative window provides that symbol. The trial counts as a frame start, fft_hold stays high
+until the trial is resolved, and lock does not rise from a symbol of a trial.
+
+Speculative windows serve the short guards. The data symbols of a frame
+without a matching bank are not delivered and get no FFT window of their own,
+so the FFT is idle during them. With the descriptor of each such data symbol
+from index n_P2 + 1 on, window control sends a window command with
+deliver = 0. It covers P2 symbol 0 of a P1 assumed to start at slot boundary
+b, and starts at b + 2,048 + G - A_S. In a frame sequenced with
+a learned length no trial starts, so its speculative windows are freed
+unused. For a descriptor whose
+slot starts at boundary t, b is chosen as in the table below, so the window
+starts inside that slot. Successive speculative windows lie one slot length
+apart with G samples between them, so at most one is collected at a time and
+one set is enough for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - FFT size
+     - Assumed P1 start b
+     - Window start
+   * - 1K
+     - t - (N + G)
+     - t + N - A_S
+   * - 2K to 32K
+     - t
+     - t + 2,048 + G - A_S
+
+The FFT collects a speculative window only into a free set. A speculative
+window that finds no free set at its start is skipped without an overflow. A
+drop (fft_drop) neither discards a speculative window nor cancels its waiting
+command, and a speculative window that reaches its last sample is freed
+without being computed or unloaded. A window command with deliver = 1 is then
+handled by the rules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Window command with deliver = 1
+     - Outcome in the FFT
+   * - Start equal to that of the speculative window being collected, or
+       starting in the same clock
+     - Relabel. The collected samples become the symbol of this command,
+       with its descriptor and move, and it is computed and unloaded like
+       any symbol, after the end-of-frame marker of the trial.
+   * - Start equal to that of a waiting speculative command
+     - It replaces the waiting command.
+   * - Any other start, while a speculative window is collected
+     - The speculative window is freed and the command waits as usual.
+   * - Start already passed, and no relabel
+     - Lost. A drop marker takes its place, an input overflow is counted,
+       and later commands are dropped as after an overflow.
+
+A relabel is the normal path at short guards. At longer guards the anchor
+comes before the speculative window starts, the trial sends an ordinary
+command with the same start, and the speculative command is replaced. The lost outcome occurs only when the speculative window
+found no free set, which needs a sink stall across the P2 symbols before it.
 
 A peak decided while a trial waits for its decode replaces the candidate. The
 P1 detector decides a second peak during a decode only when it is stronger
-than the first, and then abandons the first decode. The trial restarts at the
-new P1 end with the same frame index, and the 5,000-clock deadline restarts
-with it. A result whose end index is not the P1 end of the trial is ignored.
-The trial is resolved as listed below.
+than the first, and then abandons the first decode. When the trial P1 end of
+the new peak, found as above, equals that of the trial, the trial and its
+symbols are kept, and only the 5,000-clock deadline restarts, together with
+the P1 end that the result must carry. Otherwise the trial restarts at the
+new trial P1 end with the same frame index, and the deadline restarts with
+it. A result whose end index is not the P1 end given with the last trial
+peak is ignored. The trial is resolved as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1471,7 +1539,8 @@ The trial is resolved as listed below.
 After a failed trial the symbols collected on the trial grid are discarded
 (fft_drop), the hold is released and the timer is re-anchored (anchor_valid)
 at the first slot boundary of the previous grid that lies at least 1,280
-samples after the trial P1 end. The resumed slot carries the symbol index and
+samples after the P1 end given with the last trial peak. The resumed slot
+carries the symbol index and
 frame index that the previous grid would have given it, and no frame start,
 PARAM_NEEDED event or integer offset follows. The receiver stays in the
 parameters-needed state with lock kept and searches continuously. The frame
@@ -1633,7 +1702,8 @@ detector, pilot tracking and the FFT. Every pulse lasts one clock.
        after acq_start or timer_stop, when it is withdrawn. It is never
        withdrawn in the cycle of the decision that leads to the pulse,
        because window control could still take it there. A descriptor with
-       deliver = 0 only moves the timer and gets no FFT window. seq counts
+       deliver = 0 only moves the timer and gets no FFT window of its own,
+       only the speculative window of section 9.3 where that applies. seq counts
        accepted descriptors with deliver = 1 from 0 after the datapath reset,
        without gaps.
    * - tick
@@ -1650,7 +1720,8 @@ detector, pilot tracking and the FFT. Every pulse lasts one clock.
        deadline (section 9.3). During a trial it is high from the anchor until
        the trial is resolved.
    * - fft_drop
-     - The FFT discards the symbols it has collected but not computed.
+     - The FFT discards the symbols it has collected but not computed. A
+       speculative window (deliver = 0) and its waiting command are kept.
    * - fft_eof
      - The frame has ended early. An end-of-frame marker follows the last
        computed symbol.

@@ -1655,7 +1655,8 @@ module tb_frame;
   // The grid restarts at the peak decision, and window control answers
   // through the guard result. Only the decode then decides whether the frame
   // goes on, is dropped or restarts acquisition.
-  task automatic anchor_start(input logic [31:0] p1_end, input int first_sym, input bit eof);
+  task automatic anchor_start(input logic [31:0] p1_end, input int first_sym, input bit eof,
+                              input logic [31:0] grid_end = '0);
     int stop_before;
     int drop_before;
     int eof_before;
@@ -1670,19 +1671,23 @@ module tb_frame;
     int_before    = n_int;
     anchor_before = n_anchor;
     m_on          = 1'b0;
+    if (grid_end == '0) begin
+      grid_end = p1_end;
+    end
     peak_send(p1_end);
     check(n_anchor == anchor_before + 1, "no anchor at the P1 peak");
-    check(last_anchor_end == p1_end && last_anchor_fft == m_fft && last_anchor_guard == m_gi,
-          "anchor end, FFT size or guard");
+    check(last_anchor_end == grid_end && last_anchor_fft == m_fft && last_anchor_guard == m_gi,
+          $sformatf("anchor end %0d, expected %0d, or FFT size or guard", last_anchor_end, grid_end
+          ));
     check(n_stop == stop_before + 1 && n_drop == drop_before + 1 && n_acq == acq_before,
           "anchor stop and drop");
     check(n_eof == eof_before + int'(eof), "end of frame at the anchor");
     check(fft_hold, "FFT not held after the anchor");
     check(search_en, "P1 search disabled while the anchor decode is pending");
     expect_state(int'(FS_GUARD), "after the anchor");
-    m_samp = longint'(p1_end);
+    m_samp = longint'(grid_end);
     model_start(first_sym);
-    guard_send(1'b1, m_gi, p1_end, first_sym);
+    guard_send(1'b1, m_gi, grid_end, first_sym);
     check(n_int == int_before, "integer offset applied again at the anchor");
     check(fft_hold, "FFT released before the anchor decode");
     expect_state(int'(FS_TRACK), "after the anchor result");
@@ -2154,14 +2159,28 @@ module tb_frame;
         tick_one(d, start);
         if (int'(d.sym_idx) == len) slot_p1 = start;
       end while (int'(d.sym_idx) != len + 1);
+      // the peak lies 3 samples off the slot, so the trial keeps the grid
       p1_end = slot_p1 + 32'd2048 + 32'd3;
-      anchor_start(p1_end, t, 1'b1);
+      anchor_start(p1_end, t, 1'b1, slot_p1 + 32'd2048);
       slot   = 2048 + guard_samples(FFT_2K, GI_1_128);
-      m_samp = longint'(p1_end) + longint'(t * slot);
+      m_samp = longint'(slot_p1) + 64'd2048 + longint'(t * slot);
       ticks(1);
+      if (t == 0) begin
+        // a stronger peak on the same boundary keeps the trial, and the
+        // result must then carry its end
+        anchor_before = n_anchor;
+        acq_before    = n_acq;
+        peak_send(p1_end + 32'd5);
+        check(n_anchor == anchor_before && n_acq == acq_before && fft_hold,
+              "trial restarted by a stronger peak on its boundary");
+        p1_send(3'd0, S2_2K, 1'b1, p1_end);
+        check(fft_hold, "result of the replaced peak resolved the trial");
+        p1_end = p1_end + 32'd5;
+      end
       p1_send(3'd0, S2_2K, 1'b1, p1_end);
       check(!fft_hold, "FFT held after the trial decode");
     end
+    p1_end = slot_p1 + 32'd2048;
     m_learned = len;
 
     // the next frame keeps the grid across a P1 slot at the learned length

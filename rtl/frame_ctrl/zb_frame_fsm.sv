@@ -111,6 +111,7 @@ module zb_frame_fsm
   logic                            anchor_q;
   logic                            anchor_wait_q;
   logic            [    SidxW-1:0] anchor_end_q;
+  logic            [    SidxW-1:0] trial_peak_q;
 
   // grid in use before a trial anchor
   logic                            p2_done_q;
@@ -206,9 +207,9 @@ module zb_frame_fsm
 
   assign p1_pass = p1_q.ok && p1_t2 && p1_supported;
   // results of abandoned decodes never reach the trial
-  assign trial_result = anchor_wait_q && p1_valid_q && (p1_q.end_idx == anchor_end_q);
+  assign trial_result = anchor_wait_q && p1_valid_q && (p1_q.end_idx == trial_peak_q);
   assign grid_len = (32'd1 << fft_log2(fft_q)) + SidxW'(guard_len(fft_q, guard_q));
-  assign grid_behind = $signed(grid_start_q - anchor_end_q - RestoreLead) < 0;
+  assign grid_behind = $signed(grid_start_q - trial_peak_q - RestoreLead) < 0;
 
   // ===========================================================================
   // Bank matching
@@ -269,19 +270,30 @@ module zb_frame_fsm
   logic [SidxW-1:0] slot_dev       [3];
   logic             learn_found;
   logic [ SymW-1:0] learn_len;
+  logic             snap_found;
+  logic [SidxW-1:0] snap_end;
 
   assign trial_p1_start = peak_end_q - P1Len;
   assign slot_start[0]  = last_start_q;
   assign slot_start[1]  = last_start_q - grid_len;
   assign slot_start[2]  = last_start_q - (grid_len << 1);
 
+  // The trial grid starts at that boundary when it lies within G + 32 samples,
+  // so the grid is kept and a speculative window of the timer can serve as
+  // P2 symbol 0.
   always_comb begin
     learn_found = 1'b0;
     learn_len   = '0;
+    snap_found  = 1'b0;
+    snap_end    = peak_end_q;
     for (int m = 0; m < 3; m++) begin
       slot_dev[m] = slot_start[m] - trial_p1_start;
       if (slot_dev[m][SidxW-1]) begin
         slot_dev[m] = -slot_dev[m];
+      end
+      if (!snap_found && slot_dev[m] <= p1_range) begin
+        snap_found = 1'b1;
+        snap_end   = slot_start[m] + P1Len;
       end
       if (!learn_found && slot_dev[m] <= p1_range && LenW'(last_sym_q) > n_p2 + LenW'(m)) begin
         learn_found = 1'b1;
@@ -366,7 +378,8 @@ module zb_frame_fsm
     ACT_ANCHOR,     // trial grid from a P1 peak, decode pending
     ACT_RESTORE,    // trial decode failed, previous grid resumed
     ACT_FEF_TIMED,  // FEF of the bank's length, grid anchored past it
-    ACT_LOSS        // window control lost the signal, back to SEARCH
+    ACT_LOSS,       // window control lost the signal, back to SEARCH
+    ACT_REPEAK      // stronger peak of the trial P1 on the same boundary
   } zb_action_e;
 
   zb_action_e action;
@@ -412,7 +425,7 @@ module zb_frame_fsm
           action = ACT_RESTORE;
         end else if (peak_valid_q) begin
           // a stronger peak replaced the candidate in the detector
-          action = ACT_ANCHOR;
+          action = (snap_found && snap_end == anchor_end_q) ? ACT_REPEAK : ACT_ANCHOR;
         end
       end else if (p1_valid_q && p1_pass) begin
         if (p1_in_window && p1_same_mode) begin
@@ -467,6 +480,7 @@ module zb_frame_fsm
       anchor_q      <= 1'b0;
       anchor_wait_q <= 1'b0;
       anchor_end_q  <= '0;
+      trial_peak_q  <= '0;
       p2_done_q     <= 1'b0;
       restore_q     <= 1'b0;
       restored_q    <= 1'b0;
@@ -536,7 +550,7 @@ module zb_frame_fsm
             learned_len_q <= cand_len_q;
           end
         end
-        ACT_NONE, ACT_MISS, ACT_FEF_TIMED, ACT_RESTORE: ;
+        ACT_NONE, ACT_MISS, ACT_FEF_TIMED, ACT_RESTORE, ACT_REPEAK: ;
         default: learned_q <= 1'b0;
       endcase
       // a trial that windows P2 symbol 0 itself needs no learned length
@@ -576,7 +590,8 @@ module zb_frame_fsm
           // window control answers through the guard result port
           state_q       <= FS_GUARD;
           anchor_q      <= 1'b1;
-          anchor_end_q  <= peak_end_q;
+          anchor_end_q  <= snap_end;
+          trial_peak_q  <= peak_end_q;
           anchor_wait_q <= 1'b1;
           deadline_q    <= '0;
           p1_window_q   <= 1'b0;
@@ -589,6 +604,10 @@ module zb_frame_fsm
             grid_start_q <= last_start_q;
             grid_sym_q   <= last_sym_q;
           end
+        end
+        ACT_REPEAK: begin
+          trial_peak_q <= peak_end_q;
+          deadline_q   <= '0;
         end
         ACT_RESTORE: begin
           state_q       <= FS_GUARD;
@@ -677,7 +696,7 @@ module zb_frame_fsm
 
   // a timed FEF keeps the bank of the frame it belongs to
   assign leave_plan = (action != ACT_NONE) && (action != ACT_CONFIRM) && (action != ACT_MISS) &&
-      (action != ACT_FEF_TIMED);
+      (action != ACT_FEF_TIMED) && (action != ACT_REPEAK);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
