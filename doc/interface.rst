@@ -1448,21 +1448,21 @@ P2 symbol 0 when its window start (trial P1 end + G - A_T) lies more than 4
 samples after the last sample received at the anchor, and P2 symbol 1 when it
 does not. The peak is decided about 70 samples after the P1 end, so for guards
 up to about 75 samples plus the advance the window of P2 symbol 0 has already
-begun at the anchor, and only a speculative window provides that symbol. The trial counts as a frame start, fft_hold stays high
-until the trial is resolved, and lock does not rise from a symbol of a trial.
+begun at the anchor, and only a speculative window provides that symbol. The
+trial counts as a frame start, fft_hold stays high until the trial is
+resolved, and lock does not rise from a symbol of a trial.
 
 Speculative windows serve the short guards. The data symbols of a frame
 without a matching bank are not delivered and get no FFT window of their own,
 so the FFT is idle during them. With the descriptor of each such data symbol
 from index n_P2 + 1 on, window control sends a window command with
 deliver = 0. It covers P2 symbol 0 of a P1 assumed to start at slot boundary
-b, and starts at b + 2,048 + G - A_S. In a frame sequenced with
-a learned length no trial starts, so its speculative windows are freed
-unused. For a descriptor whose
-slot starts at boundary t, b is chosen as in the table below, so the window
-starts inside that slot. Successive speculative windows lie one slot length
-apart with G samples between them, so at most one is collected at a time and
-one set is enough for them.
+b, and starts at b + 2,048 + G - A_S. For a descriptor whose slot starts at
+boundary t, b is chosen as in the table below, so the window starts inside
+that slot. Successive speculative windows lie one slot length apart with G
+samples between them, so at most one is collected at a time and one set is
+enough for them. In a frame sequenced with a learned length no trial starts,
+so its speculative windows are freed unused.
 
 .. list-table::
    :header-rows: 1
@@ -1506,8 +1506,14 @@ handled by the rules below.
 
 A relabel is the normal path at short guards. At longer guards the anchor
 comes before the speculative window starts, the trial sends an ordinary
-command with the same start, and the speculative command is replaced. The lost outcome occurs only when the speculative window
-found no free set, which needs a sink stall across the P2 symbols before it.
+command with the same start, and the speculative command is replaced. The
+lost outcome occurs only when the speculative window found no free set, which
+needs a sink stall across the P2 symbols before it. The relabelled symbol
+waits for the trial decode under fft_hold while P2 symbol 1 is collected in
+the other set. At 1K and the 8-sample guard the hold ends at most about 1,070
+samples after the trial P1 end, so P2 symbol 0 is computed and unloaded
+before P2 symbol 2 needs its set (about 2,070 samples after that end), as
+long as the sink keeps up with the unload.
 
 A peak decided while a trial waits for its decode replaces the candidate. The
 P1 detector decides a second peak during a decode only when it is stronger
@@ -1540,8 +1546,8 @@ After a failed trial the symbols collected on the trial grid are discarded
 (fft_drop), the hold is released and the timer is re-anchored (anchor_valid)
 at the first slot boundary of the previous grid that lies at least 1,280
 samples after the P1 end given with the last trial peak. The resumed slot
-carries the symbol index and
-frame index that the previous grid would have given it, and no frame start,
+carries the symbol index and frame index that the previous grid would have
+given it, and no frame start,
 PARAM_NEEDED event or integer offset follows. The receiver stays in the
 parameters-needed state with lock kept and searches continuously. The frame
 was closed by the trial, so a commit takes effect at the next frame start and
