@@ -1133,55 +1133,104 @@ by a P1 peak during the load and during the transform, and by a frame start.
 All jobs and rules pass in the Large and the Small build.
 
 The top-level cases ``guard_echo_1k_*`` send a 1K frame pair with every guard
-through a 0 dB echo at 10, 50 and 90 percent of the guard at 25 dB SNR. All
-21 pass their MER check in the Large build (``make test``). The table below
-gives the measured MER of the cases with an echo at 90 percent. The float
-model places its windows at WIN_ADVANCE and never moves them, so with the
-reset value it sees the echo's ISI itself. The last column is therefore the
-float model with a 4-sample advance, which the earlier runs gave.
+through a 0 dB echo at 10, 50 and 90 percent of the guard at 25 dB SNR. The
+14 cases at 10 and 50 percent pass their MER check in the Large build. The
+seven cases at 90 percent miss it and are listed as known failures, because
+the acquisition frame is windowed with ISI until its first delay profile. At
+guard 1/128 the zone is only 0.8 samples wide, and every frame sees some ISI
+as well. The float model places every window in the middle of the zone. From
+the first placement on, every window of these cases lies in the zone within
+the 1-sample tolerance of the window check, and at guards 1/32 to 1/4 the
+second frame alone stays within 0.4 dB of the float model.
+
+The table below gives, for each case at 90 percent, the MER measured with
+``make tb-run-guard_echo_1k_<guard>_p90``, the float model, and the delivered
+windows of the acquisition frame before its first placement. The offset is
+the start of those windows against the first useful sample of the earliest
+path, and the zone runs from T - G to 0 for an echo delay T.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 25 25
+   :widths: 28 12 14 14 14 18
 
    * - Case
      - MER, dB
      - Float model, dB
-     - Float model, 4-sample advance, dB
+     - Windows before placement
+     - Offset, samples
+     - Zone, samples
    * - ``guard_echo_1k_1_128_p90``
      - 21.62
-     - 21.06
-     - 21.06
+     - 24.85
+     - 3
+     - +2.4
+     - -0.8 to 0
    * - ``guard_echo_1k_1_32_p90``
-     - 22.93
-     - 16.45
-     - 24.07
+     - 23.03
+     - 24.93
+     - 3
+     - +4.8
+     - -3.2 to 0
    * - ``guard_echo_1k_1_16_p90``
-     - 22.17
-     - 12.42
+     - 22.29
      - 24.66
+     - 3
+     - -24.2
+     - -6.4 to 0
    * - ``guard_echo_1k_19_256_p90``
-     - 20.35
-     - 11.76
+     - 20.54
      - 24.44
+     - 3
+     - -31.4
+     - -7.6 to 0
    * - ``guard_echo_1k_1_8_p90``
-     - 18.82
-     - 7.12
-     - 24.32
+     - 21.44
+     - 24.31
+     - 2
+     - -29.2
+     - -12.8 to 0
    * - ``guard_echo_1k_19_128_p90``
-     - 15.43
-     - 5.08
-     - 24.09
+     - 18.80
+     - 24.07
+     - 2
+     - -69.6
+     - -15.2 to 0
    * - ``guard_echo_1k_1_4_p90``
-     - 8.23
-     - -1.84
-     - 22.09
+     - 9.10
+     - 21.59
+     - 2
+     - -104.2
+     - -25.6 to 0
 
-The acquisition frame is windowed with ISI until its first profile, about
-two symbols after the first delivered one. Those symbols set the shortfall
-at guards up to 1/32. At longer guards the placed windows of the second
-frame also stay 2 to 3 dB below the float model, and with guard 1/4, where
-the placed window sees the paths at 11 and 245 samples, every symbol stays
-near 11.5 dB. Both grow with the echo span against N/Dx of the
-interpolation taps, which this section does not change. The Small build was not
-run with these cases.
+Before its first placement a window starts ``A = min(WIN_ADVANCE, G >> 1)``
+samples before the end of the guard of a grid anchored at the P1 end
+(section 6.3). Two equal paths make the P1 correlation flat between them, and
+the peak search of the P1 detector decides once 64 samples bring no larger
+value, so the P1 end falls where the noise leaves the last new maximum. In
+these cases it lay 0.05 to 0.3 of the echo delay after the earliest path at
+guards 1/16 to 1/4, and 0.7 and 0.9 of it at 1/32 and 1/128. With a P1 end
+d samples after the earliest path the window sits ``d - T/2`` from the middle
+of the zone, which is 16 to 79 samples before the zone at guards 1/16 to 1/4.
+
+The symbols of the acquisition frame after its placement also stay below the
+float model, by more where the placement moved the window further. At guard
+1/8 (a move of 23 samples) the first placed symbol gave 21.4 dB against
+24.7 dB. At 19/128 (62 samples) and 1/4 (92 samples) the placed symbols 13 to
+19 gave 18.0 to 23.5 dB against 23.4 to 24.6 dB and 7.4 to 21.4 dB against
+21.2 to 22.4 dB, recovering over the frame. The cause was not isolated.
+
+No fixed advance corrects this. A window inside the zone needs
+``d <= A <= d + G - T``, that is A between 0.65 G and 0.75 G for the
+1/32 case and between 0.04 G and 0.14 G for the 19/128 case. The first
+profile can come no sooner than from the first delivered symbol, whose grid
+values leave the channel estimator after its window has ended, and a job ends
+up to about 1,500 samples after its first grid value (7.7). In these cases
+the placement reached the third delivered window at guards 1/8 to 1/4 and the
+fourth at the shorter guards. With two symbols
+before the placement and the rest at the float model, the 1/8 case meets its
+0.5 dB margin only if those two symbols reach about 20 dB, so the windows
+must lie nearly inside the zone. Meeting the target therefore needs either a
+timing estimate that locates the zone to within a few samples before the
+first profile, or a placement that applies to the first delivered symbols,
+for example by windowing them from stored samples once the first profile is
+known. The Small build was not run with these cases.
