@@ -1133,9 +1133,12 @@ by a P1 peak during the load and during the transform, and by a frame start.
 All jobs and rules pass in the Large and the Small build.
 
 The top-level cases ``guard_echo_1k_*`` send a 1K frame pair with every guard
-through a 0 dB echo at 10, 50 and 90 percent of the guard at 25 dB SNR. The
-14 cases at 10 and 50 percent pass their MER check in the Large build. The
-seven cases at 90 percent miss it and are listed as known failures, because
+through a 0 dB echo at 10, 50 and 90 percent of the guard at 25 dB SNR. Of
+the 14 cases at 10 and 50 percent, 13 pass their MER check in the Large
+build. ``guard_echo_1k_1_4_p50`` misses its target by 0.8 dB with every window
+ISI-free, because the placement keeps its window at -81.5 samples, where the
+frequency interpolation fits that echo worse than in the middle of the zone.
+The seven cases at 90 percent miss their check and are known failures, because
 the acquisition frame is windowed with ISI until its first delay profile. At
 guard 1/128 the zone is only 0.8 samples wide, and every frame sees some ISI
 as well. The float model places every window in the middle of the zone. From
