@@ -637,6 +637,20 @@ list of the README.
      - ``test-chan_est`` case ``commit_1k``. The frame controller still holds
        a Dy 16 commit to the next frame, so ``acq_2k_dy16`` of
        ``make test-acq-sweep`` misses (known issue).
+   * - CR-44
+     - 1K, 0 dB echo at 0.9 of the guard, guards 1/32 to 1/4. With two equal
+       paths the P1 correlation is flat between them and the peak search
+       stops near the earliest path, so the windows placed half a guard
+       before the guard end lie 16 to 79 samples before the ISI-free zone
+       until the first profile lands, two or three delivered symbols later.
+     - Medium
+     - Not fixed after two attempts. A fixed advance cannot fit every guard,
+       an earlier profile saves at most one symbol, and the fine timing bins
+       and the guard-search sums are coarser than the zones. Timing from the
+       middle of the near-maximum span of the P1 correlation is the most
+       promising change. Symbols after a large first move also stay low, cause
+       not isolated.
+     - The six ``guard_echo_1k_*_p90`` cases from 1/32 to 1/4. Known issue.
    * - CR-43
      - Acquisition frame ending with a lone data symbol, Dy 2. An unseeded
        run takes zero where no occurrence exists, so that symbol is delivered
