@@ -637,6 +637,14 @@ list of the README.
      - ``test-chan_est`` case ``commit_1k``. The frame controller still holds
        a Dy 16 commit to the next frame, so ``acq_2k_dy16`` of
        ``make test-acq-sweep`` misses (known issue).
+   * - CR-43
+     - Acquisition frame ending with a lone data symbol, Dy 2. An unseeded
+       run takes zero where no occurrence exists, so that symbol is delivered
+       with half its pilot grid at zero (-10.2 dB against 15.9 dB in a MISO
+       run).
+     - Medium
+     - Not fixed.
+     - Seen in a first version of ``miso_dx6_dy2_phase``. No case covers it.
    * - CR-44
      - 1K, 0 dB echo at 0.9 of the guard, guards 1/32 to 1/4. With two equal
        paths the P1 correlation is flat between them and the peak search
@@ -651,11 +659,3 @@ list of the README.
        promising change. Symbols after a large first move also stay low, cause
        not isolated.
      - The six ``guard_echo_1k_*_p90`` cases from 1/32 to 1/4. Known issue.
-   * - CR-43
-     - Acquisition frame ending with a lone data symbol, Dy 2. An unseeded
-       run takes zero where no occurrence exists, so that symbol is delivered
-       with half its pilot grid at zero (-10.2 dB against 15.9 dB in a MISO
-       run).
-     - Medium
-     - Not fixed.
-     - Seen in a first version of ``miso_dx6_dy2_phase``. No case covers it.
