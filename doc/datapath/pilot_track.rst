@@ -119,6 +119,10 @@ have no backpressure. Data ports hold their last value between strobes.
      - out
      - ``zb_track_stat_t``
      - Integer carrier slip (section 7)
+   * - ``timing_settled_o``
+     - out
+     - logic
+     - Mean slope small, timing loop settled (6.4)
 
 3 Carrier Class
 ===============
@@ -374,6 +378,26 @@ one. Its phase step then spans many symbol periods and would kick the NCO.
 Such a symbol still has its common phase formed and published as in section
 5, but it makes no loop update, so the NCO word and the ratio loaded at the
 following slot boundaries are those that the loops already held.
+
+6.4 Timing Settled
+------------------
+
+``timing_settled_o`` reports that the sampling drift left by the timing loop
+is small. It uses the slopes e of section 5.4, which are noisy for single
+symbols (about 800 rms at 1K and 25 dB), so their mean M is kept in units of
+1/8 of a slope. The first slope after reset sets M = 8 e, and every later one
+updates it to::
+
+   M = M + ((8 e - M) >>> 3)
+
+``timing_settled_o`` is high once 8 slopes have been taken since reset and
+-8192 <= M <= 8192, a mean slope within 1024 (about 0.016 turn, or about
+0.04 samples of drift per symbol). Slopes measured while ``cfg_i.hold_loops``
+is 1 count as well, because the output reports the drift of the symbols and
+not the state of the loop. Window control uses the output to decide when a
+time-interpolated grid can give a delay profile. At the limit the drift turns
+the band edge by about 0.4 rad over 4 symbols, and the interpolation replica
+of a path stays about 30 dB below it.
 
 7 Integer Carrier Check
 =======================

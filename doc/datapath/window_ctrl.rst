@@ -128,6 +128,10 @@ value between strobes.
      - in
      - ``zb_aux_rsp_t``
      - Grant, abort, done and bin read data of the aux transform (7.3)
+   * - ``settled_i``
+     - in
+     - logic
+     - Timing loop of pilot tracking settled (7.2)
    * - ``stat_o``
      - out
      - ``zb_win_stat_t``
@@ -522,7 +526,7 @@ otherwise the symbol is not profiled:
    ``(desc.seq - S) mod 256 >= cfg_i.dp_interval``, where S is the ``seq`` of
    the symbol of the last completed job,
 4. ``desc.slot`` is ``SLOT_P2``, or it is ``SLOT_DATA`` or ``SLOT_FC`` with
-   ``desc.bank_valid`` set,
+   ``desc.bank_valid`` set and ``settled_i`` high,
 5. the last descriptor taken by the timer, t, has the same ``frame_idx`` as
    ``desc``, its slot is ``SLOT_P2``, ``SLOT_DATA`` or ``SLOT_FC``, and it
    leaves at least 2 symbols (``DpLeadSyms``) before the end of its frame,
@@ -543,6 +547,17 @@ channel estimator is held by backpressure (7.7). Without a matching bank the
 P1 position is not known, and only P2 symbols that are followed by at least
 two more P2 symbols start a job. A symbol that is not profiled leaves the job
 due, so the next symbol that meets the conditions is tried.
+
+The grid of a data or frame-closing symbol is interpolated in time over
+pilots of up to Dy - 1 symbols before and after it. While the sampling
+offset is not yet corrected, every symbol arrives later than the one before,
+and the interpolated grid shows a replica of each path at a multiple of
+N / (Dx Dy) samples from it, which the placement would take for a second
+path. Such a symbol therefore starts a job only while pilot tracking reports
+the timing loop settled (``settled_i``, driven by ``timing_settled_o`` of
+pilot tracking). A P2 grid holds only the pilots of its own symbol and starts
+a job at any time, so a receiver whose timing loop has not settled still
+places its window once per frame.
 
 7.3 Aux Transform Loan
 ----------------------
