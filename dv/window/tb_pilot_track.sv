@@ -46,6 +46,7 @@ module tb_pilot_track;
   logic signed [  NcoW-1:0] nco_freq;
   logic                     nco_load;
   zb_track_stat_t           stat;
+  logic                     settled;
 
   initial begin
     clk = 1'b0;
@@ -53,30 +54,31 @@ module tb_pilot_track;
   end
 
   zb_pilot_track u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .cfg_i       (cfg),
-      .fd_valid_i  (fd_valid),
-      .fd_ready_i  (fd_ready),
-      .fd_i        (fd),
-      .tag_valid_i (tag_valid),
-      .tag_i       (tag),
-      .diff_valid_i(diff_valid),
-      .diff_i      (diff),
-      .cpe_valid_o (cpe_valid),
-      .cpe_o       (cpe),
-      .frac_valid_i(frac_valid),
-      .frac_i      (frac),
-      .frac_en_i   (frac_en),
-      .int_valid_i (int_valid),
-      .int_off_i   (int_off),
-      .tick_valid_i(tick_valid),
-      .tick_i      (tick),
-      .ratio_o     (ratio),
-      .ratio_load_o(ratio_load),
-      .nco_freq_o  (nco_freq),
-      .nco_load_o  (nco_load),
-      .stat_o      (stat)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .fd_valid_i      (fd_valid),
+      .fd_ready_i      (fd_ready),
+      .fd_i            (fd),
+      .tag_valid_i     (tag_valid),
+      .tag_i           (tag),
+      .diff_valid_i    (diff_valid),
+      .diff_i          (diff),
+      .cpe_valid_o     (cpe_valid),
+      .cpe_o           (cpe),
+      .frac_valid_i    (frac_valid),
+      .frac_i          (frac),
+      .frac_en_i       (frac_en),
+      .int_valid_i     (int_valid),
+      .int_off_i       (int_off),
+      .tick_valid_i    (tick_valid),
+      .tick_i          (tick),
+      .ratio_o         (ratio),
+      .ratio_load_o    (ratio_load),
+      .nco_freq_o      (nco_freq),
+      .nco_load_o      (nco_load),
+      .stat_o          (stat),
+      .timing_settled_o(settled)
   );
 
   // ===========================================================================
@@ -444,6 +446,22 @@ module tb_pilot_track;
     end
   end
 
+  // settled status, from the slopes the unit reports (section 6.4)
+  int m_settle;
+  int m_mean;
+  int settled_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_settle = 0;
+      m_mean   = 0;
+    end else if (u_dut.slope_valid) begin
+      if (m_settle == 0) m_mean = int'(u_dut.slope) * 8;
+      else m_mean = m_mean + ((int'(u_dut.slope) * 8 - m_mean) >>> 3);
+      if (m_settle < 8) m_settle++;
+    end
+  end
+
   function automatic int turn_units(input real turns);
     real wrapped;
     wrapped = turns - $floor(turns + 0.5);
@@ -626,6 +644,11 @@ module tb_pilot_track;
            "%s: NCO word %h, filter reference %h", where, nco_freq, cfg.nco_freq + NcoW'(m_carrier)
            ));
     end
+    if (settled !== (m_settle == 8 && m_mean >= -8192 && m_mean <= 8192)) begin
+      fail($sformatf(
+           "%s: timing settled %0d after %0d slopes, mean %0d/8", where, settled, m_settle, m_mean));
+    end
+    if (settled) settled_seen++;
     if (ratio !== RatioW'(longint'(cfg.ratio) + m_timing)) begin
       fail(
           $sformatf(
@@ -803,6 +826,9 @@ module tb_pilot_track;
         (-last_tim > (first_tim / 50 < 0 ? -first_tim / 50 : first_tim / 50) + 200)) begin
       fail($sformatf("ratio residual %0d of %0d after %0d symbols", last_tim, first_tim, LoopSyms));
     end
+    checks++;
+    if (!settled) fail("timing loop not reported settled after the released loops");
+    $display("timing settled at %0d checks", settled_seen);
 
     run_gaps();
 

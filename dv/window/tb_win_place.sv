@@ -17,6 +17,7 @@ module tb_win_place;
   logic                     dp_valid;
   zb_dp_tap_t               dp;
   logic                     run;
+  logic                     settled;
   zb_sym_desc_t             last;
   logic                     restart;
   logic                     relatch;
@@ -32,6 +33,7 @@ module tb_win_place;
   logic signed  [MoveW-1:0] ref_offset;
   logic signed  [MoveW-1:0] ref_next;
   logic                     miso_sym = 1'b0;
+  zb_slot_e                 sym_slot = SLOT_P2;
   logic                     relatch_miso;
   logic signed  [MoveW-1:0] move;
   logic                     placed;
@@ -51,6 +53,7 @@ module tb_win_place;
       .dp_valid_i (dp_valid),
       .dp_i       (dp),
       .run_i      (run),
+      .settled_i  (settled),
       .last_i     (last),
       .restart_i  (restart),
       .relatch_i  (relatch),
@@ -168,7 +171,7 @@ module tb_win_place;
                                           input int frame);
     zb_sym_desc_t d;
     d            = '0;
-    d.slot       = SLOT_P2;
+    d.slot       = sym_slot;
     d.fft_size   = zb_fft_size_e'(size);
     d.guard      = zb_guard_e'(guard);
     d.frame_idx  = FrmW'(frame);
@@ -486,6 +489,60 @@ module tb_win_place;
   endtask
 
   // ===========================================================================
+  // Jobs on a time-interpolated grid
+  // ===========================================================================
+  task automatic run_settle(input string dir);
+    int dones_before;
+    int requests_before;
+
+    load_values(dir, "q90_late", 284);
+    cfg.dp_interval = 8'd8;
+    next_seq = '0;
+    last = symbol(0, 6, 0, 0);
+    dones_before = dones;
+    requests_before = requests;
+
+    // data symbols wait for the settled timing loop
+    pulse_restart(128);
+    settled  = 1'b0;
+    sym_slot = SLOT_DATA;
+    send_symbol(0, 6, 0, 284, 0, -1);
+    wait_idle();
+    checks++;
+    if (dones != dones_before || requests != requests_before) begin
+      fail("job on a data symbol before the timing loop settled");
+    end
+    settled = 1'b1;
+    send_symbol(0, 6, 0, 284, 1, -1);
+    wait_idle();
+    checks++;
+    if (dones != dones_before + 1) fail("no job on a data symbol with the timing loop settled");
+
+    // a P2 symbol starts a job at any time, a later data symbol waits again
+    pulse_restart(128);
+    settled  = 1'b0;
+    sym_slot = SLOT_P2;
+    send_symbol(0, 6, 0, 284, 2, -1);
+    wait_idle();
+    checks++;
+    if (dones != dones_before + 2) fail("no job on a P2 symbol before the timing loop settled");
+    sym_slot = SLOT_DATA;
+    send_symbol(0, 6, 0, 284, 10, -1);
+    wait_idle();
+    checks++;
+    if (dones != dones_before + 2)
+      fail("later job on a data symbol before the timing loop settled");
+    settled = 1'b1;
+    send_symbol(0, 6, 0, 284, 11, -1);
+    wait_idle();
+    checks++;
+    if (dones != dones_before + 3)
+      fail("no later job on a data symbol with the timing loop settled");
+    sym_slot = SLOT_P2;
+    settled  = 1'b1;
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -502,6 +559,7 @@ module tb_win_place;
     dp_valid = 1'b0;
     dp = '0;
     run = 1'b1;
+    settled = 1'b1;
     last = '0;
     restart = 1'b0;
     relatch = 1'b0;
@@ -516,6 +574,7 @@ module tb_win_place;
 
     run_vectors(dir);
     run_rules(dir);
+    run_settle(dir);
 
     $display("tb_win_place: %0d checks, %0d profiles, %0d aborts, %0d errors", checks, dones,
              aborts, errors);

@@ -71,6 +71,7 @@ module tb_window_ctrl;
       .dp_i          ('0),
       .aux_o         (aux_req),
       .aux_i         ('0),
+      .settled_i     (1'b1),
       .stat_o        (stat)
   );
 

@@ -44,7 +44,9 @@ module zb_pilot_track
     output logic signed    [  NcoW-1:0] nco_freq_o,
     output logic                        nco_load_o,
     // residual integer carrier slip
-    output zb_track_stat_t              stat_o
+    output zb_track_stat_t              stat_o,
+    // recent slopes small enough for time interpolation
+    output logic                        timing_settled_o
 );
 
   `include "zb_assert.svh"
@@ -158,6 +160,44 @@ module zb_pilot_track
   );
 
   // ===========================================================================
+  // Timing settled
+  // ===========================================================================
+  localparam int SettleShift = 3;
+  localparam int MeanW = PhaseW + SettleShift;
+  localparam int SettleCountW = 4;
+  localparam logic [SettleCountW-1:0] SettleSyms = 4'd8;
+  localparam logic signed [MeanW-1:0] SettleLimit = MeanW'(1024 << SettleShift);
+
+  logic signed [       MeanW-1:0] slope_mean_q;
+  logic signed [         MeanW:0] slope_diff;
+  logic signed [       MeanW-1:0] slope_mean_next;
+  logic        [SettleCountW-1:0] settle_count_q;
+
+  // mean slope in units of 1/8, the first slope taken whole
+  assign slope_diff = ((MeanW + 1)'(slope) <<< SettleShift) - (MeanW + 1)'(slope_mean_q);
+  assign slope_mean_next = slope_mean_q + MeanW'(slope_diff >>> SettleShift);
+
+  // slopes measured with the loops held count as well
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slope_mean_q   <= '0;
+      settle_count_q <= '0;
+    end else if (slope_valid) begin
+      if (settle_count_q == '0) begin
+        slope_mean_q <= MeanW'(slope) <<< SettleShift;
+      end else begin
+        slope_mean_q <= slope_mean_next;
+      end
+      if (settle_count_q != SettleSyms) begin
+        settle_count_q <= settle_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign timing_settled_o = (settle_count_q == SettleSyms) && (slope_mean_q >= -SettleLimit) &&
+      (slope_mean_q <= SettleLimit);
+
+  // ===========================================================================
   // Steering
   // ===========================================================================
   zb_loop_steer u_loop_steer (
@@ -186,5 +226,6 @@ module zb_pilot_track
   // ===========================================================================
   `ZB_ASSERT_KNOWN(cpe_valid_known, cpe_valid_o)
   `ZB_ASSERT_KNOWN(nco_load_known, nco_load_o)
+  `ZB_ASSERT_NEVER(settle_count_range, settle_count_q > SettleSyms)
 
 endmodule

@@ -184,6 +184,7 @@ module zb_ofdm_top
   // status for the frame controller
   zb_win_stat_t   win_stat;
   zb_track_stat_t track_stat;
+  logic           timing_settled;
 
   zb_window_ctrl u_window_ctrl (
       .clk_i         (clk_i),
@@ -211,6 +212,7 @@ module zb_ofdm_top
       .dp_i          (dp),
       .aux_o         (aux_req),
       .aux_i         (aux_rsp),
+      .settled_i     (timing_settled),
       .stat_o        (win_stat)
   );
 
@@ -232,30 +234,31 @@ module zb_ofdm_top
   );
 
   zb_pilot_track u_pilot_track (
-      .clk_i       (clk_i),
-      .rst_ni      (dp_rst_n),
-      .cfg_i       (cfg),
-      .fd_valid_i  (fd_valid),
-      .fd_ready_i  (fd_ready),
-      .fd_i        (fd),
-      .tag_valid_i (tag_valid),
-      .tag_i       (tag),
-      .diff_valid_i(diff_valid),
-      .diff_i      (diff),
-      .cpe_valid_o (cpe_valid),
-      .cpe_o       (cpe),
-      .frac_valid_i(frac_valid),
-      .frac_i      (frac),
-      .frac_en_i   (frac_en),
-      .int_valid_i (int_valid),
-      .int_off_i   (int_off),
-      .tick_valid_i(tick_valid),
-      .tick_i      (tick),
-      .ratio_o     (ratio),
-      .ratio_load_o(ratio_load),
-      .nco_freq_o  (nco_freq),
-      .nco_load_o  (nco_load),
-      .stat_o      (track_stat)
+      .clk_i           (clk_i),
+      .rst_ni          (dp_rst_n),
+      .cfg_i           (cfg),
+      .fd_valid_i      (fd_valid),
+      .fd_ready_i      (fd_ready),
+      .fd_i            (fd),
+      .tag_valid_i     (tag_valid),
+      .tag_i           (tag),
+      .diff_valid_i    (diff_valid),
+      .diff_i          (diff),
+      .cpe_valid_o     (cpe_valid),
+      .cpe_o           (cpe),
+      .frac_valid_i    (frac_valid),
+      .frac_i          (frac),
+      .frac_en_i       (frac_en),
+      .int_valid_i     (int_valid),
+      .int_off_i       (int_off),
+      .tick_valid_i    (tick_valid),
+      .tick_i          (tick),
+      .ratio_o         (ratio),
+      .ratio_load_o    (ratio_load),
+      .nco_freq_o      (nco_freq),
+      .nco_load_o      (nco_load),
+      .stat_o          (track_stat),
+      .timing_settled_o(timing_settled)
   );
 
   zb_chan_est u_chan_est (

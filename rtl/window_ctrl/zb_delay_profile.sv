@@ -17,6 +17,7 @@ module zb_delay_profile
     input  zb_dp_tap_t               dp_i,
     // timer state
     input  logic                     run_i,
+    input  logic                     settled_i,
     input  zb_sym_desc_t             last_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     restart_i,
@@ -105,8 +106,11 @@ module zb_delay_profile
     end
   end
 
+  // A time-interpolated grid taken while the sampling drift is not corrected
+  // shows replicas of every path, so only P2 grids are taken until the
+  // timing loop settles.
   assign slot_ok = (dp_i.desc.slot == SLOT_P2) ||
-      ((dp_i.desc.slot inside {SLOT_DATA, SLOT_FC}) && dp_i.desc.bank_valid);
+      ((dp_i.desc.slot inside {SLOT_DATA, SLOT_FC}) && dp_i.desc.bank_valid && settled_i);
 
   // no job may still run when the next P1 is due
   assign last_ok = (last_i.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC}) &&

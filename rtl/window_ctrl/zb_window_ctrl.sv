@@ -37,6 +37,8 @@ module zb_window_ctrl
     // aux transform lent by the P1 detector
     output zb_aux_req_t               aux_o,
     input  zb_aux_rsp_t               aux_i,
+    // timing loop of pilot tracking settled
+    input  logic                      settled_i,
     // status for the frame controller
     output zb_win_stat_t              stat_o
 );
@@ -228,6 +230,7 @@ module zb_window_ctrl
       .dp_valid_i (dp_valid_i),
       .dp_i       (dp_i),
       .run_i      (timer_run),
+      .settled_i  (settled_i),
       .last_i     (timer_last),
       .restart_i  (restart),
       .relatch_i  (relatch),
