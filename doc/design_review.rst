@@ -402,11 +402,14 @@ list of the README.
        below about 75 samples, a re-anchor starts at P2 symbol 1, so no whole
        P2 is delivered and the host never commits.
      - High
-     - Partly fixed. A confirmed trial that starts at P2 symbol 1 learns the
-       frame length, so the next frame carries the grid across its P1 and
-       delivers a whole P2, one frame after the first trial.
-     - ``fft_size_change_1k_gi128``, ``cold_acq_1k_gi128``,
-       ``cold_acq_1k_dx12``. Known issue.
+     - Undelivered data slots of the parameters-needed state carry
+       speculative windows where P2 symbol 0 would lie after a P1 at an
+       earlier slot boundary. The FFT collects them only into a free set, and
+       a trial snapped to that boundary relabels the collected window as its
+       P2 symbol 0 (interface section 9.3).
+     - ``test-fft`` case ``speculative``, ``test-frame``. The three cases now
+       acquire within two frames and fail on signal quality (known issue).
+       ``make test-acq-sweep`` gives 23 of 23 within two frames.
    * - CR-15
      - ``fft_size_change_stale_bank``: a commit that takes effect with fewer
        than Dy-1 data symbols left in the frame starts an unseeded
@@ -565,9 +568,13 @@ list of the README.
        sampling drift is uncorrected, reads a time-interpolation replica of
        the single path as a second path and moves the window to the clamp.
      - Medium
-     - Not fixed. Profiles could wait until the timing loop has run Dy
-       symbols.
-     - ``ratio_min_track_max``. Known issue.
+     - The profile that moved the window came from data symbol 20, while
+       about 200 ppm of drift was still uncorrected. A data or frame-closing
+       grid now starts a profile job only while pilot tracking reports the
+       timing loop settled (mean slope within 1,024 after at least eight
+       slopes). P2 grids start jobs at any time.
+     - ``ratio_min_track_max`` and ``track_ramp_8k_200`` pass, with the
+       settle checks of ``tb_win_place`` and ``tb_pilot_track``.
    * - CR-37
      - MISO at 1K, guard 1/8, with the delay-profile placement. The phase
        reference is taken at the window, which sits near the middle of the
@@ -634,9 +641,12 @@ list of the README.
      - The pilot store is addressed by carrier over three for every Dx, and a
        SISO data symbol with a bank that directly follows such a P2 of the
        same frame, bank, size and carrier set continues the seeded run.
-     - ``test-chan_est`` case ``commit_1k``. The frame controller still holds
-       a Dy 16 commit to the next frame, so ``acq_2k_dy16`` of
-       ``make test-acq-sweep`` misses (known issue).
+     - ``test-chan_est`` case ``commit_1k``. The frame controller takes a
+       SISO commit without extended carriers at the next symbol once a P2
+       symbol of the frame was sequenced and the symbol lies inside the
+       frame length (late-commit sections of ``test-frame``).
+       ``acq_2k_dy16`` and ``acq_16k_dy16`` of ``make test-acq-sweep`` give
+       data within two frames.
    * - CR-43
      - Acquisition frame ending with a lone data symbol, Dy 2. An unseeded
        run takes zero where no occurrence exists, so that symbol is delivered

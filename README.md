@@ -45,7 +45,10 @@ What the block does today, each item exercised by the tests named below:
 - Window placement from the delay profile: the interpolated pilot grid of the
   channel estimator goes through the P1 detector's aux transform, lent
   between P1s, and the window is moved into the middle of the ISI-free zone
-  when the paths come near its edges. A P1 takes the transform back.
+  when the paths come near its edges. A P1 takes the transform back. Grids of
+  data symbols are profiled only once pilot tracking reports the timing loop
+  settled. In MISO frames the phase reference sits at the earliest profiled
+  path, so the two groups' channels reach the estimator with a small slope.
 - Guard tracking of every symbol (fine timing, cyclic-prefix phase, guard
   metric) with loss of signal after a programmed number of weak symbols.
 - Memory-based FFT from 1K to 32K: two sets of four single-port banks used
@@ -63,8 +66,8 @@ What the block does today, each item exercised by the tests named below:
   eight programmable frequency-interpolation taps, LS values through the
   shared reciprocal. In MISO (Large) the two transmitter groups' channels
   are separated in frequency interpolation, the P2 seed is separated and
-  recombined with the data-symbol signs, and the phase sum keeps only
-  carriers whose second-group sign agrees.
+  recombined with the data-symbol signs, and the phase sum takes the
+  recombined P2 value where a shared pilot's second-group sign differs.
 - MMSE equalization with a table-and-Newton reciprocal, CSI, max-log LLRs for
   BPSK to 256QAM, rotated constellations with the cyclic Q-delay and a
   16-candidate search, per-frame cell segments (a short last block closes
@@ -74,7 +77,9 @@ What the block does today, each item exercised by the tests named below:
   symbol are flagged (tuser.csi_default).
 - Frame state machine (SEARCH, GUARD, TRACK), parameter banks tied to the P1
   mode with commit validation, parameters-needed state with trial grids that
-  only a decoded P1 keeps, a learned frame length, timed and open FEF
+  only a decoded P1 keeps and speculative P2 windows that give short guards
+  their first P2 symbol, a SISO commit taken at the next symbol from the P2
+  seed, a learned frame length, timed and open FEF
   intervals, per-symbol MER with a 16-entry history, counters and maskable
   interrupts for the error table, loss and carrier slip, and status
   registers for the window and tracking measurements. The Small build
@@ -150,7 +155,7 @@ the make target that measured it.
 | P1 decode after the P1 end | at most 5,000 clocks | at most 4,358 clocks | `make test-p1` |
 | Highest P1 correlator metric of a data or P2 prefix, every size and guard | below the reset threshold 0.45 | 0.323 (1K, guard 1/4) | `make p1-metric` |
 | Guard found under a 0 dB echo at 10, 50 and 90 percent of every guard of the S2 group, 1K, 8K and 32K, 25 dB SNR | every case | 60 of 60 | `make test-window-sweep` |
-| Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16, MISO at Dx 3, 6 and 12 | every cell, H1 and H2 | 24 of 24 runs | `make test-chan_est` |
+| Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16, MISO at Dx 3, 6 and 12 | every cell, H1 and H2 | 28 of 28 runs | `make test-chan_est` |
 | Demapper against the model, every constellation, rotated and MISO pairs | every beat | 36 of 36 runs | `make test-eq_demap` |
 | Delay-profile placement against an independent calculation, 1K to 32K, both builds | every job | 14 of 14 jobs and the start and abort rules | `make test-window` |
 | Top level, bit-true cases (`p1_to_llr_1k_ideal`, `p2_segments_1k`, `advance_clamp_1k`, `cfo_boundary_1k_ideal`, `fc_backpressure_1k`) | every beat | every beat equal | `make test` |
@@ -159,14 +164,14 @@ the make target that measured it.
 | Use case 3, LLR magnitude against the bound of the equalizer datapath section | every bit | every bit | `make test` |
 | Use case 4, 32K, guard 1/128, strobes 5 clocks apart, 256QAM, sink ready 70 percent (`throughput_32k`) | no overflow, latency at most Dy + 2 = 6 symbol periods | no overflow, latency 4.26 median, 4.42 worst | `make test` |
 | Cold start, first data beat after the first P1 (`cold_start_1k`) | within two frames | 1.97 frames | `make test` |
-| Use case 2, cold acquisition over 23 seeded modes | 95 percent within two frames | 14 of 23 (60.9 percent), measured before the three-symbol guard gate | `make test-acq-sweep` |
-| Use case 1, 32K, guard 1/128, 256QAM, 25 dB, 0 dB echo at 90 percent of the guard (`sfn_echo_32k_frames`, 61 symbols) | MER within 0.5 dB of the float model | 9.45 dB against 8.52 dB, measured before the delay-profile placement and the ISI-free float reference were merged | `make test-sfn-echo-long` |
-| Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, 17.49 dB against 16.05 dB, measured before the delay-profile placement was merged | `make test-track-200` |
+| Use case 2, cold acquisition over 23 seeded modes | 95 percent within two frames | 23 of 23 give their first data beat within two frames, but only 2 of the 23 runs also pass their own MER and LLR checks and `acq_8k_gi19` stops on an FFT assertion (known issues) | `make test-acq-sweep` |
+| Use case 1, 32K, guard 1/128, 256QAM, 25 dB, 0 dB echo at 90 percent of the guard (`sfn_echo_32k_frames`, 61 symbols) | MER within 0.5 dB of the float model | 9.40 dB against 8.52 dB, every placed window ISI-free, measured before the MISO reference, the settled-loop profile rule and the speculative P2 windows were merged | `make test-sfn-echo-long` |
+| Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, every check passes with the settled-loop profile rule (before it, the first data profile moved the window to the clamp) | `make test-track-200` |
 | 0 dB echo at 10 and 50 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model with an ISI-free window | 13 of 14 | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
 | Top level, cases and bench tests run, 13 of the cases also on the Small build | every run | 86 pass, 18 known failing (listed below) | `make test` |
-| Timing at 64 MHz, slow and fast corners, every unit and the flat Large top | no negative setup slack | every unit run meets both corners; the units changed since the last full run were run again (window control 4.26 ns, channel estimator 4.88 ns, pilot tracking 5.56 ns, equalizer 1.82 ns, frame controller 5.19 ns slow); the flat Large top of the merged design was not run (known issues) | `make synth` |
-| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 150,406, P1 detector 123,485 and window control 82,559 miss, every other unit is under 80,000 (channel estimator 76,842, FFT 68,597, pilot tracking 27,811, frame controller 25,040) | `make synth` |
+| Timing at 64 MHz, slow and fast corners, every unit and the flat Large top | no negative setup slack | every unit run meets both corners except window control, which misses the slow corner by 0.36 ns at unit level on a path from its anchor input port (known issues); units changed since the last full run were run again (window control -0.36 ns, channel estimator 3.59 ns, pilot tracking 5.53 ns, equalizer 1.82 ns, frame controller 5.19 ns slow); the flat Large top of the merged design was not run | `make synth` |
+| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 150,406 and P1 detector 123,485 miss, every other unit is under 80,000 (channel estimator 77,792, window control 71,595, FFT 68,597, pilot tracking 28,115, frame controller 25,040) | `make synth` |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small | `make synth` |
 | Mutants, 33 one-line faults over the eight units (15 in control logic) | every one killed, at most two waived | 31 killed, 2 waived as equivalent | `make mutants` |
 | `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 21 minutes with one synthesis run sharing the machine, 32 minutes with `make mutants` (missed, known issue) | `bash .ci/run` |
@@ -177,15 +182,17 @@ Each line is a failing test, a missed target, a weakness or a feature not
 yet built. The failing top-level runs are listed with their reasons in
 `dv/tb/known_failing.txt`.
 
-- Use case 1 under a 0 dB echo at 90 percent of the guard: the acquisition
-  frame is windowed with ISI until its first delay profile, about two
-  symbols after the first delivered one, because the P2 of that frame is
-  not profiled. Six `guard_echo_1k_*_p90` cases miss the MER target (18.8 to
-  23.0 dB against 24.1 to 24.9 dB from the float model with an ISI-free
-  window; 9.1 against 21.6 dB at guard 1/4), while their later frames are
-  within 0.4 dB. `sfn_echo_32k` passes, but its first three windows of
-  frame 1 lie outside the ISI-free zone, which the window check allows
-  before the first placement of a timer run.
+- Use case 1 under a 0 dB echo at 90 percent of the guard, missed after two
+  attempts: with two equal paths the P1 correlation is flat between them and
+  the P1 end lands near the earliest path, so the two or three windows of
+  the acquisition frame before its first delay profile lie 16 to 79 samples
+  before the ISI-free zone (guards 1/32 to 1/4). Six `guard_echo_1k_*_p90`
+  cases miss the MER target (18.8 to 23.0 dB against 24.1 to 24.9 dB from
+  the float model with an ISI-free window, 9.1 against 21.6 dB at guard
+  1/4), while their later frames are within 0.4 dB. Symbols after a large
+  first move also stay low, cause not found. `sfn_echo_32k` passes, and its
+  first three windows of frame 1 lie outside the zone, which the window
+  check allows before the first placement of a timer run.
 - `guard_echo_1k_1_4_p50`: the window is ISI-free but the keep rule leaves
   it at -81.5 samples, where the eight interpolation taps fit the echo
   worse (21.17 against 22.46 dB), on both builds.
@@ -193,49 +200,70 @@ yet built. The failing top-level runs are listed with their reasons in
   placed window starts 0.8 samples past it (21.62 against 24.85 dB).
 - Eight frequency-interpolation taps cannot flatten a delay band near N/Dx:
   at 8K, guard 1/8 and Dx 6 (85 percent of N/Dx) the error reaches -14.7 dB
-  at the band edge (`make model-selftest` prints it), and the 1K guard 1/4
-  cases with Dx 3 sit at the same ratio. Delay centring in the interpolator
-  (channel estimator section 12) is not built.
-- Use case 2 misses: 14 of 23 seeded cases give their first valid data
-  within two frames of the first P1 (60.9 percent against 95 percent,
-  `make test-acq-sweep`, measured before the three-symbol reference gate
-  that fixed `acq_8k_gi4`). At guards below about 75 samples the first
-  trial frame starts at P2 symbol 1, so the first whole P2 and the commit
-  come a frame late (`cold_acq_1k_gi128`, `cold_acq_1k_dx12`,
-  `fft_size_change_1k_gi128`). With Dy 16, data after a mid-frame commit is
-  not valid until the next frame. `cold_acq_2k_rot` acquires in 1.78 frames
-  but its default-segment P2 cells miss the MER target by 0.07 dB, and at 8K
-  to 32K the P2 cells delivered before the commit sit 3 to 5 dB below the
-  float model.
-- `ratio_min_track_max` (ratio 1.001, -480 ppm): the first delay profile,
-  taken while the sampling drift is not yet corrected, reads a
-  time-interpolation replica of the path, and the window moves to the clamp
-  of the placement rule. Every window stays ISI-free.
+  at the band edge (`make model-selftest` prints it). Delay centring in the
+  interpolator (channel estimator section 12) is not built, so
+  `sfn_late_lock_dx12` (4K, Dx 12, locked to the late of two equal paths)
+  reads the early path aliased and places the window outside the zone.
+- `weak_echo_alias_1k`: at 1K, guard 1/4, a path 10 dB down at 218 samples
+  is read from the 341-sample profile axis of the P2 grid as a pre-echo, and
+  the window is moved outside the ISI-free zone (CR-39).
+- Use case 2: all 23 seeded cases of `make test-acq-sweep` give their first
+  data beat within two frames, but 21 of the 23 runs fail their own MER or
+  LLR checks (P2 cells in default form 1 to 3 dB below the float model, LLR
+  sign agreement down to 0.73 in `acq_4k_rot`, the same in the commit frame
+  and later frames), and `acq_8k_gi19` stops on the FFT assertion
+  `collect_no_overlap` three frames in. At the top, `cold_acq_1k_gi128`
+  (MER 22.90 against 22.92 dB), `cold_acq_1k_dx12` (LLR signs 0.915) and
+  `fft_size_change_1k_gi128` (LLR signs 0.994) now acquire in time and fail
+  on quality, and `cold_acq_2k_rot` misses its P2 MER by 0.1 dB.
+- A MISO or extended-carrier commit on a data symbol, and a SISO commit in a
+  frame with no P2 symbol sequenced (an acquisition frame at 8K and above),
+  still wait for the next frame start. Speculative P2 windows are also sent
+  and freed unused in frames with a learned length, and a relabel in the
+  same clock as a drop is only asserted never to happen.
 - `p1_false_peaks_32k`: a frame must hold first_sym symbols after its P1
   (7 at 8K and 32K) to be acquired, as the interface specification states.
-- MISO with the delay-profile placement: the phase reference sits at the
-  window near the middle of the guard, and the slope of about G/2 samples
-  breaks the separation of neighbouring grid values, while the second
-  group's paths show half the delay axis away in the profile. The three
-  `miso_dx*_1k` cases fail (MER 1.6 and -2.4 dB at Dx 3 and 6, a window
-  outside the zone at Dx 12). They passed with the fixed window before the
-  placement was merged.
-- MISO phase step from P2 into the first data symbol with Dx of 6 or more,
-  Dy 2 and an odd P2 count rests on the two edge pilots (R2-5), and no case
-  covers it. MISO cells are left out of the error power, so MISO frames
-  measure no noise variance or MER and take their CSI from NOISE_VAR.
+- `p1_late_path_32k` (R2-1): the P1 search closes at the decode deadline,
+  about 1,000 samples after the predicted P1 end, so a P1 that ends 1,843
+  samples late on an echo path is counted as missing, and with ACQ.MISS_MAX
+  1 the next one drops lock.
+- `cold_start_fef_every_frame` (R2-4): after a failed FEF trial the resumed
+  grid's first boundary lies after the next T2 P1 end, so that P1 restarts
+  acquisition, every P2 goes to the guard search and no data is delivered.
+  BANK_FEF_INT is not used, so a FEF P1 that is not decoded is flywheeled as
+  T2 symbols.
+- MISO at Dx 12: the profile's side lobes put the phase reference about two
+  samples before the earliest path, which costs about 2.8 dB against a
+  reference exactly at the path in the float model. MISO runs at the top at
+  1K only and no MISO case moves the window. MISO cells are left out of the
+  error power, so MISO frames measure no noise variance or MER and take
+  their CSI from NOISE_VAR.
+- An acquisition frame that ends with a lone Dy 2 data symbol delivers it
+  with half its pilot grid at zero (CR-43). No case covers it.
+- The carrier and timing loops take their errors from noise symbols before
+  loss fires, and from slipped symbols before the slip is removed, so the
+  first symbols after recovery are 8 to 10 dB low (CR-40). A delay profile
+  of noise can move the window before loss fires (CR-41). The default
+  LOSS_CFG threshold (0x1000) never detects noise at short guards, where
+  noise alone measures 0.1 to 0.5, so it must be set per guard
+  (`signal_loss_1k` and `signal_loss_1k_gi128` set it).
+- Delay profiles of data symbols wait until the timing loop reports settled.
+  At low SNR or under strong Doppler that may never happen, and the window
+  is then placed once per frame from P2.
 - The equalizer maps to 150,406 cells against its budget of 60,000 (best
   144,596 before MISO combining, after two attempts, `make synth`). The
   exact metric and LLR definitions need about 47,000 cells of arithmetic at
   four candidates per clock, so the budget needs narrower arithmetic in the
   specification.
-- Window control maps to 82,559 cells against the unit budget of 80,000
-  after the delay profile and guard tracking were added (first attempt,
-  `make synth` unit target). Holding the tracking bins in the idle
-  acquisition sums would save about 5,000 cells.
 - The P1 detector maps to 123,485 cells against the unit budget of 80,000
   after two attempts. The budget needs the detector split into two layout
   units or the aux transform moved to the main FFT.
+- Window control misses the slow corner by 0.36 ns at unit level
+  (71,595 cells) on a path from the anchor input port, with the generic 20
+  percent input delay of the unit constraints, through the speculative
+  window probe. At the top that port is driven by a frame controller
+  register, which the unit run does not credit, and the flat top was not
+  run.
 - `test-p1` does not compare the count and position of the peak decisions
   with the model, so a decision one sample off passes it.
 - Both receivers lose about 7 dB of MER near the band centre in the rotated
@@ -243,9 +271,6 @@ yet built. The failing top-level runs are listed with their reasons in
 - A frame joined in the middle of a rotated segment counts its blocks from
   the first delivered cell, so about two cells per block of the acquisition
   frame are paired with the wrong partner and not flagged.
-- The default LOSS_CFG threshold (0x1000) never detects noise at short
-  guards, where noise alone measures 0.1 to 0.5, so it must be set per
-  guard. No top-level case checks loss or the tracking status fields.
 - At 32K with guard 19/128 or 1/4 the last tracking window before a P1 is
   always discarded. At 1K the integer carrier check can miss a -2 shift for
   a symbol.
@@ -265,12 +290,8 @@ yet built. The failing top-level runs are listed with their reasons in
   runs at 5 clocks per strobe, 12 percent faster than a 10 MHz channel at
   ratio 1.001.
 - One hold bit (CTRL.HOLD_LOOPS) serves both loops.
-- BANK_FEF_INT is not used, so a FEF P1 that is not decoded is flywheeled
-  as T2 symbols. `cold_start_fef_every_frame` is not written.
 - Not built yet: delay centring in the interpolation taps, erasure of
-  rotated partners from before a mid-frame start, the recombined P2
-  reference of R2-5.
-- The CI run takes about 21 minutes for lint, test and elab in a clean
-  clone (aim ten), mostly from the two top-level testbench builds and the
-  16K rotated stall case with its companion, which run one after the other.
+  rotated partners from before a mid-frame start, timing from the middle of
+  the P1 correlation's near-maximum span.
+- CI_TIME_LINE
 - Coverage and formal targets are not in CI yet.
