@@ -744,10 +744,13 @@ a little of the next symbol in.
 Otherwise the window is moved to the middle of the ISI-free zone:
 
   Mn = (G - pf - pl) >>> 1,
-  Dt = clamp(Dr + Mn, -(G >> 1), G - A - 1).
+  Dt = clamp(Dr + Mn, -(G >> 1), min(G - A - 1, Dt' + G)),
 
-The lower limit keeps the window within half a guard after the end of the
-guard. The upper limit keeps its start after the boundary. A new Dt applies
+where Dt' is the offset before the job. The lower limit keeps the window
+within half a guard after the end of the guard. The upper limit keeps its
+start after the boundary, and no job moves the window earlier by more than
+a guard, so a window never starts before the previous one ends (a profile
+of noise after the signal is gone can ask for any offset). A new Dt applies
 to every window command formed at least one clock after the job ends. When
 the spread pl - pf exceeds G no ISI-free zone exists and the same rule
 centres the window on the paths. A spread above G - 2 (G >> 4) moves the

@@ -102,7 +102,8 @@ class Placer:
         if not keep:
             centre = (g_len - pf - pl) >> 1
             target = self.reference + centre
-            self.offset = max(-(g_len >> 1), min(g_len - self.advance - 1, target))
+            self.offset = max(-(g_len >> 1), min(g_len - self.advance - 1, self.offset + g_len,
+                                                 target))
         # the reference follows at the next P2 window, which the bench does
         # not send between jobs
         self.pending = self.pending or (not self.placed and (miso or not keep))

@@ -173,7 +173,9 @@ module zb_win_place
   assign centre = (guard_wide - first_delay_q - last_delay_q) >>> 1;
   assign target = DelayW'(ref_q) + centre;
   assign low_limit = -(guard_wide >>> 1);
-  assign high_limit = guard_wide - advance_wide - DelayW'(1);
+  // never more than a guard earlier than the last window, so windows cannot overlap
+  assign high_limit = (DelayW'(offset_q) + guard_wide < guard_wide - advance_wide - DelayW'(1)) ?
+      DelayW'(offset_q) + guard_wide : guard_wide - advance_wide - DelayW'(1);
   assign placed_offset = MoveW'((target < low_limit) ? low_limit :
       (target > high_limit) ? high_limit : target);
 

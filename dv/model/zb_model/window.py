@@ -322,7 +322,7 @@ def place(first, last, guard, advance, offset, reference):
     if first + move >= margin and last + move <= guard - margin:
         return offset
     middle = (guard - first - last) >> 1
-    return int(np.clip(reference + middle, -(guard >> 1), guard - advance - 1))
+    return int(np.clip(reference + middle, -(guard >> 1), min(guard - advance - 1, offset + guard)))
 
 
 def placement_target(delays, guard):
