@@ -1323,20 +1323,29 @@ length has been learned (section 9.3), the data symbols end at that length
 and a P1 slot follows, as with a bank. PARAM_NEEDED is raised and counted at
 every frame start without a match. A commit that matches the current frame
 and is accepted in that state takes effect from the next symbol whose
-descriptor has not been generated, with index l, when either of the
+descriptor has not been generated, with index l, when any of the
 conditions below holds. Otherwise it takes effect at the next frame start.
 
 * l is below N_P2, so the new interpolation run starts on a P2 symbol and is
   seeded by it.
+* The bank is SISO without extended carriers, the P2 symbols of the frame
+  have been sequenced since its start or its grid, and l is below
+  N_P2 + L_data of the bank, plus one with FC. The first symbol of the bank
+  then directly follows the last P2 symbol in the channel estimator, so the
+  run goes on from their seed for every Dy (channel estimator datapath,
+  section 5.4).
 * The DY of the bank is 2 or 4 (Dy = 2 or 4) and l + Dy is at most
   N_P2 + L_data of the bank, plus one with FC. Every symbol of the new run
   then has the Dy - 1 later symbols that time interpolation reads in the same
-  frame (channel estimator datapath, section 5.4).
+  frame.
 
-A commit whose first symbol would be a data symbol near the end of the frame,
-or any data symbol with Dy = 16, therefore waits for the next frame, because
-an unseeded run there would deliver cells with part of the pilot grid
-missing.
+A MISO or extended-carrier commit whose first symbol would be a data symbol
+near the end of the frame, or any such data symbol with Dy = 16, therefore
+waits for the next frame, because an unseeded run there would deliver cells
+with part of the pilot grid missing. The same holds for a SISO commit in a
+frame whose P2 symbols were not sequenced, such as an acquisition frame with
+first_sym at or above N_P2. A commit whose l is at or
+beyond the frame length of the bank always waits for the next frame start.
 
 Every descriptor carries cell_base, the frame-cell index of the first data
 cell of its symbol. Frame cells are counted from 0 at the first data cell of

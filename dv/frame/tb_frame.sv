@@ -277,6 +277,7 @@ module tb_frame;
   int           m_frame_next = 0;
   int           m_seq = 0;
   bit           m_active;
+  bit           m_seed;  // P2 symbols planned since the frame start
   int           m_bank;
   zb_fft_size_e m_fft;
   zb_guard_e    m_gi;
@@ -365,10 +366,12 @@ module tb_frame;
     return n_p2_for(m_fft) + b_bank[idx].l_data + int'(b_bank[idx].fc);
   endfunction
 
-  // a mid-frame commit needs a P2 symbol ahead or Dy - 1 symbols after its first
+  // a mid-frame commit needs a P2 symbol ahead, a P2 seed for a SISO bank
+  // without extended carriers, or Dy - 1 symbols after its first
   function automatic bit commit_in_frame(int idx);
     int dy;
     if (m_sym < n_p2_for(m_fft)) return 1'b1;
+    if (m_seed && !b_bank[idx].miso && !b_bank[idx].ext && m_sym < frame_len(idx)) return 1'b1;
     if (b_bank[idx].dy == DY_16) return 1'b0;
     dy = (b_bank[idx].dy == DY_2) ? 2 : 4;
     return m_sym + dy <= frame_len(idx);
@@ -377,6 +380,7 @@ module tb_frame;
   task automatic model_start(input int first_sym);
     m_on = 1'b1;
     m_sym = first_sym;
+    m_seed = 1'b0;
     m_frame = m_frame_next;
     m_frame_next++;
     m_active = bank_matches(b_committed_idx);
@@ -447,7 +451,9 @@ module tb_frame;
           e.deliver, e.seq, e.cell_base);
     end
     if (e.deliver) m_seq++;
+    if (e.slot == SLOT_P2) m_seed = 1'b1;
     if (is_p1) begin
+      m_seed  = 1'b0;
       m_sym   = 0;
       m_frame = m_frame_next;
       m_frame_next++;
@@ -1733,6 +1739,7 @@ module tb_frame;
     m_samp = longint'(resume);
     m_on = 1'b1;
     m_sym = sym;
+    m_seed = 1'b0;
     m_frame = grid_frame;
     m_frame_next = frame_next;
     guard_send(1'b1, m_gi, resume, 0);
@@ -1999,11 +2006,25 @@ module tb_frame;
     p1_send(3'd0, S2_2K, 1'b1, p1_start + 32'd2048);
     expect_state(int'(FS_TRACK), "after the first frame on the bank");
 
-    // A commit whose first symbol is a data symbol needs the Dy - 1 symbols
-    // after it in the frame, otherwise it waits for the next frame start.
-    for (int c = 0; c < 4; c++) begin
+    // A SISO commit without extended carriers is taken at any symbol of the
+    // frame once its P2 symbols were planned, because its run goes on from the
+    // P2 seed. Any other commit on a data symbol needs the Dy - 1 symbols after
+    // it in the frame, otherwise it waits for the next frame start.
+    for (int c = 0; c < 10; c++) begin
       bit taken;
       int first;
+      int acq_first;
+      logic [3:0] acq_s2;
+      zb_fft_size_e acq_fft;
+      zb_guard_e acq_gi;
+      bit acq_miso;
+      // MISO and extended carriers exist in the Large build only
+      if (!BuildLarge && c >= 6 && c <= 8) continue;
+      acq_first = 0;
+      acq_s2 = S2_2K;
+      acq_fft = FFT_2K;
+      acq_gi = GI_1_128;
+      acq_miso = 1'b0;
       case (c)
         0: begin
           tb_log::section = "late commit, last symbol with a whole run";
@@ -2012,17 +2033,69 @@ module tb_frame;
           taken = 1'b1;
         end
         1: begin
-          tb_log::section = "late commit, run cut by the frame end";
+          tb_log::section = "late commit, SISO run cut by the frame end";
           b = good_bank(FFT_2K, GI_1_128, 12, 1'b0);
           first = n_p2_for(FFT_2K) + 12 - 3;
-          taken = 1'b0;
+          taken = 1'b1;
         end
         2: begin
-          tb_log::section = "late commit, Dy 16 on a data symbol";
+          tb_log::section = "late commit, SISO Dy 16 on a data symbol";
           b = good_bank(FFT_2K, GI_1_128, 40, 1'b1);
           b.dx = int'(DX_6);
           b.dy = int'(DY_16);
           first = n_p2_for(FFT_2K);
+          taken = 1'b1;
+        end
+        3: begin
+          tb_log::section = "late commit, SISO on the closing symbol";
+          b = good_bank(FFT_2K, GI_1_128, 12, 1'b1);
+          b.dx = int'(DX_6);
+          b.dy = int'(DY_16);
+          first = n_p2_for(FFT_2K) + 12;
+          taken = 1'b1;
+        end
+        4: begin
+          tb_log::section = "late commit, SISO at the frame length";
+          b = good_bank(FFT_2K, GI_1_128, 12, 1'b0);
+          first = n_p2_for(FFT_2K) + 12;
+          taken = 1'b0;
+        end
+        5: begin
+          tb_log::section = "late commit, SISO Dy 16 without P2 in the frame";
+          b = good_bank(FFT_2K, GI_1_128, 40, 1'b1);
+          b.dx = int'(DX_6);
+          b.dy = int'(DY_16);
+          acq_first = n_p2_for(FFT_2K) + 1;
+          first = acq_first + 4;
+          taken = 1'b0;
+        end
+        6: begin
+          tb_log::section = "late commit, MISO last symbol with a whole run";
+          b = good_bank(FFT_2K, GI_1_128, 12, 1'b0);
+          b.miso = 1'b1;
+          acq_miso = 1'b1;
+          first = n_p2_for(FFT_2K) + 12 - 4;
+          taken = 1'b1;
+        end
+        7: begin
+          tb_log::section = "late commit, MISO run cut by the frame end";
+          b = good_bank(FFT_2K, GI_1_128, 12, 1'b0);
+          b.miso = 1'b1;
+          acq_miso = 1'b1;
+          first = n_p2_for(FFT_2K) + 12 - 3;
+          taken = 1'b0;
+        end
+        8: begin
+          tb_log::section = "late commit, extended carriers with Dy 16";
+          b = good_bank(FFT_8K, GI_1_16, 12, 1'b0);
+          b.ext = 1'b1;
+          b.dx = int'(DX_6);
+          b.dy = int'(DY_16);
+          acq_s2 = S2_8K;
+          acq_fft = FFT_8K;
+          acq_gi = GI_1_16;
+          acq_first = 1;
+          first = acq_first + 4;
           taken = 1'b0;
         end
         default: begin
@@ -2044,7 +2117,7 @@ module tb_frame;
       host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_RUN"));
       clocks(4);
       m_samp = m_samp + 64'd100000;
-      acquire(S2_2K, FFT_2K, GI_1_128, 0);
+      acquire(acq_s2, acq_fft, acq_gi, acq_first, 1'b0, acq_miso);
       hold_offer(first - 1);
       m_take_after = 1;
       commit_expect(b, 0);
@@ -2058,7 +2131,7 @@ module tb_frame;
       if (taken) begin
         ticks_until_p1(p1_start, 60);
         tick_one(d, start);
-        p1_send(3'd0, S2_2K, 1'b1, p1_start + 32'd2048);
+        p1_send({2'b00, acq_miso}, acq_s2, 1'b1, p1_start + 32'd2048);
         expect_state(int'(FS_TRACK), "after the frame on the bank");
       end
     end

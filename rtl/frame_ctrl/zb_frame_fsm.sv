@@ -115,6 +115,7 @@ module zb_frame_fsm
 
   // grid in use before a trial anchor
   logic                            p2_done_q;
+  logic                            p2_seed_q;
   logic                            restore_q;
   logic                            restored_q;
   logic            [    SidxW-1:0] last_start_q;
@@ -249,12 +250,17 @@ module zb_frame_fsm
   assign frame_len     = n_p2 + LenW'(active_bank.l_data) + LenW'(active_bank.fc_present);
   assign committed_len = n_p2 + LenW'(committed_bank.l_data) + LenW'(committed_bank.fc_present);
 
-  // A run that starts on a data symbol needs its Dy - 1 later symbols in the frame
+  // A SISO run without extended carriers goes on from the P2 seed when the P2
+  // symbols of this frame were planned. Any other run that starts on a data
+  // symbol needs its Dy - 1 later symbols in the frame.
   logic [LenW-1:0] committed_dy;
+  logic            commit_seeded;
   logic            commit_in_frame;
 
   assign committed_dy = (committed_bank.dy == DY_2) ? LenW'(2) : LenW'(4);
-  assign commit_in_frame = (sym < n_p2) ||
+  assign commit_seeded = p2_seed_q && !committed_bank.miso && !committed_bank.ext &&
+      (sym < committed_len);
+  assign commit_in_frame = (sym < n_p2) || commit_seeded ||
       ((committed_bank.dy != DY_16) && (sym + committed_dy <= committed_len));
   assign sym = LenW'(next_sym_q);
 
@@ -773,6 +779,19 @@ module zb_frame_fsm
       if (acq_start_q || timer_stop_q) begin
         plan_valid_q <= 1'b0;
       end
+    end
+  end
+
+  // P2 symbols planned since the frame start, cleared by a new grid
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_seed_q <= 1'b0;
+    end else if (leave_plan || state_q != FS_TRACK) begin
+      p2_seed_q <= 1'b0;
+    end else if (plan_load && next_is_p1) begin
+      p2_seed_q <= 1'b0;
+    end else if (plan_load && next_desc.slot == SLOT_P2) begin
+      p2_seed_q <= 1'b1;
     end
   end
 
