@@ -669,3 +669,27 @@ list of the README.
        promising change. Symbols after a large first move also stay low, cause
        not isolated.
      - The six ``guard_echo_1k_*_p90`` cases from 1/32 to 1/4. Known issue.
+   * - CR-45
+     - 8K, guard 19/128, the signal ends after frame 2. A profile of noise
+       asks for the upper limit G - A - 1 while the window sits at -329, so
+       one job moves the window 1,289 samples earlier, more than the guard,
+       and the next window starts before the previous one ends
+       (``collect_no_overlap`` in the FFT).
+     - Medium
+     - A job moves the window earlier by at most one guard: the upper limit
+       of the placement is min(G - A - 1, Dt' + G) (window control section
+       7.6).
+     - ``test-window`` with the limit in the vector generator and the model.
+       No top-level case in CI reaches the limit.
+   * - CR-46
+     - Single path with a profile axis N/(s M) shorter than 5/4 G (8K guard
+       19/128 Dx 6, 16K 19/256 Dx 12, 32K 19/128 Dx 6). The arc rule of
+       window control section 7.5 takes the arc of a guard's length whenever
+       it is at most 5/4 G, which here is always, so one path reads as a
+       spread over almost the whole axis and the window is placed about
+       half an axis off (73.5 samples of ISI).
+     - High
+     - Not fixed. A single group of hits should take the short arc. A patch
+       that does only that picks the wrong alias on some two-path channels.
+     - ``acq_8k_gi19``, ``acq_16k_dx12`` and ``acq_32k_gi19`` of
+       ``make test-acq-sweep``. Known issue.

@@ -842,10 +842,12 @@ A single case is run by hand as follows::
 ========
 
 The bench builds on both file lists and runs every case and directed test
-listed in section 5. The latest run of ``make test`` in a clean clone gave
-86 passing runs and 18 known failures, and every one of the 18 is in
-``dv/tb/known_failing.txt`` with its reason. In the bit-true cases every
-beat matched ``expect.hex``. The failures group as listed below.
+listed in section 5. The latest full run of ``make test`` on the merged tree
+before the last three changes (the placement limit of a guard per job, the
+seeded SISO commit and the relabelled mutant table) gave 96 passing runs, one
+new failure (``int_slip_1k``, now listed) and 18 known failures. In the
+bit-true cases every beat matched ``expect.hex``. The failures group as listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -855,24 +857,34 @@ beat matched ``expect.hex``. The failures group as listed below.
      - Cause
    * - Seven ``guard_echo_1k_*_p90`` cases
      - The acquisition frame is windowed with ISI until its first delay
-       profile, and at guard 1/128 the zone is narrower than the placement
-       error. Later frames are within 0.4 dB of the float model
+       profile, because the P1 end lies near the earliest path, and at guard
+       1/128 the zone is narrower than the placement error (CR-44). Later
+       frames are within 0.4 dB of the float model
    * - ``guard_echo_1k_1_4_p50`` and its Small run
      - The window is kept ISI-free where the eight interpolation taps fit
        the echo worse
    * - ``cold_acq_1k_gi128``, ``cold_acq_1k_dx12``,
-       ``fft_size_change_1k_gi128``
-     - No whole P2 in the first trial frame at guards below about 75
-       samples (CR-14)
-   * - ``cold_acq_2k_rot``
-     - Default-segment P2 cells 0.07 dB outside the MER margin
-   * - ``miso_dx3_1k``, ``miso_dx6_1k``, ``miso_dx12_1k``
-     - MISO separation under the delay-profile placement (CR-37)
-   * - ``ratio_min_track_max``
-     - First profile under uncorrected sampling drift (CR-36)
+       ``fft_size_change_1k_gi128``, ``cold_acq_2k_rot``
+     - Data arrives within two frames, but MER or LLR sign agreement misses
+       its margin
+   * - ``sfn_late_lock_dx12``
+     - Delay centring (R2-2) is not built
+   * - ``weak_echo_alias_1k``
+     - A weak echo read as a pre-echo from a short profile axis (CR-39)
+   * - ``p1_late_path_32k``
+     - The P1 search closes before a P1 ending late on an echo (R2-1)
+   * - ``cold_start_fef_every_frame``
+     - A failed FEF trial resumes a grid that misses the next T2 P1 (R2-4)
+   * - ``int_slip_1k``
+     - The window moves after a carrier step, cause not analysed
    * - ``p1_false_peaks_32k``
      - Frames shorter than the guard search (CR-17)
 
-The long runs of section 5 were last run before the final merges, and their
-figures in the README say so. Cover properties are compiled but not
-collected, because no run enables coverage yet.
+``make test-track-200`` passes with the settled-loop rule for data-grid
+profiles. ``make test-sfn-echo-long`` was last run before the MISO reference,
+the settled-loop rule and the speculative P2 windows were merged. In
+``make test-acq-sweep`` every case gives data within two frames, while 21 of
+the 23 runs fail their own MER or LLR checks and ``acq_8k_gi19`` stops on an
+FFT assertion after a placement from a guard-length arc (CR-46). Cover
+properties are compiled but not collected, because no run enables coverage
+yet.
