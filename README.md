@@ -164,7 +164,7 @@ the make target that measured it.
 | Use case 3, LLR magnitude against the bound of the equalizer datapath section | every bit | every bit | `make test` |
 | Use case 4, 32K, guard 1/128, strobes 5 clocks apart, 256QAM, sink ready 70 percent (`throughput_32k`) | no overflow, latency at most Dy + 2 = 6 symbol periods | no overflow, latency 4.26 median, 4.42 worst | `make test` |
 | Cold start, first data beat after the first P1 (`cold_start_1k`) | within two frames | 1.97 frames | `make test` |
-| Use case 2, cold acquisition over 23 seeded modes | 95 percent within two frames | 23 of 23 give their first data beat within two frames, but only 2 of the 23 runs also pass their own MER and LLR checks and `acq_8k_gi19` stops on an FFT assertion (known issues) | `make test-acq-sweep` |
+| Use case 2, cold acquisition over 23 seeded modes | 95 percent within two frames | 23 of 23 give their first data beat within two frames, but only 2 of the 23 runs also pass their own MER and LLR checks, and `acq_8k_gi19` stopped on an FFT assertion before the placement limit of CR-45 (known issues) | `make test-acq-sweep` |
 | Use case 1, 32K, guard 1/128, 256QAM, 25 dB, 0 dB echo at 90 percent of the guard (`sfn_echo_32k_frames`, 61 symbols) | MER within 0.5 dB of the float model | 9.40 dB against 8.52 dB, every placed window ISI-free, measured before the MISO reference, the settled-loop profile rule and the speculative P2 windows were merged | `make test-sfn-echo-long` |
 | Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, every check passes with the settled-loop profile rule (before it, the first data profile moved the window to the clamp) | `make test-track-200` |
 | 0 dB echo at 10 and 50 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model with an ISI-free window | 13 of 14 | `make test` |
@@ -211,8 +211,12 @@ yet built. The failing top-level runs are listed with their reasons in
   data beat within two frames, but 21 of the 23 runs fail their own MER or
   LLR checks (P2 cells in default form 1 to 3 dB below the float model, LLR
   sign agreement down to 0.73 in `acq_4k_rot`, the same in the commit frame
-  and later frames), and `acq_8k_gi19` stops on the FFT assertion
-  `collect_no_overlap` three frames in. At the top, `cold_acq_1k_gi128`
+  and later frames). In `acq_8k_gi19` a profile of noise after the signal
+  ended moved the window earlier by more than a guard and the FFT stopped on
+  `collect_no_overlap`; a job is now limited to one guard (CR-45), and the
+  sweep was not run again. A single path is placed about half a profile
+  axis off where the axis is shorter than 5/4 of the guard (8K guard 19/128
+  and 32K 19/128 with Dx 6, 16K 19/256 with Dx 12, CR-46). At the top, `cold_acq_1k_gi128`
   (MER 22.90 against 22.92 dB), `cold_acq_1k_dx12` (LLR signs 0.915) and
   `fft_size_change_1k_gi128` (LLR signs 0.994) now acquire in time and fail
   on quality, and `cold_acq_2k_rot` misses its P2 MER by 0.1 dB.
