@@ -169,12 +169,12 @@ the make target that measured it.
 | Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, every check passes with the settled-loop profile rule (before it, the first data profile moved the window to the clamp) | `make test-track-200` |
 | 0 dB echo at 10 and 50 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model with an ISI-free window | 13 of 14 | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
-| Top level, cases and bench tests run, 13 of the cases also on the Small build | every run | 86 pass, 18 known failing (listed below) | `make test` |
+| Top level, cases and bench tests run, 13 of the cases also on the Small build | every run | 96 pass, 19 known failing (listed below) | `make test` |
 | Timing at 64 MHz, slow and fast corners, every unit and the flat Large top | no negative setup slack | every unit run meets both corners except window control, which misses the slow corner by 0.36 ns at unit level on a path from its anchor input port (known issues); units changed since the last full run were run again (window control -0.36 ns, channel estimator 3.59 ns, pilot tracking 5.53 ns, equalizer 1.82 ns, frame controller 5.19 ns slow); the flat Large top of the merged design was not run | `make synth` |
 | Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 150,406 and P1 detector 123,485 miss, every other unit is under 80,000 (channel estimator 77,792, window control 71,595, FFT 68,597, pilot tracking 28,115, frame controller 25,040) | `make synth` |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small | `make synth` |
 | Mutants, 33 one-line faults over the eight units (15 in control logic) | every one killed, at most two waived | 31 killed, 2 waived as equivalent | `make mutants` |
-| `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 21 minutes with one synthesis run sharing the machine, 32 minutes with `make mutants` (missed, known issue) | `bash .ci/run` |
+| `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 21 minutes, 31 minutes with `make mutants` (missed, known issue) | `bash .ci/run` |
 
 ## Known issues
 
@@ -297,5 +297,9 @@ yet built. The failing top-level runs are listed with their reasons in
 - Not built yet: delay centring in the interpolation taps, erasure of
   rotated partners from before a mid-frame start, timing from the middle of
   the P1 correlation's near-maximum span.
-- CI_TIME_LINE
+- The CI run takes about 21 minutes for lint, test and elab in a clean
+  clone on 8 cores (aim ten) and 31 minutes with `make mutants`. It needs
+  about 105 CPU-minutes of work, most of it top-level simulations and the
+  bench builds, whose initial block cannot be compiled fast and optimized at
+  once.
 - Coverage and formal targets are not in CI yet.
