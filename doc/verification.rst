@@ -797,6 +797,9 @@ waivers are in ``dv/tb/tb.vlt``, each with its reason. Each run passes
      - Generates one case (when its YAML or the model changed), runs it with
        ``dv/tb/run_case.sh``, runs the metric checker for a metric case, and
        prints one line with the result and the run time
+   * - ``tb-sim-<name>``
+     - Simulation of a soft-bit run whose checks in ``tb-run-<name>`` wait
+       for its equalized-cell companion run
    * - ``test-top``
      - Every case and the three directed tests of the bench on both builds,
        in parallel, then ``N passed, M failed``. It fails if any run failed.
