@@ -42,6 +42,7 @@ rtl/common/zb_car_class.sv
 rtl/chan_est/zb_ce_pkg.sv
 rtl/chan_est/zb_ce_cell_store.sv
 rtl/chan_est/zb_ce_writer.sv
+rtl/chan_est/zb_ce_diff_sum.sv
 rtl/chan_est/zb_ce_reader_ctrl.sv
 rtl/chan_est/zb_ce_time_interp.sv
 rtl/chan_est/zb_ce_freq_interp.sv

@@ -11,6 +11,7 @@ CHAN_EST_RTL   := rtl/common/zb_pkg.sv rtl/common/zb_fifo.sv rtl/common/zb_ram_s
                   rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_rot.sv \
                   rtl/common/zb_car_class.sv rtl/chan_est/zb_ce_pkg.sv \
                   rtl/chan_est/zb_ce_cell_store.sv rtl/chan_est/zb_ce_writer.sv \
+                  rtl/chan_est/zb_ce_diff_sum.sv \
                   rtl/common/zb_recip.sv rtl/chan_est/zb_ce_reader_ctrl.sv \
                   rtl/chan_est/zb_ce_time_interp.sv rtl/chan_est/zb_ce_freq_interp.sv \
                   rtl/chan_est/zb_ce_cell_out.sv rtl/chan_est/zb_chan_est.sv

@@ -50,6 +50,20 @@ package zb_ce_pkg;
     logic [SymW-1:0] sym;
   } zb_ce_pilot_t;
 
+  // one taken carrier-stream beat with its class
+  typedef struct packed {
+    zb_mark_e              mark;
+    logic                  sos;
+    logic                  eos;
+    logic [CarW-1:0]       car;
+    zb_car_class_e         car_class;
+    logic                  ref_bit;
+    logic                  miso_bit;
+    logic signed [FdW-1:0] re;
+    logic signed [FdW-1:0] im;
+    zb_sym_desc_t          desc;
+  } zb_ce_item_t;
+
   // one ring entry as the writer left it
   typedef struct packed {
     logic              marker;

@@ -56,6 +56,14 @@ module zb_chan_est
   logic diff_gnt;
   logic diff_rvalid;
   logic [StoreWordW-1:0] store_rdata;
+  logic sym_begin;
+  zb_ce_item_t head;
+  zb_ce_cell_t head_cell;
+  logic head_pilot;
+  logic carrier_go;
+  logic write_word;
+  logic diff_busy;
+  logic pair_hold;
 
   zb_ce_writer u_writer (
       .clk_i         (clk_i),
@@ -73,19 +81,43 @@ module zb_chan_est
       .alloc_desc_o  (alloc_desc),
       .alloc_ok_i    (alloc_ok),
       .complete_o    (complete),
-      .wr_count_i    (wr_count),
       .wr_req_o      (wr_req),
       .wr_word_o     (wr_word),
       .wr_data_o     (wr_data),
       .wr_gnt_i      (wr_gnt),
-      .diff_req_o    (diff_req),
-      .diff_slot_o   (diff_slot),
-      .diff_word_o   (diff_word),
-      .diff_gnt_i    (diff_gnt),
-      .diff_rvalid_i (diff_rvalid),
-      .rdata_i       (store_rdata),
-      .diff_valid_o  (diff_valid_o),
-      .diff_o        (diff_o)
+      .sym_begin_o   (sym_begin),
+      .head_o        (head),
+      .head_cell_o   (head_cell),
+      .head_pilot_o  (head_pilot),
+      .carrier_go_o  (carrier_go),
+      .write_word_o  (write_word),
+      .diff_busy_i   (diff_busy),
+      .pair_hold_i   (pair_hold)
+  );
+
+  zb_ce_diff_sum u_diff_sum (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sym_begin_i  (sym_begin),
+      .head_i       (head),
+      .head_cell_i  (head_cell),
+      .head_pilot_i (head_pilot),
+      .carrier_go_i (carrier_go),
+      .write_word_i (write_word),
+      .complete_i   (complete),
+      .wr_word_i    (wr_word),
+      .wr_gnt_i     (wr_gnt),
+      .wr_count_i   (wr_count),
+      .diff_busy_o  (diff_busy),
+      .pair_hold_o  (pair_hold),
+      .diff_req_o   (diff_req),
+      .diff_slot_o  (diff_slot),
+      .diff_word_o  (diff_word),
+      .diff_gnt_i   (diff_gnt),
+      .diff_rvalid_i(diff_rvalid),
+      .rdata_i      (store_rdata),
+      .diff_valid_o (diff_valid_o),
+      .diff_o       (diff_o)
   );
 
   // ===========================================================================
