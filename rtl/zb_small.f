@@ -45,6 +45,7 @@ rtl/chan_est/zb_ce_writer.sv
 rtl/chan_est/zb_ce_diff_sum.sv
 rtl/chan_est/zb_ce_reader_ctrl.sv
 rtl/chan_est/zb_ce_time_interp.sv
+rtl/chan_est/zb_ce_taps.sv
 rtl/chan_est/zb_ce_freq_interp.sv
 rtl/chan_est/zb_ce_cell_out.sv
 rtl/chan_est/zb_chan_est.sv

@@ -34,7 +34,9 @@ The modules are listed in the table below.
    * - ``zb_car_class``
      - Carrier classifier and pilot reference bit (common module)
    * - ``zb_ce_writer``
-     - Quantization, pilot sign removal, slot writes and differential sums
+     - Quantization, pilot sign removal and slot writes
+   * - ``zb_ce_diff_sum``
+     - Differential phase sums against the previous slot
    * - ``zb_ce_cell_store``
      - Cell store RAM, access schedule, slot records and interlock
    * - ``zb_ce_reader_ctrl``
@@ -43,8 +45,10 @@ The modules are listed in the table below.
      - Reciprocal of the pilot amplitude (common module)
    * - ``zb_ce_time_interp``
      - LS, derotation, pilot store and time interpolation
+   * - ``zb_ce_taps``
+     - Tap table and its delay-centred copy
    * - ``zb_ce_freq_interp``
-     - Carrier walk, interpolation window and tap table
+     - Carrier walk and interpolation window
    * - ``zb_ce_cell_out``
      - Cell stream framing, markers and output FIFO
    * - ``zb_ce_pkg``
@@ -79,7 +83,8 @@ The unit ports are given in the table below. Stream beat types are those of
    * - ``fd_valid_i``, ``fd_ready_o``, ``fd_i``
      - in/out
      - ``zb_fd_beat_t``
-     - Carrier stream, one active carrier or one marker per beat
+     - Carrier stream, one active carrier or one marker per beat, with the
+       window move of its symbol (``move``)
    * - ``tag_valid_o``, ``tag_o``
      - out
      - ``zb_car_tag_t``
@@ -230,8 +235,9 @@ The upper half of the last word is not written when K is odd.
 
 Symbols and marker beats each take the next entry of a ring of four, in the
 order they arrive. Entry n uses slot n mod 4. A marker entry writes no
-carrier. Each entry keeps a record of its descriptor, its marker kind,
-whether all its carriers are written, and its common phase with a valid flag.
+carrier. Each entry keeps a record of its descriptor, the ``move`` of its
+first beat, its marker kind, whether all its carriers are written, and its
+common phase with a valid flag.
 A ``cpe_i`` event sets the phase of every symbol entry whose ``desc.seq``
 equals ``cpe_i.seq``. Events that match no entry are ignored.
 
@@ -392,7 +398,7 @@ the table below, where D = f - t and d = l - t.
      - F
    * - no
      - no
-     - 0
+     - The value of 5.5.1
 
 The weight w is round-half-up of 16384 d / D, as given in the table below.
 
@@ -421,10 +427,31 @@ For Dy = 16 each grid carrier keeps a first-order recursive average with the
 weight u = ``ti_weight`` (unsigned Q0.16) of the bank. At a pilot,
 T(g) = P + ((O - P) u + 32768) >>> 16 saturated to 16 bits when the past is
 usable, and T(g) = O otherwise, and (T(g), l) is written into the store. At
-any other grid point T(g) = P when the past is usable, and 0 otherwise.
+any other grid point T(g) = P when the past is usable, and the value of 5.5.1
+otherwise.
 
 All differences, products and sums are exact, re and im are treated alike,
 and saturation is to the full 16-bit range.
+
+5.5.1 Grid Points Without an Occurrence
+'''''''''''''''''''''''''''''''''''''''
+
+A grid point of a data symbol that is not a pilot of the symbol, with no
+usable past and no future occurrence, is called missing. Only the first
+symbols of an unseeded run can have one, for example a data symbol left
+alone at the end of a frame by a commit on that symbol. In a SISO symbol a
+missing point takes T(g) of the nearest grid point below it that is a pilot
+of the symbol itself. Carrier 0 is always such a pilot, so the value exists,
+and the symbol is estimated from its own pilots on a grid of Dx Dy carriers.
+Nothing is written into the store. In a MISO symbol the nearest pilots of
+the symbol all carry the other second-group sign (10.1), so H1 and H2 cannot
+be separated there. A missing point then keeps T(g) = 0, and every cell of
+the symbol leaves with H1 = H2 = 0 (10.5), which the equalizer turns into
+zero CSI.
+
+A symbol has a missing point when its run is not seeded and, with
+a = l - r, some j from 1 to Dy - 1 - a has no future occurrence at offset j
+(5.1). For Dy = 16 this holds whenever a < 15.
 
 5.6 Frequency Interpolation
 ---------------------------
@@ -439,7 +466,8 @@ as a complex product and sum, where a_i is tap i of interpolation phase p' of
 ``TBL_FI_TAPS`` (bank ``desc.bank``, word 8 p' + i, signed Q1.14, with re
 in bits 15:0 and im in bits 31:16). The phase index p' is p for data and
 frame-closing symbols and 24 + p for P2 symbols, so the table holds 27
-phases. A phase 0 tap set of 1.0 at i = 3 reproduces the grid values.
+phases. A phase 0 tap set of 1.0 at i = 3 reproduces the grid values. In a
+SISO symbol with a nonzero move the taps a_i are those of 5.8.
 
 5.7 Cell Stream
 ---------------
@@ -480,6 +508,48 @@ The equalizer derotates the cell by ``phase`` and divides by H. A marker
 beat carries the marker kind and the descriptor of its carrier-stream beat,
 with ``sos`` and ``eos`` set and every other field zero.
 
+5.8 Delay Centring
+------------------
+
+A window move of D samples (``move``, window control document, section 7.6)
+is undone by the FFT with the ramp exp(+j 2 pi k D / N), so the carriers of
+the whole frame stay in the phase reference of its first window and time
+interpolation can combine them. The paths then lie D samples earlier than in
+the window that was placed, which is centred on them. When the reference
+window was far from the paths, as before the first profile of a frame, they
+can lie outside the delay band of the taps, and the grid aliases them into
+it. The interpolator therefore sees the channel of the placed window. Before
+frequency interpolation every grid value at carrier k is multiplied by
+exp(-j 2 pi k D / N), and after it every H by exp(+j 2 pi k D / N). The
+values kept in the pilot store and the cell store, and the grid values sent
+to window control, are never rotated.
+
+Both ramps are carried by the taps, because at output carrier k = c S + p
+the two rotations of the value at window position i leave only the offset
+o = p - (i - 3) S. With the ramp step
+
+  u = (D << (16 - log2 N)) mod 65536   (16 bits per turn),
+
+the tap used for phase p and position i is the tap a_i of 5.6 rotated with
+the CORDIC steps 1 to 3 of 5.3 by the angle
+
+  z = (o u) mod 65536,
+
+where S and p are those of the phase index, 3 and p' - 24 for p' of 24 to 26
+and Dx and p' otherwise. The taps are rotated as stored (Q1.14, re and im of
+16 bits) and saturated to 16 bits. At the band edges, where the window is
+clamped, the result is therefore that of the rotated taps and not of a ramp
+on the clamped values. MISO symbols, whose phase reference window control
+keeps at the earliest path, and symbols with D = 0 use the taps of 5.6
+unchanged, so u is taken as 0 for them.
+
+The rotated taps are kept in a copy of one bank, tagged with the bank, u
+and Dx they were made for. Before a symbol with u not 0 starts, a copy with
+another tag is made anew from the table: phases 0 to Dx - 1 and 24 to 26,
+eight taps each, one tap per clock through the derotation CORDIC of time
+interpolation, which is idle between symbols. A write to the tap table
+invalidates the copy.
+
 6 Scheduling and Interlock
 ==========================
 
@@ -496,7 +566,9 @@ one data cell per four clocks.
 A symbol starts in the reader five clocks after its start rule holds, once
 the reciprocal is ready. Time interpolation delivers a grid value 20 clocks
 after its read is granted, and the frequency interpolator delivers a cell eight
-clocks after its four tap cycles begin. In MISO the sums of 10.2 are
+clocks after its four tap cycles begin. A symbol that needs a new copy of
+the taps (5.8) starts after about 250 further clocks, once per move and
+bank. In MISO the sums of 10.2 are
 rearranged as one product per grid value of the nine in the window, each
 value times the sum of the two taps that use it. H1 adds these products and
 H2 adds them with alternating signs, so the Large build needs a third complex
@@ -562,6 +634,11 @@ table below.
      - even and odd taps, 2 x 256 x 32 bits
      - 16 Kbit
      - 16 Kbit
+   * - Centred tap copy
+     - ``zb_ram_2p``
+     - 128 x 64 bits, an even and an odd tap per word
+     - 8 Kbit
+     - 8 Kbit
 
 ``TBL_MISO_REF`` has no memory. The Large build keeps its edge bits of 10.1
 in 20 flops, which a reset leaves as written, like the first list entries.
@@ -586,7 +663,8 @@ the last Dy-1 data symbols of a frame keep the latest past occurrence. A
 symbol of a new frame, a bank change or a geometry change starts a new run,
 and an unseeded run uses a past value only where its own pilots have already
 been written. The first data symbol of a commit in the parameters-needed
-state is the exception of 5.4. The reader of a data symbol with Dy of 2 or 4
+state is the exception of 5.4. A grid point with neither occurrence is
+filled by the rule of 5.5.1. The reader of a data symbol with Dy of 2 or 4
 waits until the later symbols of 5.1 arrive, so the last symbol of a stream
 must carry ``desc.last`` or be followed by a marker.
 
@@ -754,7 +832,9 @@ K-1 and every Dx-grid carrier are multiples of 6 for Dx of 6 or more.
 --------------------------
 
 In a MISO symbol ``h1_re`` and ``h1_im`` carry H1 and ``h2_re`` and
-``h2_im`` carry H2 of 10.2, for P2, data and frame-closing cells alike. Every
+``h2_im`` carry H2 of 10.2, for P2, data and frame-closing cells alike,
+except in a data symbol with a missing grid point (5.5.1), whose cells carry
+H1 = H2 = 0. Every
 other field is as in 5.7. In SISO symbols the unit is unchanged and H2 is 0.
 The Small build has no MISO logic, treats every symbol as SISO and always
 gives H2 = 0. The frame controller rejects a MISO bank in that build.
@@ -851,6 +931,24 @@ at the time of writing.
      - 1K MISO frame (Dx 12, Dy 4) on bank 0, then a SISO frame (Dx 3, Dy 4)
        on bank 1
      - 12,449 cells, 6 sums, pass
+   * - ``centre_1k``
+     - 1K guard 1/4, Dx 3, Dy 4, paths at -100 and 30 samples from the phase
+       reference, moves of 180 and then 150 samples in mid-frame, then a
+       MISO frame (Dx 6, Dy 2) with a move of 37
+     - 19,053 cells, 8 sums, pass
+   * - ``centre_2k_dx6``
+     - 2K guard 1/8, Dx 6, Dy 2, paths at 250 and 380, moves of -120 from
+       the first P2 and -180 from data symbol 5
+     - 17,269 cells, 3 sums, pass
+   * - ``centre_4k_dx12``
+     - 4K guard 1/16, Dx 12, Dy 4, equal paths at -230.4 and 0, a move of
+       243 from data symbol 6
+     - 33,430 cells, 3 sums, pass
+   * - ``lone_1k``
+     - Symbols with missing grid points (5.5.1): a MISO commit on the last
+       data symbol of a frame (Dx 6, Dy 2), a SISO Dy 2 and a SISO Dy 4 data
+       symbol alone after markers, then a whole frame
+     - 8,255 cells, 7 sums, pass
 
 Further runs take ``dy4_1k`` and ``dy4_8k`` with the source and sink always
 ready, where every symbol after the first must take no more than 4.00 clocks
@@ -867,20 +965,9 @@ reads of every recombined pilot at one carrier per clock. The cases ``dy4_1k``,
 ``dy4_8k`` and ``dy16_marker_1k`` also pass in the Small build, which is not
 part of the make target. Table writes during traffic are not covered by the
 unit test, and the MISO expected values come from a MISO layer in the case
-writer on top of the SISO model.
-
-12 Rules for Later Functions
-============================
-
-The rule below is part of the specification, and the function that carries
-it is not built yet.
-
-Delay centring. Before frequency interpolation, the Dx-grid values of a
-symbol are multiplied by a linear phase ramp exp(+j 2 pi k d / N), where d is
-the centre of the measured delay profile in samples and k the carrier index,
-so that the channel seen by the taps is centred in their passband. The
-interpolated channel is multiplied by the opposite ramp before it leaves. The
-values kept in the pilot store and the cell store are never rotated. Without
-this, a profile locked to the late path of a 0 dB echo near the guard (for
-example 32K, Dx 12, paths 1,843 samples apart) aliases outside the taps'
-range, because the grid repeats every N / Dx samples of delay.
+writer on top of the SISO model. In the ``centre`` cases the banks load taps
+designed for the delay band of the guard, and the case writer also compares
+H of the moved SISO symbols with the channel. It fails unless the error power
+of the centred estimate is 25 dB below the channel power and 10 dB below that
+of the same symbols estimated without the ramp (measured -30.9, -34.1 and -26.1 dB against
+1.5, -1.2 and 0.1 dB).

@@ -149,8 +149,8 @@ symbol can be computed while the previous one unloads.
 Symbols and markers leave in the order they were accepted. A symbol leaves
 as K beats, one per active carrier, with ``car`` from 0 to K-1, ``sos`` on
 the first beat and ``eos`` on the last. K is ``zb_pkg::fft_carriers(size,
-desc.ext)``. Every beat carries the descriptor of its window command. The
-set is freed when its last word has been read. The stream obeys valid/ready
+desc.ext)``. Every beat carries the descriptor and the move (``move``, D of
+4.7) of its window command. The set is freed when its last word has been read. The stream obeys valid/ready
 and a presented beat is held until it is accepted.
 
 3.4 Markers, hold and drop

@@ -6,14 +6,15 @@ CHAN_EST_DIR   := $(BUILD)/chan_est
 CHAN_EST_CASES := dy4_1k dy2_fc_1k dy16_marker_1k unseeded_1k dy2_2k dy4_4k_fc dy4_8k \
                   dy4_16k_ext dy2_32k_ext amplitude_1k miso_dx3_1k miso_dx6_1k miso_dx12_2k \
                   miso_dy16_1k miso_siso_1k miso_dx6_p2_1k miso_dx12_p2_1k \
-                  commit_1k
+                  commit_1k centre_1k centre_2k_dx6 centre_4k_dx12 lone_1k
 CHAN_EST_RTL   := rtl/common/zb_pkg.sv rtl/common/zb_fifo.sv rtl/common/zb_ram_sp.sv \
                   rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_rot.sv \
                   rtl/common/zb_car_class.sv rtl/chan_est/zb_ce_pkg.sv \
                   rtl/chan_est/zb_ce_cell_store.sv rtl/chan_est/zb_ce_writer.sv \
                   rtl/chan_est/zb_ce_diff_sum.sv \
                   rtl/common/zb_recip.sv rtl/chan_est/zb_ce_reader_ctrl.sv \
-                  rtl/chan_est/zb_ce_time_interp.sv rtl/chan_est/zb_ce_freq_interp.sv \
+                  rtl/chan_est/zb_ce_time_interp.sv rtl/chan_est/zb_ce_taps.sv \
+                  rtl/chan_est/zb_ce_freq_interp.sv \
                   rtl/chan_est/zb_ce_cell_out.sv rtl/chan_est/zb_chan_est.sv
 CHAN_EST_BIN   := $(CHAN_EST_DIR)/obj/Vzb_chan_est_tb
 

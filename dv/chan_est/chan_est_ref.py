@@ -13,7 +13,7 @@ import sys
 import numpy as np
 
 from zb_model import DX_CODE, DY_CODE, FFT_CODE, SLOT_CODE, carriers
-from zb_model import chan_est
+from zb_model import chan_est, tables
 from zb_model.tx import CAR_CONT, CAR_DATA, CAR_EDGE, CAR_P2, CAR_RES, CAR_SCAT
 
 # =============================================================================
@@ -57,6 +57,21 @@ def marker(mark):
     return dict(mark=mark)
 
 
+def moved(symbols, moves):
+    """Window moves from a symbol on, as (first sym_idx, move) pairs in order."""
+    for entry in symbols:
+        entry["move"] = 0
+        for first, move in moves:
+            if entry["sym_idx"] >= first:
+                entry["move"] = move
+    return symbols
+
+
+def lone(symbols):
+    """The last symbol of a frame alone, as after a commit on that symbol."""
+    return symbols[-1:]
+
+
 CASES = {
     "dy4_1k": lambda: frame(0, 4, 12, False, 0, 0, 0, 1),
     "dy2_fc_1k": lambda: frame(0, 16, 8, True, 0, 0, 1, 0),
@@ -93,6 +108,29 @@ CASES = {
                           + committed(frame(0, 2, 5, False, 2, 1, 1, 0, miso=True))),
     "miso_siso_1k": lambda: (frame(0, 2, 7, True, 0, 0, 2, 1, miso=True)
                              + frame(0, 2, 5, False, 1, 1, 0, 1)),
+    # window moves of the carrier stream, whose paths lie outside the taps'
+    # band in the phase reference: centred by the ramp of each move, and a
+    # MISO frame whose moves are not centred
+    "centre_1k": lambda: (moved(frame(0, 4, 14, True, 0, 0, 0, 1), [(9, 180), (14, 150)])
+                          + moved(frame(0, 2, 6, False, 1, 1, 1, 0, miso=True), [(4, 37)])),
+    "centre_2k_dx6": lambda: moved(frame(1, 2, 9, True, 0, 0, 1, 0), [(0, -120), (5, -180)]),
+    "centre_4k_dx12": lambda: moved(frame(2, 2, 8, True, 0, 0, 2, 1), [(6, 243)]),
+    # symbols left alone at the end of a frame without a seed: a MISO commit
+    # on the last symbol, a SISO Dy 2 and a SISO Dy 4 symbol after markers,
+    # then a whole frame
+    "lone_1k": lambda: (open_p2(0, 2, 0, 0, miso=True)
+                        + lone(committed(frame(0, 2, 6, False, 0, 0, 1, 0, miso=True)))
+                        + [marker(MARK_DROP)] + lone(frame(0, 2, 8, False, 1, 1, 1, 0))
+                        + [marker(MARK_EOF)] + lone(frame(0, 2, 5, False, 2, 1, 0, 1))
+                        + frame(0, 2, 4, True, 3, 0, 1, 0)),
+}
+
+# paths (delay in samples from the phase reference, gain) and the guard whose
+# designed taps the banks load, for the cases that check the centring
+CENTRE_CHANNEL = {
+    "centre_1k": dict(guard="1/4", paths=[(-100.0, 0.6), (30.0, 0.5j)]),
+    "centre_2k_dx6": dict(guard="1/8", paths=[(250.0, 0.6), (380.0, -0.5)]),
+    "centre_4k_dx12": dict(guard="1/16", paths=[(-230.4, 0.6), (0.0, 0.6j)]),
 }
 
 # pilot amplitudes at both ends of the reciprocal range and below its floor
@@ -175,6 +213,11 @@ def build_case(case):
     cp = sorted(set(int(c) for c in rng.integers(1, k_max - 1, k_max // 40)))
     res = sorted(set(int(c) for c in rng.integers(1, k_max - 1, k_max // 90)))
     taps = make_taps(rng, spacing, miso)
+    centre = CENTRE_CHANNEL.get(case)
+    if centre is not None:
+        size = next(e["size"] for e in entries if "mark" not in e)
+        taps = [tables.fi_table(spacing[b], size, centre["guard"], -3.5 if miso[b] else -3)
+                for b in range(2)]
     override = BANK_OVERRIDE.get(case, [{}, {}])
     banks = {b: dict(BANK_CFG[b], car_ref=car_ref, sym_ref=sym_ref, cp=cp, res=res,
                      taps_re=taps[b][0], taps_im=taps[b][1], **override[b]) for b in range(2)}
@@ -200,6 +243,10 @@ def build_case(case):
         k_total = carriers(entry["size"], entry["ext"])
         k = np.arange(k_total)
         h = 0.8 + 0.45 * np.exp(-2j * np.pi * k * delay / k_total + 0.08j * index)
+        if centre is not None:
+            n_fft = 1 << (10 + FFT_CODE[entry["size"]])
+            h = sum(gain * np.exp(-2j * np.pi * k * tau / n_fft) for tau, gain in centre["paths"])
+            entry["channel"] = h
         h2 = 0.5j + 0.3 * np.exp(-2j * np.pi * k * (delay + 0.7) / k_total - 0.11j * index)
         rotation = np.exp(2j * np.pi * phases[entry["seq"]] / 65536)
         bank = banks[entry["bank"]]
@@ -222,7 +269,35 @@ def build_case(case):
 
     sums = chan_est.diff_sums(entries, banks)
     cells = chan_est.ChanEst(banks).read(entries, phases)
+    if centre is not None:
+        check_centring(entries, banks, phases, cells, scale)
     return entries, banks, phases, sums, cells
+
+
+def estimate_error(cells, entries, scale):
+    """Error of H against the channel over the moved SISO symbols, in dB."""
+    error = power = 0.0
+    for cell, entry in zip(cells, entries):
+        if "mark" in cell or entry.get("miso") or not entry.get("move"):
+            continue
+        h = entry["channel"][cell["car"]] * scale
+        estimate = cell["h_re"] + 1j * cell["h_im"]
+        error += np.sum(np.abs(estimate - h) ** 2)
+        power += np.sum(np.abs(h) ** 2)
+    return 10 * np.log10(error / power)
+
+
+def check_centring(entries, banks, phases, cells, scale):
+    """The centred estimate must follow the channel, and must beat the
+    estimate of the same symbols without the ramp by 10 dB."""
+    still = [dict(e, move=0) if "mark" not in e else e for e in entries]
+    plain = chan_est.ChanEst(banks).read(still, phases)
+    centred_db = estimate_error(cells, entries, scale)
+    plain_db = estimate_error(plain, entries, scale)
+    print(f"estimate error of the moved symbols: {centred_db:.1f} dB centred, "
+          f"{plain_db:.1f} dB without the ramp")
+    if centred_db > -25.0 or centred_db > plain_db - 10.0:
+        sys.exit("delay centring does not follow the channel")
 
 # =============================================================================
 # Files
@@ -260,11 +335,11 @@ def write_tables(path, banks):
 
 def descriptor(entry):
     if "mark" in entry:
-        return f"0 0 0 0 0 0 0 0 0 {entry['seq']} 0 1"
+        return f"0 0 0 0 0 0 0 0 0 {entry['seq']} 0 1 0"
     return (f"{SLOT_CODE[entry['slot']]} {entry['sym_idx']} {entry['frame_idx']} "
             f"{FFT_CODE[entry['size']]} {int(entry['ext'])} {DX_CODE[entry['dx']]} "
             f"{DY_CODE[entry['dy']]} {int(entry['last'])} {entry['bank']} {entry['seq']} "
-            f"{int(entry['miso'])} {int(entry.get('bank_valid', True))}")
+            f"{int(entry['miso'])} {int(entry.get('bank_valid', True))} {entry.get('move', 0)}")
 
 
 def write_case(outdir, entries, banks, phases, sums, cells):

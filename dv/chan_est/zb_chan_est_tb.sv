@@ -139,7 +139,7 @@ module zb_chan_est_tb;
     int handle;
     int count;
     int mark, sos, eos, car, re, im, slot, sym_idx, frame_idx, size, ext, dx, dy, last;
-    int bank, seq, miso, bank_valid, h_re, h_im, phase, boost_sp, boost_p2, ti_weight;
+    int bank, seq, miso, bank_valid, move, h_re, h_im, phase, boost_sp, boost_p2, ti_weight;
     longint diff_re, diff_im;
     zb_fd_beat_t beat;
     cell_exp_t   cell_exp;
@@ -157,7 +157,7 @@ module zb_chan_est_tb;
     handle = open_case("beats.txt");
     while ($fscanf(
         handle,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         mark,
         sos,
         eos,
@@ -175,8 +175,9 @@ module zb_chan_est_tb;
         bank,
         seq,
         miso,
-        bank_valid
-    ) == 18) begin
+        bank_valid,
+        move
+    ) == 19) begin
       beat = '0;
       beat.mark = zb_mark_e'(mark);
       beat.sos = sos[0];
@@ -184,6 +185,7 @@ module zb_chan_est_tb;
       beat.car = CarW'(car);
       beat.re = FdW'(re);
       beat.im = FdW'(im);
+      beat.move = MoveW'(move);
       beat.desc.slot = zb_slot_e'(slot);
       beat.desc.sym_idx = SymW'(sym_idx);
       beat.desc.frame_idx = FrmW'(frame_idx);

@@ -13,6 +13,7 @@ module zb_ce_cell_store
     input  logic                              alloc_marker_i,
     input  zb_mark_e                          alloc_mark_i,
     input  zb_sym_desc_t                      alloc_desc_i,
+    input  logic signed      [     MoveW-1:0] alloc_move_i,
     output logic                              alloc_ok_o,
     input  logic                              complete_i,
     output zb_ce_entry_idx_t                  wr_count_o,
@@ -95,6 +96,7 @@ module zb_ce_cell_store
         entry_q[s].phase_valid <= 1'b0;
         entry_q[s].phase       <= '0;
         entry_q[s].desc        <= alloc_desc_i;
+        entry_q[s].move        <= alloc_move_i;
       end else begin
         if (complete_i && (wr_slot == 2'(s))) begin
           entry_q[s].complete <= 1'b1;

@@ -8,8 +8,6 @@ module zb_ce_freq_interp
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
-    input  logic                         tbl_wr_valid_i,
-    input  zb_tbl_wr_t                   tbl_wr_i,
     input  logic                         start_i,
     // verilator lint_off UNUSEDSIGNAL
     input  zb_ce_sym_t                   sym_i,
@@ -35,7 +33,13 @@ module zb_ce_freq_interp
     output zb_ce_h_t                     res_h2_o,
     output logic        [      CarW-1:0] res_car_o,
     output logic                         res_first_o,
-    output logic                         flush_o
+    output logic                         flush_o,
+    // tap table
+    output logic                         tap_rd_o,
+    output logic        [ TapPhaseW-1:0] tap_phase_o,
+    output logic        [           1:0] tap_step_o,
+    input  logic        [          31:0] tap_even_i,
+    input  logic        [          31:0] tap_odd_i
 );
 
   `include "zb_assert.svh"
@@ -43,8 +47,6 @@ module zb_ce_freq_interp
   localparam int Taps = FiTaps;
   localparam int FillCount = Taps / 2 + 1;
   localparam int OutDepth = 8;
-  localparam int TapDepth = 2 * 32 * (Taps / 2);
-  localparam int TapAddrW = $clog2(TapDepth);
   localparam int ModW = 9;
 
   // A MISO multiplier takes the sum of two taps, and the three products of
@@ -85,45 +87,12 @@ module zb_ce_freq_interp
     logic            odd;     // c is odd
   } info_t;
 
-  // ===========================================================================
-  // Tap table
-  // ===========================================================================
-  logic tap_wr;
-  logic [TapAddrW-1:0] tap_wr_addr;
-  logic [TapAddrW-1:0] tap_rd_addr;
   logic tap_rd;
   logic [31:0] tap_even;
   logic [31:0] tap_odd;
 
-  assign tap_wr = tbl_wr_valid_i && (tbl_wr_i.tbl == TBL_FI_TAPS) &&
-      (tbl_wr_i.addr < TblAddrW'(TapPhases * Taps));
-  assign tap_wr_addr = {tbl_wr_i.bank, tbl_wr_i.addr[7:3], tbl_wr_i.addr[2:1]};
-
-  zb_ram_2p #(
-      .Depth(TapDepth),
-      .Width(32)
-  ) u_tap_even (
-      .clk_i    (clk_i),
-      .wr_en_i  (tap_wr && !tbl_wr_i.addr[0]),
-      .wr_addr_i(tap_wr_addr),
-      .wr_data_i(tbl_wr_i.data),
-      .rd_en_i  (tap_rd),
-      .rd_addr_i(tap_rd_addr),
-      .rd_data_o(tap_even)
-  );
-
-  zb_ram_2p #(
-      .Depth(TapDepth),
-      .Width(32)
-  ) u_tap_odd (
-      .clk_i    (clk_i),
-      .wr_en_i  (tap_wr && tbl_wr_i.addr[0]),
-      .wr_addr_i(tap_wr_addr),
-      .wr_data_i(tbl_wr_i.data),
-      .rd_en_i  (tap_rd),
-      .rd_addr_i(tap_rd_addr),
-      .rd_data_o(tap_odd)
-  );
+  assign tap_even = tap_even_i;
+  assign tap_odd  = tap_odd_i;
 
   // ===========================================================================
   // Walk state
@@ -371,7 +340,9 @@ module zb_ce_freq_interp
   assign step = job ? 2'd0 : step_q;
   assign snap = job ? window_q : snap_q;
   assign tap_rd = job || mac_busy;
-  assign tap_rd_addr = {sym_i.desc.bank, job ? tap_phase : tap_phase_q, step};
+  assign tap_rd_o = tap_rd;
+  assign tap_phase_o = job ? tap_phase : tap_phase_q;
+  assign tap_step_o = step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -581,6 +552,12 @@ module zb_ce_freq_interp
     end
   end
 
+  // A MISO symbol whose grid has a point without past or future cannot be
+  // separated there, so its cells leave with no channel and zero CSI.
+  logic clear;
+
+  assign clear = BuildLarge && res_miso_q && orphan_of(sym_i);
+
   // A MISO filter runs over pair sums, twice H1 and H2, so one more bit is
   // dropped.
   function automatic logic signed [HW-1:0] tap_round(input logic signed [AccW-1:0] value,
@@ -603,8 +580,8 @@ module zb_ce_freq_interp
   assign res_cell_o  = res_info_q.stored;
   assign res_car_o   = res_info_q.car;
   assign res_first_o = res_info_q.first;
-  assign res_h_o.re  = tap_round(acc_re_q, res_miso_q);
-  assign res_h_o.im  = tap_round(acc_im_q, res_miso_q);
+  assign res_h_o.re  = clear ? '0 : tap_round(acc_re_q, res_miso_q);
+  assign res_h_o.im  = clear ? '0 : tap_round(acc_im_q, res_miso_q);
 
   // ===========================================================================
   // Second group, Large build only
@@ -659,8 +636,8 @@ module zb_ce_freq_interp
 
     assign diff_acc_re = res_info_q.odd ? -diff_acc_re_q : diff_acc_re_q;
     assign diff_acc_im = res_info_q.odd ? -diff_acc_im_q : diff_acc_im_q;
-    assign res_h2_o.re = res_miso_q ? tap_round(diff_acc_re, 1'b1) : '0;
-    assign res_h2_o.im = res_miso_q ? tap_round(diff_acc_im, 1'b1) : '0;
+    assign res_h2_o.re = (res_miso_q && !clear) ? tap_round(diff_acc_re, 1'b1) : '0;
+    assign res_h2_o.im = (res_miso_q && !clear) ? tap_round(diff_acc_im, 1'b1) : '0;
   end else begin : g_single
     assign third_prod_q = '0;
     assign res_h2_o = '0;

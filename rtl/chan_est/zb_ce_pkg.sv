@@ -52,26 +52,28 @@ package zb_ce_pkg;
 
   // one taken carrier-stream beat with its class
   typedef struct packed {
-    zb_mark_e              mark;
-    logic                  sos;
-    logic                  eos;
-    logic [CarW-1:0]       car;
-    zb_car_class_e         car_class;
-    logic                  ref_bit;
-    logic                  miso_bit;
-    logic signed [FdW-1:0] re;
-    logic signed [FdW-1:0] im;
-    zb_sym_desc_t          desc;
+    zb_mark_e                mark;
+    logic                    sos;
+    logic                    eos;
+    logic [CarW-1:0]         car;
+    zb_car_class_e           car_class;
+    logic                    ref_bit;
+    logic                    miso_bit;
+    logic signed [FdW-1:0]   re;
+    logic signed [FdW-1:0]   im;
+    logic signed [MoveW-1:0] move;
+    zb_sym_desc_t            desc;
   } zb_ce_item_t;
 
   // one ring entry as the writer left it
   typedef struct packed {
-    logic              marker;
-    zb_mark_e          mark;
-    logic              complete;
-    logic              phase_valid;
-    logic [PhaseW-1:0] phase;
-    zb_sym_desc_t      desc;
+    logic                    marker;
+    zb_mark_e                mark;
+    logic                    complete;
+    logic                    phase_valid;
+    logic [PhaseW-1:0]       phase;
+    logic signed [MoveW-1:0] move;
+    zb_sym_desc_t            desc;
   } zb_ce_entry_t;
 
   // where a grid carrier finds its future occurrence
@@ -100,6 +102,7 @@ package zb_ce_pkg;
     logic                seeded;
     logic [SymW-1:0]     run_start;
     logic [15:0]         ti_weight;
+    logic [PhaseW-1:0]   ramp_step;     // centring phase per carrier, 0 for none
     zb_ce_future_t [3:0] future;        // indexed by (g - l) mod Dy
   } zb_ce_sym_t;
 
@@ -137,6 +140,23 @@ package zb_ce_pkg;
 
   function automatic logic [4:0] dx_value(zb_dx_e dx);
     return 5'd3 << dx_log2(dx);
+  endfunction
+
+  // a data symbol with a grid point that has neither a usable past nor a future
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic orphan_of(zb_ce_sym_t sym);
+    // verilator lint_on UNUSEDSIGNAL
+    logic [SymW:0] age;
+    logic found;
+    age   = {1'b0, sym.desc.sym_idx - sym.run_start};
+    found = 1'b0;
+    for (int j = 1; j < 16; j++) begin
+      if ((4'(j) <= sym.dy_mask) && ((age + (SymW + 1)'(j)) <= (SymW + 1)'(sym.dy_mask)) &&
+          (sym.recursive || !sym.future[j%4].valid)) begin
+        found = 1'b1;
+      end
+    end
+    return (sym.desc.slot == SLOT_DATA) && !sym.seeded && found;
   endfunction
 
 endpackage

@@ -21,6 +21,9 @@ module zb_ce_reader_ctrl
     output zb_ce_sym_t                   sym_o,
     input  logic                         ti_done_i,
     input  logic                         walk_done_i,
+    // tap copy for the symbol waiting to start
+    output logic                         taps_prep_o,
+    input  logic                         taps_ready_i,
     // markers
     output logic                         mark_req_o,
     output zb_mark_e                     mark_o,
@@ -183,6 +186,8 @@ module zb_ce_reader_ctrl
   logic carry_on;
   logic [GridW-1:0] p2_grid_last;
   logic [1:0] spacing_log2;
+  logic [PhaseW-1:0] ramp_step;
+  logic recip_ok_q;
 
   // The first data symbol of a commit in the parameters-needed state keeps
   // the seed of the P2 symbols before it, which carry Dx 3 and no bank.
@@ -193,6 +198,12 @@ module zb_ce_reader_ctrl
   assign fresh_run = new_run_q || ((key_of(sym_q.desc) != key_q) && !carry_on);
   assign p2_grid_last = grid_last_p2(own.desc.fft_size, own.desc.ext);
   assign spacing_log2 = (own.desc.slot == SLOT_P2) ? 2'd0 : dx_log2(own.desc.dx);
+
+  // The centring phase per carrier undoes the move, 2 pi D / N per carrier.
+  // MISO frames keep their phase reference at the earliest path instead.
+  assign ramp_step = (BuildLarge && own.desc.miso) ? '0 : $unsigned(
+      own.move
+  ) << (3'd6 - 3'(own.desc.fft_size));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,6 +217,7 @@ module zb_ce_reader_ctrl
       open_p2_q   <= 1'b0;
       sym_q       <= '0;
       start_q     <= 1'b0;
+      recip_ok_q  <= 1'b0;
     end else begin
       start_q <= 1'b0;
       case (state_q)
@@ -226,6 +238,7 @@ module zb_ce_reader_ctrl
               sym_q.dy_mask      <= dy_mask(own.desc.dy);
               sym_q.recursive    <= own.desc.dy == DY_16;
               sym_q.ti_weight    <= bank_cfg.ti_weight;
+              sym_q.ramp_step    <= ramp_step;
               sym_q.future       <= future;
               state_q            <= RD_RECIP;
             end
@@ -235,6 +248,10 @@ module zb_ce_reader_ctrl
           if (recip_done) begin
             sym_q.recip     <= recip;
             sym_q.recip_exp <= recip_exp;
+            recip_ok_q      <= 1'b1;
+          end
+          if ((recip_done || recip_ok_q) && taps_ready_i) begin
+            recip_ok_q <= 1'b0;
             if (fresh_run) begin
               sym_q.seeded    <= 1'b0;
               sym_q.run_start <= sym_q.desc.sym_idx;
@@ -276,6 +293,7 @@ module zb_ce_reader_ctrl
   assign rd_entry_o = rd_entry_q;
   assign rd_started_o = started_q;
   assign start_o = start_q;
+  assign taps_prep_o = (state_q == RD_RECIP);
   assign sym_o = sym_q;
   assign mark_req_o = (state_q == RD_MARK);
   assign mark_o = own.mark;

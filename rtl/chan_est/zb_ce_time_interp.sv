@@ -23,7 +23,13 @@ module zb_ce_time_interp
     // grid values in grid order
     output logic                         grid_valid_o,
     input  logic                         grid_ready_i,
-    output zb_ce_h_t                     grid_o
+    output zb_ce_h_t                     grid_o,
+    // rotator lent to the tap copy between symbols
+    input  logic                         tap_valid_i,
+    input  zb_ce_h_t                     tap_i,
+    input  logic        [    PhaseW-1:0] tap_phase_i,
+    output logic                         rot_valid_o,
+    output zb_ce_h_t                     rot_o
 );
 
   `include "zb_assert.svh"
@@ -207,14 +213,17 @@ module zb_ce_time_interp
   ) u_derotate (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (band_q[2].valid),
-      .in_re_i    (ls_re),
-      .in_im_i    (ls_im),
-      .in_phase_i (PhaseW'(0) - band_q[2].phase),
+      .in_valid_i (band_q[2].valid || tap_valid_i),
+      .in_re_i    (tap_valid_i ? tap_i.re : ls_re),
+      .in_im_i    (tap_valid_i ? tap_i.im : ls_im),
+      .in_phase_i (tap_valid_i ? tap_phase_i : PhaseW'(0) - band_q[2].phase),
       .out_valid_o(rot_valid),
       .out_re_o   (rotated.re),
       .out_im_o   (rotated.im)
   );
+
+  assign rot_valid_o = rot_valid;
+  assign rot_o = rotated;
 
   // ===========================================================================
   // Pilot store
@@ -266,7 +275,8 @@ module zb_ce_time_interp
     MIX_PAST   = 3'd1,
     MIX_ZERO   = 3'd2,
     MIX_LINEAR = 3'd3,
-    MIX_AVG    = 3'd4
+    MIX_AVG    = 3'd4,
+    MIX_HOLD   = 3'd5
   } mix_e;
 
   mix_e mix;
@@ -298,6 +308,14 @@ module zb_ce_time_interp
     endcase
   endfunction
 
+  logic hold_ok;
+  zb_ce_h_t hold_q;
+
+  // A grid point with neither past nor future takes the nearest pilot of
+  // the symbol below it. In MISO that pilot has the other second-group sign,
+  // so the grid point stays at zero and the cells are cleared instead.
+  assign hold_ok = !(BuildLarge && sym_i.desc.miso);
+
   always_comb begin
     mix    = MIX_VALUE;
     weight = '0;
@@ -308,6 +326,9 @@ module zb_ce_time_interp
           weight = WeightW'(sym_i.ti_weight);
         end else begin
           mix = mix_band.past_usable ? MIX_PAST : MIX_ZERO;
+        end
+        if ((mix == MIX_ZERO) && hold_ok) begin
+          mix = MIX_HOLD;
         end
       end else if (!mix_band.own) begin
         if (mix_band.past_usable && mix_band.future) begin
@@ -320,7 +341,7 @@ module zb_ce_time_interp
         end else if (mix_band.past_usable) begin
           mix = MIX_PAST;
         end else if (!mix_band.future) begin
-          mix = MIX_ZERO;
+          mix = hold_ok ? MIX_HOLD : MIX_ZERO;
         end
       end
     end
@@ -355,6 +376,7 @@ module zb_ce_time_interp
     case (mix_q)
       MIX_PAST: result_q = past_q;
       MIX_ZERO: result_q = '0;
+      MIX_HOLD: result_q = hold_q;
       MIX_LINEAR: begin
         result_q.re = blend(past_q.re, mix_re_q, 1'b0);
         result_q.im = blend(past_q.im, mix_im_q, 1'b0);
@@ -368,6 +390,14 @@ module zb_ce_time_interp
   end
 
   assign store_wdata = '{value: result_q, sym: sym_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else if (out_band.valid && out_band.own) begin
+      hold_q <= result_q;
+    end
+  end
 
   // ===========================================================================
   // MISO seed from P2
@@ -491,5 +521,6 @@ module zb_ce_time_interp
   `ZB_ASSERT(ti_rotation_aligned, band_q[CombineStage-1].valid |-> rot_valid)
   `ZB_ASSERT(ti_start_idle, start_i |-> done_o)
   `ZB_ASSERT(ti_credit_bound, 32'(inflight_q) <= GridDepth)
+  `ZB_ASSERT(ti_tap_when_idle, tap_valid_i |-> !band_q[2].valid && done_o)
 
 endmodule

@@ -21,6 +21,7 @@ module zb_ce_writer
     output logic                          alloc_marker_o,
     output zb_mark_e                      alloc_mark_o,
     output zb_sym_desc_t                  alloc_desc_o,
+    output logic signed  [     MoveW-1:0] alloc_move_o,
     input  logic                          alloc_ok_i,
     output logic                          complete_o,
     // cell store ports
@@ -115,6 +116,7 @@ module zb_ce_writer
     stage_item.miso_bit  = miso_out;
     stage_item.re        = stage_q.re;
     stage_item.im        = stage_q.im;
+    stage_item.move      = stage_q.move;
     stage_item.desc      = stage_q.desc;
   end
 
@@ -214,6 +216,7 @@ module zb_ce_writer
   assign alloc_marker_o = head_marker;
   assign alloc_mark_o = head.mark;
   assign alloc_desc_o = head.desc;
+  assign alloc_move_o = head.move;
   assign complete_o = carrier_go && head.eos;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

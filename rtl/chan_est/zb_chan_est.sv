@@ -42,6 +42,7 @@ module zb_chan_est
   logic alloc_marker;
   zb_mark_e alloc_mark;
   zb_sym_desc_t alloc_desc;
+  logic signed [MoveW-1:0] alloc_move;
   logic alloc_ok;
   logic complete;
   zb_ce_entry_idx_t wr_count;
@@ -79,6 +80,7 @@ module zb_chan_est
       .alloc_marker_o(alloc_marker),
       .alloc_mark_o  (alloc_mark),
       .alloc_desc_o  (alloc_desc),
+      .alloc_move_o  (alloc_move),
       .alloc_ok_i    (alloc_ok),
       .complete_o    (complete),
       .wr_req_o      (wr_req),
@@ -144,6 +146,7 @@ module zb_chan_est
       .alloc_marker_i(alloc_marker),
       .alloc_mark_i  (alloc_mark),
       .alloc_desc_i  (alloc_desc),
+      .alloc_move_i  (alloc_move),
       .alloc_ok_o    (alloc_ok),
       .complete_i    (complete),
       .wr_count_o    (wr_count),
@@ -186,6 +189,8 @@ module zb_chan_est
   zb_mark_e mark;
   zb_sym_desc_t mark_desc;
   logic mark_ack;
+  logic taps_prep;
+  logic taps_ready;
 
   zb_ce_reader_ctrl u_reader_ctrl (
       .clk_i       (clk_i),
@@ -199,6 +204,8 @@ module zb_chan_est
       .sym_o       (sym),
       .ti_done_i   (ti_done),
       .walk_done_i (walk_done),
+      .taps_prep_o (taps_prep),
+      .taps_ready_i(taps_ready),
       .mark_req_o  (mark_req),
       .mark_o      (mark),
       .mark_desc_o (mark_desc),
@@ -211,6 +218,11 @@ module zb_chan_est
   logic grid_valid;
   logic grid_ready;
   zb_ce_h_t grid;
+  logic tap_rot_valid;
+  zb_ce_h_t tap_rot;
+  logic [PhaseW-1:0] tap_rot_phase;
+  logic rot_valid;
+  zb_ce_h_t rot;
 
   zb_ce_time_interp u_time_interp (
       .clk_i       (clk_i),
@@ -226,7 +238,12 @@ module zb_chan_est
       .rdata_i     (store_rdata),
       .grid_valid_o(grid_valid),
       .grid_ready_i(grid_ready),
-      .grid_o      (grid)
+      .grid_o      (grid),
+      .tap_valid_i (tap_rot_valid),
+      .tap_i       (tap_rot),
+      .tap_phase_i (tap_rot_phase),
+      .rot_valid_o (rot_valid),
+      .rot_o       (rot)
   );
 
   // ===========================================================================
@@ -240,33 +257,61 @@ module zb_chan_est
   logic [CarW-1:0] res_car;
   logic res_first;
   logic flush;
+  logic tap_rd;
+  logic [TapPhaseW-1:0] tap_phase;
+  logic [1:0] tap_step;
+  logic [31:0] tap_even;
+  logic [31:0] tap_odd;
 
-  zb_ce_freq_interp u_freq_interp (
+  zb_ce_taps u_taps (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .tbl_wr_valid_i(tbl_wr_valid_i),
       .tbl_wr_i      (tbl_wr_i),
-      .start_i       (sym_start),
+      .prep_i        (taps_prep),
       .sym_i         (sym),
-      .done_o        (walk_done),
-      .rd_req_o      (walk_req),
-      .rd_slot_o     (walk_slot),
-      .rd_word_o     (walk_word),
-      .rd_gnt_i      (walk_gnt),
-      .rd_valid_i    (walk_rvalid),
-      .rdata_i       (store_rdata),
-      .rd_pos_o      (rd_pos),
-      .grid_valid_i  (grid_valid),
-      .grid_ready_o  (grid_ready),
-      .grid_i        (grid),
-      .out_level_i   (out_level),
-      .res_valid_o   (res_valid),
-      .res_cell_o    (res_cell),
-      .res_h_o       (res_h),
-      .res_h2_o      (res_h2),
-      .res_car_o     (res_car),
-      .res_first_o   (res_first),
-      .flush_o       (flush)
+      .ready_o       (taps_ready),
+      .rot_valid_o   (tap_rot_valid),
+      .rot_o         (tap_rot),
+      .rot_phase_o   (tap_rot_phase),
+      .rot_valid_i   (rot_valid),
+      .rot_i         (rot),
+      .rd_i          (tap_rd),
+      .rd_phase_i    (tap_phase),
+      .rd_step_i     (tap_step),
+      .even_o        (tap_even),
+      .odd_o         (tap_odd)
+  );
+
+  zb_ce_freq_interp u_freq_interp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (sym_start),
+      .sym_i       (sym),
+      .done_o      (walk_done),
+      .rd_req_o    (walk_req),
+      .rd_slot_o   (walk_slot),
+      .rd_word_o   (walk_word),
+      .rd_gnt_i    (walk_gnt),
+      .rd_valid_i  (walk_rvalid),
+      .rdata_i     (store_rdata),
+      .rd_pos_o    (rd_pos),
+      .grid_valid_i(grid_valid),
+      .grid_ready_o(grid_ready),
+      .grid_i      (grid),
+      .out_level_i (out_level),
+      .res_valid_o (res_valid),
+      .res_cell_o  (res_cell),
+      .res_h_o     (res_h),
+      .res_h2_o    (res_h2),
+      .res_car_o   (res_car),
+      .res_first_o (res_first),
+      .flush_o     (flush),
+      .tap_rd_o    (tap_rd),
+      .tap_phase_o (tap_phase),
+      .tap_step_o  (tap_step),
+      .tap_even_i  (tap_even),
+      .tap_odd_i   (tap_odd)
   );
 
   zb_ce_cell_out u_cell_out (

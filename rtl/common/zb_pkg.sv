@@ -168,13 +168,14 @@ package zb_pkg;
   } zb_win_cmd_t;
 
   typedef struct packed {
-    logic signed [FdW-1:0] re;
-    logic signed [FdW-1:0] im;
-    logic [CarW-1:0]       car;   // active carrier index from 0
-    logic                  sos;
-    logic                  eos;
-    zb_mark_e              mark;  // marker beats carry no carrier
-    zb_sym_desc_t          desc;
+    logic signed [FdW-1:0]   re;
+    logic signed [FdW-1:0]   im;
+    logic [CarW-1:0]         car;   // active carrier index from 0
+    logic                    sos;
+    logic                    eos;
+    zb_mark_e                mark;  // marker beats carry no carrier
+    logic signed [MoveW-1:0] move;  // window offset from the phase reference
+    zb_sym_desc_t            desc;
   } zb_fd_beat_t;
 
   // class of a taken carrier beat, one clock after the beat

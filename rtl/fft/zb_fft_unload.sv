@@ -386,6 +386,7 @@ module zb_fft_unload
     fd_o.sos  = fifo_data.sos;
     fd_o.eos  = fifo_data.eos;
     fd_o.mark = fifo_data.mark;
+    fd_o.move = move_q;
     fd_o.desc = desc_q;
   end
 

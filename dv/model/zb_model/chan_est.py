@@ -7,13 +7,14 @@ Follows the Channel Estimator datapath document: classification (3.1),
 quantization and pilot sign removal (4.1), slot ring (4.3), differential sum
 (4.4), reader order (5.1), LS from the shared reciprocal and derotation
 (5.2, 5.3), runs and pilot store (5.4), time interpolation (5.5), frequency
-interpolation (5.6), the cell stream (5.7) and MISO (10): second-group sign
-bits, separation into H1 and H2, the P2 seed and the pilot rule of the
-differential sum.
+interpolation (5.6), the cell stream (5.7), delay centring (5.8) and MISO
+(10): second-group sign bits, separation into H1 and H2, the P2 seed and the
+pilot rule of the differential sum.
 
 A symbol is a dict with the keys slot ("P2", "DATA", "FC"), sym_idx,
-frame_idx, bank, size, ext, dx, dy, seq, last, optionally miso, and the
-carrier-stream values re and im (K each). A marker is a dict with the key mark. Bank tables are a
+frame_idx, bank, size, ext, dx, dy, seq, last, optionally miso and move (the
+window move of the carrier stream), and the carrier-stream values re and im
+(K each). A marker is a dict with the key mark. Bank tables are a
 dict per bank index: car_ref, sym_ref, cp, res (carrier arrays), taps_re,
 taps_im (27 x 8), boost_sp, boost_p2, ti_weight and, for MISO, miso_ref
 (one bit per carrier).
@@ -279,6 +280,7 @@ class ChanEst:
         grid_k = np.arange(grid) * step
         t_re = np.zeros(grid, np.int64)
         t_im = np.zeros(grid, np.int64)
+        orphan = False
 
         if entry["slot"] in ("P2", "FC"):
             t_re, t_im = pilot_values(entry, bank, phase, grid_k)
@@ -340,6 +342,14 @@ class ChanEst:
                 t_re = np.where(own, o_re, t_re)
                 t_im = np.where(own, o_im, t_im)
                 w_re, w_im = o_re, o_im
+            missing = ~own & ~usable
+            if dy != 16:
+                missing &= ~future
+            if not entry.get("miso"):
+                below = np.maximum.accumulate(np.where(own, g, 0))
+                t_re = np.where(missing, t_re[below], t_re)
+                t_im = np.where(missing, t_im[below], t_im)
+            orphan = bool(np.any(missing))
             self.store_re[entry_k[own]] = w_re[own]
             self.store_im[entry_k[own]] = w_im[own]
             self.store_tag[entry_k[own]] = l
@@ -347,6 +357,8 @@ class ChanEst:
         data = np.flatnonzero(entry["cls"] == CAR_DATA)
         if entry.get("miso"):
             h_re, h_im, h2_re, h2_im = self.separate(entry, bank, t_re, t_im, step, grid)
+            if orphan:
+                h_re = h_im = h2_re = h2_im = np.zeros(len(entry["cls"]), np.int64)
         else:
             h_re, h_im = self.freq_interp(entry, bank, t_re, t_im, step, grid)
             h2_re = h2_im = np.zeros(len(entry["cls"]), np.int64)
@@ -386,8 +398,7 @@ class ChanEst:
         phase = k % step + (24 if entry["slot"] == "P2" else 0)
         acc_re = np.zeros(k_total, dtype=np.int64)
         acc_im = np.zeros(k_total, dtype=np.int64)
-        taps_re = np.asarray(bank["taps_re"], np.int64)
-        taps_im = np.asarray(bank["taps_im"], np.int64)
+        taps_re, taps_im = centred_taps(bank, entry)
         for i in range(8):
             index = np.clip(base - 3 + i, 0, grid - 1)
             a_re = taps_re[phase, i]
@@ -397,6 +408,28 @@ class ChanEst:
             acc_re += a_re * v_re - a_im * v_im
             acc_im += a_re * v_im + a_im * v_re
         return sat16((acc_re + 8192) >> 14), sat16((acc_im + 8192) >> 14)
+
+
+def ramp_step(entry):
+    """Centring phase per carrier of 5.8, 2 pi D / N in units of 2 pi / 65536."""
+    if entry.get("miso"):
+        return 0
+    log2n = {"1K": 10, "2K": 11, "4K": 12, "8K": 13, "16K": 14, "32K": 15}[entry["size"]]
+    return (int(entry.get("move", 0)) << (16 - log2n)) & 0xFFFF
+
+
+def centred_taps(bank, entry):
+    """Taps of 5.8: each tap of phase p and window position i turned by
+    (p - (i - 3) S) u, with S = 3 for the P2 phases and Dx otherwise."""
+    taps_re = np.asarray(bank["taps_re"], np.int64)
+    taps_im = np.asarray(bank["taps_im"], np.int64)
+    step = ramp_step(entry)
+    if step == 0:
+        return taps_re, taps_im
+    phases = np.arange(taps_re.shape[0])[:, None]
+    spacing = np.where(phases >= 24, 3, entry["dx"])
+    offset = np.where(phases >= 24, phases - 24, phases) - (np.arange(8)[None, :] - 3) * spacing
+    return cordic.rotate(taps_re, taps_im, (offset * step) & 0xFFFF)
 
 
 def p2_seed(t_re, t_im, dx):
