@@ -636,7 +636,7 @@ table below.
      - 16 Kbit
    * - Centred tap copy
      - ``zb_ram_2p``
-     - 128 x 64 bits, an even and an odd tap per word
+     - 256 x 64 bits, an even and an odd tap per word, half used
      - 8 Kbit
      - 8 Kbit
 

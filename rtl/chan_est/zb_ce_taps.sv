@@ -36,7 +36,8 @@ module zb_ce_taps
   localparam int Steps = Taps / 2;
   localparam int TapDepth = 2 * 32 * Steps;
   localparam int TapAddrW = $clog2(TapDepth);
-  localparam int CopyDepth = 32 * Steps;
+  // the smallest two-port macro has 256 words, so the copy takes a whole one
+  localparam int CopyDepth = 2 * 32 * Steps;
   localparam int P2Phases = 3;
 
   typedef struct packed {
@@ -272,10 +273,10 @@ module zb_ce_taps
   ) u_copy (
       .clk_i    (clk_i),
       .wr_en_i  (copy_wr),
-      .wr_addr_i({wr_phase_q, wr_step_q}),
+      .wr_addr_i({1'b0, wr_phase_q, wr_step_q}),
       .wr_data_i(copy_word),
       .rd_en_i  (rd_i),
-      .rd_addr_i({rd_phase_i, rd_step_i}),
+      .rd_addr_i({1'b0, rd_phase_i, rd_step_i}),
       .rd_data_o(copy_rdata)
   );
 
