@@ -709,13 +709,16 @@ this rule, whatever its slot. Otherwise an acquisition frame whose first
 profile ends after its last P2 would keep the reference at the window until
 the next frame.
 
-The first job of a timer run that moves the window, and in a MISO symbol the
-first completed job, also marks the phase reference for a move. Dr is then
-taken by the rule of its frame at the next window command of a P2 symbol.
-Without it the grid values of the acquisition frame would show the paths
-where the P1 end put them, which can lie outside the delay band of the
-interpolation taps. P2 symbols take their pilots from their own slot, so no
-time interpolation spans that move. Symbols windowed before a move of the
+In a MISO symbol the first completed job of a timer run also marks the
+phase reference for a move. Dr is then taken by the MISO rule at the next
+window command of a P2 symbol, so the earliest path lies at the reference
+from then on. P2 symbols take their pilots from their own slot, so no time
+interpolation spans that move. A SISO frame keeps its reference until the
+next frame, however far the first job moves the window. The channel
+estimator centres the paths of a moved window in its interpolation taps
+(channel estimator document, section 5.8), and a reference taken in
+mid-frame would let the differential sum across it feed the carrier loop a
+phase step of the whole move. Symbols windowed before a move of the
 reference are not profiled afterwards (7.2), and a move ends a running job
 (7.3), so pf and pl of every job are measured against a single Dr.
 

@@ -104,9 +104,9 @@ class Placer:
             target = self.reference + centre
             self.offset = max(-(g_len >> 1), min(g_len - self.advance - 1, self.offset + g_len,
                                                  target))
-        # the reference follows at the next P2 window, which the bench does
-        # not send between jobs
-        self.pending = self.pending or (not self.placed and (miso or not keep))
+        # a MISO reference follows at the next P2 window, which the bench
+        # does not send between jobs
+        self.pending = self.pending or (not self.placed and miso)
         self.placed = True
         return True, first_out, last_out
 

@@ -371,8 +371,8 @@ module tb_win_place;
       fail($sformatf("after recall: %0d profiles, offset %0d", dones - dones_before, offset));
     end
     checks++;
-    if (!ref_pending || ref_offset !== '0) begin
-      fail("first placement did not leave the reference move pending");
+    if (ref_pending || ref_offset !== '0) begin
+      fail("a SISO placement left a reference move pending");
     end
 
     // not due before dp_interval symbols, due at it

@@ -220,11 +220,12 @@ module zb_win_place
         if (!keep) begin
           offset_q <= placed_offset;
         end
-        // The first placement of a grid also moves the phase reference at
-        // the next P2, because until the next frame the paths could lie
-        // outside the delay band of the interpolation taps. A MISO profile
-        // does so even when the window stays.
-        if (!placed_q && (!keep || res_miso_q)) begin
+        // The first MISO profile of a grid also moves the phase reference at
+        // the next P2, to the earliest path. A SISO frame keeps its reference
+        // until the next frame, because the channel estimator centres a moved
+        // window in its taps, and a reference taken in mid-frame would give
+        // the loops a phase step across it.
+        if (!placed_q && res_miso_q) begin
           ref_pending_q <= 1'b1;
         end
       end
