@@ -132,8 +132,10 @@ module zb_ce_diff_sum
     endcase
   endfunction
 
-  assign prev_pilot = (prev_mod_q == prev_offset_q) || (head_i.car == '0) || (head_i.car == last_car_q);
-  assign shared = diff_active_q && head_pilot_i && prev_pilot && (!bits_differ || prev_p2 || cur_p2);
+  assign prev_pilot = (prev_mod_q == prev_offset_q) || (head_i.car == '0) ||
+      (head_i.car == last_car_q);
+  assign shared = diff_active_q && head_pilot_i && prev_pilot &&
+      (!bits_differ || prev_p2 || cur_p2);
   assign mean = shared && bits_differ && prev_p2;
   assign defer = shared && bits_differ && cur_p2 && (head_i.car != last_car_q);
   assign substitute = shared && bits_differ && cur_p2 && (head_i.car == last_car_q);

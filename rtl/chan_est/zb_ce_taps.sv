@@ -115,6 +115,7 @@ module zb_ce_taps
   logic issue_last;
   logic [TapPhaseW-1:0] data_last;
   logic [PhaseW-1:0] step3;
+  logic [PhaseW-1:0] first_spacing;
   logic feed_q;
   logic feed_half_q;
   logic [TapPhaseW-1:0] wr_phase_q;
@@ -134,6 +135,7 @@ module zb_ce_taps
 
   assign data_last = dx_value(key_q.dx) - 1'b1;
   assign step3 = PhaseW'(3) * key_q.ramp_step;
+  assign first_spacing = (PhaseW'(3) * want.ramp_step) << dx_log2(want.dx);
   assign issue = (state_q == SEQ_RUN);
   assign issue_last = issue && (phase_q == TapPhaseW'(TapP2Base + P2Phases - 1)) &&
       (step_q == 2'd3) && half_q;
@@ -190,15 +192,16 @@ module zb_ce_taps
 
       // first phase, the angle of tap 0 is (0 + 3 S) u
       if (state_q == SEQ_IDLE) begin
-        base_q    <= PhaseW'(3) * (PhaseW'(3) * want.ramp_step << dx_log2(want.dx));
-        angle_q   <= PhaseW'(3) * (PhaseW'(3) * want.ramp_step << dx_log2(want.dx));
-        spacing_q <= PhaseW'(3) * want.ramp_step << dx_log2(want.dx);
+        base_q    <= PhaseW'(3) * first_spacing;
+        angle_q   <= PhaseW'(3) * first_spacing;
+        spacing_q <= first_spacing;
       end
     end
   end
 
   assign host_rd = rd_i || (issue && !half_q);
-  assign host_rd_addr = issue ? {key_q.bank, phase_q, step_q} : {sym_i.desc.bank, rd_phase_i, rd_step_i};
+  assign host_rd_addr = issue ? {key_q.bank, phase_q, step_q} :
+      {sym_i.desc.bank, rd_phase_i, rd_step_i};
 
   // The word read at the even half stays on the RAM output for the odd half,
   // because no other read is made in between.
