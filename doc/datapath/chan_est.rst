@@ -962,8 +962,8 @@ with the source and sink always ready (measured 3.99 clocks per data cell)
 and ``miso_dx6_1k`` with a reset in mid-traffic. ``miso_dx6_p2_1k`` runs
 with the source and sink always ready, so that the writer meets the two
 reads of every recombined pilot at one carrier per clock. The cases ``dy4_1k``,
-``dy4_8k`` and ``dy16_marker_1k`` also pass in the Small build, which is not
-part of the make target. Table writes during traffic are not covered by the
+``dy4_8k``, ``dy16_marker_1k``, ``centre_2k_dx6`` and ``centre_4k_dx12`` also
+pass in the Small build, which is not part of the make target. Table writes during traffic are not covered by the
 unit test, and the MISO expected values come from a MISO layer in the case
 writer on top of the SISO model. In the ``centre`` cases the banks load taps
 designed for the delay band of the guard, and the case writer also compares
