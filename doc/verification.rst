@@ -704,8 +704,12 @@ Every top-level case also runs the ISI-free-zone check
 (``zb_model.check_window``). A monitor logs every window command and slot
 tick, the check places each delivered window on the transmitter timeline
 from the documented latencies, and fails the case when a window leaves the
-zone computed from the path delays (one sample of tolerance) or a move
-differs from the placement rule of the window control section.
+zone (one sample of tolerance) or a move differs from the placement rule of
+the window control section. The rule holds from the first delivered symbol,
+with no allowance for windows before the first placement (R3-1). The zone of
+a symbol is formed from the paths on air during it and the symbols next to
+it, so a path that starts or changes its gain during the run counts only
+from then on.
 
 6 Cover Points
 ==============

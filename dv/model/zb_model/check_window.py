@@ -51,6 +51,21 @@ def read_log(path):
 # =============================================================================
 
 
+def all_leads(case_dir):
+    """Every window command of windows.txt with its lead, the samples from
+    the window start to the end of the guard of its slot (A + Dt)."""
+    ticks, windows = read_log(os.path.join(case_dir, "windows.txt"))
+    by_clock = {(t["seq"], t["cycle"]): t for t in ticks if t["slot"] != SLOT_CODE["P1"]}
+    out = []
+    for win in windows:
+        tick = by_clock.get((win["seq"], win["cycle"]))
+        if tick is None:
+            raise Miss("window seq %d at clock %d has no tick in its clock" % (win["seq"], win["cycle"]))
+        guard = window.guard_len(FFT_NAME[win["fft"]], win["guard"])
+        out.append(dict(win, lead=guard - ((win["start"] - tick["start"]) % (1 << 32))))
+    return out
+
+
 def unwrap(values, width=32):
     """TD indices as a rising sequence across the 32-bit wrap."""
     out = []
@@ -71,7 +86,58 @@ def path_delays(case):
     return [float(d) for d, _ in paths]
 
 
-def run(case_dir, report):
+def point_key(point):
+    """Order of a P1 or symbol start of a channel change, as (frame, symbol)."""
+    if not isinstance(point, dict):
+        return (int(point), -1)
+    symbol = point.get("symbol", "p1")
+    return (int(point["frame"]), -1 if symbol == "p1" else int(symbol))
+
+
+def path_schedule(case, table):
+    """Delays of the paths on air around every transmitted symbol.
+
+    A path is on air from its path_from point on and while its gain after
+    the last path step is not zero, in either transmitter group. A window can
+    take samples of the symbols before and after its own, so the zone of a
+    symbol is formed from the paths of all three.
+    """
+    from .cases import gain_of
+    channel = case.get("channel", {})
+    groups = {1: [(float(d), gain_of(g)) for d, g in channel.get("paths", [[0, 1]])],
+              2: [(float(d), gain_of(g)) for d, g in channel.get("paths2", [])]}
+    starts = channel.get("path_from", [None] * len(groups[1]))
+    steps = sorted(channel.get("path_steps", []), key=point_key)
+    every = path_delays(case)
+    on = []
+    for row in table:
+        key = (int(row[0]), int(row[2]))
+        active = []
+        for group, paths in groups.items():
+            for index, (delay, gain) in enumerate(paths):
+                for step in steps:
+                    if step.get("group", 1) == group and step["path"] == index and point_key(step) <= key:
+                        gain = gain_of(step["gain"])
+                if group == 1 and starts[index] is not None and key < point_key(starts[index]):
+                    continue
+                if abs(gain) > 0:
+                    active.append(delay)
+        on.append(active)
+    around = []
+    for index in range(len(on)):
+        near = on[max(0, index - 1)] + on[index] + on[min(len(on) - 1, index + 1)]
+        around.append(sorted(set(near)) or every)
+    return around
+
+
+def locate(case_dir, report):
+    """Every delivered window on the transmitter timeline.
+
+    Returns the case, the rows (frame, symbol, offset, zone low, zone high,
+    lead, guard, tick order, symbol row), the ticks with their TD indices and
+    the path delays around every symbol, or None when no window was sent for
+    a case without signal.
+    """
     model = np.load(os.path.join(case_dir, "model.npz"), allow_pickle=False)
     case = yaml.safe_load(str(model["case"]))
     if "useful" not in model:
@@ -79,8 +145,6 @@ def run(case_dir, report):
     spacing = int(case.get("tb", {}).get("spacing", 5))
     dc = case.get("downconverter", {})
     rate = dc.get("ratio", 1.4) * (1 + dc.get("ppm", 0.0) * 1e-6)
-    delays = path_delays(case)
-    tolerance = case.get("check", {}).get("isi_tolerance", window.ISI_TOLERANCE)
 
     path = os.path.join(case_dir, "windows.txt")
     if not os.path.exists(path):
@@ -109,10 +173,11 @@ def run(case_dir, report):
     if not delivered:
         if int(model["noise_only"]):
             report.append("no window command, no signal sent: ok")
-            return
+            return None
         raise Miss("no window command for a delivered symbol")
 
     table = model["symbols"]
+    schedule = path_schedule(case, table)
     useful = model["useful"]
     guards = model["guard_len"]
     if not ticks:
@@ -163,48 +228,36 @@ def run(case_dir, report):
         if frames_seen.setdefault(win["frame"], frame) != frame:
             raise Miss("windows of frame %d lie in transmitted frames %d and %d, a frame slip"
                        % (win["frame"], frames_seen[win["frame"]], frame))
-        low, high = window.isi_free_zone(int(guards[row]), delays)
+        low, high = window.isi_free_zone(int(guards[row]), schedule[row])
         offset = when - useful[row]
         lead = int(guards[row]) - (start - tick_index[order])
-        results.append((frame, sym_idx, offset, low, high, lead, int(guards[row]), order))
+        results.append((frame, sym_idx, offset, low, high, lead, int(guards[row]), order, row))
 
     if not results:
         raise Miss("no window of a delivered symbol lies on a transmitted symbol")
+    if beyond:
+        report.append("%d windows after the last transmitted symbol not checked" % beyond)
+    return case, results, ticks, tick_index, schedule
+
+
+def run(case_dir, report):
+    found = locate(case_dir, report)
+    if found is None:
+        return
+    case, results, ticks, tick_index, schedule = found
+    tolerance = case.get("check", {}).get("isi_tolerance", window.ISI_TOLERANCE)
     offsets = np.array([r[2] for r in results])
     inside = [r[3] - tolerance <= r[2] <= r[4] + tolerance for r in results]
 
-    # Until the first job of a timer run places the window, it sits at the
-    # advance alone from a P1 end that an echo makes ambiguous, so those
-    # windows may lie outside the zone. The first job is due at once, so the
-    # allowance ends at the first move or with the frame after the start.
-    advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
-    _, started, _ = timer_starts(results, ticks, tick_index, advance)
-    exempt = [False] * len(results)
-    run_start = None
-    for index, result in enumerate(results):
-        if started[index]:
-            run_start = index
-        elif run_start is not None and result[5] != results[index - 1][5]:
-            run_start = None
-        if run_start is not None and result[0] <= results[run_start][0] + 1:
-            exempt[index] = not inside[index]
-    if case.get("check", {}).get("isi_strict", False):
-        exempt = [False] * len(results)
-    early = sum(exempt)
-    outside = [r for index, r in enumerate(results) if not inside[index] and not exempt[index]]
-    check_placement(case, results, ticks, tick_index, report)
+    outside = [r for index, r in enumerate(results) if not inside[index]]
+    check_placement(case, results, ticks, tick_index, schedule, report)
 
-    if early:
-        report.append("%d windows after a timer start and before its first placement lie outside the zone, "
-                      "as allowed until a delay profile places the window" % early)
     low = min(r[3] for r in results)
     high = max(r[4] for r in results)
     verdict = "ok" if not outside else "MISS"
     report.append("ISI-free zone: %d delivered windows from %.1f to %.1f samples against the useful part, "
                   "zone %.1f to %.1f (tolerance %.1f), target every window inside: %s"
                   % (len(results), offsets.min(), offsets.max(), low, high, tolerance, verdict))
-    if beyond:
-        report.append("%d windows after the last transmitted symbol not checked" % beyond)
     if outside:
         first = outside[0]
         raise Miss("%d of %d windows leave the ISI-free zone, first frame %d symbol %d at %.1f "
@@ -254,7 +307,7 @@ def timer_starts(results, ticks, tick_index, advance):
     return fresh, started, advances
 
 
-def check_placement(case, results, ticks, tick_index, report):
+def check_placement(case, results, ticks, tick_index, schedule, report):
     """Every move of the window ends at the clamped middle of the zone.
 
     lead is A + Dt, the samples from the window start to the end of the
@@ -268,7 +321,6 @@ def check_placement(case, results, ticks, tick_index, report):
     guard = frame.get("guard", "1/4")
     n = 1 << window.FFT_LOG2[size]
     limit = window.placement_tolerance(n, guard, frame.get("dx", 3), frame.get("miso", False))
-    delays = path_delays(case)
     advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
 
     fresh, started, advances = timer_starts(results, ticks, tick_index, advance)
@@ -285,7 +337,7 @@ def check_placement(case, results, ticks, tick_index, report):
             unmodelled += 1
             continue
         g = after[6]
-        middle = window.placement_target(delays, g)
+        middle = window.placement_target(schedule[after[8]], g)
         base = after[2] + after[5]
         candidates = [advances[index]] if advances[index] is not None else \
             [min(advance, g >> 1), min(advance, g >> 3)]
