@@ -656,11 +656,13 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        delay-profile job (DR-9)
    * - ``signal_loss_1k``, ``signal_loss_1k_gi128``
      - Metric
-     - The signal of a locked 1K stream replaced by noise for 14 symbols,
-       with LOSS_CFG at 4 symbols below 0x6666 (guard 1/16) and below
-       0xC000 (guard 1/128). LOSS, LOCK_LOST, CNT_LOSS and ``irq_o`` through
-       the LOSS mask, no missing P1, the frame cut after the weak symbols,
-       lock again from the next P1 and the MER of the frame after that
+     - The signal of a locked 1K stream replaced by noise for 14 symbols at
+       guard 1/16 and 1/128, with LOSS_CFG at its reset value (R3-17).
+       LOSS, LOCK_LOST, CNT_LOSS and ``irq_o`` through the LOSS mask, no
+       missing P1, the frame cut after LOSS_CFG.SYMS weak symbols, no window
+       move between the last symbol with signal and the loss (R3-5), lock
+       again from the next P1, every symbol of that frame within 1 dB of the
+       float model (R3-16) and the MER of the frame after it
    * - ``track_status_1k``
      - Metric
      - WIN_TIMING, WIN_METRIC and WIN_PATHS read while locked on a 1K echo
@@ -670,7 +672,8 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - Metric
      - A host step of NCO_FREQ by one data carrier while tracking. Slip of
        -1 in TRACK_STAT, CNT_INT_SLIP, INT_SLIP and ``irq_o`` through its
-       mask, lock kept, and the MER two frames later
+       mask, lock kept, the eight symbols from symbol 26 of the frame within
+       1 dB of the float model (R3-16), and the MER two frames later
    * - ``sfn_late_lock_dx12``
      - Metric
      - 4K, Dx 12, guard 1/16, two equal paths 0.9 of the guard apart with

@@ -512,6 +512,16 @@ def blank_signal(samples, out, spans):
     return samples
 
 
+def keep_p1s(samples, out):
+    """Every sample outside the P1 symbols set to zero, so only the added
+    noise follows each P1."""
+    kept = np.zeros(len(samples), dtype=complex)
+    for frame in out.frames:
+        start = frame.p1.start
+        kept[start:start + 2048] = samples[start:start + 2048]
+    return kept
+
+
 def gated_paths(samples, out, paths, doppler, path_from):
     """Paths that start at a given P1 or symbol, the others always on.
 
@@ -544,23 +554,29 @@ def path_steps(samples, out, ch):
     """Change the gain of one path for the samples sent from a given P1 on.
 
     The step acts at the transmitter, so the echo of the last symbol before
-    it keeps the old gain and the new gain starts with the P1 itself.
+    it keeps the old gain and the new gain starts with the P1 itself. A step
+    with group 2 changes a path of the second transmitter group of a MISO
+    frame.
     """
     steps = ch.get("path_steps", [])
     if not steps:
         return samples
+    groups = {1: (out.samples, [(float(d), gain_of(g)) for d, g in ch.get("paths", [[0, 1]])])}
     if out.group2 is not None:
-        raise ValueError("channel.path_steps is for one transmitter group")
-    paths = [(float(d), gain_of(g)) for d, g in ch.get("paths", [[0, 1]])]
-    gains = [g for _, g in paths]
+        groups[2] = (out.group2, [(float(d), gain_of(g)) for d, g in ch.get("paths2", ch.get("paths", [[0, 1]]))])
+    gains = {group: [g for _, g in paths] for group, (_, paths) in groups.items()}
     for step in sorted(steps, key=lambda st: step_position(out, st)):
+        group = step.get("group", 1)
+        if group not in groups:
+            raise ValueError("channel.path_steps names group %d, which is not sent" % group)
+        sent, paths = groups[group]
         index = step["path"]
         start = step_position(out, step)
-        source = np.zeros_like(out.samples)
-        source[start:] = out.samples[start:]
+        source = np.zeros_like(sent)
+        source[start:] = sent[start:]
         new = gain_of(step["gain"])
-        samples = samples + (new - gains[index]) * channel.multipath(source, [(paths[index][0], 1.0)])
-        gains[index] = new
+        samples = samples + (new - gains[group][index]) * channel.multipath(source, [(paths[index][0], 1.0)])
+        gains[group][index] = new
     return samples
 
 
@@ -610,6 +626,8 @@ def build(case):
         samples = channel.carrier_offset(samples, cfo, ch.get("cfo_ramp", 0.0))
 
     samples = blank_signal(samples, out, ch.get("blank", []))
+    if case.get("p1_only", False):
+        samples = keep_p1s(samples, out)
     samples = phase_steps(samples, out, ch)
 
     noise_var = 0.0
@@ -760,7 +778,7 @@ def save_model(case, built, outdir):
     out = built["tx"]
     # A case with no T2 symbol on air (noise, or a FEF alone) expects no beat.
     symbols = out.symbols()
-    silent = case.get("noise_only", False) or not symbols
+    silent = case.get("noise_only", False) or case.get("p1_only", False) or not symbols
     expect = dict(case=np.array(yaml.safe_dump(case)), noise_only=int(silent))
     table = np.array([[s.frame_idx, SLOT_CODE[s.slot], s.sym_idx, s.cell_base, s.cells] for s in symbols],
                      dtype=np.int64).reshape(-1, 5)
@@ -793,8 +811,13 @@ def save_model(case, built, outdir):
         received = [f for f in out.frames if f.symbols]
         measured = measured_csi(out, result)
         gains = channel_gain(out, result)
-        for frame, cells, llrs in zip(received, result.cells, result.llr):
+        unbiased = getattr(result, "unbiased", [None] * len(received))
+        float_csi = getattr(result, "csi", [None] * len(received))
+        for frame, cells, llrs, points, weights in zip(received, result.cells, result.llr, unbiased, float_csi):
             index = frame.frame_idx
+            if points is not None and weights is not None:
+                expect["unb%d" % index] = points
+                expect["fcsi%d" % index] = weights
             expect["csi%d" % index] = measured[index]
             expect["gain%d" % index] = gains[index]
             expect["tx%d" % index] = frame.cells

@@ -243,6 +243,8 @@ class Checker:
         mer_ref = []
         mer_float = []
         mer_symbols = []
+        by_symbol = {}
+        by_carrier = {}
         agree = 0
         compared = 0
         skipped = 0
@@ -320,6 +322,15 @@ class Checker:
                     if gain is not None and gain[index] < self.check["mer_gain_db"]:
                         faded += 1
                         continue
+                    got_list, sent_list, float_list = by_symbol.setdefault(key, ([], [], []))
+                    got_list.append((cell[0][0] + 1j * cell[0][1]) / 4096.0)
+                    sent_list.append(tx_cells[index])
+                    float_list.append(eq_cells[index])
+                    errors = by_carrier.setdefault(tag["car"], [0.0, 0.0, 0.0, 0])
+                    errors[0] += abs(got_list[-1] - tx_cells[index]) ** 2
+                    errors[1] += abs(eq_cells[index] - tx_cells[index]) ** 2
+                    errors[2] += abs(tx_cells[index]) ** 2
+                    errors[3] += 1
                     if frame < mer_from:
                         early += 1
                         continue
@@ -370,6 +381,7 @@ class Checker:
             self.report.append("%d erased cells left out of the MER and LLR figures" % erased)
 
         margin = self.check.get("mer_margin", DEFAULT_MER_MARGIN)
+        late = []
         if mer_rtl:
             rtl = mer_db(np.array(mer_rtl), np.array(mer_ref))
             ref = mer_db(np.array(mer_float), np.array(mer_ref))
@@ -384,14 +396,25 @@ class Checker:
                                "(model - %.2f dB): %s"
                                % (rtl, len(mer_rtl), ref, ref - margin, margin, verdict))
             if verdict != "ok":
-                raise Miss("MER %.2f dB is more than %.2f dB below the float model (%.2f dB)" % (rtl, margin, ref))
+                late.append("MER %.2f dB is more than %.2f dB below the float model (%.2f dB)" % (rtl, margin, ref))
         elif "mer_margin" in self.check:
             raise Miss("MER target set but no equalized cell delivered")
         else:
             self.report.append("MER not measured, no equalized cell (target model - %.2f dB)" % margin)
 
-        if "mer_symbol_margin" in self.check:
-            self.check_symbol_mer(mer_symbols, mer_rtl, mer_ref, mer_float)
+        # The symbol and carrier figures are reported even when the MER of
+        # the whole run misses.
+        for step in ([lambda: self.check_symbol_mer(mer_symbols, mer_rtl, mer_ref, mer_float)]
+                     if "mer_symbol_margin" in self.check else []) + \
+                [lambda span=span: self.check_symbol_span(span, by_symbol)
+                 for span in self.check.get("symbol_mer", [])] + \
+                ([lambda: self.check_centre(by_carrier)] if "centre_band" in self.check else []):
+            try:
+                step()
+            except Miss as miss:
+                late.append(str(miss))
+        if late:
+            raise Miss("; ".join(late))
 
         need = self.check.get("llr_agree", DEFAULT_AGREE)
         if compared:
@@ -433,6 +456,109 @@ class Checker:
         if verdict != "ok":
             raise Miss("frame %d symbol %d: MER %.2f dB is more than %.2f dB below the float model (%.2f dB)"
                        % (worst[3] + (worst[1], margin, worst[2])))
+
+    def check_symbol_span(self, span, by_symbol):
+        """MER of every symbol of a span against the float model on the same symbol.
+
+        The span starts at a symbol (from), or at the first window that lies
+        at least a share of a guard from the windows before a channel change
+        (after_move). It ends at a symbol (to) or after a count of delivered
+        symbols, else with the stream.
+        """
+        margin = span.get("margin", DEFAULT_MER_MARGIN)
+        name = span.get("name", "span")
+        if "after_move" in span:
+            start = self.move_point(span["after_move"])
+        else:
+            start = (span["from"]["frame"], span["from"].get("symbol", 0))
+        stop = (span["to"]["frame"], span["to"].get("symbol", 0)) if "to" in span else None
+        keys = [key for key in sorted(by_symbol) if key >= start and (stop is None or key <= stop)]
+        keys = keys[:span.get("count", len(keys))]
+        if not keys:
+            raise Miss("%s: no equalized symbol delivered from frame %d symbol %d" % ((name,) + start))
+        rows = []
+        for key in keys:
+            got, sent, model = (np.array(part) for part in by_symbol[key])
+            rtl = mer_db(got, sent)
+            ref = mer_db(model, sent)
+            rows.append((ref - rtl, rtl, ref, key))
+        worst = max(rows)
+        verdict = "ok" if worst[0] <= margin else "MISS"
+        self.report.append("MER per symbol, %s: %d symbols from frame %d symbol %d to frame %d symbol %d, "
+                           "worst frame %d symbol %d at %.2f dB against %.2f dB from the float model, "
+                           "target within %.2f dB: %s"
+                           % ((name, len(keys)) + keys[0] + keys[-1] + worst[3] + (worst[1], worst[2], margin,
+                                                                                  verdict)))
+        if verdict != "ok":
+            raise Miss("%s: frame %d symbol %d MER %.2f dB is more than %.2f dB below the float model (%.2f dB)"
+                       % ((name,) + worst[3] + (worst[1], margin, worst[2])))
+
+    def check_centre(self, by_carrier):
+        """Error of the carriers near the band centre against the rest of the band,
+        for the design and for the float model."""
+        spec = self.check["centre_band"]
+        width = spec.get("carriers", 32)
+        margin = spec.get("margin", 1.0)
+        centre = (self.frames[0].k_total - 1) / 2.0
+        near = np.zeros(4)
+        rest = np.zeros(4)
+        for car, values in by_carrier.items():
+            if abs(car - centre) <= width / 2.0:
+                near += values
+            else:
+                rest += values
+        if not near[3] or not rest[3]:
+            raise Miss("centre band: no equalized cell near the centre or in the rest of the band")
+        lines = []
+        misses = []
+        for column, name in ((0, "design"), (1, "float model")):
+            loss = 10 * np.log10((near[column] / near[2]) / (rest[column] / rest[2]))
+            lines.append("%s %+.2f dB" % (name, loss))
+            if loss > margin:
+                misses.append("%s error %.2f dB above the rest of the band" % (name, loss))
+        self.report.append("error power of the %d carriers around the centre (%d cells) against the rest of the "
+                           "band (%d cells): %s, target %.2f dB or less: %s"
+                           % (width + 1, near[3], rest[3], ", ".join(lines), margin,
+                              "ok" if not misses else "MISS"))
+        if misses:
+            raise Miss("centre band: " + "; ".join(misses))
+
+    def move_point(self, move):
+        """First symbol whose window lies a share of a guard or more from the
+        window of the last symbol before a channel change.
+
+        The distance is taken from the lead of each window on its own grid,
+        which the loops do not blur.
+        """
+        from . import check_window
+        found = check_window.locate(self.outdir, [])
+        if found is None:
+            raise Miss("no window command to find a move in")
+        results = found[1]
+        change = (move["frame"], move.get("symbol", 0))
+        before = [r for r in results if (r[0], r[1]) < change]
+        if not before:
+            raise Miss("no delivered window before frame %d symbol %d" % change)
+        base = before[-1][5]
+        share = move.get("guards", 0.5)
+        frame = self.case.get("frame", {})
+        slack = check_window.window.placement_tolerance(1 << check_window.window.FFT_LOG2[frame.get("size", "1K")],
+                                                        frame.get("guard", "1/4"), frame.get("dx", 3),
+                                                        frame.get("miso", False))
+        largest = 0
+        for result in results:
+            if (result[0], result[1]) < change:
+                continue
+            shift = base - result[5]
+            largest = max(largest, abs(shift))
+            if abs(shift) >= share * result[6] - slack:
+                self.report.append("window moved by %+d samples (guard %d, target %.2f guard or more, less the "
+                                   "placement tolerance of %.1f) at frame %d symbol %d after the channel change at "
+                                   "frame %d symbol %d"
+                                   % ((shift, result[6], share, slack, result[0], result[1]) + change))
+                return (result[0], result[1])
+        raise Miss("no window moved by %.2f guard or more after frame %d symbol %d (largest move %d samples)"
+                   % ((share,) + change + (largest,)))
 
     def check_complete(self, seen, frame_shift):
         """Every symbol of the frames after the partial ones leaves."""
@@ -559,10 +685,27 @@ def main(argv):
             check_flow.cell_flow(checker, outdir)
         except check_flow.Miss as miss:
             raise Miss(str(miss))
-        if not check_flow.run(checker, cfg, Miss):
-            checker.run()
-        from . import check_seq
-        check_seq.run(checker, outdir, Miss)
+        # Every check runs, so that one run reports each kind of miss.
+        problems = []
+        try:
+            if not check_flow.run(checker, cfg, Miss):
+                checker.run()
+            from . import check_seq
+            check_seq.run(checker, outdir, Miss)
+        except Miss as miss:
+            problems.append(str(miss))
+        if "rotated_join" in checker.check:
+            try:
+                check_flow.rotated_join(checker, outdir)
+            except check_flow.Miss as miss:
+                problems.append(str(miss))
+        from . import check_track
+        try:
+            check_track.extra(checker)
+        except check_track.Miss as miss:
+            problems.append(str(miss))
+        if problems:
+            raise Miss("; ".join(problems))
     except Miss as miss:
         if checker:
             for line in checker.report:

@@ -105,6 +105,20 @@ def rotated_cell(cfg, cell):
     return seg.rotated and seg.fec_cells > 0 and seg.cons != "BPSK" and not seg.cell_form
 
 
+def block_partner(cfg, at, total):
+    """Frame cell whose Q part the rotated cell at takes.
+
+    Blocks are counted from the start of the segment in frame cell indices,
+    and a short last block is closed by the next entry or by the frame end.
+    """
+    seg = tx.segment_of(cfg, at)
+    later = [s.start for s in cfg.segments if s.start > seg.start] + [total]
+    end = min(later)
+    first = at - (at - seg.start) % seg.fec_cells
+    last = min(first + seg.fec_cells, end)
+    return at + 1 if at + 1 < last else first
+
+
 def open_beyond(checker, symbol, key):
     """An open symbol after the last transmitted frame, against the last frame's plan."""
     cfg = checker.frames[-1]
@@ -150,6 +164,7 @@ def cell_flow(checker, outdir):
     delivered = {}
     order = []
     erased = []
+    cells_in = {}
     closed = 0
     for number, symbol in enumerate(stream):
         user = symbol[0][2]
@@ -203,6 +218,7 @@ def cell_flow(checker, outdir):
             if 1 in flags:
                 erased.append((key, index, len(cells), short, int(row[3]) + index, cell))
         delivered[key] = len(cells)
+        cells_in.setdefault(frame, set()).update(range(int(row[3]), int(row[3]) + len(cells)))
         order.append(key)
 
     # Erased cells against the rules, with the next symbol of the frame known
@@ -213,6 +229,11 @@ def cell_flow(checker, outdir):
         later = [int(r[2]) for r in rows if int(r[2]) > sym_idx]
         cut = short or (bool(later) and (frame, later[0]) not in delivered)
         where = "frame %d symbol %d carrier %d" % (key + (cell[0][2]["car"],))
+        # a frame joined inside a rotated block has no partner for the last
+        # cell of that block
+        total = len(checker.model["tx%d" % frame])
+        if rotated_cell(cfg, at) and block_partner(cfg, at, total) not in cells_in[frame]:
+            continue
         if index != count - 1:
             raise Miss("%s: erased cell is not the last delivered cell of its symbol" % where)
         if rotated_cell(cfg, at) and cut:
@@ -227,6 +248,98 @@ def cell_flow(checker, outdir):
                           "%d symbols closed early, %s: ok"
                           % (len(delivered), sum(delivered.values()), len(erased), closed,
                              "last symbol open on a rotated cell" if left else "no symbol left open"))
+
+
+# =============================================================================
+# Frame joined inside a rotated segment
+# =============================================================================
+
+
+def rotated_join(checker, outdir):
+    """Partner and erased flag of every delivered rotated cell.
+
+    Blocks count from the start of their segment in frame cell indices. A
+    cell whose partner was delivered must leave whole and be paired with it,
+    which is judged against the float receiver's unbiased points paired that
+    way and paired as a walk from the first delivered cell would pair them.
+    A cell whose partner was not delivered must be erased with zero CSI.
+    """
+    found, _ = delivered(checker, outdir)
+    margin = checker.check.get("llr_margin", 1.0)
+    compared = agree = 0
+    cut = cut_ok = 0
+    moved = moved_ok = 0
+    problems = []
+    for frame in sorted({f for f, _ in found}):
+        if frame >= len(checker.frames):
+            continue
+        cfg = checker.frames[frame]
+        llr, _, csi, erased = frame_arrays(checker, found, frame)
+        present = ~np.isnan(llr[:, 0])
+        total = len(present)
+        model = checker.model["llr%d" % frame]
+        points = checker.model["unb%d" % frame]
+        weights = checker.model["fcsi%d" % frame]
+        starts = [seg.start for seg in cfg.segments] + [total]
+        for number, seg in enumerate(cfg.segments):
+            low, high = min(seg.start, total), min(starts[number + 1], total)
+            if high <= low or not rotated_cell(cfg, low):
+                continue
+            bits = tx.BITS_PER_CELL[seg.cons]
+            walked = {}
+            for first, last in walk_blocks(low, high, seg.fec_cells, present):
+                for at in range(first, last):
+                    walked[at] = at + 1 if at + 1 < last else first
+            for at in np.flatnonzero(present[low:high]) + low:
+                partner = block_partner(cfg, at, total)
+                where = "frame %d cell %d" % (frame, at)
+                if not present[partner]:
+                    cut += 1
+                    if erased[at] and csi[at] == 0:
+                        cut_ok += 1
+                    else:
+                        problems.append("%s: partner %d not delivered, erased %d, CSI %.2f"
+                                        % (where, partner, erased[at], csi[at]))
+                    continue
+                if erased[at]:
+                    problems.append("%s: erased although partner %d was delivered" % (where, partner))
+                    continue
+                got = llr[at, :bits]
+                ref = model[at, :bits]
+                sure = np.abs(ref) >= margin
+                if np.any(sure):
+                    compared += 1
+                    agree += int(np.all(np.sign(got[sure]) == np.sign(ref[sure])))
+                other = walked.get(at, partner)
+                if other == partner:
+                    continue
+                moved += 1
+                pairs = []
+                for mate in (partner, other):
+                    x = np.array([points[at].real + 1j * points[mate].imag])
+                    pairs.append(np.clip(float_rx.maxlog_llr(x, weights[at:at + 1], weights[mate:mate + 1],
+                                                             seg.cons, True)[0], -LLR_MAX, LLR_MAX))
+                right = np.sum(np.abs(got - pairs[0]))
+                wrong = np.sum(np.abs(got - pairs[1]))
+                if right < wrong:
+                    moved_ok += 1
+                else:
+                    problems.append("%s: LLRs %.1f nat from the pair with cell %d and %.1f nat from the pair "
+                                    "with cell %d of a walk from the first delivered cell"
+                                    % (where, right, partner, wrong, other))
+    # The sign figure of these cells is printed, and the checker's own LLR
+    # figure over every cell gates it.
+    rate = agree / max(compared, 1)
+    checker.report.append("rotated join: %d cells whose partner was not delivered, %d of them erased with zero "
+                          "CSI; %d cells whose partner differs from a walk from the first delivered cell, "
+                          "%d of them paired by frame cell index, target all: %s; signs of %d paired rotated "
+                          "cells agree with the float receiver on %.5f"
+                          % (cut, cut_ok, moved, moved_ok, "ok" if not problems and cut else "MISS",
+                             compared, rate))
+    if not cut:
+        raise Miss("no delivered rotated cell lacks its partner, so no frame was joined inside a block")
+    if problems:
+        raise Miss("rotated join: %d cells wrong, first %s" % (len(problems), problems[0]))
 
 
 # =============================================================================

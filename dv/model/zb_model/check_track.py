@@ -33,6 +33,7 @@ def loss_complete(checker):
     """
     loss = checker.check["loss"]
     cut = loss["frame"]
+    last_delivered = loss.get("last_delivered", loss["first_noise"] + loss_setting(checker.case)[0] + 1)
 
     def complete(seen, frame_shift):
         table = checker.table
@@ -46,13 +47,13 @@ def loss_complete(checker):
             if frame == cut:
                 if not got or got != list(range(len(got))):
                     raise Miss("cut frame %d: delivered symbols %s do not run from symbol 0" % (frame, got[:8]))
-                if not loss["first_noise"] <= got[-1] + 1 <= loss["last_delivered"] + 1:
+                if not loss["first_noise"] <= got[-1] + 1 <= last_delivered + 1:
                     raise Miss("cut frame %d ends after symbol %d, expected between symbols %d and %d"
-                               % (frame, got[-1], loss["first_noise"] - 1, loss["last_delivered"]))
+                               % (frame, got[-1], loss["first_noise"] - 1, last_delivered))
                 checker.report.append("cut frame %d: symbols 0 to %d delivered, signal gone from symbol %d, "
                                       "target last symbol %d to %d: ok"
                                       % (frame, got[-1], loss["first_noise"], loss["first_noise"] - 1,
-                                         loss["last_delivered"]))
+                                         last_delivered))
                 continue
             if frame in (first, cut + 1):
                 if not got or got != rows[rows.index(got[0]):]:
@@ -67,17 +68,67 @@ def loss_complete(checker):
     return complete
 
 
+def loss_setting(case):
+    """LOSS_CFG symbols and threshold, as written by the host or at reset."""
+    loss = case.get("host", {}).get("loss_cfg")
+    if loss is not None:
+        return loss["syms"], loss["thresh"]
+    regs = read_header()
+    word = regs["ZB_LOSS_CFG_RESET"]
+    return ((word & regs["ZB_LOSS_CFG_SYMS_MASK"]) >> regs["ZB_LOSS_CFG_SYMS_SHIFT"],
+            (word & regs["ZB_LOSS_CFG_THRESH_MASK"]) >> regs["ZB_LOSS_CFG_THRESH_SHIFT"])
+
+
+def window_still(checker):
+    """No window of the cut frame moves after its last symbol with signal.
+
+    Every window command of the cut frame from that symbol on, delivered or
+    not, must keep the lead of that symbol's window, up to the loss report
+    that ends the frame.
+    """
+    from .check import group_symbols, read_beats
+    from . import check_window
+    loss = checker.check["loss"]
+    symbols = group_symbols(read_beats(os.path.join(checker.outdir, "out.hex")), checker.open_end)
+    shift = checker.align_frames(symbols)
+    tag = loss["frame"] - shift
+    last = loss["first_noise"] - 1
+    try:
+        leads = check_window.all_leads(checker.outdir)
+    except check_window.Miss as miss:
+        raise Miss(str(miss))
+    leads = [w for w in leads if w["frame"] == tag and w["sym"] >= last]
+    if not leads or leads[0]["sym"] != last:
+        raise Miss("no window command of frame %d symbol %d, the last with signal" % (loss["frame"], last))
+    moved = [w for w in leads if w["lead"] != leads[0]["lead"]]
+    verdict = "ok" if not moved else "MISS"
+    checker.report.append("windows of frame %d from symbol %d, the last with signal, to symbol %d: lead %d "
+                          "samples, %d windows at another lead, target none: %s"
+                          % (loss["frame"], last, leads[-1]["sym"], leads[0]["lead"], len(moved), verdict))
+    if moved:
+        raise Miss("window of frame %d symbol %d moved by %+d samples after the signal was gone"
+                   % (loss["frame"], moved[0]["sym"], leads[0]["lead"] - moved[0]["lead"]))
+
+
 def loss_flow(checker):
-    """Order, carriers and MER of the case with a loss cut in its stream, and
-    the logged guard metrics on the right side of LOSS_CFG.THRESH."""
+    """Order, carriers and MER of the case with a loss cut in its stream, no
+    window move on the noise, and the logged guard metrics on the right side
+    of LOSS_CFG.THRESH."""
     checker.check_complete = loss_complete(checker)
-    checker.run()
+    problems = []
+    for step in (checker.run, lambda: window_still(checker)):
+        try:
+            step()
+        except Miss as miss:
+            problems.append(str(miss))
+    if problems:
+        raise Miss("; ".join(problems))
 
     kinds = checker.check["loss"].get("metric_reads", [])
     if not kinds:
         return
     regs = read_header()
-    threshold = checker.case["host"]["loss_cfg"]["thresh"]
+    threshold = loss_setting(checker.case)[1]
     metrics = [(value & 0xFFFF, sample) for addr, value, sample in read_values(checker.outdir)
                if addr == regs["ZB_REG_WIN_METRIC"]]
     if len(metrics) != len(kinds):
@@ -237,5 +288,83 @@ def status_flow(checker):
 
         checker.report.append("status at input sample %d, prefix %.1f samples from the grid: %s"
                               % (sample, offset, "; ".join(lines)))
+    if problems:
+        raise Miss("; ".join(problems))
+
+
+# =============================================================================
+# Status published around a P1 and the MER registers
+# =============================================================================
+
+
+def status_change(checker):
+    """Logged status reads that must differ, so that a window was published
+    between them.
+
+    Each pair names two groups of reads (a group ends where a register is
+    read again) and the registers compared. Any difference in a
+    named register counts, because a published window changes the metric
+    and the phase with the noise of its own symbol.
+    """
+    regs = read_header()
+    groups = []
+    for addr, value, sample in read_values(checker.outdir):
+        if not groups or addr in groups[-1][1]:
+            groups.append((sample, {}))
+        groups[-1][1][addr] = value
+    order = [sample for sample, _ in groups]
+    for pair in checker.check["status_change"]:
+        first, second = pair["reads"]
+        if max(first, second) >= len(groups):
+            raise Miss("%d groups of status reads logged, %s named" % (len(groups), pair["reads"]))
+        names = pair.get("regs", ["WIN_TIMING", "WIN_METRIC"])
+        before = [groups[first][1].get(regs["ZB_REG_" + name]) for name in names]
+        after = [groups[second][1].get(regs["ZB_REG_" + name]) for name in names]
+        if None in before or None in after:
+            raise Miss("status reads %d and %d do not both hold %s" % (first, second, " ".join(names)))
+        changed = before != after
+        checker.report.append("%s: %s %s at input sample %d, %s at input sample %d, target a new window "
+                              "between them: %s"
+                              % (pair.get("name", "status"), " ".join(names),
+                                 " ".join("%08x" % v for v in before), order[first],
+                                 " ".join("%08x" % v for v in after), order[second],
+                                 "ok" if changed else "MISS"))
+        if not changed:
+            raise Miss("%s: %s unchanged from input sample %d to %d, so no window was published between them"
+                       % (pair.get("name", "status"), " ".join(names), order[first], order[second]))
+
+
+def mer_register(checker):
+    """MER_LAST read after the run against the float model's MER of the
+    symbols of the last frame."""
+    from .float_rx import mer_db
+    regs = read_header()
+    values = [value for addr, value, _ in read_values(checker.outdir) if addr == regs["ZB_REG_MER_LAST"]]
+    if not values:
+        raise Miss("no MER_LAST read logged")
+    got = (values[-1] & 0xFFFF) / 256.0
+    frame = len(checker.frames) - 1
+    rows = checker.table[checker.table[:, 0] == frame]
+    sent = checker.model["tx%d" % frame]
+    model = checker.model["eq%d" % frame]
+    figures = [mer_db(model[r[3]:r[3] + r[4]], sent[r[3]:r[3] + r[4]]) for r in rows]
+    want = float(np.median(figures))
+    margin = checker.check["mer_register"].get("margin", 1.5)
+    verdict = "ok" if abs(got - want) <= margin else "MISS"
+    checker.report.append("MER_LAST %.2f dB after the run, float model %.2f dB (median over frame %d), target "
+                          "within %.2f dB: %s" % (got, want, frame, margin, verdict))
+    if verdict != "ok":
+        raise Miss("MER_LAST %.2f dB is %.2f dB from the float model (%.2f dB)" % (got, got - want, want))
+
+
+def extra(checker):
+    """Checks of this file named in the case's check section, outside any flow."""
+    problems = []
+    for key, step in (("status_change", status_change), ("mer_register", mer_register)):
+        if key in checker.check:
+            try:
+                step(checker)
+            except Miss as miss:
+                problems.append(str(miss))
     if problems:
         raise Miss("; ".join(problems))
