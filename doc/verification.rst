@@ -672,13 +672,53 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - Metric
      - A host step of NCO_FREQ by one data carrier while tracking. Slip of
        -1 in TRACK_STAT, CNT_INT_SLIP, INT_SLIP and ``irq_o`` through its
-       mask, lock kept, the eight symbols from symbol 26 of the frame within
+       mask, lock kept, the first eight symbols of the next frame within
        1 dB of the float model (R3-16), and the MER two frames later
    * - ``sfn_late_lock_dx12``
      - Metric
      - 4K, Dx 12, guard 1/16, two equal paths 0.9 of the guard apart with
        the grid set on the late one, so the early path aliases in the Dx 12
        profile and interpolation (R2-2, fix not built)
+   * - ``window_move_mid_frame_1k``
+     - Metric
+     - 1K, guard 1/8. The single path steps from delay 0 to 64 at data
+       symbol 20 of frame 1, so a delay profile must move the window by half
+       a guard in mid-frame. Every symbol after the move, to the end of the
+       frame, within 0.5 dB of the float model (R3-2)
+   * - ``llr_dx12_1k``, ``eqcell_dx12_1k``, ``llr_dx24_2k``,
+       ``eqcell_dx24_2k``
+     - Metric
+     - Use case 3 at Dx 12 (1K, guard 1/16, Dy 2) and Dx 24 (2K, guard
+       1/32, Dy 4) with QPSK to 256QAM, rotated and not, under a -6 dB
+       echo. LLR signs on at least 0.999 of the cells against the exhaustive
+       max-log demapper on the block's own equalized cells and against the
+       float receiver, and the MER of the equalized-cell runs against the
+       float model (R3-13)
+   * - ``rotated_join_1k``
+     - Metric
+     - A commit in the parameters-needed state that takes effect inside a
+       rotated 16QAM segment. Blocks count from the frame cell index: every
+       delivered cell paired with the next cell of its block, judged
+       against the float receiver's points paired that way and paired from
+       the first delivered cell, and the cell whose partner was never
+       delivered erased with zero CSI (R3-15)
+   * - ``noise_after_p1_1k_gi4``, ``noise_after_p1_1k_gi128``
+     - Metric
+     - T2 P1s of a matching mode, each followed by noise alone, at guard
+       1/4 and 1/128 with LOSS_CFG and the acquisition registers at reset.
+       No lock and no lock event, no beat, one guard failure per P1 (R3-17)
+   * - ``fef_p1_lost_1k``
+     - Metric
+     - Timed FEF intervals after every frame (BANK_FEF_LEN and BANK_FEF_INT),
+       the P1 of the first FEF hidden by an impulse burst. No cell from the
+       interval, lock held, the miss counted once, the next T2 frame whole
+       with its frame index, the second FEF taken from its P1 (R3-10)
+   * - ``lone_dy2_symbol_8k``
+     - Metric
+     - 8K, Dx 6, Dy 2, the timer of the acquisition frame starting at its
+       last data symbol, which is delivered alone without a P2 seed or a
+       frame-closing symbol. Its MER within 0.5 dB of the float model
+       (R3-11), then two whole frames
    * - ``<case>_small``
      - As the case
      - Thirteen Large cases run again on the Small build (``TB_ALSO_SMALL``

@@ -136,7 +136,8 @@ tb-run-$(1): $(call tb_sim,$(call tb_bench_build,$(1))) $(TB_CASES)/$(TB_BASE_CA
 endef
 
 # soft-bit runs and the equalized-cell runs that give their reference
-TB_SPLIT := llr_quality_1k rotated_fade_1k rotated_short_block_1k rotated_stall_16k
+TB_SPLIT := llr_quality_1k rotated_fade_1k rotated_short_block_1k rotated_stall_16k llr_dx12_1k \
+            llr_dx24_2k
 
 $(foreach c,$(filter-out $(TB_SPLIT),$(TB_CASE_NAMES)),$(eval $(call TB_CASE_RULE,$(c))))
 $(foreach c,$(TB_SPLIT),$(eval $(call TB_SPLIT_RULE,$(c))))
@@ -147,6 +148,8 @@ tb-run-llr_quality_1k: tb-run-eqcell_quality_1k
 tb-run-rotated_fade_1k: tb-run-rotated_fade_cells_1k
 tb-run-rotated_short_block_1k: tb-run-rotated_short_block_cells_1k
 tb-run-rotated_stall_16k: tb-run-rotated_stall_cells_16k
+tb-run-llr_dx12_1k: tb-run-eqcell_dx12_1k
+tb-run-llr_dx24_2k: tb-run-eqcell_dx24_2k
 
 # Make starts runs in the order of the list below, and case generation with
 # them. The cases at 8K and above run longest, so they go first and the last
