@@ -398,7 +398,7 @@ the table below, where D = f - t and d = l - t.
      - F
    * - no
      - no
-     - The value of 5.5.1
+     - 0 (5.5.1)
 
 The weight w is round-half-up of 16384 d / D, as given in the table below.
 
@@ -427,8 +427,8 @@ For Dy = 16 each grid carrier keeps a first-order recursive average with the
 weight u = ``ti_weight`` (unsigned Q0.16) of the bank. At a pilot,
 T(g) = P + ((O - P) u + 32768) >>> 16 saturated to 16 bits when the past is
 usable, and T(g) = O otherwise, and (T(g), l) is written into the store. At
-any other grid point T(g) = P when the past is usable, and the value of 5.5.1
-otherwise.
+any other grid point T(g) = P when the past is usable, and 0 otherwise
+(5.5.1).
 
 All differences, products and sums are exact, re and im are treated alike,
 and saturation is to the full 16-bit range.
@@ -437,17 +437,17 @@ and saturation is to the full 16-bit range.
 '''''''''''''''''''''''''''''''''''''''
 
 A grid point of a data symbol that is not a pilot of the symbol, with no
-usable past and no future occurrence, is called missing. Only the first
-symbols of an unseeded run can have one, for example a data symbol left
-alone at the end of a frame by a commit on that symbol. In a SISO symbol a
-missing point takes T(g) of the nearest grid point below it that is a pilot
-of the symbol itself. Carrier 0 is always such a pilot, so the value exists,
-and the symbol is estimated from its own pilots on a grid of Dx Dy carriers.
-Nothing is written into the store. In a MISO symbol the nearest pilots of
-the symbol all carry the other second-group sign (10.1), so H1 and H2 cannot
-be separated there. A missing point then keeps T(g) = 0, and every cell of
-the symbol leaves with H1 = H2 = 0 (10.5), which the equalizer turns into
-zero CSI.
+usable past and no future occurrence, is called missing, and keeps
+T(g) = 0. Only the first symbols of an unseeded run can have one, for
+example a data symbol left alone at the end of a frame by a commit on that
+symbol or by a timer that starts there. The pilots of the symbol itself lie
+Dx Dy carriers apart, which no tap set of the bank is designed for, and the
+phase slope of the window advance alone turns the channel by up to about a
+quarter turn per grid step, so no value taken from neighbouring pilots is a
+valid estimate. Every cell of a symbol with a missing point therefore leaves
+with H = 0 (H1 = H2 = 0 in MISO), which the equalizer turns into zero CSI, so
+its soft bits carry no information. Nothing else of the symbol changes, and
+its own pilots are written into the store as usual.
 
 A symbol has a missing point when its run is not seeded and, with
 a = l - r, some j from 1 to Dy - 1 - a has no future occurrence at offset j
@@ -489,7 +489,8 @@ a unit-amplitude cell. The fields are given in the table below.
    * - ``re``, ``im``
      - Stored value q << 4, not derotated
    * - ``h1_re``, ``h1_im``
-     - H of 5.6 (H1 of 10.2 in MISO symbols), in the common phase reference
+     - H of 5.6 (H1 of 10.2 in MISO symbols), in the common phase reference,
+       or 0 in a symbol with a missing grid point (5.5.1)
    * - ``h2_re``, ``h2_im``
      - 0 (H2 of 10.2 in MISO symbols)
    * - ``phase``
@@ -663,8 +664,8 @@ the last Dy-1 data symbols of a frame keep the latest past occurrence. A
 symbol of a new frame, a bank change or a geometry change starts a new run,
 and an unseeded run uses a past value only where its own pilots have already
 been written. The first data symbol of a commit in the parameters-needed
-state is the exception of 5.4. A grid point with neither occurrence is
-filled by the rule of 5.5.1. The reader of a data symbol with Dy of 2 or 4
+state is the exception of 5.4. A symbol with a grid point that has neither
+occurrence leaves its cells without a channel (5.5.1). The reader of a data symbol with Dy of 2 or 4
 waits until the later symbols of 5.1 arrive, so the last symbol of a stream
 must carry ``desc.last`` or be followed by a marker.
 
@@ -833,8 +834,7 @@ K-1 and every Dx-grid carrier are multiples of 6 for Dx of 6 or more.
 
 In a MISO symbol ``h1_re`` and ``h1_im`` carry H1 and ``h2_re`` and
 ``h2_im`` carry H2 of 10.2, for P2, data and frame-closing cells alike,
-except in a data symbol with a missing grid point (5.5.1), whose cells carry
-H1 = H2 = 0. Every
+except in a data symbol with a missing grid point (5.5.1). Every
 other field is as in 5.7. In SISO symbols the unit is unchanged and H2 is 0.
 The Small build has no MISO logic, treats every symbol as SISO and always
 gives H2 = 0. The frame controller rejects a MISO bank in that build.
@@ -945,9 +945,10 @@ at the time of writing.
        243 from data symbol 6
      - 33,430 cells, 3 sums, pass
    * - ``lone_1k``
-     - Symbols with missing grid points (5.5.1): a MISO commit on the last
-       data symbol of a frame (Dx 6, Dy 2), a SISO Dy 2 and a SISO Dy 4 data
-       symbol alone after markers, then a whole frame
+     - Symbols with missing grid points (5.5.1), whose cells leave with
+       H = 0: a MISO commit on the last data symbol of a frame (Dx 6, Dy 2),
+       a SISO Dy 2 and a SISO Dy 4 data symbol alone after markers, then a
+       whole frame
      - 8,255 cells, 7 sums, pass
 
 Further runs take ``dy4_1k`` and ``dy4_8k`` with the source and sink always

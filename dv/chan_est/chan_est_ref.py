@@ -115,9 +115,9 @@ CASES = {
                           + moved(frame(0, 2, 6, False, 1, 1, 1, 0, miso=True), [(4, 37)])),
     "centre_2k_dx6": lambda: moved(frame(1, 2, 9, True, 0, 0, 1, 0), [(0, -120), (5, -180)]),
     "centre_4k_dx12": lambda: moved(frame(2, 2, 8, True, 0, 0, 2, 1), [(6, 243)]),
-    # symbols left alone at the end of a frame without a seed: a MISO commit
-    # on the last symbol, a SISO Dy 2 and a SISO Dy 4 symbol after markers,
-    # then a whole frame
+    # symbols left alone at the end of a frame without a seed, whose cells
+    # leave without a channel: a MISO commit on the last symbol, a SISO Dy 2
+    # and a SISO Dy 4 symbol after markers, then a whole frame
     "lone_1k": lambda: (open_p2(0, 2, 0, 0, miso=True)
                         + lone(committed(frame(0, 2, 6, False, 0, 0, 1, 0, miso=True)))
                         + [marker(MARK_DROP)] + lone(frame(0, 2, 8, False, 1, 1, 1, 0))

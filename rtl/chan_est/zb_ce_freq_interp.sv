@@ -552,11 +552,11 @@ module zb_ce_freq_interp
     end
   end
 
-  // A MISO symbol whose grid has a point without past or future cannot be
-  // separated there, so its cells leave with no channel and zero CSI.
+  // A symbol whose grid has a point without past or future has no valid
+  // estimate there, so its cells leave with no channel and zero CSI.
   logic clear;
 
-  assign clear = BuildLarge && res_miso_q && orphan_of(sym_i);
+  assign clear = orphan_of(sym_i);
 
   // A MISO filter runs over pair sums, twice H1 and H2, so one more bit is
   // dropped.

@@ -275,8 +275,7 @@ module zb_ce_time_interp
     MIX_PAST   = 3'd1,
     MIX_ZERO   = 3'd2,
     MIX_LINEAR = 3'd3,
-    MIX_AVG    = 3'd4,
-    MIX_HOLD   = 3'd5
+    MIX_AVG    = 3'd4
   } mix_e;
 
   mix_e mix;
@@ -308,14 +307,6 @@ module zb_ce_time_interp
     endcase
   endfunction
 
-  logic hold_ok;
-  zb_ce_h_t hold_q;
-
-  // A grid point with neither past nor future takes the nearest pilot of
-  // the symbol below it. In MISO that pilot has the other second-group sign,
-  // so the grid point stays at zero and the cells are cleared instead.
-  assign hold_ok = !(BuildLarge && sym_i.desc.miso);
-
   always_comb begin
     mix    = MIX_VALUE;
     weight = '0;
@@ -326,9 +317,6 @@ module zb_ce_time_interp
           weight = WeightW'(sym_i.ti_weight);
         end else begin
           mix = mix_band.past_usable ? MIX_PAST : MIX_ZERO;
-        end
-        if ((mix == MIX_ZERO) && hold_ok) begin
-          mix = MIX_HOLD;
         end
       end else if (!mix_band.own) begin
         if (mix_band.past_usable && mix_band.future) begin
@@ -341,7 +329,7 @@ module zb_ce_time_interp
         end else if (mix_band.past_usable) begin
           mix = MIX_PAST;
         end else if (!mix_band.future) begin
-          mix = hold_ok ? MIX_HOLD : MIX_ZERO;
+          mix = MIX_ZERO;
         end
       end
     end
@@ -376,7 +364,6 @@ module zb_ce_time_interp
     case (mix_q)
       MIX_PAST: result_q = past_q;
       MIX_ZERO: result_q = '0;
-      MIX_HOLD: result_q = hold_q;
       MIX_LINEAR: begin
         result_q.re = blend(past_q.re, mix_re_q, 1'b0);
         result_q.im = blend(past_q.im, mix_im_q, 1'b0);
@@ -390,14 +377,6 @@ module zb_ce_time_interp
   end
 
   assign store_wdata = '{value: result_q, sym: sym_q};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= '0;
-    end else if (out_band.valid && out_band.own) begin
-      hold_q <= result_q;
-    end
-  end
 
   // ===========================================================================
   // MISO seed from P2

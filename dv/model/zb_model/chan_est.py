@@ -345,10 +345,6 @@ class ChanEst:
             missing = ~own & ~usable
             if dy != 16:
                 missing &= ~future
-            if not entry.get("miso"):
-                below = np.maximum.accumulate(np.where(own, g, 0))
-                t_re = np.where(missing, t_re[below], t_re)
-                t_im = np.where(missing, t_im[below], t_im)
             orphan = bool(np.any(missing))
             self.store_re[entry_k[own]] = w_re[own]
             self.store_im[entry_k[own]] = w_im[own]
@@ -357,11 +353,11 @@ class ChanEst:
         data = np.flatnonzero(entry["cls"] == CAR_DATA)
         if entry.get("miso"):
             h_re, h_im, h2_re, h2_im = self.separate(entry, bank, t_re, t_im, step, grid)
-            if orphan:
-                h_re = h_im = h2_re = h2_im = np.zeros(len(entry["cls"]), np.int64)
         else:
             h_re, h_im = self.freq_interp(entry, bank, t_re, t_im, step, grid)
             h2_re = h2_im = np.zeros(len(entry["cls"]), np.int64)
+        if orphan:
+            h_re = h_im = h2_re = h2_im = np.zeros(len(entry["cls"]), np.int64)
         return dict(desc=entry, car=data, re=entry["q_re"][data] << 4, im=entry["q_im"][data] << 4,
                     h_re=h_re[data], h_im=h_im[data], h2_re=h2_re[data], h2_im=h2_im[data],
                     phase=phase, t_re=t_re, t_im=t_im)
