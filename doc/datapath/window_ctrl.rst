@@ -45,10 +45,10 @@ The submodules are listed below.
    * - ``zb_symbol_timer``
      - Slot boundaries, plan handshake, ticks and window commands
    * - ``zb_delay_profile``
-     - Profile jobs: tap selection, aux transform loading, bin powers and
-       path scan
+     - Profile jobs: tap selection, aux transform loading, bin powers,
+       quality tests, path arc and earliest peak
    * - ``zb_win_place``
-     - Path arc, placement rule and window offsets
+     - Delays in samples, placement rule and window offsets
 
 2 Ports
 =======
@@ -555,7 +555,8 @@ and the interpolated grid shows a replica of each path at a multiple of
 N / (Dx Dy) samples from it, which the placement would take for a second
 path. Such a symbol therefore starts a job only while pilot tracking reports
 the timing loop settled (``settled_i``, driven by ``timing_settled_o`` of
-pilot tracking). A P2 grid holds only the pilots of its own symbol and starts
+pilot tracking). The quality tests of 7.5 do not replace this rule, because
+replicas within one guard of their path form a profile that passes both. A P2 grid holds only the pilots of its own symbol and starts
 a job at any time, so a receiver whose timing loop has not settled still
 places its window once per frame.
 
@@ -616,11 +617,28 @@ where N is the FFT length of the profiled symbol, and e lies between -3 and 5.
 7.5 Bin Power and Paths
 -----------------------
 
-The job reads the bins twice. The first pass reads b = 0..1023 and forms
+The job reads the bins twice, and a third time in a MISO symbol. The first
+pass reads b = 0..1023 and forms
 
   P(b) = Y(b).re^2 + Y(b).im^2   (32 bits unsigned, exact),
 
-and Pmax, the largest P(b). If Pmax is 0 the job ends without a placement.
+Pmax, the largest P(b), and the exact sum S of all P(b) (42 bits).
+
+A profile places the window only when it passes two quality tests. The
+first is that its strongest bin stands out of the mean bin power by the
+quality factor Q:
+
+  Pmax * 1024 >= Q * S,   Q = 16 for L >= 128, Q = 12 for L < 128,
+
+with L the number of loaded values (7.4). A single path gives Pmax * 1024 / S
+close to L, and K equal paths about L / K. Grid values of noise alone give
+about 7 at L = 1024 and 4 at L = 18. With a floating-point transform and
+20,000 trials of complex Gaussian noise per length, the ratio reached 16 at
+L = 1024 and 285 once in 10,000 and never at 143 or less, and reached 12 at
+L = 72 six times and at L = 36 once in 10,000. The second test is that the
+hits fit a reading within one guard (rule 3 below). A job that fails either
+test, or has Pmax = 0, ends without a placement and leaves the job due
+(7.2).
 
 The second pass reads the bins in scan order from a reference bin br: scan
 position q = 0..1023 reads bin ``(br + q) mod 1024``. The reference is the
@@ -632,34 +650,52 @@ after the phase reference:
 
 where ``placed`` is set once a job has completed since the timer started, A
 is the advance of section 6.3, G the guard and Mv = Dt - Dr the current move
-(7.6). The bin at scan position q is a hit when
+(7.6). Before the first placement the reference therefore lies at the P1
+end, and afterwards in the middle of the window. The bin at scan position q
+is a hit when
 
   P(b) * 2^16 >= cfg_i.dp_threshold * Pmax   (48 bits unsigned).
 
-The strongest bin is always a hit. Over the hits, in scan order, the job keeps
-the first position q0, the last position q1, the number of hits, and the
-largest gap between two consecutive hits, gmax = q - q_prev, with the hit
-before it at ga and the hit after it at gb. A gap that equals the largest so
-far does not replace it.
+The strongest bin is always a hit. The delay axis is circular, so a set of
+hits has one reading for each gap between neighbouring hits: the paths fill
+the arc that the gap leaves. A gap between two hits of the scan (ga before
+it, gb after it) leaves the arc from gb - 1024 to ga, which holds the
+reference. The gap from the last hit q1 round to the first hit q0 leaves the
+arc from q0 to q1, which does not. The spread of a reading is the length of
+its arc, and the cap C limits the spread of a channel that has an
+ISI-free zone, with the widening of the side lobes:
 
-Two arcs of the circular delay axis hold every hit. Arc A contains the
-reference and runs from gb - 1024 to ga. Arc B does not contain it and runs
-from q0 to q1. Arc A is taken when there are at least two hits and its
-length LA = 1024 - gmax, in bins, is at most half the axis or at most five
-quarters of a guard:
+  C = min(896, (51 * G + 192) >> (e + 4))   (bins),
 
-  LA <= 512   or   LA * 2^(e+8) <= 960 * G.
+that is G + G/16 + 4 samples, and never more than seven eighths of the
+axis. The reading is taken by the first rule that applies:
 
-Arc B is then left for a single group of hits away from the reference. Where
-the axis spans less than 2.5 guards (guards 1/16 and longer at s = 3), a
-pair of paths more than half the axis apart is read as surrounding the
-reference, which holds when the reference lies between them.
+1. Of the gaps inside the scan whose reading has a spread of at most C, the
+   last one in scan order: ``xf = gb - 1024``, ``xl = ga``.
+2. The hits from q0 to q1, when ``q1 - q0 <= C``: ``xf = q0``, ``xl = q1``,
+   both reduced by 1024 when ``q0 + q1 >= 1024``, which puts the arc on the
+   side of the reference that it is nearer to.
+3. Otherwise no reading fits, and the job ends without a placement, as for
+   a profile below the quality factor.
 
-Its signed scan positions are then ``xf = gb - 1024`` and ``xl = ga``.
-Otherwise arc B is taken with ``xf = q0`` and ``xl = q1``, and when
-``q0 + q1 >= 1024`` both are reduced by 1024, which puts the arc on the side
-of the reference that it is nearer to. The path delays, in samples from the
-phase reference, are
+Rule 1 keeps the paths around the reference, and of several such readings
+takes the one whose first path lies nearest before the reference. Before the
+first placement the P1 end lies on the strongest path or between paths, and
+an echo that the axis cannot place is read as following the path at the
+reference. A 1K profile at guard 1/4 has an axis of 341 samples, on which a
+path 10 dB down at 218 samples reads either at +218 or at -123, and the rule
+takes +218. After a placement the reference lies in the middle of the paths,
+and only the true reading holds it. Where the axis is shorter than 5/4 of a
+guard (8K 19/128 and 32K 19/128 at Dx 6, 16K 19/256 at Dx 12), a single path
+beside the reference leaves a reading through the reference of nearly the
+whole axis, which the cap excludes, so rule 2 reads the path where it is.
+Rule 3 is the second quality test. Hits spread round the whole axis fit no
+reading. Noise above ``dp_threshold`` gives such hits, and so does a grid
+interpolated in part from displaced pilots, as around a carrier slip until
+pilot tracking removes it, which passes the quality factor. A profile of noise or of displaced pilots therefore
+never moves the window. A channel whose spread exceeds the cap has no
+ISI-free zone, and its window stays where it is. The path delays, in samples from the phase
+reference, are
 
   pf = cv(br + xf),   pl = cv(br + xl),
   cv(v) = (v * 21846 * 2^(e+6) + 2^21) >>> 22   (exact, signed).
@@ -670,6 +706,17 @@ With ``dp_threshold`` below that level the side lobes widen the measured
 spread by about 2 samples on each side, which keeps the placement symmetric
 and adds a margin of that size.
 
+The MISO phase reference must lie on the earliest path itself (7.6), so a
+MISO job reads the bins a third time, in scan order from ``xf``. It finds the
+first hit at or above ``Pmax / 8`` (within 9 dB of the strongest, above the
+-13 dB side lobes) and climbs from it while P does not fall. The last bin of
+the climb is the peak xp of the earliest path, and
+
+  pe = cv(br + xp).
+
+In a SISO job xp is xf and pe is pf. An earliest path more than 9 dB below
+the strongest does not set the reference and is seen before it.
+
 7.6 Placement
 -------------
 
@@ -678,9 +725,10 @@ The timer keeps four values, all reset to 0 when it starts:
 - Dt, the placement offset. The window starts A + Dt samples before the end
   of the guard of its slot, so a larger Dt moves the window earlier.
 - Dr, the phase reference of the frame, on the same scale as Dt.
-- E, the earliest path against the grid, set to ``pf - Dr`` at every
-  completed job. It does not depend on Dr, because pf is measured from the
-  reference in force when the profiled symbol was windowed.
+- E, the earliest path against the grid, set to ``pe - Dr`` at every
+  completed job (pe of 7.5). It does not depend on Dr, because pe is
+  measured from the reference in force when the profiled symbol was
+  windowed.
 - ``placed``, set at every completed job.
 
 Dr is taken anew at every window command whose descriptor has
@@ -699,9 +747,11 @@ path delay d in the reference window is a phase slope of ``2 pi k d / N``
 across the carriers. The MISO sums and differences of the channel estimator
 (channel estimator document, section 10.2) need that slope to be small
 between neighbouring pilots, and a window in the middle of the guard would
-give a slope of about G/2 samples. The side lobes of 7.5 put pf about
-2 samples before the earliest path, so that path is seen a little after the
-start. The clamp keeps ``|move|`` within one guard when a profile is wrong.
+give a slope of about G/2 samples. E comes from the peak of the earliest
+path rather than from pf, because the side lobes of 7.5 put pf about
+2 samples before the path. In the float model of ``miso_dx12_1k`` (Dx 12)
+that lead cost 2.7 dB of MER.
+The clamp keeps ``|move|`` within one guard when a profile is wrong.
 While the window is held, every window carries ``move = 0``.
 
 The first window command of a timer run in a MISO frame also takes Dr by
@@ -749,12 +799,12 @@ Otherwise the window is moved to the middle of the ISI-free zone:
 where Dt' is the offset before the job. The lower limit keeps the window
 within half a guard after the end of the guard. The upper limit keeps its
 start after the boundary, and no job moves the window earlier by more than
-a guard, so a window never starts before the previous one ends (a profile
-of noise after the signal is gone can ask for any offset). A new Dt applies
-to every window command formed at least one clock after the job ends. When
-the spread pl - pf exceeds G no ISI-free zone exists and the same rule
-centres the window on the paths. A spread above G - 2 (G >> 4) moves the
-window to the same middle at every job, which leaves it in place. While ``cfg_i.hold_window`` is 1 no job
+a guard, so a window never starts before the previous one ends. A new Dt
+applies to every window command formed at least one clock after the job
+ends. A measured spread between G and the cap of 7.5 (side lobes included)
+leaves no ISI-free zone, and the same rule centres the window on the paths.
+A spread above G - 2 (G >> 4) moves the window to the same middle at every
+job, which leaves it in place. While ``cfg_i.hold_window`` is 1 no job
 starts and Dt keeps its value.
 
 With A, Dt and Dr of one slot, the window starts at ``B + G - A - Dt`` and
@@ -785,11 +835,14 @@ section 6), so loading the 285 values of a 1K P2 takes about 3,400 clocks.
      - 1,027
    * - Second bin pass
      - 1,027
-   * - Arc, conversion and placement
-     - 8
+   * - Third bin pass, MISO only
+     - 1,027
+   * - Arc, conversion of xf, xl and xp and placement
+     - 10
 
-A job therefore ends at most about 3,900 clocks after its last value, less
-than 800 samples at 5 clocks per sample. A job whose symbol is held in the
+A job therefore ends at most about 3,900 clocks after its last value, and a
+MISO job about 4,950 clocks, less than 1,000 samples at 5 clocks per
+sample. A job whose symbol is held in the
 channel estimator by output backpressure can run into the next P1, and the
 abort rule of 7.3 then frees the aux transform.
 
@@ -807,8 +860,8 @@ value.
    * - Field
      - Value
    * - ``profile_done``
-     - Pulse when a job completes with Pmax above 0, in the clock the new Dt
-       is set
+     - Pulse when a job completes with a profile that meets the quality
+       factor of 7.5, in the clock the new Dt is set
    * - ``profile_abort``
      - Pulse when a P1 peak decision aborts a job (7.3)
    * - ``path_first``
@@ -884,10 +937,20 @@ The unit checks the properties below with concurrent assertions.
      - Every aux load writes an even position and the one after it
    * - ``dp_strongest_hits``
      - Every completed job has at least one hit
+   * - ``dp_arc_ordered``
+     - The arc of a reading never starts after it ends
+   * - ``dp_peak_found``
+     - Every completed MISO job found the peak of its earliest path
+   * - ``dp_peak_in_arc``
+     - The peak of the earliest path never lies after the arc
    * - ``dp_abort_only_lent``
      - A recall reaches window control only while a job holds the transform
    * - ``place_arc_ordered``
      - The earliest path of an arc never lies after its latest path
+   * - ``place_peak_in_arc``
+     - The peak of the earliest path lies inside the arc
+   * - ``place_one_result``
+     - No result arrives while the previous one is converted
    * - ``place_limits_ordered``
      - The placement limits ``-(G >> 1)`` and ``G - A - 1`` are ordered
    * - ``profile_done_and_abort``
@@ -1140,12 +1203,21 @@ windows after the end of the stimulus read noise in both cases.
 ``make test-window`` runs ``tb_win_place`` in addition to the guard and timer
 bench. It drives ``zb_delay_profile`` and ``zb_win_place`` with the
 ``zb_p1_aux`` transform lent as by the P1 detector, and compares the path
-fields and the placement offset of each job with an independent calculation
-of section 7 in ``dv/window/gen_place_vectors.py``, which uses the bit-true
-transform of the model. The 14 jobs cover 1K to 32K, P2 and data grids with
-Dx 3 to 12, guards 1/128 to 1/4, echoes inside and outside the ISI-free
-zone, both arcs, the clamp of Dt, kept windows on later jobs and an all-zero
-profile. The bench also checks the start rules of section 7.2 (interval,
+fields, the placement offset and the MISO phase reference that a frame start
+would take after each job with an independent calculation of section 7 in
+``dv/window/gen_place_vectors.py``, which uses the bit-true transform of the
+model. The 31 jobs cover 1K to 32K, P2 and data grids with Dx 3 to 12, guards
+1/128 to 1/4, echoes inside and outside the ISI-free zone, the readings of
+7.5, the clamp of Dt, kept windows on later jobs, an all-zero profile, two
+profiles of noise alone, a spread beyond the guard and a grid whose every
+fourth value is noise, as after a carrier slip. The last four end without a
+placement. Among them are a path 10 dB down at
+218 samples on the 341-sample axis of 1K guard 1/4, read after the path at
+the reference, and a single path beside the reference followed by a 10 dB
+echo inside the guard at 8K 19/128 Dx 6, 16K 19/256 Dx 12 and 32K 19/128
+Dx 6, where the axis is shorter than 5/4 of the guard. A MISO Dx 12 profile
+at 1K guard 1/32 puts the reference on the earliest path, 2 samples after
+pf. The bench also checks the start rules of section 7.2 (interval,
 frame end, other frame, held window, refused grant) and the abort of a job
 by a P1 peak during the load and during the transform, and by a frame start.
 All jobs and rules pass in the Large and the Small build.

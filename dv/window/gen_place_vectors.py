@@ -22,6 +22,10 @@ SIZE_CODES = {"1K": 0, "2K": 1, "4K": 2, "8K": 3, "16K": 4, "32K": 5}
 P2_GRID_LAST = {"1K": 284, "2K": 568, "4K": 1136, "8K": 2272, "16K": 4544, "32K": 9088}
 BINS = 1024
 THIRD = 21846
+CAP_GUARD = 51
+CAP_LOBES = 192
+CAP_AXIS = 896
+QUALITY_COUNT = 128
 
 
 def guard_len(size, guard):
@@ -48,9 +52,20 @@ class Placer:
         self.reference = 0
         self.placed = False
         self.pending = False
+        self.earliest = 0
+        self.last_guard = 0
+
+    def miso_reference(self):
+        """Dr that a MISO frame start would take now (section 7.6)."""
+        if not self.placed:
+            return self.offset - self.advance + 4
+        return max(self.offset - self.last_guard, min(self.offset + self.last_guard, -self.earliest))
 
     def job(self, values, size, guard, spacing_log2, grid_last, threshold, miso=False):
-        """One job on the grid values; returns (done, path_first, path_last)."""
+        """One job on the grid values; returns (done, path_first, path_last).
+
+        A done job also sets self.earliest, the peak of its earliest path
+        against the grid."""
         g_len = guard_len(size, guard)
         base = {"1/128": 3, "1/32": 1}.get(guard, 0)
         decim = max(1 if miso else 0, base - spacing_log2)
@@ -68,7 +83,8 @@ class Placer:
         y_im = out_im[pos]
         power = [int(r) * int(r) + int(i) * int(i) for r, i in zip(y_re, y_im)]
         strongest = max(power)
-        if strongest == 0:
+        factor = 16 if count >= QUALITY_COUNT else 12
+        if strongest == 0 or strongest * BINS < factor * sum(power):
             return False, None, None
 
         e = SIZE_CODES[size] - spacing_log2 - decim
@@ -77,24 +93,39 @@ class Placer:
         ref_bin = (3 * r * 64) >> (e + 6)
         limit = threshold * strongest
         hits = [q for q in range(BINS) if (power[(ref_bin + q) % BINS] << 16) >= limit]
-        gap_max, gap_from, gap_to = 0, 0, 0
+        cap = min(CAP_AXIS, (CAP_GUARD * g_len + CAP_LOBES) >> (e + 4))
+        fit = None
         for before, after in zip(hits, hits[1:]):
-            if after - before > gap_max:
-                gap_max, gap_from, gap_to = after - before, before, after
-        arc = BINS - gap_max
-        if len(hits) >= 2 and (arc <= BINS // 2 or arc * (1 << (e + 8)) <= 960 * g_len):
-            first, last = gap_to - BINS, gap_from
-        else:
+            if BINS - (after - before) <= cap:
+                fit = (before, after)
+        if fit is not None:
+            first, last = fit[1] - BINS, fit[0]
+        elif hits[-1] - hits[0] <= cap:
             first, last = hits[0], hits[-1]
             if hits[0] + hits[-1] >= BINS:
                 first -= BINS
                 last -= BINS
+        else:
+            return False, None, None
+
+        # peak of the earliest path, from the first bin of the arc within
+        # 9 dB of the strongest
+        peak = first
+        if miso:
+            q = first
+            while not ((power[(ref_bin + q) % BINS] << 16) >= limit and
+                       power[(ref_bin + q) % BINS] * 8 >= strongest):
+                q += 1
+            while power[(ref_bin + q + 1) % BINS] >= power[(ref_bin + q) % BINS]:
+                q += 1
+            peak = q
 
         def samples(v):
             return (v * THIRD * (1 << (e + 6)) + (1 << 21)) >> 22
 
         pf = samples(ref_bin + first)
         pl = samples(ref_bin + last)
+        self.earliest = samples(ref_bin + peak) - self.reference
         first_out = pf - self.advance - self.reference
         last_out = pl - self.advance - self.reference
         margin = g_len >> 4
@@ -108,6 +139,7 @@ class Placer:
         # not send between jobs
         self.pending = self.pending or (not self.placed and (miso or not keep))
         self.placed = True
+        self.last_guard = g_len
         return True, first_out, last_out
 
 
@@ -140,6 +172,8 @@ def grid_values(size, spacing_log2, paths, rng, amplitude=3000.0, noise=0.02, pa
 # =============================================================================
 
 # (name, restart advance or None to continue, size, guard, sl, paths, threshold)
+# Path delays are samples from the window of the restart. A path list of
+# None stands for a grid of noise alone.
 CASES = [
     ("q50_inside", 128, "1K", "1/4", 0, [(118, 1.0), (246, 1j)], 0x0800),
     ("q90_late", 128, "1K", "1/4", 0, [(71, 1.0), (301, 1j)], 0x0800),
@@ -155,16 +189,38 @@ CASES = [
     ("k32_short", 128, "32K", "1/128", 0, [(40, 1.0), (250, 1j)], 0x0800),
     ("k2_19_128", 152, "2K", "19/128", 0, [(10, 1.0), (200, 0.9), (290, 0.5j)], 0x2000),
     ("silent", 128, "1K", "1/4", 0, [], 0x0800),
+    # weak post-echo on an axis shorter than two guards, then with the
+    # reference between the paths
+    ("weak_alias", 128, "1K", "1/4", 0, [(128, 1.0), (346, 0.316j)], 0x0800),
+    ("weak_again", None, "1K", "1/4", 0, [(128, 1.0), (346, 0.316j)], 0x0800),
+    ("noise_after", None, "1K", "1/4", 0, None, 0x0800),
+    # no reading within one guard: a spread beyond the guard, and a grid
+    # whose every fourth value is not a pilot, as after a carrier slip
+    ("wide_spread", 64, "1K", "1/8", 0, [(20, 1.0), (210, 0.7j)], 0x0800),
+    ("slip_grid", None, "1K", "1/8", 0, [(64, 1.0)], 0x0800),
+    # axis shorter than 5/4 of the guard: a path just off the reference,
+    # then a 10 dB echo inside the guard, then both too early
+    ("k8_gi19_path", 255, "8K", "19/128", 1, [(262, 1.0)], 0x0800),
+    ("k8_gi19_echo", None, "8K", "19/128", 1, [(262, 1.0), (962, 0.316j)], 0x0800),
+    ("k8_gi19_early", None, "8K", "19/128", 1, [(40, 1.0), (740, 0.316j)], 0x0800),
+    ("k16_gi19_path", 255, "16K", "19/256", 2, [(250, 1.0)], 0x0800),
+    ("k16_gi19_echo", None, "16K", "19/256", 2, [(250, 1.0), (850, 0.316j)], 0x0800),
+    ("k16_gi19_noise", None, "16K", "19/256", 2, None, 0x0800),
+    ("k32_gi19_path", 255, "32K", "19/128", 1, [(270, 1.0)], 0x0800),
+    ("k32_gi19_echo", None, "32K", "19/128", 1, [(270, 1.0), (3270, 0.316j)], 0x0800),
+    ("k32_gi19_early", None, "32K", "19/128", 1, [(-100, 1.0), (2900, 0.316j)], 0x0800),
 ]
 
 # MISO cases: second transmitter paths of each
 MISO_PATHS = {
     "miso_p2": [(-4, 0.8j), (-1, 0.3 + 0.2j)],
     "miso_late": [(40, 0.9), (52, -0.4j)],
+    "miso_dx12": [(16, 0.8j), (18.2, 0.3 + 0.2j)],
 }
 CASES += [
     ("miso_p2", 64, "1K", "1/8", 0, [(-4, 1.0), (-1, 0.25)], 0x0800),
     ("miso_late", 64, "1K", "1/8", 0, [(30, 1.0), (44, 0.5j)], 0x0800),
+    ("miso_dx12", 16, "1K", "1/32", 2, [(16, 1.0), (19.1, 0.25)], 0x0800),
 ]
 
 
@@ -178,20 +234,28 @@ def main(outdir):
                 placer = Placer(advance)
             # delays are given for a reference at the starting advance, so a
             # moved phase reference shows the same channel later by its offset
-            shifted = [(delay + placer.reference, gain) for delay, gain in paths]
+            noise_only = paths is None
+            shifted = [(delay + placer.reference, gain) for delay, gain in paths or []]
             shifted2 = [(delay + placer.reference, gain) for delay, gain in MISO_PATHS.get(name, [])]
             miso = name in MISO_PATHS
-            grid_last, values = grid_values(size, sl, shifted, rng,
-                                            noise=0.0 if not paths else 0.02, paths2=shifted2)
+            grid_last, values = grid_values(size, sl, shifted, rng, noise=0.02 if paths else 0.0,
+                                            paths2=shifted2)
+            if noise_only:
+                _, values = grid_values(size, sl, [], rng, amplitude=1.0, noise=3000.0)
+            if name == "slip_grid":
+                _, wrong = grid_values(size, sl, [], rng, amplitude=1.0, noise=3000.0)
+                values = [wrong[g] if g % 4 == 0 else values[g] for g in range(len(values))]
             done, first, last = placer.job(values, size, guard, sl, grid_last, threshold, miso)
             with open(os.path.join(outdir, name + ".txt"), "w") as handle:
                 for re, im in values:
                     handle.write("%04x %04x\n" % (re & 0xFFFF, im & 0xFFFF))
-            index.write("%s %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+            index.write("%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                 name, 1 if advance is not None else 0, advance or 0, SIZE_CODES[size],
-                GUARD_CODES[guard], sl, grid_last, seq * 8, threshold, int(done),
-                first if done else 0, last if done else 0, placer.offset, int(miso)))
-            print("%-12s done %d paths %s..%s offset %d" % (name, done, first, last, placer.offset))
+                GUARD_CODES[guard], sl, grid_last, (seq % 16) * 8, threshold, int(done),
+                first if done else 0, last if done else 0, placer.offset, int(miso),
+                placer.miso_reference()))
+            print("%-14s done %d paths %s..%s offset %d reference %d" % (
+                name, done, first, last, placer.offset, placer.miso_reference()))
 
 
 if __name__ == "__main__":

@@ -215,7 +215,7 @@ module tb_win_place;
   task automatic wait_idle();
     int count;
     count = 0;
-    while ((aux_req.req || res_valid || u_place.delay_valid_q || u_place.arc_valid_q ||
+    while ((aux_req.req || res_valid || u_place.delay_valid_q || u_place.conv_run_q ||
             u_place.prod_valid_q) && count < JobTimeout) begin
       @(negedge clk_i);
       count++;
@@ -241,14 +241,14 @@ module tb_win_place;
     int index;
     string name;
     int restart_flag, adv, size, guard, sl, grid_last, seq, threshold, exp_done;
-    int exp_first, exp_last, exp_offset, miso;
+    int exp_first, exp_last, exp_offset, miso, exp_ref;
     int dones_before;
 
     index = $fopen({dir, "/place_cases.txt"}, "r");
     if (index == 0) $fatal(1, "no place_cases.txt in %s", dir);
     while ($fscanf(
         index,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         name,
         restart_flag,
         adv,
@@ -262,8 +262,9 @@ module tb_win_place;
         exp_first,
         exp_last,
         exp_offset,
-        miso
-    ) == 14) begin
+        miso,
+        exp_ref
+    ) == 15) begin
       load_values(dir, name, grid_last);
       if (restart_flag != 0) pulse_restart(adv);
       cfg.dp_threshold = 16'(threshold);
@@ -292,7 +293,17 @@ module tb_win_place;
       if (offset !== MoveW'(exp_offset)) begin
         fail($sformatf("%s: offset %0d, expected %0d", name, offset, exp_offset));
       end
-      $display("case %-12s paths %0d..%0d offset %0d", name, path_first, path_last, offset);
+      // the reference that a MISO frame start would take from this state
+      @(negedge clk_i);
+      relatch_miso <= 1'b1;
+      @(negedge clk_i);
+      checks++;
+      if (ref_next !== MoveW'(exp_ref)) begin
+        fail($sformatf("%s: MISO reference %0d, expected %0d", name, ref_next, exp_ref));
+      end
+      relatch_miso <= 1'b0;
+      $display("case %-14s paths %0d..%0d offset %0d reference %0d", name, path_first, path_last,
+               offset, ref_next);
     end
     $fclose(index);
   endtask

@@ -385,14 +385,11 @@ package zb_pkg;
     logic [9:0]              rd_bin;
   } zb_aux_req_t;
 
-  // bins of a delay profile that hold paths, in scan order from ref_bin
+  // path arc of a delay profile, in scan positions from ref_bin
   typedef struct packed {
-    logic [9:0]         hit_first;
-    logic [9:0]         hit_last;
-    logic [9:0]         gap_from;   // hit before the largest gap
-    logic [9:0]         gap_to;     // hit after it
-    logic [10:0]        gap_max;
-    logic               two_hits;
+    logic signed [11:0] arc_first;  // earliest hit of the reading
+    logic signed [11:0] arc_last;   // latest hit of the reading
+    logic signed [11:0] arc_peak;   // peak of the earliest path
     logic signed [25:0] ref_bin;
     logic signed [3:0]  bin_log2;   // one bin is 2**bin_log2 / 3 samples
     logic [13:0]        guard;

@@ -44,7 +44,14 @@ module zb_delay_profile
   localparam int CountW = 11;
   localparam int GridW = CarW;
   localparam int PowerW = 32;
+  localparam int SumW = PowerW + PosW;
   localparam int LimitW = PowerW + MetricW;
+  localparam int ArcW = PosW + 2;
+  localparam int CapW = 20;
+  localparam logic [5:0] CapGuard = 6'd51;
+  localparam logic [CapW-1:0] CapLobes = 20'd192;
+  localparam logic [PosW:0] CapAxis = 11'd896;
+  localparam logic [CountW-1:0] QualityCount = 11'd128;
   localparam int RefW = 26;
   localparam int ReadLatency = 2;
   // aux read, square, sum
@@ -60,6 +67,8 @@ module zb_delay_profile
     DP_PASS1,
     DP_LIMIT,
     DP_PASS2,
+    DP_ARC,
+    DP_PEAK,
     DP_RESULT,
     DP_CANCEL
   } dp_state_e;
@@ -210,6 +219,12 @@ module zb_delay_profile
   logic        [  PosW-1:0] pw_pos_q;
   logic        [PowerW-1:0] pw_q;
   logic        [PowerW-1:0] pmax_q;
+  logic        [  SumW-1:0] sum_q;
+  logic                     strong_q;
+  logic        [  CapW-1:0] cap_full;
+  logic        [    PosW:0] cap_q;
+  logic        [    PosW:0] need_q;
+  logic        [  SumW+3:0] floor_scaled;
   logic        [LimitW-1:0] limit_q;
   logic                     limit_ready_q;
   logic signed [  RefW-1:0] ref_bin_q;
@@ -218,15 +233,26 @@ module zb_delay_profile
   logic        [       4:0] ref_shift;
   logic                     hit;
   logic                     seen_q;
-  logic                     two_q;
   logic        [  PosW-1:0] first_q;
   logic        [  PosW-1:0] prev_q;
-  logic        [    PosW:0] gap_max_q;
-  logic        [  PosW-1:0] gap_from_q;
-  logic        [  PosW-1:0] gap_to_q;
   logic        [    PosW:0] gap;
+  logic                     fit_q;
+  logic        [  PosW-1:0] fit_from_q;
+  logic        [  PosW-1:0] fit_to_q;
+  logic        [  PosW-1:0] spread_out;
+  logic                     outer_fit;
+  logic signed [  ArcW-1:0] arc_first;
+  logic signed [  ArcW-1:0] arc_last;
+  logic signed [  ArcW-1:0] arc_first_q;
+  logic signed [  ArcW-1:0] arc_last_q;
+  logic        [  PosW-1:0] peak_base_q;
+  logic                     climb_q;
+  logic                     climb_done_q;
+  logic        [  PosW-1:0] peak_off_q;
+  logic        [PowerW-1:0] peak_pw_q;
+  logic                     peak_level;
 
-  assign rd_issue = ((state_q == DP_PASS1) || (state_q == DP_PASS2)) && !rd_cnt_q[PosW];
+  assign rd_issue = (state_q inside {DP_PASS1, DP_PASS2, DP_PEAK}) && !rd_cnt_q[PosW];
 
   // reference that the paths are expected to surround, in samples
   assign reference = $signed({3'b0, placed_i ? (guard_q >> 1) : advance_i}) - 17'(move_i);
@@ -235,6 +261,41 @@ module zb_delay_profile
 
   assign hit = pw_valid_q && ({pw_q, 16'h0} >= limit_q);
   assign gap = {1'b0, pw_pos_q} - {1'b0, prev_q};
+
+  // profile quality against the mean bin power
+  assign floor_scaled = (count_q >= QualityCount) ? {sum_q, 4'b0} :
+      {1'b0, sum_q, 3'b0} + {2'b0, sum_q, 2'b0};
+
+  // spread cap of a reading, G + G/16 + 4 samples in bins
+  assign cap_full = (CapW'(guard_q) * CapW'(CapGuard) + CapLobes) >>
+      ({bin_log2_q[3], bin_log2_q} + 5'd4);
+
+  // ===========================================================================
+  // Reading of the circular axis
+  // ===========================================================================
+  // A gap inside the scan leaves an arc through the reference. The last such
+  // gap whose arc fits the cap gives the reading with its first path nearest
+  // the reference, else the hits from first to last when they fit. A profile
+  // with no reading inside the cap places nothing.
+  assign spread_out = prev_q - first_q;
+  assign outer_fit = ({1'b0, spread_out} <= cap_q);
+
+  always_comb begin
+    if (fit_q) begin
+      arc_first = $signed({2'b0, fit_to_q}) - ArcW'(Bins);
+      arc_last  = $signed({2'b0, fit_from_q});
+    end else begin
+      arc_first = $signed({2'b0, first_q});
+      arc_last  = $signed({2'b0, prev_q});
+      if ({1'b0, first_q} + {1'b0, prev_q} >= 11'(Bins)) begin
+        arc_first = arc_first - ArcW'(Bins);
+        arc_last  = arc_last - ArcW'(Bins);
+      end
+    end
+  end
+
+  // first bin of the arc within 9 dB of the strongest, climbed to its peak
+  assign peak_level = hit && ({pw_q, 3'b0} >= {3'b0, pmax_q});
 
   // ===========================================================================
   // State
@@ -265,16 +326,26 @@ module zb_delay_profile
       ret_cnt_q     <= '0;
       scan_base_q   <= '0;
       pmax_q        <= '0;
+      sum_q         <= '0;
+      strong_q      <= 1'b0;
+      cap_q         <= '0;
+      need_q        <= '0;
+      fit_q         <= 1'b0;
+      fit_from_q    <= '0;
+      fit_to_q      <= '0;
+      arc_first_q   <= '0;
+      arc_last_q    <= '0;
+      peak_base_q   <= '0;
+      climb_q       <= 1'b0;
+      climb_done_q  <= 1'b0;
+      peak_off_q    <= '0;
+      peak_pw_q     <= '0;
       limit_q       <= '0;
       limit_ready_q <= 1'b0;
       ref_bin_q     <= '0;
       seen_q        <= 1'b0;
-      two_q         <= 1'b0;
       first_q       <= '0;
       prev_q        <= '0;
-      gap_max_q     <= '0;
-      gap_from_q    <= '0;
-      gap_to_q      <= '0;
     end else begin
       wr_valid_q    <= 1'b0;
       clr_q         <= 1'b0;
@@ -343,6 +414,9 @@ module zb_delay_profile
       if (state_q == DP_PASS1 && pw_valid_q && pw_q > pmax_q) begin
         pmax_q <= pw_q;
       end
+      if (state_q == DP_PASS1 && pw_valid_q) begin
+        sum_q <= sum_q + SumW'(pw_q);
+      end
 
       // path scan
       if (state_q == DP_PASS2 && hit) begin
@@ -351,12 +425,27 @@ module zb_delay_profile
         if (!seen_q) begin
           first_q <= pw_pos_q;
         end else begin
-          two_q <= 1'b1;
-          if (gap > gap_max_q) begin
-            gap_max_q  <= gap;
-            gap_from_q <= prev_q;
-            gap_to_q   <= pw_pos_q;
+          if (gap >= need_q) begin
+            fit_q      <= 1'b1;
+            fit_from_q <= prev_q;
+            fit_to_q   <= pw_pos_q;
           end
+        end
+      end
+
+      // peak of the earliest path
+      if (state_q == DP_PEAK && pw_valid_q && !climb_done_q) begin
+        if (!climb_q) begin
+          if (peak_level) begin
+            climb_q    <= 1'b1;
+            peak_off_q <= pw_pos_q;
+            peak_pw_q  <= pw_q;
+          end
+        end else if (pw_q >= peak_pw_q) begin
+          peak_off_q <= pw_pos_q;
+          peak_pw_q  <= pw_q;
+        end else begin
+          climb_done_q <= 1'b1;
         end
       end
 
@@ -388,6 +477,7 @@ module zb_delay_profile
           rd_cnt_q  <= '0;
           ret_cnt_q <= '0;
           pmax_q    <= '0;
+          sum_q     <= '0;
           if (aux_i.done) begin
             state_q <= DP_PASS1;
           end
@@ -401,17 +491,41 @@ module zb_delay_profile
           limit_q       <= LimitW'(pmax_q) * LimitW'(cfg_i.dp_threshold);
           ref_bin_q     <= reference_scaled >>> ref_shift;
           limit_ready_q <= 1'b1;
+          strong_q      <= ({4'b0, pmax_q, 10'b0} >= floor_scaled);
+          cap_q         <= (cap_full > CapW'(CapAxis)) ? CapAxis : (PosW + 1)'(cap_full);
+          need_q        <= 11'(Bins) - cap_q;
           rd_cnt_q      <= '0;
           ret_cnt_q     <= '0;
           seen_q        <= 1'b0;
-          two_q         <= 1'b0;
-          gap_max_q     <= '0;
+          fit_q         <= 1'b0;
+          climb_q       <= 1'b0;
+          climb_done_q  <= 1'b0;
+          peak_off_q    <= '0;
+          peak_pw_q     <= '0;
           if (limit_ready_q) begin
             scan_base_q <= ref_bin_q[PosW-1:0];
-            state_q     <= (pmax_q == '0) ? DP_CANCEL : DP_PASS2;
+            // a profile of noise places nothing
+            state_q     <= (pmax_q == '0 || !strong_q) ? DP_CANCEL : DP_PASS2;
           end
         end
         DP_PASS2: begin
+          if (ret_cnt_q == CountW'(Bins - 1) && pw_valid_q) begin
+            state_q <= DP_ARC;
+          end
+        end
+        DP_ARC: begin
+          arc_first_q <= arc_first;
+          arc_last_q  <= arc_last;
+          peak_base_q <= scan_base_q + arc_first[PosW-1:0];
+          rd_cnt_q    <= '0;
+          ret_cnt_q   <= '0;
+          if (!fit_q && !outer_fit) begin
+            state_q <= DP_CANCEL;
+          end else begin
+            state_q <= miso_q ? DP_PEAK : DP_RESULT;
+          end
+        end
+        DP_PEAK: begin
           if (ret_cnt_q == CountW'(Bins - 1) && pw_valid_q) begin
             state_q <= DP_RESULT;
           end
@@ -443,7 +557,13 @@ module zb_delay_profile
   // ===========================================================================
   logic [PosW-1:0] rd_bin;
 
-  assign rd_bin = (state_q == DP_PASS2) ? scan_base_q + rd_cnt_q[PosW-1:0] : rd_cnt_q[PosW-1:0];
+  always_comb begin
+    case (state_q)
+      DP_PASS2: rd_bin = scan_base_q + rd_cnt_q[PosW-1:0];
+      DP_PEAK:  rd_bin = peak_base_q + rd_cnt_q[PosW-1:0];
+      default:  rd_bin = rd_cnt_q[PosW-1:0];
+    endcase
+  end
 
   always_ff @(posedge clk_i) begin
     q_pipe_q[0] <= rd_cnt_q[PosW-1:0];
@@ -462,11 +582,11 @@ module zb_delay_profile
       pw_pos_q   <= '0;
       pw_q       <= '0;
     end else begin
-      sq_valid_q <= aux_i.rd_valid && (state_q inside {DP_PASS1, DP_PASS2});
+      sq_valid_q <= aux_i.rd_valid && (state_q inside {DP_PASS1, DP_PASS2, DP_PEAK});
       sq_pos_q   <= q_pipe_q[ReadLatency-1];
       sq_re_q    <= PowerW'($signed(aux_i.rd_re) * $signed(aux_i.rd_re));
       sq_im_q    <= PowerW'($signed(aux_i.rd_im) * $signed(aux_i.rd_im));
-      pw_valid_q <= sq_valid_q && (state_q inside {DP_PASS1, DP_PASS2});
+      pw_valid_q <= sq_valid_q && (state_q inside {DP_PASS1, DP_PASS2, DP_PEAK});
       pw_pos_q   <= sq_pos_q;
       pw_q       <= sq_re_q + sq_im_q;
     end
@@ -493,12 +613,9 @@ module zb_delay_profile
   // Result
   // ===========================================================================
   assign res_valid_o     = (state_q == DP_RESULT) && !cancel;
-  assign res_o.hit_first = first_q;
-  assign res_o.hit_last  = prev_q;
-  assign res_o.gap_from  = gap_from_q;
-  assign res_o.gap_to    = gap_to_q;
-  assign res_o.gap_max   = gap_max_q;
-  assign res_o.two_hits  = two_q;
+  assign res_o.arc_first = arc_first_q;
+  assign res_o.arc_last  = arc_last_q;
+  assign res_o.arc_peak  = miso_q ? arc_first_q + $signed({2'b0, peak_off_q}) : arc_first_q;
   assign res_o.ref_bin   = ref_bin_q;
   assign res_o.bin_log2  = bin_log2_q;
   assign res_o.guard     = guard_q;
@@ -515,6 +632,9 @@ module zb_delay_profile
   `ZB_ASSERT(dp_fill_in_range, state_q == DP_FILL |-> pos_q < CountW'(Bins))
   `ZB_ASSERT(dp_bin_log2_range, state_q != DP_IDLE |-> bin_log2_q >= -4'sd3 && bin_log2_q <= 4'sd5)
   `ZB_ASSERT(dp_strongest_hits, state_q == DP_RESULT |-> seen_q)
+  `ZB_ASSERT(dp_arc_ordered, state_q == DP_ARC |-> arc_first <= arc_last)
+  `ZB_ASSERT(dp_peak_found, state_q == DP_RESULT && miso_q |-> climb_q)
+  `ZB_ASSERT(dp_peak_in_arc, state_q == DP_RESULT |-> res_o.arc_peak <= arc_last_q)
   `ZB_ASSERT(dp_abort_only_lent, aux_i.recall |-> state_q != DP_IDLE)
   `ZB_ASSERT_KNOWN(dp_req_known, aux_o.req)
   `ZB_ASSERT_KNOWN(dp_res_valid_known, res_valid_o)

@@ -1,5 +1,5 @@
 // =============================================================================
-// zb_win_place.sv : path arc, placement rule and window offsets
+// zb_win_place.sv : path delays, placement rule and window offsets
 // =============================================================================
 
 module zb_win_place
@@ -31,11 +31,9 @@ module zb_win_place
 
   `include "zb_assert.svh"
 
-  localparam int Bins = 1024;
   localparam int BinW = 27;
   localparam int ProdW = BinW + 16;
   localparam int DelayW = 24;
-  localparam int SpanW = 25;
   localparam logic [15:0] Third = 16'd21846;  // 2**16 / 3, rounded up
   localparam int FirstLead = 4;
 
@@ -49,91 +47,107 @@ module zb_win_place
   endfunction
 
   // ===========================================================================
-  // Arc
-  // ===========================================================================
-  logic        [     10:0] arc_len;
-  logic        [SpanW-1:0] arc_span;
-  logic        [SpanW-1:0] guard_span;
-  logic                    arc_inner;
-  logic signed [     11:0] first_pos;
-  logic signed [     11:0] last_pos;
-  logic        [     10:0] outer_sum;
-  logic        [      4:0] span_shift;
-
-  assign span_shift = {res_i.bin_log2[3], res_i.bin_log2} + 5'd8;
-  assign arc_len    = 11'(Bins) - res_i.gap_max;
-  assign arc_span   = SpanW'(arc_len) << span_shift;
-  assign guard_span = SpanW'(res_i.guard) * SpanW'(960);
-  assign arc_inner  = res_i.two_hits && ((arc_len <= 11'(Bins / 2)) || (arc_span <= guard_span));
-  assign outer_sum  = {1'b0, res_i.hit_first} + {1'b0, res_i.hit_last};
-
-  always_comb begin
-    if (arc_inner) begin
-      first_pos = $signed({2'b0, res_i.gap_to}) - 12'sd1024;
-      last_pos  = $signed({2'b0, res_i.gap_from});
-    end else if (outer_sum >= 11'(Bins)) begin
-      first_pos = $signed({2'b0, res_i.hit_first}) - 12'sd1024;
-      last_pos  = $signed({2'b0, res_i.hit_last}) - 12'sd1024;
-    end else begin
-      first_pos = $signed({2'b0, res_i.hit_first});
-      last_pos  = $signed({2'b0, res_i.hit_last});
-    end
-  end
-
-  // ===========================================================================
   // Bins to samples
   // ===========================================================================
-  logic                     arc_valid_q;
+  // The three arc positions share one multiplier, a product a clock.
+  localparam int Conversions = 3;
+
+  typedef enum logic [1:0] {
+    CONV_FIRST,
+    CONV_LAST,
+    CONV_PEAK
+  } conv_e;
+
   logic signed [  BinW-1:0] first_bin_q;
   logic signed [  BinW-1:0] last_bin_q;
+  logic signed [  BinW-1:0] peak_bin_q;
   logic signed [       3:0] bin_log2_q;
   logic        [      13:0] guard_q;
   logic                     res_miso_q;
+  logic                     conv_run_q;
+  conv_e                    conv_q;
   logic                     prod_valid_q;
-  logic signed [ ProdW-1:0] first_prod_q;
-  logic signed [ ProdW-1:0] last_prod_q;
+  conv_e                    prod_conv_q;
+  logic signed [ ProdW-1:0] prod_q;
+  logic signed [  BinW-1:0] operand;
+  logic signed [DelayW-1:0] rounded;
   logic                     delay_valid_q;
   logic signed [DelayW-1:0] first_delay_q;
   logic signed [DelayW-1:0] last_delay_q;
+  logic signed [DelayW-1:0] peak_delay_q;
   logic        [       4:0] delay_shift;
   logic signed [ ProdW-1:0] delay_round;
+  logic                     conv_stop;
+
+  assign conv_stop = restart_i || relatch_i;
+
+  always_comb begin
+    case (conv_q)
+      CONV_FIRST: operand = first_bin_q;
+      CONV_LAST:  operand = last_bin_q;
+      default:    operand = peak_bin_q;
+    endcase
+  end
 
   // cv(v) = (v * 21846 * 2^(e+6) + 2^21) >>> 22 = (v * 21846 + 2^(15-e)) >>> (16-e)
   assign delay_shift = 5'd16 - {bin_log2_q[3], bin_log2_q};
   assign delay_round = ProdW'(1) <<< (delay_shift - 1'b1);
+  assign rounded = DelayW'((prod_q + delay_round) >>> delay_shift);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arc_valid_q   <= 1'b0;
       first_bin_q   <= '0;
       last_bin_q    <= '0;
+      peak_bin_q    <= '0;
       bin_log2_q    <= '0;
       guard_q       <= '0;
       res_miso_q    <= 1'b0;
+      conv_run_q    <= 1'b0;
+      conv_q        <= CONV_FIRST;
       prod_valid_q  <= 1'b0;
-      first_prod_q  <= '0;
-      last_prod_q   <= '0;
+      prod_conv_q   <= CONV_FIRST;
+      prod_q        <= '0;
       delay_valid_q <= 1'b0;
       first_delay_q <= '0;
       last_delay_q  <= '0;
+      peak_delay_q  <= '0;
     end else begin
-      arc_valid_q   <= res_valid_i && !restart_i && !relatch_i;
-      prod_valid_q  <= arc_valid_q && !restart_i && !relatch_i;
-      delay_valid_q <= prod_valid_q && !restart_i && !relatch_i;
+      delay_valid_q <= 1'b0;
+      prod_valid_q  <= conv_run_q && !conv_stop;
+      prod_conv_q   <= conv_q;
       if (res_valid_i) begin
-        first_bin_q <= BinW'(res_i.ref_bin) + BinW'(first_pos);
-        last_bin_q  <= BinW'(res_i.ref_bin) + BinW'(last_pos);
+        first_bin_q <= BinW'(res_i.ref_bin) + BinW'(res_i.arc_first);
+        last_bin_q  <= BinW'(res_i.ref_bin) + BinW'(res_i.arc_last);
+        peak_bin_q  <= BinW'(res_i.ref_bin) + BinW'(res_i.arc_peak);
         bin_log2_q  <= res_i.bin_log2;
         guard_q     <= res_i.guard;
         res_miso_q  <= res_i.miso;
       end
-      if (arc_valid_q) begin
-        first_prod_q <= ProdW'(first_bin_q) * $signed({1'b0, Third});
-        last_prod_q  <= ProdW'(last_bin_q) * $signed({1'b0, Third});
+
+      if (conv_stop) begin
+        conv_run_q <= 1'b0;
+      end else if (res_valid_i) begin
+        conv_run_q <= 1'b1;
+        conv_q     <= CONV_FIRST;
+      end else if (conv_run_q) begin
+        conv_q <= conv_e'(conv_q + 1'b1);
+        if (conv_q == conv_e'(Conversions - 1)) begin
+          conv_run_q <= 1'b0;
+        end
       end
-      if (prod_valid_q) begin
-        first_delay_q <= DelayW'((first_prod_q + delay_round) >>> delay_shift);
-        last_delay_q  <= DelayW'((last_prod_q + delay_round) >>> delay_shift);
+
+      if (conv_run_q) begin
+        prod_q <= ProdW'(operand) * $signed({1'b0, Third});
+      end
+      if (prod_valid_q && !conv_stop) begin
+        case (prod_conv_q)
+          CONV_FIRST: first_delay_q <= rounded;
+          CONV_LAST:  last_delay_q <= rounded;
+          default: begin
+            peak_delay_q  <= rounded;
+            delay_valid_q <= 1'b1;
+          end
+        endcase
       end
     end
   end
@@ -214,7 +228,7 @@ module zb_win_place
       end else if (delay_valid_q) begin
         done_q       <= 1'b1;
         placed_q     <= 1'b1;
-        earliest_q   <= sat_move(first_delay_q - DelayW'(ref_q));
+        earliest_q   <= sat_move(peak_delay_q - DelayW'(ref_q));
         path_first_q <= sat_move(first_delay_q - advance_wide - DelayW'(ref_q));
         path_last_q  <= sat_move(last_delay_q - advance_wide - DelayW'(ref_q));
         if (!keep) begin
@@ -246,8 +260,10 @@ module zb_win_place
   // ===========================================================================
   `ZB_ASSERT(place_offset_in_guard,
              offset_q <= MoveW'(guard_wide) && offset_q >= -MoveW'(guard_wide))
-  `ZB_ASSERT(place_arc_ordered, arc_valid_q |-> first_bin_q <= last_bin_q)
-  `ZB_ASSERT(place_gap_bound, res_valid_i |-> res_i.gap_max <= 11'(Bins))
+  `ZB_ASSERT(place_arc_ordered, res_valid_i |-> res_i.arc_first <= res_i.arc_last)
+  `ZB_ASSERT(place_peak_in_arc,
+             res_valid_i |-> res_i.arc_peak >= res_i.arc_first && res_i.arc_peak <= res_i.arc_last)
+  `ZB_ASSERT(place_one_result, res_valid_i |-> !conv_run_q && !prod_valid_q)
   `ZB_ASSERT(place_limits_ordered, delay_valid_q |-> low_limit <= high_limit)
   `ZB_ASSERT_KNOWN(place_done_known, done_o)
 

@@ -328,13 +328,13 @@ def check_placement(case, results, ticks, tick_index, schedule, report):
     # placements
     moves = []
     kept = []
-    unmodelled = 0
+    blank_moves = []
     for index in range(1, len(results)):
         before, after = results[index - 1], results[index]
         if after[5] == before[5] or started[index]:
             continue
         if in_blank(case, after[0], after[1]):
-            unmodelled += 1
+            blank_moves.append((after[0], after[1], before[2], after[2]))
             continue
         g = after[6]
         middle = window.placement_target(schedule[after[8]], g)
@@ -352,9 +352,13 @@ def check_placement(case, results, ticks, tick_index, schedule, report):
                 kept.append((after[0], after[1], before[2], before[3] + margin, before[4] - margin))
 
     report.append("%d timer starts seen, WIN_ADVANCE %d" % (sum(started), advance))
-    if unmodelled:
-        report.append("%d window moves from profiles of symbols without signal not compared with the "
-                      "placement model" % unmodelled)
+    # A profile of noise must never move the window, so no window of a
+    # span without signal, nor the few after it, may move.
+    verdict = "ok" if not blank_moves else "MISS"
+    report.append("%d window moves in spans without signal: %s" % (len(blank_moves), verdict))
+    if blank_moves:
+        raise Miss("window moved in frame %d symbol %d from %.1f to %.1f in a span without signal"
+                   % blank_moves[0])
     if not moves:
         report.append("no window move seen")
         return

@@ -252,6 +252,12 @@ AUX_N = 1024
 DP_LEAD_SYMS = 2
 PROFILE_M0 = {"1/128": 3, "1/32": 1}
 PROFILE_SIDE_LOBE = 2.0
+PROFILE_CAP_GUARD = 51
+PROFILE_CAP_LOBES = 192
+PROFILE_CAP_AXIS = 896
+PROFILE_QUALITY_COUNT = 128
+PROFILE_QUALITY_LONG = 16
+PROFILE_QUALITY_SHORT = 12
 
 
 def profile_decimation(guard, spacing_log2, miso=False):
@@ -290,29 +296,70 @@ def scan_reference(guard, advance, move, placed):
     return ((guard >> 1) if placed else advance) - move
 
 
-def scan_paths(power, br, threshold, e, guard):
-    """(pf, pl) in samples from the phase reference, or None without power."""
-    power = np.asarray(power, dtype=float)
-    peak = float(power.max())
-    if peak <= 0:
+def arc_cap(guard, e):
+    """Largest path spread a reading may have, in bins: G + G/16 + 4
+    samples, and never more than seven eighths of the axis."""
+    return min(PROFILE_CAP_AXIS, (PROFILE_CAP_GUARD * guard + PROFILE_CAP_LOBES) >> (e + 4))
+
+
+def profile_strong(peak, total, count):
+    """The strongest bin stands out of the mean bin power by the quality
+    factor of the load length, so a profile of noise places nothing."""
+    factor = PROFILE_QUALITY_LONG if count >= PROFILE_QUALITY_COUNT else PROFILE_QUALITY_SHORT
+    return peak > 0 and peak * AUX_N >= factor * total
+
+
+def scan_arc(power, br, threshold, e, guard, count=AUX_N, miso=False):
+    """(first, last, peak) scan positions of the path arc, or None for a
+    profile without power, below the quality factor or with no reading
+    inside the cap.
+
+    A reading of the circular axis is the arc left by one gap between
+    neighbouring hits. The readings that hold the reference come from the
+    gaps inside the scan, and of those within the cap the one with its
+    first path nearest the reference is taken. Otherwise the arc of the
+    hits from q0 to q1 is taken when it fits the cap. In a MISO profile the
+    peak of the earliest path is climbed to from the first bin of the arc
+    within 9 dB of the strongest.
+    """
+    power = np.asarray(power)
+    peak = power.max()
+    if not profile_strong(peak, power.sum(), count):
         return None
     order = (br + np.arange(AUX_N)) % AUX_N
-    hits = np.flatnonzero(power[order] * 65536 >= threshold * peak)
+    hit = power[order] * 65536 >= threshold * peak
+    hits = np.flatnonzero(hit)
     q0, q1 = int(hits[0]), int(hits[-1])
-    gap, ga, gb = 0, q1, q0
+    cap = arc_cap(guard, e)
+    fit = None
     for before, after in zip(hits[:-1], hits[1:]):
-        if after - before > gap:
-            gap, ga, gb = int(after - before), int(before), int(after)
+        if AUX_N - int(after - before) <= cap:
+            fit = (int(before), int(after))
 
-    # arc around the reference, else the group away from it
-    span = AUX_N - gap
-    if len(hits) >= 2 and (span <= AUX_N // 2 or span * (1 << (e + 8)) <= 960 * guard):
-        first, last = gb - AUX_N, ga
-    else:
+    if fit is not None:
+        first, last = fit[1] - AUX_N, fit[0]
+    elif q1 - q0 <= cap:
         first, last = q0, q1
         if q0 + q1 >= AUX_N:
             first, last = first - AUX_N, last - AUX_N
-    return bin_delay(br + first, e), bin_delay(br + last, e)
+    else:
+        return None
+
+    top = first
+    if miso:
+        while not (hit[top % AUX_N] and power[order[top % AUX_N]] * 8 >= peak):
+            top += 1
+        while power[order[(top + 1) % AUX_N]] >= power[order[top % AUX_N]]:
+            top += 1
+    return first, last, top
+
+
+def scan_paths(power, br, threshold, e, guard, count=AUX_N):
+    """(pf, pl) in samples from the phase reference, or None (section 7.5)."""
+    arc = scan_arc(power, br, threshold, e, guard, count)
+    if arc is None:
+        return None
+    return bin_delay(br + arc[0], e), bin_delay(br + arc[1], e)
 
 
 def place(first, last, guard, advance, offset, reference):
@@ -351,14 +398,15 @@ def miso_reference(n, guard, guard_samples, grid, window_offset, threshold):
 
     grid holds the P2 grid values of a window that starts window_offset
     samples from the useful part. Their delay profile (sections 7.4 and 7.5,
-    even values only) gives the earliest path pf, measured from that window,
-    and the reference starts at it (section 7.6).
+    even values only) gives the peak of the earliest path, measured from
+    that window, and the reference starts at it (section 7.6).
     """
     m = profile_decimation(guard, 0, miso=True)
     e = bin_exponent(n, 0, m)
     power = profile_power(grid, m)
+    count = min(AUX_N, (len(grid) + (1 << m) - 1) >> m)
     br = reference_bin(scan_reference(guard_samples, 0, 0, True), e)
-    paths = scan_paths(power, br, threshold, e, guard_samples)
-    if paths is None:
+    arc = scan_arc(power, br, threshold, e, guard_samples, count, miso=True)
+    if arc is None:
         return window_offset
-    return window_offset + paths[0]
+    return window_offset + bin_delay(br + arc[2], e)
