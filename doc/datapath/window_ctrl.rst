@@ -1222,6 +1222,34 @@ frame end, other frame, held window, refused grant) and the abort of a job
 by a P1 peak during the load and during the transform, and by a frame start.
 All jobs and rules pass in the Large and the Small build.
 
+The table below gives the top-level runs of the reading rule, the quality
+tests and the MISO reference, each with ``make tb-run-<case>`` in the Large
+build (``acq_8k_gi19`` and ``acq_16k_dx12`` are rows of
+``make test-acq-sweep``, run alone).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Result
+   * - ``weak_echo_alias_1k``
+     - The path 10 dB down at 218 samples is read after the first path, and
+       the window is placed at -19.5 samples against a target of -19.0
+   * - ``int_slip_1k``
+     - The profile of data symbol 17 of frame 1, interpolated in part from
+       displaced pilots, fits no reading, and no window moves
+   * - ``signal_loss_1k``, ``signal_loss_1k_gi128``
+     - No window moves in the span of noise
+   * - ``acq_8k_gi19``, ``acq_16k_dx12``
+     - A single path on an axis of 1,365 samples at guard 1,216 keeps every
+       window at -255 samples, inside the zone. Both cases still miss their
+       MER on the P2 cells of frame 1
+   * - ``miso_dx12_1k``
+     - The reference lies on the earliest path from the first profile on.
+       MER 22.96 dB against 21.45 dB with the reference at pf, and the float
+       model gives 23.97 dB against 21.23 dB
+
 The top-level cases ``guard_echo_1k_*`` send a 1K frame pair with every guard
 through a 0 dB echo at 10, 50 and 90 percent of the guard at 25 dB SNR. Of
 the 14 cases at 10 and 50 percent, 13 pass their MER check in the Large
