@@ -614,7 +614,12 @@ Rotated cells are grouped into FEC blocks as follows:
 * A rotated cell continues the open block when it follows the previous
   cell directly, that is, with the next cell index, in the same table entry,
   with the same frame index, bank and ``bank_valid`` and with no marker in
-  between. Any other rotated cell opens a new block at position zero.
+  between. Any other rotated cell opens a new block.
+* Blocks lie at multiples of ``fec_cells`` from the entry's ``start``. A
+  cell that opens a block after a following cell is at position zero. A
+  cell that opens a block without following the previous cell (the first
+  cell after a restart of the walk, an entry change or a jump in the index)
+  is at position ``(index - start) mod fec_cells``.
 * The position in the block counts up by one per cell. A cell is the last
   of its block at position ``fec_cells - 1``, when the next table entry
   starts at the following cell index, or when it is the ``eos`` cell of a
@@ -628,10 +633,20 @@ cell, and a block of one cell takes its own Q part. No cell of a short block
 is cut or erased. Only a marker, a following cell that is not rotated, or a
 change of frame, bank or entry without a block end cuts a block.
 
-A block therefore starts at the first rotated cell after a restart of the
-walk, not at a multiple of ``fec_cells`` from the entry's ``start``, and the
-cell indices of a rotated segment must be contiguous across its symbols,
-as they are in a frame.
+A block opened at a position above zero is a joined block, which happens
+when a frame is delivered from a symbol inside a rotated segment (a commit
+in the parameters-needed state, or the first symbol after acquisition). Its
+cells pair as usual with the cells that follow them, but the first cell of
+the block was never delivered, so the last cell of a joined block takes a Q
+part of zero, a ``wQ`` of zero and a Q-part CSI of zero, and every beat of
+it has ``tuser.erased`` set, as for a cut cell. No other cell of the frame
+is affected.
+
+The position of a cell whose offset ``index - start`` is ``fec_cells`` or
+more is found by a bit-serial remainder, one bit of the 22-bit offset per
+clock, during which the cell is not accepted. That costs at most 27 clocks
+once for each joined block, and nothing for a walk that starts at an
+entry's ``start``.
 
 7 Output Stream
 ===============

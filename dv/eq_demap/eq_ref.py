@@ -230,6 +230,66 @@ def rotated_cells(rng, cons, start, count, fec):
     return x
 
 
+def rotated_labelled(rng, cons, start, count, fec):
+    """rotated_cells with the label of the point that each cell's I part carries."""
+    values = ROTATED[cons]
+    picks = rng.integers(0, len(values), size=count)
+    z = values[picks]
+    x = {}
+    labels = {}
+    for first in range(0, count, fec):
+        size = min(fec, count - first)
+        for n in range(size):
+            previous = first + (n - 1) % size
+            x[start + first + n] = complex(z[first + n].real, z[previous].imag)
+            labels[start + first + n] = int(picks[first + n])
+    return x, labels
+
+
+def check_join(path, got, want, fail):
+    """Erased flags and hard decisions of cells from a joined rotated segment.
+
+    Each line of path gives a cell's line, whether its partner lies before
+    the first delivered cell, its constellation and its transmitted label.
+    """
+    expect = {}
+    for text in path.read_text().splitlines():
+        line, lost, cons, label = map(int, text.split())
+        expect[line] = (lost, cons, label)
+    seen = {}
+    for g, w in zip(got, want):
+        line = w[4].get("line")
+        if line not in expect:
+            continue
+        entry = seen.setdefault(line, dict(erased=set(), llrs={}))
+        entry["erased"].add(g["erased"])
+        entry["llrs"][2 * g["pair"]] = g["llr_i"]
+        entry["llrs"][2 * g["pair"] + 1] = g["llr_q"]
+    wrong_flag = 0
+    wrong_bits = 0
+    decided = 0
+    for line, (lost, cons, label) in expect.items():
+        if line not in seen:
+            fail(f"join: cell of line {line} not delivered")
+            continue
+        if seen[line]["erased"] != {lost}:
+            wrong_flag += 1
+            fail(f"join: line {line} erased {sorted(seen[line]['erased'])}, expected {lost}")
+            continue
+        if lost:
+            continue
+        bits = tx.labels_to_bits(np.array([label]), eq_demap.CONSTS[cons])[0]
+        decided += 1
+        llrs = seen[line]["llrs"]
+        if any((llrs[b] < 0) != bool(bits[b]) or llrs[b] == 0 for b in range(len(bits))):
+            wrong_bits += 1
+    print(f"join: {len(expect)} cells, {sum(e[0] for e in expect.values())} with a partner before "
+          f"the first delivered cell, {wrong_flag} erased flags wrong, {wrong_bits} of {decided} "
+          f"other cells decided off the transmitted point")
+    if wrong_bits > 0.01 * max(1, decided):
+        fail(f"join: {wrong_bits} of {decided} cells decided off the transmitted point")
+
+
 def segment_lookup(cfg, bank):
     table = [s for s in cfg.seg[bank][:cfg.n_seg[bank]]]
 
@@ -300,7 +360,7 @@ def gen_case(name, outdir):
                   "rot_fade": 45, "rot_marker": 46, "rot_rate": 47, "rot_random": 48,
                   "rot_reset": 49})
     seeds.update({"miso_pairs": 51, "miso_fade": 52, "miso_marker": 53, "miso_rotated": 54,
-                  "miso_rate": 55, "sign_256qam": 56, "rot_short": 57})
+                  "miso_rate": 55, "sign_256qam": 56, "rot_short": 57, "rot_join": 58})
     src = Source(seeds[name])
     cfg.seed = seeds[name]
     h_scale = 4096.0
@@ -704,6 +764,36 @@ def gen_case(name, outdir):
         cfg.hold_noise = 1
         cfg.noise_var = int(round(sigma2))
         cfg.ready_pct = 60
+    elif name == "rot_join":
+        # frames delivered from a symbol inside a rotated segment, at an offset
+        # below one block, of several blocks, and in the second entry
+        cfg.n_seg[0] = 2
+        cfg.seg[0] = [(0, QAM64, 1, 64), (400, QAM16, 1, 50)]
+        labels = {}
+        x = {}
+        for cons, start, count, fec in ((QAM64, 0, 400, 64), (QAM16, 400, 300, 50)):
+            cells_x, cells_labels = rotated_labelled(src.rng, cons, start, count, fec)
+            x.update(cells_x)
+            labels.update(cells_labels)
+        cons_of = segment_lookup(cfg, 0)
+        sigma2 = 0.0
+        expect = []
+        for frame, symbols, lost in ((0, ((130, 200), (330, 200)), (191,)),
+                                     (1, ((200, 61),), (255,)),
+                                     (2, ((470, 120),), (499,))):
+            for sym, (base, length) in enumerate(symbols):
+                sigma2 = src.symbol(length, cons_of, sym, frame, SLOT_DATA, base, h_scale, 30.0,
+                                    x_of=x.get)
+                for index in range(base, base + length):
+                    expect.append((len(src.cells) - base - length + index, int(index in lost),
+                                   cons_of(index), labels[index]))
+            src.cells[-1]["last"] = 1
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(sigma2))
+        cfg.ready_pct = 70
+        with open(out / "join.txt", "w") as handle:
+            for line, lost, cons, label in expect:
+                handle.write(f"{line} {lost} {cons} {label}\n")
     elif name.startswith("random"):
         random_case(cfg, src)
     else:
@@ -965,6 +1055,9 @@ def check(outdir):
         if g != expect:
             diff = " ".join(f"{k} {g[k]}/{expect[k]}" for k in REPORT_KEYS if g[k] != expect[k])
             fail(f"report {n}: {diff}")
+
+    if (out / "join.txt").exists():
+        check_join(out / "join.txt", got, want, fail)
 
     # accuracy against the float max-log demapper
     stats = sign_statistics(got, want, cells, fail)

@@ -47,6 +47,7 @@ module zb_eq_demap
   logic                         seg_form;
   logic                         seg_rotated;
   logic        [    BlockW-1:0] seg_fec_cells;
+  logic        [    BlockW-1:0] seg_block_pos;
   logic                         seg_last;
   logic                         seg_follows;
 
@@ -154,6 +155,7 @@ module zb_eq_demap
       .form_o      (seg_form),
       .rotated_o   (seg_rotated),
       .fec_cells_o (seg_fec_cells),
+      .block_pos_o (seg_block_pos),
       .seg_last_o  (seg_last),
       .follows_o   (seg_follows)
   );
@@ -248,8 +250,19 @@ module zb_eq_demap
   // Q-delay can release its pending cell, but it gives a closing beat only
   // when a symbol is open.
   assign rotated = seg_rotated && !seg_form && rotatable(seg_cons) && (seg_fec_cells != '0);
+  // A cell that does not follow the previous one takes its position from its
+  // frame cell index, so a frame joined inside a segment keeps the blocks of
+  // the transmitter.
   assign block_first = !(block_open_q && seg_follows);
-  assign block_pos = block_first ? '0 : block_pos_q + 1'b1;
+  always_comb begin
+    if (!block_first) begin
+      block_pos = block_pos_q + 1'b1;
+    end else if (seg_follows) begin
+      block_pos = '0;
+    end else begin
+      block_pos = seg_block_pos;
+    end
+  end
   assign block_last = (block_pos == seg_fec_cells - 1'b1) || seg_last
                     || (cell_i.eos && cell_i.desc.last);
 
@@ -264,35 +277,37 @@ module zb_eq_demap
   end
 
   always_comb begin
-    tag.car         = cell_i.car;
-    tag.sym_idx     = cell_i.desc.sym_idx;
-    tag.frame_idx   = cell_i.desc.frame_idx;
-    tag.slot        = cell_i.desc.slot;
-    tag.cons        = seg_cons;
-    tag.form        = seg_form;
-    tag.rotated     = rotated;
-    tag.block_first = block_first;
-    tag.block_last  = block_last;
-    tag.eos         = cell_i.eos;
-    tag.close       = 1'b0;
-    tag.csi_default = !cfg_i.hold_noise && !noise_measured;
-    tag.miso        = miso_cell;
-    tag.pair_first  = miso_cell && !pair_open_q && !cell_i.eos;
-    tag.pair_second = miso_cell && pair_open_q;
-    tag.erased      = 1'b0;
+    tag.car          = cell_i.car;
+    tag.sym_idx      = cell_i.desc.sym_idx;
+    tag.frame_idx    = cell_i.desc.frame_idx;
+    tag.slot         = cell_i.desc.slot;
+    tag.cons         = seg_cons;
+    tag.form         = seg_form;
+    tag.rotated      = rotated;
+    tag.block_first  = block_first;
+    tag.block_joined = block_first && (block_pos != '0);
+    tag.block_last   = block_last;
+    tag.eos          = cell_i.eos;
+    tag.close        = 1'b0;
+    tag.csi_default  = !cfg_i.hold_noise && !noise_measured;
+    tag.miso         = miso_cell;
+    tag.pair_first   = miso_cell && !pair_open_q && !cell_i.eos;
+    tag.pair_second  = miso_cell && pair_open_q;
+    tag.erased       = 1'b0;
     if (marker) begin
       // closing beat repeats the tags of the last cell
-      tag             = last_tag_q;
-      tag.cons        = CONST_CELL;
-      tag.form        = 1'b1;
-      tag.rotated     = 1'b0;
-      tag.eos         = open_q;
-      tag.close       = 1'b1;
-      tag.csi_default = 1'b0;
-      tag.miso        = 1'b0;
-      tag.pair_first  = 1'b0;
-      tag.pair_second = 1'b0;
-      tag.erased      = 1'b0;
+      tag              = last_tag_q;
+      tag.cons         = CONST_CELL;
+      tag.form         = 1'b1;
+      tag.rotated      = 1'b0;
+      tag.block_joined = 1'b0;
+      tag.eos          = open_q;
+      tag.close        = 1'b1;
+      tag.csi_default  = 1'b0;
+      tag.miso         = 1'b0;
+      tag.pair_first   = 1'b0;
+      tag.pair_second  = 1'b0;
+      tag.erased       = 1'b0;
     end
   end
 

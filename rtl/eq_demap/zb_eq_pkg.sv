@@ -69,18 +69,19 @@ package zb_eq_pkg;
     logic [SymW-1:0] sym_idx;
     logic [FrmW-1:0] frame_idx;
     zb_slot_e        slot;
-    zb_const_e       cons;         // decision constellation, CONST_CELL if none
-    logic            form;         // leaves as an equalized cell
+    zb_const_e       cons;          // decision constellation, CONST_CELL if none
+    logic            form;          // leaves as an equalized cell
     logic            rotated;
-    logic            block_first;  // first cell of an FEC block
-    logic            block_last;   // last cell of an FEC block
+    logic            block_first;   // first cell of an FEC block
+    logic            block_joined;  // first delivered cell of a block joined after its start
+    logic            block_last;    // last cell of an FEC block
     logic            eos;
-    logic            close;        // closing beat of a cut symbol, no cell
-    logic            csi_default;  // noise variance from the register before any measurement
-    logic            miso;         // cell of a MISO symbol, Large build only
-    logic            pair_first;   // waits for its partner in the combiner
+    logic            close;         // closing beat of a cut symbol, no cell
+    logic            csi_default;   // noise variance from the register before any measurement
+    logic            miso;          // cell of a MISO symbol, Large build only
+    logic            pair_first;    // waits for its partner in the combiner
     logic            pair_second;
-    logic            erased;       // half pair ended by a marker
+    logic            erased;        // half pair ended by a marker
   } zb_eq_tag_t;
 
   typedef struct packed {

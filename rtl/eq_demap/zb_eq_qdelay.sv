@@ -40,6 +40,7 @@ module zb_eq_qdelay
   logic        pend_valid_q;
   zb_eq_cell_t pend_q;
   q_part_t     first_q;
+  logic        first_lost_q;
   logic        wrap_q;
   action_e     action;
   q_part_t     head_q_part;
@@ -90,6 +91,14 @@ module zb_eq_qdelay
         out_o.w_q                       = first_q.w;
         out_o.csi_q                     = first_q.csi;
         out_o.equalized.tag.csi_default = pend_q.tag.csi_default || first_q.csi_default;
+        // the first cell of a joined block was never delivered
+        if (first_lost_q) begin
+          out_o.equalized.u_im            = '0;
+          out_o.w_q                       = '0;
+          out_o.csi_q                     = '0;
+          out_o.erased                    = 1'b1;
+          out_o.equalized.tag.csi_default = pend_q.tag.csi_default;
+        end
       end
       ACT_FLUSH: begin
         out_o.equalized.u_im            = '0;
@@ -143,8 +152,9 @@ module zb_eq_qdelay
 
   always_ff @(posedge clk_i) begin
     if (action == ACT_OPEN) begin
-      pend_q  <= head_i;
-      first_q <= head_q_part;
+      pend_q       <= head_i;
+      first_q      <= head_q_part;
+      first_lost_q <= head_i.tag.block_joined;
     end else if (action == ACT_PAIR && fire) begin
       pend_q <= head_i;
     end

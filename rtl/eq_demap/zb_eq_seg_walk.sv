@@ -22,6 +22,7 @@ module zb_eq_seg_walk
     output logic                 rotated_o,
     // FEC block context of the presented cell
     output logic          [15:0] fec_cells_o,
+    output logic          [15:0] block_pos_o,
     output logic                 seg_last_o,
     output logic                 follows_o
 );
@@ -30,6 +31,8 @@ module zb_eq_seg_walk
 
   localparam int SegIdxW = $clog2(SegMax);
   localparam int SegCountW = $clog2(SegMax + 1);
+  localparam int FecW = 16;
+  localparam int RemCntW = $clog2(CellW + 1);
 
   typedef struct packed {
     logic [FrmW-1:0] frame_idx;
@@ -57,6 +60,15 @@ module zb_eq_seg_walk
   logic                      restart;
   zb_const_e                 seg_cons;
   zb_const_e                 cons;
+  logic      [    CellW-1:0] offset;
+  logic                      far;
+  logic                      need_rem;
+  logic                      rem_busy_q;
+  logic                      rem_done_q;
+  logic      [  RemCntW-1:0] rem_count_q;
+  logic      [    CellW-1:0] rem_dividend_q;
+  logic      [       FecW:0] rem_q;
+  logic      [       FecW:0] rem_shifted;
 
   assign marker = cell_i.mark != MARK_NONE;
   assign index = cell_i.sos ? cell_i.desc.cell_base : next_index_q;
@@ -124,7 +136,7 @@ module zb_eq_seg_walk
     end
   end
 
-  assign settled_o = !advance;
+  assign settled_o = !advance && !(need_rem && !rem_done_q);
   assign cons_o    = cons;
   assign form_o    = cfg_i.cell_form || (cons == CONST_CELL);
   assign rotated_o = cell_i.desc.bank_valid && seg_current.rotated && (cons != CONST_CELL);
@@ -135,9 +147,53 @@ module zb_eq_seg_walk
   // A block continues only with the next index of the same entry, so a
   // restart, an entry change or a jump in the index opens a new one.
   assign fec_cells_o = seg_current.fec_cells;
+  assign block_pos_o = far ? rem_q[FecW-1:0] : offset[FecW-1:0];
   assign seg_last_o  = has_next && ((index + 1'b1) >= seg_next.start);
   assign follows_o   = walk_valid_q && !restart && !moved_q && (index == next_index_q);
 
+  // ===========================================================================
+  // Block position of a cell that starts a walk
+  // ===========================================================================
+  // Blocks lie at multiples of fec_cells from the entry's start, so a rotated
+  // cell that does not follow the previous one takes its position from its
+  // offset in the entry. An offset of a block or more is reduced by a
+  // bit-serial remainder, one dividend bit per clock, while the cell waits.
+  // That happens only where a frame is joined inside a segment.
+  assign offset = index - seg_current.start;
+  assign far = (seg_current.fec_cells != '0) && (offset >= CellW'(seg_current.fec_cells));
+  assign need_rem = cell_valid_i && !marker && rotated_o && !follows_o && !advance && far;
+  assign rem_shifted = {rem_q[FecW-1:0], rem_dividend_q[CellW-1]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rem_busy_q     <= 1'b0;
+      rem_done_q     <= 1'b0;
+      rem_count_q    <= '0;
+      rem_dividend_q <= '0;
+      rem_q          <= '0;
+    end else if (accept_i) begin
+      rem_busy_q <= 1'b0;
+      rem_done_q <= 1'b0;
+    end else if (need_rem && !rem_busy_q && !rem_done_q) begin
+      rem_busy_q     <= 1'b1;
+      rem_count_q    <= RemCntW'(CellW);
+      rem_dividend_q <= offset;
+      rem_q          <= '0;
+    end else if (rem_busy_q) begin
+      rem_dividend_q <= rem_dividend_q << 1;
+      rem_q          <= (rem_shifted >= (FecW + 1)'(seg_current.fec_cells)) ?
+          rem_shifted - (FecW + 1)'(seg_current.fec_cells) : rem_shifted;
+      rem_count_q <= rem_count_q - 1'b1;
+      if (rem_count_q == RemCntW'(1)) begin
+        rem_busy_q <= 1'b0;
+        rem_done_q <= 1'b1;
+      end
+    end
+  end
+
   `ZB_ASSERT_NEVER(seg_walk_accept_unsettled, accept_i && advance)
+  `ZB_ASSERT_NEVER(seg_walk_accept_remainder_busy, accept_i && rem_busy_q)
+  `ZB_ASSERT_NEVER(seg_walk_remainder_range,
+                   rem_done_q && far && (rem_q >= (FecW + 1)'(seg_current.fec_cells)))
 
 endmodule

@@ -265,9 +265,10 @@ class EqDemap:
             self.pointer += 1
         if count == 0 or index < table[0][0]:
             return "CELL", False, 0, None, False
-        _, cons, rotated, fec = (tuple(table[self.pointer]) + (False, 0))[:4]
+        start, cons, rotated, fec = (tuple(table[self.pointer]) + (False, 0))[:4]
         cons = const_name(cons)
         last = self.pointer + 1 < count and table[self.pointer + 1][0] == index + 1
+        self.entry_start = int(start)
         return cons, bool(rotated), int(fec), self.pointer, last
 
     # equalizer
@@ -421,16 +422,19 @@ class EqDemap:
 
         beats = []
         if rotated:
+            # blocks lie at multiples of fec from the entry's start
             first = not (self.block_open and follows)
+            joined = False
             if first:
                 beats += self.cut()
-                self.position = 0
+                self.position = 0 if follows else (index - self.entry_start) % fec
+                joined = self.position != 0
             else:
                 self.position += 1
             own = dict(eq, cons=cons, tags=tags, eos=last, half=half, meta=dict(meta, kind="rotated"))
             q_part = (eq["u"][1], eq["w"], eq["csi"], meta, tags["csi_default"])
             if first:
-                self.first = q_part
+                self.first = None if joined else q_part
             if self.pending is not None:
                 beats += self.pair_beats(self.pending, q_part)
             if self.position == fec - 1 or entry_last or (last and cell.get("last")):
