@@ -103,6 +103,11 @@ have no backpressure. Data ports hold their last value between strobes.
      - in
      - 8 bits signed
      - Integer offset in P1 carriers
+   * - ``guard_weak_i``
+     - in
+     - logic
+     - The newest guard metric of window control is below
+       ``cfg_i.loss_threshold`` (section 6.5)
    * - ``tick_valid_i``, ``tick_i``
      - in
      - ``zb_tick_t``
@@ -399,6 +404,30 @@ time-interpolated grid can give a delay profile. At the limit the drift turns
 the band edge by about 0.4 rad over 4 symbols, and the interpolation replica
 of a path stays about 30 dB below it.
 
+6.5 Loop Gate
+-------------
+
+A symbol that holds noise, or whose pilots have slipped, gives errors that
+steer both loops away, and the symbols after a recovery then start from a
+wrong carrier and ratio. The loops therefore make no update while the gate
+below is set, in the same way as for a symbol that is not adjacent. The
+common phase and the integer check are unaffected.
+
+The gate is evaluated when the symbol's record enters the phase stage
+(the ``eos`` beat of its sums) and again at each update, and it is set when
+any of the following holds:
+
+- ``guard_weak_i`` is high. The top drives it from the newest guard metric
+  of window control against ``cfg_i.loss_threshold``, the comparison that
+  counts weak symbols towards a loss.
+- ``guard_weak_i`` was high at the record of one of the two previous
+  symbols, because the guard metric of a symbol is published up to two
+  symbols before its loop errors.
+- The integer check holds a slip (section 7.4): its last checked symbol had
+  a winner other than 0, a step is pending, or its symbols are muted.
+- The integer check held a slip at the record of the previous symbol, whose
+  sums pair it with the last slipped symbol.
+
 7 Integer Carrier Check
 =======================
 
@@ -417,18 +446,26 @@ than 0 wins in two adjacent symbols.
 ------------------
 
 For every tapped beat the amplitude below is formed once (17 bits unsigned,
-``|-32768| = 32768``) and shared by the five sums:
+``|-32768| = 32768``), and its power ``p = (a a) >> 8`` (26 bits unsigned)
+is shared by the five sums:
 
 ``a = max(|re|, |im|) + (min(|re|, |im|) >> 1)``
 
+Powers are summed rather than amplitudes because a CP can have a boosted
+scattered pilot (4/3 against the CP's 3/2) two carriers away, which a slip
+of that size moves onto the CP position. With 13 to 15 CPs in a 1K symbol
+and 64QAM data, amplitude sums then miss a slip in one to four symbols of
+a hundred at the 1.25 margin of section 7.3, and power sums widen the
+ratio of the CP to such a pilot from 1.13 to 1.27.
+
 Let beat ``k`` be the ``k``-th beat of a symbol (from 0). For every beat
-``k`` whose tag has ``cont`` set, and for ``s = -2 .. 2``, the amplitude of
+``k`` whose tag has ``cont`` set, and for ``s = -2 .. 2``, the power of
 beat ``k + s`` of the same symbol is added to ``A(s)``. A position before
 the first beat or after the ``eos`` beat of the symbol adds nothing. The
 carrier stream holds every active carrier in ascending order, so beat
-positions are carrier indices. The five sums are exact in 27 bits unsigned
+positions are carrier indices. The five sums are exact in 36 bits unsigned
 and start from 0 in every symbol. A CP may be a neighbour of another CP, and
-its amplitude then enters both sums.
+its power then enters both sums.
 
 7.3 Decision
 ------------
@@ -552,7 +589,7 @@ and, for kind CP, its slope within the 5.4 tolerance. The results of
    * - Loops held again, carrier offset 90,000
      - Word and ratio unchanged
 
-The integer part sends 17 1K data symbols with 14 CPs at 1.5 times the
+The integer part sends 22 1K data symbols with 14 CPs at 1.5 times the
 data amplitude, built by ``dv/window/gen_track_vectors.py``, where the
 whole symbol is moved by 0, +1, -1 or -2 carriers. The five sums of every
 symbol, each slip and its offset are compared with the NumPy model of
@@ -560,9 +597,14 @@ section 7, and so is the movement of the integer term of the NCO word. The
 model moves two symbols after the first slip by one carrier, as the FFT
 still holds them, and these symbols are muted. A slip of -2 is declared
 with ``cfg_i.hold_loops`` set and must leave the word alone, and a pair of
-shifted symbols with a gap in ``sym_idx`` must not slip. The run declares
-the three slips of the model, and the integer term moves by two steps of
-2^22, as the model gives.
+shifted symbols with a gap in ``sym_idx`` must not slip. The last five
+symbols put a scattered pilot at 4/3 two carriers above every CP and then
+slip by -2, so that the pilot lands on the CP position. With amplitude sums
+that pilot stays within the margin of the CP and the slip is missed, and
+with the power sums of section 7.2 it is declared at the second slipped
+symbol. The run declares the five slips of the model, and the integer term
+takes the three applied steps of +1, +1 and -2 times 2^22, as the model
+gives.
 
 The last part was also run once by hand against the RTL without the
 adjacency rule, and it failed at each of the three chained symbols that are

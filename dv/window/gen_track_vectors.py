@@ -246,6 +246,7 @@ def amplitude(re, im):
 
 def shift_sums(re, im, cp):
     amp = amplitude(re, im)
+    amp = (amp * amp) >> 8
     sums = []
     for s in (-2, -1, 0, 1, 2):
         total = 0
@@ -275,6 +276,11 @@ def write_int_case(outdir, rng):
     plan = [(0, 0, 1), (0, 0, 1), (1, 0, 1), (1, 0, 1), (1, 0, 1), (1, 0, 1), (0, 0, 1),
             (-1, 0, 1), (0, 0, 1), (-2, 1, 1), (-2, 1, 1), (-2, 1, 1), (-2, 1, 1),
             (0, 0, 1), (1, 0, 1), (1, 0, 3), (1, 0, 1)]
+    # A slip of -2 where every CP has a boosted scattered pilot two carriers
+    # above it, which then lands on the CP position. Amplitude sums put that
+    # pilot within the margin of the CP and miss the slip, power sums do not.
+    pilot_above = len(plan) + 2
+    plan += [(0, 0, 1), (0, 0, 1), (-2, 0, 1), (-2, 0, 1), (-2, 0, 1)]
     # the tick before symbol 4 applies the step; its window is two symbols on
     tick_ahead = 2
 
@@ -302,6 +308,9 @@ def write_int_case(outdir, rng):
         cells = (rng.choice([-1, 1], K_1K) + 1j * rng.choice([-1, 1], K_1K)) / np.sqrt(2)
         cells *= np.where(rng.random(K_1K) < 0.5, 1.0, 1.0 / 3.0) * 1.5
         cells[cp] = boost * np.exp(2j * np.pi * rng.random(cp.size))
+        if i >= pilot_above:
+            above = cp[cp + 2 < K_1K] + 2
+            cells[above] = 4.0 / 3.0 * rng.choice([-1, 1], above.size)
         air = np.zeros(K_1K, complex)
         if shift >= 0:
             air[shift:] = cells[:K_1K - shift]
@@ -334,8 +343,8 @@ def write_int_case(outdir, rng):
     # the testbench ends with one more tick
     if pend:
         step_total += applied_after.pop("step")
-    if sum(r[6] for r in rows) != 3:
-        raise SystemExit("integer case: expected three slips")
+    if sum(r[6] for r in rows) != 5:
+        raise SystemExit("integer case: expected five slips")
     with open(outdir / "int_check.txt", "w") as f:
         f.write("%d %d %d\n" % (len(cp), len(rows), step_total & 0xFFFFFFFF))
         f.write(" ".join(str(int(k)) for k in cp) + "\n")

@@ -22,31 +22,32 @@ module tb_pilot_track;
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
-  logic                     clk;
-  logic                     rst_n;
-  zb_cfg_t                  cfg;
-  logic                     fd_valid;
-  logic                     fd_ready;
-  zb_fd_beat_t              fd;
-  logic                     tag_valid;
-  zb_car_tag_t              tag;
-  logic                     diff_valid;
-  zb_diff_t                 diff;
-  logic                     cpe_valid;
-  zb_cpe_t                  cpe;
-  logic                     frac_valid;
-  logic signed [PhaseW-1:0] frac;
-  logic                     frac_en;
-  logic                     int_valid;
-  logic signed [       7:0] int_off;
-  logic                     tick_valid;
-  zb_tick_t                 tick;
-  logic        [RatioW-1:0] ratio;
-  logic                     ratio_load;
-  logic signed [  NcoW-1:0] nco_freq;
-  logic                     nco_load;
-  zb_track_stat_t           stat;
-  logic                     settled;
+  logic                        clk;
+  logic                        rst_n;
+  zb_cfg_t                     cfg;
+  logic                        fd_valid;
+  logic                        fd_ready;
+  zb_fd_beat_t                 fd;
+  logic                        tag_valid;
+  zb_car_tag_t                 tag;
+  logic                        diff_valid;
+  zb_diff_t                    diff;
+  logic                        cpe_valid;
+  zb_cpe_t                     cpe;
+  logic                        frac_valid;
+  logic signed    [PhaseW-1:0] frac;
+  logic                        frac_en;
+  logic                        int_valid;
+  logic signed    [       7:0] int_off;
+  logic                        guard_weak;
+  logic                        tick_valid;
+  zb_tick_t                    tick;
+  logic           [RatioW-1:0] ratio;
+  logic                        ratio_load;
+  logic signed    [  NcoW-1:0] nco_freq;
+  logic                        nco_load;
+  zb_track_stat_t              stat;
+  logic                        settled;
 
   initial begin
     clk = 1'b0;
@@ -71,6 +72,7 @@ module tb_pilot_track;
       .frac_en_i       (frac_en),
       .int_valid_i     (int_valid),
       .int_off_i       (int_off),
+      .guard_weak_i    (guard_weak),
       .tick_valid_i    (tick_valid),
       .tick_i          (tick),
       .ratio_o         (ratio),
@@ -112,6 +114,7 @@ module tb_pilot_track;
   int            cur_seq;
   int            cur_car;
   bit            loop_phase;
+  bit            loop_gated;
   bit            int_phase;
 
   task automatic fail(input string msg);
@@ -421,7 +424,7 @@ module tb_pilot_track;
         longint step;
         shift = LoopFftLog2 - 9;
         step  = ((longint'(u_dut.delta) * 32) + (longint'(1) << (shift - 1))) >>> shift;
-        if (!cfg.hold_loops && loop_adjacent) begin
+        if (!cfg.hold_loops && loop_adjacent && !loop_gated) begin
           m_carrier = longint'(int'(m_carrier + step));
         end
         delta_last  = int'(u_dut.delta);
@@ -434,7 +437,7 @@ module tb_pilot_track;
         product = longint'(u_dut.slope) * longint'(cfg.ratio[31:16]);
         step = (product + (longint'(1) << (shift - 1))) >>> shift;
         limit = longint'(cfg.ratio) >>> 11;
-        if (!cfg.hold_loops && loop_adjacent) begin
+        if (!cfg.hold_loops && loop_adjacent && !loop_gated) begin
           m_timing = m_timing - step;
           if (m_timing > limit) m_timing = limit;
           if (m_timing < -limit) m_timing = -limit;
@@ -646,7 +649,8 @@ module tb_pilot_track;
     end
     if (settled !== (m_settle == 8 && m_mean >= -8192 && m_mean <= 8192)) begin
       fail($sformatf(
-           "%s: timing settled %0d after %0d slopes, mean %0d/8", where, settled, m_settle, m_mean));
+           "%s: timing settled %0d after %0d slopes, mean %0d/8", where, settled, m_settle, m_mean
+           ));
     end
     if (settled) settled_seen++;
     if (ratio !== RatioW'(longint'(cfg.ratio) + m_timing)) begin
@@ -715,6 +719,24 @@ module tb_pilot_track;
     loop_gap_symbol(true_carrier, true_ratio, "second P2", SLOT_P2, 1, 1'b1);
     loop_gap_symbol(true_carrier, true_ratio, "data after P2", SLOT_DATA, 1, 1'b1);
     loop_gap_symbol(true_carrier, true_ratio, "data", SLOT_DATA, 1, 1'b1);
+  endtask
+
+  // A weak guard metric stops both loops for its symbols and the two after
+  // them, while the errors are still measured.
+  task automatic run_weak();
+    real true_carrier, true_ratio;
+    true_carrier = 45000.0;
+    true_ratio   = real'(cfg.ratio) * (1.0 - 150.0e-6);
+    for (int n = 0; n < 9; n++) begin
+      guard_weak = (n >= 2 && n <= 4);
+      loop_gated = (n >= 2 && n <= 6);
+      loop_gap_symbol(true_carrier, true_ratio, loop_gated ? "weak guard" : "strong guard",
+                      SLOT_DATA, 1, 1'b1);
+    end
+    guard_weak = 1'b0;
+    loop_gated = 1'b0;
+    // the word moved only on the symbols after the gate
+    send_loop_symbol(true_carrier, true_ratio, "after weak guard");
   endtask
 
   task automatic run_loops();
@@ -831,6 +853,7 @@ module tb_pilot_track;
     $display("timing settled at %0d checks", settled_seen);
 
     run_gaps();
+    run_weak();
 
     // held again: nothing moves
     cfg.hold_loops = 1'b1;
@@ -890,13 +913,26 @@ module tb_pilot_track;
       cp_flag[1][car] = 1'b1;
     end
 
-    loop_phase = 1'b1;
-    int_phase = 1'b1;
+    loop_phase  = 1'b1;
+    int_phase   = 1'b1;
     slips_total = 0;
-    int_start = u_dut.u_loop_steer.int_acc_q;
+    int_start   = u_dut.u_loop_steer.int_acc_q;
     for (int s = 0; s < num_syms; s++) begin
-      void'($fscanf(fd_in, "%d %d %d %d %d %d %d %d %d %d %d", seq, sym, hold, tick_seq, sums[0],
-                    sums[1], sums[2], sums[3], sums[4], w, slip));
+      void'($fscanf(
+          fd_in,
+          "%d %d %d %d %d %d %d %d %d %d %d",
+          seq,
+          sym,
+          hold,
+          tick_seq,
+          sums[0],
+          sums[1],
+          sums[2],
+          sums[3],
+          sums[4],
+          w,
+          slip
+      ));
       cfg.hold_loops = hold[0];
 
       // the tick of the slot whose window is tick_seq
@@ -931,14 +967,19 @@ module tb_pilot_track;
       for (int i = 0; i < 5; i++) begin
         checks++;
         if (int'(u_dut.u_int_check.final_q[i]) != sums[i]) begin
-          fail($sformatf("int symbol %0d: shift %0d sum %0d, model %0d", seq, i - 2,
-                         u_dut.u_int_check.final_q[i], sums[i]));
+          fail($sformatf(
+               "int symbol %0d: shift %0d sum %0d, model %0d",
+               seq,
+               i - 2,
+               u_dut.u_int_check.final_q[i],
+               sums[i]
+               ));
         end
       end
       checks++;
       if (slips_seen - slips_before != slip) begin
-        fail($sformatf("int symbol %0d: %0d slips, model %0d", seq, slips_seen - slips_before,
-                       slip));
+        fail($sformatf("int symbol %0d: %0d slips, model %0d", seq, slips_seen - slips_before, slip
+             ));
       end else if (slip != 0 && slip_off_seen != w) begin
         fail($sformatf("int symbol %0d: slip of %0d carriers, model %0d", seq, slip_off_seen, w));
       end
@@ -956,8 +997,11 @@ module tb_pilot_track;
     repeat (3) @(negedge clk);
     checks++;
     if (u_dut.u_loop_steer.int_acc_q - int_start != NcoW'(step_total)) begin
-      fail($sformatf("integer term moved by %h, model %h",
-                     u_dut.u_loop_steer.int_acc_q - int_start, NcoW'(step_total)));
+      fail($sformatf(
+           "integer term moved by %h, model %h",
+           u_dut.u_loop_steer.int_acc_q - int_start,
+           NcoW'(step_total)
+           ));
     end
     $display("integer check: %0d slips, integer term moved by %h", slips_total,
              u_dut.u_loop_steer.int_acc_q - int_start);
@@ -1089,6 +1133,8 @@ module tb_pilot_track;
     int_valid = 1'b0;
     int_off = '0;
     tick_valid = 1'b0;
+    guard_weak = 1'b0;
+    loop_gated = 1'b0;
     tick = '0;
     cfg = '0;
     // the loops are held until their own part of the test

@@ -23,13 +23,16 @@ module zb_int_check
     input  logic           [SeqW-1:0] tick_seq_i,
     output logic                      apply_o,
     output logic signed    [NcoW-1:0] step_o,
+    output logic                      busy_o,
     output zb_track_stat_t            stat_o
 );
 
   `include "zb_assert.svh"
 
   localparam int AmpW = FdW + 1;
-  localparam int SumW = 27;
+  localparam int PowShift = 8;
+  localparam int CpPowW = 2 * AmpW - PowShift;
+  localparam int SumW = CpPowW + 10;
   localparam int NumShifts = 5;
   localparam int OffW = 8;
 
@@ -131,22 +134,31 @@ module zb_int_check
   // Shift sums
   // ===========================================================================
   // Sum index 0 to 4 stands for shifts -2 to +2. Beat c adds its own
-  // amplitude to the shifts whose CP is at c, c-1 or c-2, and the amplitudes
-  // of c-1 and c-2 to the negative shifts of a CP at c, so no sum waits for
-  // a later beat and nothing drains at the end of a symbol.
-  logic [AmpW-1:0] amp1_q;
-  logic [AmpW-1:0] amp2_q;
-  logic            cont1_q;
-  logic            cont2_q;
-  logic [AmpW-1:0] near1;
-  logic [AmpW-1:0] near2;
-  logic            cp_back1;
-  logic            cp_back2;
-  logic [SumW-1:0] sum_q    [NumShifts];
-  logic [SumW-1:0] final_q  [NumShifts];
-  logic [SumW-1:0] sum_next [NumShifts];
-  logic [AmpW-1:0] addend   [NumShifts];
+  // power to the shifts whose CP is at c, c-1 or c-2, and the powers of c-1
+  // and c-2 to the negative shifts of a CP at c, so no sum waits for a later
+  // beat and nothing drains at the end of a symbol. Powers rather than
+  // amplitudes are summed, because a boosted scattered pilot next to a CP
+  // otherwise comes close to the CP's own amplitude with few CPs.
+  // the low bits of the square are below the noise of every sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*AmpW-1:0] t1_square;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CpPowW-1:0] t1_pow;
+  logic [CpPowW-1:0] amp1_q;
+  logic [CpPowW-1:0] amp2_q;
+  logic              cont1_q;
+  logic              cont2_q;
+  logic [CpPowW-1:0] near1;
+  logic [CpPowW-1:0] near2;
+  logic              cp_back1;
+  logic              cp_back2;
+  logic [  SumW-1:0] sum_q     [NumShifts];
+  logic [  SumW-1:0] final_q   [NumShifts];
+  logic [  SumW-1:0] sum_next  [NumShifts];
+  logic [CpPowW-1:0] addend    [NumShifts];
 
+  assign t1_square = t1_amp_q * t1_amp_q;
+  assign t1_pow = t1_square[2*AmpW-1:PowShift];
   assign near1 = sos ? '0 : amp1_q;
   assign near2 = sos ? '0 : amp2_q;
   assign cp_back1 = !sos && cont1_q;
@@ -154,9 +166,9 @@ module zb_int_check
 
   assign addend[0] = tag_i.cont ? near2 : '0;
   assign addend[1] = tag_i.cont ? near1 : '0;
-  assign addend[2] = tag_i.cont ? t1_amp_q : '0;
-  assign addend[3] = cp_back1 ? t1_amp_q : '0;
-  assign addend[4] = cp_back2 ? t1_amp_q : '0;
+  assign addend[2] = tag_i.cont ? t1_pow : '0;
+  assign addend[3] = cp_back1 ? t1_pow : '0;
+  assign addend[4] = cp_back2 ? t1_pow : '0;
 
   for (genvar s = 0; s < NumShifts; s++) begin : g_sum
     assign sum_next[s] = (sos ? '0 : sum_q[s]) + SumW'(addend[s]);
@@ -181,7 +193,7 @@ module zb_int_check
       cont1_q <= 1'b0;
       cont2_q <= 1'b0;
     end else if (t1_valid_q) begin
-      amp1_q  <= t1_amp_q;
+      amp1_q  <= t1_pow;
       amp2_q  <= near1;
       cont1_q <= tag_i.cont;
       cont2_q <= cp_back1;
@@ -328,6 +340,9 @@ module zb_int_check
     end
   end
 
+  // A symbol whose pilots may sit off their positions, from the first
+  // nonzero winner until the corrected symbols arrive
+  assign busy_o  = pend_q || wait_q || (hist_valid_q && (hist_q != 3'd2));
   assign apply_o = apply;
   assign step_o  = step_word_q;
   assign stat_o  = stat_q;

@@ -33,6 +33,7 @@ module zb_pilot_track
     input  logic                        int_valid_i,
     input  logic signed    [       7:0] int_off_i,
     // slot boundaries
+    input  logic                        guard_weak_i,
     input  logic                        tick_valid_i,
     // boundaries matter here, and the sequence number of their descriptors
     /* verilator lint_off UNUSEDSIGNAL */
@@ -123,10 +124,45 @@ module zb_pilot_track
   logic signed [  NcoW-1:0] carrier;
   logic signed [RatioW-1:0] timing;
 
+  // ===========================================================================
+  // Loop gate
+  // ===========================================================================
+  // The loops skip the errors of a symbol with a weak guard metric and of
+  // symbols whose pilots may have slipped. A loop error comes up to two
+  // symbols after the guard metric of its symbol, so the gate stays for two
+  // more symbols after the metric recovers, and for one more symbol after a
+  // slip has been removed, whose sum still pairs it with a slipped symbol.
+  localparam int WeakHoldSyms = 2;
+  localparam int WeakCountW = $clog2(WeakHoldSyms + 1);
+
+  logic                  slip_busy;
+  logic [WeakCountW-1:0] weak_left_q;
+  logic                  slip_left_q;
+  logic                  sym_gate_q;
+  logic                  loop_gate;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weak_left_q <= '0;
+      slip_left_q <= 1'b0;
+      sym_gate_q  <= 1'b0;
+    end else if (rec_valid) begin
+      sym_gate_q  <= guard_weak_i || (weak_left_q != '0) || slip_busy || slip_left_q;
+      slip_left_q <= slip_busy;
+      if (guard_weak_i) begin
+        weak_left_q <= WeakCountW'(WeakHoldSyms);
+      end else if (weak_left_q != '0) begin
+        weak_left_q <= weak_left_q - 1'b1;
+      end
+    end
+  end
+
+  assign loop_gate = sym_gate_q || guard_weak_i || slip_busy;
+
   zb_track_loops u_track_loops (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .hold_i       (cfg_i.hold_loops),
+      .hold_i       (cfg_i.hold_loops || loop_gate),
       .cfg_ratio_i  (cfg_i.ratio),
       .delta_valid_i(delta_valid),
       .delta_i      (delta),
@@ -156,6 +192,7 @@ module zb_pilot_track
       .tick_seq_i  (tick_i.desc.seq),
       .apply_o     (slip_apply),
       .step_o      (slip_step),
+      .busy_o      (slip_busy),
       .stat_o      (stat_o)
   );
 
@@ -225,6 +262,7 @@ module zb_pilot_track
   // Assertions
   // ===========================================================================
   `ZB_ASSERT_KNOWN(cpe_valid_known, cpe_valid_o)
+  `ZB_ASSERT_KNOWN(loop_gate_known, loop_gate)
   `ZB_ASSERT_KNOWN(nco_load_known, nco_load_o)
   `ZB_ASSERT_NEVER(settle_count_range, settle_count_q > SettleSyms)
 

@@ -233,6 +233,11 @@ module zb_ofdm_top
       .sat_o      (sat)
   );
 
+  // newest guard metric below the loss threshold
+  logic guard_weak;
+
+  assign guard_weak = win_stat.guard_metric < cfg.loss_threshold;
+
   zb_pilot_track u_pilot_track (
       .clk_i           (clk_i),
       .rst_ni          (dp_rst_n),
@@ -251,6 +256,7 @@ module zb_ofdm_top
       .frac_en_i       (frac_en),
       .int_valid_i     (int_valid),
       .int_off_i       (int_off),
+      .guard_weak_i    (guard_weak),
       .tick_valid_i    (tick_valid),
       .tick_i          (tick),
       .ratio_o         (ratio),

@@ -234,6 +234,19 @@ def mer_db(received, reference):
 # measured one, which is where the design's FFT and tracking latency put them
 # at every FFT size.
 LOOP_DELAY = 2
+# reset value of the loss threshold, Q0.16
+GUARD_GATE = 0x1000 / 65536
+WEAK_HOLD_SYMS = 2
+
+
+def guard_metric(td, guard_start, n, g):
+    """Normalized correlation of the guard with the end of the symbol, 2|M|/F."""
+    if guard_start < 0 or g == 0:
+        return 1.0
+    head = td[guard_start:guard_start + g]
+    tail = td[guard_start + n:guard_start + n + g]
+    energy = np.sum(np.abs(head) ** 2) + np.sum(np.abs(tail) ** 2)
+    return 2 * abs(np.sum(tail * np.conj(head))) / max(energy, 1e-30)
 
 
 class TrackedFrontEnd:
@@ -244,13 +257,18 @@ class TrackedFrontEnd:
     R = clamp(R - e ratio / 4N, +-ratio / 2048), with delta and e in turns.
     A symbol updates the loops only when it is the next symbol of the same
     frame as the previous one, while the common phase chains across frames.
+    As in the design, a symbol whose guard metric (the normalized cyclic
+    prefix correlation, 2|M|/F) is below gate, and the two symbols after
+    it, make no update.
     """
 
-    def __init__(self, x, ratio, cfo, hold=False):
+    def __init__(self, x, ratio, cfo, hold=False, gate=GUARD_GATE):
         self.x = np.asarray(x, dtype=complex)
         self.ratio = float(ratio)
         self.cfo = float(cfo)
         self.hold = hold
+        self.gate = gate
+        self.weak_left = 0
         self.carrier = 0.0
         self.timing = 0.0
         self.position = 0.0
@@ -279,9 +297,16 @@ class TrackedFrontEnd:
             count = end
         self.td = np.concatenate(chunks)
 
-    def symbol(self, cfg, frame_idx, slot, sym_idx, first, boundary_ahead):
+    def symbol(self, cfg, frame_idx, slot, sym_idx, first, boundary_ahead, guard_start=None):
         """Carriers of one window, derotated by the common phase."""
-        self.generate(first + cfg.n)
+        end = first + cfg.n
+        if guard_start is not None:
+            end = max(end, guard_start + cfg.n + cfg.g)
+        self.generate(end)
+        weak = (guard_start is not None
+                and guard_metric(self.td, guard_start, cfg.n, cfg.g) < self.gate)
+        gated = weak or self.weak_left > 0
+        self.weak_left = WEAK_HOLD_SYMS if weak else max(self.weak_left - 1, 0)
         block = self.td[first:first + cfg.n]
         spectrum = np.fft.fft(block) * np.sqrt(cfg.k_total) / cfg.n
         y = spectrum[carrier_bin(np.arange(cfg.k_total), cfg.size, cfg.ext)]
@@ -314,7 +339,7 @@ class TrackedFrontEnd:
             self.cpe = 0.0
 
         # loop filters
-        if not self.hold and steer:
+        if not self.hold and steer and not gated:
             if delta is not None:
                 self.carrier += delta / (4 * cfg.n)
             if slope is not None:
@@ -325,7 +350,7 @@ class TrackedFrontEnd:
             self.pending.append((boundary_ahead, self.carrier, self.timing))
             self.pending.sort(key=lambda item: item[0])
         self.history.append(dict(cpe=self.cpe, delta=delta, slope=slope, steer=steer,
-                                 carrier=self.carrier, timing=self.timing))
+                                 gated=gated, carrier=self.carrier, timing=self.timing))
         self.previous = (cfg, frame_idx, slot, sym_idx, y)
         return y * np.exp(-2j * np.pi * self.cpe)
 
@@ -437,7 +462,8 @@ def frame_llrs(cfg, cells, csi):
 
 def tracked_spectra(tx_out, loops, cfo, offset_of):
     """Carriers of every symbol through the tracked front end, keyed by symbol."""
-    front = TrackedFrontEnd(loops["input"], loops["ratio"], cfo, loops.get("hold", False))
+    front = TrackedFrontEnd(loops["input"], loops["ratio"], cfo, loops.get("hold", False),
+                            loops.get("gate", GUARD_GATE))
     ordered = [(frame, sym) for frame in tx_out.frames for sym in frame.symbols]
     out = {}
     for index, (frame, sym) in enumerate(ordered):
@@ -446,6 +472,7 @@ def tracked_spectra(tx_out, loops, cfo, offset_of):
             later = ordered[index + LOOP_DELAY]
             ahead = later[1].useful - later[0].cfg.g
         out[(frame.frame_idx, sym.slot, sym.sym_idx)] = front.symbol(
-            frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful + offset_of(frame.cfg), ahead)
+            frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful + offset_of(frame.cfg), ahead,
+            sym.useful - frame.cfg.g)
     out["history"] = front.history
     return out
