@@ -6,8 +6,8 @@ Input Conditioning
 ========
 
 Input conditioning (``zb_input_cond``) turns the down-converter samples into
-the time-domain stream (TD) at the elementary rate. A cubic Lagrange
-resampler in Farrow form converts the input rate to the elementary rate, and
+the time-domain stream (TD) at the elementary rate. An eight-tap Farrow
+resampler converts the input rate to the elementary rate, and
 an NCO derotator then removes the carrier offset. Both are steered by the
 tracking loops through load strobes. Every TD sample carries a 32-bit index
 that counts TD samples from 0 after the datapath reset.
@@ -84,44 +84,137 @@ a reset is made from the first input strobe after it.
 3.1 Output Timing
 -----------------
 
-The resampler keeps a timing accumulator ``t``, unsigned Q4.28, and a
-four-sample tap line. Both are reset to zero, and the ratio register ``R``
-is reset to 1.0 (``0x1000_0000``). At every input strobe the new sample enters
-the tap line, so that the taps hold ``x(-1)``, ``x(0)``, ``x(1)``, ``x(2)``
-= ``in(n-3)``, ``in(n-2)``, ``in(n-1)``, ``in(n)`` for the n-th strobe. The
-accumulator is then tested:
+The resampler keeps a timing accumulator ``t``, unsigned Q4.28, and an
+eight-sample tap line. Both are reset to zero, and the ratio register ``R``
+is reset to 1.0 (``0x1000_0000``). At every input strobe the new sample
+enters the tap line and the accumulator is tested:
 
-- If ``t < 1.0`` (bits 31:28 are zero), a TD sample is made at position
-  ``n - 2 + mu`` with ``mu = t[27:12]`` (unsigned Q0.16, truncated), and
-  ``t`` becomes ``t + R - 1.0``.
-- Otherwise no sample is made and ``t`` becomes ``t - 1.0``.
+- If ``t < 1.0`` (bits 31:28 are zero), a TD sample is decided at position
+  ``n - 2 + mu`` for the n-th strobe, with ``mu = t[27:12]`` (unsigned
+  Q0.16, truncated), and ``t`` becomes ``t + R - 1.0``.
+- Otherwise no sample is decided and ``t`` becomes ``t - 1.0``.
 
-The first strobe after reset makes a sample at ``mu = 0`` from taps that
-are still zero. With ``R = 1.0`` the resampler passes every input through
-with a delay of two input samples.
+A sample decided at strobe ``n`` is made at strobe ``n + 2``, when the tap
+line holds ``x(-3) .. x(4)`` = ``in(n-5) .. in(n+2)``, so that ``x(0)`` is
+``in(n-2)``. The first strobe after reset decides a sample at ``mu = 0``
+from taps that are still zero. With ``R = 1.0`` the resampler passes every
+input through with a delay of two input samples.
 
 3.2 Interpolation
 -----------------
 
-Each component is interpolated alone with the same ``mu``. The taps are
-12-bit signed. The Farrow coefficients are formed exactly, at six times
-their value::
+The interpolator is an eight-tap Farrow structure with cubic polynomials in
+``mu``. Its coefficients were fitted by least squares to a fractional delay
+over the band ``|f| < 0.38`` of the input rate, with the weights held to
+``x(0)`` at ``mu = 0`` and to ``x(1)`` at ``mu = 1``. The band covers every
+active carrier for resampler ratios from 1.1 up, so the interpolation error
+stays below -34 dB on every carrier and does not grow near the band centre.
+A four-tap cubic Lagrange interpolator would leave images of the band edges
+near the centre carrier, about -24 dB at a ratio of 1.4 and -13 dB at the
+band edges at a ratio of 1.12. At ratios of 2 and more it would be more
+accurate than this one, but the error there is far below the noise of any
+usable channel. The figures below were computed with the float form of the
+model over random QPSK carriers at 1K.
 
-   d3 = -x(-1) + 3 x(0) - 3 x(1) + x(2)        17 bits
-   d2 = 3 x(-1) - 6 x(0) + 3 x(1)              17 bits
-   d1 = -2 x(-1) - 3 x(0) + 6 x(1) - x(2)      17 bits
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
 
-The polynomial is evaluated by Horner's rule, with ``rnd(v, s)`` meaning
-``(v + 2^(s-1)) >>> s``::
+   * - Ratio
+     - Error over the band
+     - Worst 71-carrier group
+   * - 1.12
+     - -41.1 dB
+     - -34.7 dB
+   * - 1.4
+     - -42.9 dB
+     - -39.9 dB
+   * - 1.8
+     - -44.1 dB
+     - -39.5 dB
+   * - 2.8
+     - -44.6 dB
+     - -42.5 dB
 
-   e2 = d2 + rnd(d3 * mu, 16)                  18 bits
-   e1 = d1 + rnd(e2 * mu, 16)                  19 bits
-   e0 = rnd(e1 * mu, 14)                       21 bits
-   y  = sat14(4 x(0) + rnd(e0 * 10923, 16))
+The coefficients ``C[p][t]`` of ``mu^p`` for tap ``x(t - 3)`` are signed
+integers in Q16, listed in the table below. Every column of rows 1 to 3
+sums to the change of the weight from ``mu = 0`` to ``mu = 1``, so the
+weights at ``mu = 1`` are exactly a delay of one sample.
 
-``e0`` is 24 times the interpolated offset from ``x(0)`` and 10923 stands
-for 2^16/6, so ``y`` is the interpolated value times 4. ``sat14`` clamps to
+.. list-table::
+   :header-rows: 1
+   :widths: 12 11 11 11 11 11 11 11 11
+
+   * - p
+     - t = 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - 0
+     - 0
+     - 0
+     - 0
+     - 65536
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1
+     - -7449
+     - 21775
+     - -59607
+     - -2429
+     - 66527
+     - -30933
+     - 15296
+     - -6011
+   * - 2
+     - 8888
+     - -28254
+     - 88280
+     - -125223
+     - 61126
+     - 2260
+     - -8817
+     - 4572
+   * - 3
+     - -1439
+     - 6479
+     - -28673
+     - 62116
+     - -62117
+     - 28673
+     - -6479
+     - 1439
+
+The weights are evaluated per tap by Horner's rule, with ``rnd(v, s)``
+meaning ``(v + 2^(s-1)) >>> s``::
+
+   a2(t) = C[2][t] + rnd(C[3][t] mu, 16)       19 bits
+   a1(t) = C[1][t] + rnd(a2(t) mu, 16)         19 bits
+   h(t)  = C[0][t] + rnd(a1(t) mu, 16)         20 bits, Q16
+
+Each component is then interpolated alone with the same weights, from
+12-bit signed taps::
+
+   y = sat14(rnd(h(0) x(-3) + .. + h(7) x(4), 14))
+
+so ``y`` is the interpolated value times 4. ``sat14`` clamps to
 -8192 .. 8191. No intermediate value can overflow its width.
+
+3.3 Hardware Sharing
+--------------------
+
+One multiplier per tap, 20 by 17 bits, serves five products per strobe,
+so the unit has eight multipliers. In the first two clocks after a strobe
+they weight the I and then the Q taps of the sample made at that strobe.
+In the next three clocks they run Horner's rule for the sample that the
+next strobe makes, whose ``mu`` is already known. Strobes are at least five
+clocks apart, so the steps of two strobes never overlap.
 
 4 Derotator
 ===========
@@ -181,7 +274,7 @@ an FFT window that has started.
 ========================
 
 A TD sample leaves on ``td_valid_o`` 23 clocks after the input strobe that
-made it. ``td_o`` holds its value until the next strobe. The module asserts
+made it, which is two strobes after the one that decided it. ``td_o`` holds its value until the next strobe. The module asserts
 the following:
 
 - input strobes are at least 5 clocks apart,

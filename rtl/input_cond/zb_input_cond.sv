@@ -26,19 +26,62 @@ module zb_input_cond
   // Widths
   // ===========================================================================
   localparam int MuW = 16;
-  localparam int DW = InW + 5;
-  localparam int E2W = InW + 6;
-  localparam int E1W = InW + 7;
-  localparam int E0W = InW + 9;
+  localparam int Taps = 8;
+  localparam int Order = 3;
+  localparam int Delay = 2;
+  localparam int CoefW = 20;
+  localparam int ProdW = CoefW + MuW + 1;
+  localparam int SumW = ProdW + $clog2(Taps);
   localparam int RotW = 16;
   localparam int RotIter = 14;
   localparam int MinStrobeGap = 5;
-  // 2**16 / 6, turns 24 times the offset into 4 times the offset
-  localparam logic signed [15:0] SixthQ16 = 16'sd10923;
   localparam logic [RatioW-1:0] RatioOne = 1 << RatioFracW;
 
   typedef logic signed [InW-1:0] sample_t;
   typedef logic signed [TdW-1:0] td_comp_t;
+  typedef logic signed [CoefW-1:0] coef_t;
+  typedef logic signed [ProdW-1:0] prod_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [MuW-1:0]    mu;
+    logic [PhaseW-1:0] phase;
+  } decision_t;
+
+  // Q16 coefficients of mu^p (row p) for tap x(t - 3) (column t)
+  localparam coef_t FarrowC[Order+1][Taps] = '{
+      '{20'sd0, 20'sd0, 20'sd0, 20'sd65536, 20'sd0, 20'sd0, 20'sd0, 20'sd0},
+      '{
+          -20'sd7449,
+          20'sd21775,
+          -20'sd59607,
+          -20'sd2429,
+          20'sd66527,
+          -20'sd30933,
+          20'sd15296,
+          -20'sd6011
+      },
+      '{
+          20'sd8888,
+          -20'sd28254,
+          20'sd88280,
+          -20'sd125223,
+          20'sd61126,
+          20'sd2260,
+          -20'sd8817,
+          20'sd4572
+      },
+      '{
+          -20'sd1439,
+          20'sd6479,
+          -20'sd28673,
+          20'sd62116,
+          -20'sd62117,
+          20'sd28673,
+          -20'sd6479,
+          20'sd1439
+      }
+  };
 
   // ===========================================================================
   // Steering registers
@@ -61,18 +104,22 @@ module zb_input_cond
   end
 
   // ===========================================================================
-  // Timing accumulator and tap line
+  // Timing accumulator, decisions and tap line
   // ===========================================================================
+  // A sample decided at strobe n is made at strobe n + 2, when its last tap
+  // has arrived, so the queue holds the two latest decisions.
   logic [RatioW-1:0] timing_q;
   logic [RatioW-1:0] timing_d;
   logic [NcoW-1:0] phase_q;
   logic [NcoW-1:0] phase_d;
   logic emit;
-  sample_t tap_re_q[4];
-  sample_t tap_im_q[4];
+  decision_t decision;
+  decision_t queue_q[Delay];
+  sample_t tap_re_q[Taps];
+  sample_t tap_im_q[Taps];
   logic s0_valid_q;
-  logic [MuW-1:0] mu_q;
   logic [PhaseW-1:0] s0_phase_q;
+  logic [5:1] step_q;
 
   assign emit = (timing_q[RatioW-1:RatioFracW] == '0);
 
@@ -89,23 +136,36 @@ module zb_input_cond
     end
   end
 
+  assign decision.valid = emit;
+  assign decision.mu    = timing_q[RatioFracW-1-:MuW];
+  assign decision.phase = phase_d[NcoW-1-:PhaseW];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timing_q   <= '0;
       phase_q    <= '0;
       s0_valid_q <= 1'b0;
-      for (int t = 0; t < 4; t++) begin
+      step_q     <= '0;
+      for (int d = 0; d < Delay; d++) begin
+        queue_q[d] <= '0;
+      end
+      for (int t = 0; t < Taps; t++) begin
         tap_re_q[t] <= '0;
         tap_im_q[t] <= '0;
       end
     end else begin
       timing_q   <= timing_d;
       phase_q    <= phase_d;
-      s0_valid_q <= in_valid_i && emit;
+      s0_valid_q <= in_valid_i && queue_q[Delay-1].valid;
+      step_q     <= {step_q[4:1], in_valid_i};
       if (in_valid_i) begin
-        tap_re_q[3] <= in_sample_i.re;
-        tap_im_q[3] <= in_sample_i.im;
-        for (int t = 0; t < 3; t++) begin
+        queue_q[0] <= decision;
+        for (int d = 1; d < Delay; d++) begin
+          queue_q[d] <= queue_q[d-1];
+        end
+        tap_re_q[Taps-1] <= in_sample_i.re;
+        tap_im_q[Taps-1] <= in_sample_i.im;
+        for (int t = 0; t < Taps - 1; t++) begin
           tap_re_q[t] <= tap_re_q[t+1];
           tap_im_q[t] <= tap_im_q[t+1];
         end
@@ -114,53 +174,102 @@ module zb_input_cond
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_valid_i && emit) begin
-      mu_q       <= timing_q[RatioFracW-1-:MuW];
-      s0_phase_q <= phase_d[NcoW-1-:PhaseW];
+    if (in_valid_i) begin
+      s0_phase_q <= queue_q[Delay-1].phase;
     end
   end
 
   // ===========================================================================
   // Farrow interpolator
   // ===========================================================================
-  function automatic logic signed [DW-1:0] ext(input sample_t value);
-    return DW'(value);
+  // One multiplier per tap serves five products per strobe. Steps 1 and 2
+  // weight the taps of the sample made at this strobe, using the weights
+  // left by steps 3 to 5 of the previous strobe, and steps 3 to 5 run
+  // Horner's rule for the sample decided at the previous strobe. Strobes
+  // are at least five clocks apart, so the steps of two strobes never
+  // overlap and the weights are final before they are used.
+  // the product of a Horner step is below 2**35, so its top bits are copies
+  // of the sign
+  function automatic coef_t rnd16(input prod_t value);
+    /* verilator lint_off UNUSEDSIGNAL */
+    prod_t rounded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    rounded = value + (ProdW'(1) <<< 15);
+    return rounded[16+:CoefW];
   endfunction
 
-  function automatic logic signed [E0W+MuW-1:0] mul_mu(input logic signed [E1W-1:0] value,
-                                                       input logic [MuW-1:0] mu);
-    return (E0W + MuW)'(value) * $signed({1'b0, mu});
-  endfunction
-
-  function automatic logic signed [E0W+MuW-1:0] rnd(input logic signed [E0W+MuW-1:0] value,
-                                                    input int shift);
-    return (value + ((E0W + MuW)'(1) <<< (shift - 1))) >>> shift;
-  endfunction
-
-  logic [5:1] pipe_valid_q;
-  logic signed [DW-1:0] d3_re_q, d3_im_q;
-  logic signed [DW-1:0] d2_re_q, d2_im_q;
-  logic signed [DW-1:0] d1_re_q, d1_im_q;
-  sample_t x0_re_q[2:5];
-  sample_t x0_im_q[2:5];
-  logic signed [DW-1:0] d1_re_2q, d1_im_2q;
-  logic [PhaseW-1:0] phase_pipe_q[1:4];
-  logic signed [E2W-1:0] e2_re_q, e2_im_q;
-  logic signed [E1W-1:0] e1_re_q, e1_im_q;
-  logic signed [E0W-1:0] e0_re_q, e0_im_q;
-  td_comp_t y_re_q, y_im_q;
-
-  function automatic td_comp_t farrow_out(input sample_t x0, input logic signed [E0W-1:0] e0);
-    logic signed [E0W+MuW+2:0] sum;
-    sum = ((E0W + MuW + 3)'(e0) * (E0W + MuW + 3)'(SixthQ16) + (E0W + MuW + 3)'(1 <<< 15)) >>> 16;
-    sum = sum + ((E0W + MuW + 3)'(x0) <<< 2);
-    if (sum > (E0W + MuW + 3)'((1 <<< (TdW - 1)) - 1)) begin
+  function automatic td_comp_t farrow_out(input logic signed [SumW-1:0] total);
+    logic signed [SumW-1:0] sum;
+    sum = (total + (SumW'(1) <<< 13)) >>> 14;
+    if (sum > SumW'((1 <<< (TdW - 1)) - 1)) begin
       return td_comp_t'((1 <<< (TdW - 1)) - 1);
-    end else if (sum < -(E0W + MuW + 3)'(1 <<< (TdW - 1))) begin
+    end else if (sum < -SumW'(1 <<< (TdW - 1))) begin
       return td_comp_t'(-(1 <<< (TdW - 1)));
     end
     return sum[TdW-1:0];
   endfunction
+
+  logic [MuW-1:0] horner_mu;
+  coef_t weight[Taps];
+  coef_t mul_a[Taps];
+  logic signed [MuW:0] mul_b[Taps];
+  prod_t acc_q[Taps];
+  prod_t prod_q[Taps];
+  logic signed [SumW-1:0] tap_sum;
+  td_comp_t y_re_q, y_im_q;
+  logic [5:1] pipe_valid_q;
+  logic [PhaseW-1:0] phase_pipe_q[1:4];
+
+  // the sample made at the next strobe sits at the tail of the queue
+  assign horner_mu = queue_q[Delay-1].mu;
+
+  always_comb begin
+    for (int t = 0; t < Taps; t++) begin
+      weight[t] = FarrowC[0][t] + rnd16(acc_q[t]);
+      mul_a[t]  = weight[t];
+      mul_b[t]  = (MuW + 1)'(tap_re_q[t]);
+      if (step_q[2]) begin
+        mul_b[t] = (MuW + 1)'(tap_im_q[t]);
+      end else if (step_q[3]) begin
+        mul_a[t] = FarrowC[3][t];
+        mul_b[t] = $signed({1'b0, horner_mu});
+      end else if (step_q[4]) begin
+        mul_a[t] = FarrowC[2][t] + rnd16(acc_q[t]);
+        mul_b[t] = $signed({1'b0, horner_mu});
+      end else if (step_q[5]) begin
+        mul_a[t] = FarrowC[1][t] + rnd16(acc_q[t]);
+        mul_b[t] = $signed({1'b0, horner_mu});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < Taps; t++) begin
+      if (step_q[1] || step_q[2]) begin
+        prod_q[t] <= ProdW'(mul_a[t]) * ProdW'(mul_b[t]);
+      end
+      if (step_q[3] || step_q[4] || step_q[5]) begin
+        acc_q[t] <= ProdW'(mul_a[t]) * ProdW'(mul_b[t]);
+      end
+    end
+  end
+
+  // tap sum
+  always_comb begin
+    tap_sum = '0;
+    for (int t = 0; t < Taps; t++) begin
+      tap_sum = tap_sum + SumW'(prod_q[t]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_q[2]) begin
+      y_re_q <= farrow_out(tap_sum);
+    end
+    if (step_q[3]) begin
+      y_im_q <= farrow_out(tap_sum);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,55 +279,8 @@ module zb_input_cond
     end
   end
 
-  // coefficients at six times their value
   always_ff @(posedge clk_i) begin
-    d3_re_q <= -ext(tap_re_q[0]) + 3 * ext(tap_re_q[1]) - 3 * ext(tap_re_q[2]) + ext(tap_re_q[3]);
-    d3_im_q <= -ext(tap_im_q[0]) + 3 * ext(tap_im_q[1]) - 3 * ext(tap_im_q[2]) + ext(tap_im_q[3]);
-    d2_re_q <= 3 * ext(tap_re_q[0]) - 6 * ext(tap_re_q[1]) + 3 * ext(tap_re_q[2]);
-    d2_im_q <= 3 * ext(tap_im_q[0]) - 6 * ext(tap_im_q[1]) + 3 * ext(tap_im_q[2]);
-    d1_re_q <= -2 * ext(
-        tap_re_q[0]
-    ) - 3 * ext(
-        tap_re_q[1]
-    ) + 6 * ext(
-        tap_re_q[2]
-    ) - ext(
-        tap_re_q[3]
-    );
-    d1_im_q <= -2 * ext(
-        tap_im_q[0]
-    ) - 3 * ext(
-        tap_im_q[1]
-    ) + 6 * ext(
-        tap_im_q[2]
-    ) - ext(
-        tap_im_q[3]
-    );
-    x0_re_q[2] <= tap_re_q[1];
-    x0_im_q[2] <= tap_im_q[1];
     phase_pipe_q[1] <= s0_phase_q;
-  end
-
-  // Horner steps
-  always_ff @(posedge clk_i) begin
-    e2_re_q  <= E2W'(d2_re_q) + E2W'(rnd(mul_mu(E1W'(d3_re_q), mu_q), MuW));
-    e2_im_q  <= E2W'(d2_im_q) + E2W'(rnd(mul_mu(E1W'(d3_im_q), mu_q), MuW));
-    d1_re_2q <= d1_re_q;
-    d1_im_2q <= d1_im_q;
-
-    e1_re_q  <= E1W'(d1_re_2q) + E1W'(rnd(mul_mu(E1W'(e2_re_q), mu_q), MuW));
-    e1_im_q  <= E1W'(d1_im_2q) + E1W'(rnd(mul_mu(E1W'(e2_im_q), mu_q), MuW));
-
-    e0_re_q  <= E0W'(rnd(mul_mu(e1_re_q, mu_q), MuW - 2));
-    e0_im_q  <= E0W'(rnd(mul_mu(e1_im_q, mu_q), MuW - 2));
-
-    y_re_q   <= farrow_out(x0_re_q[5], e0_re_q);
-    y_im_q   <= farrow_out(x0_im_q[5], e0_im_q);
-
-    for (int s = 3; s <= 5; s++) begin
-      x0_re_q[s] <= x0_re_q[s-1];
-      x0_im_q[s] <= x0_im_q[s-1];
-    end
     for (int s = 2; s <= 4; s++) begin
       phase_pipe_q[s] <= phase_pipe_q[s-1];
     end

@@ -5,6 +5,7 @@
 import numpy as np
 
 from . import carrier_bin
+from . import input_cond
 from . import tables
 from . import eq_demap
 from .tx import (CAR_CONT, CAR_DATA, CAR_EDGE, CAR_P2, CAR_SCAT, constellation,
@@ -16,31 +17,27 @@ from .tx import (CAR_CONT, CAR_DATA, CAR_EDGE, CAR_P2, CAR_SCAT, constellation,
 
 
 def farrow_resample(x, ratio, count=None):
-    """Cubic Lagrange interpolation at input positions k * ratio.
+    """Eight-tap Farrow interpolation at input positions k * ratio.
 
     This is the floating-point form of the input-conditioning resampler, so
     the float receiver sees the same interpolation error as the design.
     """
     x = np.asarray(x, dtype=complex)
     if count is None:
-        count = int(np.floor((len(x) - 3) / ratio))
+        count = int(np.floor((len(x) - 5) / ratio))
     return farrow_at(x, np.arange(count) * ratio)
 
 
 def farrow_at(x, position):
-    """Cubic Lagrange interpolation of x at the given input positions."""
+    """Farrow interpolation of x at the given input positions."""
+    coef = np.array(input_cond.FARROW_C, dtype=float) / 65536.0
     base = np.floor(position).astype(np.int64)
     base = np.clip(base, 0, len(x))
-    mu = position - base
-    padded = np.concatenate([np.zeros(1, complex), x, np.zeros(3, complex)])
-    xm1 = padded[base]
-    x0 = padded[base + 1]
-    x1 = padded[base + 2]
-    x2 = padded[base + 3]
-    d3 = (-xm1 + 3 * x0 - 3 * x1 + x2) / 6
-    d2 = (3 * xm1 - 6 * x0 + 3 * x1) / 6
-    d1 = (-2 * xm1 - 3 * x0 + 6 * x1 - x2) / 6
-    return x0 + mu * (d1 + mu * (d2 + mu * d3))
+    mu = (position - base)[:, None]
+    weights = coef[0] + mu * (coef[1] + mu * (coef[2] + mu * coef[3]))
+    padded = np.concatenate([np.zeros(3, complex), x, np.zeros(5, complex)])
+    taps = padded[base[:, None] + np.arange(input_cond.TAPS)[None, :]]
+    return np.sum(weights * taps, axis=1)
 
 
 # =============================================================================

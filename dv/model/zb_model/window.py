@@ -183,7 +183,7 @@ def window_starts(end, size, guard_code, slots, advance=4, first_sym=2):
 # made it, and the timer sends its tick two clocks after the boundary sample.
 TD_LATENCY = 25
 WIN_ADVANCE_RESET = 255
-FARROW_DELAY = 2
+FARROW_DELAY = 4
 ISI_TOLERANCE = 1.0
 
 
