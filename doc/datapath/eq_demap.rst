@@ -679,8 +679,9 @@ The ``zb_out_user_t`` fields are set as follows.
    * - ``cell_form``
      - Set when ``tdata`` holds an equalized cell
    * - ``erased``
-     - Set on a closing beat, on every beat of a cut rotated cell and on
-       every beat of an erased half pair (section 10.1)
+     - Set on a closing beat, on every beat of a cut rotated cell, on every
+       beat of the last cell of a joined block (section 6) and on every beat
+       of an erased half pair (section 10.1)
    * - ``csi_default``
      - Set on every beat of a marked cell (section 5), clear on a closing beat
    * - ``aborted``, ``rsvd``

@@ -69,6 +69,9 @@ module zb_eq_seg_walk
   logic      [    CellW-1:0] rem_dividend_q;
   logic      [       FecW:0] rem_q;
   logic      [       FecW:0] rem_shifted;
+  logic                      candidate;
+  logic                      eval_q;
+  logic                      need_rem_q;
 
   assign marker = cell_i.mark != MARK_NONE;
   assign index = cell_i.sos ? cell_i.desc.cell_base : next_index_q;
@@ -136,7 +139,12 @@ module zb_eq_seg_walk
     end
   end
 
-  assign settled_o = !advance && !(need_rem && !rem_done_q);
+  // A rotated cell that does not follow the previous one waits until its
+  // remainder decision, taken from a register, is known, so the subtract and
+  // compare of the offset stay out of the ready path. Following cells are
+  // not delayed.
+  assign candidate = cell_valid_i && !marker && rotated_o && !follows_o;
+  assign settled_o = !advance && (!candidate || (eval_q && !(need_rem_q && !rem_done_q)));
   assign cons_o    = cons;
   assign form_o    = cfg_i.cell_form || (cons == CONST_CELL);
   assign rotated_o = cell_i.desc.bank_valid && seg_current.rotated && (cons != CONST_CELL);
@@ -188,6 +196,16 @@ module zb_eq_seg_walk
         rem_busy_q <= 1'b0;
         rem_done_q <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eval_q     <= 1'b0;
+      need_rem_q <= 1'b0;
+    end else begin
+      eval_q     <= cell_valid_i && !accept_i;
+      need_rem_q <= need_rem;
     end
   end
 
