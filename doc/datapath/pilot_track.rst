@@ -404,6 +404,11 @@ time-interpolated grid can give a delay profile. At the limit the drift turns
 the band edge by about 0.4 rad over 4 symbols, and the interpolation replica
 of a path stays about 30 dB below it.
 
+While the integer check holds a slip, and for the symbol after it (the slip
+terms of section 6.5), slopes are not taken into M and ``timing_settled_o``
+is low. The pilots of a slipped symbol sit off their positions, so its grid
+shows no path, and a delay profile of it would move the window.
+
 6.5 Loop Gate
 -------------
 

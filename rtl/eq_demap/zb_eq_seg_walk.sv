@@ -139,11 +139,13 @@ module zb_eq_seg_walk
     end
   end
 
-  // A rotated cell that does not follow the previous one waits until its
-  // remainder decision, taken from a register, is known, so the subtract and
-  // compare of the offset stay out of the ready path. Following cells are
-  // not delayed.
-  assign candidate = cell_valid_i && !marker && rotated_o && !follows_o;
+  // Only the first cell of a symbol can open a walk inside an entry, so an
+  // sos cell waits until its remainder decision, taken from a register, is
+  // known. The subtract and compare of the offset then stay out of the ready
+  // path. An sos cell is taken no sooner than 26 clocks after the previous
+  // symbol closed, while the noise update runs, so the wait costs nothing
+  // while symbols follow each other.
+  assign candidate = cell_valid_i && !marker && cell_i.sos;
   assign settled_o = !advance && (!candidate || (eval_q && !(need_rem_q && !rem_done_q)));
   assign cons_o    = cons;
   assign form_o    = cfg_i.cell_form || (cons == CONST_CELL);
@@ -211,6 +213,7 @@ module zb_eq_seg_walk
 
   `ZB_ASSERT_NEVER(seg_walk_accept_unsettled, accept_i && advance)
   `ZB_ASSERT_NEVER(seg_walk_accept_remainder_busy, accept_i && rem_busy_q)
+  `ZB_ASSERT_NEVER(seg_walk_remainder_off_sos, need_rem && !cell_i.sos)
   `ZB_ASSERT_NEVER(seg_walk_remainder_range,
                    rem_done_q && far && (rem_q >= (FecW + 1)'(seg_current.fec_cells)))
 

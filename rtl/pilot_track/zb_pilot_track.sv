@@ -139,6 +139,7 @@ module zb_pilot_track
   logic [WeakCountW-1:0] weak_left_q;
   logic                  slip_left_q;
   logic                  sym_gate_q;
+  logic                  slip_gate;
   logic                  loop_gate;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,6 +158,7 @@ module zb_pilot_track
     end
   end
 
+  assign slip_gate = slip_busy || slip_left_q;
   assign loop_gate = sym_gate_q || guard_weak_i || slip_busy;
 
   zb_track_loops u_track_loops (
@@ -219,7 +221,7 @@ module zb_pilot_track
     if (!rst_ni) begin
       slope_mean_q   <= '0;
       settle_count_q <= '0;
-    end else if (slope_valid) begin
+    end else if (slope_valid && !slip_gate) begin
       if (settle_count_q == '0) begin
         slope_mean_q <= MeanW'(slope) <<< SettleShift;
       end else begin
@@ -231,8 +233,10 @@ module zb_pilot_track
     end
   end
 
+  // A slipped symbol's grid shows no path, so while a slip is held the loop
+  // is not reported settled and window control profiles no data grid.
   assign timing_settled_o = (settle_count_q == SettleSyms) && (slope_mean_q >= -SettleLimit) &&
-      (slope_mean_q <= SettleLimit);
+      (slope_mean_q <= SettleLimit) && !slip_gate;
 
   // ===========================================================================
   // Steering
