@@ -45,7 +45,7 @@ export ZB_MACRO_FILES := rtl/common/zb_sram_macro_1p.sv rtl/common/zb_sram_macro
 RUNS       := $(foreach b,$(BUILDS),$(foreach u,$(UNITS),$(b)/$(u)))
 LOCK       := $(OUT)/large_run.lock
 
-.PHONY: synth runs
+.PHONY: synth runs pnr pnr-report
 .DELETE_ON_ERROR:
 
 synth:
@@ -115,3 +115,26 @@ $(OUT)/$(FLAT_BUILD)/flat/netlist.v: $(RTL) zb_synth.tcl zb_abc.script
 
 $(OUT)/$(FLAT_BUILD)/flat/slack.txt: $(OUT)/$(FLAT_BUILD)/flat/netlist.v zb_sta.tcl zb_ofdm.sdc
 	$(call sta_run,zb_ofdm_top,$(@D),ZB_PARTS="$(UNITS)")
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# One unit is laid out at a time with the stock OpenROAD flow, selected with
+# DESIGN (unit name without prefix) and PNR_BUILD (large or small).
+DESIGN     ?= fft
+PNR_BUILD  ?= large
+PNR_CORES  ?= 3
+PNR_TARGET ?= finish
+PNR_OUT    := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/pnr/$(DESIGN)_$(PNR_BUILD)
+PNR_FLOW   := $(MAKE) -C $(FLOW_HOME) -j1 MAKEFLAGS= \
+              DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_OUT) \
+              NUM_CORES=$(PNR_CORES) ZB_UNIT=$(DESIGN) ZB_BUILD=$(PNR_BUILD)
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(PDK_ROOT)" || { echo "pnr: PDK_ROOT is not set"; exit 1; }
+	$(PNR_FLOW) $(PNR_TARGET)
+	$(MAKE) pnr-report
+
+pnr-report:
+	$(PYTHON) zb_pnr_report.py $(PNR_OUT) ihp-sg13g2 $(DESIGN)_$(PNR_BUILD)
