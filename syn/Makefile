@@ -120,13 +120,15 @@ $(OUT)/$(FLAT_BUILD)/flat/slack.txt: $(OUT)/$(FLAT_BUILD)/flat/netlist.v zb_sta.
 # Layout
 # -----------------------------------------------------------------------------
 # One unit is laid out at a time with the stock OpenROAD flow, selected with
-# DESIGN (unit name without prefix) and PNR_BUILD (large or small).
+# DESIGN (unit name without prefix) and PNR_BUILD (large or small). The flow
+# is started outside the jobserver of this make, so its thread count is
+# exactly PNR_CORES.
 DESIGN     ?= fft
 PNR_BUILD  ?= large
 PNR_CORES  ?= 3
 PNR_TARGET ?= finish
 PNR_OUT    := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/pnr/$(DESIGN)_$(PNR_BUILD)
-PNR_FLOW   := $(MAKE) -C $(FLOW_HOME) -j1 MAKEFLAGS= \
+PNR_FLOW   := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) -j1 \
               DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_OUT) \
               NUM_CORES=$(PNR_CORES) ZB_UNIT=$(DESIGN) ZB_BUILD=$(PNR_BUILD)
 
