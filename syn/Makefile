@@ -21,7 +21,8 @@ BUILDS     := large small
 UNITS      := eq_demap chan_est p1_detect window_ctrl fft pilot_track \
               frame_ctrl input_cond out_stage
 PART_UNITS := eq_demap p1_detect
-FLAT_BUILD := large
+PART_BUILD := large
+FLAT       ?= large small
 LARGE_RUNS := p1_detect eq_demap flat
 PERIOD_PS  := 15625
 SDC        := $(CURDIR)/zb_ofdm.sdc
@@ -45,17 +46,23 @@ export ZB_MACRO_FILES := rtl/common/zb_sram_macro_1p.sv rtl/common/zb_sram_macro
 RUNS       := $(foreach b,$(BUILDS),$(foreach u,$(UNITS),$(b)/$(u)))
 LOCK       := $(OUT)/large_run.lock
 
-.PHONY: synth runs pnr pnr-report
+.PHONY: synth runs flat pnr pnr-report
 .DELETE_ON_ERROR:
 
 synth:
 	$(MAKE) -j$(JOBS) runs
-	$(PYTHON) zb_synth_report.py $(OUT) $(BUILDS) -- $(UNITS) -- $(PART_UNITS) -- $(FLAT_BUILD)
+	$(PYTHON) zb_synth_report.py $(OUT) $(BUILDS) -- $(UNITS) -- $(PART_UNITS) \
+	  -- $(PART_BUILD) $(BUILDS)
 
 runs: $(foreach r,$(RUNS),$(OUT)/$(r)/slack.txt) \
       $(foreach b,$(BUILDS),$(OUT)/$(b)/ast.json) \
-      $(foreach u,$(PART_UNITS),$(OUT)/$(FLAT_BUILD)/$(u)/parts/parts.txt) \
-      $(OUT)/$(FLAT_BUILD)/flat/slack.txt
+      $(foreach u,$(PART_UNITS),$(OUT)/$(PART_BUILD)/$(u)/parts/parts.txt) \
+      $(foreach b,$(BUILDS),$(OUT)/$(b)/flat/slack.txt)
+
+# flat tops alone, FLAT naming the builds
+flat:
+	$(MAKE) -j$(JOBS) $(foreach b,$(FLAT),$(OUT)/$(b)/flat/slack.txt)
+	$(PYTHON) zb_synth_report.py --flat $(OUT) $(FLAT) -- $(UNITS)
 
 # -----------------------------------------------------------------------------
 # RAM wrapper inventory
@@ -100,21 +107,26 @@ $(foreach b,$(BUILDS),$(foreach u,$(UNITS),$(eval $(call unit_rules,$(b),$(u))))
 # -----------------------------------------------------------------------------
 # Submodule counts
 # -----------------------------------------------------------------------------
-$(OUT)/$(FLAT_BUILD)/%/parts/parts.txt: $(RTL) zb_synth.tcl zb_abc.script
-	$(call yosys_run,$(FLAT_BUILD),zb_$*,$(@D)/top,,ZB_PART=top)
+$(OUT)/$(PART_BUILD)/%/parts/parts.txt: $(RTL) zb_synth.tcl zb_abc.script
+	$(call yosys_run,$(PART_BUILD),zb_$*,$(@D)/top,,ZB_PART=top)
 	cp $(@D)/top/parts.txt $@
 	for part in $$(cat $@); do \
-	  $(call yosys_run,$(FLAT_BUILD),zb_$*,$(@D)/$$part,,ZB_PART=$$part) || exit 1; \
+	  $(call yosys_run,$(PART_BUILD),zb_$*,$(@D)/$$part,,ZB_PART=$$part) || exit 1; \
 	done
 
 # -----------------------------------------------------------------------------
 # Flat top
 # -----------------------------------------------------------------------------
-$(OUT)/$(FLAT_BUILD)/flat/netlist.v: $(RTL) zb_synth.tcl zb_abc.script
-	$(call yosys_run,$(FLAT_BUILD),zb_ofdm_top,$(@D),flat)
+define flat_rules
+$(OUT)/$(1)/flat/netlist.v: $(RTL) zb_synth.tcl zb_abc.script
+	$$(call yosys_run,$(1),zb_ofdm_top,$$(@D),flat)
 
-$(OUT)/$(FLAT_BUILD)/flat/slack.txt: $(OUT)/$(FLAT_BUILD)/flat/netlist.v zb_sta.tcl zb_ofdm.sdc
-	$(call sta_run,zb_ofdm_top,$(@D),ZB_PARTS="$(UNITS)")
+$(OUT)/$(1)/flat/slack.txt: $(OUT)/$(1)/flat/netlist.v zb_sta.tcl zb_ofdm.sdc
+	$$(call sta_run,zb_ofdm_top,$$(@D),ZB_PARTS="$(UNITS)")
+
+endef
+
+$(foreach b,$(BUILDS),$(eval $(call flat_rules,$(b))))
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -138,5 +150,8 @@ pnr:
 	$(PNR_FLOW) $(PNR_TARGET)
 	$(MAKE) pnr-report
 
+# The slacks are taken per corner from the last stage written, so a run that
+# stopped early still gives its figures before the report fails on DRC.
 pnr-report:
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/pnr/corners.tcl RUN_LOG_NAME_STEM=zb_corners
 	$(PYTHON) zb_pnr_report.py $(PNR_OUT) ihp-sg13g2 $(DESIGN)_$(PNR_BUILD)

@@ -105,7 +105,8 @@ close $summary
 # In the flat top a register or macro belongs to the unit whose instance name
 # starts its output net or cell name. The worst path to every endpoint is
 # listed when it starts in another unit, so a path between units is missed
-# only where a worse path inside one unit ends on the same pin.
+# only where a worse path inside one unit ends on the same pin. The worst
+# setup and hold path ending in each unit is kept as well.
 if {[info exists ::env(ZB_PARTS)]} {
   set parts $::env(ZB_PARTS)
 
@@ -127,17 +128,42 @@ if {[info exists ::env(ZB_PARTS)]} {
   }
 
   set boundary [open $out_dir/boundary.txt w]
+  set unit_worst [dict create]
   foreach corner [dict keys $corners] {
-    set path_ends [find_timing_paths -path_delay max -scenes $corner -to $endpoints \
-      -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
-    foreach path_end $path_ends {
-      set start [part_of [get_property $path_end startpoint] $parts $net_of]
-      set end [part_of [get_property $path_end endpoint] $parts $net_of]
-      if {[llength $start] == 2 && [llength $end] == 2 && [lindex $start 0] ne [lindex $end 0]} {
-        puts $boundary [format "%-5s %-12s %-12s %9.3f %s %s" $corner [lindex $start 0] \
-          [lindex $end 0] [sta::time_sta_ui [$path_end slack]] [lindex $start 1] [lindex $end 1]]
+    foreach {check delay} {setup max hold min} {
+      set path_ends [find_timing_paths -path_delay $delay -scenes $corner -to $endpoints \
+        -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+      foreach path_end $path_ends {
+        set start [part_of [get_property $path_end startpoint] $parts $net_of]
+        set end [part_of [get_property $path_end endpoint] $parts $net_of]
+        set slack [sta::time_sta_ui [$path_end slack]]
+
+        # worst path into each unit
+        if {[llength $end] == 2} {
+          set key [list $corner $check [lindex $end 0]]
+          if {![dict exists $unit_worst $key] || $slack < [lindex [dict get $unit_worst $key] 0]} {
+            set start_name [expr {[llength $start] == 2 ? [lindex $start 1] :
+              [get_full_name [get_property $path_end startpoint]]}]
+            dict set unit_worst $key [list $slack $start_name [lindex $end 1]]
+          }
+        }
+
+        if {$check eq "setup" && [llength $start] == 2 && [llength $end] == 2
+            && [lindex $start 0] ne [lindex $end 0]} {
+          puts $boundary [format "%-5s %-12s %-12s %9.3f %s %s" $corner [lindex $start 0] \
+            [lindex $end 0] $slack [lindex $start 1] [lindex $end 1]]
+        }
       }
     }
   }
   close $boundary
+
+  set units [open $out_dir/units.txt w]
+  dict for {key worst} $unit_worst {
+    lassign $key corner check part
+    lassign $worst slack start_name end_name
+    puts $units [format "%-5s %-5s %-12s %9.3f %s %s" $corner $check $part $slack \
+      $start_name $end_name]
+  }
+  close $units
 }

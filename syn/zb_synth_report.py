@@ -197,6 +197,31 @@ def boundary_lines(run, units):
     return lines
 
 
+def unit_lines(run, units):
+    worst = {}
+    for line in read_text(run / "units.txt").splitlines():
+        fields = line.split()
+        if (len(fields) != 6 or fields[0] not in CORNERS or fields[1] not in ("setup", "hold")
+                or fields[2] not in units):
+            fail(f"{run}/units.txt: unparsed line '{line}'")
+        corner, check, unit, slack, start, end = fields
+        worst[(corner, check, unit)] = (float(slack), start, end)
+    lines = ["Worst path ending in each unit of the flat top",
+             "",
+             f"{'unit':<12} {'setup slow':>11} {'setup fast':>11} {'hold slow':>10} "
+             f"{'hold fast':>10}  setup path (slow corner)"]
+    for unit in units:
+        keys = [(c, k, unit) for k in ("setup", "hold") for c in CORNERS]
+        missing = [k for k in keys if k not in worst]
+        if missing:
+            fail(f"{run}/units.txt: no path for {missing}")
+        slack_text = " ".join(f"{worst[k][0]:>{w}.3f}" for k, w in zip(keys, (11, 11, 10, 10)))
+        _, start, end = worst[("slow", "setup", unit)]
+        lines.append(f"{unit:<12} {slack_text}  {start} -> {end}")
+    lines.append("")
+    return lines
+
+
 def flat_lines(run, units):
     cells, flops, macros = cell_stats(run)
     slack = slacks(run)
@@ -214,7 +239,7 @@ def flat_lines(run, units):
     for slack_value, start, end in worst_setup_paths(run):
         lines.append(f"  {slack_value:>8.3f}  {start} -> {end}")
     lines.append("")
-    return lines + boundary_lines(run, units)
+    return lines + unit_lines(run, units) + boundary_lines(run, units)
 
 
 # -----------------------------------------------------------------------------
@@ -222,8 +247,19 @@ def flat_lines(run, units):
 # -----------------------------------------------------------------------------
 def main():
     args = sys.argv[1:]
+    if args[:1] == ["--flat"]:
+        if args.count("--") != 1 or args.index("--") < 3:
+            fail("usage: zb_synth_report.py --flat OUT BUILD... -- UNIT...")
+        split = args.index("--")
+        out = Path(args[1])
+        lines = []
+        for build in args[2:split]:
+            lines += [f"Build {build}", ""] + flat_lines(out / build / "flat", args[split + 1:])
+        print("\n".join(lines))
+        return
     if args.count("--") != 3:
-        fail("usage: zb_synth_report.py OUT BUILD... -- UNIT... -- PART_UNIT... -- FLAT_BUILD")
+        fail("usage: zb_synth_report.py OUT BUILD... -- UNIT... -- PART_UNIT... "
+             "-- PART_BUILD FLAT_BUILD...")
     first = args.index("--")
     second = args.index("--", first + 1)
     third = args.index("--", second + 1)
@@ -231,7 +267,8 @@ def main():
     builds = args[1:first]
     units = args[first + 1:second]
     part_units = args[second + 1:third]
-    flat_build = args[third + 1]
+    part_build = args[third + 1]
+    flat_builds = args[third + 2:]
     lines = []
     for build in builds:
         lines.append(f"Build {build}")
@@ -264,9 +301,10 @@ def main():
             for slack, start, end in worst_setup_paths(out / build / unit):
                 lines.append(f"  {unit:<12} {slack:>8.3f}  {start} -> {end}")
         lines.append("")
-        if build == flat_build:
+        if build == part_build:
             for unit in part_units:
                 lines += part_lines(out, build, unit)
+        if build in flat_builds:
             lines += flat_lines(out / build / "flat", units)
     text = "\n".join(lines)
     (out / "summary.txt").write_text(text + "\n")
