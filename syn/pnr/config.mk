@@ -79,6 +79,12 @@ export CORE_UTILIZATION = 40
 export CORE_MARGIN      = 20
 endif
 
+# The mapped netlist still has unbuffered high-fanout nets (the FFT twiddle
+# table decode), which the floorplan timing repair cannot fix by sizing and
+# spends most of an hour on. The synthesis buffers are removed instead, and
+# the nets are buffered in placement before the first timing repair.
+export REMOVE_ABC_BUFFERS = 1
+
 export PDN_TCL          = $(ZB_ROOT)/syn/pnr/pdn.tcl
 export MACRO_PLACE_HALO = 20 20
 export PLACE_DENSITY    = 0.60
