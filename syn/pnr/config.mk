@@ -85,9 +85,10 @@ endif
 # the nets are buffered in placement before the first timing repair.
 export REMOVE_ABC_BUFFERS = 1
 
-export PDN_TCL          = $(ZB_ROOT)/syn/pnr/pdn.tcl
-export MACRO_PLACE_HALO = 20 20
-export PLACE_DENSITY    = 0.60
+export PDN_TCL             = $(ZB_ROOT)/syn/pnr/pdn.tcl
+export MACRO_PLACEMENT_TCL = $(ZB_ROOT)/syn/pnr/macros.tcl
+export MACRO_PLACE_HALO    = 20 20
+export PLACE_DENSITY       = 0.60
 
 # -----------------------------------------------------------------------------
 # Timing repair
