@@ -27,7 +27,9 @@ def read_corners(path):
         words = line.split()
         if len(words) == 2 and words[0] in ("stage", "parasitics"):
             figures[words[0]] = words[1]
-        elif len(words) == 2 and words[0] in ("area_um2", "utilization", "instances"):
+        elif len(words) == 2 and words[0] in ("area_um2", "instances"):
+            figures[words[0]] = int(words[1])
+        elif len(words) == 2 and words[0] == "utilization":
             figures[words[0]] = float(words[1])
         elif len(words) == 3 and words[0] in ("setup_ws", "hold_ws") and words[1] in CORNERS:
             figures[f"{words[0]}_{words[1]}"] = float(words[2])
