@@ -65,8 +65,8 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(ZB_MACROS),$(ZB_SRAM)/lib/$(m)_fast_
 # Units with SRAM macros get a fixed die sized for their macros. The others
 # are sized from their cell area. The core sits 20 um inside the die for the
 # power ring.
-ZB_DIE_fft_large  := 0 0 3700 3400
-ZB_CORE_fft_large := 20 20 3680 3380
+ZB_DIE_fft_large  := 0 0 4400 4000
+ZB_CORE_fft_large := 20 20 4380 3980
 ZB_DIE_fft_small  := 0 0 2600 2000
 ZB_CORE_fft_small := 20 20 2580 1980
 
@@ -89,6 +89,11 @@ export PDN_TCL             = $(ZB_ROOT)/syn/pnr/pdn.tcl
 export MACRO_PLACEMENT_TCL = $(ZB_ROOT)/syn/pnr/macros.tcl
 export MACRO_PLACE_HALO    = 20 20
 export PLACE_DENSITY       = 0.60
+
+# The macros block Metal1 to Metal4, so only Metal5 crosses them, and it runs
+# horizontally. TopMetal1 is opened to signals so that vertical nets can cross
+# a row of macros between its power stripes.
+export MAX_ROUTING_LAYER = TopMetal1
 
 # -----------------------------------------------------------------------------
 # Timing repair
