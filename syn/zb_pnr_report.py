@@ -2,11 +2,6 @@
 # =============================================================================
 # zb_pnr_report.py : layout figures of one unit
 # =============================================================================
-"""Print the slack per corner, area, utilization and DRC count of a layout.
-
-Exits non-zero when a report is missing or one of its lines is not understood.
-"""
-
 import json
 import pathlib
 import sys
