@@ -393,7 +393,7 @@ after rst_ni. A soft reset changes no register.
      - WIN_ADVANCE
      - RW
      - 0x000000FF
-     - FFT window advance into the guard, samples
+     - FFT window advance into the guard on an anchored grid and in speculative windows, samples
    * - 0x058
      - DP_CFG
      - RW
@@ -402,8 +402,8 @@ after rst_ni. A soft reset changes no register.
    * - 0x05C
      - LOSS_CFG
      - RW
-     - 0x10000008
-     - Signal-loss symbol count and guard-metric threshold
+     - 0x30000002
+     - Signal-loss symbol count and normalised guard-metric threshold
    * - 0x060
      - WIN_TIMING
      - RO
@@ -745,16 +745,18 @@ sets for the mode. ACQ bits 11:8 give the number of consecutive missing P1s
 that are tolerated (section 9.3).
 
 WIN_ADVANCE bits 7:0 move the FFT window of every P2, data and frame-closing
-symbol into its guard before the delay profile places it. With G the guard
-length, the window of a grid from a guard search starts at slot start + G -
-min(WIN_ADVANCE, G/2), and that of an anchored grid at slot start + G -
-min(WIN_ADVANCE, G/8), both rounded down. The reset value puts the window in
-the middle of the guard wherever G/2 is at most 255, which keeps every echo
-of up to half a guard ISI-free while the P1 end lies anywhere between the
-paths. A constant advance only adds a phase slope across the carriers, which
-the channel estimate absorbs. The value is taken when the symbol timer
-starts. The delay profile then moves the window as the window control
-datapath section specifies.
+symbol of an anchored grid into its guard before the delay profile places
+it. With G the guard length, the window starts at slot start + G -
+min(WIN_ADVANCE, G/8), rounded down, and a speculative window (below) at
+slot start + G - min(WIN_ADVANCE, G/2). A grid from a guard search does not
+use WIN_ADVANCE: its windows are placed in the middle of the ISI-free zone
+measured from the cyclic prefixes of the two symbols after the guard
+decision, and no window is sent before that placement (window control
+datapath section 5.3), so the first delivered symbol of an acquisition lies
+3 to 10 symbols after the first symbol of its grid. A constant advance
+only adds a phase slope across the carriers, which the channel estimate
+absorbs. The value is taken when the symbol timer starts. The delay profile
+then moves the window as the window control datapath section specifies.
 
 DP_CFG and LOSS_CFG hold settings of window control, which reads them for
 every symbol. The delay-profile and loss rules that use them are given in the
@@ -783,13 +785,16 @@ window control datapath section. The fields are listed below.
    * - LOSS_CFG
      - 7:0
      - SYMS
-     - 8
+     - 2
      - Consecutive symbols with a weak guard metric before a loss is reported
    * - LOSS_CFG
      - 31:16
      - THRESH
-     - 0x1000
-     - Guard metric, unsigned Q0.16, below which a symbol counts as weak
+     - 0x3000
+     - Correlation of the last eight tracked prefixes in noise standard
+       deviations, unsigned Q4.12, below which a symbol counts as weak
+       (window control datapath section 10.4). The reset value serves every
+       guard
 
 WIN_TIMING, WIN_METRIC and WIN_PATHS show the status that window control
 presents. They are copied in every clock while the datapath is out of reset,
@@ -1448,8 +1453,8 @@ with the peak. When that start lies within G + 32 samples of a slot boundary b
 of the grid in use (the last tick or one of the two slot boundaries before
 it), the trial P1 end is b + 2,048, so the trial keeps the grid. Otherwise it
 is the P1 end given with the peak. The trial grid has no placement offset.
-Its advance is A_S = min(WIN_ADVANCE, G/2), as for a grid from a guard search,
-when the window of P2 symbol 0 with that advance (trial P1 end + G - A_S)
+Its advance is A_S = min(WIN_ADVANCE, G/2), the advance of a speculative
+window, when the window of P2 symbol 0 with that advance (trial P1 end + G - A_S)
 equals the start of one of the two latest speculative windows described
 below. The trial grid then starts at P2 symbol 0 and takes over that window.
 Otherwise the advance is A_T = min(WIN_ADVANCE, G/8), and the first symbol is

@@ -25,7 +25,14 @@ rtl/p1_detect/zb_p1_aux.sv
 rtl/p1_detect/zb_p1_int_search.sv
 rtl/p1_detect/zb_p1_decode.sv
 rtl/p1_detect/zb_p1_detect.sv
+rtl/window_ctrl/zb_guard_pkg.sv
+rtl/window_ctrl/zb_guard_cordic.sv
+rtl/window_ctrl/zb_guard_track_eval.sv
+rtl/window_ctrl/zb_guard_place.sv
 rtl/window_ctrl/zb_guard_metric.sv
+rtl/window_ctrl/zb_guard_pipe.sv
+rtl/window_ctrl/zb_guard_cand.sv
+rtl/window_ctrl/zb_guard_track_win.sv
 rtl/window_ctrl/zb_guard_corr.sv
 rtl/window_ctrl/zb_symbol_timer.sv
 rtl/window_ctrl/zb_delay_profile.sv

@@ -16,7 +16,10 @@ symbol grid that each guard length allowed by S2 predicts. A guard is chosen
 by the symbol period, not by the amount of correlation, because an echo
 inside the guard lengthens the correlated part of every prefix but leaves
 the period unchanged. The result is reported on ``guard_valid_o``, and the
-timer starts at the first symbol that begins after the decision. At every
+timer starts at the first symbol that begins after the decision. Two more
+prefixes of the chosen grid then locate the span in which every path
+repeats its own prefix, and the first window is placed in its middle, so
+the window lies in the ISI-free zone from the first delivered symbol. At every
 slot boundary it takes one descriptor of the symbol plan from the frame
 controller, reports the boundary on ``tick_valid_o`` and, for a symbol that
 is delivered, sends the FFT a window command.
@@ -38,10 +41,21 @@ The submodules are listed below.
    * - Module
      - Function
    * - ``zb_guard_corr``
-     - Segment buffer, candidate windows, correlation terms, symbol grids
+     - Search parameters, sample offsets, guard result
+   * - ``zb_guard_cand``
+     - Candidate and placement windows, symbol grids, placement bins
+   * - ``zb_guard_track_win``
+     - Tracking windows and their bins
+   * - ``zb_guard_pipe``
+     - Segment buffer as one FIFO, correlation terms
    * - ``zb_guard_metric``
-     - Window sums, balance angles, guard decision, tracking bins and
-       vectoring CORDIC
+     - Window sums, balance angles and guard decision
+   * - ``zb_guard_place``
+     - Quiet span of the placement bins and the first window advance
+   * - ``zb_guard_track_eval``
+     - Tracking peak, carrier phase and loss of signal
+   * - ``zb_guard_cordic``
+     - Vectoring CORDIC shared by the decision and the tracking
    * - ``zb_symbol_timer``
      - Slot boundaries, plan handshake, ticks and window commands
    * - ``zb_delay_profile``
@@ -207,6 +221,11 @@ both. The read data is registered before the products are formed. At most
 ``2 G(g) / s`` samples of each candidate wait in the FIFO, so the stride
 rule keeps it from overflowing.
 
+The placement windows of section 5.2 pass through the same FIFO. Every
+candidate writes them, because the choice is made only after their first
+samples are stored, and their number at any time stays within the bound
+above.
+
 The search counts the TD samples strobed in the clock of ``acq_start_i`` or
 later. If the first of them has an offset of 2N or more, the windows of
 symbol 2 may have begun, and the search ends at once with ``found = 0``
@@ -339,8 +358,11 @@ without 32K in the Small build. The windows of 1/16 and 19/256 drift apart
 by only 12 samples per symbol at 1K, which is why the modes with all seven
 guards compare seven symbols.
 
-5 Guard Result
-==============
+5 Guard Result and Placement
+============================
+
+5.1 Result
+----------
 
 The result is sent once per search on ``guard_valid_o``, with the fields
 below.
@@ -363,10 +385,75 @@ below.
 
 The last term of the search has the partner offset
 ``(3 + C)(N + Gmax) - s``, so the first slot of the timer starts at least 64
-samples after it and the decision is known by then. With ``found = 0`` the
-unit returns to idle. The search assumes that the frame holds at least
-``first_sym`` symbols after its P1 (from 7 at 8K and 32K to 13 at 1K and
-16K), because a P1 inside the compared symbols breaks the period.
+samples after it and the decision is known by then. This offset plus 64 is
+the freeze offset Fz. With ``found = 0`` the unit returns to idle. The
+search assumes that the frame holds at least ``first_sym`` symbols after its
+P1 (from 7 at 8K and 32K to 13 at 1K and 16K), because a P1 inside the
+compared symbols breaks the period.
+
+5.2 Placement Windows
+---------------------
+
+Two equal paths make the P1 correlation flat between them, so the P1 end E
+can lie anywhere from the earliest to the latest path, and no fixed advance
+from it keeps the window inside the ISI-free zone. The first windows of a
+searched grid are therefore placed from the prefixes themselves.
+
+With the chosen guard G, its period P = N + G and the search stride s, the
+placement windows are those of the K symbols from kp, where kp is the
+smallest k with ``(k + 1) P - 2 G >= Fz``. K is 2 where ``G >= 64 s`` and 8
+otherwise, so that a bin below holds at least 8 terms. The windows cover the
+offsets ``k P - G + j s`` below ``k P + G``, as the search windows do, and
+their partners arrive after the decision. Every candidate continues its own
+windows at its own kp with its own K, and only the terms of the chosen guard
+are used.
+
+For each term the unit forms ``m = e - 2 c.re``, which is ``|a - b|**2``
+exactly (30 bits unsigned). The window position ``pos = j s`` goes to bin
+``i = floor(2**b pos / G)``, with b = 4 where ``16 s <= G`` and b = 3
+otherwise, so there are ``2**(b+1)`` bins of G / 2**b samples over the
+window. The bins hold exact sums ``D(i)`` of m over the K windows (40 bits),
+in the window sums of section 4.2: bin i in sum ``(i / 2) mod 4`` of guard
+``i / 8``, in the real part for an even i and in the imaginary part for an
+odd i. Each bin is loaded by its first term in the first window.
+
+5.3 Quiet Span and Advance
+--------------------------
+
+A path of delay d repeats its prefix over ``[d, d + G)`` from the start of
+the prefix of the earliest path. Where every path repeats its prefix, a and
+b differ by noise alone, and elsewhere m holds the power of at least one
+path. The quiet span of low bins is therefore the ISI-free zone of window
+starts, measured on the grid, whatever the P1 end and the path powers.
+
+After the last placement term:
+
+1. ``Dlo`` and ``Dhi`` are the smallest and the largest ``D(i)``, imin is
+   the smallest i with ``D(i) = Dlo``, and ``L = Dlo + ((Dhi - Dlo) >> 4)``.
+2. The run is the longest span of consecutive bins that holds imin and in
+   which every ``D(i)`` is below L. Each bin of the run weighs
+   ``q(i) = L - D(i)``, and every other bin weighs 0. ``Q0`` is the sum of
+   q(i) and ``Q1`` the sum of ``i q(i)``, both exact.
+3. ``u = floor(16 (2 Q1 + Q0) / Q0)`` by a restoring division of 10 steps,
+   the weighted centre in half bins with 4 fraction bits.
+4. ``x = (u G + 2**(b+4)) >> (b + 5)``, the centre in samples from the start
+   of the window, rounded.
+5. The advance is ``A = min(2 G - x, G - 1)``. With ``Q0 = 0`` it is
+   ``G >> 1``.
+
+The window of a slot then starts x samples after ``B - G``, in the middle of
+the zone. The resolution is a sixteenth of a bin, which is below one sample
+only at guards of 16 samples or less. Outside the zone a bin of a path
+region holds as few as 8 terms, whose sum of squares can fall well below its
+mean, so only the run around the lowest bin is taken. A path
+weaker than about a sixteenth of the strongest, or noise at low SNR, still
+leaves bins beside the zone below L and moves the centre towards them.
+
+A is sent to the timer at most 200 clocks after the last placement term.
+The timer sends no window before then, and the first windowed boundary is
+the first one at an offset of at least ``R = (kp + K) P - s + 64`` from E,
+from 3 to 10 symbols after ``first_sym``. The unit stays busy until the last
+placement term and starts no tracking window before.
 
 6 Symbol Timer
 ==============
@@ -406,8 +493,9 @@ reports it.
 The tick and the window command leave one clock after the descriptor is
 taken (two clocks after the boundary sample). The tick carries
 ``start = B`` and the descriptor. A window command is sent when ``d.slot`` is
-``SLOT_P2``, ``SLOT_DATA`` or ``SLOT_FC`` and ``d.deliver`` is set, with the
-fields below.
+``SLOT_P2``, ``SLOT_DATA`` or ``SLOT_FC``, ``d.deliver`` is set and the
+advance of the grid is known (at once on an anchored grid, from section 5.3
+on a searched grid), with the fields below.
 
 .. list-table::
    :header-rows: 1
@@ -427,23 +515,22 @@ The window count starts at 0 after reset, is stamped into every window, and
 then advances by one, wrapping at 256. The tick carries the same ``seq`` as
 the window of its slot, and a tick without a window carries the count of the
 next window. The count is not cleared by ``acq_start_i`` or
-``timer_stop_i``. Window start is always at least one sample after the
-boundary (A + Dt is at most G - 1), so the command reaches the FFT before
-its start sample, which arrives at least 5 clocks after the boundary sample.
+``timer_stop_i``. A slot with ``d.deliver`` set that gets no window because
+the advance is not yet known leaves no cells. Window start is always at
+least one sample after the boundary (A + Dt is at most G - 1), so the
+command reaches the FFT before its start sample, which arrives at least 5
+clocks after the boundary sample.
 
 6.3 Window Advance
 ------------------
 
 The window is placed A samples into the guard rather than at its end. On a
-grid from a guard search, A is ``min(cfg_i.win_advance, G >> 1)``. Under an
-echo the P1 end lies anywhere between the first and the last path, and the
-middle of the guard is the one position that keeps every echo of up to half
-a guard ISI-free before any delay profile is known, so the reset value of
-``win_advance`` (255) selects it wherever ``G >> 1`` is at most 255. On an
-anchored grid, A is ``min(cfg_i.win_advance, G >> 3)``, because an anchor is
-decided about 70 samples after the P1 end and a larger advance would put the
-window of symbol 0 in the past at short guards. A is taken from
-``cfg_i.win_advance`` when the timer starts and kept until the next start.
+grid from a guard search, A comes from the placement of section 5.3 and is
+kept until the next start. On an anchored grid, A is
+``min(cfg_i.win_advance, G >> 3)``, because an anchor is decided about 70
+samples after the P1 end and a larger advance would put the window of
+symbol 0 in the past at short guards. That A is taken from
+``cfg_i.win_advance`` when the timer starts.
 
 Inside the guard the window sees a cyclic shift of the symbol, which the FFT
 turns into the phase slope ``-2 pi k A / N`` across carriers. The slope is
@@ -875,7 +962,26 @@ The unit checks the properties below with concurrent assertions.
    * - ``win_after_boundary``
      - A window starts at least one sample after its slot boundary
    * - ``advance_in_guard``
-     - The advance of a window is at most half its guard
+     - The advance of a window is less than its guard
+   * - ``place_without_run``
+     - A placed advance reaches the timer only while it runs
+   * - ``place_before_choice``
+     - No placement term is formed before the decision
+   * - ``place_sym_wrap``
+     - The symbol count of the chosen candidate never wraps
+   * - ``mismatch_negative``
+     - The term ``e - 2 c.re`` is never negative
+   * - ``place_restart_busy``
+     - A placement never starts while the last one is evaluated
+   * - ``place_range_order``
+     - The smallest placement bin never exceeds the largest
+   * - ``place_term_busy``
+     - No placement term arrives while the bins are evaluated
+   * - ``place_read_clash``
+     - The placement, the decision and the tracking never read the sums in
+       one clock
+   * - ``place_outside_search``
+     - A placed advance leaves only for a search that found a guard
    * - ``dp_one_symbol``
      - No ``first`` strobe arrives while a job loads its values
    * - ``dp_grant_held``
@@ -948,9 +1054,15 @@ its own boundary ``B'`` armed the next window, that is, if the slot that
 follows is a symbol of the same mode. A window before a P1 or FEF slot is
 therefore never published. ``acq_start_i`` and ``timer_stop_i`` void every
 window in progress, and so does an anchor, which comes with
-``timer_stop_i``. Note that at 32K with a guard of 19/128 or 1/4 the reads
-of the last window before a P1 run past the first symbol tick after that
-P1, so that window is voided as well.
+``timer_stop_i``.
+
+After a P1 or FEF slot the first symbol tick starts a new run of the same
+mode. The kept window before the slot is then still being read where half
+a guard exceeds the slot (32K with a guard of 19/128 or 1/4 after a P1), so
+it is read to its end and published before the FIFO is cleared for the new
+run, and only the window over the slot itself is voided. The new run
+writes nothing before its first window, which begins more than N after the
+tick.
 
 10.2 Bins
 ---------
@@ -1017,20 +1129,37 @@ published window.
 10.4 Loss of Signal
 -------------------
 
-A counter of weak symbols counts the published windows with
-``guard_metric < cfg_i.loss_threshold``. A window with a metric at or above
-the threshold clears it. When the count reaches ``cfg_i.loss_syms``,
-``lost`` is high for one clock, in the clock in which the fields of that
-window change, and the counter restarts from 0. A ``cfg_i.loss_syms`` of 0
-turns the detection off. Reset and ``acq_start_i`` clear the counter, and
-voided windows leave it unchanged. The frame controller decides what a loss
-does to the frame state.
+The loss test sums the peak moving sums ``M(j*)`` and their ``F(j*)`` of the
+window and of up to seven published windows before it, coherently, so the
+common phase of the prefixes adds up while that of noise does not. With w
+the number of windows in the sum and ``n = G / s`` the terms of one moving
+sum:
 
-With noise alone, ``guard_metric`` falls only as the number of terms in the
-moving sum grows, to about ``0.9 / sqrt(G / s)`` with a further rise from the
-choice of the largest of nine sums. At 1K with a guard of 1/128 (8 terms) it
-stays near 0.5, so ``cfg_i.loss_threshold`` must be chosen for the guard in
-use.
+- ``mw = 2 |sum M| / sum F`` in Q0.16, formed as ``guard_metric`` is, with
+  the CORDIC on the sum and the same restoring divider,
+- the window is weak when ``mw**2 * w * n < (cfg_i.loss_threshold**2) << 8``.
+
+The test reads ``cfg_i.loss_threshold`` as Q4.12. ``mw * sqrt(w n)`` is the
+correlation in standard deviations of noise alone, which is about 1.3 at the
+median and below 3 in 99 percent of the windows at every guard. At 1K with
+guard 1/128 (8 terms), the hardest case, a sum of four windows gave about
+3.6 at the median for a 0 dB echo at 90 percent of the guard at 25 dB, too
+close to noise, so eight windows are summed. The reset value 0x3000 (3.0)
+serves every guard.
+
+A counter of weak symbols counts the weak published windows. A window that
+is not weak clears it. When the count reaches ``cfg_i.loss_syms``, ``lost``
+is high for one clock, in the clock in which the fields of that window
+change, and the counter and the sums restart from 0. A sum of fewer than
+eight windows is never weak, so neither a new acquisition nor the windows
+after a loss can report a loss before eight windows are measured. A
+``cfg_i.loss_syms``
+of 0 turns the detection off. Reset and ``acq_start_i`` clear the counter
+and the sums, and voided windows leave both unchanged. After the signal
+ends, the sum holds windows of signal for seven more windows, so a loss is
+reported at most ``7 + cfg_i.loss_syms`` windows after the last window of
+signal.
+The frame controller decides what a loss does to the frame state.
 
 10.5 Status Fields
 ------------------
@@ -1070,6 +1199,11 @@ The tracking measurement adds the properties below.
      - A tracking write never reaches the oldest unread sample
    * - ``track_run_depth``
      - No more than three windows of a run are in progress
+   * - ``track_drain_write``
+     - No tracking window is written while the window before a P1 or FEF
+       slot is read to its end
+   * - ``track_drain_arm_mode``
+     - No new run starts while that window is read
    * - ``track_busy_term``
      - No tracking term arrives while the previous window is evaluated
    * - ``track_during_search``
@@ -1102,11 +1236,10 @@ may be published.
      - Result
    * - 1K, guard 1/16
      - Ticks 5 samples early, 0.13 carriers, a P1 slot after the fourth
-       symbol, then ten symbols of noise alone (``loss_syms`` 4,
-       ``loss_threshold`` 0x6666)
+       symbol, then ten symbols of noise alone (``loss_syms`` 2,
+       ``loss_threshold`` 0x3000, the reset values)
      - 16 windows, none at the P1 slot, metrics 0.91 to 0.99 with signal and
-       0.11 to 0.31 with noise, ``lost`` after the fourth and the eighth
-       noise window
+       0.11 to 0.31 with noise, two losses
    * - 1K, guard 1/128
      - Ticks 2 samples late, -0.21 carriers
      - 5 windows, fine timing -2 or 0
@@ -1116,6 +1249,10 @@ may be published.
    * - 32K, guard 1/4, Large only
      - Ticks 700 samples late, 0.42 carriers (stride 8)
      - 3 windows, fine timing -1024
+   * - 32K, guards 1/4 and 19/128, Large only
+     - A P1 slot after the second symbol
+     - The kept window before the P1 slot is published after the first tick
+       behind it (3 and 2 windows)
    * - 1K, guard 1/16, reset
      - Datapath reset 300 samples into the third symbol, while a window is
        read, with a sample in the first clock after it, then noise alone
@@ -1123,8 +1260,9 @@ may be published.
        tick, losses counted from the reset
    * - 1K, guard 1/32, abort
      - ``abort_i`` (the stop of window control) inside the last term span of a
-       window, during noise alone
-     - That window voided, the weak count kept across the abort
+       window, during fourteen symbols of noise alone
+     - That window voided, the weak count and the loss sums kept across the
+       abort, two losses
 
 All cases pass in both builds. The tracking measurement was not checked
 against a delay profile, and no top-level case checks its fields. Printed

@@ -4,7 +4,7 @@
 # =============================================================================
 """Write the stimulus and expected values of the tracking unit tests.
 
-The expected values follow the Window Control datasheet, section 9, and the
+The expected values follow the Window Control datasheet, section 10, and the
 Pilot Tracking datasheet, section 7, computed here with NumPy and the model
 CORDIC. Each case is also checked against the offsets it was built with.
 
@@ -23,8 +23,9 @@ GUARD_NUM = {0: (1, 128), 1: (1, 32), 2: (1, 16), 3: (19, 256), 4: (1, 8), 5: (1
              6: (1, 4)}
 SLOT_P1 = 0
 SLOT_DATA = 2
-LOSS_SYMS = 4
-LOSS_THRESHOLD = 0x6666
+LOSS_SYMS = 2
+LOSS_THRESHOLD = 0x3000
+LOSS_WINDOWS = 8
 
 
 def guard_len(log2n, guard):
@@ -72,19 +73,38 @@ def measure(x, first_idx, bound, log2n, g_len, depth):
         if best is None or mag > best[0]:
             best = (mag, phase, f, j)
     mag, phase, f, j = best
-    den = (f * 843) >> 10
-    if den == 0:
-        metric = 0
-    elif mag >= den:
-        metric = 65535
-    else:
-        metric = (mag << 16) // den
+    metric = ratio(mag, f)
     fine = ((j * g_len) >> 3) - (g_len >> 1)
     frac = (-phase) & 0xFFFF
     if frac >= 32768:
         frac -= 65536
     done_idx = start + 2 * g_len - s + n
-    return fine, frac, metric, done_idx
+    peak = (int(r_re[j:j + 8].sum()), int(r_im[j:j + 8].sum()), f)
+    return fine, frac, metric, done_idx, peak
+
+
+def ratio(mag, f):
+    """2 |M| / F in Q0.16 through the half CORDIC gain, saturated."""
+    den = (f * 843) >> 10
+    if den == 0:
+        return 0
+    if mag >= den:
+        return 65535
+    return (mag << 16) // den
+
+
+def weak(history, g_len, depth):
+    """Loss test of the newest window over the coherent sum of the history,
+    which counts only once the sum holds LOSS_WINDOWS windows."""
+    if len(history) < LOSS_WINDOWS:
+        return False
+    m_re = sum(h[0] for h in history)
+    m_im = sum(h[1] for h in history)
+    f = sum(h[2] for h in history)
+    mag, _ = cordic.vector(m_re, m_im, 46, 12)
+    metric = ratio(mag, f)
+    terms = (g_len // stride(g_len, depth)) * len(history)
+    return metric * metric * terms < (LOSS_THRESHOLD * LOSS_THRESHOLD) << 8
 
 
 def ofdm_stream(rng, log2n, g_len, symbols, signal, rms=1200.0):
@@ -174,30 +194,35 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
                 if w["bound"] == start:
                     w["keep"] = True
         else:
+            # a kept window still being read after a P1 slot is read to its end
             for w in windows:
                 if w["done"] == start:
                     raise SystemExit("%s: restart in the clock of a last term" % name)
-                if w["done"] > start:
+                if w["done"] > start and not w["keep"]:
                     w["void"] = True
         bound = start + period
-        fine, frac, metric, done = measure(x, first_idx, bound, log2n, g_len, depth) \
-            if bound + n + 2 * g_len < stream_end else (0, 0, 0, stream_end)
+        fine, frac, metric, done, peak = measure(x, first_idx, bound, log2n, g_len, depth) \
+            if bound + n + 2 * g_len < stream_end else (0, 0, 0, stream_end, (0, 0, 0))
         windows.append({"bound": bound, "fine": fine, "frac": frac, "metric": metric,
-                        "done": done, "keep": False, "void": False})
+                        "done": done, "keep": False, "void": False, "peak": peak})
         run_bound = bound
     expect = []
     count = 0
+    history = []
     for w in windows:
         if cut_kind == 1 and w["done"] > cut_idx:
             count = 0
+            history = []
             cut_kind = -1
         if w["keep"] and not w["void"] and w["done"] < stream_end:
             lost = 0
-            if w["metric"] < LOSS_THRESHOLD:
+            history = (history + [w["peak"]])[-LOSS_WINDOWS:]
+            if weak(history, g_len, depth):
                 count += 1
                 if count >= LOSS_SYMS:
                     lost = 1
                     count = 0
+                    history = []
             else:
                 count = 0
             expect.append((w["fine"], w["frac"], w["metric"], lost, w["bound"]))
@@ -367,10 +392,15 @@ def main():
     if not small:
         names.append(write_guard_case(outdir, "32k_4", rng, 15, 6, [True] * 4, 700, 0.42, 25.0,
                                       depth))
+        # the kept window before a P1 slot ends after the first tick behind it
+        names.append(write_guard_case(outdir, "32k_4_p1", rng, 15, 6, [True] * 5, -40, 0.07,
+                                      25.0, depth, p1_after=1))
+        names.append(write_guard_case(outdir, "32k_19_p1", rng, 15, 5, [True] * 4, 20, -0.11,
+                                      25.0, depth, p1_after=1))
     # a reset inside a signal window, then noise, and an abort inside a window
     names.append(write_guard_case(outdir, "1k_16_reset", rng, 10, 2, [True] * 5 + [False] * 9,
                                   -5, 0.13, 25.0, depth, cut=(2, 300, 1)))
-    names.append(write_guard_case(outdir, "1k_32_abort", rng, 10, 1, [True] * 3 + [False] * 9,
+    names.append(write_guard_case(outdir, "1k_32_abort", rng, 10, 1, [True] * 3 + [False] * 14,
                                   3, -0.05, 25.0, depth, cut=(5, 1040, 2)))
     with open(outdir / "gt_cases.txt", "w") as f:
         f.write("\n".join(names) + "\n")

@@ -109,6 +109,66 @@ def guard_search(samples, end, log2n, mode, depth, first_offset):
     return 1, best, first
 
 
+def search_stride(log2n, mode, depth):
+    lens = [guard_len(log2n, g) for g in range(7) if guard_mask(mode) >> g & 1]
+    stride = 1
+    while 2 * sum(lens) > stride * depth and stride < 16:
+        stride *= 2
+    return stride
+
+
+def extra_symbols(log2n, mode, depth, guard):
+    """Symbols after the search that the placement windows need."""
+    return 3 if guard_len(log2n, guard) >= 64 * search_stride(log2n, mode, depth) else 10
+
+
+def placement(samples, end, log2n, mode, depth, guard):
+    """Advance of the first windows and the offset of the first windowed
+    boundary, from the prefix difference of the symbols after the search."""
+    n = 1 << log2n
+    mask = guard_mask(mode)
+    lens = [guard_len(log2n, g) for g in range(7) if mask >> g & 1]
+    gmax = max(lens)
+    compare = 7 if mask == 0b1111111 else 3
+    stride = 1
+    while 2 * sum(lens) > stride * depth and stride < 16:
+        stride *= 2
+    g_len = guard_len(log2n, guard)
+    period = n + g_len
+    freeze = (3 + compare) * (n + gmax) + 64
+    first = 3 + compare
+    while (first + 1) * period - 2 * g_len < freeze:
+        first += 1
+    count = 32 if 16 * stride <= g_len else 16
+    bins = [0] * count
+    windows = 2 if g_len >= 64 * stride else 8
+    for k in range(first, first + windows):
+        for pos in range(0, 2 * g_len, stride):
+            a = samples[end + k * period - g_len + pos]
+            b = samples[end + k * period - g_len + pos + n]
+            bins[pos * count // (2 * g_len)] += int((a[0] - b[0]) ** 2 + (a[1] - b[1]) ** 2)
+    low, high = min(bins), max(bins)
+    lowest = bins.index(low)
+    # bins below a sixteenth of the range that run on from the lowest one,
+    # then weights below half the range over that run and one bin on each side
+    below = [v < low + ((high - low) >> 4) for v in bins]
+    inside = [all(below[min(i, lowest):max(i, lowest) + 1]) for i in range(count)]
+    near = [inside[i] or (i > 0 and inside[i - 1]) or (i + 1 < count and inside[i + 1])
+            for i in range(count)]
+    level = low + ((high - low) >> 1)
+    quiet = [max(0, level - v) if near[i] else 0 for i, v in enumerate(bins)]
+    total = sum(quiet)
+    if total == 0:
+        advance = g_len // 2
+    else:
+        u = 16 * (2 * sum(i * q for i, q in enumerate(quiet)) + total) // total
+        half_bins = 2 * count
+        middle = (u * g_len * 2 + 16 * half_bins // 2) // (16 * half_bins)
+        advance = min(2 * g_len - middle, g_len - 1)
+    ready = (first + windows) * period - stride + 64
+    return advance, ready
+
+
 def cpe_angle(re, im):
     if re == 0 and im == 0:
         return 0
@@ -175,7 +235,8 @@ def write_guard_cases(outdir, rng, depth, small):
             end = 2500
             gmax = guard_len(log2n, [g for g in range(7) if guard_mask(mode) >> g & 1][-1])
             compare = 7 if guard_mask(mode) == 0b1111111 else 3
-            nsym = -(-((4 + compare) * (n + gmax) + 64) // (n + g_len))
+            nsym = -(-((4 + compare) * (n + gmax) + 64) // (n + g_len)) + \
+                extra_symbols(log2n, mode, depth, min(guard, 6))
             if snr is None:
                 samples = np.zeros((end + nsym * (n + g_len), 2), np.int64)
             else:
@@ -184,12 +245,14 @@ def write_guard_cases(outdir, rng, depth, small):
                 burst = rng.standard_normal((gmax, 2)) * 6000
                 samples[end:end + gmax] = np.clip(np.round(burst), -8192, 8191)
             found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
+            advance, ready = (placement(samples, end, log2n, mode, depth, model_guard)
+                              if found else (0, 0))
             name = f"guard_{num:02d}.txt"
             with open(outdir / name, "w") as f:
                 for re, im in samples:
                     f.write(f"{re & 0x3FFF:04x} {im & 0x3FFF:04x}\n")
             index.write(f"{name} {len(samples)} {end} {mode} {log2n} {guard} {delay} "
-                        f"{found} {model_guard} {first} {max(echo, 0)}\n")
+                        f"{found} {model_guard} {first} {max(echo, 0)} {advance} {ready}\n")
 
 
 # =============================================================================
@@ -212,7 +275,8 @@ def two_path_samples(log2n, mode, guard, echo, seed, snr_db=25.0, lead=3000, rms
     gmax = guard_len(log2n, [g for g in range(7) if guard_mask(mode) >> g & 1][-1])
     compare = 7 if guard_mask(mode) == 0b1111111 else 3
     size = SIZE_NAME[log2n]
-    nsym = -(-((4 + compare) * (n + gmax) + 64) // (n + g_len))
+    nsym = -(-((4 + compare) * (n + gmax) + 64) // (n + g_len)) + \
+        extra_symbols(log2n, mode, 4096, guard)
     n_p2 = {10: 16, 13: 2, 15: 1}[log2n]
     cfg = tx.FrameConfig(size=size, guard=GUARD_NAME[guard], l_data=max(1, nsym - n_p2))
     out = tx.transmit([cfg], seed=seed, lead=lead, tail=0)
@@ -244,15 +308,20 @@ def write_echo_cases(outdir, depth, small, sweep):
             samples, end = two_path_samples(log2n, mode, guard, echo, seed)
             delay = 300 + 50 * (num % 12)
             found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
+            advance, ready = (placement(samples, end, log2n, mode, depth, model_guard)
+                              if found else (0, 0))
             name = f"echo_{num:02d}.txt"
             with open(outdir / name, "w") as f:
                 for re, im in samples:
                     f.write(f"{re & 0x3FFF:04x} {im & 0x3FFF:04x}\n")
             index.write(f"{name} {len(samples)} {end} {mode} {log2n} {guard} {delay} "
-                        f"{found} {model_guard} {first} {echo}\n")
+                        f"{found} {model_guard} {first} {echo} {advance} {ready}\n")
+            zone = (guard_len(log2n, guard) - echo + 1) / 2
+            middle = guard_len(log2n, guard) - advance
             print(f"echo case {name}: N {1 << log2n} mode {mode} guard {GUARD_NAME[guard]} "
                   f"echo {echo} ({percent} %): model guard {GUARD_NAME[model_guard]} "
-                  f"found {found}")
+                  f"found {found}, window at {middle - (echo + guard_len(log2n, guard)) / 2:+.1f} "
+                  f"from the middle of the zone (half width {zone:.1f})")
 
 
 # =============================================================================

@@ -30,23 +30,28 @@ module tb_guard_track;
     forever #5 clk = !clk;
   end
 
+  logic        place_valid;
+  logic [13:0] place_advance;
+
   zb_guard_corr u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .td_valid_i   (td_valid),
-      .td_i         (td),
-      .start_i      (start),
-      .abort_i      (abort),
-      .p1_i         (p1),
-      .done_o       (done),
-      .result_o     (result),
-      .first_start_o(first_start),
-      .symbol_len_o (symbol_len),
-      .tick_valid_i (tick_valid),
-      .tick_i       (tick),
-      .loss_syms_i  (loss_syms),
-      .loss_thresh_i(loss_threshold),
-      .stat_o       (stat)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .td_valid_i     (td_valid),
+      .td_i           (td),
+      .start_i        (start),
+      .abort_i        (abort),
+      .p1_i           (p1),
+      .done_o         (done),
+      .result_o       (result),
+      .first_start_o  (first_start),
+      .symbol_len_o   (symbol_len),
+      .place_valid_o  (place_valid),
+      .place_advance_o(place_advance),
+      .tick_valid_i   (tick_valid),
+      .tick_i         (tick),
+      .loss_syms_i    (loss_syms),
+      .loss_thresh_i  (loss_threshold),
+      .stat_o         (stat)
   );
 
   // ===========================================================================
@@ -107,7 +112,7 @@ module tb_guard_track;
       if (stat.lost) begin
         lost_seen++;
       end
-      published_q <= u_dut.u_metric.publish;
+      published_q <= u_dut.u_metric.u_track_eval.publish;
     end
   end
 

@@ -8,7 +8,7 @@ module tb_window_ctrl;
   // ===========================================================================
   // Settings
   // ===========================================================================
-  localparam int MaxSamples = 327680;
+  localparam int MaxSamples = 524288;
   localparam int StartIdx = 32'hFFFF_8AD0;
   localparam int FefLen0 = 3001;
   localparam int FefLen1 = 777;
@@ -112,9 +112,15 @@ module tb_window_ctrl;
     endcase
   endfunction
 
-  // window start after the slot boundary: the guard less the advance, which is
-  // limited to half the guard on a searched grid and to an eighth on an
-  // anchored one
+  // placed advance of a searched grid and the first boundary that carries a
+  // window, against the P1 end
+  int          place_adv;
+  int          place_ready;
+  logic [31:0] place_end;
+
+  // window start after the slot boundary on an anchored grid and in a
+  // speculative window: the guard less the advance, which is limited to an
+  // eighth of the guard and to half of it
   function automatic int n_p2_of(zb_fft_size_e size);
     case (size)
       FFT_1K:  return 16;
@@ -133,7 +139,8 @@ module tb_window_ctrl;
     adv   = int'(cfg.win_advance);
     limit = anchored ? g / 8 : g / 2;
     if (adv > limit) adv = limit;
-    return g - adv;
+    if (!anchored && !d.deliver) return g - adv;
+    return g - (anchored ? adv : place_adv);
   endfunction
 
   // ===========================================================================
@@ -173,8 +180,13 @@ module tb_window_ctrl;
       t.desc = plan_q[0];
       t.desc.seq = exp_seq;
       exp_ticks.push_back(t);
-      if (t.desc.deliver && t.desc.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC}) begin
-        w.start = exp_bound + 32'(window_offset(t.desc, grid_anchored));
+      // a searched grid is windowed from the boundary where its placement is known
+      if (t.desc.deliver && t.desc.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC} &&
+          (grid_anchored || $signed(
+              exp_bound - place_end
+          ) >= place_ready)) begin
+        w.start = exp_bound + 32'(grid_anchored ? window_offset(t.desc, 1'b1) :
+                                  int'(guard_len(t.desc.fft_size, t.desc.guard)) - place_adv);
         // without a profile a MISO run takes its reference at its first
         // window, 4 samples into the guard
         w.move = t.desc.miso ? MoveW'(int'(guard_len(t.desc.fft_size, t.desc.guard)) -
@@ -277,7 +289,7 @@ module tb_window_ctrl;
   task automatic run_case(input string dir, input string name, input int count, input int end_off,
                           input int mode, input int log2n, input int true_guard, input int delay,
                           input int model_found, input int model_guard, input int model_first,
-                          input int echo);
+                          input int echo, input int model_adv, input int model_ready);
     int fd;
     int n;
     int slots;
@@ -313,6 +325,9 @@ module tb_window_ctrl;
     cfg.win_advance = advances[case_count%3];
     case_count++;
     end_idx = base + 32'(end_off);
+    place_adv = model_adv;
+    place_ready = model_ready;
+    place_end = end_idx;
     guard_seen = 1'b0;
     guards_seen = 0;
     abort_mid = (log2n == 10) && (true_guard % 2 == 1) && (delay < n);
@@ -580,7 +595,7 @@ module tb_window_ctrl;
     int index;
     string name;
     int count, end_off, mode, log2n, true_guard, delay, model_found, model_guard, model_first;
-    int echo;
+    int echo, model_adv, model_ready;
     string index_names[2];
 
     if (!$value$plusargs("vec=%s", dir)) begin
@@ -624,7 +639,7 @@ module tb_window_ctrl;
       end
       while ($fscanf(
           index,
-          "%s %d %d %d %d %d %d %d %d %d %d",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d",
           name,
           count,
           end_off,
@@ -635,10 +650,12 @@ module tb_window_ctrl;
           model_found,
           model_guard,
           model_first,
-          echo
-      ) == 11) begin
+          echo,
+          model_adv,
+          model_ready
+      ) == 13) begin
         run_case(dir, name, count, end_off, mode, log2n, true_guard, delay, model_found,
-                 model_guard, model_first, echo);
+                 model_guard, model_first, echo, model_adv, model_ready);
       end
       $fclose(index);
     end
@@ -676,7 +693,7 @@ module tb_window_ctrl;
     index = $fopen({dir, "/guard_cases.txt"}, "r");
     void'($fscanf(
         index,
-        "%s %d %d %d %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d",
         name,
         count,
         end_off,
@@ -687,11 +704,13 @@ module tb_window_ctrl;
         model_found,
         model_guard,
         model_first,
-        echo
+        echo,
+        model_adv,
+        model_ready
     ));
     $fclose(index);
     run_case(dir, name, count, end_off, mode, log2n, true_guard, delay, model_found, model_guard,
-             model_first, echo);
+             model_first, echo, model_adv, model_ready);
 
     $display("tb_window_ctrl: %0d checks, %0d ticks, %0d windows, %0d errors", checks, ticks_seen,
              wins_seen, errors);

@@ -9,8 +9,12 @@ WINDOW_VFLAGS := --binary --timing --assert -O2 $(VL_OPT_FULL) $(VL_BUILD_FLAGS)
   -Irtl/common \
   --x-assign unique --x-initial unique
 
-WINDOW_WC_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv \
-  rtl/window_ctrl/zb_guard_metric.sv rtl/window_ctrl/zb_guard_corr.sv \
+WINDOW_GUARD_SRC := rtl/window_ctrl/zb_guard_pkg.sv rtl/window_ctrl/zb_guard_cordic.sv \
+  rtl/window_ctrl/zb_guard_track_eval.sv rtl/window_ctrl/zb_guard_place.sv \
+  rtl/window_ctrl/zb_guard_metric.sv rtl/window_ctrl/zb_guard_pipe.sv \
+  rtl/window_ctrl/zb_guard_cand.sv rtl/window_ctrl/zb_guard_track_win.sv \
+  rtl/window_ctrl/zb_guard_corr.sv
+WINDOW_WC_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv $(WINDOW_GUARD_SRC) \
   rtl/window_ctrl/zb_symbol_timer.sv rtl/window_ctrl/zb_delay_profile.sv \
   rtl/window_ctrl/zb_win_place.sv \
   rtl/window_ctrl/zb_window_ctrl.sv dv/window/tb_window_ctrl.sv
@@ -59,7 +63,7 @@ test-window-sweep: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_VEC)_sweep/guard_
 	$(WINDOW_BUILD)/wc/Vtb_window_ctrl +vec=$(WINDOW_VEC)_sweep +verilator+rand+reset+2 \
 	  +verilator+seed+13
 
-WINDOW_GEN := dv/window/gen_window_vectors.py dv/model/zb_model/tx.py \
+WINDOW_GEN := dv/window/gen_window_vectors.py dv/model/zb_model/tx.py dv/model/zb_model/window.py \
   dv/model/zb_model/channel.py dv/model/zb_model/tables.py
 
 $(WINDOW_VEC)/guard_cases.txt: $(WINDOW_GEN)
@@ -91,8 +95,8 @@ $(WINDOW_BUILD)/pt/Vtb_pilot_track: $(WINDOW_PT_SRC) rtl/common/zb_assert.svh
 # Guard tracking and integer carrier check
 # =============================================================================
 WINDOW_TRACK_VEC := $(WINDOW_BUILD)/track_vec
-WINDOW_GT_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv \
-  rtl/window_ctrl/zb_guard_metric.sv rtl/window_ctrl/zb_guard_corr.sv dv/window/tb_guard_track.sv
+WINDOW_GT_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv $(WINDOW_GUARD_SRC) \
+  dv/window/tb_guard_track.sv
 WINDOW_TRACK_GEN := dv/window/gen_track_vectors.py dv/model/zb_model/cordic.py
 
 .PHONY: test-guard-track

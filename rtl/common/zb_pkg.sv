@@ -343,7 +343,7 @@ package zb_pkg;
     logic [7:0]             dp_interval;     // symbols between delay-profile jobs
     logic [MetricW-1:0]     dp_threshold;    // path level against the strongest, Q0.16
     logic [7:0]             loss_syms;       // weak guard symbols before lock is lost
-    logic [MetricW-1:0]     loss_threshold;  // guard metric, Q0.16
+    logic [MetricW-1:0]     loss_threshold;  // normalised correlation, Q4.12
     zb_bank_t [1:0]         bank;
   } zb_cfg_t;
 

@@ -4,39 +4,37 @@
 
 module zb_guard_metric
   import zb_pkg::*;
+  import zb_guard_pkg::*;
 #(
-    localparam int NumGuards = 7,
-    localparam int TermW     = 2 * TdW + 1,
-    localparam int SumW      = TermW + 15
+    localparam int SumW = TermW + 15
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         clear_i,
-    input  logic         [NumGuards-1:0] mask_i,
-    // one correlation term, added to the window sums of every marked guard
-    input  logic                         term_valid_i,
-    input  logic         [NumGuards-1:0] term_add_i,
-    input  logic         [NumGuards-1:0] term_main_i,
-    input  logic         [NumGuards-1:0] term_ref_i,
-    input  logic                         term_last_i,
-    input  logic signed  [    TermW-1:0] term_re_i,
-    input  logic signed  [    TermW-1:0] term_im_i,
-    input  logic         [    TermW-1:0] term_energy_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
+    input  logic          [ NumGuards-1:0] mask_i,
+    // one term, added to the sums, bins or placement bins its tag names
+    input  logic                           term_valid_i,
+    input  zb_guard_tag_t                  term_tag_i,
+    input  logic signed   [     TermW-1:0] term_re_i,
+    input  logic signed   [     TermW-1:0] term_im_i,
+    input  logic          [     TermW-1:0] term_energy_i,
+    input  logic          [       TermW:0] term_mismatch_i,
     // decision after the last term of the search
-    output logic                         result_valid_o,
-    output logic                         result_found_o,
-    output logic         [          2:0] result_guard_o,
-    // tracking terms, one window around each symbol prefix
-    input  logic                         loss_clear_i,
-    input  logic                         track_valid_i,
-    input  logic                         track_first_i,
-    input  logic                         track_last_i,
-    input  logic                         track_keep_i,
-    input  logic         [          3:0] track_bin_i,
-    input  logic         [         13:0] track_glen_i,
-    input  logic         [          7:0] loss_syms_i,
-    input  logic         [  MetricW-1:0] loss_thresh_i,
-    output zb_win_stat_t                 stat_o
+    output logic                           result_valid_o,
+    output logic                           result_found_o,
+    output logic          [           2:0] result_guard_o,
+    // first window advance after the last placement term
+    input  logic          [ GuardLenW-1:0] place_glen_i,
+    input  logic                           place_fine_i,
+    output logic                           place_valid_o,
+    output logic          [ GuardLenW-1:0] place_advance_o,
+    // tracking windows and loss
+    input  logic                           loss_clear_i,
+    input  logic          [ GuardLenW-1:0] track_glen_i,
+    input  logic          [StrideLogW-1:0] track_stride_log_i,
+    input  logic          [           7:0] loss_syms_i,
+    input  logic          [   MetricW-1:0] loss_thresh_i,
+    output zb_win_stat_t                   stat_o
 );
 
   `include "zb_assert.svh"
@@ -45,26 +43,10 @@ module zb_guard_metric
   localparam int CordicW = MagW + 1;
   localparam int GateW = SumW + 4;
   localparam int AngleW = PhaseW + 1;
-  localparam int CordicIter = 12;
-  localparam int CordicFold = 3;
-  localparam int CordicPasses = CordicIter / CordicFold;
-  localparam int CordicLat = CordicPasses + 1;
-  localparam int CordicIntW = CordicW + 2;
+  localparam int CordicLat = 5;
   localparam int StepW = 6;
-
-  // ===========================================================================
-  // Tracking constants
-  // ===========================================================================
-  localparam int PeakBins = 8;
-  // at most 128 terms a bin, because 8 s <= G and 4 G <= s D
-  localparam int BinW = TermW + 7;
-  localparam int MoveSumW = BinW + 3;
-  localparam int DivW = MoveSumW + 2;
-  localparam int TrackMagW = DivW;
-  localparam int HalfGainNum = 843;
-  localparam int HalfGainShift = 10;
-  localparam int DivSteps = 16;
-  localparam int JW = 4;
+  localparam int TrackBinSumW = TermW + 7;
+  localparam int PlaceBinSumW = TermW + 11;
 
   // ===========================================================================
   // Window sums
@@ -74,73 +56,73 @@ module zb_guard_metric
   // marked guard, so one complex adder per guard is enough.
   //
   // The sums are idle once the guard is decided, so they also hold the
-  // tracking bins. Bin i keeps its c in sum i % 4 of guard i / 4, and its e in
-  // sum (i / 2) % 4 of guard 4 + i / 8, in the real part for an even i and in
-  // the imaginary part for an odd i.
+  // placement and tracking bins. Placement bin i keeps its |a - b|**2 in sum
+  // (i / 2) % 4 of guard i / 8. Tracking bin i keeps its c in sum i % 4 of
+  // guard i / 4, and its e in sum (i / 2) % 4 of guard 4 + i / 8. A real
+  // value sits in the real part for an even i and in the imaginary part for
+  // an odd i.
   localparam int NumSums = 4;
   localparam int CorrGuards = 4;
   localparam int EnergyGuard = 4;
 
-  typedef enum logic [2:0] {
-    TRACK_IDLE,
-    TRACK_SUM,
-    TRACK_FEED,
-    TRACK_WAIT,
-    TRACK_NEXT,
-    TRACK_ADD,
-    TRACK_DIV,
-    TRACK_PUBLISH
-  } track_state_e;
+  logic                        track_idle;
+  logic                        track_term;
+  logic                        track_new_bin;
+  logic                        place_term;
+  logic        [TrackBinW-1:0] open_bin_q;
+  logic signed [     SumW-1:0] sum_re_q      [NumGuards] [NumSums];
+  logic signed [     SumW-1:0] sum_im_q      [NumGuards] [NumSums];
+  logic        [     SumW-1:0] phi_q         [NumGuards];
+  logic        [NumGuards-1:0] sum_en;
+  logic        [          1:0] sum_sel       [NumGuards];
+  logic        [NumGuards-1:0] keep_re;
+  logic        [NumGuards-1:0] keep_im;
+  logic signed [     SumW-1:0] addend_re     [NumGuards];
+  logic signed [     SumW-1:0] addend_im     [NumGuards];
+  logic signed [     SumW-1:0] base_re       [NumGuards];
+  logic signed [     SumW-1:0] base_im       [NumGuards];
 
-  track_state_e                 track_state_q;
-  logic                         track_term;
-  logic                         track_new_bin;
-  logic         [          3:0] open_bin_q;
-  logic signed  [     SumW-1:0] sum_re_q      [NumGuards] [NumSums];
-  logic signed  [     SumW-1:0] sum_im_q      [NumGuards] [NumSums];
-  logic         [     SumW-1:0] phi_q         [NumGuards];
-  logic         [NumGuards-1:0] sum_en;
-  logic         [          1:0] sum_sel       [NumGuards];
-  logic         [NumGuards-1:0] keep_re;
-  logic         [NumGuards-1:0] keep_im;
-  logic signed  [     SumW-1:0] addend_re     [NumGuards];
-  logic signed  [     SumW-1:0] addend_im     [NumGuards];
-  logic signed  [     SumW-1:0] base_re       [NumGuards];
-  logic signed  [     SumW-1:0] base_im       [NumGuards];
-
-  assign track_term = track_valid_i && (track_state_q == TRACK_IDLE);
-  assign track_new_bin = track_first_i || (track_bin_i != open_bin_q);
+  assign track_term = term_valid_i && term_tag_i.track && track_idle;
+  assign track_new_bin = term_tag_i.track_first || (term_tag_i.track_bin != open_bin_q);
+  assign place_term = term_valid_i && term_tag_i.place;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_bin_q <= '0;
-    end else if (track_valid_i) begin
-      open_bin_q <= track_bin_i;
+    end else if (term_valid_i && term_tag_i.track) begin
+      open_bin_q <= term_tag_i.track_bin;
     end
   end
 
   for (genvar g = 0; g < NumGuards; g++) begin : g_acc
     // slot and addend of the term
     always_comb begin
-      sum_en[g]    = term_valid_i && term_add_i[g];
-      sum_sel[g]   = {!term_ref_i[g], term_main_i[g]};
+      sum_en[g]    = term_valid_i && term_tag_i.add[g];
+      sum_sel[g]   = {!term_tag_i.ref_sym[g], term_tag_i.main[g]};
       keep_re[g]   = 1'b1;
       keep_im[g]   = 1'b1;
       addend_re[g] = SumW'(term_re_i);
       addend_im[g] = SumW'(term_im_i);
-      if (track_term) begin
+      if (place_term) begin
+        sum_en[g]    = (g < CorrGuards) && (term_tag_i.place_bin[4:3] == 2'(g));
+        sum_sel[g]   = term_tag_i.place_bin[2:1];
+        keep_re[g]   = !(term_tag_i.place_load && !term_tag_i.place_bin[0]);
+        keep_im[g]   = !(term_tag_i.place_load && term_tag_i.place_bin[0]);
+        addend_re[g] = term_tag_i.place_bin[0] ? '0 : SumW'(term_mismatch_i);
+        addend_im[g] = term_tag_i.place_bin[0] ? SumW'(term_mismatch_i) : '0;
+      end else if (track_term) begin
         if (g < CorrGuards) begin
-          sum_en[g]  = track_bin_i[3:2] == 2'(g);
-          sum_sel[g] = track_bin_i[1:0];
+          sum_en[g]  = term_tag_i.track_bin[3:2] == 2'(g);
+          sum_sel[g] = term_tag_i.track_bin[1:0];
           keep_re[g] = !track_new_bin;
           keep_im[g] = !track_new_bin;
         end else begin
-          sum_en[g]    = (g - EnergyGuard < 2) && (track_bin_i[3] == 1'(g - EnergyGuard));
-          sum_sel[g]   = track_bin_i[2:1];
-          keep_re[g]   = !(track_new_bin && !track_bin_i[0]);
-          keep_im[g]   = !(track_new_bin && track_bin_i[0]);
-          addend_re[g] = track_bin_i[0] ? '0 : SumW'(term_energy_i);
-          addend_im[g] = track_bin_i[0] ? SumW'(term_energy_i) : '0;
+          sum_en[g]    = (g - EnergyGuard < 2) && (term_tag_i.track_bin[3] == 1'(g - EnergyGuard));
+          sum_sel[g]   = term_tag_i.track_bin[2:1];
+          keep_re[g]   = !(track_new_bin && !term_tag_i.track_bin[0]);
+          keep_im[g]   = !(track_new_bin && term_tag_i.track_bin[0]);
+          addend_re[g] = term_tag_i.track_bin[0] ? '0 : SumW'(term_energy_i);
+          addend_im[g] = term_tag_i.track_bin[0] ? SumW'(term_energy_i) : '0;
         end
       end
     end
@@ -164,31 +146,51 @@ module zb_guard_metric
       end else if (sum_en[g]) begin
         sum_re_q[g][sum_sel[g]] <= base_re[g] + addend_re[g];
         sum_im_q[g][sum_sel[g]] <= base_im[g] + addend_im[g];
-        if (!track_term && sum_sel[g] == 2'd3) begin
+        if (!track_term && !place_term && sum_sel[g] == 2'd3) begin
           phi_q[g] <= phi_q[g] + SumW'(term_energy_i);
         end
       end
     end
   end
 
-  // one read port over the sums, and one over the bin energies
-  logic        [      2:0] read_guard;
-  logic        [      1:0] read_sel;
-  logic        [      3:0] read_bin;
-  logic signed [ SumW-1:0] read_re;
-  logic signed [ SumW-1:0] read_im;
-  logic        [ BinW-1:0] read_energy;
-  logic                    seq_q;
-  logic        [      2:0] cand_q;
-  logic        [StepW-1:0] step_q;
-  logic        [      1:0] feed_sum;
+  // one read port over the sums, shared by the decision, the placement and
+  // the tracking bins, and one over the tracking bin energies
+  logic        [             2:0] read_guard;
+  logic        [             1:0] read_sel;
+  logic        [   TrackBinW-1:0] track_read_bin;
+  logic        [   PlaceBinW-1:0] place_read_bin;
+  logic                           place_idle;
+  logic signed [        SumW-1:0] read_re;
+  logic signed [        SumW-1:0] read_im;
+  logic        [TrackBinSumW-1:0] read_energy;
+  logic        [PlaceBinSumW-1:0] read_mismatch;
+  logic                           seq_q;
+  logic        [             2:0] cand_q;
+  logic        [       StepW-1:0] step_q;
+  logic        [             1:0] feed_sum;
+  logic                           track_feed;
+  logic signed [     CordicW-1:0] track_feed_re;
+  logic signed [     CordicW-1:0] track_feed_im;
 
-  assign read_guard = seq_q ? cand_q : {1'b0, read_bin[3:2]};
-  assign read_sel = seq_q ? feed_sum : read_bin[1:0];
+  always_comb begin
+    if (seq_q) begin
+      read_guard = cand_q;
+      read_sel   = feed_sum;
+    end else if (!place_idle) begin
+      read_guard = {1'b0, place_read_bin[4:3]};
+      read_sel   = place_read_bin[2:1];
+    end else begin
+      read_guard = {1'b0, track_read_bin[3:2]};
+      read_sel   = track_read_bin[1:0];
+    end
+  end
+
   assign read_re = sum_re_q[read_guard][read_sel];
   assign read_im = sum_im_q[read_guard][read_sel];
-  assign read_energy = BinW'(read_bin[0] ? sum_im_q[EnergyGuard+int'(read_bin[3])][read_bin[2:1]]
-      : sum_re_q[EnergyGuard+int'(read_bin[3])][read_bin[2:1]]);
+  assign read_mismatch = PlaceBinSumW'(place_read_bin[0] ? read_im : read_re);
+  assign read_energy = TrackBinSumW'(track_read_bin[0] ?
+      sum_im_q[EnergyGuard+int'(track_read_bin[3])][track_read_bin[2:1]] :
+      sum_re_q[EnergyGuard+int'(track_read_bin[3])][track_read_bin[2:1]]);
 
   // ===========================================================================
   // Decision sequence
@@ -247,10 +249,6 @@ module zb_guard_metric
   logic        [  CordicW:0] cordic_mag;
   logic        [ PhaseW-1:0] cordic_phase;
 
-  logic                      track_feed;
-  logic signed [CordicW-1:0] track_feed_re;
-  logic signed [CordicW-1:0] track_feed_im;
-
   always_comb begin
     feed_valid = 1'b0;
     feed_re = '0;
@@ -279,110 +277,18 @@ module zb_guard_metric
   // ===========================================================================
   // Vectoring CORDIC
   // ===========================================================================
-  // The steps of zb_cordic_vec on one register set, three micro-rotations a
-  // clock. The input is folded in the first clock and the result is valid
-  // CordicLat clocks after it.
-  localparam logic [PhaseW-1:0] AtanTable[CordicIter] = '{
-      16'd8192,
-      16'd4836,
-      16'd2555,
-      16'd1297,
-      16'd651,
-      16'd326,
-      16'd163,
-      16'd81,
-      16'd41,
-      16'd20,
-      16'd10,
-      16'd5
-  };
-
-  logic                         cordic_busy_q;
-  logic                         cordic_valid_q;
-  logic        [           1:0] cordic_pass_q;
-  logic signed [CordicIntW-1:0] cordic_x_q;
-  logic signed [CordicIntW-1:0] cordic_y_q;
-  logic        [    PhaseW-1:0] cordic_z_q;
-  logic signed [CordicIntW-1:0] pass_x;
-  logic signed [CordicIntW-1:0] pass_y;
-  logic        [    PhaseW-1:0] pass_z;
-
-  // micro-rotations CordicFold p to CordicFold p + CordicFold - 1 of pass p
-  always_comb begin
-    logic signed [CordicIntW-1:0] x;
-    logic signed [CordicIntW-1:0] y;
-    logic signed [CordicIntW-1:0] x_shift;
-    logic signed [CordicIntW-1:0] y_shift;
-    logic        [    PhaseW-1:0] atan;
-    x = cordic_x_q;
-    y = cordic_y_q;
-    pass_z = cordic_z_q;
-    for (int k = 0; k < CordicFold; k++) begin
-      x_shift = '0;
-      y_shift = '0;
-      atan = '0;
-      for (int p = 0; p < CordicPasses; p++) begin
-        if (cordic_pass_q == 2'(p)) begin
-          x_shift = x >>> (CordicFold * p + k);
-          y_shift = y >>> (CordicFold * p + k);
-          atan = AtanTable[CordicFold*p+k];
-        end
-      end
-      if (y > 0) begin
-        x = x + y_shift;
-        y = y - x_shift;
-        pass_z = pass_z + atan;
-      end else begin
-        x = x - y_shift;
-        y = y + x_shift;
-        pass_z = pass_z - atan;
-      end
-    end
-    pass_x = x;
-    pass_y = y;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cordic_busy_q  <= 1'b0;
-      cordic_valid_q <= 1'b0;
-      cordic_pass_q  <= '0;
-    end else begin
-      cordic_valid_q <= cordic_busy_q && (cordic_pass_q == 2'(CordicPasses - 1));
-      if (feed_valid) begin
-        cordic_busy_q <= 1'b1;
-        cordic_pass_q <= '0;
-      end else if (cordic_busy_q) begin
-        cordic_pass_q <= cordic_pass_q + 1'b1;
-        if (cordic_pass_q == 2'(CordicPasses - 1)) begin
-          cordic_busy_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // fold into the right half-plane, then rotate
-  always_ff @(posedge clk_i) begin
-    if (feed_valid) begin
-      if (feed_re < 0) begin
-        cordic_x_q <= -CordicIntW'(feed_re);
-        cordic_y_q <= -CordicIntW'(feed_im);
-        cordic_z_q <= PhaseW'(1) << (PhaseW - 1);
-      end else begin
-        cordic_x_q <= CordicIntW'(feed_re);
-        cordic_y_q <= CordicIntW'(feed_im);
-        cordic_z_q <= '0;
-      end
-    end else if (cordic_busy_q) begin
-      cordic_x_q <= pass_x;
-      cordic_y_q <= pass_y;
-      cordic_z_q <= pass_z;
-    end
-  end
-
-  assign cordic_valid = cordic_valid_q;
-  assign cordic_mag   = cordic_x_q[CordicW:0];
-  assign cordic_phase = cordic_z_q;
+  zb_guard_cordic #(
+      .W(CordicW)
+  ) u_cordic (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .feed_valid_i(feed_valid),
+      .feed_re_i   (feed_re),
+      .feed_im_i   (feed_im),
+      .valid_o     (cordic_valid),
+      .mag_o       (cordic_mag),
+      .phase_o     (cordic_phase)
+  );
 
   // a magnitude of the sums never reaches bit MagW
   logic [CordicW-MagW:0] unused_mag_top;
@@ -452,7 +358,7 @@ module zb_guard_metric
       end else begin
         step_q <= step_q + 1'b1;
       end
-    end else if (term_valid_i && term_last_i) begin
+    end else if (term_valid_i && term_tag_i.last) begin
       seq_q        <= 1'b1;
       cand_q       <= '0;
       step_q       <= '0;
@@ -462,185 +368,50 @@ module zb_guard_metric
 
 
   // ===========================================================================
-  // Tracking peak search
+  // Tracking evaluation and loss
   // ===========================================================================
-  // The first eight bins form M(0), and each later step drops bin j and adds
-  // bin j + 8, one bin a clock through the read port.
-  logic        [                       3:0] track_count_q;
-  logic        [                    JW-1:0] track_j_q;
-  logic signed [              MoveSumW-1:0] move_re_q;
-  logic signed [              MoveSumW-1:0] move_im_q;
-  logic        [              MoveSumW-1:0] move_e_q;
-  logic        [             TrackMagW-1:0] best_mag_q;
-  logic        [                PhaseW-1:0] best_phase_q;
-  logic        [              MoveSumW-1:0] best_e_q;
-  logic        [                    JW-1:0] best_j_q;
-  logic        [                  DivW-1:0] div_den_q;
-  logic        [                  DivW-1:0] div_rem_q;
-  logic        [               MetricW-1:0] div_quot_q;
-  logic        [                       4:0] div_step_q;
-  logic        [                  DivW-1:0] div_shift;
-  logic        [MoveSumW+HalfGainShift-1:0] den_product;
-  logic                                     take_peak;
-
-  assign track_feed = track_state_q == TRACK_FEED;
-  assign track_feed_re = CordicW'(move_re_q);
-  assign track_feed_im = CordicW'(move_im_q);
-  // bin read by the sum, drop and add steps
-  always_comb begin
-    case (track_state_q)
-      TRACK_SUM: read_bin = track_count_q;
-      TRACK_ADD: read_bin = track_j_q + 4'(PeakBins);
-      default:   read_bin = track_j_q;
-    endcase
-  end
-
-  assign take_peak = (track_j_q == '0) || (cordic_mag > (CordicW + 1)'(best_mag_q));
-  assign den_product = (MoveSumW+HalfGainShift)'(best_e_q) * (MoveSumW+HalfGainShift)'(HalfGainNum);
-  assign div_shift = div_rem_q << 1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      track_state_q <= TRACK_IDLE;
-      track_count_q <= '0;
-      track_j_q     <= '0;
-      move_re_q     <= '0;
-      move_im_q     <= '0;
-      move_e_q      <= '0;
-      best_mag_q    <= '0;
-      best_phase_q  <= '0;
-      best_e_q      <= '0;
-      best_j_q      <= '0;
-      div_den_q     <= '0;
-      div_rem_q     <= '0;
-      div_quot_q    <= '0;
-      div_step_q    <= '0;
-    end else if (clear_i) begin
-      track_state_q <= TRACK_IDLE;
-    end else begin
-      case (track_state_q)
-        TRACK_IDLE: begin
-          if (track_valid_i && track_last_i && track_keep_i) begin
-            track_state_q <= TRACK_SUM;
-            track_count_q <= '0;
-            track_j_q     <= '0;
-            move_re_q     <= '0;
-            move_im_q     <= '0;
-            move_e_q      <= '0;
-          end
-        end
-        TRACK_SUM: begin
-          move_re_q     <= move_re_q + MoveSumW'(read_re);
-          move_im_q     <= move_im_q + MoveSumW'(read_im);
-          move_e_q      <= move_e_q + MoveSumW'(read_energy);
-          track_count_q <= track_count_q + 1'b1;
-          if (track_count_q == 4'(PeakBins - 1)) begin
-            track_state_q <= TRACK_FEED;
-          end
-        end
-        TRACK_FEED: begin
-          track_state_q <= TRACK_WAIT;
-        end
-        TRACK_WAIT: begin
-          if (cordic_valid) begin
-            track_state_q <= TRACK_NEXT;
-            if (take_peak) begin
-              best_mag_q   <= TrackMagW'(cordic_mag);
-              best_phase_q <= cordic_phase;
-              best_e_q     <= move_e_q;
-              best_j_q     <= track_j_q;
-            end
-          end
-        end
-        TRACK_NEXT: begin
-          if (track_j_q == JW'(PeakBins)) begin
-            track_state_q <= TRACK_DIV;
-            div_den_q     <= DivW'(den_product >> HalfGainShift);
-            div_rem_q     <= best_mag_q;
-            div_quot_q    <= '0;
-            div_step_q    <= '0;
-          end else begin
-            track_state_q <= TRACK_ADD;
-            move_re_q     <= move_re_q - MoveSumW'(read_re);
-            move_im_q     <= move_im_q - MoveSumW'(read_im);
-            move_e_q      <= move_e_q - MoveSumW'(read_energy);
-          end
-        end
-        TRACK_ADD: begin
-          track_state_q <= TRACK_FEED;
-          track_j_q     <= track_j_q + 1'b1;
-          move_re_q     <= move_re_q + MoveSumW'(read_re);
-          move_im_q     <= move_im_q + MoveSumW'(read_im);
-          move_e_q      <= move_e_q + MoveSumW'(read_energy);
-        end
-        TRACK_DIV: begin
-          // restoring division of a magnitude below the divisor, one bit a clock
-          if (div_step_q == '0 && (div_den_q == '0 || div_rem_q >= div_den_q)) begin
-            div_quot_q    <= (div_den_q == '0) ? '0 : '1;
-            track_state_q <= TRACK_PUBLISH;
-          end else begin
-            if (div_shift >= div_den_q) begin
-              div_rem_q  <= div_shift - div_den_q;
-              div_quot_q <= {div_quot_q[MetricW-2:0], 1'b1};
-            end else begin
-              div_rem_q  <= div_shift;
-              div_quot_q <= {div_quot_q[MetricW-2:0], 1'b0};
-            end
-            div_step_q <= div_step_q + 1'b1;
-            if (div_step_q == 5'(DivSteps - 1)) begin
-              track_state_q <= TRACK_PUBLISH;
-            end
-          end
-        end
-        default: begin
-          track_state_q <= TRACK_IDLE;
-        end
-      endcase
-    end
-  end
+  zb_guard_track_eval #(
+      .CordicW(CordicW)
+  ) u_track_eval (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .start_i       (track_term && term_tag_i.track_last && term_tag_i.track_keep),
+      .idle_o        (track_idle),
+      .read_bin_o    (track_read_bin),
+      .read_re_i     (read_re[TrackBinSumW+2:0]),
+      .read_im_i     (read_im[TrackBinSumW+2:0]),
+      .read_energy_i (read_energy),
+      .feed_o        (track_feed),
+      .feed_re_o     (track_feed_re),
+      .feed_im_o     (track_feed_im),
+      .cordic_valid_i(cordic_valid),
+      .cordic_mag_i  (cordic_mag),
+      .cordic_phase_i(cordic_phase),
+      .glen_i        (track_glen_i),
+      .stride_log_i  (track_stride_log_i),
+      .loss_clear_i  (loss_clear_i),
+      .loss_syms_i   (loss_syms_i),
+      .loss_thresh_i (loss_thresh_i),
+      .stat_o        (stat_o)
+  );
 
   // ===========================================================================
-  // Tracking status and loss
+  // Placement evaluation
   // ===========================================================================
-  logic                     publish;
-  zb_win_stat_t             stat_q;
-  logic         [      7:0] weak_count_q;
-  logic         [      7:0] weak_next;
-  logic                     below_threshold;
-  logic         [JW+14-1:0] peak_pos;
-  logic signed  [MoveW-1:0] fine_timing;
-
-  assign publish = (track_state_q == TRACK_PUBLISH) && !clear_i;
-  assign below_threshold = div_quot_q < loss_thresh_i;
-  assign weak_next = (weak_count_q == '1) ? weak_count_q : weak_count_q + 1'b1;
-  assign peak_pos = (JW + 14)'(best_j_q) * (JW + 14)'(track_glen_i);
-  assign fine_timing = MoveW'(peak_pos >> 3) - MoveW'(track_glen_i >> 1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stat_q       <= '0;
-      weak_count_q <= '0;
-    end else begin
-      stat_q.lost <= 1'b0;
-      if (loss_clear_i) begin
-        weak_count_q <= '0;
-      end else if (publish) begin
-        stat_q.fine_timing  <= fine_timing;
-        stat_q.frac_off     <= -best_phase_q;
-        stat_q.guard_metric <= div_quot_q;
-        if (!below_threshold) begin
-          weak_count_q <= '0;
-        end else if (loss_syms_i != '0 && weak_next >= loss_syms_i) begin
-          stat_q.lost  <= 1'b1;
-          weak_count_q <= '0;
-        end else begin
-          weak_count_q <= weak_next;
-        end
-      end
-    end
-  end
-
-  assign stat_o = stat_q;
+  zb_guard_place u_place (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .start_i     (place_term && term_tag_i.place_last),
+      .fine_i      (place_fine_i),
+      .glen_i      (place_glen_i),
+      .idle_o      (place_idle),
+      .read_bin_o  (place_read_bin),
+      .read_value_i(read_mismatch),
+      .valid_o     (place_valid_o),
+      .advance_o   (place_advance_o)
+  );
 
   // ===========================================================================
   // Result
@@ -681,9 +452,9 @@ module zb_guard_metric
 
   `ZB_ASSERT(cordic_in_step, cordic_due |-> cordic_valid)
   `ZB_ASSERT_KNOWN(result_valid_known, result_valid_o)
-  `ZB_ASSERT_NEVER(track_busy_term, track_valid_i && (track_state_q != TRACK_IDLE))
+  `ZB_ASSERT_NEVER(track_busy_term, term_valid_i && term_tag_i.track && !track_idle)
   `ZB_ASSERT_NEVER(track_feed_clash, track_feed && seq_q)
-  `ZB_ASSERT_NEVER(cordic_feed_busy, feed_valid && cordic_busy_q)
-  `ZB_ASSERT_KNOWN(lost_known, stat_o.lost)
+  `ZB_ASSERT_NEVER(place_term_busy, place_term && !place_idle)
+  `ZB_ASSERT_NEVER(place_read_clash, !place_idle && (seq_q || !track_idle))
 
 endmodule

@@ -19,7 +19,11 @@ module zb_symbol_timer
     input  logic         [SidxW-1:0] first_start_i,
     input  logic         [SlotW-1:0] symbol_len_i,
     input  logic         [     13:0] advance_i,
+    input  logic                     ready_i,
     input  logic                     stop_i,
+    // advance of a searched grid, known some symbols after its start
+    input  logic                     place_valid_i,
+    input  logic         [     13:0] place_advance_i,
     input  logic                     plan_valid_i,
     output logic                     plan_ready_o,
     input  zb_sym_desc_t             plan_i,
@@ -63,6 +67,7 @@ module zb_symbol_timer
   // Boundary detection
   // ===========================================================================
   logic               run_q;
+  logic               ready_q;
   logic [       13:0] advance_q;
   logic [  SidxW-1:0] bound_q;
   logic [  SlotW-1:0] miss_len_q;
@@ -81,22 +86,29 @@ module zb_symbol_timer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q      <= 1'b0;
+      ready_q    <= 1'b0;
       advance_q  <= '0;
       bound_q    <= '0;
       miss_len_q <= '0;
       hit_q      <= 1'b0;
       missed_q   <= 1'b0;
     end else if (stop_i) begin
-      run_q <= 1'b0;
-      hit_q <= 1'b0;
+      run_q   <= 1'b0;
+      ready_q <= 1'b0;
+      hit_q   <= 1'b0;
     end else if (start_i) begin
       run_q      <= 1'b1;
+      ready_q    <= ready_i;
       advance_q  <= advance_i;
       bound_q    <= first_start_i;
       miss_len_q <= symbol_len_i;
       hit_q      <= 1'b0;
     end else begin
       hit_q <= run_q && td_valid_i && !due[SidxW-1] && !hit_q;
+      if (place_valid_i) begin
+        ready_q   <= 1'b1;
+        advance_q <= place_advance_i;
+      end
       if (take) begin
         bound_q <= bound_q + slot_len(plan_i.slot, plan_i.fft_size, plan_i.guard, fef_len);
       end else if (miss) begin
@@ -176,7 +188,8 @@ module zb_symbol_timer
   logic                      first_window_q;
   zb_sym_desc_t              last_q;
 
-  assign window = plan_i.deliver && (plan_i.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC});
+  // a searched grid sends no window before its advance is placed
+  assign window = plan_i.deliver && ready_q && (plan_i.slot inside {SLOT_P2, SLOT_DATA, SLOT_FC});
   assign guard_samples = guard_len(plan_i.fft_size, plan_i.guard);
 
   // the first P2 of a frame, the next P2 after a first placement and the
@@ -251,7 +264,8 @@ module zb_symbol_timer
   // the window starts after its boundary
   `ZB_ASSERT(win_after_boundary, take && window |-> $signed
                                  (MoveW'(guard_samples) - MoveW'(advance_q) - offset_i) > 0)
-  `ZB_ASSERT(advance_in_guard, take && window |-> advance_q <= (guard_samples >> 1))
+  `ZB_ASSERT(advance_in_guard, take && window |-> advance_q < guard_samples)
+  `ZB_ASSERT_NEVER(place_without_run, place_valid_i && !run_q && !start_i)
   `ZB_ASSERT_KNOWN(tick_valid_known, tick_valid_o)
   `ZB_ASSERT_KNOWN(win_valid_known, win_valid_o)
 

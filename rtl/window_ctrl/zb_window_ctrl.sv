@@ -53,35 +53,39 @@ module zb_window_ctrl
   // ===========================================================================
   // Guard search
   // ===========================================================================
-  logic                      search_start;
-  logic                      search_abort;
-  logic                      guard_done;
-  zb_guard_res_t             guard_res;
-  logic          [SidxW-1:0] first_start;
-  logic          [SlotW-1:0] symbol_len;
-  zb_win_stat_t              guard_stat;
+  logic                       search_start;
+  logic                       search_abort;
+  logic                       guard_done;
+  zb_guard_res_t              guard_res;
+  logic          [ SidxW-1:0] first_start;
+  logic          [ SlotW-1:0] symbol_len;
+  zb_win_stat_t               guard_stat;
+  logic                       place_valid;
+  logic          [GuardW-1:0] place_advance;
 
   // a stop in the cycle of a start wins
   assign search_start = acq_start_i && !timer_stop_i;
   assign search_abort = timer_stop_i;
 
   zb_guard_corr u_guard_corr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .td_valid_i   (td_valid_i),
-      .td_i         (td_i),
-      .start_i      (search_start),
-      .abort_i      (search_abort),
-      .p1_i         (acq_p1_i),
-      .done_o       (guard_done),
-      .result_o     (guard_res),
-      .first_start_o(first_start),
-      .symbol_len_o (symbol_len),
-      .tick_valid_i (tick_valid_o),
-      .tick_i       (tick_o),
-      .loss_syms_i  (cfg_i.loss_syms),
-      .loss_thresh_i(cfg_i.loss_threshold),
-      .stat_o       (guard_stat)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .td_valid_i     (td_valid_i),
+      .td_i           (td_i),
+      .start_i        (search_start),
+      .abort_i        (search_abort),
+      .p1_i           (acq_p1_i),
+      .done_o         (guard_done),
+      .result_o       (guard_res),
+      .first_start_o  (first_start),
+      .symbol_len_o   (symbol_len),
+      .place_valid_o  (place_valid),
+      .place_advance_o(place_advance),
+      .tick_valid_i   (tick_valid_o),
+      .tick_i         (tick_o),
+      .loss_syms_i    (cfg_i.loss_syms),
+      .loss_thresh_i  (cfg_i.loss_threshold),
+      .stat_o         (guard_stat)
   );
 
   // ===========================================================================
@@ -167,8 +171,6 @@ module zb_window_ctrl
   logic                      timer_start;
   logic                      timer_stop;
   logic         [GuardW-1:0] search_guard_len;
-  logic         [GuardW-1:0] search_advance_max;
-  logic         [GuardW-1:0] search_advance;
   logic         [GuardW-1:0] start_advance;
   logic signed  [ MoveW-1:0] offset;
   logic signed  [ MoveW-1:0] ref_offset;
@@ -185,42 +187,44 @@ module zb_window_ctrl
   assign timer_start = (guard_done && guard_res.found) || anchor_done;
   assign timer_stop = timer_stop_i || acq_start_i;
 
-  // the advance is fixed for the whole grid when the timer starts
+  // An anchored grid keeps its advance from the start. A searched grid sends
+  // no window until the guard correlator has placed it from the prefixes
+  // after the decision, and holds the middle of the guard until then.
   assign search_guard_len = guard_len(s2_fft(acq_p1_i.s2[3:1]), guard_res.guard);
-  assign search_advance_max = search_guard_len >> 1;
-  assign search_advance = (GuardW'(cfg_i.win_advance) > search_advance_max) ?
-      search_advance_max : GuardW'(cfg_i.win_advance);
-  assign start_advance = anchor_done ? anchor_res_adv_q : search_advance;
+  assign start_advance = anchor_done ? anchor_res_adv_q : (search_guard_len >> 1);
 
   zb_symbol_timer u_symbol_timer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .td_valid_i   (td_valid_i),
-      .td_idx_i     (td_i.idx),
-      .start_i      (timer_start),
-      .first_start_i(anchor_done ? anchor_start_q : first_start),
-      .symbol_len_i (anchor_done ? anchor_len_q : symbol_len),
-      .advance_i    (start_advance),
-      .stop_i       (timer_stop),
-      .plan_valid_i (plan_valid_i),
-      .plan_ready_o (plan_ready_o),
-      .plan_i       (plan_i),
-      .tick_valid_o (tick_valid_o),
-      .tick_o       (tick_o),
-      .win_valid_o  (win_valid_o),
-      .win_o        (win_o),
-      .offset_i     (offset),
-      .ref_offset_i (ref_offset),
-      .ref_next_i   (ref_next),
-      .ref_pending_i(ref_pending),
-      .run_o        (timer_run),
-      .last_o       (timer_last),
-      .relatch_o    (relatch),
-      .next_seq_o   (next_seq),
-      .advance_o    (advance),
-      .spec_probe_i (anchor_spec_window),
-      .spec_hit_o   (anchor_spec)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .td_valid_i     (td_valid_i),
+      .td_idx_i       (td_i.idx),
+      .start_i        (timer_start),
+      .first_start_i  (anchor_done ? anchor_start_q : first_start),
+      .symbol_len_i   (anchor_done ? anchor_len_q : symbol_len),
+      .advance_i      (start_advance),
+      .ready_i        (anchor_done),
+      .stop_i         (timer_stop),
+      .place_valid_i  (place_valid && !anchor_done),
+      .place_advance_i(place_advance),
+      .plan_valid_i   (plan_valid_i),
+      .plan_ready_o   (plan_ready_o),
+      .plan_i         (plan_i),
+      .tick_valid_o   (tick_valid_o),
+      .tick_o         (tick_o),
+      .win_valid_o    (win_valid_o),
+      .win_o          (win_o),
+      .offset_i       (offset),
+      .ref_offset_i   (ref_offset),
+      .ref_next_i     (ref_next),
+      .ref_pending_i  (ref_pending),
+      .run_o          (timer_run),
+      .last_o         (timer_last),
+      .relatch_o      (relatch),
+      .next_seq_o     (next_seq),
+      .advance_o      (advance),
+      .spec_probe_i   (anchor_spec_window),
+      .spec_hit_o     (anchor_spec)
   );
 
   // ===========================================================================

@@ -77,13 +77,19 @@ def loss_flow(checker):
     if not kinds:
         return
     regs = read_header()
-    threshold = checker.case["host"]["loss_cfg"]["thresh"]
+    loss_cfg = checker.case["host"].get("loss_cfg")
+    threshold = loss_cfg["thresh"] if loss_cfg else regs["ZB_LOSS_CFG_RESET"] >> 16
+    # THRESH is in noise standard deviations over four windows of G / s terms
+    frame = checker.case.get("frame", {})
+    g = window.guard_len(frame.get("size", "1K"), window.GUARD_NAMES.index(frame.get("guard", "1/4")))
+    depth = 2048 if checker.case.get("build") == "small" else 4096
+    terms = 4 * g // next(s for s in window.STRIDES if 4 * g <= s * depth)
     metrics = [(value & 0xFFFF, sample) for addr, value, sample in read_values(checker.outdir)
                if addr == regs["ZB_REG_WIN_METRIC"]]
     if len(metrics) != len(kinds):
         raise Miss("%d WIN_METRIC reads logged, expected %d" % (len(metrics), len(kinds)))
     for kind, (metric, sample) in zip(kinds, metrics):
-        weak = metric < threshold
+        weak = metric * metric * terms < (threshold * threshold) << 8
         verdict = "ok" if weak == (kind == "weak") else "MISS"
         checker.report.append("guard metric 0x%04x at input sample %d, LOSS_CFG.THRESH 0x%04x, target %s: %s"
                               % (metric, sample, threshold, kind, verdict))

@@ -149,8 +149,9 @@ def run(in_re, in_im, frames, ratio, host_freq=0, noise_var=1, p1_threshold=0x40
         return dict(beats=[], note="guard %d found, %s sent" % (guard["guard"], cfg.guard))
 
     slots = frame.symbol_plan(frames, guard["first_sym"])
-    placed = window.window_starts(end, cfg.size, GUARD_CODE[cfg.guard], [s[0] for s in slots], advance,
-                                  guard["first_sym"])
+    place = window.placement(td_re, td_im, end, first["s2"], guard["guard"])
+    placed = window.window_starts(end, cfg.size, GUARD_CODE[cfg.guard], [s[0] for s in slots],
+                                  place["advance"], guard["first_sym"], place["ready"])
 
     # every expected P1 must end within G + 32 samples of its predicted end
     reach = window.guard_len(cfg.size, GUARD_CODE[cfg.guard]) + P1_TOLERANCE
@@ -171,7 +172,7 @@ def run(in_re, in_im, frames, ratio, host_freq=0, noise_var=1, p1_threshold=0x40
     entries = []
     seq = 0
     for (slot, frame_index, l), (_, _, start) in zip(slots, placed):
-        if slot == "P1":
+        if slot == "P1" or start is None:
             continue
         if start + n > len(td_re):
             break

@@ -143,27 +143,101 @@ def search(td_re, td_im, end, s2, start_offset, depth=4096):
 
 
 # =============================================================================
+# Acquisition placement
+# =============================================================================
+PLACE_MARGIN = 64
+
+
+def placement_windows(length, stride):
+    """Placement windows: eight where a bin holds fewer than four terms a window."""
+    return 2 if length >= 64 * stride else 8
+
+
+def placement_symbol(n, length, freeze):
+    """Smallest k whose window partners, from (k + 1)(N + G) - 2G, follow the freeze."""
+    period = n + length
+    return -(-(freeze + 2 * length) // period) - 1
+
+
+def placement(td_re, td_im, end, s2, guard_code, depth=4096):
+    """Advance of the first windows from the prefix difference of the symbols
+    after the search.
+
+    Returns the advance A (samples before the end of the guard), the offset
+    from end of the first boundary that may carry a window, the bins and the
+    quiet-span position u (half bins, 4 fraction bits).
+    """
+    mode = search_mode(s2, depth)
+    n = mode["n"]
+    stride = mode["stride"]
+    compared = mode["compared"]
+    length = mode["lengths"][guard_code]
+    longest = max(mode["lengths"].values())
+    freeze = (3 + compared) * (n + longest) + FIRST_SLOT_MARGIN
+    period = n + length
+    first = max(3 + compared, placement_symbol(n, length, freeze))
+    log_bins = 4 if 16 * stride <= length else 3
+    count = 2 << log_bins
+    bins = np.zeros(count, dtype=np.int64)
+    windows = placement_windows(length, stride)
+    for k in range(first, first + windows):
+        offsets = np.arange(k * period - length, k * period + length, stride)
+        a_re = np.asarray(td_re[end + offsets], np.int64)
+        a_im = np.asarray(td_im[end + offsets], np.int64)
+        b_re = np.asarray(td_re[end + offsets + n], np.int64)
+        b_im = np.asarray(td_im[end + offsets + n], np.int64)
+        diff = (a_re - b_re) ** 2 + (a_im - b_im) ** 2
+        pos = offsets - (k * period - length)
+        np.add.at(bins, (pos << log_bins) // length, diff)
+    low = int(bins.min())
+    high = int(bins.max())
+    run_level = low + ((high - low) >> 4)
+    weight_level = low + ((high - low) >> 1)
+    # the run below run_level around the first lowest bin, one bin each side
+    top = bottom = int(np.argmin(bins))
+    while top + 1 < count and bins[top + 1] < run_level:
+        top += 1
+    while bottom > 0 and bins[bottom - 1] < run_level:
+        bottom -= 1
+    span = range(max(bottom - 1, 0), min(top + 1, count - 1) + 1)
+    quiet = [max(0, weight_level - int(bins[i])) if i in span else 0 for i in range(count)]
+    q0 = sum(quiet)
+    q1 = sum(i * v for i, v in enumerate(quiet))
+    if q0 == 0:
+        u = None
+        advance = length >> 1
+    else:
+        u = (16 * (2 * q1 + q0)) // q0
+        x = (u * length + (1 << (log_bins + 4))) >> (log_bins + 5)
+        advance = min(max(2 * length - x, 0), length - 1)
+    ready = (first + windows) * period - stride + PLACE_MARGIN
+    return dict(advance=advance, ready=ready, first=first, bins=bins, u=u, log_bins=log_bins)
+
+
+# =============================================================================
 # Symbol timer
 # =============================================================================
 
 
 def window_advance(size, guard_code, advance, anchored=False):
-    """Samples that the window moves into the guard: at most half of it on a
-    grid from a guard search, at most an eighth on an anchored grid."""
+    """Samples that the window moves into the guard on an anchored grid (at
+    most an eighth of it) or in a speculative window (at most half)."""
     guard = guard_len(size, guard_code)
     return min(int(advance), guard >> 3 if anchored else guard >> 1)
 
 
-def window_starts(end, size, guard_code, slots, advance=4, first_sym=2):
-    """Window start per slot, the first slot at symbol first_sym after P1.
+def window_starts(end, size, guard_code, slots, advance, first_sym=2, ready=0):
+    """Window start per slot of a searched grid, the first slot at symbol
+    first_sym after P1.
 
     slots is a list of slot names; each symbol slot advances by N + G, a P1
-    slot by 2048. advance is WIN_ADVANCE. Returns (slot, boundary, window
-    start or None).
+    slot by 2048. advance is the placed advance A, and a slot whose
+    boundary lies less than ready samples after end gets no window. Returns
+    (slot, boundary, window start or None).
     """
     n = 1 << FFT_LOG2[size]
     g = guard_len(size, guard_code)
-    offset = g - window_advance(size, guard_code, advance)
+    offset = g - advance
     boundary = end + first_sym * (n + g)
     out = []
     for slot in slots:
@@ -171,7 +245,7 @@ def window_starts(end, size, guard_code, slots, advance=4, first_sym=2):
             out.append((slot, boundary, None))
             boundary += 2048
         else:
-            out.append((slot, boundary, boundary + offset))
+            out.append((slot, boundary, boundary + offset if boundary - end >= ready else None))
             boundary += n + g
     return out
 

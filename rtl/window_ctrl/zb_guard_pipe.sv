@@ -1,0 +1,214 @@
+// =============================================================================
+// zb_guard_pipe.sv : segment buffer FIFO and correlation products
+// =============================================================================
+
+module zb_guard_pipe
+  import zb_pkg::*;
+  import zb_guard_pkg::*;
+#(
+    localparam int BufDepth = BuildLarge ? 4096 : 2048,
+    localparam int BufAddrW = $clog2(BufDepth),
+    localparam int SampleW  = 2 * TdW
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      flush_i,
+    input  logic                      ptr_reset_i,
+    // s2: one sample with its write and read requests
+    input  logic                      s2_valid_i,
+    input  logic                      wr_i,
+    input  logic                      rd_i,
+    input  logic signed   [  TdW-1:0] s2_re_i,
+    input  logic signed   [  TdW-1:0] s2_im_i,
+    input  zb_guard_tag_t             tag_i,
+    // s7: the term of the stored sample and its partner
+    output logic                      term_valid_o,
+    output zb_guard_tag_t             term_tag_o,
+    output logic signed   [TermW-1:0] term_re_o,
+    output logic signed   [TermW-1:0] term_im_o,
+    output logic          [TermW-1:0] term_energy_o,
+    output logic          [  TermW:0] term_mismatch_o
+);
+
+  `include "zb_assert.svh"
+
+  // ===========================================================================
+  // FIFO pointers and buffer requests
+  // ===========================================================================
+  logic          [BufAddrW-1:0] fifo_wr_ptr_q;
+  logic          [BufAddrW-1:0] fifo_rd_ptr_q;
+  logic                         s3_wr_q;
+  logic                         s3_rd_q;
+  logic          [BufAddrW-1:0] s3_wr_addr_q;
+  logic          [BufAddrW-1:0] s3_rd_addr_q;
+  zb_guard_tag_t                s3_tag_q;
+  logic signed   [     TdW-1:0] s3_re_q;
+  logic signed   [     TdW-1:0] s3_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_wr_ptr_q <= '0;
+      fifo_rd_ptr_q <= '0;
+      s3_wr_q       <= 1'b0;
+      s3_rd_q       <= 1'b0;
+    end else if (flush_i) begin
+      fifo_wr_ptr_q <= '0;
+      fifo_rd_ptr_q <= '0;
+      s3_wr_q       <= 1'b0;
+      s3_rd_q       <= 1'b0;
+    end else if (ptr_reset_i) begin
+      fifo_wr_ptr_q <= '0;
+      fifo_rd_ptr_q <= '0;
+      s3_wr_q       <= wr_i;
+      s3_rd_q       <= rd_i;
+    end else begin
+      s3_wr_q <= wr_i;
+      s3_rd_q <= rd_i;
+      if (wr_i) begin
+        fifo_wr_ptr_q <= fifo_wr_ptr_q + 1'b1;
+      end
+      if (rd_i) begin
+        fifo_rd_ptr_q <= fifo_rd_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_i) begin
+      s3_wr_addr_q <= fifo_wr_ptr_q;
+      s3_rd_addr_q <= fifo_rd_ptr_q;
+      s3_tag_q     <= tag_i;
+      s3_re_q      <= s2_re_i;
+      s3_im_q      <= s2_im_i;
+    end
+  end
+
+  // ===========================================================================
+  // Segment buffer
+  // ===========================================================================
+  // A window sample is written in s3 and its partner read in s4, both from
+  // registered requests, so one port serves both and no logic sits in front
+  // of the macro. The read data is registered before any arithmetic.
+  logic                         s4_rd_q;
+  logic          [BufAddrW-1:0] s4_rd_addr_q;
+  zb_guard_tag_t                s4_tag_q;
+  logic signed   [     TdW-1:0] s4_re_q;
+  logic signed   [     TdW-1:0] s4_im_q;
+  logic                         s5_valid_q;
+  zb_guard_tag_t                s5_tag_q;
+  logic signed   [     TdW-1:0] s5_re_q;
+  logic signed   [     TdW-1:0] s5_im_q;
+  logic                         s6_valid_q;
+  zb_guard_tag_t                s6_tag_q;
+  logic signed   [     TdW-1:0] s6_re_q;
+  logic signed   [     TdW-1:0] s6_im_q;
+  logic          [ SampleW-1:0] buf_rdata;
+  logic          [ SampleW-1:0] buf_rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_rd_q    <= 1'b0;
+      s5_valid_q <= 1'b0;
+      s6_valid_q <= 1'b0;
+    end else begin
+      s4_rd_q    <= s3_rd_q && !flush_i;
+      s5_valid_q <= s4_rd_q && !flush_i;
+      s6_valid_q <= s5_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_rd_q) begin
+      s4_rd_addr_q <= s3_rd_addr_q;
+      s4_tag_q     <= s3_tag_q;
+      s4_re_q      <= s3_re_q;
+      s4_im_q      <= s3_im_q;
+    end
+    if (s4_rd_q) begin
+      s5_tag_q <= s4_tag_q;
+      s5_re_q  <= s4_re_q;
+      s5_im_q  <= s4_im_q;
+    end
+    if (s5_valid_q) begin
+      buf_rdata_q <= buf_rdata;
+      s6_tag_q    <= s5_tag_q;
+      s6_re_q     <= s5_re_q;
+      s6_im_q     <= s5_im_q;
+    end
+  end
+
+  zb_ram_sp #(
+      .Depth(BufDepth),
+      .Width(SampleW)
+  ) u_segment_buf (
+      .clk_i  (clk_i),
+      .en_i   (s3_wr_q || s4_rd_q),
+      .we_i   (s3_wr_q),
+      .addr_i (s3_wr_q ? s3_wr_addr_q : s4_rd_addr_q),
+      .wmask_i('1),
+      .wdata_i({s3_im_q, s3_re_q}),
+      .rdata_o(buf_rdata)
+  );
+
+  // ===========================================================================
+  // Products
+  // ===========================================================================
+  logic                      s7_valid_q;
+  zb_guard_tag_t             s7_tag_q;
+  logic signed   [TermW-1:0] s7_corr_re_q;
+  logic signed   [TermW-1:0] s7_corr_im_q;
+  logic          [TermW-1:0] s7_energy_q;
+  logic          [  TermW:0] s7_mismatch_q;
+  logic signed   [TermW-1:0] a_re;
+  logic signed   [TermW-1:0] a_im;
+  logic signed   [TermW-1:0] b_re;
+  logic signed   [TermW-1:0] b_im;
+  logic signed   [TermW-1:0] corr_re;
+  logic signed   [TermW-1:0] corr_im;
+  logic          [TermW-1:0] energy;
+  logic signed   [TermW+1:0] mismatch;
+
+  assign a_re = TermW'(signed'(buf_rdata_q[TdW-1:0]));
+  assign a_im = TermW'(signed'(buf_rdata_q[SampleW-1:TdW]));
+  assign b_re = TermW'(s6_re_q);
+  assign b_im = TermW'(s6_im_q);
+  assign corr_re = a_re * b_re + a_im * b_im;
+  assign corr_im = a_im * b_re - a_re * b_im;
+  // the sum reaches 2**28 for full-scale negative samples, so it is unsigned
+  assign energy = a_re * a_re + a_im * a_im + b_re * b_re + b_im * b_im;
+  // |a - b|**2, never negative and at most 2**29
+  assign mismatch = signed'((TermW + 2)'(energy)) - ((TermW + 2)'(corr_re) <<< 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s7_valid_q <= 1'b0;
+    end else begin
+      s7_valid_q <= s6_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s6_valid_q) begin
+      s7_tag_q      <= s6_tag_q;
+      s7_corr_re_q  <= corr_re;
+      s7_corr_im_q  <= corr_im;
+      s7_energy_q   <= energy;
+      s7_mismatch_q <= mismatch[TermW:0];
+    end
+  end
+
+  assign term_valid_o    = s7_valid_q;
+  assign term_tag_o      = s7_tag_q;
+  assign term_re_o       = s7_corr_re_q;
+  assign term_im_o       = s7_corr_im_q;
+  assign term_energy_o   = s7_energy_q;
+  assign term_mismatch_o = s7_mismatch_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ZB_ASSERT_NEVER(buf_port_clash, s3_wr_q && s4_rd_q)
+  `ZB_ASSERT_NEVER(fifo_overrun, wr_i && !ptr_reset_i && (fifo_wr_ptr_q + 1'b1 == fifo_rd_ptr_q))
+  `ZB_ASSERT_NEVER(mismatch_negative, s6_valid_q && mismatch[TermW+1])
+
+endmodule

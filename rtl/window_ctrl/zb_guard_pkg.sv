@@ -1,0 +1,40 @@
+// =============================================================================
+// zb_guard_pkg.sv : guard correlator term tags and widths
+// =============================================================================
+
+package zb_guard_pkg;
+
+  import zb_pkg::*;
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+  localparam int NumGuards = 7;
+  localparam int TermW = 2 * TdW + 1;
+  localparam int TrackBinW = 4;
+  localparam int PlaceBinW = 5;
+  localparam int GuardLenW = 14;
+  localparam int StrideLogW = 3;
+
+  // ===========================================================================
+  // Term tags
+  // ===========================================================================
+  // Each buffer read carries where its term goes: the window sums of the
+  // search, a tracking bin or a placement bin.
+  typedef struct packed {
+    logic [NumGuards-1:0] add;
+    logic [NumGuards-1:0] main;
+    logic [NumGuards-1:0] ref_sym;
+    logic                 last;
+    logic                 track;
+    logic                 track_first;
+    logic                 track_last;
+    logic                 track_keep;
+    logic [TrackBinW-1:0] track_bin;
+    logic                 place;
+    logic                 place_load;
+    logic                 place_last;
+    logic [PlaceBinW-1:0] place_bin;
+  } zb_guard_tag_t;
+
+endpackage

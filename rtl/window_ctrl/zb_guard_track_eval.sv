@@ -1,0 +1,340 @@
+// =============================================================================
+// zb_guard_track_eval.sv : prefix peak, carrier phase and loss of signal
+// =============================================================================
+
+module zb_guard_track_eval
+  import zb_pkg::*;
+  import zb_guard_pkg::*;
+#(
+    parameter  int CordicW  = TermW + 17,
+    localparam int BinW     = TermW + 7,
+    localparam int MoveSumW = BinW + 3
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          clear_i,
+    // last term of a kept window
+    input  logic                          start_i,
+    output logic                          idle_o,
+    // bin reads from the window sums
+    output logic         [ TrackBinW-1:0] read_bin_o,
+    input  logic signed  [  MoveSumW-1:0] read_re_i,
+    input  logic signed  [  MoveSumW-1:0] read_im_i,
+    input  logic         [      BinW-1:0] read_energy_i,
+    // shared CORDIC
+    output logic                          feed_o,
+    output logic signed  [   CordicW-1:0] feed_re_o,
+    output logic signed  [   CordicW-1:0] feed_im_o,
+    input  logic                          cordic_valid_i,
+    input  logic         [     CordicW:0] cordic_mag_i,
+    input  logic         [    PhaseW-1:0] cordic_phase_i,
+    // window and loss settings
+    input  logic         [ GuardLenW-1:0] glen_i,
+    input  logic         [StrideLogW-1:0] stride_log_i,
+    input  logic                          loss_clear_i,
+    input  logic         [           7:0] loss_syms_i,
+    input  logic         [   MetricW-1:0] loss_thresh_i,
+    output zb_win_stat_t                  stat_o
+);
+
+  `include "zb_assert.svh"
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  // at most 128 terms a bin, because 8 s <= G and 4 G <= s D
+  localparam int PeakBins = 8;
+  localparam int DivW = MoveSumW + 4;
+  localparam int TrackMagW = DivW;
+  localparam int HalfGainNum = 843;
+  localparam int HalfGainShift = 10;
+  localparam int DivSteps = 16;
+  localparam int JW = 4;
+  // published windows summed coherently for the loss test
+  localparam int LossWins = 8;
+  localparam int HistW = 3;
+  localparam int LossSumW = MoveSumW + 3;
+  localparam int TermsW = 14;
+  localparam int ScoreW = 2 * MetricW + TermsW;
+
+  typedef enum logic [3:0] {
+    TRACK_IDLE,
+    TRACK_SUM,
+    TRACK_FEED,
+    TRACK_WAIT,
+    TRACK_NEXT,
+    TRACK_ADD,
+    TRACK_DIV,
+    TRACK_LOSS_FEED,
+    TRACK_LOSS_WAIT,
+    TRACK_LOSS_DIV,
+    TRACK_PUBLISH
+  } track_state_e;
+
+  // ===========================================================================
+  // Peak search
+  // ===========================================================================
+  // The first eight bins form M(0), and each later step drops bin j and adds
+  // bin j + 8, one bin a clock through the read port.
+  track_state_e                              state_q;
+  logic         [                       3:0] count_q;
+  logic         [                    JW-1:0] j_q;
+  logic signed  [              MoveSumW-1:0] move_re_q;
+  logic signed  [              MoveSumW-1:0] move_im_q;
+  logic         [              MoveSumW-1:0] move_e_q;
+  logic         [             TrackMagW-1:0] best_mag_q;
+  logic         [                PhaseW-1:0] best_phase_q;
+  logic         [              MoveSumW-1:0] best_e_q;
+  logic signed  [              MoveSumW-1:0] best_re_q;
+  logic signed  [              MoveSumW-1:0] best_im_q;
+  logic signed  [              MoveSumW-1:0] hist_re_q        [LossWins-1];
+  logic signed  [              MoveSumW-1:0] hist_im_q        [LossWins-1];
+  logic         [              MoveSumW-1:0] hist_e_q         [LossWins-1];
+  logic         [                 HistW-1:0] hist_n_q;
+  logic         [               MetricW-1:0] metric_q;
+  logic         [LossSumW+HalfGainShift-1:0] loss_den_product;
+  logic         [                    JW-1:0] best_j_q;
+  logic         [                  DivW-1:0] div_den_q;
+  logic         [                  DivW-1:0] div_rem_q;
+  logic         [               MetricW-1:0] div_quot_q;
+  logic         [                       4:0] div_step_q;
+  logic         [                  DivW-1:0] div_shift;
+  logic         [MoveSumW+HalfGainShift-1:0] den_product;
+  logic                                      take_peak;
+
+  assign idle_o = state_q == TRACK_IDLE;
+  logic signed [LossSumW-1:0] loss_re;
+  logic signed [LossSumW-1:0] loss_im;
+  logic        [LossSumW-1:0] loss_e;
+
+  assign feed_o = (state_q == TRACK_FEED) || (state_q == TRACK_LOSS_FEED);
+  assign feed_re_o = (state_q == TRACK_LOSS_FEED) ? CordicW'(loss_re) : CordicW'(move_re_q);
+  assign feed_im_o = (state_q == TRACK_LOSS_FEED) ? CordicW'(loss_im) : CordicW'(move_im_q);
+
+  // bin read by the sum, drop and add steps
+  always_comb begin
+    case (state_q)
+      TRACK_SUM: read_bin_o = count_q;
+      TRACK_ADD: read_bin_o = j_q + 4'(PeakBins);
+      default:   read_bin_o = j_q;
+    endcase
+  end
+
+  assign take_peak = (j_q == '0) || (cordic_mag_i > (CordicW + 1)'(best_mag_q));
+  assign den_product = (MoveSumW+HalfGainShift)'(best_e_q) * (MoveSumW+HalfGainShift)'(HalfGainNum);
+  assign loss_den_product = (LossSumW+HalfGainShift)'(loss_e) *
+      (LossSumW+HalfGainShift)'(HalfGainNum);
+
+  // the window and up to seven before it, all of one acquisition
+  always_comb begin
+    loss_re = LossSumW'(best_re_q);
+    loss_im = LossSumW'(best_im_q);
+    loss_e  = LossSumW'(best_e_q);
+    for (int k = 0; k < LossWins - 1; k++) begin
+      if (HistW'(k) < hist_n_q) begin
+        loss_re = loss_re + LossSumW'(hist_re_q[k]);
+        loss_im = loss_im + LossSumW'(hist_im_q[k]);
+        loss_e  = loss_e + LossSumW'(hist_e_q[k]);
+      end
+    end
+  end
+  assign div_shift = div_rem_q << 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= TRACK_IDLE;
+      count_q      <= '0;
+      j_q          <= '0;
+      move_re_q    <= '0;
+      move_im_q    <= '0;
+      move_e_q     <= '0;
+      best_mag_q   <= '0;
+      best_phase_q <= '0;
+      best_e_q     <= '0;
+      best_re_q    <= '0;
+      best_im_q    <= '0;
+      metric_q     <= '0;
+      best_j_q     <= '0;
+      div_den_q    <= '0;
+      div_rem_q    <= '0;
+      div_quot_q   <= '0;
+      div_step_q   <= '0;
+    end else if (clear_i) begin
+      state_q <= TRACK_IDLE;
+    end else begin
+      case (state_q)
+        TRACK_IDLE: begin
+          if (start_i) begin
+            state_q   <= TRACK_SUM;
+            count_q   <= '0;
+            j_q       <= '0;
+            move_re_q <= '0;
+            move_im_q <= '0;
+            move_e_q  <= '0;
+          end
+        end
+        TRACK_SUM: begin
+          move_re_q <= move_re_q + MoveSumW'(read_re_i);
+          move_im_q <= move_im_q + MoveSumW'(read_im_i);
+          move_e_q  <= move_e_q + MoveSumW'(read_energy_i);
+          count_q   <= count_q + 1'b1;
+          if (count_q == 4'(PeakBins - 1)) begin
+            state_q <= TRACK_FEED;
+          end
+        end
+        TRACK_FEED: begin
+          state_q <= TRACK_WAIT;
+        end
+        TRACK_WAIT: begin
+          if (cordic_valid_i) begin
+            state_q <= TRACK_NEXT;
+            if (take_peak) begin
+              best_mag_q   <= TrackMagW'(cordic_mag_i);
+              best_phase_q <= cordic_phase_i;
+              best_e_q     <= move_e_q;
+              best_re_q    <= move_re_q;
+              best_im_q    <= move_im_q;
+              best_j_q     <= j_q;
+            end
+          end
+        end
+        TRACK_NEXT: begin
+          if (j_q == JW'(PeakBins)) begin
+            state_q    <= TRACK_DIV;
+            div_den_q  <= DivW'(den_product >> HalfGainShift);
+            div_rem_q  <= best_mag_q;
+            div_quot_q <= '0;
+            div_step_q <= '0;
+          end else begin
+            state_q   <= TRACK_ADD;
+            move_re_q <= move_re_q - MoveSumW'(read_re_i);
+            move_im_q <= move_im_q - MoveSumW'(read_im_i);
+            move_e_q  <= move_e_q - MoveSumW'(read_energy_i);
+          end
+        end
+        TRACK_ADD: begin
+          state_q   <= TRACK_FEED;
+          j_q       <= j_q + 1'b1;
+          move_re_q <= move_re_q + MoveSumW'(read_re_i);
+          move_im_q <= move_im_q + MoveSumW'(read_im_i);
+          move_e_q  <= move_e_q + MoveSumW'(read_energy_i);
+        end
+        TRACK_DIV, TRACK_LOSS_DIV: begin
+          // restoring division of a magnitude below the divisor, one bit a clock
+          if (div_step_q == '0 && (div_den_q == '0 || div_rem_q >= div_den_q)) begin
+            div_quot_q <= (div_den_q == '0) ? '0 : '1;
+            state_q    <= (state_q == TRACK_DIV) ? TRACK_LOSS_FEED : TRACK_PUBLISH;
+          end else begin
+            if (div_shift >= div_den_q) begin
+              div_rem_q  <= div_shift - div_den_q;
+              div_quot_q <= {div_quot_q[MetricW-2:0], 1'b1};
+            end else begin
+              div_rem_q  <= div_shift;
+              div_quot_q <= {div_quot_q[MetricW-2:0], 1'b0};
+            end
+            div_step_q <= div_step_q + 1'b1;
+            if (div_step_q == 5'(DivSteps - 1)) begin
+              state_q <= (state_q == TRACK_DIV) ? TRACK_LOSS_FEED : TRACK_PUBLISH;
+            end
+          end
+        end
+        TRACK_LOSS_FEED: begin
+          state_q  <= TRACK_LOSS_WAIT;
+          metric_q <= div_quot_q;
+        end
+        TRACK_LOSS_WAIT: begin
+          if (cordic_valid_i) begin
+            state_q    <= TRACK_LOSS_DIV;
+            div_den_q  <= DivW'(loss_den_product >> HalfGainShift);
+            div_rem_q  <= DivW'(cordic_mag_i);
+            div_quot_q <= '0;
+            div_step_q <= '0;
+          end
+        end
+        default: begin
+          state_q <= TRACK_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Status and loss
+  // ===========================================================================
+  // A window is weak when the correlation of the last eight published windows,
+  // summed coherently, lies less than LOSS_CFG.THRESH (Q4.12) noise standard
+  // deviations above zero: 2 |M| / F * sqrt(windows * G / s) below it. Noise
+  // alone gives the same spread at every guard, so one threshold serves all.
+  logic                      publish;
+  zb_win_stat_t              stat_q;
+  logic         [       7:0] weak_count_q;
+  logic         [       7:0] weak_next;
+  logic         [TermsW-1:0] terms;
+  logic         [ScoreW-1:0] score;
+  logic         [ScoreW-1:0] bar;
+  logic                      below_threshold;
+  logic         [ JW+14-1:0] peak_pos;
+  logic signed  [ MoveW-1:0] fine_timing;
+
+  assign publish = (state_q == TRACK_PUBLISH) && !clear_i;
+  assign terms = TermsW'(glen_i >> stride_log_i) * TermsW'(hist_n_q + 1'b1);
+  assign score = ScoreW'(div_quot_q) * ScoreW'(div_quot_q) * ScoreW'(terms);
+  assign bar = (ScoreW'(loss_thresh_i) * ScoreW'(loss_thresh_i)) << 8;
+  // a sum of fewer windows is never weak, so a new run cannot fire at once
+  assign below_threshold = (score < bar) && (hist_n_q == HistW'(LossWins - 1));
+  assign weak_next = (weak_count_q == '1) ? weak_count_q : weak_count_q + 1'b1;
+  assign peak_pos = (JW + 14)'(best_j_q) * (JW + 14)'(glen_i);
+  assign fine_timing = MoveW'(peak_pos >> 3) - MoveW'(glen_i >> 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q       <= '0;
+      weak_count_q <= '0;
+      hist_n_q     <= '0;
+      for (int k = 0; k < LossWins - 1; k++) begin
+        hist_re_q[k] <= '0;
+        hist_im_q[k] <= '0;
+        hist_e_q[k]  <= '0;
+      end
+    end else begin
+      stat_q.lost <= 1'b0;
+      if (loss_clear_i) begin
+        weak_count_q <= '0;
+        hist_n_q     <= '0;
+      end else if (publish) begin
+        stat_q.fine_timing  <= fine_timing;
+        stat_q.frac_off     <= -best_phase_q;
+        stat_q.guard_metric <= metric_q;
+        hist_re_q[0]        <= best_re_q;
+        hist_im_q[0]        <= best_im_q;
+        hist_e_q[0]         <= best_e_q;
+        for (int k = 1; k < LossWins - 1; k++) begin
+          hist_re_q[k] <= hist_re_q[k-1];
+          hist_im_q[k] <= hist_im_q[k-1];
+          hist_e_q[k]  <= hist_e_q[k-1];
+        end
+        if (hist_n_q != HistW'(LossWins - 1)) begin
+          hist_n_q <= hist_n_q + 1'b1;
+        end
+        if (!below_threshold) begin
+          weak_count_q <= '0;
+        end else if (loss_syms_i != '0 && weak_next >= loss_syms_i) begin
+          // a loss starts the sums afresh
+          stat_q.lost  <= 1'b1;
+          weak_count_q <= '0;
+          hist_n_q     <= '0;
+        end else begin
+          weak_count_q <= weak_next;
+        end
+      end
+    end
+  end
+
+  assign stat_o = stat_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ZB_ASSERT_KNOWN(lost_known, stat_o.lost)
+
+endmodule
