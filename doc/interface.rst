@@ -402,7 +402,7 @@ after rst_ni. A soft reset changes no register.
    * - 0x05C
      - LOSS_CFG
      - RW
-     - 0x30000002
+     - 0x24000002
      - Signal-loss symbol count and normalised guard-metric threshold
    * - 0x060
      - WIN_TIMING
@@ -790,7 +790,7 @@ window control datapath section. The fields are listed below.
    * - LOSS_CFG
      - 31:16
      - THRESH
-     - 0x3000
+     - 0x2400
      - Correlation of the last eight tracked prefixes in noise standard
        deviations, unsigned Q4.12, below which a symbol counts as weak
        (window control datapath section 10.4). The reset value serves every

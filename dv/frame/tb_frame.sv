@@ -2337,7 +2337,7 @@ module tb_frame;
     host.wr(reg_addr("ZB_REG_IRQ_STATUS"), '1);
     check(
         cfg.dp_interval == 8'd8 && cfg.dp_threshold == 16'h0800 && cfg.loss_syms == 8'd2 &&
-              cfg.loss_threshold == 16'h3000,
+              cfg.loss_threshold == 16'h2400,
         "delay-profile and loss settings after reset");
     host.wr(reg_addr("ZB_REG_DP_CFG"), 32'hABCD_1234);
     host.rd_chk(reg_addr("ZB_REG_DP_CFG"), 32'hABCD_0034, '1, "DP_CFG");

@@ -436,7 +436,7 @@ module zb_tb_apb_test
         `ZB_REG_WIN_METRIC != 'h064 || `ZB_REG_WIN_PATHS != 'h068 || `ZB_REG_TRACK_STAT != 'h06c ||
         `ZB_REG_CNT_LOSS != 'h0a8 || `ZB_REG_CNT_INT_SLIP != 'h0ac || `ZB_REG_CNT_FEF != 'h0b0 ||
         `ZB_REG_CNT_PROFILES != 'h0b4 || `ZB_REG_CNT_PROFILE_ABORT != 'h0b8 ||
-        `ZB_DP_CFG_RESET != 32'h0800_0008 || `ZB_LOSS_CFG_RESET != 32'h3000_0002 ||
+        `ZB_DP_CFG_RESET != 32'h0800_0008 || `ZB_LOSS_CFG_RESET != 32'h2400_0002 ||
         `ZB_STATUS_FEF != 32'h0000_0200 || `ZB_IRQ_ALL != 32'h0000_3fff)
       fail("header offsets, resets or bits differ from the specification");
 `else

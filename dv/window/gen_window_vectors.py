@@ -119,7 +119,7 @@ def search_stride(log2n, mode, depth):
 
 def extra_symbols(log2n, mode, depth, guard):
     """Symbols after the search that the placement windows need."""
-    return 3 if guard_len(log2n, guard) >= 64 * search_stride(log2n, mode, depth) else 10
+    return 3 if guard_len(log2n, guard) >= 32 * search_stride(log2n, mode, depth) else 10
 
 
 def placement(samples, end, log2n, mode, depth, guard):
@@ -141,7 +141,7 @@ def placement(samples, end, log2n, mode, depth, guard):
         first += 1
     count = 32 if 16 * stride <= g_len else 16
     bins = [0] * count
-    windows = 2 if g_len >= 64 * stride else 8
+    windows = 2 if g_len >= 32 * stride else 8
     for k in range(first, first + windows):
         for pos in range(0, 2 * g_len, stride):
             a = samples[end + k * period - g_len + pos]

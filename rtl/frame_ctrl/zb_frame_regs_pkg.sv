@@ -231,7 +231,7 @@ package zb_frame_regs_pkg;
   localparam logic [31:0] ResetAcq = 32'h0000_0304;
   localparam logic [31:0] ResetWinAdvance = 32'h0000_00FF;
   localparam logic [31:0] ResetDpCfg = 32'h0800_0008;
-  localparam logic [31:0] ResetLossCfg = 32'h3000_0002;
+  localparam logic [31:0] ResetLossCfg = 32'h2400_0002;
 
   // ===========================================================================
   // Table windows

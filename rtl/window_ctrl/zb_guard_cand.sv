@@ -50,7 +50,7 @@ module zb_guard_cand
 
   localparam int FirstSym = 2;
   localparam int ProfW = 4;
-  // placement windows of a guard whose bins hold fewer than 4 terms each
+  // placement windows of a guard whose bins hold one term a window
   localparam int PlaceWinsFew = 8;
   localparam int PlaceWinsMany = 2;
 
@@ -91,7 +91,7 @@ module zb_guard_cand
   assign aligned_rd  = (partner_i[3:0] & stride_mask) == 4'b0000;
 
   for (genvar g = 0; g < NumGuards; g++) begin : g_win
-    assign wins[g] = (glen_i[g] >= (stride_i << 6)) ? ProfW'(PlaceWinsMany) : ProfW'(PlaceWinsFew);
+    assign wins[g] = (glen_i[g] >= (stride_i << 5)) ? ProfW'(PlaceWinsMany) : ProfW'(PlaceWinsFew);
     assign wr_pos[g] = offset_i - wr_start_q[g];
     assign rd_pos[g] = partner_i - rd_start_q[g];
     // a placement window starts where its partners follow the freeze

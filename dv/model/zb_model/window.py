@@ -6,8 +6,8 @@
 Follows the Window Control datapath document: mode of a search (3.1),
 windows and stride (3.2), late search (3.3), correlation and window sums
 (4.1, 4.2), balance angles and decision (4.3, 4.4), vectoring CORDIC (4.5),
-guard result (5), slot boundaries and window commands (6), and delay
-profile and placement (7).
+guard result and placement of the first windows (5), slot boundaries and
+window commands (6), and delay profile and placement (7).
 """
 
 import numpy as np
@@ -149,8 +149,8 @@ PLACE_MARGIN = 64
 
 
 def placement_windows(length, stride):
-    """Placement windows: eight where a bin holds fewer than four terms a window."""
-    return 2 if length >= 64 * stride else 8
+    """Placement windows: eight where a bin holds one term a window."""
+    return 2 if length >= 32 * stride else 8
 
 
 def placement_symbol(n, length, freeze):
