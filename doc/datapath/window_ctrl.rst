@@ -1302,10 +1302,12 @@ the window check of every delivered symbol has no allowance before the first
 delay profile. The table below gives, for each case, the start of the first
 delivered window against the useful part of the earliest path, the ISI-free
 zone, and the MER against the float model, which places every window in the
-middle of the zone, all measured with ``make tb-run-<case>`` in the Large
-build. At guard 1/128 the acquisition frame is too short for the eight
-placement windows, and the first delivered symbol is P2 symbol 0 of the next
-frame.
+middle of the zone, all measured by the top-level bench run of each case
+(``dv/tb/run_case.sh``, as ``make tb-run-<case>`` runs it) in the Large build.
+The cases at guards 1/16 to 1/4 were run before the reset value of
+LOSS_CFG.THRESH was lowered to 0x2400, and none of them reported a loss. At
+guard 1/128 the acquisition frame is too short for the eight placement
+windows, and the first delivered symbol is P2 symbol 0 of the next frame.
 
 .. list-table::
    :header-rows: 1
@@ -1332,15 +1334,15 @@ frame.
      - 22.30
      - 24.82
    * - ``guard_echo_1k_1_32_p10``
-     - P10A
+     - -15.2
      - -28.8 to 0
-     - P10M
-     - P10F
+     - 24.54
+     - 24.59
    * - ``guard_echo_1k_1_32_p50``
-     - P50A
+     - -9.4
      - -16.0 to 0
-     - P50M
-     - P50F
+     - 24.73
+     - 25.02
    * - ``guard_echo_1k_1_32_p90``
      - -2.8
      - -3.2 to 0
