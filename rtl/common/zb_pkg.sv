@@ -168,13 +168,14 @@ package zb_pkg;
   } zb_win_cmd_t;
 
   typedef struct packed {
-    logic signed [FdW-1:0] re;
-    logic signed [FdW-1:0] im;
-    logic [CarW-1:0]       car;   // active carrier index from 0
-    logic                  sos;
-    logic                  eos;
-    zb_mark_e              mark;  // marker beats carry no carrier
-    zb_sym_desc_t          desc;
+    logic signed [FdW-1:0]   re;
+    logic signed [FdW-1:0]   im;
+    logic [CarW-1:0]         car;   // active carrier index from 0
+    logic                    sos;
+    logic                    eos;
+    zb_mark_e                mark;  // marker beats carry no carrier
+    logic signed [MoveW-1:0] move;  // window offset from the phase reference
+    zb_sym_desc_t            desc;
   } zb_fd_beat_t;
 
   // class of a taken carrier beat, one clock after the beat
@@ -385,14 +386,11 @@ package zb_pkg;
     logic [9:0]              rd_bin;
   } zb_aux_req_t;
 
-  // bins of a delay profile that hold paths, in scan order from ref_bin
+  // path arc of a delay profile, in scan positions from ref_bin
   typedef struct packed {
-    logic [9:0]         hit_first;
-    logic [9:0]         hit_last;
-    logic [9:0]         gap_from;   // hit before the largest gap
-    logic [9:0]         gap_to;     // hit after it
-    logic [10:0]        gap_max;
-    logic               two_hits;
+    logic signed [11:0] arc_first;  // earliest hit of the reading
+    logic signed [11:0] arc_last;   // latest hit of the reading
+    logic signed [11:0] arc_peak;   // peak of the earliest path
     logic signed [25:0] ref_bin;
     logic signed [3:0]  bin_log2;   // one bin is 2**bin_log2 / 3 samples
     logic [13:0]        guard;
