@@ -20,6 +20,7 @@ SYMBOL_SLOTS = (SLOT_CODE["P2"], SLOT_CODE["DATA"], SLOT_CODE["FC"])
 # =============================================================================
 # Loss of signal
 # =============================================================================
+LOSS_WINDOWS = 8
 
 
 def loss_complete(checker):
@@ -33,7 +34,10 @@ def loss_complete(checker):
     """
     loss = checker.check["loss"]
     cut = loss["frame"]
-    last_delivered = loss.get("last_delivered", loss["first_noise"] + loss_setting(checker.case)[0] + 1)
+    # the loss test sums LOSS_WINDOWS windows, so the last window with signal
+    # leaves it LOSS_WINDOWS - 1 windows after the signal is gone
+    last_delivered = loss.get("last_delivered",
+                              loss["first_noise"] + LOSS_WINDOWS - 1 + loss_setting(checker.case)[0] + 1)
 
     def complete(seen, frame_shift):
         table = checker.table
@@ -129,12 +133,21 @@ def loss_flow(checker):
         return
     regs = read_header()
     threshold = loss_setting(checker.case)[1]
+    # THRESH is in noise standard deviations over a sum of LOSS_WINDOWS
+    # windows of G / s terms each. Noise does not add up over the windows and
+    # a prefix does, so a weak window must lie below it with the terms of one
+    # window and a strong one above it with the terms of the full sum.
+    frame = checker.case.get("frame", {})
+    g = window.guard_len(frame.get("size", "1K"), window.GUARD_NAMES.index(frame.get("guard", "1/4")))
+    depth = 2048 if checker.case.get("build") == "small" else 4096
+    one = g // next(s for s in window.STRIDES if 4 * g <= s * depth)
     metrics = [(value & 0xFFFF, sample) for addr, value, sample in read_values(checker.outdir)
                if addr == regs["ZB_REG_WIN_METRIC"]]
     if len(metrics) != len(kinds):
         raise Miss("%d WIN_METRIC reads logged, expected %d" % (len(metrics), len(kinds)))
     for kind, (metric, sample) in zip(kinds, metrics):
-        weak = metric < threshold
+        terms = one if kind == "weak" else LOSS_WINDOWS * one
+        weak = metric * metric * terms < (threshold * threshold) << 8
         verdict = "ok" if weak == (kind == "weak") else "MISS"
         checker.report.append("guard metric 0x%04x at input sample %d, LOSS_CFG.THRESH 0x%04x, target %s: %s"
                               % (metric, sample, threshold, kind, verdict))
