@@ -62,6 +62,9 @@ rtl/frame_ctrl/zb_frame_log2_table.sv
 rtl/frame_ctrl/zb_frame_apb.sv
 rtl/frame_ctrl/zb_frame_bank.sv
 rtl/frame_ctrl/zb_frame_tbl.sv
+rtl/frame_ctrl/zb_frame_p1_check.sv
+rtl/frame_ctrl/zb_frame_grid.sv
+rtl/frame_ctrl/zb_frame_plan.sv
 rtl/frame_ctrl/zb_frame_fsm.sv
 rtl/frame_ctrl/zb_frame_mer.sv
 rtl/frame_ctrl/zb_frame_cnt.sv

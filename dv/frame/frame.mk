@@ -6,7 +6,9 @@ FRAME_BUILDS  := large small
 FRAME_RTL     := rtl/common/zb_pkg.sv rtl/common/zb_rst_sync.sv \
                  rtl/frame_ctrl/zb_frame_regs_pkg.sv rtl/frame_ctrl/zb_frame_log2_table.sv \
                  rtl/frame_ctrl/zb_frame_apb.sv rtl/frame_ctrl/zb_frame_bank.sv \
-                 rtl/frame_ctrl/zb_frame_tbl.sv rtl/frame_ctrl/zb_frame_fsm.sv \
+                 rtl/frame_ctrl/zb_frame_tbl.sv rtl/frame_ctrl/zb_frame_p1_check.sv \
+                 rtl/frame_ctrl/zb_frame_grid.sv rtl/frame_ctrl/zb_frame_plan.sv \
+                 rtl/frame_ctrl/zb_frame_fsm.sv \
                  rtl/frame_ctrl/zb_frame_mer.sv rtl/frame_ctrl/zb_frame_cnt.sv \
                  rtl/frame_ctrl/zb_frame_irq.sv rtl/frame_ctrl/zb_frame_ctrl.sv
 FRAME_TB      := dv/frame/tb_frame_apb_if.sv dv/frame/tb_frame_pkg.sv dv/frame/tb_frame.sv

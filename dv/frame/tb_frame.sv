@@ -57,6 +57,14 @@ module tb_frame;
   zb_win_stat_t win_stat;
   zb_track_stat_t track_stat;
 
+  // time-domain strobe, one sample every five clocks
+  localparam int TdSpacing = 5;
+  logic td_valid;
+  int   td_phase = 0;
+
+  always @(posedge clk) td_phase <= (td_phase == TdSpacing - 1) ? 0 : td_phase + 1;
+  assign td_valid = (td_phase == 0);
+
   zb_rst_sync u_rst_sync (
       .clk_i (clk),
       .rst_ni(rst_async_n),
@@ -96,6 +104,7 @@ module tb_frame;
       .p1_i          (p1),
       .peak_valid_i  (peak_valid),
       .peak_end_i    (peak_end),
+      .td_valid_i    (td_valid),
       .acq_start_o   (acq_start),
       .acq_p1_o      (acq_p1),
       .timer_stop_o  (timer_stop),
@@ -130,8 +139,9 @@ module tb_frame;
   tb_apb_host host;
 
   // figures from the interface specification
-  localparam int DecodeDeadline = 5000;  // clocks from the predicted P1 end
+  localparam int DecodeDeadline = 5000;  // clocks from a peak decision in the window
   localparam int P1TimingErr = 32;  // samples beyond one guard
+  localparam int PeakLatency = 80;  // samples from a P1 end to the close of its search
 
   function automatic void check(input bit cond, input string msg);
     tb_log::check(cond, msg);
@@ -538,21 +548,24 @@ module tb_frame;
     repeat (n) tick_one(d, start);
   endtask
 
-  // Called right after the tick of the first slot after a P1 slot with no P1
-  // decoded. The hold must last until the decode deadline and end there.
+  // Called right after the tick of the first slot after a P1 slot with no
+  // peak in the window. The hold must last until the search closes, G + 32
+  // samples and the peak latency after the predicted end, and end there.
   task automatic wait_deadline(input bit check_hold);
     logic [31:0] miss_before;
     logic [31:0] miss_after;
+    int close_clocks;
+    close_clocks = (guard_samples(m_fft, m_gi) + P1TimingErr + PeakLatency) * TdSpacing;
     host.rd(reg_addr("ZB_REG_CNT_P1_MISS"), miss_before);
     if (check_hold) check(fft_hold, "FFT not held while the P1 is awaited");
-    clocks(DecodeDeadline - 120);
-    if (check_hold) check(fft_hold, "FFT hold released before the decode deadline");
+    clocks(close_clocks - 60);
+    if (check_hold) check(fft_hold, "FFT hold released before the search closed");
     host.rd_chk(reg_addr("ZB_REG_CNT_P1_MISS"), miss_before, '1,
-                "P1 missing before the decode deadline");
-    clocks(200);
-    check(!fft_hold, "FFT still held after the decode deadline");
+                "P1 missing before the search closed");
+    clocks(80);
+    check(!fft_hold, "FFT still held after the search closed");
     host.rd(reg_addr("ZB_REG_CNT_P1_MISS"), miss_after);
-    check(miss_after == miss_before + 1, "no missing P1 at the decode deadline");
+    check(miss_after == miss_before + 1, "no missing P1 at the close of the search");
   endtask
 
   // ===========================================================================
@@ -1505,6 +1518,46 @@ module tb_frame;
             "P1 %0d samples off the grid moved the timer", offset_p1));
       check(!fft_hold, "FFT held after an accepted P1");
       expect_state(int'(FS_TRACK), "after a P1 inside the range");
+    end
+    ticks_until_p1(p1_start);
+
+    tb_log::section = "late P1 in the range";
+    // the P1 ends at the far edge of the range and its result comes later
+    // than the close of the search, so the hold waits for its decode
+    begin
+      int late;
+      int close_clocks;
+      logic [31:0] miss_before;
+      late = guard_samples(FFT_8K, GI_1_32) + P1TimingErr - 2;
+      close_clocks = (guard_samples(FFT_8K, GI_1_32) + P1TimingErr + PeakLatency) * TdSpacing;
+      host.rd(reg_addr("ZB_REG_CNT_P1_MISS"), miss_before);
+      acq_before  = n_acq;
+      stop_before = n_stop;
+      tick_one(d, start);
+      clocks((late + 64) * TdSpacing);
+      peak_send(p1_start + 32'd2048 + 32'(late));
+      clocks(close_clocks + 200);
+      check(fft_hold, "FFT released while the decode of a P1 in the window runs");
+      p1_send(3'd0, S2_8K, 1'b1, p1_start + 32'd2048 + 32'(late));
+      check(!fft_hold, "FFT held after the late P1 was decoded");
+      check(n_acq == acq_before && n_stop == stop_before, "late P1 in the range moved the timer");
+      expect_state(int'(FS_TRACK), "after a late P1 in the range");
+      host.rd_chk(reg_addr("ZB_REG_CNT_P1_MISS"), miss_before, '1, "late P1 counted missing");
+
+      // a peak in the window whose decode never reports releases the FFT at
+      // its own deadline, counted from the peak decision
+      ticks_until_p1(p1_start);
+      tick_one(d, start);
+      peak_send(p1_start + 32'd2048 + 32'd5);
+      clocks(DecodeDeadline - 100);
+      check(fft_hold, "FFT released before the deadline of a peak in the window");
+      host.rd_chk(reg_addr("ZB_REG_CNT_P1_MISS"), miss_before, '1,
+                  "P1 missing before the deadline of its peak");
+      clocks(200);
+      check(!fft_hold, "FFT still held after the deadline of its peak");
+      host.rd_chk(reg_addr("ZB_REG_CNT_P1_MISS"), miss_before + 1, '1,
+                  "no missing P1 at the deadline of its peak");
+      expect_state(int'(FS_TRACK), "after a peak without a result");
     end
     ticks_until_p1(p1_start);
 

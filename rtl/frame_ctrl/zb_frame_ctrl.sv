@@ -33,6 +33,7 @@ module zb_frame_ctrl
     input zb_p1_res_t p1_i,
     input logic peak_valid_i,
     input logic [SidxW-1:0] peak_end_i,
+    input logic td_valid_i,
     // window control
     output logic acq_start_o,
     output zb_p1_res_t acq_p1_o,
@@ -236,6 +237,7 @@ module zb_frame_ctrl
       .p1_i             (p1_i),
       .peak_valid_i     (peak_valid_i),
       .peak_end_i       (peak_end_i),
+      .td_valid_i       (td_valid_i),
       .loss_i           (ev_loss),
       .acq_start_o      (acq_start_o),
       .acq_p1_o         (acq_p1_o),

@@ -108,6 +108,29 @@ package zb_frame_regs_pkg;
   } zb_frame_state_e;
 
   // ===========================================================================
+  // Frame state machine decisions, at most one per clock
+  // ===========================================================================
+  typedef enum logic [3:0] {
+    ACT_NONE,
+    ACT_ACQUIRE,    // acquisition from a P1, lock dropped
+    ACT_RETIME,     // new grid from a P1 of the same mode, lock kept
+    ACT_CONFIRM,    // expected P1 found
+    ACT_FEF,        // expected slot held a FEF P1, open interval
+    ACT_FEF_TIMED,  // FEF of the bank's length, grid anchored past it
+    ACT_FEF_LOST,   // FEF P1 due by the bank's interval and not decoded
+    ACT_MISS,       // expected P1 missing, flywheel
+    ACT_LOST,       // back to SEARCH
+    ACT_STOP,       // back to IDLE
+    ACT_LOSS,       // window control lost the signal, back to SEARCH
+    ACT_ANCHOR,     // trial grid from a P1 peak, decode pending
+    ACT_REPEAK,     // stronger peak of the trial P1 on the same boundary
+    ACT_RESTORE     // trial decode failed, previous grid resumed
+  } zb_frame_action_e;
+
+  // Shorter FEFs would put the next T2 P1 before the FEF P1 decode.
+  localparam logic [23:0] FefTimedMin = 24'd4096;
+
+  // ===========================================================================
   // Commit reject reasons, as seen in BANK_STATUS
   // ===========================================================================
   typedef enum logic [3:0] {

@@ -324,6 +324,7 @@ module zb_ofdm_top
       .p1_i          (p1),
       .peak_valid_i  (peak_valid),
       .peak_end_i    (peak_end),
+      .td_valid_i    (td_valid),
       .acq_start_o   (acq_start),
       .acq_p1_o      (acq_p1),
       .timer_stop_o  (timer_stop),
