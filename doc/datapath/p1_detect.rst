@@ -426,21 +426,30 @@ zero on every new best sample. When it reaches 64, the peak is decided.
 Equal values keep the earlier sample. If ``search_en_i`` is low at a sample
 during the search, the search is abandoned without a result.
 
+Every decision opens a decode window of 4,102 clocks, counted from the
+decision. The result of the decode leaves in the last clock of the window,
+so its timing does not depend on the decode itself, on a restart or on a
+loan of the aux transform. A sample whose TD strobe lies at most 4,102
+clocks after the strobe of the sample that made the decision meets the
+window. The decode itself ends at most about 4,040 clocks after the
+decision, a restart and a loan flush included.
+
 Let ``cd`` be ``c(pk)`` of the last decision. After a decision, a sample
 above the threshold starts a new search only when its ``c`` exceeds ``cd``,
-until a sample below the threshold has been seen. While a decode runs, the
+until a sample below the threshold has been seen. Inside the window the
 same condition holds for every sample, so the falling edge and the side
-lobes of the P1 under decode never disturb it. When no decode runs and a
+lobes of the P1 under decode never disturb it. Outside the window, once a
 sample below the threshold has been seen, any sample above the threshold
 starts a search. A sample reaches the search 38 clocks after its TD
 strobe.
 
-A decision made while a decode runs abandons that decode, which gives no
-result. The new decode starts 32 clocks after the decision, once the
-pipelines of the abandoned one have drained, and reads part A of the new
-peak. Its part A is then about 1,600 samples old, inside the history. Only
-the last decision of a run of decisions gives a result, and it gives it
-within the bound of section 11 counted from its own P1 end.
+A decision inside the window of the previous one abandons that decode,
+which gives no result, even when it has already ended. The new decode
+starts 32 clocks after the decision if a decode or a loan is still running,
+once their pipelines have drained, and reads part A of the new peak. Its
+part A is then about 1,600 samples old, inside the history. Only the last
+decision of a run of decisions gives a result, and it gives it within the
+bound of section 11 counted from its own P1 end.
 
 4.2 Outputs of the decision
 ---------------------------
@@ -649,12 +658,14 @@ the peak decision depends on the sample rate.
    * - S1 and S2 decode, first table words, 853 carriers, pattern choice and
        metrics
      - 895
-   * - Result after the last sample of B
-     - 4,327 measured (4,359 after an abandoned decode), 5,000 allowed
+   * - Decode ends after the last sample of B
+     - 4,327 (4,359 after an abandoned decode)
+   * - Result after the last sample of B, at the end of the decode window
+     - 359 + 4,102 = 4,461, 5,000 allowed
 
 At the input conditioning rate of 1.25 input samples per TD sample (6.25
-clocks per TD sample) the result comes 4,375 clocks after the last sample
-of B.
+clocks per TD sample) the decision comes 64 samples later in clocks, and the
+result about 4,540 clocks after the last sample of B.
 
 The module asserts that TD strobes are at least 5 clocks apart, that the
 writer never comes within 16 words of the history word being read back,

@@ -389,6 +389,76 @@ def model_metrics(outdir, ends):
             for end in ends}
 
 
+def read_config(outdir):
+    lines = (outdir / "config.txt").read_text().splitlines()
+    head = [int(v) for v in lines[0].split()]
+    spacing, threshold, cond_mode, reset_in, off_count = head[1], head[2], head[5], head[6], head[7]
+    search_off = [tuple(int(v) for v in line.split()) for line in lines[1:1 + off_count]]
+    return spacing, threshold, cond_mode, reset_in, search_off
+
+
+def model_decisions(outdir):
+    """Peak decisions of the bit-true model as (P1 end, abandoned), in order.
+
+    The TD samples are those the detector saw: the stimulus itself, cut at a
+    reset where the TD index restarts, or the output of input conditioning.
+    """
+    from zb_model import p1 as model
+
+    spacing, threshold, cond_mode, reset_in, search_off = read_config(outdir)
+    pieces = []
+    if cond_mode:
+        rows = np.array([[int(v) for v in line.split()]
+                         for line in (outdir / "td.txt").read_text().splitlines()])
+        if len(rows) and np.any(rows[:, 0] != np.arange(len(rows))):
+            raise ValueError("TD indices of td.txt are not contiguous from 0")
+        pieces.append((rows[:, 1], rows[:, 2], 0, rows[:, 3]))
+    else:
+        words = np.array([int(line, 16)
+                          for line in (outdir / "stimulus.hex").read_text().split()])
+        td_re = ((words & 0x3fff) ^ 0x2000) - 0x2000
+        td_im = (((words >> 14) & 0x3fff) ^ 0x2000) - 0x2000
+        cuts = [0, reset_in, len(words)] if reset_in > 0 else [0, len(words)]
+        for first, last in zip(cuts[:-1], cuts[1:]):
+            pieces.append((td_re[first:last], td_im[first:last], first,
+                           np.arange(last - first) * spacing))
+    found = []
+    for number, (re_part, im_part, first, strobes) in enumerate(pieces):
+        corr = model.correlate(re_part, im_part)
+        search_en = np.ones(len(re_part), dtype=bool)
+        for off_first, off_last in search_off:
+            lo = max(off_first - first, 0)
+            hi = min(off_last - first + 1, len(re_part))
+            if hi > lo:
+                search_en[lo:hi] = False
+        # a reset ends the piece and every window still open in it
+        cut = number + 1 < len(pieces)
+        for pk, abandoned in model.decisions(corr, threshold, search_en, strobes):
+            decided = min(pk + model.HOLD, len(re_part) - 1)
+            lost = cut and strobes[decided] + model.WINDOW_CLOCKS >= strobes[-1]
+            found.append((pk + 1, abandoned or lost))
+    return found
+
+
+def check_decisions(outdir, peaks, result_ends):
+    """Every peak decision and result end against the model, sample exact."""
+    expected = model_decisions(outdir)
+    failures = 0
+    if len(peaks) != len(expected):
+        print(f"peak decisions: {len(peaks)} against {len(expected)} from the model")
+        failures += 1
+    for number, (got, (want, _)) in enumerate(zip(peaks, expected)):
+        if got != want:
+            print(f"peak decision {number}: P1 end {got} against {want} from the model")
+            failures += 1
+    want_results = [end for end, abandoned in expected if not abandoned]
+    if result_ends != want_results:
+        print(f"results at P1 ends {result_ends} against {want_results} from the model")
+        failures += 1
+    print(f"peak decisions: {len(peaks)} compared with the model, {failures} failures")
+    return failures
+
+
 # =============================================================================
 # Checker
 # =============================================================================
@@ -399,6 +469,7 @@ def check(outdir):
     last_frac = None
     last_peak = None
     peak_lags = []
+    peak_ends = []
     plateau_file = outdir / "plateau.txt"
     plateau = int(plateau_file.read_text()) if plateau_file.exists() else 0
     for line in (outdir / "results.txt").read_text().splitlines():
@@ -419,6 +490,7 @@ def check(outdir):
             last_frac = int(fields[2])
         elif fields[0] == "PEAK":
             last_peak = [int(v) for v in fields[1:]]
+            peak_ends.append(last_peak[1])
             peak_lags.append(last_peak[2] - last_peak[1])
     # decode metric against the model on the same samples
     case_file = outdir / "case.txt"
@@ -463,6 +535,7 @@ def check(outdir):
         print(f"peak decision {min(peak_lags)} to {max(peak_lags)} samples after the P1 end")
     if latencies:
         print(f"decode latency after the last sample of B: max {max(latencies)} clocks")
+    failures += check_decisions(outdir, peak_ends, [r[1] for r in results])
     print(f"p1 check: {len(expect)} expected P1, {failures} failures")
     return failures == 0
 

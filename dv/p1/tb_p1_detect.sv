@@ -121,7 +121,7 @@ module tb_p1_detect;
       int td_im;
       td_re = int'($signed(cond_td.re));
       td_im = int'($signed(cond_td.im));
-      $fdisplay(td_fd, "%0d %0d %0d", cond_td.idx, td_re, td_im);
+      $fdisplay(td_fd, "%0d %0d %0d %0d", cond_td.idx, td_re, td_im, cycle());
     end
     if (rst_n && frac_valid) begin
       $fdisplay(results_fd, "FRAC %0d %0d", cycle(), frac);

@@ -50,6 +50,12 @@ module zb_p1_detect
   // covers the history rotators and the aux butterflies still in flight
   localparam int FlushClocks = 32;
   localparam int FlushW = $clog2(FlushClocks + 1);
+  // Every result leaves this many clocks after its decision, and the search
+  // treats the decode as running until then. The decode itself ends at most
+  // about 4,040 clocks after its decision, a restart and a loan flush
+  // included. Not a multiple of 5, so no TD strobe ties with the end.
+  localparam int WindowClocks = 4102;
+  localparam int WindowW = $clog2(WindowClocks + 1);
 
   typedef enum logic [2:0] {
     P1_IDLE,
@@ -213,8 +219,11 @@ module zb_p1_detect
 
   // A decision during a decode abandons that decode and restarts on the new
   // peak once the pipelines behind the flush have drained.
-  assign decode_busy  = (state_q != P1_IDLE);
-  assign flush        = decide && decode_busy;
+  logic [WindowW-1:0] window_q;
+  logic result_held_q;
+
+  assign decode_busy  = (window_q != '0);
+  assign flush        = decide && (state_q != P1_IDLE);
   assign load_start   = (state_q == P1_FLUSH) && (flush_q == '0) && !decide;
   assign aux_start    = (state_q == P1_LOAD) && !load_busy;
   assign search_start = (state_q == P1_XFORM) && aux_done;
@@ -230,7 +239,7 @@ module zb_p1_detect
     end else if (decide) begin
       state_q    <= P1_FLUSH;
       // butterflies of a loan may still be in flight
-      flush_q    <= (decode_busy || lent_q || lend_drain_q != '0) ? FlushW'(FlushClocks) : '0;
+      flush_q    <= (state_q != P1_IDLE || lent_q || lend_drain_q != '0) ? FlushW'(FlushClocks) : '0;
       dec_idx_q  <= peak_idx;
       dec_frac_q <= peak_frac;
     end else begin
@@ -411,12 +420,31 @@ module zb_p1_detect
   logic p1_valid_q;
   zb_p1_res_t p1_q;
 
+  // decision window, whose end releases the held result
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q      <= '0;
+      result_held_q <= 1'b0;
+    end else begin
+      if (decide) begin
+        window_q <= WindowW'(WindowClocks);
+      end else if (window_q != '0) begin
+        window_q <= window_q - 1'b1;
+      end
+      if (decide || window_q == WindowW'(1)) begin
+        result_held_q <= 1'b0;
+      end else if (decode_done) begin
+        result_held_q <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
       p1_q       <= '0;
     end else begin
-      p1_valid_q <= decode_done;
+      p1_valid_q <= result_held_q && (window_q == WindowW'(1)) && !decide;
       if (decode_done) begin
         p1_q.end_idx  <= dec_idx_q + 1'b1;
         p1_q.s1       <= s1_value;
@@ -457,6 +485,7 @@ module zb_p1_detect
   // ===========================================================================
   `ZB_ASSERT(td_strobe_gap, td_valid_i |=> !td_valid_i [* 4])
   `ZB_ASSERT(one_result_per_decision, decode_done |-> state_q == P1_DECODE)
+  `ZB_ASSERT(decode_in_window, decode_done |-> window_q > WindowW'(1) && !result_held_q)
   `ZB_ASSERT(load_after_drain, load_start |-> !aux_busy && !load_busy)
   `ZB_ASSERT(aux_idle_at_start, aux_start |-> !aux_busy)
   `ZB_ASSERT(lend_only_idle, lend |-> state_q == P1_IDLE)

@@ -6,8 +6,8 @@
 Follows the P1 Detector datapath document: correlator (3.2, 3.3), peak
 search and fractional offset (4), part A read-back (5), aux transform (6),
 integer offset search (7), S1 and S2 decode (8) and result (9). A decode
-runs from its decision to DECODE_CLOCKS after the strobe of the last sample
-of B (section 11), which the caller turns into TD samples.
+runs from its decision for WINDOW_CLOCKS, and the caller gives the clock of
+every TD strobe so that the window can be turned into TD samples.
 """
 
 import numpy as np
@@ -15,7 +15,7 @@ import numpy as np
 from . import cordic, fft
 
 HOLD = 64
-DECODE_CLOCKS = 4327
+WINDOW_CLOCKS = 4102  # decision to result, section 4.1
 GAIN_Q14 = 26981
 
 
@@ -80,20 +80,27 @@ def above_threshold(corr, threshold):
     return np.asarray(above, dtype=bool) & (c != 0) & (np.arange(len(c)) >= 2047)
 
 
-def decisions(corr, threshold, search_en=None, decode_samples=DECODE_CLOCKS // 5):
+def decisions(corr, threshold, search_en=None, strobes=None):
     """(pk, abandoned) per peak decision, in order.
 
-    A decision made while the decode of the previous one runs abandons that
-    decode, which then gives no result. decode_samples is the decode time in
-    TD samples after the last sample of B.
+    A decode is taken as running for WINDOW_CLOCKS after the strobe of the
+    sample that decided it, and its result leaves at the end of that window.
+    A decision inside the window abandons it, and then it gives no result.
+    strobes holds the clock of every TD strobe (5 clocks apart by default).
     """
     c = corr["c"]
     above = above_threshold(corr, threshold)
     count = len(c)
+    if strobes is None:
+        strobes = np.arange(count) * 5
     found = []
     last_c = None
     below_seen = True
-    decode_end = -1
+    window_end = None
+
+    def busy(k):
+        return window_end is not None and strobes[k] <= window_end
+
     i = 0
     while i < count:
         if not above[i]:
@@ -101,7 +108,7 @@ def decisions(corr, threshold, search_en=None, decode_samples=DECODE_CLOCKS // 5
             i += 1
             continue
         enabled = search_en is None or search_en[i]
-        free = below_seen and i > decode_end
+        free = below_seen and not busy(i)
         if not enabled or not (last_c is None or free or c[i] > last_c):
             i += 1
             continue
@@ -121,19 +128,19 @@ def decisions(corr, threshold, search_en=None, decode_samples=DECODE_CLOCKS // 5
         if best is None or hold < HOLD:
             i = j
             continue
-        if found and j - 1 <= decode_end:
+        if found and busy(j - 1):
             found[-1] = (found[-1][0], True)
         found.append((best, False))
         last_c = c[best]
         below_seen = False
-        decode_end = best + decode_samples
+        window_end = strobes[j - 1] + WINDOW_CLOCKS
         i = j
     return found
 
 
-def peaks(corr, threshold, search_en=None, decode_samples=DECODE_CLOCKS // 5):
+def peaks(corr, threshold, search_en=None, strobes=None):
     """Decided peak samples pk whose decode gives a result."""
-    return [pk for pk, abandoned in decisions(corr, threshold, search_en, decode_samples)
+    return [pk for pk, abandoned in decisions(corr, threshold, search_en, strobes)
             if not abandoned]
 
 

@@ -81,9 +81,9 @@ def acquire(in_re, in_im, ratio, host_freq, spacing, p1_threshold, s_threshold, 
         corr = p1.correlate(td_re, td_im)
 
         # acquisition P1 with the search always enabled
-        decode_samples = p1.DECODE_CLOCKS * (1 << 28) // (spacing * ratio)
+        strobes = np.arange(len(td_re)) * (spacing * ratio / (1 << 28))
         mask = search_mask(len(td_re), None, [], cfg.size, 0, advance, 2)
-        decided = p1.decisions(corr, p1_threshold, mask, decode_samples)
+        decided = p1.decisions(corr, p1_threshold, mask, strobes)
         results = [p1.decode(corr, pk, tables, p1_range, s_threshold)
                    for pk, abandoned in decided if not abandoned]
         acq = next((r for r in results if r["ok"] and r["s1"] in (0, 1)), None)
@@ -93,7 +93,7 @@ def acquire(in_re, in_im, ratio, host_freq, spacing, p1_threshold, s_threshold, 
             slots = frame.symbol_plan(frames, first_sym)
             mask = search_mask(len(td_re), acq["end_idx"], slots, cfg.size, guard_code, advance,
                                first_sym)
-            decided = p1.decisions(corr, p1_threshold, mask, decode_samples)
+            decided = p1.decisions(corr, p1_threshold, mask, strobes)
             results = [p1.decode(corr, pk, tables, p1_range, s_threshold)
                        for pk, abandoned in decided if not abandoned]
 
