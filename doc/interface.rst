@@ -677,7 +677,7 @@ over an event in the same cycle. The counters are listed below.
      - Residual integer offsets reported by pilot tracking
    * - 0x0B0
      - CNT_FEF
-     - FEF P1s accepted in TRACK
+     - FEF intervals started in TRACK, by a FEF P1 or by BANK_FEF_INT
    * - 0x0B4
      - CNT_PROFILES
      - Delay profiles that placed the window
@@ -1396,11 +1396,21 @@ of the offset, so at 0 dB SNR the error stays within about 16 samples. The
 bound of 32 doubles that. An accepted P1 never moves the symbol grid, which
 stays where the timer of window control carries it.
 
-The compute of the symbols after the P1 slot is held until the P1 is resolved
-or the decode deadline passes. The deadline is 5,000 clocks after the first
-sample at or after the predicted P1 end, which is the decode time of the P1
-detector. The outcomes are listed below. A mode is the S2 FFT and guard code
-together with SISO or MISO.
+The compute of the symbols after the P1 slot is held until the P1 is
+resolved. The search stays open until G + 112 samples after the predicted
+end, which is the window and the 80 samples that a peak decision can follow
+the P1 end. A peak decided with its P1 end in the window is awaited for 5,000
+clocks from its decision (the decode deadline), so a P1 that ends late on an
+echo path within the window is decided and confirmed. The P1 is missing when
+the search has closed and no decode of a peak in the window is awaited,
+because no such peak was decided, its result has come, or its deadline has
+passed. The hold then ends. A P1 that is never detected is therefore missing
+G + 112 samples after the predicted end, and the longest hold, for a P1 at
+the far edge of the window, ends about G + 1,140 samples after the predicted
+end at 5 clocks per sample. At 1K and the 8-sample guard that is before the
+second slot after the P1 slot ends, so the FFT never holds more symbols than
+its two sets. The outcomes are listed below. A mode is the S2 FFT and guard
+code together with SISO or MISO.
 
 .. list-table::
    :header-rows: 1
@@ -1429,7 +1439,7 @@ together with SISO or MISO.
      - FEF interval (section 9.4).
    * - FEF outside the window, or S1 = 3 to 7
      - Ignored.
-   * - No valid P1 decoded by the decode deadline
+   * - No valid P1 when the search has closed and no decode is awaited
      - Missing. The hold is released, so the symbols after the P1 slot are
        computed and delivered in the previous mode with the previous bank.
        P1_MISS is raised and counted, and the frame sequence goes on as
@@ -1619,8 +1629,8 @@ bank in use.
        first slot after it is P2 symbol 0 of the next frame. The P1 detector
        searches through the interval. The expected P1 is checked as in
        section 9.3, with the window of G + 32 samples around its predicted
-       end, the compute hold, and the deadline counted from the first
-       sample at or after the predicted end.
+       end, the compute hold, the close of the search and the decode
+       deadline.
    * - Below 4,096 (open)
      - The symbol timer stops and the receiver searches until the next T2
        P1, which re-times the grid through the guard search (section 9.3).
@@ -1629,9 +1639,19 @@ STATUS.FEF falls when the P1 after a timed interval is resolved (confirmed,
 missing or a restart), when a T2 P1 ends an open interval, and at every
 return to SEARCH or IDLE. In a timed interval a FEF P1 in the window starts
 the next interval, and a T2 P1 outside the window ends the frame and
-restarts acquisition as for a new mode. BANK_FEF_INT is stored for software
-and does not change the sequencing, so a FEF P1 that is not decoded counts as
-a missing P1 (flywheel).
+restarts acquisition as for a new mode.
+
+With a matching bank whose BANK_FEF_INT is not 0, the T2 frames since the
+last FEF P1 are counted. A confirmed or missing T2 P1 counts one, and a
+re-time after an open interval starts the count at one. From the first FEF
+P1 found on, the P1 slot that follows BANK_FEF_INT T2 frames expects a FEF.
+When no P1 is resolved in that slot, the P1 is counted missing (P1_MISS and
+CNT_P1_MISS), and the FEF interval starts as for a FEF P1
+found in the window, timed or open by BANK_FEF_LEN, and counts in CNT_FEF. The symbols collected
+after the slot are dropped, so a FEF interval is never transformed as T2
+symbols and never flywheeled. A T2 P1 confirmed where a FEF is expected
+leaves the schedule unknown until the next FEF P1. A trial that fails on a
+decoded FEF P1 in the parameters-needed state also restarts the count.
 
 The lower bound of 4,096 samples places the T2 P1 after the FEF at least
 2,048 samples after the end of the FEF P1, which is later than the FEF P1
@@ -1731,12 +1751,17 @@ detector, pilot tracking and the FFT. Every pulse lasts one clock.
    * - fft_hold
      - The FFT computes no symbol collected after a P1 slot while it is high.
        It rises at the tick of the first slot after a P1 slot, or after a
-       timed FEF interval, and falls when the P1 is resolved or at the decode
-       deadline (section 9.3). During a trial it is high from the anchor until
+       timed FEF interval, and falls when the P1 is resolved or found
+       missing (section 9.3). During a trial it is high from the anchor until
        the trial is resolved.
    * - fft_drop
      - The FFT discards the symbols it has collected but not computed. A
        speculative window (deliver = 0) and its waiting command are kept.
+       The drop comes one clock after the acq_start or timer_stop pulse of
+       its decision. Window control takes no descriptor in the clock of that
+       pulse, so no window command reaches the FFT in the clock of a drop,
+       and a relabel never meets one. fft_hold is high from the decision to
+       the drop.
    * - fft_eof
      - The frame has ended early. An end-of-frame marker follows the last
        computed symbol.

@@ -305,6 +305,10 @@ module zb_frame_fsm
           if (fef_frames_q != '1) begin
             fef_frames_q <= fef_frames_q + 1'b1;
           end
+          // a T2 P1 where a FEF was due leaves the schedule unknown
+          if (action == ACT_CONFIRM && fef_due) begin
+            fef_phase_q <= 1'b0;
+          end
         end
         ACT_RETIME: begin
           fef_frames_q <= 8'd1;
