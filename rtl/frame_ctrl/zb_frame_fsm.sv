@@ -75,33 +75,33 @@ module zb_frame_fsm
   // ===========================================================================
   // State
   // ===========================================================================
-  zb_frame_state_e       state_q;
-  zb_fft_size_e          fft_q;
-  logic            [2:0] s2_mode_q;
-  logic                  miso_q;
-  zb_guard_e             guard_q;
-  logic                  fef_q;
-  logic                  fef_timed_q;
-  logic                  fef_anchor_q;
-  logic                  fef_retime_q;
-  logic                  anchor_q;
-  logic                  anchor_wait_q;
-  logic                  restore_q;
-  logic                  restored_q;
-  logic                  acq_start_q;
-  zb_p1_res_t            acq_p1_q;
-  logic                  timer_stop_q;
-  logic                  int_valid_q;
-  logic                  drop_next_q;
-  logic                  eof_next_q;
-  logic                  fft_drop_q;
-  logic                  fft_eof_q;
-  logic                  lock_q;
+  zb_frame_state_e        state_q;
+  zb_fft_size_e           fft_q;
+  logic             [2:0] s2_mode_q;
+  logic                   miso_q;
+  zb_guard_e              guard_q;
+  logic                   fef_q;
+  logic                   fef_timed_q;
+  logic                   fef_anchor_q;
+  logic                   fef_retime_q;
+  logic                   anchor_q;
+  logic                   anchor_wait_q;
+  logic                   restore_q;
+  logic                   restored_q;
+  logic                   acq_start_q;
+  zb_p1_res_t             acq_p1_q;
+  logic                   timer_stop_q;
+  logic                   int_valid_q;
+  logic                   drop_next_q;
+  logic                   eof_next_q;
+  logic                   fft_drop_q;
+  logic                   fft_eof_q;
+  logic                   lock_q;
 
-  zb_frame_action_e      action;
-  logic                  track;
-  logic                  guard_found;
-  logic                  flush;
+  zb_frame_action_e       action;
+  logic                   track;
+  logic                   guard_found;
+  logic                   flush;
 
   assign track = (state_q == FS_TRACK);
   assign guard_found = (state_q == FS_GUARD) && guard_valid_i && guard_i.found && run_i;
@@ -161,14 +161,14 @@ module zb_frame_fsm
       .miss_count_o (miss_count)
   );
 
-  logic                   snap_found;
-  logic       [SidxW-1:0] snap_end;
-  logic       [SidxW-1:0] trial_peak;
-  logic       [SidxW-1:0] anchor_end;
-  logic                   p2_done;
-  logic       [ SymW-1:0] grid_sym;
-  logic                   learned;
-  logic       [ SymW-1:0] learned_len;
+  logic             snap_found;
+  logic [SidxW-1:0] snap_end;
+  logic [SidxW-1:0] trial_peak;
+  logic [SidxW-1:0] anchor_end;
+  logic             p2_done;
+  logic [ SymW-1:0] grid_sym;
+  logic             learned;
+  logic [ SymW-1:0] learned_len;
 
   zb_frame_grid u_grid (
       .clk_i            (clk_i),
@@ -279,7 +279,7 @@ module zb_frame_fsm
   logic       fef_timed;
   logic       in_fef;
 
-  assign in_fef    = fef_q || fef_timed_q;
+  assign in_fef = fef_q || fef_timed_q;
   assign fef_timed = active_valid && (fef_len >= FefTimedMin);
   assign fef_due   = active_valid && fef_phase_q && (fef_interval != '0) &&
       (fef_frames_q >= fef_interval);
@@ -418,10 +418,10 @@ module zb_frame_fsm
       // The drop reaches the FFT one clock after the flush pulse, in which
       // window control takes no descriptor, so no window command (and no
       // relabel of a speculative window) can meet it in the FFT.
-      drop_next_q <= drop;
-      eof_next_q  <= 1'b0;
-      fft_drop_q  <= drop_next_q;
-      fft_eof_q   <= eof_next_q;
+      drop_next_q  <= drop;
+      eof_next_q   <= 1'b0;
+      fft_drop_q   <= drop_next_q;
+      fft_eof_q    <= eof_next_q;
 
       case (action)
         ACT_ACQUIRE, ACT_RETIME: begin
@@ -539,34 +539,34 @@ module zb_frame_fsm
   // a P1 fraction steers the NCO only in SEARCH, later ones would move it in mid-symbol
   assign frac_en_o = (state_q == FS_SEARCH);
 
-  assign acq_start_o    = acq_start_q;
-  assign acq_p1_o       = acq_p1_q;
-  assign timer_stop_o   = timer_stop_q;
+  assign acq_start_o = acq_start_q;
+  assign acq_p1_o = acq_p1_q;
+  assign timer_stop_o = timer_stop_q;
   assign anchor_valid_o = anchor_q;
-  assign anchor_end_o   = anchor_end;
-  assign int_valid_o    = int_valid_q;
-  assign int_off_o      = acq_p1_q.int_off;
+  assign anchor_end_o = anchor_end;
+  assign int_valid_o = int_valid_q;
+  assign int_off_o = acq_p1_q.int_off;
   // the hold also covers the clocks up to a drop, so nothing it discards starts
-  assign fft_hold_o     = p1_hold || anchor_wait_q || drop_next_q;
-  assign fft_drop_o     = fft_drop_q;
-  assign fft_eof_o      = fft_eof_q;
+  assign fft_hold_o = p1_hold || anchor_wait_q || drop_next_q;
+  assign fft_drop_o = fft_drop_q;
+  assign fft_eof_o = fft_eof_q;
 
-  assign state_o        = state_q;
-  assign lock_o         = lock_q;
+  assign state_o = state_q;
+  assign lock_o = lock_q;
   assign param_needed_o = track && !active_valid && !fef_q;
   assign active_valid_o = active_valid;
-  assign fft_o          = fft_q;
-  assign guard_o        = guard_q;
-  assign miso_o         = miso_q;
-  assign fef_o          = in_fef;
+  assign fft_o = fft_q;
+  assign guard_o = guard_q;
+  assign miso_o = miso_q;
+  assign fef_o = in_fef;
 
-  assign ev_p1_low_o       = p1_valid && !p1.ok;
-  assign ev_p1_miss_o      = (action inside {ACT_MISS, ACT_FEF_LOST}) || ((action == ACT_LOST) && track);
-  assign ev_guard_fail_o   = (action == ACT_LOST) && (state_q == FS_GUARD);
-  assign ev_unsupported_o  = p1_valid && p1.ok && p1_t2 && !p1_supported;
+  assign ev_p1_low_o = p1_valid && !p1.ok;
+  assign ev_p1_miss_o = (action inside {ACT_MISS, ACT_FEF_LOST}) || ((action == ACT_LOST) && track);
+  assign ev_guard_fail_o = (action == ACT_LOST) && (state_q == FS_GUARD);
+  assign ev_unsupported_o = p1_valid && p1.ok && p1_t2 && !p1_supported;
   assign ev_param_needed_o = frame_start && !start_match;
-  assign ev_frame_o        = frame_start;
-  assign ev_fef_o          = (action inside {ACT_FEF, ACT_FEF_TIMED, ACT_FEF_LOST});
+  assign ev_frame_o = frame_start;
+  assign ev_fef_o = (action inside {ACT_FEF, ACT_FEF_TIMED, ACT_FEF_LOST});
 
   // ===========================================================================
   // Assertions

@@ -50,10 +50,10 @@ module zb_frame_p1_check
   // ===========================================================================
   // Detector results, registered once before they are judged
   // ===========================================================================
-  logic                  p1_valid_q;
-  zb_p1_res_t            p1_q;
-  logic                  peak_valid_q;
-  logic      [SidxW-1:0] peak_end_q;
+  logic                   p1_valid_q;
+  zb_p1_res_t             p1_q;
+  logic                   peak_valid_q;
+  logic       [SidxW-1:0] peak_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,25 +76,25 @@ module zb_frame_p1_check
   // ===========================================================================
   // Distance from the predicted end
   // ===========================================================================
-  logic                   window_q;
-  logic                   armed_q;
-  logic                   wait_q;
-  logic                   after_q;
-  logic [      SidxW-1:0] pred_end_q;
-  logic [            3:0] miss_q;
-  logic [  DeadlineW-1:0] deadline_q;
-  logic                   pend_q;
-  logic [      SidxW-1:0] pend_end_q;
-  logic [      OpenW-1:0] open_q;
-  logic                   closed_q;
-  logic                   hold_tick_q;
+  logic                        window_q;
+  logic                        armed_q;
+  logic                        wait_q;
+  logic                        after_q;
+  logic        [    SidxW-1:0] pred_end_q;
+  logic        [          3:0] miss_q;
+  logic        [DeadlineW-1:0] deadline_q;
+  logic                        pend_q;
+  logic        [    SidxW-1:0] pend_end_q;
+  logic        [    OpenW-1:0] open_q;
+  logic                        closed_q;
+  logic                        hold_tick_q;
 
-  logic signed [SidxW-1:0] result_dev;
-  logic        [SidxW-1:0] result_dist;
-  logic signed [SidxW-1:0] peak_dev;
-  logic        [SidxW-1:0] peak_dist;
-  logic                    result_in_range;
-  logic                    peak_in_range;
+  logic signed [    SidxW-1:0] result_dev;
+  logic        [    SidxW-1:0] result_dist;
+  logic signed [    SidxW-1:0] peak_dev;
+  logic        [    SidxW-1:0] peak_dist;
+  logic                        result_in_range;
+  logic                        peak_in_range;
 
   assign result_dev      = p1_q.end_idx - pred_end_q;
   assign result_dist     = result_dev[SidxW-1] ? $unsigned(-result_dev) : $unsigned(result_dev);
@@ -137,17 +137,17 @@ module zb_frame_p1_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_q   <= 1'b0;
-      armed_q    <= 1'b0;
-      wait_q     <= 1'b0;
-      after_q    <= 1'b0;
-      pred_end_q <= '0;
-      miss_q     <= '0;
-      deadline_q <= '0;
-      pend_q     <= 1'b0;
-      pend_end_q <= '0;
-      open_q     <= '0;
-      closed_q   <= 1'b0;
+      window_q    <= 1'b0;
+      armed_q     <= 1'b0;
+      wait_q      <= 1'b0;
+      after_q     <= 1'b0;
+      pred_end_q  <= '0;
+      miss_q      <= '0;
+      deadline_q  <= '0;
+      pend_q      <= 1'b0;
+      pend_end_q  <= '0;
+      open_q      <= '0;
+      closed_q    <= 1'b0;
       hold_tick_q <= 1'b0;
     end else begin
       hold_tick_q <= wait_q && after_q && (hold_tick_q || (tick_valid_i && track_i));

@@ -6,49 +6,49 @@ module zb_frame_plan
   import zb_pkg::*;
   import zb_frame_regs_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         run_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        run_i,
     // frame state
-    input  zb_frame_action_e             action_i,
-    input  zb_frame_state_e              state_i,
-    input  logic                         fef_i,
-    input  logic                         anchor_wait_i,
-    input  logic                         restore_i,
-    input  logic                         restored_i,
-    input  logic                         fef_anchor_i,
-    input  logic                         fef_retime_i,
-    input  logic                         flush_i,
-    input  zb_fft_size_e                 fft_i,
-    input  zb_guard_e                    guard_i,
-    input  logic                         miso_i,
-    input  logic                         learned_i,
-    input  logic             [ SymW-1:0] learned_len_i,
-    input  logic             [ SymW-1:0] grid_sym_i,
+    input  zb_frame_action_e            action_i,
+    input  zb_frame_state_e             state_i,
+    input  logic                        fef_i,
+    input  logic                        anchor_wait_i,
+    input  logic                        restore_i,
+    input  logic                        restored_i,
+    input  logic                        fef_anchor_i,
+    input  logic                        fef_retime_i,
+    input  logic                        flush_i,
+    input  zb_fft_size_e                fft_i,
+    input  zb_guard_e                   guard_i,
+    input  logic                        miso_i,
+    input  logic                        learned_i,
+    input  logic             [SymW-1:0] learned_len_i,
+    input  logic             [SymW-1:0] grid_sym_i,
     // banks
-    input  zb_bank_t         [      1:0] bank_i,
-    input  logic                         committed_valid_i,
-    input  logic                         committed_idx_i,
-    input  logic                         commit_done_i,
-    input  logic                         shadow_i,
+    input  zb_bank_t         [     1:0] bank_i,
+    input  logic                        committed_valid_i,
+    input  logic                        committed_idx_i,
+    input  logic                        commit_done_i,
+    input  logic                        shadow_i,
     // window control
-    input  logic                         guard_valid_i,
-    input  zb_guard_res_t                guard_res_i,
-    output logic                         plan_valid_o,
-    input  logic                         plan_ready_i,
-    output zb_sym_desc_t                 plan_o,
-    input  logic                         tick_valid_i,
-    input  zb_tick_t                     tick_i,
+    input  logic                        guard_valid_i,
+    input  zb_guard_res_t               guard_res_i,
+    output logic                        plan_valid_o,
+    input  logic                        plan_ready_i,
+    output zb_sym_desc_t                plan_o,
+    input  logic                        tick_valid_i,
+    input  zb_tick_t                    tick_i,
     // frame
-    output logic                         deliver_take_o,
-    output logic                         frame_start_o,
-    output logic                         start_match_o,
-    output logic                         active_valid_o,
-    output logic                         active_bank_o,
-    output logic             [      1:0] bank_busy_o,
-    output logic             [ FrmW-1:0] frame_idx_o,
-    output logic             [     23:0] fef_len_o,
-    output logic             [      7:0] fef_interval_o
+    output logic                        deliver_take_o,
+    output logic                        frame_start_o,
+    output logic                        start_match_o,
+    output logic                        active_valid_o,
+    output logic                        active_bank_o,
+    output logic             [     1:0] bank_busy_o,
+    output logic             [FrmW-1:0] frame_idx_o,
+    output logic             [    23:0] fef_len_o,
+    output logic             [     7:0] fef_interval_o
 );
 
   `include "zb_assert.svh"
@@ -59,28 +59,28 @@ module zb_frame_plan
   localparam int CellCntW = 16;
   localparam logic [CellCntW-1:0] P2CellsMin = 16'd568;  // 1K P2 data cells, normal carriers
 
-  logic                       plan_valid_q;
-  zb_sym_desc_t               plan_q;
-  logic         [ SymW-1:0]   next_sym_q;
-  logic         [ FrmW-1:0]   frame_count_q;
-  logic         [ FrmW-1:0]   frame_idx_q;
-  logic         [ SeqW-1:0]   seq_q;
-  logic                       active_valid_q;
-  logic                       active_q;
-  logic         [ FrmW-1:0]   grid_frame_idx_q;
-  logic         [ FrmW-1:0]   grid_frame_count_q;
-  logic                       p2_seed_q;
-  logic         [      3:0]   drain_q           [2];
+  logic                    plan_valid_q;
+  zb_sym_desc_t            plan_q;
+  logic         [SymW-1:0] next_sym_q;
+  logic         [FrmW-1:0] frame_count_q;
+  logic         [FrmW-1:0] frame_idx_q;
+  logic         [SeqW-1:0] seq_q;
+  logic                    active_valid_q;
+  logic                    active_q;
+  logic         [FrmW-1:0] grid_frame_idx_q;
+  logic         [FrmW-1:0] grid_frame_count_q;
+  logic                    p2_seed_q;
+  logic         [     3:0] drain_q            [2];
 
   // ===========================================================================
   // Bank matching
   // ===========================================================================
-  zb_bank_t committed_bank;
-  zb_bank_t active_bank;
-  logic     committed_match;
-  logic     guard_match;
-  logic     guard_found;
-  logic     track;
+  zb_bank_t                committed_bank;
+  zb_bank_t                active_bank;
+  logic                    committed_match;
+  logic                    guard_match;
+  logic                    guard_found;
+  logic                    track;
 
   assign committed_bank = bank_i[committed_idx_i];
   assign active_bank    = bank_i[active_q];
@@ -331,8 +331,8 @@ module zb_frame_plan
   // Assertions
   // ===========================================================================
   // a descriptor may be withdrawn only when window control is flushed
-  `ZB_ASSERT(plan_hold,
-             plan_valid_o && !plan_ready_i && !flush_i |=> plan_valid_o && $stable(plan_o))
+  `ZB_ASSERT(plan_hold, plan_valid_o && !plan_ready_i && !flush_i |=> plan_valid_o && $stable
+                        (plan_o))
   `ZB_ASSERT(plan_only_in_track, plan_valid_o |-> track || flush_i)
   `ZB_ASSERT_NEVER(plan_take_in_flush, plan_take && flush_i)
   `ZB_ASSERT(plan_no_p1_without_length,

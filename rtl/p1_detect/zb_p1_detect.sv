@@ -217,13 +217,15 @@ module zb_p1_detect
   logic lent_q;
   logic [FlushW-1:0] lend_drain_q;
 
-  // A decision during a decode abandons that decode and restarts on the new
-  // peak once the pipelines behind the flush have drained.
   logic [WindowW-1:0] window_q;
   logic result_held_q;
+  logic decode_run;
 
+  // A decision inside the window of a decode abandons that decode and
+  // restarts on the new peak once the pipelines behind the flush have drained.
+  assign decode_run   = (state_q != P1_IDLE);
   assign decode_busy  = (window_q != '0);
-  assign flush        = decide && (state_q != P1_IDLE);
+  assign flush        = decide && decode_run;
   assign load_start   = (state_q == P1_FLUSH) && (flush_q == '0) && !decide;
   assign aux_start    = (state_q == P1_LOAD) && !load_busy;
   assign search_start = (state_q == P1_XFORM) && aux_done;
@@ -239,7 +241,7 @@ module zb_p1_detect
     end else if (decide) begin
       state_q    <= P1_FLUSH;
       // butterflies of a loan may still be in flight
-      flush_q    <= (state_q != P1_IDLE || lent_q || lend_drain_q != '0) ? FlushW'(FlushClocks) : '0;
+      flush_q    <= (decode_run || lent_q || lend_drain_q != '0) ? FlushW'(FlushClocks) : '0;
       dec_idx_q  <= peak_idx;
       dec_frac_q <= peak_frac;
     end else begin
