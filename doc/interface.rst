@@ -1409,8 +1409,9 @@ G + 112 samples after the predicted end, and the longest hold, for a P1 at
 the far edge of the window, ends about G + 1,140 samples after the predicted
 end at 5 clocks per sample. At 1K and the 8-sample guard that is before the
 second slot after the P1 slot ends, so the FFT never holds more symbols than
-its two sets. The outcomes are listed below. A mode is the S2 FFT and guard
-code together with SISO or MISO.
+its two sets. The close is counted in TD samples, so while the input stops
+no P1 is found missing. The outcomes are listed below. A mode is the S2 FFT
+and guard code together with SISO or MISO.
 
 .. list-table::
    :header-rows: 1
