@@ -496,8 +496,8 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - 2K to 1K at the shortest guard (DR-9)
    * - ``p1_lost_burst``
      - Metric
-     - An impulse burst hides one P1 in TRACK. The FFT is released at the
-       decode deadline and the missing P1 is counted (R2-6)
+     - An impulse burst hides one P1 in TRACK. The FFT is released when the
+       P1 search closes and the missing P1 is counted (R2-6)
    * - ``p2_16_sink_stall_1k``
      - Metric
      - 1K with 16 P2 symbols under sink stalls just shorter than a symbol
@@ -562,8 +562,15 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - Timed and open FEF intervals between T2 frames, lock held, no cells,
        STATUS.FEF and CNT_FEF, no frame index for a FEF. The frame index of
        the delivered cells of each T2 frame, CNT_FRAMES in the last frame,
-       and the counters and STATUS after the run, when the missing P1 after
-       the last frame has added one flywheel frame
+       and the counters and STATUS after the run, when the FEF P1 that
+       BANK_FEF_INT makes due after the last frame is missing and has
+       started a FEF interval counted as missing
+   * - ``fef_p1_lost_burst_1k``
+     - Metric
+     - Timed FEF intervals with BANK_FEF_INT 1, and an impulse burst over
+       the second FEF P1 (R2-4). The due FEF P1 is counted missing and starts
+       its interval, no cell comes from it, lock is held and the T2 frame
+       after it is whole with the next frame index
    * - ``cold_start_fef_every_frame``
      - Metric
      - 16K cold start with one P2 and a timed FEF after every frame, no bank
@@ -586,7 +593,7 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - Metric
      - 32K, guard 1/16 (2,048 samples). Paths 1,843 samples apart swap
        their levels (0 and -10 dB) at the P1 of frame 1, so every later P1
-       ends 1,843 samples late, past the decode deadline (R2-1). With
+       ends 1,843 samples late, within the G + 32 window (R2-1). With
        ACQ.MISS_MAX at 1 each P1 must still give a result, the grid and lock
        must hold and frames 1 and 2 must be whole
    * - ``p1_jitter_gi8``
