@@ -677,7 +677,7 @@ over an event in the same cycle. The counters are listed below.
      - Residual integer offsets reported by pilot tracking
    * - 0x0B0
      - CNT_FEF
-     - FEF intervals started in TRACK, by a FEF P1 or by BANK_FEF_INT
+     - FEF P1s accepted in TRACK
    * - 0x0B4
      - CNT_PROFILES
      - Delay profiles that placed the window
@@ -1646,13 +1646,16 @@ With a matching bank whose BANK_FEF_INT is not 0, the T2 frames since the
 last FEF P1 are counted. A confirmed or missing T2 P1 counts one, and a
 re-time after an open interval starts the count at one. From the first FEF
 P1 found on, the P1 slot that follows BANK_FEF_INT T2 frames expects a FEF.
-When no P1 is resolved in that slot, the P1 is counted missing (P1_MISS and
-CNT_P1_MISS), and the FEF interval starts as for a FEF P1
-found in the window, timed or open by BANK_FEF_LEN, and counts in CNT_FEF. The symbols collected
-after the slot are dropped, so a FEF interval is never transformed as T2
-symbols and never flywheeled. A T2 P1 confirmed where a FEF is expected
-leaves the schedule unknown until the next FEF P1. A trial that fails on a
-decoded FEF P1 in the parameters-needed state also restarts the count.
+With BANK_FEF_INT at 1 every T2 frame is followed by a FEF, so every P1
+slot after a T2 frame expects one from the start. When no P1 is resolved in
+a slot that expects a FEF, the P1 is counted missing (P1_MISS and
+CNT_P1_MISS), and the FEF interval starts as for a FEF P1 found in the
+window, timed or open by BANK_FEF_LEN. CNT_FEF does not count it. The
+symbols collected after the slot are dropped, so a FEF interval is never
+transformed as T2 symbols and never flywheeled. A T2 P1 confirmed where a
+FEF is expected leaves the schedule unknown until the next FEF P1. A trial
+that fails on a decoded FEF P1 in the parameters-needed state also restarts
+the count.
 
 The lower bound of 4,096 samples places the T2 P1 after the FEF at least
 2,048 samples after the end of the FEF P1, which is later than the FEF P1

@@ -273,6 +273,8 @@ module zb_frame_fsm
   // ===========================================================================
   // T2 frames are counted from the last FEF P1, so a FEF P1 that the bank's
   // interval makes due and that is not decoded still starts a FEF interval.
+  // With an interval of one frame every T2 frame is followed by a FEF, so the
+  // schedule is known before the first FEF P1.
   logic       fef_phase_q;
   logic [7:0] fef_frames_q;
   logic       fef_due;
@@ -281,8 +283,8 @@ module zb_frame_fsm
 
   assign in_fef = fef_q || fef_timed_q;
   assign fef_timed = active_valid && (fef_len >= FefTimedMin);
-  assign fef_due   = active_valid && fef_phase_q && (fef_interval != '0) &&
-      (fef_frames_q >= fef_interval);
+  assign fef_due = active_valid && (fef_interval != '0) &&
+      (fef_phase_q ? (fef_frames_q >= fef_interval) : (fef_interval == 8'd1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -566,7 +568,7 @@ module zb_frame_fsm
   assign ev_unsupported_o = p1_valid && p1.ok && p1_t2 && !p1_supported;
   assign ev_param_needed_o = frame_start && !start_match;
   assign ev_frame_o = frame_start;
-  assign ev_fef_o = (action inside {ACT_FEF, ACT_FEF_TIMED, ACT_FEF_LOST});
+  assign ev_fef_o = (action == ACT_FEF) || (action == ACT_FEF_TIMED);
 
   // ===========================================================================
   // Assertions
