@@ -684,7 +684,8 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - 1K, guard 1/8. The single path steps from delay 0 to 64 at data
        symbol 20 of frame 1, so a delay profile must move the window by half
        a guard in mid-frame. Every symbol after the move, to the end of the
-       frame, within 0.5 dB of the float model (R3-2)
+       frame, within 0.5 dB of the float model and within 1 dB of the float
+       model's level before the step (R3-2)
    * - ``llr_dx12_1k``, ``eqcell_dx12_1k``, ``llr_dx24_2k``,
        ``eqcell_dx24_2k``
      - Metric
@@ -719,6 +720,18 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        last data symbol, which is delivered alone without a P2 seed or a
        frame-closing symbol. Its MER within 0.5 dB of the float model
        (R3-11), then two whole frames
+   * - ``int_slip_m2_1k``
+     - Metric
+     - As ``int_slip_1k`` with a step of two data carriers, so the integer
+       check must decide -2 in two adjacent symbols (R3-18)
+   * - ``miso_window_move_1k``
+     - Metric
+     - 1K MISO, guard 1/8, both groups' paths 64 samples later from data
+       symbol 20 of frame 1, so the window moves by half a guard in
+       mid-frame. MER of every symbol after the move to the frame end within
+       0.5 dB of the float model and within 1 dB of its level before the
+       step, and MER_LAST after the run within 1.5 dB of the float model's
+       MER of the last frame (R3-19)
    * - ``<case>_small``
      - As the case
      - Thirteen Large cases run again on the Small build (``TB_ALSO_SMALL``

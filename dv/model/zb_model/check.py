@@ -404,11 +404,14 @@ class Checker:
 
         # The symbol and carrier figures are reported even when the MER of
         # the whole run misses.
-        for step in ([lambda: self.check_symbol_mer(mer_symbols, mer_rtl, mer_ref, mer_float)]
-                     if "mer_symbol_margin" in self.check else []) + \
-                [lambda span=span: self.check_symbol_span(span, by_symbol)
-                 for span in self.check.get("symbol_mer", [])] + \
-                ([lambda: self.check_centre(by_carrier)] if "centre_band" in self.check else []):
+        steps = []
+        if "mer_symbol_margin" in self.check:
+            steps.append(lambda: self.check_symbol_mer(mer_symbols, mer_rtl, mer_ref, mer_float))
+        for span in self.check.get("symbol_mer", []):
+            steps.append(lambda span=span: self.check_symbol_span(span, by_symbol))
+        if "centre_band" in self.check:
+            steps.append(lambda: self.check_centre(by_carrier))
+        for step in steps:
             try:
                 step()
             except Miss as miss:
@@ -489,9 +492,17 @@ class Checker:
                            "target within %.2f dB: %s"
                            % ((name, len(keys)) + keys[0] + keys[-1] + worst[3] + (worst[1], worst[2], margin,
                                                                                   verdict)))
+        misses = []
         if verdict != "ok":
-            raise Miss("%s: frame %d symbol %d MER %.2f dB is more than %.2f dB below the float model (%.2f dB)"
-                       % ((name,) + worst[3] + (worst[1], margin, worst[2])))
+            misses.append("%s: frame %d symbol %d MER %.2f dB is more than %.2f dB below the float model (%.2f dB)"
+                          % ((name,) + worst[3] + (worst[1], margin, worst[2])))
+        if "before_margin" in span and "after_move" in span:
+            try:
+                self.check_level(span, by_symbol, keys)
+            except Miss as miss:
+                misses.append(str(miss))
+        if misses:
+            raise Miss("; ".join(misses))
 
     def check_centre(self, by_carrier):
         """Error of the carriers near the band centre against the rest of the band,
@@ -522,6 +533,33 @@ class Checker:
                               "ok" if not misses else "MISS"))
         if misses:
             raise Miss("centre band: " + "; ".join(misses))
+
+    def check_level(self, span, by_symbol, keys):
+        """Design MER after a move against the float model's level before the
+        channel change, so that a loss both receivers share is also found.
+
+        The level is the median over the symbols of the same frame that end
+        their time interpolation before the change (Dy symbols or more ahead).
+        """
+        name = span.get("name", "span")
+        move = span["after_move"]
+        change = (move["frame"], move.get("symbol", 0))
+        lead = self.frames[change[0]].dy
+        before = [key for key in by_symbol if key[0] == change[0] and key[1] <= change[1] - lead]
+        if not before:
+            raise Miss("%s: no equalized symbol of frame %d before the change" % (name, change[0]))
+        level = float(np.median([mer_db(np.array(by_symbol[key][2]), np.array(by_symbol[key][1]))
+                                 for key in before]))
+        margin = span["before_margin"]
+        figures = [(mer_db(np.array(by_symbol[key][0]), np.array(by_symbol[key][1])), key) for key in keys]
+        low = min(figures)
+        verdict = "ok" if low[0] >= level - margin else "MISS"
+        self.report.append("MER per symbol, %s: lowest frame %d symbol %d at %.2f dB against %.2f dB from the "
+                           "float model before the change, target within %.2f dB: %s"
+                           % ((name,) + low[1] + (low[0], level, margin, verdict)))
+        if verdict != "ok":
+            raise Miss("%s: frame %d symbol %d MER %.2f dB is more than %.2f dB below the level before the change "
+                       "(%.2f dB)" % ((name,) + low[1] + (low[0], margin, level)))
 
     def move_point(self, move):
         """First symbol whose window lies a share of a guard or more from the
