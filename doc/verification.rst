@@ -616,7 +616,9 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
    * - ``rotated_short_block_1k``, ``rotated_short_block_cells_1k``
      - Metric
      - Rotated segments ending in short blocks, closed by the next entry and
-       by the frame end (DR-11)
+       by the frame end (DR-11). In the equalized-cell run at ratio 1.4, the
+       error power of the 33 carriers around the band centre within 1 dB of
+       the rest of the band, in the design and in the float model (R3-14)
    * - ``rotated_open_end_1k``
      - Metric
      - A stream that ends inside a rotated P2 block
