@@ -722,10 +722,21 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        last data symbol, which is delivered alone without a P2 seed or a
        frame-closing symbol. Its MER within 0.5 dB of the float model
        (R3-11), then two whole frames
+   * - ``weak_echo_axis_8k``, ``weak_echo_axis_16k``
+     - Metric
+     - A single path and a second path 10 dB down at 0.8 of the guard, at
+       8K guard 19/128 Dx 6 and 16K guard 19/256 Dx 12, where the profile
+       axis of a data symbol is shorter than 5/4 of the guard. Window in the
+       ISI-free zone from the first symbol and MER from frame 1 (R3-4)
    * - ``int_slip_m2_1k``
      - Metric
      - As ``int_slip_1k`` with a step of two data carriers, so the integer
        check must decide -2 in two adjacent symbols (R3-18)
+   * - ``miso_8k``
+     - Metric
+     - 8K MISO, Dx 6, Dy 4, with the noise variance not held. MER and LLR
+       signs against the float model, and MER_LAST after the run within
+       1.5 dB of the float model's MER of the last frame (R3-19)
    * - ``miso_window_move_1k``
      - Metric
      - 1K MISO, guard 1/8, both groups' paths 64 samples later from data
@@ -751,6 +762,18 @@ The long runs below sit outside ``make test`` (``dv/tb/long.mk``).
      - ``sfn_echo_32k_frames``: use case 1 over several 32K frames
    * - ``make test-track-200``
      - ``track_ramp_8k_200``: 200 symbols at 8K with the ramp and 50 ppm
+   * - ``make test-sfn-late-32k``
+     - ``sfn_late_lock_32k``: 32K, Dx 12, guard 1/16, locked on the later
+       of two equal paths 1,843 samples apart, window in the zone from the
+       first symbol and MER of frame 1 (R3-3)
+   * - ``make test-profile-axis-32k``
+     - ``weak_echo_axis_32k``: 32K, guard 19/128, Dx 6, a path 10 dB down at
+       0.8 of the guard (R3-4)
+   * - ``make test-track-edge-32k``
+     - ``track_window_before_p1_32k``: 32K, guard 19/128. WIN_TIMING and
+       WIN_METRIC read before and after the last tracking window before the
+       P1s of frames 1 and 2 must differ, so that window is published
+       (R3-18)
    * - ``make test-acq-sweep``
      - Use case 2: cold acquisition over FFT size, guard, pilot geometry,
        constellation and ratio, with the share of cases within two frames
@@ -767,7 +790,9 @@ the window control section. The rule holds from the first delivered symbol,
 with no allowance for windows before the first placement (R3-1). The zone of
 a symbol is formed from the paths on air during it and the symbols next to
 it, so a path that starts or changes its gain during the run counts only
-from then on.
+from then on. The windows from such a change to the next move of the window,
+at most to the end of the next frame, are reported apart, because only the
+next delay profile can follow the change (Window Control, section 7.6).
 
 6 Cover Points
 ==============

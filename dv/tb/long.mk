@@ -8,7 +8,8 @@ ACQ_SWEEP_YAML  := dv/tests/cases/sweep/acq_sweep.yaml
 LONG_SIM        := $(BUILD)/tb_large/Vzb_tb_top
 LONG_CASES      := $(BUILD)/cases/long
 
-.PHONY: test-long test-sfn-echo-long test-track-200 test-acq-sweep
+.PHONY: test-long test-sfn-echo-long test-track-200 test-acq-sweep test-sfn-late-32k \
+        test-profile-axis-32k test-track-edge-32k
 
 # =============================================================================
 # Long cases
@@ -25,6 +26,9 @@ $(foreach c,$(LONG_CASE_NAMES),$(eval $(call LONG_CASE_RULE,$(c))))
 
 test-sfn-echo-long: tb-run-sfn_echo_32k_frames
 test-track-200: tb-run-track_ramp_8k_200
+test-sfn-late-32k: tb-run-sfn_late_lock_32k
+test-profile-axis-32k: tb-run-weak_echo_axis_32k
+test-track-edge-32k: tb-run-track_window_before_p1_32k
 test-long: $(addprefix tb-run-,$(LONG_CASE_NAMES))
 
 # =============================================================================

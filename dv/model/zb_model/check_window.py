@@ -249,8 +249,28 @@ def run(case_dir, report):
     offsets = np.array([r[2] for r in results])
     inside = [r[3] - tolerance <= r[2] <= r[4] + tolerance for r in results]
 
-    outside = [r for index, r in enumerate(results) if not inside[index]]
+    # A path that starts or steps during the run changes the zone under a
+    # placed window, and only the next delay profile can follow it (Window
+    # Control, section 7.6). Windows from such a change to the first move
+    # after it, at most to the end of the next frame, are counted apart.
+    channel = case.get("channel", {})
+    changes = sorted({point_key(point) for point in channel.get("path_from", []) if point is not None}
+                     | {point_key(step) for step in channel.get("path_steps", [])})
+    exempt = [False] * len(results)
+    for change in changes:
+        lead = None
+        for index, result in enumerate(results):
+            if (result[0], result[1]) < change:
+                continue
+            lead = result[5] if lead is None else lead
+            if result[5] != lead or result[0] > change[0] + 1:
+                break
+            exempt[index] = not inside[index]
+    outside = [r for index, r in enumerate(results) if not inside[index] and not exempt[index]]
     check_placement(case, results, ticks, tick_index, schedule, report)
+    if any(exempt):
+        report.append("%d windows between a change of the paths and the next move lie outside the zone, as "
+                      "allowed until a delay profile follows the change" % sum(exempt))
 
     low = min(r[3] for r in results)
     high = max(r[4] for r in results)
