@@ -313,6 +313,7 @@ def status_change(checker):
             groups.append((sample, {}))
         groups[-1][1][addr] = value
     order = [sample for sample, _ in groups]
+    misses = []
     for pair in checker.check["status_change"]:
         first, second = pair["reads"]
         if max(first, second) >= len(groups):
@@ -330,8 +331,10 @@ def status_change(checker):
                                  " ".join("%08x" % v for v in after), order[second],
                                  "ok" if changed else "MISS"))
         if not changed:
-            raise Miss("%s: %s unchanged from input sample %d to %d, so no window was published between them"
-                       % (pair.get("name", "status"), " ".join(names), order[first], order[second]))
+            misses.append("%s: %s unchanged from input sample %d to %d, so no window was published between them"
+                          % (pair.get("name", "status"), " ".join(names), order[first], order[second]))
+    if misses:
+        raise Miss("; ".join(misses))
 
 
 def mer_register(checker):
