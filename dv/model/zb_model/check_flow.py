@@ -319,12 +319,14 @@ def rotated_join(checker, outdir):
                     x = np.array([points[at].real + 1j * points[mate].imag])
                     pairs.append(np.clip(float_rx.maxlog_llr(x, weights[at:at + 1], weights[mate:mate + 1],
                                                              seg.cons, True)[0], -LLR_MAX, LLR_MAX))
-                right = np.sum(np.abs(got - pairs[0]))
-                wrong = np.sum(np.abs(got - pairs[1]))
-                if right < wrong:
+                # The LLR scale follows each receiver's noise variance, so the
+                # pairs are told apart by direction, not by distance.
+                right, wrong = (float(np.dot(got, pair)) / max(np.linalg.norm(got) * np.linalg.norm(pair), 1e-30)
+                                for pair in pairs)
+                if right > wrong:
                     moved_ok += 1
                 else:
-                    problems.append("%s: LLRs %.1f nat from the pair with cell %d and %.1f nat from the pair "
+                    problems.append("%s: LLRs correlate %.3f with the pair with cell %d and %.3f with the pair "
                                     "with cell %d of a walk from the first delivered cell"
                                     % (where, right, partner, wrong, other))
     # The sign figure of these cells is printed, and the checker's own LLR
@@ -393,6 +395,12 @@ def candidate_mask(u, csi_i, csi_q, cons):
 def blocks(low, high, fec_cells):
     step = fec_cells if fec_cells > 0 else high - low
     return [(first, min(first + step, high)) for first in range(low, high, step)]
+
+
+def frame_blocks(low, high, fec_cells, present):
+    """Blocks of the segment cells [low, high) at multiples of fec_cells from
+    the segment start that hold a delivered cell."""
+    return [(first, last) for first, last in blocks(low, high, fec_cells) if np.any(present[first:last])]
 
 
 def walk_blocks(low, high, fec_cells, present):
@@ -674,7 +682,8 @@ class OwnCells:
                 continue
             rotated = seg.rotated and seg.cons != "BPSK" and seg.fec_cells > 0
             bits = tx.BITS_PER_CELL[seg.cons]
-            for first, last in walk_blocks(low, high, seg.fec_cells if rotated else 0, present):
+            spans = frame_blocks(low, high, seg.fec_cells, present) if rotated else walk_blocks(low, high, 0, present)
+            for first, last in spans:
                 c = csi[first:last]
                 z = y[first:last] * (1 + 1 / np.maximum(c, 1 / 16.0))
                 if rotated:
@@ -690,7 +699,7 @@ class OwnCells:
                     counted = np.broadcast_to((c >= CSI_LSB)[:, None], ref.shape)
                 ref = np.clip(ref, -LLR_MAX, LLR_MAX)
                 counted = counted & (np.maximum(c, c_q) < CSI_SIGN_LIMIT)[:, None]
-                keep = ~erased[first:last]
+                keep = ~erased[first:last] & present[first:last]
                 got = llr[first:last, :bits][keep]
                 ref, counted = ref[keep], counted[keep]
                 self.cells += int(np.sum(keep))
@@ -721,7 +730,7 @@ def sink_stall(checker, outdir):
     margin = checker.check.get("llr_margin", 1.0)
     first_frame = min(f for f, _ in found)
     compared = agree = 0
-    cut = 0
+    cut = joined = 0
     truncated = []
     for frame in range(first_frame, len(checker.frames)):
         rows = checker.table[checker.table[:, 0] == frame]
@@ -745,13 +754,16 @@ def sink_stall(checker, outdir):
         llr, _, csi_llr, erased = frame_arrays(checker, found, frame)
         cfg = checker.frames[frame]
         last_cell = max(int(r[3] + r[4]) for r in rows if (frame, int(r[2])) in found) - 1
+        present = ~np.isnan(llr[:, 0])
         for at in np.flatnonzero(erased):
             seg = tx.segment_of(cfg, at)
-            if frame not in truncated or at != last_cell or not seg.rotated:
+            if frame in truncated and at == last_cell and seg.rotated:
+                cut += 1
+            elif rotated_cell(cfg, at) and not present[block_partner(cfg, at, len(erased))]:
+                joined += 1
+            else:
                 raise Miss("frame %d: erased cell at frame cell %d" % (frame, at))
-            cut += 1
         model = checker.model["llr%d" % frame]
-        present = ~np.isnan(llr[:, 0])
         delivered_cells = present & ~erased
         for seg_index, seg in enumerate(cfg.segments):
             bits = tx.BITS_PER_CELL[seg.cons]
@@ -769,14 +781,9 @@ def sink_stall(checker, outdir):
         if frame in truncated:
             expect_cut = False
             seg = tx.segment_of(cfg, last_cell)
-            if seg.rotated and seg.fec_cells:
-                # blocks count from the first delivered cell of the run, not from the entry
-                run_start = last_cell
-                while run_start > seg.start and present[run_start - 1]:
-                    run_start -= 1
-                position = (last_cell - run_start) % seg.fec_cells
-                following = tx.segment_of(cfg, last_cell + 1)
-                expect_cut = position != seg.fec_cells - 1 and following is seg
+            if rotated_cell(cfg, last_cell):
+                # blocks count from the segment start in frame cell indices
+                expect_cut = block_partner(cfg, last_cell, len(erased)) == last_cell + 1
             if expect_cut != bool(erased[last_cell]):
                 raise Miss("frame %d: last delivered cell %d erased %d, expected %d"
                            % (frame, last_cell, erased[last_cell], expect_cut))
@@ -785,10 +792,9 @@ def sink_stall(checker, outdir):
     rate = agree / max(compared, 1)
     need = checker.check.get("llr_agree", 0.999)
     checker.report.append("stall drops frame %d from a symbol boundary, frames %d to %d otherwise whole, "
-                          "%d cut rotated cells flagged erased; LLR signs of the accepted cells agree on "
-                          "%.5f of %d cells with the float receiver" % (stall_frame, first_frame,
-                                                                       len(checker.frames) - 1, cut,
-                                                                       rate, compared))
+                          "%d cut rotated cells flagged erased, %d last cells of joined blocks erased; LLR "
+                          "signs of the accepted cells agree on %.5f of %d cells with the float receiver"
+                          % (stall_frame, first_frame, len(checker.frames) - 1, cut, joined, rate, compared))
     if cells_found is None:
         if rate < need:
             raise Miss("LLR sign agreement %.5f of the accepted cells" % rate)
