@@ -971,9 +971,13 @@ below.
 
 The cases added with the window placement, soft-bit, join, loss, FEF and
 MISO review items (R3-1 to R3-19) were each run once with ``make
-tb-run-<case>`` or their long target, not yet within a whole ``make test``.
-The ones that fail are in ``dv/tb/known_failing.txt``, and they group as
-listed below.
+tb-run-<case>`` or their long target, not yet within a whole ``make test``,
+and the short ones again on the tree with the fixes of the equalizer,
+pilot tracking, resampler and delay profile. Of those,
+``window_move_mid_frame_1k``, ``noise_after_p1_1k_gi4``,
+``noise_after_p1_1k_gi128``, ``rotated_short_block_cells_1k``,
+``two_path_1k`` and the long ``weak_echo_axis_32k`` pass. The ones that
+fail are in ``dv/tb/known_failing.txt``, and they group as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -981,8 +985,7 @@ listed below.
 
    * - Runs
      - Cause
-   * - ``two_path_1k`` and its Small run, ``sfn_echo_32k``,
-       ``weak_echo_axis_8k``, ``weak_echo_axis_16k``, the seven
+   * - ``sfn_echo_32k``, ``weak_echo_axis_8k``, ``weak_echo_axis_16k``, six
        ``guard_echo_1k_*_p90`` cases
      - Windows of the acquisition frame before its first delay profile lie
        outside the ISI-free zone (R3-1)
@@ -990,25 +993,24 @@ listed below.
      - LLR signs agree with max-log on the block's own cells, but not with
        the float receiver (R3-13)
    * - ``rotated_join_1k``
-     - Blocks counted from the first delivered cell (R3-15)
+     - The join itself passes (R3-15). The default-form P2 cells of the
+       acquisition frame take NOISE_VAR at reset and miss the MER
    * - ``signal_loss_1k``, ``signal_loss_1k_gi128``
-     - No loss at the reset LOSS_CFG, and a profile of noise moves the
-       window (R3-17, R3-5)
+     - No loss at the reset LOSS_CFG (R3-17)
    * - ``int_slip_1k``, ``int_slip_m2_1k``
-     - The first symbols after a removed slip are low (R3-16)
+     - P2 symbol 0 of the frame after a removed slip is 6 to 7 dB low
+       (R3-16)
    * - ``fef_p1_lost_1k``
      - A FEF whose P1 is lost is flywheeled as T2 symbols (R3-10)
    * - ``lone_dy2_symbol_8k``, ``track_window_before_p1_32k``
      - Data symbols that end an acquisition frame without a seed get no
        estimate for part of their grid (R3-11). The tracking window before a
        32K P1 is voided (R3-18)
-   * - ``rotated_short_block_cells_1k``
-     - Both receivers lose about 7.7 dB near the band centre (R3-14)
    * - ``sfn_late_lock_32k``
      - No delay centring in the interpolation taps (R3-3)
    * - ``miso_window_move_1k``, ``miso_8k``
      - MISO cells give no MER, and a mid-frame window move costs both
-       receivers about 12 dB (R3-19)
+       receivers about 14 dB (R3-19)
 
 ``make test-track-200`` passes with the settled-loop rule for data-grid
 profiles. ``make test-sfn-echo-long`` was last run before the MISO reference,
