@@ -976,7 +976,8 @@ and the short ones again on the tree with the fixes of the equalizer,
 pilot tracking, resampler and delay profile. Of those,
 ``window_move_mid_frame_1k``, ``noise_after_p1_1k_gi4``,
 ``noise_after_p1_1k_gi128``, ``rotated_short_block_cells_1k``,
-``two_path_1k`` and the long ``weak_echo_axis_32k`` pass. The ones that
+``two_path_1k`` with its Small run, and the long ``weak_echo_axis_32k``
+pass. The ones that
 fail are in ``dv/tb/known_failing.txt``, and they group as listed below.
 
 .. list-table::
