@@ -23,7 +23,13 @@ module zb_ce_time_interp
     // grid values in grid order
     output logic                         grid_valid_o,
     input  logic                         grid_ready_i,
-    output zb_ce_h_t                     grid_o
+    output zb_ce_h_t                     grid_o,
+    // rotator lent to the tap copy between symbols
+    input  logic                         tap_valid_i,
+    input  zb_ce_h_t                     tap_i,
+    input  logic        [    PhaseW-1:0] tap_phase_i,
+    output logic                         rot_valid_o,
+    output zb_ce_h_t                     rot_o
 );
 
   `include "zb_assert.svh"
@@ -207,14 +213,17 @@ module zb_ce_time_interp
   ) u_derotate (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (band_q[2].valid),
-      .in_re_i    (ls_re),
-      .in_im_i    (ls_im),
-      .in_phase_i (PhaseW'(0) - band_q[2].phase),
+      .in_valid_i (band_q[2].valid || tap_valid_i),
+      .in_re_i    (tap_valid_i ? tap_i.re : ls_re),
+      .in_im_i    (tap_valid_i ? tap_i.im : ls_im),
+      .in_phase_i (tap_valid_i ? tap_phase_i : PhaseW'(0) - band_q[2].phase),
       .out_valid_o(rot_valid),
       .out_re_o   (rotated.re),
       .out_im_o   (rotated.im)
   );
+
+  assign rot_valid_o = rot_valid;
+  assign rot_o = rotated;
 
   // ===========================================================================
   // Pilot store
@@ -491,5 +500,6 @@ module zb_ce_time_interp
   `ZB_ASSERT(ti_rotation_aligned, band_q[CombineStage-1].valid |-> rot_valid)
   `ZB_ASSERT(ti_start_idle, start_i |-> done_o)
   `ZB_ASSERT(ti_credit_bound, 32'(inflight_q) <= GridDepth)
+  `ZB_ASSERT(ti_tap_when_idle, tap_valid_i |-> !band_q[2].valid && done_o)
 
 endmodule
