@@ -973,7 +973,9 @@ The cases added with the window placement, soft-bit, join, loss, FEF and
 MISO review items (R3-1 to R3-19) were each run once with ``make
 tb-run-<case>`` or their long target, not yet within a whole ``make test``,
 and the short ones again on the tree with the fixes of the equalizer,
-pilot tracking, resampler and delay profile. Of those,
+pilot tracking, resampler and delay profile (``lone_dy2_symbol_8k``,
+``window_move_mid_frame_1k`` and ``llr_dx12_1k`` also after the channel
+estimator changes that followed). Of those,
 ``window_move_mid_frame_1k``, ``noise_after_p1_1k_gi4``,
 ``noise_after_p1_1k_gi128``, ``rotated_short_block_cells_1k``,
 ``two_path_1k`` with its Small run, and the long ``weak_echo_axis_32k``
