@@ -623,7 +623,9 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
    * - ``rotated_short_block_1k``, ``rotated_short_block_cells_1k``
      - Metric
      - Rotated segments ending in short blocks, closed by the next entry and
-       by the frame end (DR-11)
+       by the frame end (DR-11). In the equalized-cell run at ratio 1.4, the
+       error power of the 33 carriers around the band centre within 1 dB of
+       the rest of the band, in the design and in the float model (R3-14)
    * - ``rotated_open_end_1k``
      - Metric
      - A stream that ends inside a rotated P2 block
@@ -691,7 +693,8 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - 1K, guard 1/8. The single path steps from delay 0 to 64 at data
        symbol 20 of frame 1, so a delay profile must move the window by half
        a guard in mid-frame. Every symbol after the move, to the end of the
-       frame, within 0.5 dB of the float model (R3-2)
+       frame, within 0.5 dB of the float model and within 1 dB of the float
+       model's level before the step (R3-2)
    * - ``llr_dx12_1k``, ``eqcell_dx12_1k``, ``llr_dx24_2k``,
        ``eqcell_dx24_2k``
      - Metric
@@ -726,6 +729,29 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        last data symbol, which is delivered alone without a P2 seed or a
        frame-closing symbol. Its MER within 0.5 dB of the float model
        (R3-11), then two whole frames
+   * - ``weak_echo_axis_8k``, ``weak_echo_axis_16k``
+     - Metric
+     - A single path and a second path 10 dB down at 0.8 of the guard, at
+       8K guard 19/128 Dx 6 and 16K guard 19/256 Dx 12, where the profile
+       axis of a data symbol is shorter than 5/4 of the guard. Window in the
+       ISI-free zone from the first symbol and MER from frame 1 (R3-4)
+   * - ``int_slip_m2_1k``
+     - Metric
+     - As ``int_slip_1k`` with a step of two data carriers, so the integer
+       check must decide -2 in two adjacent symbols (R3-18)
+   * - ``miso_8k``
+     - Metric
+     - 8K MISO, Dx 6, Dy 4, with the noise variance not held. MER and LLR
+       signs against the float model, and MER_LAST after the run within
+       1.5 dB of the float model's MER of the last frame (R3-19)
+   * - ``miso_window_move_1k``
+     - Metric
+     - 1K MISO, guard 1/8, both groups' paths 64 samples later from data
+       symbol 20 of frame 1, so the window moves by half a guard in
+       mid-frame. MER of every symbol after the move to the frame end within
+       0.5 dB of the float model and within 1 dB of its level before the
+       step, and MER_LAST after the run within 1.5 dB of the float model's
+       MER of the last frame (R3-19)
    * - ``<case>_small``
      - As the case
      - Thirteen Large cases run again on the Small build (``TB_ALSO_SMALL``
@@ -743,6 +769,18 @@ The long runs below sit outside ``make test`` (``dv/tb/long.mk``).
      - ``sfn_echo_32k_frames``: use case 1 over several 32K frames
    * - ``make test-track-200``
      - ``track_ramp_8k_200``: 200 symbols at 8K with the ramp and 50 ppm
+   * - ``make test-sfn-late-32k``
+     - ``sfn_late_lock_32k``: 32K, Dx 12, guard 1/16, locked on the later
+       of two equal paths 1,843 samples apart, window in the zone from the
+       first symbol and MER of frame 1 (R3-3)
+   * - ``make test-profile-axis-32k``
+     - ``weak_echo_axis_32k``: 32K, guard 19/128, Dx 6, a path 10 dB down at
+       0.8 of the guard (R3-4)
+   * - ``make test-track-edge-32k``
+     - ``track_window_before_p1_32k``: 32K, guard 19/128. WIN_TIMING and
+       WIN_METRIC read before and after the last tracking window before the
+       P1s of frames 1 and 2 must differ, so that window is published
+       (R3-18)
    * - ``make test-acq-sweep``
      - Use case 2: cold acquisition over FFT size, guard, pilot geometry,
        constellation and ratio, with the share of cases within two frames
@@ -759,7 +797,9 @@ the window control section. The rule holds from the first delivered symbol,
 with no allowance for windows before the first placement (R3-1). The zone of
 a symbol is formed from the paths on air during it and the symbols next to
 it, so a path that starts or changes its gain during the run counts only
-from then on.
+from then on. The windows from such a change to the next move of the window,
+at most to the end of the next frame, are reported apart, because only the
+next delay profile can follow the change (Window Control, section 7.6).
 
 6 Cover Points
 ==============
@@ -935,6 +975,52 @@ below.
      - The window moves after a carrier step, cause not analysed
    * - ``p1_false_peaks_32k``
      - Frames shorter than the guard search (CR-17)
+
+The cases added with the window placement, soft-bit, join, loss, FEF and
+MISO review items (R3-1 to R3-19) were each run once with ``make
+tb-run-<case>`` or their long target, not yet within a whole ``make test``,
+and the short ones again on the tree with the fixes of the equalizer,
+pilot tracking, resampler and delay profile (``lone_dy2_symbol_8k``,
+``window_move_mid_frame_1k`` and ``llr_dx12_1k`` also after the channel
+estimator changes that followed). Of those,
+``window_move_mid_frame_1k``, ``noise_after_p1_1k_gi4``,
+``noise_after_p1_1k_gi128``, ``rotated_short_block_cells_1k``,
+``two_path_1k`` with its Small run, and the long ``weak_echo_axis_32k``
+pass. The ones that
+fail are in ``dv/tb/known_failing.txt``, and they group as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Runs
+     - Cause
+   * - ``sfn_echo_32k``, ``weak_echo_axis_8k``, ``weak_echo_axis_16k``, six
+       ``guard_echo_1k_*_p90`` cases
+     - Windows of the acquisition frame before its first delay profile lie
+       outside the ISI-free zone (R3-1)
+   * - ``llr_dx12_1k``, ``llr_dx24_2k``
+     - LLR signs agree with max-log on the block's own cells, but not with
+       the float receiver (R3-13)
+   * - ``rotated_join_1k``
+     - The join itself passes (R3-15). The default-form P2 cells of the
+       acquisition frame take NOISE_VAR at reset and miss the MER
+   * - ``signal_loss_1k``, ``signal_loss_1k_gi128``
+     - No loss at the reset LOSS_CFG (R3-17)
+   * - ``int_slip_1k``, ``int_slip_m2_1k``
+     - P2 symbol 0 of the frame after a removed slip is 6 to 7 dB low
+       (R3-16)
+   * - ``fef_p1_lost_1k``
+     - A FEF whose P1 is lost is flywheeled as T2 symbols (R3-10)
+   * - ``lone_dy2_symbol_8k``, ``track_window_before_p1_32k``
+     - Data symbols that end an acquisition frame without a seed get no
+       estimate for part of their grid (R3-11). The tracking window before a
+       32K P1 is voided (R3-18)
+   * - ``sfn_late_lock_32k``
+     - No delay centring in the interpolation taps (R3-3)
+   * - ``miso_window_move_1k``, ``miso_8k``
+     - MISO cells give no MER, and a mid-frame window move costs both
+       receivers about 14 dB (R3-19)
 
 ``make test-track-200`` passes with the settled-loop rule for data-grid
 profiles. ``make test-sfn-echo-long`` was last run before the MISO reference,
