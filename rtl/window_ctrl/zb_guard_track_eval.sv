@@ -174,8 +174,8 @@ module zb_guard_track_eval
           end
         end
         TRACK_SUM: begin
-          move_re_q <= move_re_q + MoveSumW'(read_re_i);
-          move_im_q <= move_im_q + MoveSumW'(read_im_i);
+          move_re_q <= move_re_q + read_re_i;
+          move_im_q <= move_im_q + read_im_i;
           move_e_q  <= move_e_q + MoveSumW'(read_energy_i);
           count_q   <= count_q + 1'b1;
           if (count_q == 4'(PeakBins - 1)) begin
@@ -207,16 +207,16 @@ module zb_guard_track_eval
             div_step_q <= '0;
           end else begin
             state_q   <= TRACK_ADD;
-            move_re_q <= move_re_q - MoveSumW'(read_re_i);
-            move_im_q <= move_im_q - MoveSumW'(read_im_i);
+            move_re_q <= move_re_q - read_re_i;
+            move_im_q <= move_im_q - read_im_i;
             move_e_q  <= move_e_q - MoveSumW'(read_energy_i);
           end
         end
         TRACK_ADD: begin
           state_q   <= TRACK_FEED;
           j_q       <= j_q + 1'b1;
-          move_re_q <= move_re_q + MoveSumW'(read_re_i);
-          move_im_q <= move_im_q + MoveSumW'(read_im_i);
+          move_re_q <= move_re_q + read_re_i;
+          move_im_q <= move_im_q + read_im_i;
           move_e_q  <= move_e_q + MoveSumW'(read_energy_i);
         end
         TRACK_DIV, TRACK_LOSS_DIV: begin
@@ -277,7 +277,7 @@ module zb_guard_track_eval
   logic signed  [ MoveW-1:0] fine_timing;
 
   assign publish = (state_q == TRACK_PUBLISH) && !clear_i;
-  assign terms = TermsW'(glen_i >> stride_log_i) * TermsW'(hist_n_q + 1'b1);
+  assign terms = (glen_i >> stride_log_i) * TermsW'(hist_n_q + 1'b1);
   assign score = ScoreW'(div_quot_q) * ScoreW'(div_quot_q) * ScoreW'(terms);
   assign bar = (ScoreW'(loss_thresh_i) * ScoreW'(loss_thresh_i)) << 8;
   // a sum of fewer windows is never weak, so a new run cannot fire at once
