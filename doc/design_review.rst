@@ -175,10 +175,9 @@ test with its present status.
        is kept. Acquisition restarts only outside that range.
      - Acceptance within G + 32 samples is built and covered by the state
        machine section of ``test-frame``. ``p1_late_path_1k`` (path 100
-       samples late at guard 128) and ``p1_jitter_gi8`` pass at the top.
-       ``p1_late_path_32k`` fails (known issue): the P1 search closes at the
-       decode deadline, about 1,000 samples after the predicted end, so a P1
-       ending 1,843 samples late is never decided and counts as missing.
+       samples late at guard 128), ``p1_jitter_gi8`` and, since the search
+       stays open over the whole range (R3-9), ``p1_late_path_32k`` pass at
+       the top.
    * - R2-2
      - 32K, Dx 12, equal paths 1,843 samples apart. Locked to the late path,
        the grid sees delays of -1,843 and 0, which fixed taps for 0 to 2,048
@@ -188,9 +187,10 @@ test with its present status.
        that centres the measured delay profile in the taps' passband, and the
        ramp is removed from the interpolated channel. Stored references are
        unchanged.
-     - Not built. The rule is stated in the channel estimator datapath
-       section (rules for later functions). ``sfn_late_lock_dx12`` (4K, the
-       smallest size that shows it) fails as expected (known issue).
+     - Built (channel estimator section 5.8, R3-3). ``test-chan_est`` cases
+       ``centre_1k``, ``centre_2k_dx6`` and ``centre_4k_dx12`` are bit-true.
+       ``sfn_late_lock_dx12`` and ``sfn_late_lock_32k`` still fail on a
+       profile that reads the early path aliased (known issue).
    * - R2-3
      - Cold start at 32K with a commit during frame 2. The bank starts at data
        symbol 5 while the cell counter still stands at the end of P2, so the
@@ -201,8 +201,8 @@ test with its present status.
        counter from it. Rotated partners from before the start are erased.
      - Descriptor ``cell_base`` is built. ``test-frame`` checks it in every
        plan, ``test-eq_demap`` (case ``frame_1k``) loads the counter from it
-       and ``mid_frame_commit_segments`` passes at the top. The erasure of
-       rotated partners from before the start is not built.
+       and ``mid_frame_commit_segments`` passes at the top. Rotated partners
+       from before the start are erased (R3-15, ``rotated_join_1k``).
    * - R2-4
      - 32K, one P2, a FEF after every frame, no bank. GUARD consumes P2, the
        next P1 falls off the grid because the FEF length is unknown, and P2
@@ -214,10 +214,7 @@ test with its present status.
      - The re-anchor is built and covered by the anchor sections of
        ``test-frame`` and ``test-window``. FEF sequencing is built and
        ``fef_between_frames_1k`` covers timed FEF intervals with a bank.
-       ``cold_start_fef_every_frame`` (16K, one P2) fails (known issue): after
-       a failed FEF trial the resumed grid's first boundary lies after the
-       next T2 P1 end, so that P1 restarts acquisition instead of starting a
-       trial, and every P2 goes to the guard search.
+       ``cold_start_fef_every_frame`` (16K, one P2) passes since R3-10.
    * - R2-5
      - MISO, Dx 6, Dy 2, one P2. Every pilot shared by P2 and data symbol 1
        has opposite second-group signs, so the sign-agreement rule leaves the
@@ -531,7 +528,9 @@ list of the README.
      - Guard 1/32, 90 percent echo. The phase ramp kept the acquisition
        frame's paths outside the band of the interpolation taps (6.9 dB).
      - Medium
-     - The phase reference moves at the next P2 after the first placement.
+     - The phase reference moved at the next P2 after the first placement.
+       That rule was removed for SISO frames (R3-2), because delay centring
+       (R3-3) now keeps the paths inside the taps' band.
      - ``guard_echo_1k_1_32_p90``.
    * - CR-32
      - Side lobes widened a 0.9-guard echo beyond the guard, the wrong side
@@ -608,10 +607,8 @@ list of the README.
        path, so the weak path is read as a pre-echo at -123 and the window
        moves to -188.5, outside the ISI-free zone.
      - High
-     - Not fixed. One profile cannot tell the two readings apart when the
-       axis is shorter than about 2.5 guards and the reference lies on a
-       path.
-     - ``weak_echo_alias_1k``. Known issue.
+     - Fixed by the reading rule of R3-4.
+     - ``weak_echo_alias_1k`` is placed at -19.5 against a target of -19.0.
    * - CR-40
      - A locked 1K stream whose signal is replaced by noise, and a symbol
        shifted by a whole carrier. The carrier and timing loops take their
@@ -619,9 +616,8 @@ list of the README.
        symbols before the slip is removed, and keep them through
        re-acquisition. The first symbols after recovery are 8 to 10 dB low.
      - Medium
-     - Not fixed. A loop update could be skipped for a symbol below the loss
-       threshold or while a slip candidate is open, or the loops cleared at a
-       loss.
+     - Loop updates are gated on the guard metric and on a held slip
+       (R3-16).
      - ``signal_loss_1k`` and ``int_slip_1k`` pass on the frames after
        recovery and show the disturbed frames in their logs.
    * - CR-41
@@ -629,9 +625,9 @@ list of the README.
        moves the window before loss fires (to the edge of the zone at
        guard 64).
      - Low
-     - Not fixed. No placement rule stops a profile of noise.
-     - ``signal_loss_1k``. The move is left out of the placement check for
-       four symbols after a noise span and still checked against the zone.
+     - Placement is gated on the profile quality (R3-5).
+     - ``signal_loss_1k`` and ``signal_loss_1k_gi128`` show no window move
+       on the noise, and the window check fails any such move.
    * - CR-42
      - 2K, Dx 6, Dy 16, cold start with the host committing after the first
        whole P2. P2 symbols of the parameters-needed state carry Dx 3, so the
@@ -653,8 +649,8 @@ list of the README.
        with half its pilot grid at zero (-10.2 dB against 15.9 dB in a MISO
        run).
      - Medium
-     - Not fixed.
-     - Seen in a first version of ``miso_dx6_dy2_phase``. No case covers it.
+     - Such a symbol is flagged by a zero channel (R3-11).
+     - ``lone_dy2_symbol_8k`` and ``test-chan_est`` case ``lone_1k``.
    * - CR-44
      - 1K, 0 dB echo at 0.9 of the guard, guards 1/32 to 1/4. With two equal
        paths the P1 correlation is flat between them and the peak search
@@ -662,13 +658,9 @@ list of the README.
        before the guard end lie 16 to 79 samples before the ISI-free zone
        until the first profile lands, two or three delivered symbols later.
      - Medium
-     - Not fixed after two attempts. A fixed advance cannot fit every guard,
-       an earlier profile saves at most one symbol, and the fine timing bins
-       and the guard-search sums are coarser than the zones. Timing from the
-       middle of the near-maximum span of the P1 correlation is the most
-       promising change. Symbols after a large first move also stay low, cause
-       not isolated.
-     - The six ``guard_echo_1k_*_p90`` cases from 1/32 to 1/4. Known issue.
+     - Replaced by the placement of the first windows from the prefix
+       correlation after the guard decision (R3-1).
+     - The six ``guard_echo_1k_*_p90`` cases from 1/32 to 1/4.
    * - CR-45
      - 8K, guard 19/128, the signal ends after frame 2. A profile of noise
        asks for the upper limit G - A - 1 while the window sits at -329, so
@@ -689,7 +681,254 @@ list of the README.
        spread over almost the whole axis and the window is placed about
        half an axis off (73.5 samples of ISI).
      - High
-     - Not fixed. A single group of hits should take the short arc. A patch
-       that does only that picks the wrong alias on some two-path channels.
-     - ``acq_8k_gi19``, ``acq_16k_dx12`` and ``acq_32k_gi19`` of
-       ``make test-acq-sweep``. Known issue.
+     - Fixed by the reading rule of R3-4.
+     - ``weak_echo_axis_8k``, ``weak_echo_axis_16k`` and
+       ``make test-profile-axis-32k``.
+   * - CR-47
+     - The proof of the FFT output order. A marker job (drop or end of frame)
+       carries set 0, and its pop while set 0 waits computed moved that set to
+       unload with no unload running, so the output stopped. It needs a sink
+       slow enough that one set's unload outlasts the next symbol's collection
+       and compute with a marker queued behind it.
+     - High
+     - A set moves to unload only on the pop of its own data job.
+     - ``make formal`` task ``zb_fft_unload`` passes, and the assertion
+       ``fft_marker_keeps_set`` runs in every simulation. No top-level case
+       reaches the state.
+   * - CR-48
+     - Windows of the equalizer before any measured noise variance. The
+       reset value of NOISE_VAR is absolute, so at -14 dBFS the MMSE scale
+       shrank those cells by about 5.5 percent (cold acquisition P2 symbols
+       2 to 6 dB below the float model), and cells of a symbol flagged with
+       a zero channel entered the next symbol's noise variance.
+     - Medium
+     - A cell flagged ``csi_default`` is equalized without the noise term,
+       with its CSI still from NOISE_VAR, in the design, the model and the
+       float comparison. A cell with a zero channel is not a decided cell.
+     - ``test-eq_demap`` cases ``default_zf`` and ``zero_h``.
+       ``cold_acq_1k_gi128``, ``cold_acq_1k_dx12`` and
+       ``guard_echo_1k_1_32_p90`` pass.
+
+4 Third Review Findings
+=======================
+
+A third reading of the design against use cases 1 to 3 and the corner cases
+of the requirements found the cases below. They are numbered R3-1 onward.
+Every row names the top-level case or unit bench that covers it. A case that
+still fails is on the known-issues list of the README and in
+``dv/tb/known_failing.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - R3-1
+     - 1K, 0 dB echo at 0.9 of the guard, guards 1/32 to 1/4. The windows of
+       the acquisition frame were cut from the P1 end, which lies anywhere
+       between the two paths, so two or three delivered symbols had ISI and
+       the cases missed their MER by 2 to 12 dB.
+     - High
+     - After the guard decision the guard correlator keeps the chosen grid's
+       prefix windows for two more symbols (eight where a bin holds one
+       term), bins the prefix mismatch over the sum's start offset, and
+       places the first window in the middle of the span of low bins. The
+       timer sends no window before that placement. The middle-of-guard
+       advance of searched grids was removed (window control sections 5 and
+       6).
+     - ``test-window`` checks the placement bit for bit. Every window of the
+       21 ``guard_echo_1k_*`` cases lies in the ISI-free zone from the first
+       delivered symbol, and the window check has no allowance before the
+       first placement. ``guard_echo_1k_1_128_p90`` (zone 0.8 samples) gets
+       its first window at -0.5 samples, and a later profile moves it 0.2 to
+       0.5 samples past the zone (known issue).
+   * - R3-2
+     - 1K, 0.9-guard echo, guards 19/128 and 1/4. After a first placement
+       that moved the window by 62 or 92 samples, the following symbols were
+       1 to 14 dB below the float model.
+     - Medium
+     - A SISO frame took a new phase reference at the next P2 after its first
+       placement, and the differential phase sum across that pair saw the
+       whole slope of the move and kicked the carrier loop. The reference now
+       stays until the frame ends, the FFT ramp carries the move and the
+       channel estimator centres the delay (R3-3).
+     - ``window_move_mid_frame_1k`` forces a move of 64 samples in mid-frame
+       and checks every later symbol within 0.5 dB of the float model.
+       Passes. MISO frames still take the mid-frame reference, and
+       ``miso_window_move_1k`` shows a loss shared with the float model
+       (known issue).
+   * - R3-3
+     - Grid locked on the later of two equal paths (R2-2). The far path lies
+       outside the taps' band in the phase reference.
+     - High
+     - The tap table is rotated by the window move before frequency
+       interpolation, which equals a ramp on the grid and its inverse on the
+       interpolated channel. Stored values are unchanged and MISO is not
+       centred (channel estimator section 5.8).
+     - ``test-chan_est`` cases ``centre_1k``, ``centre_2k_dx6`` and
+       ``centre_4k_dx12`` are bit-true for moves of -180 to +243 samples.
+       ``sfn_late_lock_dx12`` and ``sfn_late_lock_32k``
+       (``make test-sfn-late-32k``) still fail, because a Dx 12 profile reads
+       the early path aliased (known issue).
+   * - R3-4
+     - A path 10 dB down at 218 samples read as a pre-echo on a 341-sample
+       axis (CR-39), and a single path read as spanning the whole axis where
+       the axis is shorter than 5/4 of the guard (CR-46).
+     - High
+     - One reading rule for the circular profile (window control section
+       7.5). Every gap between hits gives a reading, capped at G + G/16 + 4
+       samples and at most 7/8 of the axis. The reading through the
+       reference whose first path lies nearest before it is taken, else the
+       hits from first to last if they fit, else no placement.
+     - ``tb_win_place`` jobs at 8K 19/128 Dx 6, 16K 19/256 Dx 12 and 32K
+       19/128 Dx 6. At the top, ``weak_echo_alias_1k`` is placed at -19.5
+       against -19.0, ``weak_echo_axis_8k`` and ``weak_echo_axis_16k`` are
+       placed within 1.1 samples of the target and ``make
+       test-profile-axis-32k`` passes.
+   * - R3-5
+     - A delay profile of noise moved the window before loss was reported
+       (CR-41).
+     - Low
+     - A job places only if its strongest bin is at least 16 times the mean
+       bin power (12 below 128 values) and its hits fit one reading.
+     - ``signal_loss_1k`` and ``signal_loss_1k_gi128`` show no window move on
+       the noise. ``noise_after_p1_1k_gi4`` and ``noise_after_p1_1k_gi128``
+       pass.
+   * - R3-6
+     - ``int_slip_1k``: after a one-carrier step the window moved to the zone
+       edge.
+     - Medium
+     - A profile of a grid interpolated partly from displaced pilots had hits
+       over the whole axis, and the old rule centred the window on them. The
+       fit test of R3-5 rejects it. The settled-loop hold stays, because
+       replicas within a guard of their path pass both tests.
+     - ``int_slip_1k`` keeps its windows at -63.8 to -60.1 against a target
+       of -64.0. The case still fails its recovery check (R3-16).
+   * - R3-7
+     - Use case 1 on the merged design.
+     - High
+     - None needed beyond R3-1.
+     - ``make test-sfn-echo-long``: 9.45 dB against 8.51 dB from the float
+       model, 59 windows all ISI-free. ``make test-track-200``: no slip, 212
+       windows in the zone, 17.63 dB against 18.15 dB (0.02 dB short).
+       Both were run on window control before the last merges.
+   * - R3-8
+     - Use case 2 sweep: 23 of 23 cases reached data in two frames but 21
+       failed their own checks.
+     - High
+     - The main cause lay in the equalizer (CR-48). No cause was found in the
+       frame controller, and the sweep's cases need no commit that waits a
+       frame.
+     - ``make test-acq-sweep`` was run only before the equalizer fix and
+       stopped after 15 of 23 cases: 13 reached data within two frames and 2
+       passed every check. Not run since (known issue).
+   * - R3-9
+     - ``p1_late_path_32k``: the P1 search closed at the decode deadline, so
+       a P1 ending 1,843 samples late was never decided (R2-1).
+     - High
+     - The search stays open until G + 112 samples after the predicted end,
+       and the decode deadline counts 5,000 clocks from the peak decision. A
+       missing P1 is declared once the search has closed and no decode is
+       awaited.
+     - ``test-frame`` late-P1 and peak-deadline sections,
+       ``p1_late_path_32k`` and ``p1_lost_burst`` (R2-6) pass.
+   * - R3-10
+     - ``cold_start_fef_every_frame`` delivered no cell (R2-4), and an
+       undecoded FEF P1 was flywheeled as T2 symbols.
+     - High
+     - A resumed grid counts as past its P2 symbols, so a T2 P1 before its
+       first tick starts a trial. The FEF schedule follows BANK_FEF_INT, and
+       a due FEF P1 that is missing starts the interval and is counted.
+     - ``cold_start_fef_every_frame``, ``fef_p1_lost_burst_1k``,
+       ``fef_between_frames_1k`` and ``fef_open_between_frames_1k`` pass.
+   * - R3-11
+     - An acquisition frame ending with a lone Dy 2 data symbol delivered it
+       with half its grid at zero, unflagged (CR-43).
+     - Medium
+     - A symbol with a grid point that has neither a past nor a future pilot
+       leaves every cell with a zero channel and zero CSI (channel estimator
+       section 5.5.1).
+     - ``test-chan_est`` case ``lone_1k`` is bit-true.
+       ``lone_dy2_symbol_8k`` fails (known issue).
+   * - R3-12
+     - A relabel of a speculative P2 window in the same clock as a drop was
+       only asserted never to happen.
+     - Medium
+     - It holds by construction: the drop follows the flush pulse by one
+       clock, and window control takes no descriptor during that pulse.
+     - Assertions ``drop_after_flush``, ``flush_no_take`` and
+       ``collect_relabel_in_drop`` run in every simulation. The proof task
+       ``zb_frame_fsm_relabel`` of ``make formal`` fails, because its harness
+       leaves the descriptor handshake of window control free (known
+       issue).
+   * - R3-13
+     - ``cold_acq_1k_dx12``: LLR signs agreed with the float receiver on
+       0.915 of the cells while the MER agreed.
+     - High
+     - The four-tap resampler left an interpolation error of -13 to -24 dB
+       that differed between the receivers. An eight-tap least-squares
+       Farrow replaces it in the RTL, the model and the float model.
+     - ``cold_acq_1k_dx12`` 0.99921, ``llr_dx12_1k`` 0.99873 and
+       ``llr_dx24_2k`` 0.983 still miss 0.999 (known issue).
+   * - R3-14
+     - Rotated 1K and 16K cases at ratio 1.4 lost about 7 dB near the band
+       centre in both receivers.
+     - Medium
+     - The same resampler, whose band-edge images landed near the centre.
+     - The band-centre check of ``rotated_short_block_cells_1k`` passes
+       (+0.06 dB against the rest of the band).
+   * - R3-15
+     - A frame joined in a rotated segment paired cells with the wrong
+       partner, unflagged.
+     - High
+     - Blocks are counted from the descriptor's frame cell index, and a
+       partner before the first delivered cell is erased.
+     - ``test-eq_demap`` case ``rot_join`` and the join check of
+       ``rotated_join_1k`` pass.
+   * - R3-16
+     - The loops took errors from noise and slipped symbols (CR-40).
+     - High
+     - Loop updates skip a symbol with a weak guard metric and the two after
+       it, and every symbol while a slip is held.
+     - ``window-run-pt`` weak phase, ``signal_loss_1k`` recovery within
+       0.13 dB. ``int_slip_1k`` and ``int_slip_m2_1k`` fail: the first symbol
+       of the next frame inherits the noise variance of the last slipped
+       symbol (known issue).
+   * - R3-17
+     - The LOSS_CFG reset value never detected noise at short guards.
+     - Medium
+     - The loss test sums eight tracking windows coherently and normalises by
+       the square root of the number of terms, so one reset value serves
+       every guard.
+     - ``signal_loss_1k`` and ``signal_loss_1k_gi128`` detect the loss at the
+       reset value, and both noise-after-P1 cases raise no lock.
+   * - R3-18
+     - At 32K with guards 19/128 and 1/4 the last tracking window before a
+       P1 was discarded, and at 1K the integer check could miss a -2 shift.
+     - Low
+     - The kept window is read to its end before the tracking FIFO is
+       cleared. The integer check sums pilot powers rather than amplitudes.
+     - ``tb_guard_track`` cases ``32k_4_p1`` and ``32k_19_p1``,
+       ``window-run-pt`` -2 case, ``int_slip_m2_1k`` reports and removes the
+       shift. ``track_window_before_p1_32k`` (``make test-track-edge-32k``)
+       was run only before the fix.
+   * - R3-19
+     - MISO at Dx 12 placed its phase reference about two samples before the
+       earliest path, MISO cells gave no error power, and MISO ran at 1K only.
+     - High
+     - A MISO job takes the first hit within 9 dB of the strongest and climbs
+       to its peak, in the design and the float model. The error power of
+       MISO cells is not built, because the equalizer is over its cell
+       budget.
+     - ``miso_dx12_1k`` 22.96 dB against 23.97 dB, ``miso_8k`` and
+       ``miso_window_move_1k`` fail (known issue).
+   * - R3-20
+     - ``test-p1`` did not compare peak decisions with the model.
+     - Medium
+     - Every P1 result leaves a fixed 4,102 clocks after its decision, and the
+       bench compares the position and count of every decision.
+     - ``test-p1``, 9 of 9 runs.

@@ -32,25 +32,34 @@ What the block does today, each item exercised by the tests named below:
   AXI4-Stream soft-bit output (one bit pair per beat, 64-bit tuser with CSI,
   carrier, symbol, frame, cell type and flags), APB4 registers and tables,
   one interrupt.
-- Cubic Farrow resampler and NCO derotator, steered at symbol boundaries.
+- Eight-tap least-squares cubic Farrow resampler and NCO derotator, steered
+  at symbol boundaries.
 - P1 detection with a C-A-B delay correlator, a reset threshold chosen from
   measured P1 and cyclic-prefix metrics at every size and guard, a peak
   search that keeps running during a decode and restarts it on a stronger
   peak, fractional and integer carrier offset (a four-bank 1K aux transform
   at one radix-4 butterfly per clock), S1 and S2 decode against the loaded
-  tables within 5,000 clocks of the P1 end. The P1 tables sit in a RAM.
+  tables within 5,000 clocks of the P1 end. Every P1 result leaves a fixed
+  time after its peak decision, and in TRACK the search stays open over the
+  whole acceptance range of a late P1. The P1 tables sit in a RAM.
 - Guard detection by symbol period over the guards allowed by S2, which
   holds under a 0 dB echo anywhere inside the guard, symbol timer carried
-  across P1, FFT window commands with a programmable advance into the guard.
+  across P1, FFT window commands. The first windows of a searched grid are
+  placed from the prefix correlation after the guard decision, in the middle
+  of the span where every path repeats its own prefix, and no window is sent
+  before that placement.
 - Window placement from the delay profile: the interpolated pilot grid of the
   channel estimator goes through the P1 detector's aux transform, lent
   between P1s, and the window is moved into the middle of the ISI-free zone
-  when the paths come near its edges. A P1 takes the transform back. Grids of
-  data symbols are profiled only once pilot tracking reports the timing loop
-  settled. In MISO frames the phase reference sits at the earliest profiled
-  path, so the two groups' channels reach the estimator with a small slope.
+  when the paths come near its edges. A P1 takes the transform back. One
+  reading rule serves the circular profile at every axis length, and a
+  profile whose strongest path does not stand above the bin floor, or whose
+  paths fit no reading, places nothing. Grids of data symbols are profiled
+  only once pilot tracking reports the timing loop settled. In MISO frames
+  the phase reference sits on the earliest profiled path.
 - Guard tracking of every symbol (fine timing, cyclic-prefix phase, guard
-  metric) with loss of signal after a programmed number of weak symbols.
+  metric) with loss of signal from a coherent sum of eight tracking windows,
+  normalised so that the reset threshold serves every guard.
 - Memory-based FFT from 1K to 32K: two sets of four single-port banks used
   ping-pong, one radix-4 butterfly per clock, block floating point, unload in
   carrier order with a phase ramp for window moves.
@@ -58,20 +67,26 @@ What the block does today, each item exercised by the tests named below:
   over shared pilots for P2 and frame-closing symbols. Sampling offset from
   the phase slope across carriers, and carrier and timing loops that steer
   the NCO and the resampler at symbol boundaries, updated only from adjacent
-  symbols and held by CTRL.HOLD_LOOPS. A residual integer carrier offset is
-  found from the pilots and corrected at a symbol boundary.
+  symbols, skipped after a weak guard metric and while a carrier slip is
+  held, and held by CTRL.HOLD_LOOPS. A residual integer carrier offset is
+  found from the pilot powers and corrected at a symbol boundary.
 - Channel estimation at every size and pilot geometry (Dx 3 to 24, Dy 2, 4
   and 16): one carrier classifier whose tag also serves pilot tracking,
   four-slot cell store, reader-side time interpolation with a pilot store,
-  eight programmable frequency-interpolation taps, LS values through the
-  shared reciprocal. In MISO (Large) the two transmitter groups' channels
+  eight programmable frequency-interpolation taps rotated by the window move
+  so that the channel delay stays centred in their band, LS values through
+  the shared reciprocal. A symbol with a grid point that has no pilot
+  occurrence leaves with a zero channel. In MISO (Large) the two transmitter
+  groups' channels
   are separated in frequency interpolation, the P2 seed is separated and
   recombined with the data-symbol signs, and the phase sum takes the
   recombined P2 value where a shared pilot's second-group sign differs.
 - MMSE equalization with a table-and-Newton reciprocal, CSI, max-log LLRs for
   BPSK to 256QAM, rotated constellations with the cyclic Q-delay and a
   16-candidate search, per-frame cell segments (a short last block closes
-  cyclically), modified-Alamouti combining of MISO cell pairs (Large),
+  cyclically, blocks are counted from the frame cell index, and partners
+  before the first delivered cell are erased), modified-Alamouti combining of
+  MISO cell pairs (Large),
   equalized-cell output form.
   Cells whose CSI comes from the reset value of NOISE_VAR before any measured
   symbol are flagged (tuser.csi_default).
@@ -80,7 +95,7 @@ What the block does today, each item exercised by the tests named below:
   only a decoded P1 keeps and speculative P2 windows that give short guards
   their first P2 symbol, a SISO commit taken at the next symbol from the P2
   seed, a learned frame length, timed and open FEF
-  intervals, per-symbol MER with a 16-entry history, counters and maskable
+  intervals on the schedule of BANK_FEF_INT, per-symbol MER with a 16-entry history, counters and maskable
   interrupts for the error table, loss and carrier slip, and status
   registers for the window and tracking measurements. The Small build
   ignores a 32K or MISO P1 and flags it as unsupported.
@@ -107,6 +122,7 @@ about half the SRAM).
 | `dv/<unit>/` | Unit testbenches of the hardest units |
 | `dv/tests/cases/` | Top-level case definitions written by the project |
 | `dv/mutants/` | Mutant table and the scripts that draw and run it |
+| `dv/formal/` | SymbiYosys harnesses and task files |
 | `syn/` | Synthesis and timing scripts |
 
 ## Running
@@ -133,13 +149,20 @@ time and ends with the pass and fail counts. Runs listed in
 `dv/tb/known_failing.txt` are printed with their reason but not counted.
 
 CI (`.ci/run`) installs the Python packages, runs `make lint test elab` and
-then `make mutants`. Outside CI are `make synth` (synthesis and timing of
-every unit of both builds and of the flat Large top, about an hour on eight
-cores), `make test-window-sweep` (the 60-case guard sweep at 1K, 8K and 32K),
-`make p1-metric` (the P1 threshold measurement) and the long top-level runs
-`make test-sfn-echo-long`, `make test-track-200` and `make test-acq-sweep`
-(use cases 1 and 2), because each would exceed the CI time aim on its own. `make pnr` is not provided yet, and there
-are no coverage or formal targets yet.
+then `make mutants`. Outside CI are the following targets, because each
+would exceed the CI time aim on its own or does not pass yet:
+
+| Target | What it runs |
+| --- | --- |
+| `make synth` | synthesis and timing of every unit of both builds and of the flat Large and Small tops, about an hour on eight cores (`make -C syn flat FLAT=large` runs one flat top) |
+| `make pnr DESIGN=<unit>` | the OpenROAD flow on one unit, `make -C syn pnr-report DESIGN=<unit>` reads its reports (`syn/README.rst`) |
+| `make formal` | SymbiYosys proofs of the FIFO, the output stage, the APB register file, the FFT set ownership and unload, and the frame state machine |
+| `make coverage` | the top-level bench with line, branch and covergroup coverage; `COV_SET=short` runs the short set |
+| `make test-window-sweep` | the 60-case guard sweep at 1K, 8K and 32K |
+| `make p1-metric` | the P1 threshold measurement |
+| `make test-sfn-echo-long`, `make test-track-200` | use case 1 |
+| `make test-acq-sweep` | use case 2, 23 seeded modes |
+| `make test-sfn-late-32k`, `make test-profile-axis-32k`, `make test-track-edge-32k` | 32K late lock, profile axis and tracking window cases |
 
 ## Measured results
 
