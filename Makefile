@@ -30,7 +30,7 @@ VL_OPT_FULL_MAKE := OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 VL_OPT_FULL      := $(addprefix -MAKEFLAGS ,$(VL_OPT_FULL_MAKE))
 VL_OPT_NONE      := -CFLAGS -O0
 
-.PHONY: all lint test elab model mutants synth pnr clean
+.PHONY: all lint test elab model mutants formal coverage synth pnr clean
 .DEFAULT_GOAL := all
 
 all: lint test elab
@@ -62,7 +62,7 @@ elab-%:
 UNIT_MK := $(sort $(wildcard dv/*/*.mk))
 include $(UNIT_MK)
 
-UNIT_TESTS := $(filter-out tb long,$(basename $(notdir $(UNIT_MK))))
+UNIT_TESTS := $(filter-out tb long coverage,$(basename $(notdir $(UNIT_MK))))
 
 # The top-level testbench builds are the longest path, so they start first.
 test: build-tb-large build-tb-small test-top model-selftest $(addprefix test-,$(UNIT_TESTS))
@@ -77,6 +77,27 @@ model-selftest:
 mutants:
 	+$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
 	  --build $(BUILD)/mutants --jobs $(JOBS)
+
+# =============================================================================
+# Formal proofs and coverage
+# =============================================================================
+# Each harness runs in SymbiYosys from its own folder under build/formal. A
+# proof that fails, stays undecided or passes its time limit fails the target.
+FORMAL_SBY     := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_NAMES   := $(basename $(notdir $(FORMAL_SBY)))
+FORMAL_TIMEOUT ?= 300
+
+formal: $(addprefix formal-,$(FORMAL_NAMES))
+	@grep -h -E 'DONE \(' $(foreach n,$(FORMAL_NAMES),$(BUILD)/formal/$(n).log) | \
+	  sed -E 's/.*\[.*\/([^]]*)\] DONE \(([A-Z]+).*/\2  \1/'
+
+formal-%: dv/formal/%.sby
+	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal/$* $(BUILD)/formal/$*_*
+	@cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(abspath $(BUILD)/formal/$*) $*.sby \
+	  > $(abspath $(BUILD)/formal/$*.log) 2>&1 || \
+	  { grep -E 'DONE|summary: *failed|Assert failed' $(abspath $(BUILD)/formal/$*.log); \
+	    echo "formal $*: not proved"; exit 1; }
 
 synth:
 	$(MAKE) -C syn synth

@@ -68,4 +68,7 @@ module zb_fifo #(
   `ZB_ASSERT(fifo_count_range, count_q <= CountW'(Depth))
   `ZB_ASSERT_HOLD(fifo_out_hold, out_valid_o && !clr_i, out_ready_i, out_data_o)
 
+  // the write pointer leads the read pointer by the fill, which keeps order
+  `ZB_ASSERT(fifo_ptr_gap, int'(wr_ptr_q) == (int'(rd_ptr_q) + int'(count_q)) % Depth)
+
 endmodule

@@ -488,4 +488,28 @@ module zb_frame_apb
   `ZB_ASSERT_NEVER(apb_error_without_access, pslverr_o && !(psel_i && penable_i && pready_o))
   `ZB_ASSERT_KNOWN(apb_ready_known, pready_o)
 
+  // wait states only for a transfer held across reset
+  `ZB_ASSERT(apb_ready_after_setup, psel_i && !penable_i |=> pready_o)
+  `ZB_ASSERT(apb_one_wait, psel_i && penable_i && !pready_o |=> pready_o)
+
+  // a refused transfer has no effect and reads 0
+  `ZB_ASSERT_NEVER(apb_error_command,
+                   pslverr_o && (commit_o || bank_wr_o || tbl_req_o || irq_clear_o || cnt_clear_o))
+  `ZB_ASSERT(apb_error_no_write,
+             pslverr_o |=> $stable(cfg_o) && $stable(soft_rst_o) && $stable(irq_mask_o))
+  `ZB_ASSERT(apb_error_read_zero, pslverr_o && !pwrite_i |-> prdata_o == '0)
+
+  // refused transfers
+  logic apb_done;
+  assign apb_done = psel_i && penable_i && pready_o;
+
+  `ZB_ASSERT(apb_table_read_error, apb_done && window != '0 && !pwrite_i |-> pslverr_o)
+  `ZB_ASSERT(apb_read_only_error, apb_done && dec_read_only && pwrite_i |-> pslverr_o)
+  `ZB_ASSERT(apb_table_strobe_error,
+             apb_done && window != '0 && pwrite_i && pstrb_i != 4'hF |-> pslverr_o)
+  `ZB_ASSERT(apb_p1_table_run_error,
+             apb_done && dec == DEC_TABLE && tbl_is_p1(tbl_id) && pwrite_i && run_q |-> pslverr_o)
+  `ZB_ASSERT(apb_shadow_busy_error,
+             apb_done && shadow_target && pwrite_i && shadow_busy_i |-> pslverr_o)
+
 endmodule
