@@ -73,10 +73,13 @@ model-selftest:
 # =============================================================================
 # Outside CI
 # =============================================================================
-# one mutant per core, each copy's make in the slots of this one
+# One mutant per core, each copy's make in the slots of this one. MUTANT_IDS
+# selects rows by id, for example 43-60.
+MUTANT_IDS ?=
+
 mutants:
 	+$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
-	  --build $(BUILD)/mutants --jobs $(JOBS)
+	  --build $(BUILD)/mutants --jobs $(JOBS) --ids "$(MUTANT_IDS)"
 
 # =============================================================================
 # Formal proofs and coverage
@@ -88,16 +91,20 @@ FORMAL_NAMES   := $(basename $(notdir $(FORMAL_SBY)))
 FORMAL_TIMEOUT ?= 300
 
 formal: $(addprefix formal-,$(FORMAL_NAMES))
-	@grep -h -E 'DONE \(' $(foreach n,$(FORMAL_NAMES),$(BUILD)/formal/$(n).log) | \
-	  sed -E 's/.*\[.*\/([^]]*)\] DONE \(([A-Z]+).*/\2  \1/'
+	@cat $(foreach n,$(FORMAL_NAMES),$(BUILD)/formal/$(n).status)
+	@! grep -v -q '^PASS' $(foreach n,$(FORMAL_NAMES),$(BUILD)/formal/$(n).status)
 
+# one status line per task
 formal-%: dv/formal/%.sby
 	@mkdir -p $(BUILD)/formal
-	@rm -rf $(BUILD)/formal/$* $(BUILD)/formal/$*_*
+	@rm -rf $(BUILD)/formal/$* $(BUILD)/formal/$*_* $(BUILD)/formal/$*.status
 	@cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(abspath $(BUILD)/formal/$*) $*.sby \
-	  > $(abspath $(BUILD)/formal/$*.log) 2>&1 || \
-	  { grep -E 'DONE|summary: *failed|Assert failed' $(abspath $(BUILD)/formal/$*.log); \
-	    echo "formal $*: not proved"; exit 1; }
+	  > $(abspath $(BUILD)/formal/$*.log) 2>&1; \
+	  code=$$?; cd $(CURDIR); \
+	  sed -n -E 's/.*\[.*\/([^]/]*)\] DONE \(([A-Z]+).*/\2 \1/p' $(BUILD)/formal/$*.log \
+	    > $(BUILD)/formal/$*.status; \
+	  [ $$code -ne 124 ] || echo "TIMEOUT $*" >> $(BUILD)/formal/$*.status; \
+	  [ -s $(BUILD)/formal/$*.status ] || echo "ERROR $*" > $(BUILD)/formal/$*.status
 
 synth:
 	$(MAKE) -C syn synth

@@ -4,10 +4,14 @@
 # =============================================================================
 """Append drawn one-line RTL faults to the mutant table.
 
-Lines are drawn with shuf from the unit folders, half from control logic and
-half from datapath logic. Each line gets the first operator of the fixed list
-that applies to it, counted from a position given by the draw seed. Rows that
-already exist are never redrawn, so a later draw only adds rows.
+The table is brought to a total number of rows shared among the units in
+proportion to their size, counted in lines of logic without comments, blank
+lines and constant tables. Rows already in the table that still apply count
+towards their unit's share, and half of each share is control logic. Lines
+are drawn with shuf, one draw per unit and kind. Each line gets the first
+operator of the fixed list that applies to it, counted from a position given
+by the draw seed. Rows that already exist are never redrawn, so a later draw
+only adds rows. Rows whose line is gone are printed, never removed here.
 """
 
 import argparse
@@ -46,6 +50,8 @@ OPERATORS = [
 SKIP = re.compile(r"^\s*(//|`|logic|input|output|localparam|parameter|typedef|"
                   r"module|endmodule|import|end|begin|case|endcase|default:|"
                   r"\)|\(|\.|for|generate|endgenerate|always|assign\s+\w+\s*=\s*'0;)")
+# constant tables written by a generator or by hand
+TABLE_FILE = re.compile(r"_(rom|table)\.sv$")
 CONTROL = re.compile(r"(state|valid|ready|start|done|busy|hold|drop|count|cnt|ptr|"
                      r"slot|sel|en_|_en\b|if \(|last|sos|eos|mark|lock|irq|err)")
 
@@ -84,11 +90,45 @@ def fault(text, seed):
     raise ValueError(text)
 
 
+def unit_size(root, unit):
+    size = 0
+    for path in sorted((root / "rtl" / unit).glob("*.sv")):
+        if TABLE_FILE.search(path.name):
+            continue
+        for text in path.read_text().splitlines():
+            if text.strip() and not text.strip().startswith("//"):
+                size += 1
+    return size
+
+
+def shares(sizes, total):
+    # largest remainder, so the shares add up to the total
+    whole = sum(sizes.values())
+    exact = {unit: total * size / whole for unit, size in sizes.items()}
+    result = {unit: int(value) for unit, value in exact.items()}
+    order = sorted(exact, key=lambda unit: exact[unit] - result[unit], reverse=True)
+    for unit in order[:total - sum(result.values())]:
+        result[unit] += 1
+    return result
+
+
+def applies(root, row):
+    path = root / row["file"]
+    if not path.exists():
+        return False
+    lines = [text.strip() for text in path.read_text().splitlines()]
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return True
+    return lines.count(row["old"]) == 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--total", type=int, default=50)
     parser.add_argument("--seed", default="zabrze")
+    parser.add_argument("--dry-run", action="store_true", help="print the shares only")
     args = parser.parse_args()
 
     root = pathlib.Path(__file__).resolve().parents[2]
@@ -99,10 +139,32 @@ def main():
             existing = list(csv.DictReader(handle, delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in existing}
 
+    live = [row for row in existing if applies(root, row)]
+    for row in existing:
+        if row not in live:
+            print(f"row {row['id']} ({row['file']}:{row['line']}): line gone")
+
+    sizes = {unit: unit_size(root, unit) for unit in UNITS}
+    target = shares(sizes, args.total)
     pool = [row for row in candidates(root) if (row[2], str(row[3])) not in taken]
-    half = args.count // 2
-    drawn = (shuf([r for r in pool if r[1] == "control"], half, args.seed + "-c") +
-             shuf([r for r in pool if r[1] == "data"], args.count - half, args.seed + "-d"))
+    drawn = []
+    odd = False
+    for unit in UNITS:
+        have = [row for row in live if row["unit"] == unit]
+        have_control = sum(row["kind"] == "control" for row in have)
+        new = max(0, target[unit] - len(have))
+        # half of each share is control logic, odd shares alternate
+        control_share = target[unit] // 2 + (target[unit] % 2 if odd else 0)
+        odd ^= target[unit] % 2 == 1
+        control = min(new, max(0, control_share - have_control))
+        data = new - control
+        print(f"{unit:<12} {sizes[unit]:>6} lines  share {target[unit]:>2}  "
+              f"kept {len(have):>2}  new {control} control, {data} data")
+        for kind, count in (("control", control), ("data", data)):
+            lines = [row for row in pool if row[0] == unit and row[1] == kind]
+            drawn += shuf(lines, count, f"{args.seed}-{unit}-{kind}")
+    if args.dry_run:
+        return
 
     fields = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
     next_id = 1 + max((int(row["id"]) for row in existing), default=0)

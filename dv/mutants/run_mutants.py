@@ -68,6 +68,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--units", default="", help="comma-separated units, empty for all")
+    parser.add_argument("--ids", default="", help="ids and ranges (3,43-60), empty for all")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
@@ -81,6 +82,11 @@ def main():
         rows = list(csv.DictReader(handle, delimiter="\t"))
     units = {unit for unit in args.units.split(",") if unit}
     rows = [row for row in rows if not units or row["unit"] in units]
+    ids = set()
+    for item in (item for item in args.ids.split(",") if item):
+        first, _, last = item.partition("-")
+        ids.update(range(int(first), int(last or first) + 1))
+    rows = [row for row in rows if not ids or int(row["id"]) in ids]
     if not rows:
         print("no mutant selected")
         return 1

@@ -446,4 +446,14 @@ module zb_fft
   `ZB_ASSERT(fft_no_clip, !cmp_sat)
   `ZB_ASSERT(fft_log2_supported, claim |-> fft_log2(claim_desc.fft_size) <= FftLog2Max)
 
+  // the compute set is never written by the collection or read by the unload
+  logic unl_reading;
+  assign unl_reading = unl_req[0].en || unl_req[1].en || unl_req[2].en || unl_req[3].en;
+
+  `ZB_ASSERT(fft_compute_not_collected, cmp_busy && col_wr_valid && !drop_i |-> col_set != cmp_set_q)
+  `ZB_ASSERT(fft_unload_owner, unl_reading |-> set_state_q[unl_set_q] == SET_UNLOAD)
+  // a marker job carries no set, so its pop must not move a computed set to unload
+  `ZB_ASSERT_NEVER(fft_marker_keeps_set,
+                   unl_pop && head_job.mark != MARK_NONE && set_state_q[head_job.set] == SET_DONE)
+
 endmodule

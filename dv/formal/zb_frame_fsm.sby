@@ -1,0 +1,24 @@
+[tasks]
+legal
+relabel
+
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+legal: read_slang --no-implicit-memories -DSYNTHESIS zb_pkg.sv zb_frame_regs_pkg.sv zb_frame_fsm.sv zb_frame_fsm_formal.sv --top zb_frame_fsm_formal
+relabel: read_slang --no-implicit-memories -DSYNTHESIS -DZB_FORMAL_RELABEL zb_pkg.sv zb_frame_regs_pkg.sv zb_frame_fsm.sv zb_frame_fsm_formal.sv --top zb_frame_fsm_formal
+prep -top zb_frame_fsm_formal
+memory_map
+opt -fast
+
+[files]
+../../rtl/common/zb_pkg.sv
+../../rtl/common/zb_assert.svh
+../../rtl/frame_ctrl/zb_frame_regs_pkg.sv
+../../rtl/frame_ctrl/zb_frame_fsm.sv
+zb_frame_fsm_formal.sv
