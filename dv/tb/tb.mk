@@ -6,7 +6,7 @@ TB_DIR        := dv/tb
 TB_TOP        := zb_tb_top
 TB_SOURCES    := $(addprefix $(TB_DIR)/,zb_apb_bfm.sv zb_src_bfm.sv zb_sink_bfm.sv zb_host.sv \
                    zb_tb_scoreboard.sv zb_tb_protocol.sv zb_tb_reset.sv zb_tb_apb_test.sv \
-                   zb_tb_win_monitor.sv \
+                   zb_tb_win_monitor.sv zb_tb_coverage.sv \
                    zb_tb_top.sv)
 TB_WAIVERS    := dv/lint/zb_waivers.vlt $(TB_DIR)/tb.vlt
 TB_HEADER     := sw/zb_ofdm_regs.h

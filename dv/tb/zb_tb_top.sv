@@ -230,6 +230,8 @@ module zb_tb_top;
       .win_i       (u_dut.win)
   );
 
+  zb_tb_coverage u_coverage ();
+
   zb_tb_apb_test u_apb_test (
       .clk_i(clk),
       .irq_i(irq)
