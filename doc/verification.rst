@@ -890,3 +890,193 @@ the 23 runs fail their own MER or LLR checks and ``acq_8k_gi19`` stops on an
 FFT assertion after a placement from a guard-length arc (CR-46). Cover
 properties are compiled but not collected, because no run enables coverage
 yet.
+
+9 Formal Proofs
+===============
+
+The properties that simulation reaches least easily are proved with
+SymbiYosys on small harnesses in ``dv/formal``. Each harness instantiates one
+module, reads the RTL with ``read_slang`` and holds the module in reset in
+the first clock only, so every later input, resets included, is free. The
+RTL is read with ``SYNTHESIS`` defined, which leaves out its concurrent
+assertions, and every property is a clocked assertion of one expression or
+an immediate assertion. The engine is ``smtbmc`` with Yices, and every task
+runs in prove mode (k-induction). Where the induction step needs more than
+the stated properties, the harness adds invariants of the module's own
+registers, and these are proved in the same run.
+
+``make formal`` runs every harness in its own folder under ``build/formal``,
+prints one line per task and fails on any result other than a pass: a
+counterexample, an induction that does not close (UNKNOWN), an error and a
+run longer than ``FORMAL_TIMEOUT`` (300 seconds) all fail it.
+
+9.1 Harnesses
+-------------
+
+The harnesses, what each leaves free or assumes, and the induction length
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 44 16
+
+   * - Task
+     - Module
+     - Environment
+     - Induction length
+   * - ``zb_fifo_depth2``, ``_depth3``, ``_depth4``
+     - ``zb_fifo``
+     - 4-bit words, depths 2, 3 and 4. One pushed word, chosen freely, is
+       followed to its pop
+     - 8
+   * - ``zb_out_stage``
+     - ``zb_out_stage``
+     - Every input free, soft reset included
+     - 6
+   * - ``zb_frame_apb``
+     - ``zb_frame_apb``
+     - The requester follows APB4: an access phase only after a setup phase
+       or a wait state, transfer signals held until PREADY. Every read-back
+       input carries one free word
+     - 4
+   * - ``zb_fft_owner``, ``zb_fft_unload``
+     - ``zb_fft`` with ``zb_fft_collect``
+     - The compute engine, the unload engine and the RAMs are left out, and
+       their outputs are free within these rules: the compute is busy from
+       the clock after its start until the clock in which it pulses done, the
+       unload takes a job only while no set is being unloaded and ends each
+       set with done, and neither drives a bank outside those spans. Window
+       control meets the input assertions of ``zb_fft_collect`` (sample
+       indices count up by one, a command comes before its start sample, a
+       regular window starts only after the one in collection ends)
+     - 12
+   * - ``zb_frame_fsm_legal``, ``zb_frame_fsm_relabel``
+     - ``zb_frame_fsm``
+     - Every input free
+     - 8
+
+9.2 Properties
+--------------
+
+The properties of each harness are listed below with their result on the
+tree as it stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Task
+     - Properties
+     - Result
+   * - ``zb_fifo_depth*``
+     - The fill equals the pushed words less the popped ones and never
+       exceeds the depth, ``in_ready`` is low exactly when full (no
+       overflow), ``out_valid`` is high exactly when not empty (no
+       underflow), and the followed word leaves at its turn with its data
+       (order)
+     - Proved
+   * - ``zb_out_stage``
+     - A presented beat stays, unchanged, until taken. No beat is taken in
+       soft reset, a new beat after the first clock of a soft reset is a
+       terminating beat (``tlast`` and abort), and no beat follows a last
+       beat taken in soft reset
+     - Proved
+   * - ``zb_frame_apb``
+     - PREADY is low in reset, high in the access phase after a setup phase
+       out of reset, and high after one wait state. PSLVERR comes only in a
+       completing access phase, gives no command and changes no register,
+       reads 0 and is counted. Each row of the PSLVERR table of the
+       interface specification gives PSLVERR, a CTRL access never does, and
+       a read of a write-only register returns 0 without error
+     - Proved
+   * - ``zb_fft_owner``
+     - While the compute runs, its set is in compute and is neither written
+       by the collection nor read by the unload. The collection writes only
+       a set in collection, the unload reads only a set in unload, and at
+       most one set is in collection and one in compute
+     - Proved
+   * - ``zb_fft_unload``
+     - A set in unload always has its unload running, so at most one set is
+       in unload, and the pop of a marker job leaves every set as it is
+     - Not proved (section 9.3)
+   * - ``zb_frame_fsm_legal``
+     - A clear of CTRL.RUN returns the state to IDLE in the next clock.
+       Lock, a FEF interval and the hold of the FFT exist only in GUARD or
+       TRACK, the parameters-needed state only in TRACK, a descriptor is
+       offered only in TRACK or in the clock of its flush, a delivered
+       descriptor is never a P1 slot, an anchor comes with a timer stop in
+       GUARD, SEARCH always searches, and the fraction steers the NCO only in
+       SEARCH
+     - Proved
+   * - ``zb_frame_fsm_relabel``
+     - No FFT drop in the clock after a descriptor is taken. A window
+       command leaves window control in the clock after its descriptor is
+       taken, so this would keep a drop from meeting the relabel of a
+       speculative window in one clock
+     - Fails (section 9.3)
+
+9.3 Open Proofs
+---------------
+
+Two tasks do not pass, so ``make formal`` fails.
+
+``zb_fft_unload`` ends with an induction counterexample in which a DROP
+marker is popped while set 0 is computed and waiting. Marker jobs carry set
+0, and a set in SET_DONE moves to SET_UNLOAD at any pop whose job names it,
+so the marker moves set 0 to unload with no unload running. The job of set
+0 then waits for SET_DONE and the output stops. The sequence needs a marker
+at the head of the job queue while the other set is unloaded, and set 0
+collected and computed before that unload ends: set 1 unloading under a
+slow sink, an overflow or end-of-frame marker queued behind it, then the
+first symbol of the next frame computed in set 0. No top-level case has a
+sink that slow across a frame end. The assertion ``fft_marker_keeps_set`` in
+``zb_fft`` flags the pop in simulation.
+
+``zb_frame_fsm_relabel`` fails in the base case: 7 clocks after reset a FEF
+P1 is judged in TRACK in the clock in which window control takes a
+descriptor, so the drop comes in the clock of that descriptor's window
+command. The induction step shows the same with a P1 of a new mode
+(ACQUIRE). Whether that command can relabel a speculative window depends on
+window control and the collection, which the harness does not hold, so the
+rule that a relabel never meets a drop is still only asserted
+(``collect_relabel_in_drop``).
+
+9.4 Concurrent Twins
+--------------------
+
+Every proved property is also a concurrent assertion in the RTL, checked in
+every simulation. The twins are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Concurrent assertion
+   * - FIFO fill and order
+     - ``zb_fifo``: ``fifo_count_range``, ``fifo_no_overrun``,
+       ``fifo_ptr_gap`` (the write pointer leads the read pointer by the
+       fill, the invariant on which the order proof rests). The order itself
+       needs a reference queue, so in simulation it is checked by the
+       scoreboards of the benches
+   * - Output stage
+     - ``zb_out_stage``: ``out_stage_hold``, ``out_stage_take_in_reset``.
+       ``zb_ofdm_top``: ``top_m_hold``, ``top_m_soft_term_only``,
+       ``top_m_valid_after_term``
+   * - APB
+     - ``zb_frame_apb``: ``apb_error_without_access``,
+       ``apb_ready_after_setup``, ``apb_one_wait``, ``apb_error_command``,
+       ``apb_error_no_write``, ``apb_error_read_zero``,
+       ``apb_table_read_error``, ``apb_read_only_error``,
+       ``apb_table_strobe_error``, ``apb_p1_table_run_error``,
+       ``apb_shadow_busy_error``. ``zb_ofdm_top``: ``top_pready_in_reset``
+   * - FFT sets
+     - ``zb_fft``: ``fft_compute_owner``, ``fft_collect_owner``,
+       ``fft_compute_not_collected``, ``fft_unload_owner``,
+       ``fft_one_collect``, ``fft_one_compute``, ``fft_one_unload``,
+       ``fft_marker_keeps_set``
+   * - Frame states
+     - ``zb_frame_fsm``: ``lock_only_in_frame``, ``plan_only_in_track``,
+       ``plan_deliver_not_p1``, ``acq_and_stop``, ``anchor_with_stop``
+   * - Relabel and drop
+     - ``zb_fft_collect``: ``collect_relabel_in_drop``

@@ -4,7 +4,7 @@ relabel
 
 [options]
 mode prove
-depth 6
+depth 8
 
 [engines]
 smtbmc yices

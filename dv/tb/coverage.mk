@@ -8,6 +8,21 @@ COV_SIM      := $(COV_DIR)/build/Vzb_tb_top
 COV_YAML     := $(sort $(wildcard dv/tests/cases/*.yaml))
 COV_SMALL    := $(basename $(notdir $(shell grep -l -E '^build:[[:space:]]*small' $(COV_YAML) /dev/null)))
 COV_CASES    ?= $(filter-out $(COV_SMALL),$(basename $(notdir $(COV_YAML))))
+
+# A representative subset, selected with COV_SET=short, that reaches every
+# FFT size and guard, MISO, rotated constellations, both FEF kinds, sink
+# stalls and the P1 outcomes in far less time than every case.
+COV_SHORT := p1_false_peaks_32k miso_dx6_dy2_phase track_ramp_8k sfn_late_lock_dx12 \
+             cold_acq_2k_rot fft_size_change_1k_gi128 awgn_1k p1_to_llr_1k_ideal p2_segments_1k \
+             backpressure_1k cold_start_1k fc_backpressure_1k mid_frame_commit_segments \
+             fft_size_change_stale_bank llr_quality_1k rotated_fade_1k rotated_short_block_1k \
+             rotated_sink_stall sink_stall_1k miso_dx3_1k miso_dx6_1k miso_dx12_1k \
+             fef_between_frames_1k fef_open_between_frames_1k fef_only_1k noise_only \
+             p1_false_peaks_1k p1_late_path_1k p1_lost_burst search_mid_frame_1k signal_loss_1k \
+             int_slip_1k p1_during_profile_job guard_echo_1k_19_256_p50 advance_clamp_1k
+ifeq ($(COV_SET),short)
+COV_CASES := $(COV_SHORT)
+endif
 COV_BENCH    ?= hard_reset soft_reset apb_errors reg_map bank_commit reg_update
 COV_BASE     := awgn_1k
 COV_TIMEOUT  ?= 3600
