@@ -19,7 +19,8 @@ COV_SHORT := p1_false_peaks_32k miso_dx6_dy2_phase track_ramp_8k sfn_late_lock_d
              rotated_sink_stall sink_stall_1k miso_dx3_1k miso_dx6_1k miso_dx12_1k \
              fef_between_frames_1k fef_open_between_frames_1k fef_only_1k noise_only \
              p1_false_peaks_1k p1_late_path_1k p1_lost_burst search_mid_frame_1k signal_loss_1k \
-             int_slip_1k p1_during_profile_job guard_echo_1k_19_256_p50 advance_clamp_1k
+             int_slip_1k p1_during_profile_job guard_echo_1k_19_256_p50 advance_clamp_1k \
+             eqcell_dx12_1k eqcell_dx24_2k fef_p1_lost_1k
 ifeq ($(COV_SET),short)
 COV_CASES := $(COV_SHORT)
 endif
