@@ -1124,6 +1124,77 @@ every simulation. The twins are listed below.
        ``fft_marker_keeps_set``
    * - Frame states
      - ``zb_frame_fsm``: ``lock_only_in_frame``, ``plan_only_in_track``,
-       ``plan_deliver_not_p1``, ``acq_and_stop``, ``anchor_with_stop``
+       ``plan_deliver_not_p1``, ``acq_and_stop``, ``anchor_with_stop``.
+       ``zb_frame_ctrl``, on the ports of the state machine:
+       ``fsm_stop_to_idle``, ``fsm_param_needed_in_track``,
+       ``fsm_fef_in_frame``, ``fsm_hold_in_frame``, ``fsm_search_in_search``,
+       ``fsm_frac_in_search``
    * - Relabel and drop
      - ``zb_fft_collect``: ``collect_relabel_in_drop``
+
+10 Coverage
+===========
+
+``make coverage`` builds the top-level bench on the Large file list with
+Verilator's ``--coverage-line`` and ``--coverage-user`` into
+``build/cov/build``, runs the selected cases and the six bench tests on the
+base case, each in a folder of its own under ``build/cov/runs`` with a copy
+of the case inputs, merges the coverage files with ``verilator_coverage``
+and prints the report of ``dv/tb/coverage_report.py``. ``COV_SET=short``
+selects the representative subset ``COV_SHORT`` of ``dv/tb/coverage.mk``,
+and ``COV_CASES`` names any other list. A run that fails in the bench writes
+no coverage file and is listed by the report.
+
+Verilator gives a line point to each block of statements in a procedural
+block and a branch point to each arm of an ``if`` or ``case``. Continuous
+assignments carry no point, so the line figures count procedural code only.
+Lines of a constant table (``zb_fft_twiddle_rom``,
+``zb_frame_log2_table``) are left out of the unit figures, because each of
+them is one table entry, and are printed apart. The figures of a unit count
+a line as hit when any instance hit it.
+
+10.1 Covergroups
+----------------
+
+The covergroups sit in ``zb_tb_coverage``, which the bench instantiates.
+They sample port-level signals of the units and the frame controller's own
+wiring by hierarchical reference, and the bench's view of ``m_axis``.
+``get_coverage()`` reads 0 in Verilator, so the report counts the bins from
+the coverage file. The groups are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Group
+     - Sampled
+     - Bins
+   * - ``cg_mode``
+     - Every window command of a delivered symbol
+     - FFT size, guard and their cross (42), SISO and MISO
+   * - ``cg_pilots``
+     - Every such command with a matching bank
+     - Dx, Dy and their cross (12), normal and extended carriers
+   * - ``cg_cons``
+     - Every cell entering the demapper
+     - Constellation (BPSK to 256QAM and equalized-cell form) crossed with
+       rotation
+   * - ``cg_fef``
+     - Every FEF event of the frame controller
+     - Open (timer stop only) and timed (anchor in the next clock)
+   * - ``cg_p1``
+     - Every P1 result and every missing P1
+     - Found, missing, late (end more than half a guard after the end
+       predicted by the last P1 slot), false (decode below threshold)
+   * - ``cg_flow``
+     - End of every ``m_axis`` stall, every input overflow
+     - Stall below 10,000 clocks, stall of at least 10,000 clocks, overflow
+   * - ``cg_soft_reset``
+     - Rise of the soft reset
+     - Frame state IDLE, SEARCH, GUARD, TRACK
+   * - ``cg_commit``
+     - Every commit write
+     - Frame state IDLE, SEARCH, GUARD, TRACK
+   * - ``cg_table``
+     - Every accepted table write
+     - Table (the four P1 tables as one bin) crossed with CTRL.RUN

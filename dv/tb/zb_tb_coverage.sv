@@ -276,7 +276,10 @@ module zb_tb_coverage;
   // ===========================================================================
   // Host actions against the frame state
   // ===========================================================================
-  logic soft_rst_q;
+  // The soft reset resets the state machine in the clock it rises, so the
+  // state of the clock before is sampled.
+  logic            soft_rst_q;
+  zb_frame_state_e frame_state_q;
 
   covergroup cg_soft_reset with function sample (zb_frame_state_e host_state);
     cp_state: coverpoint host_state {
@@ -300,8 +303,9 @@ module zb_tb_coverage;
   cg_commit     cov_commit = new;
 
   always @(posedge clk) begin
-    soft_rst_q <= rst_n && soft_rst;
-    if (rst_n && soft_rst && !soft_rst_q) cov_soft_reset.sample(frame_state);
+    soft_rst_q    <= rst_n && soft_rst;
+    frame_state_q <= frame_state;
+    if (rst_n && soft_rst && !soft_rst_q) cov_soft_reset.sample(frame_state_q);
     if (rst_n && commit) cov_commit.sample(frame_state);
   end
 
