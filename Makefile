@@ -74,12 +74,14 @@ model-selftest:
 # Outside CI
 # =============================================================================
 # One mutant per core, each copy's make in the slots of this one. MUTANT_IDS
-# selects rows by id, for example 43-60.
-MUTANT_IDS ?=
+# selects rows by id, for example 43-60, and MUTANT_TIMEOUT is the wall-clock
+# limit of one row in seconds.
+MUTANT_IDS     ?=
+MUTANT_TIMEOUT ?= 900
 
 mutants:
 	+$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
-	  --build $(BUILD)/mutants --jobs $(JOBS) --ids "$(MUTANT_IDS)"
+	  --build $(BUILD)/mutants --jobs $(JOBS) --ids "$(MUTANT_IDS)" --timeout $(MUTANT_TIMEOUT)
 
 # =============================================================================
 # Formal proofs and coverage

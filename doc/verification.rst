@@ -1198,3 +1198,24 @@ the coverage file. The groups are listed below.
    * - ``cg_table``
      - Every accepted table write
      - Table (the four P1 tables as one bin) crossed with CTRL.RUN
+
+11 Mutants
+==========
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own
+copy of ``rtl/``, ``dv/``, ``sw/`` and the Makefile and runs the row's unit
+target there. A failing target kills the mutant. A build error, a line that
+no longer matches and a run past the time limit are reported as such and
+never count as a kill. ``MUTANT_IDS`` selects rows by id (for example
+``MUTANT_IDS=43-61``). A survivor needs a new test or a written equivalence
+in ``dv/mutants/waivers.tsv``, which holds at most two rows.
+
+``dv/mutants/draw_mutants.py --total 50`` brings the table to 50 rows shared
+among the eight units in proportion to their size, counted in lines of
+logic without comments, blank lines and constant tables. Rows already in
+the table whose line still applies count towards their unit's share, and
+half of each share is control logic. The lines of each unit and kind are
+drawn with ``shuf`` from a seeded random source, and each line gets the
+first operator of the fixed list that applies to it. A row leaves the table
+only when it does not build or its line is gone, and a later draw only adds
+rows.

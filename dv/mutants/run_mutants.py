@@ -18,7 +18,7 @@ import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 
 def run_one(root, build, row, timeout):
@@ -91,11 +91,6 @@ def main():
         print("no mutant selected")
         return 1
 
-    build = (root / args.build).resolve()
-    build.mkdir(parents=True, exist_ok=True)
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(root, build, row, args.timeout), rows))
-
     waivers = {}
     waiver_file = table.with_name("waivers.tsv")
     if waiver_file.exists():
@@ -105,18 +100,25 @@ def main():
         print("more than two waived mutants")
         return 1
 
+    # each result is printed as it comes, so a stopped run keeps its lines
+    build = (root / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
     killed = 0
     waived = 0
-    for row, status, _ in results:
-        note = ""
-        if status == "survived" and row["id"] in waivers:
-            status = "survived, waived"
-            note = f" ({waivers[row['id']]})"
-            waived += 1
-        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<14} {status}{note}")
-        killed += status == "killed"
-    print(f"{killed} killed, {waived} waived, {len(results) - killed - waived} not killed")
-    return 0 if killed + waived == len(results) else 1
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, root, build, row, args.timeout) for row in rows]
+        for future in as_completed(futures):
+            row, status, _ = future.result()
+            note = ""
+            if status == "survived" and row["id"] in waivers:
+                status = "survived, waived"
+                note = f" ({waivers[row['id']]})"
+                waived += 1
+            print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<14} {status}{note}",
+                  flush=True)
+            killed += status == "killed"
+    print(f"{killed} killed, {waived} waived, {len(rows) - killed - waived} not killed")
+    return 0 if killed + waived == len(rows) else 1
 
 
 if __name__ == "__main__":
