@@ -1199,6 +1199,108 @@ the coverage file. The groups are listed below.
      - Every accepted table write
      - Table (the four P1 tables as one bin) crossed with CTRL.RUN
 
+10.2 Results
+------------
+
+The figures below come from ``make coverage`` on the short set, run with
+three jobs on the tree before the last merge of the equalizer and window
+control changes. 41 runs gave coverage files: the 38 cases of ``COV_SHORT``
+less ``p1_false_peaks_32k`` and ``signal_loss_1k``, which fail in the bench
+and write none (both are in the known-failing list), and less
+``fef_p1_lost_1k``, which was not run, and the six bench tests. The coverage bench was built before the assertion twins of section
+9.4 were added, which changes no line or branch point. Line and branch
+coverage per unit are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``chan_est``
+     - 409 of 432 (94.7 %)
+     - 274 of 286 (95.8 %)
+   * - ``common``
+     - 112 of 124 (90.3 %)
+     - 115 of 120 (95.8 %)
+   * - ``eq_demap``
+     - 673 of 680 (99.0 %)
+     - 283 of 298 (95.0 %)
+   * - ``fft``
+     - 332 of 340 (97.6 %)
+     - 190 of 194 (97.9 %)
+   * - ``frame_ctrl``
+     - 585 of 597 (98.0 %)
+     - 215 of 236 (91.1 %)
+   * - ``input_cond``
+     - 71 of 73 (97.3 %)
+     - 24 of 26 (92.3 %)
+   * - ``p1_detect``
+     - 291 of 297 (98.0 %)
+     - 302 of 306 (98.7 %)
+   * - ``pilot_track``
+     - 147 of 151 (97.4 %)
+     - 189 of 192 (98.4 %)
+   * - ``top``
+     - 25 of 25 (100 %)
+     - 12 of 12 (100 %)
+   * - ``window_ctrl``
+     - 398 of 426 (93.4 %)
+     - 311 of 330 (94.2 %)
+   * - All units
+     - 3,043 of 3,145 (96.8 %)
+     - 1,915 of 2,000 (95.8 %)
+
+Of the constant tables, 2,111 of the 4,102 twiddle entries and 133 of the
+134 log2 entries were read. 90 of the 138 covergroup bins were hit.
+
+10.3 Bins Not Hit
+-----------------
+
+The bins that no run of section 10.2 hit are listed below with the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bins
+     - Reason
+   * - ``cg_mode``: 32K, and 32K crossed with every guard
+     - The 32K case of the short set fails in the bench and writes no
+       coverage file. ``sfn_echo_32k`` and ``throughput_32k`` were not run
+       with coverage. 32K with guard 1/4 is not a mode of the specification
+       (S2 groups 5 and 7)
+   * - ``cg_mode``: 16K with every guard but 1/128
+     - The only 16K case run with coverage is at guard 1/128
+   * - ``cg_mode``: 1K with 19/128, 2K with 1/128, 1/16, 19/256 and 1/4,
+       4K with every guard but 1/16, 8K with every guard but 1/32
+     - No case of the short set has these modes. ``guard_echo_1k_19_128_*``
+       reaches 1K with 19/128 and the acquisition sweep reaches more, neither
+       run with coverage
+   * - ``cg_pilots``: Dy 16, Dx 3 with Dy 2, Dx 24 with Dy 2
+     - Dy 16 is reached only by the acquisition sweep, not run with
+       coverage. No case has Dx 3 or 24 with Dy 2
+   * - ``cg_pilots``: Dx 3, 12 and 24 with Dy 16
+     - Not a pilot geometry of the specification, refused at commit
+   * - ``cg_pilots``: extended carriers
+     - No top-level case uses extended carriers (a case is needed)
+   * - ``cg_cons``: BPSK and equalized-cell form rotated
+     - Rotation applies to QPSK to 256QAM only
+   * - ``cg_soft_reset``: SEARCH, GUARD, TRACK
+     - The build of section 10.2 sampled the state in the clock the soft
+       reset took effect, which is always IDLE. The state of the clock
+       before is now sampled, and has not been run. ``soft_reset_large``
+       resets in TRACK, and no case resets in SEARCH or GUARD
+   * - ``cg_commit``: SEARCH, GUARD
+     - Hosts commit before CTRL.RUN or in the parameters-needed state of
+       TRACK. No case commits during acquisition
+   * - ``cg_table``: P1 tables while running
+     - Refused with PSLVERR, so never an accepted write (``apb_errors``
+       checks the refusal)
+   * - ``cg_table``: MISO_REF while running
+     - No case loads the second-group signs after CTRL.RUN
+
 11 Mutants
 ==========
 
