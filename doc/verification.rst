@@ -1321,3 +1321,63 @@ drawn with ``shuf`` from a seeded random source, and each line gets the
 first operator of the fixed list that applies to it. A row leaves the table
 only when it does not build or its line is gone, and a later draw only adds
 rows.
+
+Rows 43 to 60 were drawn (seed ``zabrze-50``) on the tree after the
+equalizer, input conditioning, pilot tracking and window control changes
+were merged, where every earlier row still applied. The channel estimator
+was then split, which removed the line of row 55, so row 55 left the table
+and rows 61 and 62 were drawn for the grown share. The shares on the tree
+as it stands are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 12 16 32
+
+   * - Unit
+     - Lines of logic
+     - Share
+     - Rows
+     - Control, data
+   * - ``input_cond``
+     - 286
+     - 1
+     - 1
+     - 0, 1
+   * - ``p1_detect``
+     - 2,176
+     - 7
+     - 8
+     - 5, 3
+   * - ``window_ctrl``
+     - 2,488
+     - 8
+     - 8
+     - 4, 4
+   * - ``fft``
+     - 1,657
+     - 5
+     - 5
+     - 2, 3
+   * - ``pilot_track``
+     - 1,346
+     - 4
+     - 4
+     - 2, 2
+   * - ``chan_est``
+     - 2,893
+     - 9
+     - 9
+     - 5, 4
+   * - ``eq_demap``
+     - 2,878
+     - 9
+     - 9
+     - 5, 4
+   * - ``frame_ctrl``
+     - 2,363
+     - 7
+     - 8
+     - 5, 3
+
+The table holds 52 rows, 28 of them in control logic. The P1 detector and
+the frame controller hold one row above their share from earlier draws.
