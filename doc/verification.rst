@@ -1325,9 +1325,9 @@ rows.
 Rows 43 to 60 were drawn (seed ``zabrze-50``) on the tree after the
 equalizer, input conditioning, pilot tracking and window control changes
 were merged, where every earlier row still applied. The channel estimator
-was then split, which removed the line of row 55, so row 55 left the table
-and rows 61 and 62 were drawn for the grown share. The shares on the tree
-as it stands are listed below.
+and the guard correlator were then split, which removed the lines of rows
+41, 44 and 55, so those rows left the table, and rows 61 to 65 were drawn
+for the grown shares. The shares on the tree as it stands are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1345,14 +1345,14 @@ as it stands are listed below.
      - 0, 1
    * - ``p1_detect``
      - 2,176
-     - 7
+     - 6
      - 8
      - 5, 3
    * - ``window_ctrl``
-     - 2,488
-     - 8
-     - 8
-     - 4, 4
+     - 3,204
+     - 9
+     - 9
+     - 6, 3
    * - ``fft``
      - 1,657
      - 5
@@ -1379,5 +1379,46 @@ as it stands are listed below.
      - 8
      - 5, 3
 
-The table holds 52 rows, 28 of them in control logic. The P1 detector and
-the frame controller hold one row above their share from earlier draws.
+The table holds 53 rows, 29 of them in control logic. The P1 detector and
+the frame controller hold rows above their share from earlier draws.
+
+11.1 Results of the New Rows
+----------------------------
+
+The new rows were run with ``make JOBS=3 mutants MUTANT_IDS=43-60
+MUTANT_TIMEOUT=1800`` and stopped before the end, because each row runs the
+unit target of both builds and the machine was shared. The rows with a
+result are listed below. Rows 48 to 54, 56 to 60 and 61 to 65 have not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 16 60
+
+   * - Row
+     - Unit
+     - Result
+     - Note
+   * - 43
+     - ``input_cond``
+     - Killed
+     - ``test-p1``, 2 of 9 cases fail
+   * - 44
+     - ``window_ctrl``
+     - Killed
+     - Run before its line left with the split
+   * - 45
+     - ``window_ctrl``
+     - Survived
+     - ``floor_scaled`` in ``zb_delay_profile`` takes the 12-times floor at
+       exactly ``QualityCount`` hits. No job has that count with a quality
+       between 12 and 16 times the mean, so a test is needed
+   * - 46
+     - ``window_ctrl``
+     - Survived
+     - ``conv_stop`` in ``zb_win_place`` needs both a restart and a relatch
+       to stop a conversion. No test restarts or relatches during a
+       conversion, so a test is needed
+   * - 47
+     - ``window_ctrl``
+     - Killed
+     - ``test-window``
