@@ -1388,7 +1388,8 @@ the frame controller hold rows above their share from earlier draws.
 The new rows were run with ``make JOBS=3 mutants MUTANT_IDS=43-60
 MUTANT_TIMEOUT=1800`` and stopped before the end, because each row runs the
 unit target of both builds and the machine was shared. The rows with a
-result are listed below. Rows 48 to 54, 56 to 60 and 61 to 65 have not run.
+result are listed below. Rows 49, 52 to 54, 56 to 60 and 61 to 65 have not
+run.
 
 .. list-table::
    :header-rows: 1
@@ -1422,3 +1423,17 @@ result are listed below. Rows 48 to 54, 56 to 60 and 61 to 65 have not run.
      - ``window_ctrl``
      - Killed
      - ``test-window``
+   * - 48
+     - ``window_ctrl``
+     - Killed
+     - ``test-window``
+   * - 50
+     - ``fft``
+     - Survived
+     - The butterfly saturates at exactly ``OutMax`` with the same value and
+       the flag set, which ``fft_no_clip`` would report. No vector gives an
+       output of exactly full scale, so a test is needed
+   * - 51
+     - ``fft``
+     - Killed
+     - ``test-fft``
