@@ -236,9 +236,22 @@ module zb_fft_formal
 
   a_one_unload :
   assert property (@(posedge clk_i) !rst_ni || !(state[0] == SET_UNLOAD && state[1] == SET_UNLOAD));
-  a_marker_keeps_set :
-  assert property (@(posedge clk_i) !rst_ni || !(unl_pop && head_mark != MARK_NONE &&
-                   state[u_fft.head_job.set] == SET_DONE));
+  // a marker pop leaves every computed set waiting for its own job
+  logic             marker_pop_q;
+  logic [Sets-1:0]  done_q;
+
+  always_ff @(posedge clk_i) begin
+    marker_pop_q <= rst_ni && unl_pop && head_mark != MARK_NONE;
+    for (int s = 0; s < Sets; s++) begin
+      done_q[s] <= state[s] == SET_DONE;
+    end
+  end
+
+  for (genvar s = 0; s < Sets; s++) begin : g_marker
+    a_marker_keeps_set :
+    assert property (@(posedge clk_i) !rst_ni || !(marker_pop_q && done_q[s]) ||
+                     state[s] != SET_UNLOAD);
+  end
 `endif
 
 endmodule

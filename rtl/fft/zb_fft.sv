@@ -188,7 +188,7 @@ module zb_fft
             end
           end
           SET_DONE: begin
-            if (unl_pop && head_job.set == 1'(s)) begin
+            if (unl_pop && head_job.mark == MARK_NONE && head_job.set == 1'(s)) begin
               set_state_q[s] <= SET_UNLOAD;
             end
           end
@@ -453,7 +453,9 @@ module zb_fft
   `ZB_ASSERT(fft_compute_not_collected, cmp_busy && col_wr_valid && !drop_i |-> col_set != cmp_set_q)
   `ZB_ASSERT(fft_unload_owner, unl_reading |-> set_state_q[unl_set_q] == SET_UNLOAD)
   // a marker job carries no set, so its pop must not move a computed set to unload
-  `ZB_ASSERT_NEVER(fft_marker_keeps_set,
-                   unl_pop && head_job.mark != MARK_NONE && set_state_q[head_job.set] == SET_DONE)
+  `ZB_ASSERT(fft_marker_keeps_set,
+             unl_pop && head_job.mark != MARK_NONE |=>
+             !(set_state_q[0] == SET_UNLOAD && $past(set_state_q[0]) == SET_DONE)
+             && !(set_state_q[1] == SET_UNLOAD && $past(set_state_q[1]) == SET_DONE))
 
 endmodule
