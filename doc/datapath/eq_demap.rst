@@ -492,10 +492,14 @@ In equalized-cell form a cell leaves as one beat with ``llr_i = Re(y)`` and
 
 Every cell whose constellation is BPSK to 256QAM is a decided cell, whatever
 its output form, except a rotated cell, a cell of a MISO symbol in the Large
-build (section 10) and an erased half pair. A rotated cell is left out of
-the error power, because one received cell holds components of two points,
-and a MISO cell because its received value holds both cells of its pair, so
-the noise term below does not apply to it. A MISO symbol therefore reports
+build (section 10), an erased half pair and a cell with ``H = 0``. A rotated
+cell is left out of the error power, because one received cell holds
+components of two points, and a MISO cell because its received value holds
+both cells of its pair, so the noise term below does not apply to it. A cell
+with ``H = 0`` (both parts zero) carries no channel estimate, which is how
+the Channel Estimator marks every cell of a symbol with a missing grid point
+(section 5.5.1 of its document). Its hard point is meaningless and its noise
+term would be the whole received power, so it is not counted. A MISO symbol therefore reports
 zero sums and leaves ``s2`` unchanged, and the cells of a MISO frame use
 the last measured ``s2`` or ``cfg.noise_var`` by the rules below. For each decided cell the unit forms the hard point
 ``xh = (aI + j aQ) c``, with ``c`` the level step of section 3.2 (16

@@ -360,7 +360,8 @@ def gen_case(name, outdir):
                   "rot_fade": 45, "rot_marker": 46, "rot_rate": 47, "rot_random": 48,
                   "rot_reset": 49})
     seeds.update({"miso_pairs": 51, "miso_fade": 52, "miso_marker": 53, "miso_rotated": 54,
-                  "miso_rate": 55, "sign_256qam": 56, "rot_short": 57, "rot_join": 58})
+                  "miso_rate": 55, "sign_256qam": 56, "rot_short": 57, "rot_join": 58,
+                  "zero_h": 59})
     src = Source(seeds[name])
     cfg.seed = seeds[name]
     h_scale = 4096.0
@@ -391,6 +392,17 @@ def gen_case(name, outdir):
             src.symbol(300, cons_of, sym + 2, 3, SLOT_DATA, 200 + sym * 300, h_scale, snr)
         cfg.hold_noise = 0
         cfg.noise_var = int(round(4 * h_scale ** 2 * 10 ** -2.2))
+        cfg.ready_pct = 70
+    elif name == "zero_h":
+        # a symbol flagged by the channel estimator, H = 0 on every cell
+        cfg.n_seg[0] = 1
+        cfg.seg[0] = [(0, QAM64, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        for sym, h_fixed in enumerate((None, 0j, None, 0j, None)):
+            src.symbol(300, cons_of, sym, 2, SLOT_DATA, sym * 300, h_scale, 22.0,
+                       h_fixed=h_fixed)
+        cfg.hold_noise = 0
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.2))
         cfg.ready_pct = 70
     elif name == "defaults":
         cfg.l1pre_cells = 100
@@ -1055,6 +1067,16 @@ def check(outdir):
         if g != expect:
             diff = " ".join(f"{k} {g[k]}/{expect[k]}" for k in REPORT_KEYS if g[k] != expect[k])
             fail(f"report {n}: {diff}")
+
+    # a symbol with H = 0 on every cell has no decided cell
+    zero = {}
+    for c in cells[first_line:]:
+        if c["mark"] == MARK_NONE:
+            key = (c["frame"], c["sym"])
+            zero[key] = zero.get(key, True) and c["h_re"] == 0 and c["h_im"] == 0
+    for n, g in enumerate(got_reports):
+        if zero.get((g["frame"], g["sym"])) and g["cells"] != 0:
+            fail(f"report {n}: {g['cells']} cells counted with H = 0")
 
     if (out / "join.txt").exists():
         check_join(out / "join.txt", got, want, fail)

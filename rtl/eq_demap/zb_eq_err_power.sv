@@ -78,8 +78,12 @@ module zb_eq_err_power
   } mark_t;
 
   logic tick;
+  logic channel_zero;
 
   assign tick = (step_i == StepLast);
+
+  // A cell flagged by the channel estimator has H = 0 and holds no decision.
+  assign channel_zero = (in_h_re_i == '0) && (in_h_im_i == '0);
 
   // ===========================================================================
   // Shared multipliers
@@ -183,7 +187,7 @@ module zb_eq_err_power
   always_ff @(posedge clk_i) begin
     if (tick) begin
       w2_mark_q <= '{
-          decided: decided(in_cons_i) && !in_empty_i,
+          decided: decided(in_cons_i) && !in_empty_i && !channel_zero,
           close: in_close_i,
           sym_idx: in_sym_idx_i,
           frame_idx: in_frame_idx_i

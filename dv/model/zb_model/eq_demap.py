@@ -404,7 +404,7 @@ class EqDemap:
         """Beats of one cell from its segment on.
 
         products are P and A of a cell of a MISO pair. Cells of MISO symbols
-        are never decided cells of the error power.
+        and cells with H = 0 are never decided cells of the error power.
         """
         cons, rotated, fec, entry, entry_last = self.segment(cell, index)
         form = bool(self.cell_form) or cons == "CELL"
@@ -446,7 +446,7 @@ class EqDemap:
                 self.block_open = True
         else:
             beats += self.cut()
-            if cons in DIM_BITS and products is None and decided:
+            if cons in DIM_BITS and products is None and decided and (eq["hr"] or eq["hi"]):
                 self.error_terms(eq, cons)
             if form:
                 user = self.user(tags, eq["csi"], cell_form=1, erased=int(half))
