@@ -357,6 +357,13 @@ The MMSE point ``y = P / (A + s2)`` is ``round(P rmD / 2^(reD + 10))``,
 saturated to 16 bits, with 12 fractional bits (1.0 is 4096). It is the cell
 sent in equalized-cell form and the point measured by the error power.
 
+A cell marked ``csi_default`` (section 5) takes its reciprocal from ``A``
+alone, so its point is the zero-forcing point ``P / A``. The register value
+of ``s2`` does not follow the signal level, and at a low input level it would
+shrink the point by several percent. The CSI of such a cell is still formed
+from ``s2`` as in section 4.4. Cells taken once a measured ``s2`` exists, or
+while ``cfg.hold_noise`` is set, use ``A + s2``.
+
 The demapper works on the unbiased point ``z = P / A`` rather than ``y``,
 because the max-log metric with CSI weighting assumes that the received
 point is centred on the transmitted one, and the MMSE point is shrunk by

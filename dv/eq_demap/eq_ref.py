@@ -360,7 +360,8 @@ def gen_case(name, outdir):
                   "rot_fade": 45, "rot_marker": 46, "rot_rate": 47, "rot_random": 48,
                   "rot_reset": 49})
     seeds.update({"miso_pairs": 51, "miso_fade": 52, "miso_marker": 53, "miso_rotated": 54,
-                  "miso_rate": 55, "sign_256qam": 56, "rot_short": 57, "rot_join": 58})
+                  "miso_rate": 55, "sign_256qam": 56, "rot_short": 57, "rot_join": 58,
+                  "default_zf": 59})
     src = Source(seeds[name])
     cfg.seed = seeds[name]
     h_scale = 4096.0
@@ -405,6 +406,18 @@ def gen_case(name, outdir):
                    bank=1, bank_valid=1)
         cfg.hold_noise = 0
         cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.5))
+        cfg.ready_pct = 60
+    elif name == "default_zf":
+        # NOISE_VAR equal to the channel power, so that an MMSE point of the
+        # first symbol would be shrunk by half
+        cfg.l1pre_cells = 40
+
+        def p2_default(index):
+            return BPSK if index < 40 else CELL
+        src.symbol(200, p2_default, 0, 3, SLOT_P2, 0, h_scale, 30.0, bank_valid=0)
+        src.symbol(200, p2_default, 1, 3, SLOT_P2, 200, h_scale, 30.0, bank_valid=0)
+        cfg.hold_noise = 0
+        cfg.noise_var = int(round(h_scale ** 2))
         cfg.ready_pct = 60
     elif name == "markers":
         cfg.n_seg[0] = 1
@@ -1022,6 +1035,33 @@ def sign_statistics(got, want, cells, fail):
     return stats
 
 
+def check_default_points(got, want, cells, fail):
+    """Equalized cells marked csi_default against r'/H from the stimulus.
+
+    The mark comes from the model beat, which the bit-true comparison ties to
+    the design beat of the same position.
+    """
+    by_key = {(c["frame"], c["sym"], c["car"]): c for c in cells if c["mark"] == MARK_NONE}
+    error = 0.0
+    power = 0.0
+    for beat, model_beat in zip(got, want):
+        marked = beat_fields(model_beat)["csi_default"]
+        if not (marked and beat["form"]) or beat["erased"] or beat["aborted"]:
+            continue
+        cell = by_key.get((beat["frame"], beat["sym"], beat["car"]))
+        if cell is None or (cell["h_re"] == 0 and cell["h_im"] == 0):
+            continue
+        rot = np.exp(-2j * np.pi * cell["phase"] / 65536.0)
+        point = complex(cell["re"], cell["im"]) * rot / complex(cell["h_re"], cell["h_im"])
+        error += abs(complex(beat["llr_i"], beat["llr_q"]) / 4096.0 - point) ** 2
+        power += abs(point) ** 2
+    if power:
+        ratio = 10 * math.log10(max(error, 1e-30) / power)
+        print(f"default-noise cells: {ratio:.1f} dB from the zero-forcing point")
+        if ratio > -40.0:
+            fail(f"default-noise cells {ratio:.1f} dB from the zero-forcing point, limit -40 dB")
+
+
 def check(outdir):
     out = pathlib.Path(outdir)
     cfg = Cfg.read(out / "cfg.txt")
@@ -1058,6 +1098,9 @@ def check(outdir):
 
     if (out / "join.txt").exists():
         check_join(out / "join.txt", got, want, fail)
+
+    # zero-forcing points while s2 is the register default
+    check_default_points(got, want, cells[first_line:], fail)
 
     # accuracy against the float max-log demapper
     stats = sign_statistics(got, want, cells, fail)

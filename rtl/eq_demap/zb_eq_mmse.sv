@@ -150,6 +150,7 @@ module zb_eq_mmse
   logic signed [ ProdW-1:0] prod_im_early_q;
   logic        [PowerW-1:0] power_early_q;
   logic        [  PowerW:0] denom_sum;
+  logic        [  PowerW:0] denom_noise;
 
   // cell handed to window 2
   logic                     load_valid;
@@ -206,7 +207,10 @@ module zb_eq_mmse
     endcase
   end
 
-  assign denom_sum = (PowerW + 1)'(load_power) + (PowerW + 1)'(noise_var_i);
+  // Zero-forcing point while s2 is still the register default, because that value
+  // does not follow the signal level and would shrink the point.
+  assign denom_noise = load_tag.csi_default ? '0 : (PowerW + 1)'(noise_var_i);
+  assign denom_sum   = (PowerW + 1)'(load_power) + denom_noise;
 
   if (BuildLarge) begin : g_miso
     typedef struct packed {

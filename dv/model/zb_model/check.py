@@ -11,7 +11,7 @@ import yaml
 from . import SLOT_CODE
 from .cases import frame_configs
 from .eq_demap import unpack_user
-from .float_rx import mer_db
+from .float_rx import matching_point, mer_db
 from .tx import BITS_PER_CELL
 
 LLR_UNIT = 16.0          # LLR LSBs per nat
@@ -306,6 +306,8 @@ class Checker:
 
             tx_cells = self.model["tx%d" % frame][row[3]:row[3] + row[4]]
             eq_cells = self.model["eq%d" % frame][row[3]:row[3] + row[4]]
+            zf_key = "unb%d" % frame
+            zf_cells = self.model[zf_key][row[3]:row[3] + row[4]] if zf_key in self.model else eq_cells
             llr_ref = self.model["llr%d" % frame][row[3]:row[3] + row[4]]
             forms = self.expected_forms(frame, row, len(cells))
             mode = self.pick_mode(forms, cells, key, user["slot"])
@@ -319,16 +321,17 @@ class Checker:
                     erased += 1
                     continue
                 if cons == "CELL":
+                    float_point = matching_point(eq_cells[index], zf_cells[index], tag["csi_default"])
                     if gain is not None and gain[index] < self.check["mer_gain_db"]:
                         faded += 1
                         continue
                     got_list, sent_list, float_list = by_symbol.setdefault(key, ([], [], []))
                     got_list.append((cell[0][0] + 1j * cell[0][1]) / 4096.0)
                     sent_list.append(tx_cells[index])
-                    float_list.append(eq_cells[index])
+                    float_list.append(float_point)
                     errors = by_carrier.setdefault(tag["car"], [0.0, 0.0, 0.0, 0])
                     errors[0] += abs(got_list[-1] - tx_cells[index]) ** 2
-                    errors[1] += abs(eq_cells[index] - tx_cells[index]) ** 2
+                    errors[1] += abs(float_point - tx_cells[index]) ** 2
                     errors[2] += abs(tx_cells[index]) ** 2
                     errors[3] += 1
                     if frame < mer_from:
@@ -336,7 +339,7 @@ class Checker:
                         continue
                     mer_rtl.append((cell[0][0] + 1j * cell[0][1]) / 4096.0)
                     mer_ref.append(tx_cells[index])
-                    mer_float.append(eq_cells[index])
+                    mer_float.append(float_point)
                     continue
                 bits = BITS_PER_CELL[cons]
                 got = []

@@ -272,7 +272,8 @@ class EqDemap:
         return cons, bool(rotated), int(fec), self.pointer, last
 
     # equalizer
-    def equalize(self, cell, cons, products=None):
+    def equalize(self, cell, cons, products=None, default=False):
+        """A cell taken on the register default of s2 gets the zero-forcing point."""
         s2 = self.s2
         rr, ri = derotate(cell["re"], cell["im"], cell["phase"])
         hr = int(cell["h_re"])
@@ -283,7 +284,7 @@ class EqDemap:
             power = hr * hr + hi * hi
         else:
             p_re, p_im, power = products
-        m_sum, e_sum = recip(min(power + s2, POWER_MAX))
+        m_sum, e_sum = recip(min(power + (0 if default else s2), POWER_MAX))
         m_a, e_a = recip(power)
         noise_m, noise_e = recip(s2)
         y_re = sat(rnd(p_re * m_sum, e_sum + 10), 16)
@@ -416,7 +417,7 @@ class EqDemap:
         follows = self.previous == (key, entry, index - 1)
         self.previous = (key, entry, index)
         self.last_tags = tags
-        eq = self.equalize(cell, cons, products)
+        eq = self.equalize(cell, cons, products, default=bool(tags["csi_default"]))
         meta = dict(meta or {}, cons=cons, s2=self.s2, index=index)
         last = int(bool(cell["eos"]))
 

@@ -165,6 +165,15 @@ def mmse(y, h, noise_var):
     return point, unbiased, csi
 
 
+def matching_point(point, unbiased, csi_default):
+    """Float point to compare with a design cell.
+
+    A cell taken before any measured noise variance is equalized without the
+    noise term, so its float counterpart is the zero-forcing point.
+    """
+    return unbiased if csi_default else point
+
+
 def receiver_constellation(cons, rotated=False):
     """Points the demapper decides on, rotated by the angles of its document."""
     if not rotated or cons == "BPSK":
