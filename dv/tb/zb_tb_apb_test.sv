@@ -410,7 +410,7 @@ module zb_tb_apb_test
     zb_tb_top.u_apb.lock(TesterId);
     zb_tb_top.u_apb.write(AddrCntClear, CntClearAll);
     spec_reg("DP_CFG", 20'h058, ACC_RW, 32'h0800_0008, 32'hffff_00ff);
-    spec_reg("LOSS_CFG", 20'h05c, ACC_RW, 32'h1000_0008, 32'hffff_00ff);
+    spec_reg("LOSS_CFG", 20'h05c, ACC_RW, 32'h2400_0002, 32'hffff_00ff);
     spec_reg("WIN_TIMING", 20'h060, ACC_RO, '0, '1);
     spec_reg("WIN_METRIC", 20'h064, ACC_RO, '0, '1);
     spec_reg("WIN_PATHS", 20'h068, ACC_RO, '0, '1);
