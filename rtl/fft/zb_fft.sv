@@ -407,11 +407,13 @@ module zb_fft
   logic [Sets-1:0] in_collect;
   logic [Sets-1:0] in_compute;
   logic [Sets-1:0] in_unload;
+  logic [Sets-1:0] in_done;
 
   for (genvar s = 0; s < Sets; s++) begin : g_owner
     assign in_collect[s] = (set_state_q[s] == SET_COLLECT);
     assign in_compute[s] = (set_state_q[s] == SET_COMPUTE);
     assign in_unload[s]  = (set_state_q[s] == SET_UNLOAD);
+    assign in_done[s]    = (set_state_q[s] == SET_DONE);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -454,8 +456,6 @@ module zb_fft
   `ZB_ASSERT(fft_unload_owner, unl_reading |-> set_state_q[unl_set_q] == SET_UNLOAD)
   // a marker job carries no set, so its pop must not move a computed set to unload
   `ZB_ASSERT(fft_marker_keeps_set,
-             unl_pop && head_job.mark != MARK_NONE |=>
-             !(set_state_q[0] == SET_UNLOAD && $past(set_state_q[0]) == SET_DONE)
-             && !(set_state_q[1] == SET_UNLOAD && $past(set_state_q[1]) == SET_DONE))
+             unl_pop && head_job.mark != MARK_NONE |=> (in_unload & $past(in_done)) == '0)
 
 endmodule
