@@ -106,8 +106,8 @@ have no backpressure. Data ports hold their last value between strobes.
    * - ``guard_weak_i``
      - in
      - logic
-     - The newest guard metric of window control is below
-       ``cfg_i.loss_threshold`` (section 6.5)
+     - The newest guard metric of window control is below the loop gate
+       (section 6.5)
    * - ``tick_valid_i``, ``tick_i``
      - in
      - ``zb_tick_t``
@@ -423,8 +423,9 @@ The gate is evaluated when the symbol's record enters the phase stage
 any of the following holds:
 
 - ``guard_weak_i`` is high. The top drives it from the newest guard metric
-  of window control against ``cfg_i.loss_threshold``, the comparison that
-  counts weak symbols towards a loss.
+  of window control (2|M|/F of one window, Q0.16) against a fixed loop gate
+  of 0x1000 (0.0625). The loss test uses its own normalised threshold over
+  eight windows (LOSS_CFG), which is not on the scale of one window.
 - ``guard_weak_i`` was high at the record of one of the two previous
   symbols, because the guard metric of a symbol is published up to two
   symbols before its loop errors.

@@ -233,10 +233,14 @@ module zb_ofdm_top
       .sat_o      (sat)
   );
 
-  // newest guard metric below the loss threshold
+  // newest guard metric below the loop gate
+  localparam logic [MetricW-1:0] LoopGate = MetricW'('h1000);
+
   logic guard_weak;
 
-  assign guard_weak = win_stat.guard_metric < cfg.loss_threshold;
+  // The loss test has its own normalised threshold over eight windows, so
+  // the loops compare the single-window metric 2|M|/F with a fixed gate.
+  assign guard_weak = win_stat.guard_metric < LoopGate;
 
   zb_pilot_track u_pilot_track (
       .clk_i           (clk_i),

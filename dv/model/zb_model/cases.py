@@ -863,10 +863,8 @@ def float_loops(case, built):
         return None
     # A stream cut by noise would steer the float loops away while the
     # design restarts them at its next acquisition, so such a case may hold them.
-    loss = case.get("host", {}).get("loss_cfg")
-    gate = loss["thresh"] / 65536 if loss else float_rx.GUARD_GATE
     return dict(input=built["rx_input"], ratio=case.get("downconverter", {}).get("ratio", 1.4),
-                hold=case.get("float_hold_loops", False), gate=gate)
+                hold=case.get("float_hold_loops", False), gate=float_rx.GUARD_GATE)
 
 
 def channel_gain(out, result):
