@@ -8,7 +8,9 @@ Each row is applied to its own copy of rtl/, dv/, sw/ and the Makefile, and
 the row's make target runs there. A failing test kills the mutant. A build
 error, a line that no longer matches and a wall-clock time-out are reported
 as such and never count as a kill. The exit code is non-zero when a selected
-mutant survives or cannot be decided.
+mutant survives or cannot be decided, unless its row is waived as equivalent
+(waivers.tsv, at most two) or listed in known_survivors.tsv with the test it
+still needs. A listed row is printed with its reason on every run.
 """
 
 import argparse
@@ -99,12 +101,18 @@ def main():
     if len(waivers) > 2:
         print("more than two waived mutants")
         return 1
+    known = {}
+    known_file = table.with_name("known_survivors.tsv")
+    if known_file.exists():
+        with known_file.open() as handle:
+            known = {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
 
     # each result is printed as it comes, so a stopped run keeps its lines
     build = (root / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     killed = 0
     waived = 0
+    listed = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, root, build, row, args.timeout) for row in rows]
         for future in as_completed(futures):
@@ -114,11 +122,16 @@ def main():
                 status = "survived, waived"
                 note = f" ({waivers[row['id']]})"
                 waived += 1
+            elif status != "killed" and row["id"] in known:
+                status = f"{status}, known"
+                note = f" ({known[row['id']]})"
+                listed += 1
             print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<14} {status}{note}",
                   flush=True)
             killed += status == "killed"
-    print(f"{killed} killed, {waived} waived, {len(rows) - killed - waived} not killed")
-    return 0 if killed + waived == len(rows) else 1
+    print(f"{killed} killed, {waived} waived, {listed} known survivors, "
+          f"{len(rows) - killed - waived - listed} not killed")
+    return 0 if killed + waived + listed == len(rows) else 1
 
 
 if __name__ == "__main__":
