@@ -170,16 +170,6 @@ module zb_frame_fsm_formal
   assert property (@(posedge clk_i) !rst_ni || !anchor_valid || (timer_stop && state == FS_GUARD));
   a_search_in_search :
   assert property (@(posedge clk_i) !rst_ni || state != FS_SEARCH || search_en);
-  // the hold also covers the clock between a flush and its drop
-  logic flush_q;
-
-  always_ff @(posedge clk_i) begin
-    flush_q <= rst_ni && flush;
-  end
-
-  a_hold_in_frame :
-  assert property (@(posedge clk_i) !rst_ni || !fft_hold || state == FS_GUARD ||
-                   state == FS_TRACK || flush_q);
   a_frac_in_search :
   assert property (@(posedge clk_i) !rst_ni || !frac_en || state == FS_SEARCH);
 

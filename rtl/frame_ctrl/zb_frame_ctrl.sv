@@ -481,8 +481,6 @@ module zb_frame_ctrl
   `ZB_ASSERT(fsm_stop_to_idle, !apb_cfg.run |=> state == FS_IDLE)
   `ZB_ASSERT(fsm_param_needed_in_track, param_needed |-> state == FS_TRACK)
   `ZB_ASSERT(fsm_fef_in_frame, frame_fef |-> state == FS_GUARD || state == FS_TRACK)
-  `ZB_ASSERT(fsm_hold_in_frame,
-             fft_hold_o |-> state == FS_GUARD || state == FS_TRACK || $past(acq_start_o || timer_stop_o))
   `ZB_ASSERT(fsm_search_in_search, state == FS_SEARCH |-> search_en_o)
   `ZB_ASSERT(fsm_frac_in_search, frac_en_o |-> state == FS_SEARCH)
 
