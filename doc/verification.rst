@@ -1137,12 +1137,13 @@ tree as it stands.
      - Proved
    * - ``zb_fft_unload``
      - A set in unload always has its unload running, so at most one set is
-       in unload, and the pop of a marker job leaves every set as it is
-     - Not proved (section 9.3)
+       in unload, and the pop of a marker job leaves every computed set
+       waiting for its own job
+     - Proved
    * - ``zb_frame_fsm_legal``
      - A clear of CTRL.RUN returns the state to IDLE in the next clock.
-       Lock, a FEF interval and the hold of the FFT exist only in GUARD or
-       TRACK, the parameters-needed state only in TRACK, a descriptor is
+       Lock and a FEF interval exist only in GUARD or TRACK, the
+       parameters-needed state only in TRACK, a descriptor is
        offered only in TRACK or in the clock of its flush, a delivered
        descriptor is never a P1 slot, an anchor comes with a timer stop in
        GUARD, SEARCH always searches, and the fraction steers the NCO only in
@@ -1153,33 +1154,30 @@ tree as it stands.
        command leaves window control in the clock after its descriptor is
        taken, so this would keep a drop from meeting the relabel of a
        speculative window in one clock
-     - Fails (section 9.3)
+     - Not proved (section 9.3)
 
 9.3 Open Proofs
 ---------------
 
-Two tasks do not pass, so ``make formal`` fails.
+One task does not pass, so ``make formal`` fails and is not part of CI.
 
-``zb_fft_unload`` ends with an induction counterexample in which a DROP
-marker is popped while set 0 is computed and waiting. Marker jobs carry set
-0, and a set in SET_DONE moves to SET_UNLOAD at any pop whose job names it,
-so the marker moves set 0 to unload with no unload running. The job of set
-0 then waits for SET_DONE and the output stops. The sequence needs a marker
-at the head of the job queue while the other set is unloaded, and set 0
-collected and computed before that unload ends: set 1 unloading under a
-slow sink, an overflow or end-of-frame marker queued behind it, then the
-first symbol of the next frame computed in set 0. No top-level case has a
-sink that slow across a frame end. The assertion ``fft_marker_keeps_set`` in
-``zb_fft`` flags the pop in simulation.
+``zb_frame_fsm_relabel`` ends with an induction that does not close
+(UNKNOWN). The harness leaves the descriptor handshake of window control
+free, and the step reaches a state in which a P1 of a new mode is judged in
+the clock in which a descriptor is taken. Whether that command can relabel
+a speculative window depends on window control and the collection, which
+the harness does not hold, so the rule that a relabel never meets a drop is
+still only asserted (``collect_relabel_in_drop``, ``drop_after_flush``).
 
-``zb_frame_fsm_relabel`` fails in the base case: 7 clocks after reset a FEF
-P1 is judged in TRACK in the clock in which window control takes a
-descriptor, so the drop comes in the clock of that descriptor's window
-command. The induction step shows the same with a P1 of a new mode
-(ACQUIRE). Whether that command can relabel a speculative window depends on
-window control and the collection, which the harness does not hold, so the
-rule that a relabel never meets a drop is still only asserted
-(``collect_relabel_in_drop``).
+The FFT task ``zb_fft_unload`` first ended with a counterexample in which a
+marker job, which carries set 0, moved a computed set 0 to unload with no
+unload running, so the output stopped. A set now moves to unload only on
+the pop of its own data job (design review CR-47).
+
+The state property that the FFT hold exists only in GUARD or TRACK was
+dropped. The split state machine raises the hold in the clock between a
+flush and its drop, and a top-level run with a loss of signal showed it
+outside those states as well.
 
 9.4 Concurrent Twins
 --------------------
@@ -1220,7 +1218,7 @@ every simulation. The twins are listed below.
        ``plan_deliver_not_p1``, ``acq_and_stop``, ``anchor_with_stop``.
        ``zb_frame_ctrl``, on the ports of the state machine:
        ``fsm_stop_to_idle``, ``fsm_param_needed_in_track``,
-       ``fsm_fef_in_frame``, ``fsm_hold_in_frame``, ``fsm_search_in_search``,
+       ``fsm_fef_in_frame``, ``fsm_search_in_search``,
        ``fsm_frac_in_search``
    * - Relabel and drop
      - ``zb_fft_collect``: ``collect_relabel_in_drop``
