@@ -30,7 +30,7 @@ VL_OPT_FULL_MAKE := OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 VL_OPT_FULL      := $(addprefix -MAKEFLAGS ,$(VL_OPT_FULL_MAKE))
 VL_OPT_NONE      := -CFLAGS -O0
 
-.PHONY: all lint test elab model mutants synth pnr clean
+.PHONY: all lint test elab model mutants formal coverage synth pnr clean
 .DEFAULT_GOAL := all
 
 all: lint test elab
@@ -62,7 +62,7 @@ elab-%:
 UNIT_MK := $(sort $(wildcard dv/*/*.mk))
 include $(UNIT_MK)
 
-UNIT_TESTS := $(filter-out tb long,$(basename $(notdir $(UNIT_MK))))
+UNIT_TESTS := $(filter-out tb long coverage,$(basename $(notdir $(UNIT_MK))))
 
 # The top-level testbench builds are the longest path, so they start first.
 test: build-tb-large build-tb-small test-top model-selftest $(addprefix test-,$(UNIT_TESTS))
@@ -73,10 +73,40 @@ model-selftest:
 # =============================================================================
 # Outside CI
 # =============================================================================
-# one mutant per core, each copy's make in the slots of this one
+# One mutant per core, each copy's make in the slots of this one. MUTANT_IDS
+# selects rows by id, for example 43-60, and MUTANT_TIMEOUT is the wall-clock
+# limit of one row in seconds.
+MUTANT_IDS     ?=
+MUTANT_TIMEOUT ?= 900
+
 mutants:
 	+$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
-	  --build $(BUILD)/mutants --jobs $(JOBS)
+	  --build $(BUILD)/mutants --jobs $(JOBS) --ids "$(MUTANT_IDS)" --timeout $(MUTANT_TIMEOUT)
+
+# =============================================================================
+# Formal proofs and coverage
+# =============================================================================
+# Each harness runs in SymbiYosys from its own folder under build/formal. A
+# proof that fails, stays undecided or passes its time limit fails the target.
+FORMAL_SBY     := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_NAMES   := $(basename $(notdir $(FORMAL_SBY)))
+FORMAL_TIMEOUT ?= 300
+
+formal: $(addprefix formal-,$(FORMAL_NAMES))
+	@cat $(foreach n,$(FORMAL_NAMES),$(BUILD)/formal/$(n).status)
+	@! grep -v -q '^PASS' $(foreach n,$(FORMAL_NAMES),$(BUILD)/formal/$(n).status)
+
+# one status line per task
+formal-%: dv/formal/%.sby
+	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal/$* $(BUILD)/formal/$*_* $(BUILD)/formal/$*.status
+	@cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(abspath $(BUILD)/formal/$*) $*.sby \
+	  > $(abspath $(BUILD)/formal/$*.log) 2>&1; \
+	  code=$$?; cd $(CURDIR); \
+	  sed -n -E 's/.*\[.*\/([^]/]*)\] DONE \(([A-Z]+).*/\2 \1/p' $(BUILD)/formal/$*.log \
+	    > $(BUILD)/formal/$*.status; \
+	  [ $$code -ne 124 ] || echo "TIMEOUT $*" >> $(BUILD)/formal/$*.status; \
+	  [ -s $(BUILD)/formal/$*.status ] || echo "ERROR $*" > $(BUILD)/formal/$*.status
 
 synth:
 	$(MAKE) -C syn synth

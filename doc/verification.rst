@@ -1030,3 +1030,501 @@ the 23 runs fail their own MER or LLR checks and ``acq_8k_gi19`` stops on an
 FFT assertion after a placement from a guard-length arc (CR-46). Cover
 properties are compiled but not collected, because no run enables coverage
 yet.
+
+9 Formal Proofs
+===============
+
+The properties that simulation reaches least easily are proved with
+SymbiYosys on small harnesses in ``dv/formal``. Each harness instantiates one
+module, reads the RTL with ``read_slang`` and holds the module in reset in
+the first clock only, so every later input, resets included, is free. The
+RTL is read with ``SYNTHESIS`` defined, which leaves out its concurrent
+assertions, and every property is a clocked assertion of one expression or
+an immediate assertion. The engine is ``smtbmc`` with Yices, and every task
+runs in prove mode (k-induction). Where the induction step needs more than
+the stated properties, the harness adds invariants of the module's own
+registers, and these are proved in the same run.
+
+``make formal`` runs every harness in its own folder under ``build/formal``,
+prints one line per task and fails on any result other than a pass: a
+counterexample, an induction that does not close (UNKNOWN), an error and a
+run longer than ``FORMAL_TIMEOUT`` (300 seconds) all fail it.
+
+9.1 Harnesses
+-------------
+
+The harnesses, what each leaves free or assumes, and the induction length
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 44 16
+
+   * - Task
+     - Module
+     - Environment
+     - Induction length
+   * - ``zb_fifo_depth2``, ``_depth3``, ``_depth4``
+     - ``zb_fifo``
+     - 4-bit words, depths 2, 3 and 4. One pushed word, chosen freely, is
+       followed to its pop
+     - 8
+   * - ``zb_out_stage``
+     - ``zb_out_stage``
+     - Every input free, soft reset included
+     - 6
+   * - ``zb_frame_apb``
+     - ``zb_frame_apb``
+     - The requester follows APB4: an access phase only after a setup phase
+       or a wait state, transfer signals held until PREADY. Every read-back
+       input carries one free word
+     - 4
+   * - ``zb_fft_owner``, ``zb_fft_unload``
+     - ``zb_fft`` with ``zb_fft_collect``
+     - The compute engine, the unload engine and the RAMs are left out, and
+       their outputs are free within these rules: the compute is busy from
+       the clock after its start until the clock in which it pulses done, the
+       unload takes a job only while no set is being unloaded and ends each
+       set with done, and neither drives a bank outside those spans. Window
+       control meets the input assertions of ``zb_fft_collect`` (sample
+       indices count up by one, a command comes before its start sample, a
+       regular window starts only after the one in collection ends)
+     - 12
+   * - ``zb_frame_fsm_legal``, ``zb_frame_fsm_relabel``
+     - ``zb_frame_fsm``
+     - Every input free
+     - 8
+
+9.2 Properties
+--------------
+
+The properties of each harness are listed below with their result on the
+tree as it stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Task
+     - Properties
+     - Result
+   * - ``zb_fifo_depth*``
+     - The fill equals the pushed words less the popped ones and never
+       exceeds the depth, ``in_ready`` is low exactly when full (no
+       overflow), ``out_valid`` is high exactly when not empty (no
+       underflow), and the followed word leaves at its turn with its data
+       (order)
+     - Proved
+   * - ``zb_out_stage``
+     - A presented beat stays, unchanged, until taken. No beat is taken in
+       soft reset, a new beat after the first clock of a soft reset is a
+       terminating beat (``tlast`` and abort), and no beat follows a last
+       beat taken in soft reset
+     - Proved
+   * - ``zb_frame_apb``
+     - PREADY is low in reset, high in the access phase after a setup phase
+       out of reset, and high after one wait state. PSLVERR comes only in a
+       completing access phase, gives no command and changes no register,
+       reads 0 and is counted. Each row of the PSLVERR table of the
+       interface specification gives PSLVERR, a CTRL access never does, and
+       a read of a write-only register returns 0 without error
+     - Proved
+   * - ``zb_fft_owner``
+     - While the compute runs, its set is in compute and is neither written
+       by the collection nor read by the unload. The collection writes only
+       a set in collection, the unload reads only a set in unload, and at
+       most one set is in collection and one in compute
+     - Proved
+   * - ``zb_fft_unload``
+     - A set in unload always has its unload running, so at most one set is
+       in unload, and the pop of a marker job leaves every computed set
+       waiting for its own job
+     - Proved
+   * - ``zb_frame_fsm_legal``
+     - A clear of CTRL.RUN returns the state to IDLE in the next clock.
+       Lock and a FEF interval exist only in GUARD or TRACK, the
+       parameters-needed state only in TRACK, a descriptor is
+       offered only in TRACK or in the clock of its flush, a delivered
+       descriptor is never a P1 slot, an anchor comes with a timer stop in
+       GUARD, SEARCH always searches, and the fraction steers the NCO only in
+       SEARCH
+     - Proved
+   * - ``zb_frame_fsm_relabel``
+     - No FFT drop in the clock after a descriptor is taken. A window
+       command leaves window control in the clock after its descriptor is
+       taken, so this would keep a drop from meeting the relabel of a
+       speculative window in one clock
+     - Not proved (section 9.3)
+
+9.3 Open Proofs
+---------------
+
+One task does not pass, so ``make formal`` fails and is not part of CI.
+
+``zb_frame_fsm_relabel`` ends with an induction that does not close
+(UNKNOWN). The harness leaves the descriptor handshake of window control
+free, and the step reaches a state in which a P1 of a new mode is judged in
+the clock in which a descriptor is taken. Whether that command can relabel
+a speculative window depends on window control and the collection, which
+the harness does not hold, so the rule that a relabel never meets a drop is
+still only asserted (``collect_relabel_in_drop``, ``drop_after_flush``).
+
+The FFT task ``zb_fft_unload`` first ended with a counterexample in which a
+marker job, which carries set 0, moved a computed set 0 to unload with no
+unload running, so the output stopped. A set now moves to unload only on
+the pop of its own data job (design review CR-47).
+
+The state property that the FFT hold exists only in GUARD or TRACK was
+dropped. The split state machine raises the hold in the clock between a
+flush and its drop, and a top-level run with a loss of signal showed it
+outside those states as well.
+
+9.4 Concurrent Twins
+--------------------
+
+Every proved property is also a concurrent assertion in the RTL, checked in
+every simulation. The twins are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Concurrent assertion
+   * - FIFO fill and order
+     - ``zb_fifo``: ``fifo_count_range``, ``fifo_no_overrun``,
+       ``fifo_ptr_gap`` (the write pointer leads the read pointer by the
+       fill, the invariant on which the order proof rests). The order itself
+       needs a reference queue, so in simulation it is checked by the
+       scoreboards of the benches
+   * - Output stage
+     - ``zb_out_stage``: ``out_stage_hold``, ``out_stage_take_in_reset``.
+       ``zb_ofdm_top``: ``top_m_hold``, ``top_m_soft_term_only``,
+       ``top_m_valid_after_term``
+   * - APB
+     - ``zb_frame_apb``: ``apb_error_without_access``,
+       ``apb_ready_after_setup``, ``apb_one_wait``, ``apb_error_command``,
+       ``apb_error_no_write``, ``apb_error_read_zero``,
+       ``apb_table_read_error``, ``apb_read_only_error``,
+       ``apb_table_strobe_error``, ``apb_p1_table_run_error``,
+       ``apb_shadow_busy_error``. ``zb_ofdm_top``: ``top_pready_in_reset``
+   * - FFT sets
+     - ``zb_fft``: ``fft_compute_owner``, ``fft_collect_owner``,
+       ``fft_compute_not_collected``, ``fft_unload_owner``,
+       ``fft_one_collect``, ``fft_one_compute``, ``fft_one_unload``,
+       ``fft_marker_keeps_set``
+   * - Frame states
+     - ``zb_frame_fsm``: ``lock_only_in_frame``, ``plan_only_in_track``,
+       ``plan_deliver_not_p1``, ``acq_and_stop``, ``anchor_with_stop``.
+       ``zb_frame_ctrl``, on the ports of the state machine:
+       ``fsm_stop_to_idle``, ``fsm_param_needed_in_track``,
+       ``fsm_fef_in_frame``, ``fsm_search_in_search``,
+       ``fsm_frac_in_search``
+   * - Relabel and drop
+     - ``zb_fft_collect``: ``collect_relabel_in_drop``
+
+10 Coverage
+===========
+
+``make coverage`` builds the top-level bench on the Large file list with
+Verilator's ``--coverage-line`` and ``--coverage-user`` into
+``build/cov/build``, runs the selected cases and the six bench tests on the
+base case, each in a folder of its own under ``build/cov/runs`` with a copy
+of the case inputs, merges the coverage files with ``verilator_coverage``
+and prints the report of ``dv/tb/coverage_report.py``. ``COV_SET=short``
+selects the representative subset ``COV_SHORT`` of ``dv/tb/coverage.mk``,
+and ``COV_CASES`` names any other list. A run that fails in the bench writes
+no coverage file and is listed by the report.
+
+Verilator gives a line point to each block of statements in a procedural
+block and a branch point to each arm of an ``if`` or ``case``. Continuous
+assignments carry no point, so the line figures count procedural code only.
+Lines of a constant table (``zb_fft_twiddle_rom``,
+``zb_frame_log2_table``) are left out of the unit figures, because each of
+them is one table entry, and are printed apart. The figures of a unit count
+a line as hit when any instance hit it.
+
+10.1 Covergroups
+----------------
+
+The covergroups sit in ``zb_tb_coverage``, which the bench instantiates.
+They sample port-level signals of the units and the frame controller's own
+wiring by hierarchical reference, and the bench's view of ``m_axis``.
+``get_coverage()`` reads 0 in Verilator, so the report counts the bins from
+the coverage file. The groups are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Group
+     - Sampled
+     - Bins
+   * - ``cg_mode``
+     - Every window command of a delivered symbol
+     - FFT size, guard and their cross (42), SISO and MISO
+   * - ``cg_pilots``
+     - Every such command with a matching bank
+     - Dx, Dy and their cross (12), normal and extended carriers
+   * - ``cg_cons``
+     - Every cell entering the demapper
+     - Constellation (BPSK to 256QAM and equalized-cell form) crossed with
+       rotation
+   * - ``cg_fef``
+     - Every FEF event of the frame controller
+     - Open (timer stop only) and timed (anchor in the next clock)
+   * - ``cg_p1``
+     - Every P1 result and every missing P1
+     - Found, missing, late (end more than half a guard after the end
+       predicted by the last P1 slot), false (decode below threshold)
+   * - ``cg_flow``
+     - End of every ``m_axis`` stall, every input overflow
+     - Stall below 10,000 clocks, stall of at least 10,000 clocks, overflow
+   * - ``cg_soft_reset``
+     - Rise of the soft reset
+     - Frame state IDLE, SEARCH, GUARD, TRACK
+   * - ``cg_commit``
+     - Every commit write
+     - Frame state IDLE, SEARCH, GUARD, TRACK
+   * - ``cg_table``
+     - Every accepted table write
+     - Table (the four P1 tables as one bin) crossed with CTRL.RUN
+
+10.2 Results
+------------
+
+The figures below come from ``make coverage`` on the short set, run with
+three jobs on the tree before the last merge of the equalizer and window
+control changes. 41 runs gave coverage files: the 38 cases of ``COV_SHORT``
+less ``p1_false_peaks_32k`` and ``signal_loss_1k``, which fail in the bench
+and write none (both are in the known-failing list), and less
+``fef_p1_lost_1k``, which was not run, and the six bench tests. The coverage bench was built before the assertion twins of section
+9.4 were added, which changes no line or branch point. Line and branch
+coverage per unit are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``chan_est``
+     - 409 of 432 (94.7 %)
+     - 274 of 286 (95.8 %)
+   * - ``common``
+     - 112 of 124 (90.3 %)
+     - 115 of 120 (95.8 %)
+   * - ``eq_demap``
+     - 673 of 680 (99.0 %)
+     - 283 of 298 (95.0 %)
+   * - ``fft``
+     - 332 of 340 (97.6 %)
+     - 190 of 194 (97.9 %)
+   * - ``frame_ctrl``
+     - 585 of 597 (98.0 %)
+     - 215 of 236 (91.1 %)
+   * - ``input_cond``
+     - 71 of 73 (97.3 %)
+     - 24 of 26 (92.3 %)
+   * - ``p1_detect``
+     - 291 of 297 (98.0 %)
+     - 302 of 306 (98.7 %)
+   * - ``pilot_track``
+     - 147 of 151 (97.4 %)
+     - 189 of 192 (98.4 %)
+   * - ``top``
+     - 25 of 25 (100 %)
+     - 12 of 12 (100 %)
+   * - ``window_ctrl``
+     - 398 of 426 (93.4 %)
+     - 311 of 330 (94.2 %)
+   * - All units
+     - 3,043 of 3,145 (96.8 %)
+     - 1,915 of 2,000 (95.8 %)
+
+Of the constant tables, 2,111 of the 4,102 twiddle entries and 133 of the
+134 log2 entries were read. 90 of the 138 covergroup bins were hit.
+
+10.3 Bins Not Hit
+-----------------
+
+The bins that no run of section 10.2 hit are listed below with the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bins
+     - Reason
+   * - ``cg_mode``: 32K, and 32K crossed with every guard
+     - The 32K case of the short set fails in the bench and writes no
+       coverage file. ``sfn_echo_32k`` and ``throughput_32k`` were not run
+       with coverage. 32K with guard 1/4 is not a mode of the specification
+       (S2 groups 5 and 7)
+   * - ``cg_mode``: 16K with every guard but 1/128
+     - The only 16K case run with coverage is at guard 1/128
+   * - ``cg_mode``: 1K with 19/128, 2K with 1/128, 1/16, 19/256 and 1/4,
+       4K with every guard but 1/16, 8K with every guard but 1/32
+     - No case of the short set has these modes. ``guard_echo_1k_19_128_*``
+       reaches 1K with 19/128 and the acquisition sweep reaches more, neither
+       run with coverage
+   * - ``cg_pilots``: Dy 16, Dx 3 with Dy 2, Dx 24 with Dy 2
+     - Dy 16 is reached only by the acquisition sweep, not run with
+       coverage. No case has Dx 3 or 24 with Dy 2
+   * - ``cg_pilots``: Dx 3, 12 and 24 with Dy 16
+     - Not a pilot geometry of the specification, refused at commit
+   * - ``cg_pilots``: extended carriers
+     - No top-level case uses extended carriers (a case is needed)
+   * - ``cg_cons``: BPSK and equalized-cell form rotated
+     - Rotation applies to QPSK to 256QAM only
+   * - ``cg_soft_reset``: SEARCH, GUARD, TRACK
+     - The build of section 10.2 sampled the state in the clock the soft
+       reset took effect, which is always IDLE. The state of the clock
+       before is now sampled, and has not been run. ``soft_reset_large``
+       resets in TRACK, and no case resets in SEARCH or GUARD
+   * - ``cg_commit``: SEARCH, GUARD
+     - Hosts commit before CTRL.RUN or in the parameters-needed state of
+       TRACK. No case commits during acquisition
+   * - ``cg_table``: P1 tables while running
+     - Refused with PSLVERR, so never an accepted write (``apb_errors``
+       checks the refusal)
+   * - ``cg_table``: MISO_REF while running
+     - No case loads the second-group signs after CTRL.RUN
+
+11 Mutants
+==========
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own
+copy of ``rtl/``, ``dv/``, ``sw/`` and the Makefile and runs the row's unit
+target there. A failing target kills the mutant. A build error, a line that
+no longer matches and a run past the time limit are reported as such and
+never count as a kill. ``MUTANT_IDS`` selects rows by id (for example
+``MUTANT_IDS=43-61``). A survivor needs a new test or a written equivalence
+in ``dv/mutants/waivers.tsv``, which holds at most two rows.
+
+``dv/mutants/draw_mutants.py --total 50`` brings the table to 50 rows shared
+among the eight units in proportion to their size, counted in lines of
+logic without comments, blank lines and constant tables. Rows already in
+the table whose line still applies count towards their unit's share, and
+half of each share is control logic. The lines of each unit and kind are
+drawn with ``shuf`` from a seeded random source, and each line gets the
+first operator of the fixed list that applies to it. A row leaves the table
+only when it does not build or its line is gone, and a later draw only adds
+rows.
+
+Rows 43 to 60 were drawn (seed ``zabrze-50``) on the tree after the
+equalizer, input conditioning, pilot tracking and window control changes
+were merged, where every earlier row still applied. The channel estimator
+and the guard correlator were then split, which removed the lines of rows
+41, 44 and 55, so those rows left the table, and rows 61 to 65 were drawn
+for the grown shares. The shares on the tree as it stands are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 12 16 32
+
+   * - Unit
+     - Lines of logic
+     - Share
+     - Rows
+     - Control, data
+   * - ``input_cond``
+     - 286
+     - 1
+     - 1
+     - 0, 1
+   * - ``p1_detect``
+     - 2,176
+     - 6
+     - 8
+     - 5, 3
+   * - ``window_ctrl``
+     - 3,204
+     - 9
+     - 9
+     - 6, 3
+   * - ``fft``
+     - 1,657
+     - 5
+     - 5
+     - 2, 3
+   * - ``pilot_track``
+     - 1,346
+     - 4
+     - 4
+     - 2, 2
+   * - ``chan_est``
+     - 2,893
+     - 9
+     - 9
+     - 5, 4
+   * - ``eq_demap``
+     - 2,878
+     - 9
+     - 9
+     - 5, 4
+   * - ``frame_ctrl``
+     - 2,363
+     - 7
+     - 8
+     - 5, 3
+
+The table holds 53 rows, 29 of them in control logic. The P1 detector and
+the frame controller hold rows above their share from earlier draws.
+
+11.1 Results of the New Rows
+----------------------------
+
+The new rows were run with ``make JOBS=3 mutants MUTANT_IDS=43-60
+MUTANT_TIMEOUT=1800`` and stopped before the end, because each row runs the
+unit target of both builds and the machine was shared. The rows with a
+result are listed below. Rows 49, 52 to 54, 56 to 60 and 61 to 65 have not
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 16 60
+
+   * - Row
+     - Unit
+     - Result
+     - Note
+   * - 43
+     - ``input_cond``
+     - Killed
+     - ``test-p1``, 2 of 9 cases fail
+   * - 44
+     - ``window_ctrl``
+     - Killed
+     - Run before its line left with the split
+   * - 45
+     - ``window_ctrl``
+     - Survived
+     - ``floor_scaled`` in ``zb_delay_profile`` takes the 12-times floor at
+       exactly ``QualityCount`` hits. No job has that count with a quality
+       between 12 and 16 times the mean, so a test is needed
+   * - 46
+     - ``window_ctrl``
+     - Survived
+     - ``conv_stop`` in ``zb_win_place`` needs both a restart and a relatch
+       to stop a conversion. No test restarts or relatches during a
+       conversion, so a test is needed
+   * - 47
+     - ``window_ctrl``
+     - Killed
+     - ``test-window``
+   * - 48
+     - ``window_ctrl``
+     - Killed
+     - ``test-window``
+   * - 50
+     - ``fft``
+     - Survived
+     - The butterfly saturates at exactly ``OutMax`` with the same value and
+       the flag set, which ``fft_no_clip`` would report. No vector gives an
+       output of exactly full scale, so a test is needed
+   * - 51
+     - ``fft``
+     - Killed
+     - ``test-fft``

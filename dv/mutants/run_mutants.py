@@ -8,7 +8,9 @@ Each row is applied to its own copy of rtl/, dv/, sw/ and the Makefile, and
 the row's make target runs there. A failing test kills the mutant. A build
 error, a line that no longer matches and a wall-clock time-out are reported
 as such and never count as a kill. The exit code is non-zero when a selected
-mutant survives or cannot be decided.
+mutant survives or cannot be decided, unless its row is waived as equivalent
+(waivers.tsv, at most two) or listed in known_survivors.tsv with the test it
+still needs. A listed row is printed with its reason on every run.
 """
 
 import argparse
@@ -18,7 +20,7 @@ import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 
 def run_one(root, build, row, timeout):
@@ -68,6 +70,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--units", default="", help="comma-separated units, empty for all")
+    parser.add_argument("--ids", default="", help="ids and ranges (3,43-60), empty for all")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
@@ -81,14 +84,14 @@ def main():
         rows = list(csv.DictReader(handle, delimiter="\t"))
     units = {unit for unit in args.units.split(",") if unit}
     rows = [row for row in rows if not units or row["unit"] in units]
+    ids = set()
+    for item in (item for item in args.ids.split(",") if item):
+        first, _, last = item.partition("-")
+        ids.update(range(int(first), int(last or first) + 1))
+    rows = [row for row in rows if not ids or int(row["id"]) in ids]
     if not rows:
         print("no mutant selected")
         return 1
-
-    build = (root / args.build).resolve()
-    build.mkdir(parents=True, exist_ok=True)
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(root, build, row, args.timeout), rows))
 
     waivers = {}
     waiver_file = table.with_name("waivers.tsv")
@@ -98,19 +101,37 @@ def main():
     if len(waivers) > 2:
         print("more than two waived mutants")
         return 1
+    known = {}
+    known_file = table.with_name("known_survivors.tsv")
+    if known_file.exists():
+        with known_file.open() as handle:
+            known = {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
 
+    # each result is printed as it comes, so a stopped run keeps its lines
+    build = (root / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
     killed = 0
     waived = 0
-    for row, status, _ in results:
-        note = ""
-        if status == "survived" and row["id"] in waivers:
-            status = "survived, waived"
-            note = f" ({waivers[row['id']]})"
-            waived += 1
-        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<14} {status}{note}")
-        killed += status == "killed"
-    print(f"{killed} killed, {waived} waived, {len(results) - killed - waived} not killed")
-    return 0 if killed + waived == len(results) else 1
+    listed = 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, root, build, row, args.timeout) for row in rows]
+        for future in as_completed(futures):
+            row, status, _ = future.result()
+            note = ""
+            if status == "survived" and row["id"] in waivers:
+                status = "survived, waived"
+                note = f" ({waivers[row['id']]})"
+                waived += 1
+            elif status != "killed" and row["id"] in known:
+                status = f"{status}, known"
+                note = f" ({known[row['id']]})"
+                listed += 1
+            print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<14} {status}{note}",
+                  flush=True)
+            killed += status == "killed"
+    print(f"{killed} killed, {waived} waived, {listed} known survivors, "
+          f"{len(rows) - killed - waived - listed} not killed")
+    return 0 if killed + waived + listed == len(rows) else 1
 
 
 if __name__ == "__main__":

@@ -188,7 +188,7 @@ module zb_fft
             end
           end
           SET_DONE: begin
-            if (unl_pop && head_job.set == 1'(s)) begin
+            if (unl_pop && head_job.mark == MARK_NONE && head_job.set == 1'(s)) begin
               set_state_q[s] <= SET_UNLOAD;
             end
           end
@@ -407,11 +407,13 @@ module zb_fft
   logic [Sets-1:0] in_collect;
   logic [Sets-1:0] in_compute;
   logic [Sets-1:0] in_unload;
+  logic [Sets-1:0] in_done;
 
   for (genvar s = 0; s < Sets; s++) begin : g_owner
     assign in_collect[s] = (set_state_q[s] == SET_COLLECT);
     assign in_compute[s] = (set_state_q[s] == SET_COMPUTE);
     assign in_unload[s]  = (set_state_q[s] == SET_UNLOAD);
+    assign in_done[s]    = (set_state_q[s] == SET_DONE);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -445,5 +447,15 @@ module zb_fft
   `ZB_ASSERT(fft_compute_budget, cmp_done |-> cmp_cycles_q <= cmp_budget)
   `ZB_ASSERT(fft_no_clip, !cmp_sat)
   `ZB_ASSERT(fft_log2_supported, claim |-> fft_log2(claim_desc.fft_size) <= FftLog2Max)
+
+  // the compute set is never written by the collection or read by the unload
+  logic unl_reading;
+  assign unl_reading = unl_req[0].en || unl_req[1].en || unl_req[2].en || unl_req[3].en;
+
+  `ZB_ASSERT(fft_compute_not_collected, cmp_busy && col_wr_valid && !drop_i |-> col_set != cmp_set_q)
+  `ZB_ASSERT(fft_unload_owner, unl_reading |-> set_state_q[unl_set_q] == SET_UNLOAD)
+  // a marker job carries no set, so its pop must not move a computed set to unload
+  `ZB_ASSERT(fft_marker_keeps_set,
+             unl_pop && head_job.mark != MARK_NONE |=> (in_unload & $past(in_done)) == '0)
 
 endmodule

@@ -272,7 +272,8 @@ class EqDemap:
         return cons, bool(rotated), int(fec), self.pointer, last
 
     # equalizer
-    def equalize(self, cell, cons, products=None):
+    def equalize(self, cell, cons, products=None, default=False):
+        """A cell taken on the register default of s2 gets the zero-forcing point."""
         s2 = self.s2
         rr, ri = derotate(cell["re"], cell["im"], cell["phase"])
         hr = int(cell["h_re"])
@@ -283,7 +284,7 @@ class EqDemap:
             power = hr * hr + hi * hi
         else:
             p_re, p_im, power = products
-        m_sum, e_sum = recip(min(power + s2, POWER_MAX))
+        m_sum, e_sum = recip(min(power + (0 if default else s2), POWER_MAX))
         m_a, e_a = recip(power)
         noise_m, noise_e = recip(s2)
         y_re = sat(rnd(p_re * m_sum, e_sum + 10), 16)
@@ -404,7 +405,7 @@ class EqDemap:
         """Beats of one cell from its segment on.
 
         products are P and A of a cell of a MISO pair. Cells of MISO symbols
-        are never decided cells of the error power.
+        and cells with H = 0 are never decided cells of the error power.
         """
         cons, rotated, fec, entry, entry_last = self.segment(cell, index)
         form = bool(self.cell_form) or cons == "CELL"
@@ -416,7 +417,7 @@ class EqDemap:
         follows = self.previous == (key, entry, index - 1)
         self.previous = (key, entry, index)
         self.last_tags = tags
-        eq = self.equalize(cell, cons, products)
+        eq = self.equalize(cell, cons, products, default=bool(tags["csi_default"]))
         meta = dict(meta or {}, cons=cons, s2=self.s2, index=index)
         last = int(bool(cell["eos"]))
 
@@ -446,7 +447,7 @@ class EqDemap:
                 self.block_open = True
         else:
             beats += self.cut()
-            if cons in DIM_BITS and products is None and decided:
+            if cons in DIM_BITS and products is None and decided and (eq["hr"] or eq["hi"]):
                 self.error_terms(eq, cons)
             if form:
                 user = self.user(tags, eq["csi"], cell_form=1, erased=int(half))
