@@ -175,9 +175,10 @@ test with its present status.
        is kept. Acquisition restarts only outside that range.
      - Acceptance within G + 32 samples is built and covered by the state
        machine section of ``test-frame``. ``p1_late_path_1k`` (path 100
-       samples late at guard 128), ``p1_jitter_gi8`` and, since the search
-       stays open over the whole range (R3-9), ``p1_late_path_32k`` pass at
-       the top.
+       samples late at guard 128) passes at the top. ``p1_late_path_32k``
+       passed once the search stayed open over the whole range (R3-9), and
+       it and ``p1_jitter_gi8`` fail on the merged tree since the first-window
+       placement (known issues).
    * - R2-2
      - 32K, Dx 12, equal paths 1,843 samples apart. Locked to the late path,
        the grid sees delays of -1,843 and 0, which fixed taps for 0 to 2,048
@@ -743,9 +744,13 @@ still fails is on the known-issues list of the README and in
      - ``test-window`` checks the placement bit for bit. Every window of the
        21 ``guard_echo_1k_*`` cases lies in the ISI-free zone from the first
        delivered symbol, and the window check has no allowance before the
-       first placement. ``guard_echo_1k_1_128_p90`` (zone 0.8 samples) gets
-       its first window at -0.5 samples, and a later profile moves it 0.2 to
-       0.5 samples past the zone (known issue).
+       first placement, and 20 of the 21 cases pass.
+       ``guard_echo_1k_1_128_p90`` (zone 0.8 samples) gets its first window
+       at -0.5 samples, and a later profile moves it 0.2 to 0.5 samples past
+       the zone. The prefix difference is not invariant to the carrier
+       offset left at the time of the placement, and ``cfo_both_integer_2k``,
+       ``cfo_data_half_2k``, ``cfo_data_integer_2k`` and ``p1_jitter_gi8``
+       fail since this change (regressions, known issues). Open.
    * - R3-2
      - 1K, 0.9-guard echo, guards 19/128 and 1/4. After a first placement
        that moved the window by 62 or 92 samples, the following symbols were
@@ -757,8 +762,9 @@ still fails is on the known-issues list of the README and in
        stays until the frame ends, the FFT ramp carries the move and the
        channel estimator centres the delay (R3-3).
      - ``window_move_mid_frame_1k`` forces a move of 64 samples in mid-frame
-       and checks every later symbol within 0.5 dB of the float model.
-       Passes. MISO frames still take the mid-frame reference, and
+       and checks every later symbol within 0.5 dB of the float model. It
+       passed on the channel estimator branch and misses by 0.3 dB on one
+       symbol on the merged tree (known issue). MISO frames still take the mid-frame reference, and
        ``miso_window_move_1k`` shows a loss shared with the float model
        (known issue).
    * - R3-3
@@ -835,7 +841,9 @@ still fails is on the known-issues list of the README and in
        missing P1 is declared once the search has closed and no decode is
        awaited.
      - ``test-frame`` late-P1 and peak-deadline sections,
-       ``p1_late_path_32k`` and ``p1_lost_burst`` (R2-6) pass.
+       and ``p1_lost_burst`` (R2-6) pass. ``p1_late_path_32k`` passed on
+       the frame controller branch and fails on the merged tree, where no
+       symbol of its acquisition frame is delivered (known issue).
    * - R3-10
      - ``cold_start_fef_every_frame`` delivered no cell (R2-4), and an
        undecoded FEF P1 was flywheeled as T2 symbols.
@@ -852,8 +860,10 @@ still fails is on the known-issues list of the README and in
      - A symbol with a grid point that has neither a past nor a future pilot
        leaves every cell with a zero channel and zero CSI (channel estimator
        section 5.5.1).
-     - ``test-chan_est`` case ``lone_1k`` is bit-true.
-       ``lone_dy2_symbol_8k`` fails (known issue).
+     - ``test-chan_est`` case ``lone_1k`` is bit-true, and ``test-eq_demap``
+       case ``zero_h`` checks that such cells stay out of the error power.
+       ``lone_dy2_symbol_8k`` still checks the MER of the flagged symbol and
+       fails (known issue).
    * - R3-12
      - A relabel of a speculative P2 window in the same clock as a drop was
        only asserted never to happen.

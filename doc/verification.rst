@@ -940,10 +940,9 @@ A single case is run by hand as follows::
 
 The bench builds on both file lists and runs every case and directed test
 listed in section 5. The latest run of ``make test`` in a clean clone gave
-96 passing runs and 19 known failures, and every one of the 19 is in
+102 passing runs and 29 known failures, and every one of the 29 is in
 ``dv/tb/known_failing.txt`` with its reason. In the bit-true cases every
-beat matched ``expect.hex``. The failures group as listed
-below.
+beat matched ``expect.hex``. The failures group as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -951,85 +950,40 @@ below.
 
    * - Runs
      - Cause
-   * - Seven ``guard_echo_1k_*_p90`` cases
-     - The acquisition frame is windowed with ISI until its first delay
-       profile, because the P1 end lies near the earliest path, and at guard
-       1/128 the zone is narrower than the placement error (CR-44). Later
-       frames are within 0.4 dB of the float model
-   * - ``guard_echo_1k_1_4_p50`` and its Small run
-     - The window is kept ISI-free where the eight interpolation taps fit
-       the echo worse
-   * - ``cold_acq_1k_gi128``, ``cold_acq_1k_dx12``,
-       ``fft_size_change_1k_gi128``, ``cold_acq_2k_rot``
-     - Data arrives within two frames, but MER or LLR sign agreement misses
-       its margin
-   * - ``sfn_late_lock_dx12``
-     - Delay centring (R2-2) is not built
-   * - ``weak_echo_alias_1k``
-     - A weak echo read as a pre-echo from a short profile axis (CR-39)
-   * - ``p1_late_path_32k``
-     - The P1 search closes before a P1 ending late on an echo (R2-1)
-   * - ``cold_start_fef_every_frame``
-     - A failed FEF trial resumes a grid that misses the next T2 P1 (R2-4)
-   * - ``int_slip_1k``
-     - The window moves after a carrier step, cause not analysed
+   * - ``cfo_both_integer_2k``, ``cfo_data_half_2k``,
+       ``cfo_data_integer_2k``, ``p1_jitter_gi8``
+     - Regressions since the first windows are placed from the prefix
+       difference, which a residual carrier offset disturbs (R3-1)
+   * - ``track_ramp_8k``, ``eqcell_dx12_1k``, ``miso_dx3_1k``,
+       ``window_move_mid_frame_1k``, ``p1_late_path_32k``
+     - Regressions on the merged tree, each passing on its own branch
+       before the merge, causes not isolated
+   * - ``guard_echo_1k_1_128_p90``, ``sfn_echo_32k``
+     - A profile moves the window past the 0.8-sample zone, and the 32K
+       echo case misses its MER after the first-window placement
+   * - ``sfn_late_lock_dx12``, ``sfn_late_lock_32k``
+     - A Dx 12 profile reads the early path aliased (R3-3)
+   * - ``llr_dx12_1k``, ``llr_dx24_2k``, ``cold_acq_2k_rot``
+     - LLR signs agree with max-log on the block's own cells, but not with
+       the float receiver (R3-13)
+   * - ``int_slip_1k``, ``int_slip_m2_1k``, ``signal_loss_1k_gi128``
+     - A symbol of the frame after a recovery is low (R3-16)
+   * - ``lone_dy2_symbol_8k``
+     - The check asks for the MER of a symbol that the channel estimator
+       now flags by a zero channel (R3-11)
+   * - ``miso_window_move_1k``, ``miso_8k``, ``miso_dx12_1k``
+     - MISO cells give no MER, a mid-frame move costs both receivers about
+       14 dB, and the acquisition frame at Dx 12 keeps the reference of the
+       P1 end (R3-19)
+   * - ``track_window_before_p1_32k``
+     - Long target, run only before the fix of R3-18
    * - ``p1_false_peaks_32k``
      - Frames shorter than the guard search (CR-17)
 
-The cases added with the window placement, soft-bit, join, loss, FEF and
-MISO review items (R3-1 to R3-19) were each run once with ``make
-tb-run-<case>`` or their long target, not yet within a whole ``make test``,
-and the short ones again on the tree with the fixes of the equalizer,
-pilot tracking, resampler and delay profile (``lone_dy2_symbol_8k``,
-``window_move_mid_frame_1k`` and ``llr_dx12_1k`` also after the channel
-estimator changes that followed). Of those,
-``window_move_mid_frame_1k``, ``noise_after_p1_1k_gi4``,
-``noise_after_p1_1k_gi128``, ``rotated_short_block_cells_1k``,
-``two_path_1k`` with its Small run, and the long ``weak_echo_axis_32k``
-pass. The ones that
-fail are in ``dv/tb/known_failing.txt``, and they group as listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Runs
-     - Cause
-   * - ``sfn_echo_32k``, ``weak_echo_axis_8k``, ``weak_echo_axis_16k``, six
-       ``guard_echo_1k_*_p90`` cases
-     - Windows of the acquisition frame before its first delay profile lie
-       outside the ISI-free zone (R3-1)
-   * - ``llr_dx12_1k``, ``llr_dx24_2k``
-     - LLR signs agree with max-log on the block's own cells, but not with
-       the float receiver (R3-13)
-   * - ``rotated_join_1k``
-     - The join itself passes (R3-15). The default-form P2 cells of the
-       acquisition frame take NOISE_VAR at reset and miss the MER
-   * - ``signal_loss_1k``, ``signal_loss_1k_gi128``
-     - No loss at the reset LOSS_CFG (R3-17)
-   * - ``int_slip_1k``, ``int_slip_m2_1k``
-     - P2 symbol 0 of the frame after a removed slip is 6 to 7 dB low
-       (R3-16)
-   * - ``fef_p1_lost_1k``
-     - A FEF whose P1 is lost is flywheeled as T2 symbols (R3-10)
-   * - ``lone_dy2_symbol_8k``, ``track_window_before_p1_32k``
-     - Data symbols that end an acquisition frame without a seed get no
-       estimate for part of their grid (R3-11). The tracking window before a
-       32K P1 is voided (R3-18)
-   * - ``sfn_late_lock_32k``
-     - No delay centring in the interpolation taps (R3-3)
-   * - ``miso_window_move_1k``, ``miso_8k``
-     - MISO cells give no MER, and a mid-frame window move costs both
-       receivers about 14 dB (R3-19)
-
-``make test-track-200`` passes with the settled-loop rule for data-grid
-profiles. ``make test-sfn-echo-long`` was last run before the MISO reference,
-the settled-loop rule and the speculative P2 windows were merged. In
-``make test-acq-sweep`` every case gives data within two frames, while 21 of
-the 23 runs fail their own MER or LLR checks and ``acq_8k_gi19`` stops on an
-FFT assertion after a placement from a guard-length arc (CR-46). Cover
-properties are compiled but not collected, because no run enables coverage
-yet.
+``make test-sfn-echo-long`` and ``make test-track-200`` were run on the
+window control branch before the last merges (section R3-7 of the design
+review table). ``make test-acq-sweep`` was last run before the equalizer
+fix of CR-48 and stopped after 15 of 23 cases.
 
 9 Formal Proofs
 ===============

@@ -166,8 +166,9 @@ would exceed the CI time aim on its own or does not pass yet:
 
 ## Measured results
 
-The figures below were measured on the tree as it stands. Each row names
-the make target that measured it.
+The figures below name the make target that measured them. Rows that say
+"earlier tree" were measured on a branch before the last merges and were not
+run again on the tree as it stands.
 
 | Item | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -175,154 +176,126 @@ the make target that measured it.
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | FFT bit-true against the model, 1K to 32K, both builds | every carrier | every run | `make test-fft` |
 | FFT compute, 32K | about 65,600 clocks | 65,601 clocks | `make test-fft` |
-| P1 decode after the P1 end | at most 5,000 clocks | at most 4,358 clocks | `make test-p1` |
-| Highest P1 correlator metric of a data or P2 prefix, every size and guard | below the reset threshold 0.45 | 0.323 (1K, guard 1/4) | `make p1-metric` |
-| Guard found under a 0 dB echo at 10, 50 and 90 percent of every guard of the S2 group, 1K, 8K and 32K, 25 dB SNR | every case | 60 of 60 | `make test-window-sweep` |
-| Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16, MISO at Dx 3, 6 and 12 | every cell, H1 and H2 | 28 of 28 runs | `make test-chan_est` |
-| Demapper against the model, every constellation, rotated and MISO pairs | every beat | 36 of 36 runs | `make test-eq_demap` |
-| Delay-profile placement against an independent calculation, 1K to 32K, both builds | every job | 14 of 14 jobs and the start and abort rules | `make test-window` |
+| P1 decode after the P1 end | at most 5,000 clocks | every result 4,102 clocks after its peak decision, at most 4,462 clocks after the P1 end | `make test-p1` |
+| P1 peak decisions against the model | same position and count | 9 of 9 runs | `make test-p1` |
+| Highest P1 correlator metric of a data or P2 prefix, every size and guard | below the reset threshold 0.45 | 0.323 (1K, guard 1/4), earlier tree | `make p1-metric` |
+| Guard found under a 0 dB echo at 10, 50 and 90 percent of every guard of the S2 group, 1K, 8K and 32K, 25 dB SNR | every case | 60 of 60, earlier tree (not run after the first-window placement) | `make test-window-sweep` |
+| Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16, MISO at Dx 3, 6 and 12, delay centring | every cell, H1 and H2 | every run (32 runs, with delay centring at moves of -180 to +243 samples) | `make test-chan_est` |
+| Demapper against the model, every constellation, rotated, joined and MISO pairs | every beat | 39 of 39 runs | `make test-eq_demap` |
+| Delay-profile placement against an independent calculation, 1K to 32K, both builds | every job | 31 of 31 jobs, 114 checks | `make test-window` |
 | Top level, bit-true cases (`p1_to_llr_1k_ideal`, `p2_segments_1k`, `advance_clamp_1k`, `cfo_boundary_1k_ideal`, `fc_backpressure_1k`) | every beat | every beat equal | `make test` |
-| Top level, 1K AWGN 20 dB (`awgn_1k`), equalized MER | within 0.5 dB of the float model (18.73 dB) | 18.71 dB | `make test` |
+| Top level, 1K AWGN 20 dB (`awgn_1k`), equalized MER | within 0.5 dB of the float model | 19.07 dB against 19.07 dB | `make test` |
 | Use case 3, LLR signs against an exhaustive float max-log demapper on the block's own cells (`llr_quality_1k`) | at least 99.9 percent per constellation | 100 percent for every constellation, rotated and not | `make test` |
-| Use case 3, LLR magnitude against the bound of the equalizer datapath section | every bit | every bit | `make test` |
-| Use case 4, 32K, guard 1/128, strobes 5 clocks apart, 256QAM, sink ready 70 percent (`throughput_32k`) | no overflow, latency at most Dy + 2 = 6 symbol periods | no overflow, latency 4.26 median, 4.42 worst | `make test` |
-| Cold start, first data beat after the first P1 (`cold_start_1k`) | within two frames | 1.97 frames | `make test` |
-| Use case 2, cold acquisition over 23 seeded modes | 95 percent within two frames | 23 of 23 give their first data beat within two frames, but only 2 of the 23 runs also pass their own MER and LLR checks, and `acq_8k_gi19` stopped on an FFT assertion before the placement limit of CR-45 (known issues) | `make test-acq-sweep` |
-| Use case 1, 32K, guard 1/128, 256QAM, 25 dB, 0 dB echo at 90 percent of the guard (`sfn_echo_32k_frames`, 61 symbols) | MER within 0.5 dB of the float model | 9.40 dB against 8.52 dB, every placed window ISI-free, measured before the MISO reference, the settled-loop profile rule and the speculative P2 windows were merged | `make test-sfn-echo-long` |
-| Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, every check passes with the settled-loop profile rule (before it, the first data profile moved the window to the clamp) | `make test-track-200` |
-| 0 dB echo at 10 and 50 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model with an ISI-free window | 13 of 14 | `make test` |
+| Use case 3, LLR signs against the float receiver at Dx 12 and 24 (`llr_dx12_1k`, `llr_dx24_2k`) | at least 99.9 percent | 99.873 and 98.258 percent (known issues) | `make test` |
+| Use case 4, 32K, guard 1/128, strobes 5 clocks apart, 256QAM, sink ready 70 percent (`throughput_32k`) | no overflow, latency at most Dy + 2 = 6 symbol periods | no overflow, latency 4.34 median, 4.41 worst | `make test` |
+| Use case 2, cold acquisition over 23 seeded modes | 95 percent pass within two frames | stopped after 15 of 23 cases, before the equalizer fix of CR-48: 13 gave their first data beat within two frames, 2 also passed every check of their own (known issues) | `make test-acq-sweep` |
+| Use case 1, 32K, guard 1/128, 256QAM, 25 dB, 0 dB echo at 90 percent of the guard (`sfn_echo_32k_frames`, 61 symbols) | MER within 0.5 dB of the float model, every window ISI-free | 9.45 dB against 8.51 dB, 59 windows all ISI-free from the first delivered symbol, earlier tree (window control branch) | `make test-sfn-echo-long` |
+| Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, 212 windows in the zone, MER 17.63 dB against 18.15 dB (0.02 dB short), earlier tree (window control branch) | `make test-track-200` |
+| 0 dB echo at 10, 50 and 90 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model, every window ISI-free from the first delivered symbol | 20 of 21 pass, every window in the zone from the first delivered symbol; `guard_echo_1k_1_128_p90` misses (known issues) | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
-| Top level, cases and bench tests run, 13 of the cases also on the Small build | every run | 96 pass, 19 known failing (listed below) | `make test` |
-| Timing at 64 MHz, slow and fast corners, every unit and the flat Large top | no negative setup slack | every unit run meets both corners except window control, which misses the slow corner by 0.36 ns at unit level on a path from its anchor input port (known issues); units changed since the last full run were run again (window control -0.36 ns, channel estimator 3.59 ns, pilot tracking 5.53 ns, equalizer 1.82 ns, frame controller 5.19 ns slow); the flat Large top of the merged design was not run | `make synth` |
-| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 150,406 and P1 detector 123,485 miss, every other unit is under 80,000 (channel estimator 77,792, window control 71,595, FFT 68,597, pilot tracking 28,115, frame controller 25,040) | `make synth` |
-| SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small | `make synth` |
-| Mutants, 33 one-line faults over the eight units (15 in control logic) | every one killed, at most two waived | 31 killed, 2 waived as equivalent | `make mutants` |
-| `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 21 minutes, 31 minutes with `make mutants` (missed, known issue) | `bash .ci/run` |
+| Top level, cases and bench tests run, some cases also on the Small build | every run | 102 pass, 29 known failing (listed below), 9 of which are regressions of this round | `make test` |
+| Proofs at small sizes | every task proved | 8 of 9 tasks: FIFO at depths 2, 3 and 4, output stage, APB register file, FFT set ownership and unload, frame states; the relabel task does not close (known issues) | `make formal` |
+| Line and branch coverage, top-level bench, short set of 35 cases and 6 bench tests | 90 percent | 96.8 percent of lines and 95.8 percent of branches, 90 of 138 covergroup bins, earlier tree | `make coverage COV_SET=short` |
+| Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | 0.221 ns slow, 7.593 ns fast, 558,834 cells, on the tree before this round of fixes; hold -0.919 ns before clock tree synthesis | `make -C syn flat FLAT=large` |
+| Timing at 64 MHz, units changed since | no negative setup slack | window control -2.095 ns slow on its anchor input port path (known issues), channel estimator 3.51 ns, equalizer 1.17 ns, input conditioning 6.69 ns, pilot tracking 6.47 ns | `make synth` unit targets |
+| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 149,853, P1 detector 123,403 and window control 94,266 miss; channel estimator 79,636, FFT 68,597, input conditioning 31,102, pilot tracking 30,281, frame controller 26,337 | `make synth` unit targets |
+| SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small, before the tap copy of the channel estimator (one 256 x 64 two-port macro) | `make synth` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the frame controller reached global routing (setup -0.015 ns slow after clock tree), the FFT was stopped in global placement of its second attempt (known issues) | `make pnr DESIGN=<unit>` |
+| Mutants, 53 one-line faults over the eight units | every one killed, at most two waived | @@MUT@@ | `make mutants` |
+| `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 22 minutes for lint and test (missed, known issue) | `bash .ci/run` |
 
 ## Known issues
 
 Each line is a failing test, a missed target, a weakness or a feature not
 yet built. The failing top-level runs are listed with their reasons in
-`dv/tb/known_failing.txt`.
+`dv/tb/known_failing.txt`, and mutants that still need a test in
+`dv/mutants/known_survivors.tsv`.
 
-- Use case 1 under a 0 dB echo at 90 percent of the guard, missed after two
-  attempts: with two equal paths the P1 correlation is flat between them and
-  the P1 end lands near the earliest path, so the two or three windows of
-  the acquisition frame before its first delay profile lie 16 to 79 samples
-  before the ISI-free zone (guards 1/32 to 1/4). Six `guard_echo_1k_*_p90`
-  cases miss the MER target (18.8 to 23.0 dB against 24.1 to 24.9 dB from
-  the float model with an ISI-free window, 9.1 against 21.6 dB at guard
-  1/4), while their later frames are within 0.4 dB. Symbols after a large
-  first move also stay low, cause not found. `sfn_echo_32k` passes, and its
-  first three windows of frame 1 lie outside the zone, which the window
-  check allows before the first placement of a timer run.
-- `guard_echo_1k_1_4_p50`: the window is ISI-free but the keep rule leaves
-  it at -81.5 samples, where the eight interpolation taps fit the echo
-  worse (21.17 against 22.46 dB), on both builds.
-- `guard_echo_1k_1_128_p90`: the ISI-free zone is 0.8 samples wide and the
-  placed window starts 0.8 samples past it (21.62 against 24.85 dB).
-- Eight frequency-interpolation taps cannot flatten a delay band near N/Dx:
-  at 8K, guard 1/8 and Dx 6 (85 percent of N/Dx) the error reaches -14.7 dB
-  at the band edge (`make model-selftest` prints it). Delay centring in the
-  interpolator (channel estimator section 12) is not built, so
-  `sfn_late_lock_dx12` (4K, Dx 12, locked to the late of two equal paths)
-  reads the early path aliased and places the window outside the zone.
-- `weak_echo_alias_1k`: at 1K, guard 1/4, a path 10 dB down at 218 samples
-  is read from the 341-sample profile axis of the P2 grid as a pre-echo, and
-  the window is moved outside the ISI-free zone (CR-39).
-- Use case 2: all 23 seeded cases of `make test-acq-sweep` give their first
-  data beat within two frames, but 21 of the 23 runs fail their own MER or
-  LLR checks (P2 cells in default form 1 to 3 dB below the float model, LLR
-  sign agreement down to 0.73 in `acq_4k_rot`, the same in the commit frame
-  and later frames). In `acq_8k_gi19` a profile of noise after the signal
-  ended moved the window earlier by more than a guard and the FFT stopped on
-  `collect_no_overlap`; a job is now limited to one guard (CR-45), and the
-  sweep was not run again. A single path is placed about half a profile
-  axis off where the axis is shorter than 5/4 of the guard (8K guard 19/128
-  and 32K 19/128 with Dx 6, 16K 19/256 with Dx 12, CR-46). At the top, `cold_acq_1k_gi128`
-  (MER 22.90 against 22.92 dB), `cold_acq_1k_dx12` (LLR signs 0.915) and
-  `fft_size_change_1k_gi128` (LLR signs 0.994) now acquire in time and fail
-  on quality, and `cold_acq_2k_rot` misses its P2 MER by 0.1 dB.
-- A MISO or extended-carrier commit on a data symbol, and a SISO commit in a
-  frame with no P2 symbol sequenced (an acquisition frame at 8K and above),
-  still wait for the next frame start. Speculative P2 windows are also sent
-  and freed unused in frames with a learned length, and a relabel in the
-  same clock as a drop is only asserted never to happen.
+- Regressions of the first-window placement: `cfo_both_integer_2k`,
+  `cfo_data_half_2k` and `cfo_data_integer_2k` (about 13 dB against 24 dB)
+  and `p1_jitter_gi8` (LLR signs 0.965) passed before the first windows
+  were placed from the prefix difference and fail since. The prefix
+  difference |a - b|**2 is not invariant to the carrier offset left at the
+  time of the placement, which raises the bins of the ISI-free span (a
+  half-carrier offset inverts them). A phase-invariant measure, the bin
+  energy less twice the magnitude of the bin correlation or a difference
+  derotated by the phase of the guard decision, is the likely fix.
+- Further regressions on the merged tree, each passing on its own branch
+  before the merge, causes not isolated: `track_ramp_8k` (5.07 dB against
+  8.78 dB, also failing on the channel estimator branch), `eqcell_dx12_1k`
+  (18.48 against 18.99 dB), `miso_dx3_1k` (25.37 against 26.22 dB),
+  `window_move_mid_frame_1k` (one symbol after the forced move 0.8 dB low)
+  and `p1_late_path_32k` (no symbol of the acquisition frame delivered,
+  likely because the first windows of a searched grid now wait for the
+  placement).
+- `signal_loss_1k_gi128`: loss is reported at the reset LOSS_CFG and no
+  window moves on the noise, but a symbol of the frame after the recovery
+  reads 0 dB.
+- `guard_echo_1k_1_128_p90`: the first windows lie inside the 0.8-sample
+  zone, and a later delay profile moves the window 0.2 to 0.5 samples past
+  it (23.89 dB against 27.32 dB).
+- Window control maps to 94,266 cells against the unit budget of 80,000
+  and misses the slow corner by 2.1 ns at unit level on the path from its
+  anchor input port, both since the first-window placement. Registering
+  the guard length of the anchor mode is the proposed timing fix.
+- `sfn_late_lock_dx12` and `sfn_late_lock_32k` (`make test-sfn-late-32k`):
+  delay centring is built, but a Dx 12 profile reads the early path aliased
+  and moves the window out of the zone for part of a frame.
+- MISO: the error power leaves MISO cells out (not built, the equalizer is
+  over its budget), so MISO frames measure no noise variance or MER
+  (`miso_8k`, `miso_window_move_1k`). MISO frames still take a new phase
+  reference in mid-frame, and after a mid-frame move both receivers lose
+  about 14 dB. At Dx 12 the acquisition frame's data symbols keep the phase
+  reference of the P1 end (`miso_dx12_1k`, 22.96 dB against 23.97 dB).
+- `lone_dy2_symbol_8k`: the lone symbol is now flagged by a zero channel
+  and zero CSI, as the channel estimator section states, but the case still
+  checks its MER, and the next P2 symbol runs on the reset NOISE_VAR.
+- `int_slip_1k`, `int_slip_m2_1k`: the first symbol of the frame after a
+  removed slip inherits the noise variance of the last slipped symbol
+  (17.9 dB against 23.9 dB).
+- LLR signs against the float receiver miss 0.999 at Dx 12 and 24
+  (`llr_dx12_1k` 0.99873, `llr_dx24_2k` 0.98258 with 256QAM at 0.958) and in
+  `cold_acq_2k_rot` (0.99897), while the demapper agrees with exhaustive
+  max-log on its own cells. Cause not found.
+- `rotated_join_1k`: one cell of the joined block is paired with neither
+  partner in the check.
+- Use case 2: `make test-acq-sweep` was last run before the equalizer fix
+  of CR-48 and stopped after 15 of 23 cases (13 within two frames, 2 passing
+  every check). A MISO or extended-carrier commit with Dy 16, or close to
+  the frame end, still waits for the next frame.
 - `p1_false_peaks_32k`: a frame must hold first_sym symbols after its P1
   (7 at 8K and 32K) to be acquired, as the interface specification states.
-- `p1_late_path_32k` (R2-1): the P1 search closes at the decode deadline,
-  about 1,000 samples after the predicted P1 end, so a P1 that ends 1,843
-  samples late on an echo path is counted as missing, and with ACQ.MISS_MAX
-  1 the next one drops lock.
-- `cold_start_fef_every_frame` (R2-4): after a failed FEF trial the resumed
-  grid's first boundary lies after the next T2 P1 end, so that P1 restarts
-  acquisition, every P2 goes to the guard search and no data is delivered.
-  BANK_FEF_INT is not used, so a FEF P1 that is not decoded is flywheeled as
-  T2 symbols.
-- MISO at Dx 12: the profile's side lobes put the phase reference about two
-  samples before the earliest path, which costs about 2.8 dB against a
-  reference exactly at the path in the float model. MISO runs at the top at
-  1K only and no MISO case moves the window. MISO cells are left out of the
-  error power, so MISO frames measure no noise variance or MER and take
-  their CSI from NOISE_VAR.
-- An acquisition frame that ends with a lone Dy 2 data symbol delivers it
-  with half its pilot grid at zero (CR-43). No case covers it.
-- The carrier and timing loops take their errors from noise symbols before
-  loss fires, and from slipped symbols before the slip is removed, so the
-  first symbols after recovery are 8 to 10 dB low (CR-40). A delay profile
-  of noise can move the window before loss fires (CR-41). The default
-  LOSS_CFG threshold (0x1000) never detects noise at short guards, where
-  noise alone measures 0.1 to 0.5, so it must be set per guard
-  (`signal_loss_1k` and `signal_loss_1k_gi128` set it).
-- Delay profiles of data symbols wait until the timing loop reports settled.
-  At low SNR or under strong Doppler that may never happen, and the window
-  is then placed once per frame from P2.
-- The equalizer maps to 150,406 cells against its budget of 60,000 (best
-  144,596 before MISO combining, after two attempts, `make synth`). The
-  exact metric and LLR definitions need about 47,000 cells of arithmetic at
-  four candidates per clock, so the budget needs narrower arithmetic in the
-  specification.
-- The P1 detector maps to 123,485 cells against the unit budget of 80,000
-  after two attempts. The budget needs the detector split into two layout
-  units or the aux transform moved to the main FFT.
-- Window control misses the slow corner by 0.36 ns at unit level
-  (71,595 cells) on a path from the anchor input port, with the generic 20
-  percent input delay of the unit constraints, through the speculative
-  window probe. At the top that port is driven by a frame controller
-  register, which the unit run does not credit, and the flat top was not
-  run.
-- `test-p1` does not compare the count and position of the peak decisions
-  with the model, so a decision one sample off passes it.
-- Both receivers lose about 7 dB of MER near the band centre in the rotated
-  1K and 16K cases at ratio 1.4. The cause is not found.
-- A frame joined in the middle of a rotated segment counts its blocks from
-  the first delivered cell, so about two cells per block of the acquisition
-  frame are paired with the wrong partner and not flagged.
-- At 32K with guard 19/128 or 1/4 the last tracking window before a P1 is
-  always discarded. At 1K the integer carrier check can miss a -2 shift for
-  a symbol.
-- The flat Large top met the slow corner by 0.30 ns on a tree with the
-  pilot tracking fix and without the channel estimator fix and the delay
-  profile. The changed units were synthesized alone (window control on the
-  merged design, the others before their merge), all meeting both
-  corners. Hold slack is
-  negative (about -0.9 ns) before clock tree synthesis, and `make pnr` is
-  not provided yet.
+- `make formal`: the relabel task of the frame state machine does not close
+  (its harness leaves the descriptor handshake of window control free), so
+  the target fails and is not part of CI.
+- Coverage was measured on the short set and before the last merges. No
+  case uses extended carriers, and 48 of 138 covergroup bins are unhit
+  (reasons in the verification plan, section 10.3).
+- Mutants 45, 46 and 50 survive and each needs a test.
+- Layout: no unit was routed. The FFT was stopped in global placement of
+  its second attempt, and the frame controller reached routing with -0.015
+  ns of setup slack at the slow corner after clock tree synthesis. The full
+  top (558,834 cells) is not laid out, because about 30,000 cells route in
+  an hour here.
+- The flat Large top was synthesized and timed on the tree before this
+  round of fixes (0.221 ns slow). The flat Small top was not run.
+- The equalizer maps to 149,853 cells against its budget of 60,000 and the
+  P1 detector to 123,403 against 80,000, after two attempts each.
+- Eight frequency-interpolation taps cannot flatten a delay band near N/Dx:
+  at 8K, guard 1/8 and Dx 6 (85 percent of N/Dx) the error reaches -14.7 dB
+  at the band edge (`make model-selftest` prints it).
+- Delay profiles of data symbols wait until the timing loop reports
+  settled. At low SNR or under strong Doppler that may never happen, and
+  the window is then placed once per frame from P2.
+- Cells equalized before any measured noise variance are formed without
+  the noise term and carry CSI from the reset NOISE_VAR, flagged by
+  `tuser.csi_default`.
 - The P1 detector holds more RAM than the 80 Kbit of the plan, and the P1
   tables add a 256 x 32 RAM. `syn/README.rst` gives the inventory.
-- The cubic Farrow resampler interpolates with an error of -25 dB at ratio
-  1.4 (-48 dB at 2.8). The float model runs the same Farrow, so the MER
-  comparison is fair, but the absolute MER near ratio 1 is limited by it.
 - The bench takes whole clocks between input strobes, so `throughput_32k`
   runs at 5 clocks per strobe, 12 percent faster than a 10 MHz channel at
   ratio 1.001.
 - One hold bit (CTRL.HOLD_LOOPS) serves both loops.
-- Not built yet: delay centring in the interpolation taps, erasure of
-  rotated partners from before a mid-frame start, timing from the middle of
-  the P1 correlation's near-maximum span.
-- The CI run takes about 21 minutes for lint, test and elab in a clean
-  clone on 8 cores (aim ten) and 31 minutes with `make mutants`. It needs
-  about 105 CPU-minutes of work, most of it top-level simulations and the
-  bench builds, whose initial block cannot be compiled fast and optimized at
-  once.
-- Coverage and formal targets are not in CI yet.
+- The Small-build runs of the 0.9-guard echo cases were not made.
+- The CI run takes about 22 minutes for lint and test in a clean clone on
+  8 cores (aim ten), and `make mutants` follows.
