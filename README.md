@@ -201,7 +201,7 @@ run again on the tree as it stands.
 | Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 149,853, P1 detector 123,403 and window control 94,266 miss; channel estimator 79,636, FFT 68,597, input conditioning 31,102, pilot tracking 30,281, frame controller 26,337 | `make synth` unit targets |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small, before the tap copy of the channel estimator (one 256 x 64 two-port macro) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the frame controller reached global routing (setup -0.015 ns slow after clock tree), the FFT was stopped in global placement of its second attempt (known issues) | `make pnr DESIGN=<unit>` |
-| Mutants, 53 one-line faults over the eight units | every one killed, at most two waived | @@MUT@@ | `make mutants` |
+| Mutants, 53 one-line faults over the eight units | every one killed, at most two waived | 46 killed, 2 waived as equivalent, 5 survivors that each need a test (known issues) | `make mutants` |
 | `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 22 minutes for lint and test (missed, known issue) | `bash .ci/run` |
 
 ## Known issues
@@ -271,7 +271,8 @@ yet built. The failing top-level runs are listed with their reasons in
 - Coverage was measured on the short set and before the last merges. No
   case uses extended carriers, and 48 of 138 covergroup bins are unhit
   (reasons in the verification plan, section 10.3).
-- Mutants 45, 46 and 50 survive and each needs a test.
+- Mutants 45, 46, 50, 64 and 65 survive and each needs a test
+  (`dv/mutants/known_survivors.tsv`).
 - Layout: no unit was routed. The FFT was stopped in global placement of
   its second attempt, and the frame controller reached routing with -0.015
   ns of setup slack at the slow corner after clock tree synthesis. The full
