@@ -1427,58 +1427,41 @@ for the grown shares. The shares on the tree as it stands are listed below.
 The table holds 53 rows, 29 of them in control logic. The P1 detector and
 the frame controller hold rows above their share from earlier draws.
 
-11.1 Results of the New Rows
-----------------------------
+11.1 Results
+------------
 
-The new rows were run with ``make JOBS=3 mutants MUTANT_IDS=43-60
-MUTANT_TIMEOUT=1800`` and stopped before the end, because each row runs the
-unit target of both builds and the machine was shared. The rows with a
-result are listed below. Rows 49, 52 to 54, 56 to 60 and 61 to 65 have not
-run.
+A clean-clone run of ``make mutants`` on the tree as it stands killed 46
+rows. Rows 12 and 34 are waived as equivalent, and the five rows below
+survive. Each is listed in ``dv/mutants/known_survivors.tsv`` with the test
+it needs, and the runner reports them without failing.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 16 16 60
+   :widths: 8 16 76
 
    * - Row
      - Unit
-     - Result
-     - Note
-   * - 43
-     - ``input_cond``
-     - Killed
-     - ``test-p1``, 2 of 9 cases fail
-   * - 44
-     - ``window_ctrl``
-     - Killed
-     - Run before its line left with the split
+     - Why no test catches it
    * - 45
      - ``window_ctrl``
-     - Survived
      - ``floor_scaled`` in ``zb_delay_profile`` takes the 12-times floor at
-       exactly ``QualityCount`` hits. No job has that count with a quality
-       between 12 and 16 times the mean, so a test is needed
+       exactly ``QualityCount`` hits, and no job has that count with a
+       quality between 12 and 16 times the mean
    * - 46
      - ``window_ctrl``
-     - Survived
      - ``conv_stop`` in ``zb_win_place`` needs both a restart and a relatch
-       to stop a conversion. No test restarts or relatches during a
-       conversion, so a test is needed
-   * - 47
-     - ``window_ctrl``
-     - Killed
-     - ``test-window``
-   * - 48
-     - ``window_ctrl``
-     - Killed
-     - ``test-window``
+       to stop a conversion, and no test restarts or relatches during a
+       conversion
    * - 50
      - ``fft``
-     - Survived
      - The butterfly saturates at exactly ``OutMax`` with the same value and
-       the flag set, which ``fft_no_clip`` would report. No vector gives an
-       output of exactly full scale, so a test is needed
-   * - 51
-     - ``fft``
-     - Killed
-     - ``test-fft``
+       the flag set, and no vector gives an output of exactly full scale
+   * - 64
+     - ``window_ctrl``
+     - The order of the loss feed and the publish step in
+       ``zb_guard_track_eval`` is not seen by the tracking bench
+   * - 65
+     - ``window_ctrl``
+     - The sign of the phase reference in the move of ``zb_win_place`` is
+       not seen, because no placement job runs with a nonzero reference
+
