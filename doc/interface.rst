@@ -118,6 +118,8 @@ a two-stage synchronizer. While the synchronized reset is low, s_axis_tready_o,
 m_axis_tvalid_o and pready_o are low and irq_o is low. Every register, counter,
 bank and interrupt bit then takes its reset value (section 6.2). The tables
 hold no defined content after reset and must be loaded before CTRL.RUN is set.
+The datapath reset follows through a synchronizer of its own, so
+s_axis_tready_o rises two clocks after the register file leaves reset.
 
 An APB transfer that is presented while the reset is in effect is held with
 pready_o low and completes with one wait state after the release. A transfer
@@ -753,7 +755,8 @@ use WIN_ADVANCE: its windows are placed in the middle of the ISI-free zone
 measured from the cyclic prefixes of the two symbols after the guard
 decision, and no window is sent before that placement (window control
 datapath section 5.3), so the first delivered symbol of an acquisition lies
-3 to 10 symbols after the first symbol of its grid. A constant advance
+K or K + 1 symbols after first_sym, where K is the number of placement
+symbols (2 or 3 symbols where K = 2, and 8 or 9 where K = 8). A constant advance
 only adds a phase slope across the carriers, which the channel estimate
 absorbs. The value is taken when the symbol timer starts. The delay profile
 then moves the window as the window control datapath section specifies.
@@ -982,7 +985,9 @@ The shadow bank registers hold the fields below.
    * - BANK_BOOST0
      - 31:16
      - CP
-     - Continual pilot amplitude, unsigned Q2.14
+     - Continual pilot amplitude, unsigned Q2.14, at least 4/3 (21,845).
+       Weaker continual pilots can make the integer carrier check declare
+       slips that are not there.
    * - BANK_BOOST1
      - 15:0
      - P2
@@ -1287,8 +1292,8 @@ CNT_UNSUPPORTED. Such a result never starts acquisition, confirms a frame or
 keeps a trial grid. The Large build supports every mode.
 
 The guard search compares the symbols up to first_sym after the P1 (window
-control datapath, section 5), which is 7 at 8K and 32K and up to 13 at 1K and
-16K. A frame must hold at least that many symbols after its P1 to be
+control datapath, section 5), which is 7 at 32K, 7 or 8 at 8K and 11 to 13 at
+the other sizes. A frame must hold at least that many symbols after its P1 to be
 acquired, because a P1 inside the compared symbols breaks their period. A
 signal with shorter frames gives GUARD_FAIL or a wrong grid, and no lock.
 
@@ -1450,7 +1455,8 @@ and guard code together with SISO or MISO.
        computed and delivered in the previous mode with the previous bank.
        P1_MISS is raised and counted, and the frame sequence goes on as
        predicted (flywheel). After ACQ.MISS_MAX consecutive missing P1s, the
-       next one drops lock and returns to SEARCH.
+       next one is also raised and counted, drops lock and returns to
+       SEARCH.
 
 In the parameters-needed state a peak decision of the P1 detector starts a
 trial grid, before the decode, because the decode comes too late for the first

@@ -412,6 +412,10 @@ P1 side lobes and 0.18 below a P1 at 3 dB SNR. A threshold at or below
 0.33 lets 1K symbols with a quarter guard start decodes, and the peak
 search then relies on the rule of section 4.1 to keep the P1.
 
+The measurement holds the P1 at the power of the data. In MISO, where the
+two groups' P1s cancel in part, the prefix of the symbol before the P1 can
+cross the threshold and count a P1_LOW.
+
 4 Peak Search and Fractional Offset
 ===================================
 

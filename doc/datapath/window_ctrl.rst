@@ -388,7 +388,7 @@ The last term of the search has the partner offset
 samples after it and the decision is known by then. This offset plus 64 is
 the freeze offset Fz. With ``found = 0`` the unit returns to idle. The
 search assumes that the frame holds at least ``first_sym`` symbols after its
-P1 (from 7 at 8K and 32K to 13 at 1K and 16K), because a P1 inside the
+P1 (7 at 32K, 7 or 8 at 8K and 11 to 13 at the other sizes), because a P1 inside the
 compared symbols breaks the period.
 
 5.2 Placement Windows
@@ -451,8 +451,10 @@ leaves bins beside the zone below L and moves the centre towards them.
 
 A is sent to the timer at most 200 clocks after the last placement term.
 The timer sends no window before then, and the first windowed boundary is
-the first one at an offset of at least ``R = (kp + K) P - s + 64`` from E,
-from 3 to 10 symbols after ``first_sym``. The unit stays busy until the last
+the first one at an offset of at least ``R = (kp + K) P - s + 64`` from E.
+That is symbol ``kp + K + 1``, with kp equal to ``first_sym - 1`` or
+``first_sym``, so it lies K or K + 1 symbols after ``first_sym`` (2 or 3
+where K = 2, and 8 or 9 where K = 8). The unit stays busy until the last
 placement term and starts no tracking window before.
 
 6 Symbol Timer

@@ -264,7 +264,7 @@ yet built. The failing top-level runs are listed with their reasons in
   every check). A MISO or extended-carrier commit with Dy 16, or close to
   the frame end, still waits for the next frame.
 - `p1_false_peaks_32k`: a frame must hold first_sym symbols after its P1
-  (7 at 8K and 32K) to be acquired, as the interface specification states.
+  (7 at 32K, 7 or 8 at 8K and 11 to 13 at the other sizes) to be acquired, as the interface specification states.
 - `make formal`: the relabel task of the frame state machine does not close
   (its harness leaves the descriptor handshake of window control free), so
   the target fails and is not part of CI.
