@@ -691,9 +691,10 @@ P1_LAST0 to P1_LAST2 capture every P1 result, whether or not it passed its
 thresholds, so after a detection that failed its decode they show that
 detection. FRAC is the angle that the P1 detector measured over 1,024 samples
 on samples that the NCO had already corrected, so it is the residual of the
-carrier offset at the time of that P1 and not the total offset. With the
-offset cancelled by NCO_FREQ or by an earlier P1, a clean P1 reads 0 or a few
-LSBs either side of it, and 0xFFFF is -1. The total correction is NCO_FREQ
+carrier offset at the time of that P1 and not the total offset, and 0xFFFF
+is -1. In TRACK it is the residual of the carrier loop. A P1 on a clean single
+path then reads within 64 LSB of 0, and under a 0 dB echo inside the guard
+within 256 LSB. The total correction is NCO_FREQ
 plus the corrections applied since the datapath reset (section 9.1). The
 fields are listed below.
 
