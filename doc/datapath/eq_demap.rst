@@ -727,8 +727,9 @@ unchanged by this sharing.
 
 A cell or a closing marker is accepted only when one of the cell FIFO slots
 (9 in the Large build, 8 in the Small build) is free of reservations, the segment pointer has settled and no noise update
-is pending. The first cell of a symbol is also held until it has been
-presented for one clock and its block position is known (section 6). A slot is reserved when the cell is accepted and freed when the
+is pending. The first cell of a symbol is also held until the segment
+pointer has rested on its entry for one clock and its block position is
+known (section 6). A slot is reserved when the cell is accepted and freed when the
 demapper has issued the cell's last beat. The demapper issues a beat only when
 one of the 8 output FIFO slots is free of reservations, and it issues one beat
 per clock while the output is ready. Within a symbol, cells of up to four

@@ -361,7 +361,7 @@ def gen_case(name, outdir):
                   "rot_reset": 49})
     seeds.update({"miso_pairs": 51, "miso_fade": 52, "miso_marker": 53, "miso_rotated": 54,
                   "miso_rate": 55, "sign_256qam": 56, "rot_short": 57, "rot_join": 58,
-                  "zero_h": 59, "default_zf": 60})
+                  "zero_h": 59, "default_zf": 60, "rot_join_walk": 61})
     src = Source(seeds[name])
     cfg.seed = seeds[name]
     h_scale = 4096.0
@@ -815,6 +815,44 @@ def gen_case(name, outdir):
         cfg.hold_noise = 1
         cfg.noise_var = int(round(sigma2))
         cfg.ready_pct = 70
+        with open(out / "join.txt", "w") as handle:
+            for line, lost, cons, label in expect:
+                handle.write(f"{line} {lost} {cons} {label}\n")
+    elif name == "rot_join_walk":
+        # Frames joined several blocks into the entry that the walk reaches
+        # after one, two or three moves. The idle gaps before the frames cover
+        # the four window steps, so for every move count one frame has its
+        # first cell taken in the first clock after the last move.
+        cfg.n_seg[0] = 5
+        cfg.seg[0] = [(0, BPSK, 0, 0), (100, QPSK, 1, 24), (600, QAM16, 1, 30),
+                      (1100, QAM256, 1, 58), (1700, QAM64, 0, 0)]
+        ends = [100, 600, 1100, 1700, 2000]
+        cons_of = segment_lookup(cfg, 0)
+        sigma2 = 0.0
+        expect = []
+        frame = 0
+        for step in range(4):
+            for entry in (1, 2, 3):
+                start, cons, _, fec = cfg.seg[0][entry]
+                x, labels = rotated_labelled(src.rng, cons, start, ends[entry] - start, fec)
+                position = 1 + (7 * frame + 5) % (fec - 1)
+                first = start + (2 + frame % 3) * fec + position
+                lost = first - position + fec - 1
+                line = len(src.cells)
+                for sym in range(2):
+                    base = first + 70 * sym
+                    sigma2 = src.symbol(70, cons_of, sym, frame, SLOT_DATA, base, h_scale, 36.0,
+                                        x_of=x.get, fade_min=0.5)
+                for cell in src.cells[-70:]:
+                    cell["last"] = 1
+                src.cells[line]["gap"] = 200 + step
+                for offset in range(140):
+                    index = first + offset
+                    expect.append((line + offset, int(index == lost), cons, labels[index]))
+                frame += 1
+        cfg.hold_noise = 1
+        cfg.noise_var = int(round(sigma2))
+        cfg.ready_pct = 90
         with open(out / "join.txt", "w") as handle:
             for line, lost, cons, label in expect:
                 handle.write(f"{line} {lost} {cons} {label}\n")

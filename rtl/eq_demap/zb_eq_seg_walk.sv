@@ -70,7 +70,7 @@ module zb_eq_seg_walk
   logic      [       FecW:0] rem_q;
   logic      [       FecW:0] rem_shifted;
   logic                      candidate;
-  logic                      eval_q;
+  logic                      steady_q;
   logic                      need_rem_q;
 
   assign marker = cell_i.mark != MARK_NONE;
@@ -142,11 +142,13 @@ module zb_eq_seg_walk
   // Only the first cell of a symbol can open a walk inside an entry, so an
   // sos cell waits until its remainder decision, taken from a register, is
   // known. The subtract and compare of the offset then stay out of the ready
-  // path. An sos cell is taken no sooner than 26 clocks after the previous
-  // symbol closed, while the noise update runs, so the wait costs nothing
-  // while symbols follow each other.
+  // path. That register is current only once the pointer has rested on the
+  // cell's entry for a clock, so a move clears steady_q. An sos cell is taken
+  // no sooner than 26 clocks after the previous symbol closed, while the
+  // noise update runs, so the wait costs nothing while symbols follow each
+  // other.
   assign candidate = cell_valid_i && !marker && cell_i.sos;
-  assign settled_o = !advance && (!candidate || (eval_q && !(need_rem_q && !rem_done_q)));
+  assign settled_o = !advance && (!candidate || (steady_q && !(need_rem_q && !rem_done_q)));
   assign cons_o    = cons;
   assign form_o    = cfg_i.cell_form || (cons == CONST_CELL);
   assign rotated_o = cell_i.desc.bank_valid && seg_current.rotated && (cons != CONST_CELL);
@@ -203,10 +205,10 @@ module zb_eq_seg_walk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      eval_q     <= 1'b0;
+      steady_q   <= 1'b0;
       need_rem_q <= 1'b0;
     end else begin
-      eval_q     <= cell_valid_i && !accept_i;
+      steady_q   <= cell_valid_i && !accept_i && !advance;
       need_rem_q <= need_rem;
     end
   end
@@ -214,6 +216,7 @@ module zb_eq_seg_walk
   `ZB_ASSERT_NEVER(seg_walk_accept_unsettled, accept_i && advance)
   `ZB_ASSERT_NEVER(seg_walk_accept_remainder_busy, accept_i && rem_busy_q)
   `ZB_ASSERT_NEVER(seg_walk_remainder_off_sos, need_rem && !cell_i.sos)
+  `ZB_ASSERT_NEVER(seg_walk_settled_before_remainder, settled_o && need_rem && !rem_done_q)
   `ZB_ASSERT_NEVER(seg_walk_remainder_range,
                    rem_done_q && far && (rem_q >= (FecW + 1)'(seg_current.fec_cells)))
 
