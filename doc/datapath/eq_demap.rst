@@ -498,13 +498,14 @@ In equalized-cell form a cell leaves as one beat with ``llr_i = Re(y)`` and
 ================================
 
 Every cell whose constellation is BPSK to 256QAM is a decided cell, whatever
-its output form, except a rotated cell, a cell of a MISO symbol in the Large
-build (section 10), an erased half pair and a cell with ``H = 0``. A rotated
-cell is left out of the error power, because one received cell holds
-components of two points, and a MISO cell because its received value holds
-both cells of its pair, so the noise term below does not apply to it. A cell
-with ``H = 0`` (both parts zero) carries no channel estimate, which is how
-the Channel Estimator marks every cell of a symbol with a missing grid point
+its output form, except a cell of a rotated entry (section 6), a cell of a
+MISO symbol in the Large build (section 10), an erased half pair and a cell
+with ``H = 0``. A cell of a rotated entry is left out of the error power in
+either output form, because the cyclic Q-delay places the I part of one
+point and the Q part of another in one received cell, and a MISO cell
+because its received value holds both cells of its pair, so the noise term
+below does not apply to it. A cell with ``H = 0`` (both parts zero)
+carries no channel estimate, which is how the Channel Estimator marks every cell of a symbol with a missing grid point
 (section 5.5.1 of its document). Its hard point is meaningless and its noise
 term would be the whole received power, so it is not counted. A MISO symbol therefore reports
 zero sums and leaves ``s2`` unchanged, and the cells of a MISO frame use
@@ -615,12 +616,16 @@ priority.
        count as ``CONST_CELL``)
 
 ``cfg.cell_form`` sends every cell in equalized-cell form without changing
-its constellation, so the error power still uses it.
+its constellation, so the error power still decides the cell on that
+constellation unless it belongs to a rotated entry.
 
-A cell is rotated when its entry has ``rotated`` set, its constellation is
-QPSK to 256QAM, it leaves as soft bits and the entry's ``fec_cells`` is not
-zero. A rotated entry with ``fec_cells`` of zero is demapped unrotated.
-Rotated cells are grouped into FEC blocks as follows:
+An entry is a rotated entry when it has ``rotated`` set, its constellation
+is QPSK to 256QAM and its ``fec_cells`` is not zero. An entry with
+``rotated`` set and ``fec_cells`` of zero is demapped unrotated. A cell of a
+rotated entry is rotated when it leaves as soft bits. In equalized-cell form
+it leaves without the Q-delay realignment. In either form it is never a
+decided cell (section 5). Rotated cells are grouped into FEC blocks as
+follows:
 
 * A rotated cell continues the open block when it follows the previous
   cell directly, that is, with the next cell index, in the same table entry,

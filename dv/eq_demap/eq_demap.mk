@@ -7,7 +7,7 @@ EQ_DEMAP_BUILD   := $(BUILD)/eq_demap
 EQ_DEMAP_CASES   := sweep adaptive defaults markers ideal rate reset stall walk fade bulk extreme frame_1k \
                     random1 random2 random3 random4 random5 random6 \
                     rot_qpsk rot_16qam rot_64qam rot_256qam rot_fade rot_marker rot_rate \
-                    rot_random rot_reset rot_short rot_join rot_join_walk sign_256qam \
+                    rot_random rot_reset rot_short rot_join rot_join_walk rot_cell_form sign_256qam \
                     miso_pairs miso_fade miso_marker miso_rotated miso_rate \
                     zero_h default_zf
 EQ_DEMAP_RTL     := rtl/common/zb_pkg.sv rtl/common/zb_fifo.sv \

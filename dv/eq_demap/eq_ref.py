@@ -32,6 +32,7 @@ LATENCY_MAX = 31
 LATENCY_ROT_MAX = 45
 LLR_FLOOR = 1.0
 FADE_RATIO = 0.01
+CHANNEL_TOLERANCE_DB = 1.5
 
 # =============================================================================
 # Case files
@@ -50,6 +51,7 @@ class Cfg:
         self.noise_change = None  # (line, value)
         self.min_agree = 0.999
         self.min_faded = 0
+        self.channel_noise = 0
 
     def write(self, path):
         lines = [
@@ -68,6 +70,8 @@ class Cfg:
         lines.append(f"min_agree {self.min_agree}")
         if self.min_faded:
             lines.append(f"min_faded {self.min_faded}")
+        if self.channel_noise:
+            lines.append(f"channel_noise {self.channel_noise}")
         if self.noise_change:
             lines.append(f"noise_change {self.noise_change[0]} {self.noise_change[1]}")
         lines.append("end 0")
@@ -89,8 +93,8 @@ class Cfg:
                 cfg.n_seg[int(words[1])] = int(words[2])
             elif key == "min_rate":
                 cfg.min_rate = float(words[1])
-            elif key == "min_agree":
-                cfg.min_agree = float(words[1])
+            elif key in ("min_agree", "channel_noise"):
+                setattr(cfg, key, float(words[1]))
             elif key == "noise_change":
                 cfg.noise_change = (int(words[1]), int(words[2]))
             elif key != "end":
@@ -361,7 +365,8 @@ def gen_case(name, outdir):
                   "rot_reset": 49})
     seeds.update({"miso_pairs": 51, "miso_fade": 52, "miso_marker": 53, "miso_rotated": 54,
                   "miso_rate": 55, "sign_256qam": 56, "rot_short": 57, "rot_join": 58,
-                  "zero_h": 59, "default_zf": 60, "rot_join_walk": 61})
+                  "zero_h": 59, "default_zf": 60, "rot_join_walk": 61,
+                  "rot_cell_form": 62})
     src = Source(seeds[name])
     cfg.seed = seeds[name]
     h_scale = 4096.0
@@ -856,6 +861,36 @@ def gen_case(name, outdir):
         with open(out / "join.txt", "w") as handle:
             for line, lost, cons, label in expect:
                 handle.write(f"{line} {lost} {cons} {label}\n")
+    elif name == "rot_cell_form":
+        # CTRL.CELL_FORM over symbols that are half unrotated and half rotated,
+        # with a channel of constant magnitude, so that s2, CSI and the MER of
+        # the decided cells follow from the noise alone
+        rotated_kinds = [(QPSK, 50), (QAM16, 37), (QAM64, 64), (QAM256, 25), (QPSK, 1),
+                         (QAM16, 200)]
+        cfg.seg[0] = []
+        x = {}
+        for sym, (cons, fec) in enumerate(rotated_kinds):
+            plain = QPSK if sym % 2 else QAM16
+            cfg.seg[0] += [(400 * sym, plain, 0, 0), (400 * sym + 200, cons, 1, fec)]
+            values = POINTS[plain]
+            x.update({400 * sym + i: values[src.rng.integers(0, len(values))]
+                      for i in range(200)})
+            x.update(rotated_cells(src.rng, cons, 400 * sym + 200, 200, fec))
+        cfg.n_seg[0] = len(cfg.seg[0])
+        cons_of = segment_lookup(cfg, 0)
+        rng = src.rng
+
+        def unit_channel(index):
+            return np.exp(2j * np.pi * rng.random())
+        sigma2 = 0.0
+        for sym in range(len(rotated_kinds)):
+            sigma2 = src.symbol(400, cons_of, sym, 0, SLOT_DATA, 400 * sym, h_scale, 30.0,
+                                x_of=x.get, h_of=unit_channel)
+        cfg.cell_form = 1
+        cfg.hold_noise = 0
+        cfg.noise_var = int(round(10 * sigma2))
+        cfg.channel_noise = sigma2
+        cfg.ready_pct = 70
     elif name.startswith("random"):
         random_case(cfg, src)
     else:
@@ -1111,6 +1146,42 @@ def check_default_points(got, want, cells, fail):
             fail(f"default-noise cells {ratio:.1f} dB from the zero-forcing point, limit -40 dB")
 
 
+def check_channel(noise, got, want, reports, cells, fail):
+    """Error power and CSI against the channel of the stimulus.
+
+    Each report's MER is compared with mean |H|^2 / noise over its symbol,
+    and the mean CSI of the beats taken on a measured s2 with |H|^2 / noise.
+    """
+    by_key = {(c["frame"], c["sym"], c["car"]): c for c in cells if c["mark"] == MARK_NONE}
+    gains = {}
+    for c in by_key.values():
+        gains.setdefault((c["frame"], c["sym"]), []).append(c["h_re"] ** 2 + c["h_im"] ** 2)
+    for n, report in enumerate(reports):
+        gain = gains.get((report["frame"], report["sym"]))
+        if not report["cells"] or not gain:
+            continue
+        want_db = 10 * math.log10(np.mean(gain) / noise)
+        got_db = 10 * math.log10(max(report["sig"], 1) / max(report["err"], 1))
+        print(f"report {n}: MER {got_db:.1f} dB over {report['cells']} cells, channel "
+              f"{want_db:.1f} dB")
+        if abs(got_db - want_db) > CHANNEL_TOLERANCE_DB:
+            fail(f"report {n}: MER {got_db:.1f} dB, channel {want_db:.1f} dB")
+    ratios = {}
+    for beat, model_beat in zip(got, want):
+        if beat_fields(model_beat)["csi_default"] or beat["erased"]:
+            continue
+        cell = by_key.get((beat["frame"], beat["sym"], beat["car"]))
+        power = cell["h_re"] ** 2 + cell["h_im"] ** 2 if cell else 0
+        if power:
+            ratios.setdefault((beat["frame"], beat["sym"]), []).append(
+                beat["csi"] / 16.0 / (power / noise))
+    for key, values in sorted(ratios.items()):
+        ratio_db = 10 * math.log10(max(np.mean(values), 1e-30))
+        print(f"frame {key[0]} symbol {key[1]}: CSI {ratio_db:+.1f} dB from the channel")
+        if abs(ratio_db) > CHANNEL_TOLERANCE_DB:
+            fail(f"frame {key[0]} symbol {key[1]}: CSI {ratio_db:+.1f} dB from the channel")
+
+
 def check(outdir):
     out = pathlib.Path(outdir)
     cfg = Cfg.read(out / "cfg.txt")
@@ -1157,6 +1228,9 @@ def check(outdir):
 
     if (out / "join.txt").exists():
         check_join(out / "join.txt", got, want, fail)
+
+    if cfg.channel_noise:
+        check_channel(cfg.channel_noise, got, want, got_reports, cells[first_line:], fail)
 
     # zero-forcing points while s2 is the register default
     check_default_points(got, want, cells[first_line:], fail)

@@ -146,7 +146,7 @@ module tb_eq_demap;
           code = $fscanf(fd, "%d %d", bank, value);
           cfg.bank[bank].n_seg = 5'(value);
         end
-        "min_rate", "min_agree", "min_faded": begin
+        "min_rate", "min_agree", "min_faded", "channel_noise": begin
           code = $fscanf(fd, "%s", key);
         end
         "noise_change": begin

@@ -52,6 +52,7 @@ module zb_eq_demap
   logic                         seg_follows;
 
   // FEC blocks of rotated segments
+  logic                         rotated_entry;
   logic                         rotated;
   logic                         block_open_q;
   logic        [    BlockW-1:0] block_pos_q;
@@ -249,7 +250,8 @@ module zb_eq_demap
   // nonzero block length. A marker also enters while a block is open, so the
   // Q-delay can release its pending cell, but it gives a closing beat only
   // when a symbol is open.
-  assign rotated = seg_rotated && !seg_form && rotatable(seg_cons) && (seg_fec_cells != '0);
+  assign rotated_entry = seg_rotated && rotatable(seg_cons) && (seg_fec_cells != '0);
+  assign rotated = rotated_entry && !seg_form;
   // A cell that does not follow the previous one takes its position from its
   // frame cell index, so a frame joined inside a segment keeps the blocks of
   // the transmitter.
@@ -281,7 +283,9 @@ module zb_eq_demap
     tag.sym_idx      = cell_i.desc.sym_idx;
     tag.frame_idx    = cell_i.desc.frame_idx;
     tag.slot         = cell_i.desc.slot;
-    tag.cons         = seg_cons;
+    // An equalized cell of a rotated entry holds the I part of one point and
+    // the Q part of another, so it is given no decision constellation.
+    tag.cons         = (rotated_entry && seg_form) ? CONST_CELL : seg_cons;
     tag.form         = seg_form;
     tag.rotated      = rotated;
     tag.block_first  = block_first;

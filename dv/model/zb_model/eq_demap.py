@@ -404,12 +404,14 @@ class EqDemap:
     def process(self, cell, index, meta, products=None, half=False, decided=True):
         """Beats of one cell from its segment on.
 
-        products are P and A of a cell of a MISO pair. Cells of MISO symbols
-        and cells with H = 0 are never decided cells of the error power.
+        products are P and A of a cell of a MISO pair. Cells of MISO symbols,
+        cells of a rotated entry in either form and cells with H = 0 are never
+        decided cells of the error power.
         """
         cons, rotated, fec, entry, entry_last = self.segment(cell, index)
         form = bool(self.cell_form) or cons == "CELL"
-        rotated = rotated and not form and cons in ROTATION and fec != 0
+        rotated_entry = rotated and cons in ROTATION and fec != 0
+        rotated = rotated_entry and not form
         tags = dict(car=int(cell["car"]), sym_idx=int(cell["sym_idx"]),
                     frame_idx=int(cell["frame_idx"]), slot=SLOT_CODE[cell["slot"]],
                     csi_default=int(not self.hold_noise and not self.measured))
@@ -447,7 +449,8 @@ class EqDemap:
                 self.block_open = True
         else:
             beats += self.cut()
-            if cons in DIM_BITS and products is None and decided and (eq["hr"] or eq["hi"]):
+            if (cons in DIM_BITS and products is None and decided and not rotated_entry
+                    and (eq["hr"] or eq["hi"])):
                 self.error_terms(eq, cons)
             if form:
                 user = self.user(tags, eq["csi"], cell_form=1, erased=int(half))
