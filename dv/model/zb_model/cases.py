@@ -447,6 +447,11 @@ def status_step(host, step):
         host.lines.append("IRQ %d" % step["level"])
         return
     for reg in step["regs"]:
+        # MER_HIST names the whole history
+        if reg == "MER_HIST":
+            for index in range(host.regs["ZB_MER_HIST_DEPTH"]):
+                host.lines.append("RV %05x" % (host.regs["ZB_REG_MER_HIST0"] + 4 * index))
+            continue
         host.lines.append("RV %05x" % host.regs["ZB_REG_" + reg])
 
 
@@ -502,13 +507,22 @@ def symbol_at(out, point):
     return frame.symbols[point["symbol"]].start
 
 
-def blank_signal(samples, out, spans):
-    """Signal removed over whole symbols, so only the added noise is left there."""
+def blank_signal(samples, out, spans, seed):
+    """Signal removed over whole symbols, so only the added noise is left there.
+
+    A span with level_db is filled with noise of that level against the
+    signal power instead, from a generator of its own.
+    """
     samples = np.array(samples, dtype=complex)
+    rng = np.random.default_rng(seed + 3000)
     for span in spans:
         low = symbol_at(out, span["start"])
         high = symbol_at(out, span["end"]) if "end" in span else len(samples)
         samples[low:high] = 0
+        if "level_db" in span:
+            power = out.power * 10 ** (span["level_db"] / 10)
+            samples[low:high] = ((rng.standard_normal(high - low) + 1j * rng.standard_normal(high - low))
+                                 * np.sqrt(power / 2))
     return samples
 
 
@@ -625,7 +639,7 @@ def build(case):
     if cfo or ch.get("cfo_ramp", 0.0):
         samples = channel.carrier_offset(samples, cfo, ch.get("cfo_ramp", 0.0))
 
-    samples = blank_signal(samples, out, ch.get("blank", []))
+    samples = blank_signal(samples, out, ch.get("blank", []), seed)
     if case.get("p1_only", False):
         samples = keep_p1s(samples, out)
     samples = phase_steps(samples, out, ch)

@@ -30,10 +30,13 @@ def loss_complete(checker):
     The cut frame runs from symbol 0 without a gap and ends between the
     first symbol without signal and the last one that may leave before the
     loss takes effect. The frame after it is acquired again and runs to its
-    end, and every later frame runs whole.
+    end, and every later frame runs whole. With late_frames the acquisition
+    may take that many frames after the cut, all but the last of which may
+    deliver nothing.
     """
     loss = checker.check["loss"]
     cut = loss["frame"]
+    late = range(cut + 1, cut + 1 + loss.get("late_frames", 1))
     # the loss test sums LOSS_WINDOWS windows, so the last window with signal
     # leaves it LOSS_WINDOWS - 1 windows after the signal is gone
     last_delivered = loss.get("last_delivered",
@@ -59,7 +62,9 @@ def loss_complete(checker):
                                       % (frame, got[-1], loss["first_noise"], loss["first_noise"] - 1,
                                          last_delivered))
                 continue
-            if frame in (first, cut + 1):
+            if not got and frame in late[:-1]:
+                continue
+            if frame == first or frame in late:
                 if not got or got != rows[rows.index(got[0]):]:
                     raise Miss("frame %d: delivered symbols %s do not run to the end of the frame"
                                % (frame, got[:8]))
@@ -95,23 +100,25 @@ def window_still(checker):
     loss = checker.check["loss"]
     symbols = group_symbols(read_beats(os.path.join(checker.outdir, "out.hex")), checker.open_end)
     shift = checker.align_frames(symbols)
-    tag = loss["frame"] - shift
-    last = loss["first_noise"] - 1
+    signal = loss.get("last_signal", {"frame": loss["frame"], "symbol": loss["first_noise"] - 1})
+    tag = signal["frame"] - shift
+    last = signal["symbol"]
     try:
         leads = check_window.all_leads(checker.outdir)
     except check_window.Miss as miss:
         raise Miss(str(miss))
-    leads = [w for w in leads if w["frame"] == tag and w["sym"] >= last]
-    if not leads or leads[0]["sym"] != last:
-        raise Miss("no window command of frame %d symbol %d, the last with signal" % (loss["frame"], last))
+    leads = [w for w in leads if (w["frame"], w["sym"]) >= (tag, last) and w["frame"] <= loss["frame"] - shift]
+    if not leads or (leads[0]["frame"], leads[0]["sym"]) != (tag, last):
+        raise Miss("no window command of frame %d symbol %d, the last with signal" % (signal["frame"], last))
     moved = [w for w in leads if w["lead"] != leads[0]["lead"]]
     verdict = "ok" if not moved else "MISS"
-    checker.report.append("windows of frame %d from symbol %d, the last with signal, to symbol %d: lead %d "
+    checker.report.append("windows from frame %d symbol %d, the last with signal, to frame %d symbol %d: lead %d "
                           "samples, %d windows at another lead, target none: %s"
-                          % (loss["frame"], last, leads[-1]["sym"], leads[0]["lead"], len(moved), verdict))
+                          % (signal["frame"], last, leads[-1]["frame"] + shift, leads[-1]["sym"], leads[0]["lead"],
+                             len(moved), verdict))
     if moved:
         raise Miss("window of frame %d symbol %d moved by %+d samples after the signal was gone"
-                   % (loss["frame"], moved[0]["sym"], leads[0]["lead"] - moved[0]["lead"]))
+                   % (moved[0]["frame"] + shift, moved[0]["sym"], leads[0]["lead"] - moved[0]["lead"]))
 
 
 def loss_flow(checker):
@@ -373,10 +380,102 @@ def mer_register(checker):
         raise Miss("MER_LAST %.2f dB is %.2f dB from the float model (%.2f dB)" % (got, got - want, want))
 
 
+def decided(cfg, low, high):
+    """Frame cells from low to high that enter the error power.
+
+    A cell of a rotated entry (rotated, QPSK to 256QAM, fec_cells not 0) is
+    never decided, whatever its output form, and neither is a cell of a
+    MISO frame.
+    """
+    mask = np.zeros(high - low, dtype=bool)
+    if cfg.miso:
+        return mask
+    for index in range(low, high):
+        seg = next((s for s in reversed(cfg.segments) if s.start <= index), None)
+        if seg is None or seg.cell_form:
+            continue
+        mask[index - low] = not (seg.rotated and seg.cons != "BPSK" and seg.fec_cells)
+    return mask
+
+
+def mer_history(checker):
+    """Logged MER history entries against the float model on the decided
+    cells of the symbol each entry names. A symbol without a decided cell
+    must read 0."""
+    from .check_flow import delivered
+    from .float_rx import mer_db
+    regs = read_header()
+    depth = regs["ZB_MER_HIST_DEPTH"]
+    history = range(regs["ZB_REG_MER_HIST0"], regs["ZB_REG_MER_HIST0"] + 4 * depth, 4)
+    words = [(value, sample) for addr, value, sample in read_values(checker.outdir) if addr in history]
+    if not words:
+        raise Miss("no MER history read logged")
+    found, shift = delivered(checker, checker.outdir)
+    margin = checker.check["mer_history"].get("margin", 1.0)
+    rows = []
+    misses = []
+    for word, sample in words:
+        got = (word & regs["ZB_MER_VALUE_MASK"]) / 256.0
+        sym = (word & regs["ZB_MER_SYM_MASK"]) >> regs["ZB_MER_SYM_SHIFT"]
+        low_bits = (word & regs["ZB_MER_FRAME_MASK"]) >> regs["ZB_MER_FRAME_SHIFT"]
+        frames = [f for f in range(len(checker.frames)) if (f - shift) & 15 == low_bits and (f, sym) in found]
+        if len(frames) != 1:
+            misses.append("MER entry %08x at input sample %d names a symbol that was not delivered" % (word, sample))
+            continue
+        frame = frames[0]
+        row = checker.expected_symbol(frame, sym)[0]
+        base, count = int(row[3]), int(row[4])
+        mask = decided(checker.frames[frame], base, base + count)
+        if not np.any(mask):
+            want = 0.0
+            ok = got == 0
+        else:
+            sent = checker.model["tx%d" % frame][base:base + count][mask]
+            want = mer_db(checker.model["eq%d" % frame][base:base + count][mask], sent)
+            ok = abs(got - want) <= margin
+        rows.append((abs(got - want), got, want, int(np.sum(mask)), frame, sym))
+        if not ok:
+            misses.append("MER entry of frame %d symbol %d reads %.2f dB against %.2f dB over its %d decided cells"
+                          % (frame, sym, got, want, int(np.sum(mask))))
+    if rows:
+        worst = max(rows)
+        empty = sum(1 for r in rows if not r[3])
+        checker.report.append("MER history: %d entries, %d of symbols without a decided cell, worst frame %d "
+                              "symbol %d at %.2f dB against %.2f dB from the float model over %d decided cells, "
+                              "target within %.2f dB and 0 without a decided cell: %s"
+                              % (len(rows), empty, worst[4], worst[5], worst[1], worst[2], worst[3], margin,
+                                 "ok" if not misses else "MISS"))
+    if misses:
+        raise Miss("%d MER history entries wrong, first %s" % (len(misses), misses[0]))
+
+
+def p1_frac(checker):
+    """Logged P1_LAST1 reads: a passed result with FRAC within the bound."""
+    regs = read_header()
+    limit = checker.check["p1_frac"]["limit"]
+    words = [(value, sample) for addr, value, sample in read_values(checker.outdir)
+             if addr == regs["ZB_REG_P1_LAST1"]]
+    if not words:
+        raise Miss("no P1_LAST1 read logged")
+    misses = []
+    for word, sample in words:
+        frac = signed(word & regs["ZB_P1_LAST1_FRAC_MASK"])
+        passed = bool(word & regs["ZB_P1_LAST1_VALID"]) and bool(word & regs["ZB_P1_LAST1_OK"])
+        verdict = "ok" if passed and abs(frac) <= limit else "MISS"
+        checker.report.append("P1_LAST1 %08x at input sample %d: FRAC %+d LSB, OK %d, target a passed P1 "
+                              "within %d LSB: %s" % (word, sample, frac, int(passed), limit, verdict))
+        if verdict != "ok":
+            misses.append("P1_LAST1 at input sample %d reads FRAC %+d LSB (OK %d), outside %d LSB"
+                          % (sample, frac, int(passed), limit))
+    if misses:
+        raise Miss("; ".join(misses))
+
+
 def extra(checker):
     """Checks of this file named in the case's check section, outside any flow."""
     problems = []
-    for key, step in (("status_change", status_change), ("mer_register", mer_register)):
+    for key, step in (("status_change", status_change), ("mer_register", mer_register),
+                      ("p1_frac", p1_frac), ("mer_history", mer_history)):
         if key in checker.check:
             try:
                 step(checker)
