@@ -891,13 +891,32 @@ def channel_gain(out, result):
     return {index: np.concatenate(parts) for index, parts in by_frame.items()}
 
 
-def measured_csi(out, result):
-    """Per-cell |H|^2 over the error power of the symbol sent before it.
+def decided_cells(cfg, low, high):
+    """Frame cells from low to high that enter the error power.
 
-    The equalizer measures its noise variance on the previous symbol against
-    the channel estimate, so estimation error counts as noise. The float model
-    does the same with the transmitted points, and the first symbol of the
-    stream has no value (NaN).
+    A cell of a rotated entry (rotated, QPSK to 256QAM, fec_cells not 0) is
+    never decided, whatever its output form, and neither is a cell of a
+    MISO frame or of an equalized-cell entry.
+    """
+    mask = np.zeros(max(high - low, 0), dtype=bool)
+    if cfg.miso:
+        return mask
+    for index in range(low, high):
+        seg = next((s for s in reversed(cfg.segments) if s.start <= index), None)
+        if seg is None or seg.cell_form:
+            continue
+        mask[index - low] = not (seg.rotated and seg.cons != "BPSK" and seg.fec_cells)
+    return mask
+
+
+def measured_csi(out, result):
+    """Per-cell |H|^2 over the error power of the latest earlier symbol with a
+    decided cell.
+
+    The equalizer measures its noise variance on the decided cells of that
+    symbol against the channel estimate, so estimation error counts as noise.
+    The float model does the same with the transmitted points, and a symbol
+    with no such symbol before it has no value (NaN).
     """
     symbols = out.symbols()
     by_frame = {}
@@ -911,7 +930,9 @@ def measured_csi(out, result):
         else:
             csi = np.abs(h) ** 2 / previous
         by_frame.setdefault(sym.frame_idx, []).append(csi)
-        previous = max(float(np.mean(np.abs(error) ** 2)), 1e-30)
+        counted = decided_cells(out.frames[sym.frame_idx].cfg, sym.cell_base, sym.cell_base + len(h))
+        if np.any(counted):
+            previous = max(float(np.mean(np.abs(error[counted]) ** 2)), 1e-30)
     return {index: np.concatenate(parts) for index, parts in by_frame.items()}
 
 

@@ -414,6 +414,8 @@ class Checker:
             steps.append(lambda span=span: self.check_symbol_span(span, by_symbol))
         if "centre_band" in self.check:
             steps.append(lambda: self.check_centre(by_carrier))
+        if "csi_db" in self.check:
+            steps.append(lambda: self.report_csi(csi_dev, csi_flagged))
         for step in steps:
             try:
                 step()
@@ -437,8 +439,6 @@ class Checker:
             self.report.append("LLR signs not measured, no LLR cell (target %.5f)" % need)
         if not mer_rtl and not compared:
             raise Miss("no cell compared")
-        if "csi_db" in self.check:
-            self.report_csi(csi_dev, csi_flagged)
 
     def check_symbol_mer(self, ends, got, sent, model):
         """MER of every symbol against the float model on the same symbol."""

@@ -7,7 +7,7 @@ import os
 import numpy as np
 
 from . import SLOT_CODE, window
-from .cases import read_header
+from .cases import decided_cells, read_header
 from .check import Miss
 from .check_window import read_log, unwrap
 
@@ -380,24 +380,6 @@ def mer_register(checker):
         raise Miss("MER_LAST %.2f dB is %.2f dB from the float model (%.2f dB)" % (got, got - want, want))
 
 
-def decided(cfg, low, high):
-    """Frame cells from low to high that enter the error power.
-
-    A cell of a rotated entry (rotated, QPSK to 256QAM, fec_cells not 0) is
-    never decided, whatever its output form, and neither is a cell of a
-    MISO frame.
-    """
-    mask = np.zeros(high - low, dtype=bool)
-    if cfg.miso:
-        return mask
-    for index in range(low, high):
-        seg = next((s for s in reversed(cfg.segments) if s.start <= index), None)
-        if seg is None or seg.cell_form:
-            continue
-        mask[index - low] = not (seg.rotated and seg.cons != "BPSK" and seg.fec_cells)
-    return mask
-
-
 def mer_history(checker):
     """Logged MER history entries against the float model on the decided
     cells of the symbol each entry names. A symbol without a decided cell
@@ -425,7 +407,7 @@ def mer_history(checker):
         frame = frames[0]
         row = checker.expected_symbol(frame, sym)[0]
         base, count = int(row[3]), int(row[4])
-        mask = decided(checker.frames[frame], base, base + count)
+        mask = decided_cells(checker.frames[frame], base, base + count)
         if not np.any(mask):
             want = 0.0
             ok = got == 0
