@@ -96,7 +96,8 @@ tb_sim   = $(BUILD)/tb_$(1)/V$(TB_TOP)
 # gets a copy of the input of the Large run, which the model generated once.
 TB_ALSO_SMALL := awgn_1k two_path_1k p1_to_llr_1k_ideal cold_start_1k sink_stall_1k \
                  fc_backpressure_1k p2_segments_1k rotated_sink_stall guard_echo_1k_1_4_p50 \
-                 mid_frame_commit_segments noise_only fef_only_1k fef_between_frames_1k
+                 mid_frame_commit_segments noise_only fef_only_1k fef_between_frames_1k \
+                 rotated_join_walk_1k
 TB_SMALL_RUNS := $(addsuffix _small,$(TB_ALSO_SMALL))
 
 $(TB_CASES)/%_small/generated: $(TB_CASES)/%/generated

@@ -313,22 +313,26 @@ def rotated_join(checker, outdir):
                 other = walked.get(at, partner)
                 if other == partner:
                     continue
-                moved += 1
                 pairs = []
                 for mate in (partner, other):
                     x = np.array([points[at].real + 1j * points[mate].imag])
-                    pairs.append(np.clip(float_rx.maxlog_llr(x, weights[at:at + 1], weights[mate:mate + 1],
-                                                             seg.cons, True)[0], -LLR_MAX, LLR_MAX))
-                # The LLR scale follows each receiver's noise variance, so the
-                # pairs are told apart by direction, not by distance.
-                right, wrong = (float(np.dot(got, pair)) / max(np.linalg.norm(got) * np.linalg.norm(pair), 1e-30)
-                                for pair in pairs)
+                    pairs.append(float_rx.maxlog_llr(x, weights[at:at + 1], weights[mate:mate + 1],
+                                                     seg.cons, True)[0])
+                # The LLR scale follows each receiver's noise variance and
+                # either side may saturate, so the pairs are told apart by the
+                # signs of the bits on which they differ.
+                differ = (np.sign(pairs[0]) != np.sign(pairs[1])) & (np.abs(pairs[0]) >= margin) \
+                    & (np.abs(pairs[1]) >= margin)
+                if not np.any(differ):
+                    continue
+                moved += 1
+                right, wrong = (int(np.sum(np.sign(got[differ]) == np.sign(pair[differ]))) for pair in pairs)
                 if right > wrong:
                     moved_ok += 1
                 else:
-                    problems.append("%s: LLRs correlate %.3f with the pair with cell %d and %.3f with the pair "
+                    problems.append("%s: %d of %d differing bit signs follow the pair with cell %d and %d the pair "
                                     "with cell %d of a walk from the first delivered cell"
-                                    % (where, right, partner, wrong, other))
+                                    % (where, right, int(np.sum(differ)), partner, wrong, other))
     # The sign figure of these cells is printed, and the checker's own LLR
     # figure over every cell gates it.
     rate = agree / max(compared, 1)
