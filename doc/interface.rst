@@ -842,8 +842,10 @@ and read 0 after rst_ni until the first update. Their fields are listed below.
      - Residual integer carrier offset of the last report, signed, data
        carriers
 
-The equalizer reports signal power S and error power E once per symbol, and
-the MER of the symbol is stored as unsigned Q8.8 dB. MER_LAST and each history
+The equalizer reports signal power S and error power E once per symbol, over
+its decided cells (equalizer and demapper datapath, section 5), and the MER of
+the symbol is stored as unsigned Q8.8 dB. A cell of a rotated entry is never a
+decided cell, in either output form. MER_LAST and each history
 entry have the layout below. The entry at MER_PTR is written and MER_PTR then
 advances by one, wrapping after 15, so MER_LAST equals the entry just before
 MER_PTR.
