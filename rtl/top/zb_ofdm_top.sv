@@ -233,15 +233,6 @@ module zb_ofdm_top
       .sat_o      (sat)
   );
 
-  // newest guard metric below the loop gate
-  localparam logic [MetricW-1:0] LoopGate = MetricW'('h1000);
-
-  logic guard_weak;
-
-  // The loss test has its own normalised threshold over eight windows, so
-  // the loops compare the single-window metric 2|M|/F with a fixed gate.
-  assign guard_weak = win_stat.guard_metric < LoopGate;
-
   zb_pilot_track u_pilot_track (
       .clk_i           (clk_i),
       .rst_ni          (dp_rst_n),
@@ -260,7 +251,7 @@ module zb_ofdm_top
       .frac_en_i       (frac_en),
       .int_valid_i     (int_valid),
       .int_off_i       (int_off),
-      .guard_weak_i    (guard_weak),
+      .guard_weak_i    (win_stat.guard_weak),
       .tick_valid_i    (tick_valid),
       .tick_i          (tick),
       .ratio_o         (ratio),

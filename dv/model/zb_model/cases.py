@@ -863,8 +863,13 @@ def float_loops(case, built):
         return None
     # A stream cut by noise would steer the float loops away while the
     # design restarts them at its next acquisition, so such a case may hold them.
+    regs = read_header()
+    threshold = case.get("host", {}).get("loss_cfg", {}).get(
+        "thresh", (regs["ZB_LOSS_CFG_RESET"] & regs["ZB_LOSS_CFG_THRESH_MASK"])
+        >> regs["ZB_LOSS_CFG_THRESH_SHIFT"])
     return dict(input=built["rx_input"], ratio=case.get("downconverter", {}).get("ratio", 1.4),
-                hold=case.get("float_hold_loops", False), gate=float_rx.GUARD_GATE)
+                hold=case.get("float_hold_loops", False), threshold=threshold / 4096,
+                depth=2048 if case.get("build") == "small" else 4096)
 
 
 def channel_gain(out, result):

@@ -240,19 +240,32 @@ def mer_db(received, reference):
 # measured one, which is where the design's FFT and tracking latency put them
 # at every FFT size.
 LOOP_DELAY = 2
-# reset value of the loss threshold, Q0.16
-GUARD_GATE = 0x1000 / 65536
+# reset value of LOSS_CFG.THRESH, noise standard deviations
+LOSS_THRESHOLD = 0x2400 / 4096
 WEAK_HOLD_SYMS = 2
+GUARD_STRIDES = (1, 2, 4, 8, 16)
 
 
-def guard_metric(td, guard_start, n, g):
-    """Normalized correlation of the guard with the end of the symbol, 2|M|/F."""
+def guard_metric(td, guard_start, n, g, stride=1):
+    """Normalized correlation of the guard with the end of the symbol, 2|M|/F,
+    over every stride-th sample of the guard."""
     if guard_start < 0 or g == 0:
         return 1.0
-    head = td[guard_start:guard_start + g]
-    tail = td[guard_start + n:guard_start + n + g]
+    head = td[guard_start:guard_start + g:stride]
+    tail = td[guard_start + n:guard_start + n + g:stride]
     energy = np.sum(np.abs(head) ** 2) + np.sum(np.abs(tail) ** 2)
     return 2 * abs(np.sum(tail * np.conj(head))) / max(energy, 1e-30)
+
+
+def guard_weak(td, guard_start, n, g, threshold, depth):
+    """The symbol's own prefix correlation lies less than threshold noise
+    standard deviations above zero, with the terms and stride of the design's
+    tracking window."""
+    if guard_start < 0 or g == 0:
+        return False
+    stride = next((s for s in GUARD_STRIDES if 4 * g <= s * depth), GUARD_STRIDES[-1])
+    terms = len(range(0, g, stride))
+    return guard_metric(td, guard_start, n, g, stride) * np.sqrt(terms) < threshold
 
 
 class TrackedFrontEnd:
@@ -263,17 +276,19 @@ class TrackedFrontEnd:
     R = clamp(R - e ratio / 4N, +-ratio / 2048), with delta and e in turns.
     A symbol updates the loops only when it is the next symbol of the same
     frame as the previous one, while the common phase chains across frames.
-    As in the design, a symbol whose guard metric (the normalized cyclic
-    prefix correlation, 2|M|/F) is below gate, and the two symbols after
-    it, make no update.
+    As in the design, a symbol whose own prefix correlation lies below
+    threshold (LOSS_CFG.THRESH in noise standard deviations, with the terms
+    of a tracking window of a buffer of depth samples), and the two symbols
+    after it, make no update.
     """
 
-    def __init__(self, x, ratio, cfo, hold=False, gate=GUARD_GATE):
+    def __init__(self, x, ratio, cfo, hold=False, threshold=LOSS_THRESHOLD, depth=4096):
         self.x = np.asarray(x, dtype=complex)
         self.ratio = float(ratio)
         self.cfo = float(cfo)
         self.hold = hold
-        self.gate = gate
+        self.threshold = threshold
+        self.depth = depth
         self.weak_left = 0
         self.carrier = 0.0
         self.timing = 0.0
@@ -310,7 +325,7 @@ class TrackedFrontEnd:
             end = max(end, guard_start + cfg.n + cfg.g)
         self.generate(end)
         weak = (guard_start is not None
-                and guard_metric(self.td, guard_start, cfg.n, cfg.g) < self.gate)
+                and guard_weak(self.td, guard_start, cfg.n, cfg.g, self.threshold, self.depth))
         gated = weak or self.weak_left > 0
         self.weak_left = WEAK_HOLD_SYMS if weak else max(self.weak_left - 1, 0)
         block = self.td[first:first + cfg.n]
@@ -469,7 +484,7 @@ def frame_llrs(cfg, cells, csi):
 def tracked_spectra(tx_out, loops, cfo, offset_of):
     """Carriers of every symbol through the tracked front end, keyed by symbol."""
     front = TrackedFrontEnd(loops["input"], loops["ratio"], cfo, loops.get("hold", False),
-                            loops.get("gate", GUARD_GATE))
+                            loops.get("threshold", LOSS_THRESHOLD), loops.get("depth", 4096))
     ordered = [(frame, sym) for frame in tx_out.frames for sym in frame.symbols]
     out = {}
     for index, (frame, sym) in enumerate(ordered):
