@@ -93,6 +93,13 @@ def ratio(mag, f):
     return (mag << 16) // den
 
 
+def below_threshold(metric, windows, g_len, depth):
+    """A correlation of windows coherent windows under LOSS_THRESHOLD noise
+    standard deviations."""
+    terms = (g_len // stride(g_len, depth)) * windows
+    return metric * metric * terms < (LOSS_THRESHOLD * LOSS_THRESHOLD) << 8
+
+
 def weak(history, g_len, depth):
     """Loss test of the newest window over the coherent sum of the history,
     which counts only once the sum holds LOSS_WINDOWS windows."""
@@ -102,9 +109,7 @@ def weak(history, g_len, depth):
     m_im = sum(h[1] for h in history)
     f = sum(h[2] for h in history)
     mag, _ = cordic.vector(m_re, m_im, 46, 12)
-    metric = ratio(mag, f)
-    terms = (g_len // stride(g_len, depth)) * len(history)
-    return metric * metric * terms < (LOSS_THRESHOLD * LOSS_THRESHOLD) << 8
+    return below_threshold(ratio(mag, f), len(history), g_len, depth)
 
 
 def ofdm_stream(rng, log2n, g_len, symbols, signal, rms=1200.0):
@@ -225,14 +230,27 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
                     history = []
             else:
                 count = 0
-            expect.append((w["fine"], w["frac"], w["metric"], lost, w["bound"]))
+            gate = int(below_threshold(w["metric"], 1, g_len, depth))
+            expect.append((w["fine"], w["frac"], w["metric"], lost, w["bound"], gate))
 
-    # checks against the offsets the case was built with
+    # checks against the offsets the case was built with, and the loop gate:
+    # open on a signal of 64 terms or more, and never open in two noise
+    # windows in a row, because the loops need three (Pilot Tracking 6.5)
     step = max(g_len // 8, g_len // 4 if g_len < 64 else 0)
-    for fine, frac, metric, lost, bound in expect:
+    noise_open = 0
+    for fine, frac, metric, lost, bound, gate in expect:
         k = next((k for k in range(nsym) if starts[k] + grid_err == bound), None)
-        if k is None or not signal[k]:
+        if k is None:
             continue
+        if not signal[k]:
+            noise_open = 0 if gate else noise_open + 1
+            if noise_open > 1:
+                raise SystemExit("%s: two noise windows up to %d open the loop gate"
+                                 % (name, bound))
+            continue
+        noise_open = 0
+        if gate and g_len // stride(g_len, depth) >= 64:
+            raise SystemExit("%s: signal window at %d closes the loop gate" % (name, bound))
         if abs(fine + grid_err) > step:
             raise SystemExit("%s: fine timing %d for a grid %d late" % (name, fine, grid_err))
         turn = (frac / 65536.0 - carrier + 0.5) % 1.0 - 0.5
@@ -249,11 +267,11 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
             f.write("%d %d\n" % (re, im))
         for seq, (start, slot) in enumerate(ticks):
             f.write("%d %d %d\n" % (start, slot, seq & 0xFF))
-        for fine, frac, metric, lost, bound in expect:
-            f.write("%d %d %d %d %d\n" % (fine, frac, metric, lost, bound))
+        for fine, frac, metric, lost, bound, gate in expect:
+            f.write("%d %d %d %d %d %d\n" % (fine, frac, metric, lost, bound, gate))
     losses = sum(e[3] for e in expect)
-    print("guard case %s: %d windows, %d losses, metrics %s" % (
-        name, len(expect), losses, [e[2] for e in expect]))
+    print("guard case %s: %d windows, %d losses, metrics %s, gate %s" % (
+        name, len(expect), losses, [e[2] for e in expect], "".join(str(e[5]) for e in expect)))
     return name
 
 
@@ -411,6 +429,13 @@ def main():
                                   -5, 0.13, 25.0, depth, cut=(2, 300, 1)))
     names.append(write_guard_case(outdir, "1k_32_abort", rng, 10, 1, [True] * 3 + [False] * 14,
                                   3, -0.05, 25.0, depth, cut=(5, 1040, 2)))
+    # the loop gate on noise at the shortest guard and at a stride of 2 in
+    # Small, the same stimulus in both builds
+    gate_rng = np.random.default_rng(20261224)
+    names.append(write_guard_case(outdir, "1k_128_noise", gate_rng, 10, 0,
+                                  [True] * 4 + [False] * 12, 2, 0.18, 25.0, depth))
+    names.append(write_guard_case(outdir, "4k_4_noise", gate_rng, 12, 6,
+                                  [True] * 3 + [False] * 11, -20, -0.09, 25.0, depth))
     with open(outdir / "gt_cases.txt", "w") as f:
         f.write("\n".join(names) + "\n")
 

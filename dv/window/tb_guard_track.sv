@@ -67,6 +67,7 @@ module tb_guard_track;
   int   exp_metric  [];
   int   exp_lost    [];
   int   exp_bound   [];
+  int   exp_gate    [];
   logic published_q;
 
   task automatic fail(input string msg);
@@ -86,24 +87,27 @@ module tb_guard_track;
         end else if (int'(stat.fine_timing) != exp_fine[seen] ||
                      int'(stat.frac_off) != exp_frac[seen] ||
                      int'(stat.guard_metric) != exp_metric[seen] ||
-                     int'(stat.lost) != exp_lost[seen]) begin
+                     int'(stat.lost) != exp_lost[seen] ||
+                     int'(stat.guard_weak) != exp_gate[seen]) begin
           fail($sformatf(
-               "window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d, model %0d %0d %0d %0d",
+               "window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d weak %0d, model %0d %0d %0d %0d %0d",
                seen,
                exp_bound[seen],
                int'(stat.fine_timing),
                int'(stat.frac_off),
                stat.guard_metric,
                stat.lost,
+               stat.guard_weak,
                exp_fine[seen],
                exp_frac[seen],
                exp_metric[seen],
-               exp_lost[seen]
+               exp_lost[seen],
+               exp_gate[seen]
                ));
         end else begin
-          $display("window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d", seen,
-                   exp_bound[seen], int'(stat.fine_timing), int'(stat.frac_off), stat.guard_metric,
-                   stat.lost);
+          $display("window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d weak %0d",
+                   seen, exp_bound[seen], int'(stat.fine_timing), int'(stat.frac_off),
+                   stat.guard_metric, stat.lost, stat.guard_weak);
         end
         seen++;
       end else if (stat.lost) begin
@@ -159,6 +163,7 @@ module tb_guard_track;
     exp_metric = new[num_expect];
     exp_lost   = new[num_expect];
     exp_bound  = new[num_expect];
+    exp_gate   = new[num_expect];
     for (int i = 0; i < num_samples; i++) begin
       void'($fscanf(fd_in, "%d %d", sample_re[i], sample_im[i]));
     end
@@ -169,12 +174,13 @@ module tb_guard_track;
     for (int i = 0; i < num_expect; i++) begin
       void'($fscanf(
           fd_in,
-          "%d %d %d %d %d",
+          "%d %d %d %d %d %d",
           exp_fine[i],
           exp_frac[i],
           exp_metric[i],
           exp_lost[i],
-          exp_bound[i]
+          exp_bound[i],
+          exp_gate[i]
       ));
       exp_losses += exp_lost[i];
     end
@@ -220,7 +226,7 @@ module tb_guard_track;
         rst_n = 1'b0;
         @(negedge clk);
         checks++;
-        if (stat != '0) begin
+        if (stat != '{guard_weak: 1'b1, default: '0}) begin
           fail("status not cleared by reset");
         end
         rst_n = 1'b1;
