@@ -106,7 +106,7 @@ have no backpressure. Data ports hold their last value between strobes.
    * - ``guard_weak_i``
      - in
      - logic
-     - The newest guard metric of window control is below the loop gate
+     - The newest tracking window of window control holds no prefix
        (section 6.5)
    * - ``tick_valid_i``, ``tick_i``
      - in
@@ -422,10 +422,12 @@ The gate is evaluated when the symbol's record enters the phase stage
 (the ``eos`` beat of its sums) and again at each update, and it is set when
 any of the following holds:
 
-- ``guard_weak_i`` is high. The top drives it from the newest guard metric
-  of window control (2|M|/F of one window, Q0.16) against a fixed loop gate
-  of 0x1000 (0.0625). The loss test uses its own normalised threshold over
-  eight windows (LOSS_CFG), which is not on the scale of one window.
+- ``guard_weak_i`` is high. The top drives it from the ``guard_weak``
+  field of window control, which is set when the prefix correlation of the
+  newest tracking window alone lies below ``cfg_i.loss_threshold`` in noise
+  standard deviations (Window Control, section 10.4). The loss test applies
+  the same threshold to eight windows, so one setting serves both at every
+  guard and stride.
 - ``guard_weak_i`` was high at the record of one of the two previous
   symbols, because the guard metric of a symbol is published up to two
   symbols before its loop errors.
@@ -433,6 +435,13 @@ any of the following holds:
   a winner other than 0, a step is pending, or its symbols are muted.
 - The integer check held a slip at the record of the previous symbol, whose
   sums pair it with the last slipped symbol.
+
+An update therefore needs three windows in a row that pass the threshold,
+which noise alone rarely does. A window of 8 terms (1K, guard 1/128) reads
+at most 2.83, so it passes the reset threshold only when 2|M|/F exceeds 0.8.
+A single path below about 6 dB SNR or a 0 dB echo beyond about 40 percent
+of that guard does not reach it, and the carrier and ratio then mostly keep
+their last values.
 
 7 Integer Carrier Check
 =======================

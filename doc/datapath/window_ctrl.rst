@@ -1192,8 +1192,8 @@ The fields change together in one clock, at most 200 clocks after the term
 at offset ``2G - s`` is formed, and hold their values until the next
 published window.
 
-10.4 Loss of Signal
--------------------
+10.4 Loss of Signal and Loop Gate
+---------------------------------
 
 The loss test sums the peak moving sums ``M(j*)`` and their ``F(j*)`` of the
 window and of up to seven published windows before it, coherently, so the
@@ -1230,6 +1230,12 @@ reported at most ``7 + cfg_i.loss_syms`` windows after the last window of
 signal.
 The frame controller decides what a loss does to the frame state.
 
+``guard_weak`` is the same test with ``w = 1`` on ``guard_metric``, the
+window alone, and pilot tracking takes it as its loop gate (Pilot Tracking,
+section 6.5). It needs no history, so the first window of noise can set it,
+and one window of noise has about the same spread as a sum. It plays no
+part in the loss count.
+
 10.5 Status Fields
 ------------------
 
@@ -1250,8 +1256,11 @@ below. The other fields come from the delay profile.
      - Section 10.3, 2^-16 carrier, signed 16 bits
    * - ``guard_metric``
      - Section 10.3, Q0.16
+   * - ``guard_weak``
+     - Section 10.4
 
-All four reset to 0.
+``guard_weak`` resets to 1, so the loops wait for the first window, and the
+other four reset to 0.
 
 10.6 Assertions
 ---------------
@@ -1282,6 +1291,8 @@ The tracking measurement adds the properties below.
        in one clock
    * - ``lost_known``
      - ``lost`` is never unknown
+   * - ``guard_weak_known``
+     - ``guard_weak`` is never unknown
 
 10.7 Unit Test
 --------------
@@ -1291,10 +1302,12 @@ correlator alone with ticks that the testbench places. The stimulus and the
 expected fields come from ``dv/window/gen_track_vectors.py``, which computes
 every window of section 10 with NumPy and the model CORDIC, and which also
 checks each measured signal window against the timing error and carrier
-offset the case was built with. The cases are listed below, at 25 dB SNR.
-Every field of every published window must equal the expected value, the
-number of published windows and of losses must match, and no other window
-may be published.
+offset the case was built with. The generator also requires
+``guard_weak`` to be clear in every signal window of 64 terms or more and
+never clear in two noise windows in a row. The cases are listed below, at
+25 dB SNR. Every field of every published window must equal the expected
+value, the number of published windows and of losses must match, and no
+other window may be published.
 
 .. list-table::
    :header-rows: 1
@@ -1308,7 +1321,8 @@ may be published.
        symbol, then ten symbols of noise alone (``loss_syms`` 2,
        ``loss_threshold`` 0x2400, the reset values)
      - 16 windows, none at the P1 slot, metrics 0.91 to 0.99 with signal and
-       0.11 to 0.31 with noise, two losses
+       0.11 to 0.31 with noise, one loss, ``guard_weak`` in 9 of the 10 noise
+       windows
    * - 1K, guard 1/128
      - Ticks 2 samples late, -0.21 carriers
      - 5 windows, fine timing -2 or 0
@@ -1325,13 +1339,23 @@ may be published.
    * - 1K, guard 1/16, reset
      - Datapath reset 300 samples into the third symbol, while a window is
        read, with a sample in the first clock after it, then noise alone
-     - Fields 0 in reset, the open windows voided, a new run from the next
-       tick, losses counted from the reset
+     - Fields 0 in reset (``guard_weak`` 1), the open windows voided, a new
+       run from the next tick, losses counted from the reset
    * - 1K, guard 1/32, abort
      - ``abort_i`` (the stop of window control) inside the last term span of a
        window, during fourteen symbols of noise alone
      - That window voided, the weak count and the loss sums kept across the
-       abort, two losses
+       abort, one loss (none in Small)
+   * - 1K, guard 1/128, noise
+     - Ticks 2 samples late, 0.18 carriers, four symbols, then twelve of
+       noise alone
+     - 15 windows, ``guard_weak`` in every noise window and in no signal
+       window, one loss
+   * - 4K, guard 1/4, noise
+     - Ticks 20 samples early, -0.09 carriers, three symbols, then eleven of
+       noise alone (stride 1, Small 2)
+     - 13 windows, ``guard_weak`` in 10 of the 11 noise windows (the other
+       reads 2.41, Small 2.27) and in no signal window, one loss
 
 All cases pass in both builds. The tracking measurement was not checked
 against a delay profile, and no top-level case checks its fields. Printed
