@@ -752,9 +752,37 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        0.5 dB of the float model and within 1 dB of its level before the
        step, and MER_LAST after the run within 1.5 dB of the float model's
        MER of the last frame (R3-19)
+   * - ``rotated_join_walk_1k``, ``_phase2``, ``_phase3``
+     - Metric
+     - 1K, guard 1/128, Dx 12, 40 dB, bank committed before CTRL.RUN. The
+       acquisition frame starts at data symbol 5, whose first cell lies
+       1,049 cells into a rotated 256QAM entry of ``fec_cells`` 58 that the
+       segment walk reaches by three moves. The joined block's last cell
+       erased with zero CSI, every later block paired within itself and LLR
+       signs against the float receiver, at three leads that place the
+       first cell at different points of the four-clock acceptance window
+   * - ``cellform_rotated_1k``
+     - Metric
+     - CTRL.CELL_FORM over a rotated QPSK entry that holds every data cell,
+       35 dB. Equalized points within 0.5 dB of the float model, CSI per
+       symbol within 1 dB of the float model's measured on the decided
+       cells, and the MER history within 1 dB of the float model for P2
+       symbols and 0 for the data symbols, which have no decided cell
+   * - ``signal_loss_frac_1k_gi16``, ``signal_loss_frac_1k_gi128``
+     - Metric
+     - 1K, Dx 12, 38 dB, frame 2 replaced by noise at the signal power. The
+       P1 that brings lock back reads a FRAC within 64 LSB, and every
+       symbol delivered from the next two frames lies within 1 dB of the
+       float model
+   * - ``miso_dx24_1k``, ``miso_dx24_1k_gi128``
+     - Metric
+     - 1K MISO with Dx 24 and Dy 4 at guard 1/32 and 1/128, groups 2
+       samples apart, 38 dB, four frames. MER of every symbol with
+       equalized cells within 1 dB of the float model, the acquisition
+       frame included, and LLR signs on at least 0.9999 of the cells
    * - ``<case>_small``
      - As the case
-     - Thirteen Large cases run again on the Small build (``TB_ALSO_SMALL``
+     - Fourteen Large cases run again on the Small build (``TB_ALSO_SMALL``
        in ``dv/tb/tb.mk``)
 
 The long runs below sit outside ``make test`` (``dv/tb/long.mk``).
