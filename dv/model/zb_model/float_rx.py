@@ -7,6 +7,7 @@ import numpy as np
 from . import carrier_bin
 from . import input_cond
 from . import tables
+from . import window
 from . import eq_demap
 from .tx import (CAR_CONT, CAR_DATA, CAR_EDGE, CAR_P2, CAR_SCAT, constellation,
                  labels_to_bits, pilot_values)
@@ -243,7 +244,6 @@ LOOP_DELAY = 2
 # reset value of LOSS_CFG.THRESH, noise standard deviations
 LOSS_THRESHOLD = 0x2400 / 4096
 WEAK_HOLD_SYMS = 2
-GUARD_STRIDES = (1, 2, 4, 8, 16)
 
 
 def guard_metric(td, guard_start, n, g, stride=1):
@@ -263,7 +263,7 @@ def guard_weak(td, guard_start, n, g, threshold, depth):
     tracking window."""
     if guard_start < 0 or g == 0:
         return False
-    stride = next((s for s in GUARD_STRIDES if 4 * g <= s * depth), GUARD_STRIDES[-1])
+    stride = next((s for s in window.STRIDES if 4 * g <= s * depth), window.STRIDES[-1])
     terms = len(range(0, g, stride))
     return guard_metric(td, guard_start, n, g, stride) * np.sqrt(terms) < threshold
 

@@ -114,6 +114,25 @@ def test_loops():
     expect(right and front.history[first]["cpe"] != 0,
            "loops skip a symbol after a gap or a frame start, the common phase chains on")
 
+    # six symbols replaced by noise at the signal's power, shortest 1K guard
+    cfg = tx.FrameConfig(size="1K", guard="1/128", l_data=4)
+    out = tx.transmit([cfg], seed=11, lead=500, tail=3000)
+    ordered = [(frame, sym) for frame in out.frames for sym in frame.symbols]
+    start = ordered[4][1].useful - cfg.g
+    stop = ordered[10][1].useful - cfg.g
+    signal = out.samples.copy()
+    power = np.mean(np.abs(signal[start:stop]) ** 2)
+    rng = np.random.default_rng(12)
+    signal[start:stop] = ((rng.standard_normal(stop - start) + 1j * rng.standard_normal(stop - start))
+                          * np.sqrt(power / 2))
+    front = float_rx.TrackedFrontEnd(signal, 1.0, 0.0)
+    for frame, sym in ordered:
+        front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, None,
+                     sym.useful - cfg.g)
+    gated = [entry["gated"] for entry in front.history]
+    expect(not any(gated[:4]) and all(gated[4:12]) and not any(gated[12:]),
+           "loop gate closed on every noise symbol and the two after it, open on the signal")
+
 
 # =============================================================================
 # FFT model against numpy
