@@ -280,8 +280,8 @@ compared symbols. All sums are exact (44 bits) and cannot overflow.
    * - ``Qm(g)``
      - Main halves of symbols 3 to 2 + C
 
-4.3 Balance Angles
-------------------
+4.3 Balance and Share Angles
+----------------------------
 
 After the last term of the search (the last main-half term of the longest
 candidate in symbol 2 + C), the candidates are processed in order of
@@ -293,31 +293,40 @@ and Iter 12. For each candidate:
 - ``Ar(g) = ang(|Rp(g)|, |Rm(g)|)`` and ``Aq(g) = ang(|Qp(g)|, |Qm(g)|)``,
   both between about 0 and 16384 (a quarter turn),
 - ``d(g) = |Aq(g) - Ar(g)|``, the balance distance,
-- the gate ``|Qm(g)| - ((13 F(g)) >> 5) + (F(g) >> 3) > 0`` (signed, 48
-  bits, plain shifts without rounding), which holds when the main halves of
-  the compared symbols carry a mean correlation coefficient above about
-  0.34, that is, when the candidate's grid still meets a prefix in every
-  compared symbol,
-- where C is 3, also the reference gate ``|Rm(g)| - (F(g) >> 4) > 0``
-  (signed, 48 bits), which holds when the main half of the reference symbol
-  carries a correlation coefficient above about 0.23 against the mean energy
-  of one compared main half. With three compared symbols a wrong candidate
-  whose grid meets a prefix in one of them reaches a mean of about 0.33,
-  close to the gate, while its reference window holds noise. Its balance
-  angle ``Ar(g)`` is then random and can beat the transmitted guard (8K,
-  guard 1/4, taken as 1/32). With C = 7 the reference window holds as few
-  as 8 terms at 1K, too few for a gate on one symbol, so no reference gate
-  applies.
+- ``S(g) = ang(F(g), |Qm(g)|)``, the share angle. With the CORDIC gain of
+  1.647, ``tan S(g)`` is 0.823 times the mean correlation coefficient
+  ``2 |Qm(g)| / F(g)`` of the compared main halves, so S(g) runs from 0 for
+  noise to about 7,185 for a prefix without noise or echo.
 
 4.4 Decision
 ------------
 
-A candidate that passes its gates replaces the best so far if there is none
-yet or if its ``d(g)`` is strictly smaller, so a tie keeps the shorter
-guard. The guard is found if any candidate passes its gates. The decision
-takes 32 clocks per candidate, so seven candidates (224 clocks) finish well
-inside the 64 samples of margin that section 5 leaves before the first slot,
-which last at least 320 clocks.
+Smax is the largest S(g) over the candidates of the mode. A candidate passes
+when both tests below hold:
+
+- the gate ``S(g) > 2862``, a mean coefficient above 0.342, which holds when
+  the candidate's grid still meets a prefix in the compared symbols,
+- the share test ``16 S(g) >= 13 Smax``.
+
+The share test removes a wrong candidate whose grid meets the transmitted
+prefix in only some of the compared symbols. In the others its main halves
+hold data, so with j of C symbols it collects about j / C of the correlation
+that the transmitted grid collects from the same channel, whatever the echo.
+With few terms the data adds enough to lift such a candidate over the gate,
+and its balance distance is then random and can beat the transmitted guard
+(2K, guard 19/128, taken as 1/128 with 8 terms a symbol). The transmitted
+grid meets a prefix in every symbol and has the largest share.
+
+A candidate that passes replaces the best so far if there is none yet or if
+its ``d(g)`` is strictly smaller, so a tie keeps the shorter guard. The
+guard is found if any candidate passes.
+
+The unit measures each candidate in 36 clocks, six CORDIC operations for the
+balance angles and a seventh for S(g), and stores S(g) and d(g) in the
+candidate's reference pre-half sum, which is not read again. A pick pass of
+one clock per candidate then applies the tests. With seven candidates the
+result follows the last term by 260 clocks, inside the 64 samples of margin
+that section 5 leaves before the first slot, which last at least 320 clocks.
 
 4.5 Vectoring CORDIC
 --------------------
@@ -347,6 +356,47 @@ clock in which the result is valid, never earlier.
 
 4.6 Performance
 ---------------
+
+The share test was measured with the model on 13,915 searches. They cover
+every S2 group of 1K to 16K at the strides of both builds and 16K and 32K at
+the Large stride, every guard of each group, pilot patterns Dx 3, 6 and 12
+with Dy 2 and 4, and four channels: one path, an echo of 0.45 at 10 samples
+(31 dB SNR), and a 0 dB echo at 10, 50 and 90 percent of the guard (25 dB).
+The P1 end lies between 3 samples before the first path and 3 samples after
+the last. The table below gives the largest ratio ``S(g) / S(t)`` of a wrong
+candidate g to the transmitted guard t, against the limit 13/16 = 0.8125.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 14 18
+
+   * - Wrong candidate
+     - C
+     - Largest ratio
+   * - Meets a prefix in one compared symbol or none
+     - 7
+     - 0.65
+   * - Meets a prefix in one compared symbol or none
+     - 3
+     - 0.58
+   * - Meets prefixes in several, not all, compared symbols
+     - 3 and 7
+     - 1.09
+
+The transmitted guard passed the share test in every search where it passed
+the gate, with S(t) at least 0.92 Smax. The candidates of the last row are
+near guards under a 0 dB echo, and the balance distance decides between them
+and the transmitted guard. One search chose a wrong guard (2K, 19/256 taken
+as 1/16, 0 dB echo at 90 percent with the P1 end on the echo), against 26
+with the gate alone. In 43 searches the transmitted guard 1/128 missed the
+gate, at 1K and 2K with a 0 dB echo and the P1 end 5 samples or more from
+the first path, as with the gate alone.
+
+``make test-window`` includes three cases with the echo of 0.45 at 10
+samples on Dx 6, Dy 2 frames (2K guards 19/128 and 1/32, 4K guard 19/128).
+In the first, with the P1 end one sample early, 1/128 meets the prefix in
+one compared symbol and has ``S = 3213`` against 7111 for 19/128 in the
+Small build, so it passes the gate but not the share test.
 
 ``make test-window-sweep`` sends every guard of the 1K, 8K and 32K S2
 groups from the model transmitter through a 0 dB echo at 10, 50 and 90

@@ -78,8 +78,7 @@ def guard_search(samples, end, log2n, mode, depth, first_offset):
         value &= 0xFFFF
         return value - 65536 if value >= 32768 else value
 
-    best = None
-    best_distance = None
+    records = {}
     for g in cands:
         g_len = lens[g]
         sums = [[0, 0], [0, 0], [0, 0], [0, 0]]
@@ -97,8 +96,14 @@ def guard_search(samples, end, log2n, mode, depth, first_offset):
         mags = [cordic_vec(re, im, 12)[0] for re, im in sums]
         angle_ref = signed16(cordic_vec(mags[0], mags[1], 12)[1])
         angle_cmp = signed16(cordic_vec(mags[2], mags[3], 12)[1])
-        distance = abs(angle_cmp - angle_ref)
-        gate = mags[3] - ((13 * phi) >> 5) + (phi >> 3) > 0
+        share = signed16(cordic_vec(phi, mags[3], 12)[1])
+        records[g] = (share, abs(angle_cmp - angle_ref))
+    strongest = max(share for share, _ in records.values())
+    best = None
+    best_distance = None
+    for g in cands:
+        share, distance = records[g]
+        gate = share > 2862 and 16 * share >= 13 * strongest
         if gate and (best is None or distance < best_distance):
             best, best_distance = g, distance
     if best is None:
@@ -258,16 +263,21 @@ def write_guard_cases(outdir, rng, depth, small):
 # =============================================================================
 # Two-path cases from the model transmitter and channel
 # =============================================================================
-SIZE_NAME = {10: "1K", 13: "8K", 15: "32K"}
+SIZE_NAME = {10: "1K", 11: "2K", 12: "4K", 13: "8K", 15: "32K"}
 GUARD_NAME = ("1/128", "1/32", "1/16", "19/256", "1/8", "19/128", "1/4")
 ECHO_PERCENT = (10, 50, 90)
 # the CI share of the sweep: (mode, log2 N, guard, echo percent)
 ECHO_SUBSET = ((3, 10, 2, 90), (3, 10, 3, 90), (3, 10, 4, 50), (3, 10, 5, 90),
                (1, 13, 4, 90), (6, 13, 5, 10), (7, 15, 5, 90))
+# Echo of 0.45 at 10 samples on Dx 6, Dy 2, 16QAM frames: (mode, log2 N, guard,
+# seed, P1 end error). In the first, guard 1/128 meets the prefix of one
+# compared symbol and collects about half the share of 19/128.
+MILD_CASES = ((0, 11, 5, 33, -1), (0, 11, 1, 5, 0), (2, 12, 5, 7, 1))
 
 
-def two_path_samples(log2n, mode, guard, echo, seed, snr_db=25.0, lead=3000, rms=1200.0):
-    """P1 and symbols through a 0 dB two-path channel, as 14-bit TD samples."""
+def two_path_samples(log2n, mode, guard, echo, seed, snr_db=25.0, lead=3000, rms=1200.0,
+                     gain=1j, dx=3, dy=4, cons="QPSK"):
+    """P1 and symbols through a two-path channel, as 14-bit TD samples."""
     from zb_model import channel, tx
 
     n = 1 << log2n
@@ -277,14 +287,16 @@ def two_path_samples(log2n, mode, guard, echo, seed, snr_db=25.0, lead=3000, rms
     size = SIZE_NAME[log2n]
     nsym = -(-((4 + compare) * (n + gmax) + 64) // (n + g_len)) + \
         extra_symbols(log2n, mode, 4096, guard)
-    n_p2 = {10: 16, 13: 2, 15: 1}[log2n]
-    cfg = tx.FrameConfig(size=size, guard=GUARD_NAME[guard], l_data=max(1, nsym - n_p2))
+    n_p2 = {10: 16, 11: 8, 12: 4, 13: 2, 15: 1}[log2n]
+    cfg = tx.FrameConfig(size=size, guard=GUARD_NAME[guard], l_data=max(1, nsym - n_p2), dx=dx,
+                         dy=dy, segments=[tx.Segment(0, cons)])
     out = tx.transmit([cfg], seed=seed, lead=lead, tail=0)
-    paths = [(0.0, 1.0 + 0j), (float(echo), 1j)]
+    paths = [(0.0, 1.0 + 0j), (float(echo), gain)]
+    power = out.power * (1 + abs(gain) ** 2)
     rx = channel.multipath(out.samples, paths)
     rng = np.random.default_rng(seed + 1)
-    rx = channel.awgn(rx, snr_db, out.power * 2, rng)
-    rx *= rms / np.sqrt(out.power * 2)
+    rx = channel.awgn(rx, snr_db, power, rng)
+    rx *= rms / np.sqrt(power)
     td = np.stack([np.round(rx.real), np.round(rx.imag)], axis=1)
     end = lead + 2048
     return np.clip(td, -8192, 8191).astype(np.int64), end
@@ -322,6 +334,22 @@ def write_echo_cases(outdir, depth, small, sweep):
                   f"echo {echo} ({percent} %): model guard {GUARD_NAME[model_guard]} "
                   f"found {found}, window at {middle - (echo + guard_len(log2n, guard)) / 2:+.1f} "
                   f"from the middle of the zone (half width {zone:.1f})")
+        for num, (mode, log2n, guard, seed, error) in enumerate(MILD_CASES, len(cases)):
+            samples, end = two_path_samples(log2n, mode, guard, 10, seed, snr_db=31.0, gain=0.45,
+                                            dx=6, dy=2, cons="16QAM")
+            end += error
+            delay = 300 + 50 * num
+            found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
+            advance, ready = (placement(samples, end, log2n, mode, depth, model_guard)
+                              if found else (0, 0))
+            name = f"echo_{num:02d}.txt"
+            with open(outdir / name, "w") as f:
+                for re, im in samples:
+                    f.write(f"{re & 0x3FFF:04x} {im & 0x3FFF:04x}\n")
+            index.write(f"{name} {len(samples)} {end} {mode} {log2n} {guard} {delay} "
+                        f"{found} {model_guard} {first} 10 {advance} {ready}\n")
+            print(f"echo case {name}: N {1 << log2n} mode {mode} guard {GUARD_NAME[guard]} "
+                  f"echo 0.45 at 10: model guard {GUARD_NAME[model_guard]} found {found}")
 
 
 # =============================================================================

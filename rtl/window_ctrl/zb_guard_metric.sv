@@ -41,7 +41,6 @@ module zb_guard_metric
 
   localparam int MagW = SumW + 1;
   localparam int CordicW = MagW + 1;
-  localparam int GateW = SumW + 4;
   localparam int AngleW = PhaseW + 1;
   localparam int CordicLat = 5;
   localparam int StepW = 6;
@@ -62,6 +61,7 @@ module zb_guard_metric
   // value sits in the real part for an even i and in the imaginary part for
   // an odd i.
   localparam int NumSums = 4;
+  localparam int RecordSum = 0;
   localparam int CorrGuards = 4;
   localparam int EnergyGuard = 4;
 
@@ -81,6 +81,8 @@ module zb_guard_metric
   logic signed [     SumW-1:0] addend_im     [NumGuards];
   logic signed [     SumW-1:0] base_re       [NumGuards];
   logic signed [     SumW-1:0] base_im       [NumGuards];
+  logic        [NumGuards-1:0] record_en;
+  logic        [     SumW-1:0] record;
 
   assign track_term = term_valid_i && term_tag_i.track && track_idle;
   assign track_new_bin = term_tag_i.track_first || (term_tag_i.track_bin != open_bin_q);
@@ -143,6 +145,8 @@ module zb_guard_metric
           sum_im_q[g][k] <= '0;
         end
         phi_q[g] <= '0;
+      end else if (record_en[g]) begin
+        sum_re_q[g][RecordSum] <= record;
       end else if (sum_en[g]) begin
         sum_re_q[g][sum_sel[g]] <= base_re[g] + addend_re[g];
         sum_im_q[g][sum_sel[g]] <= base_im[g] + addend_im[g];
@@ -165,6 +169,7 @@ module zb_guard_metric
   logic        [TrackBinSumW-1:0] read_energy;
   logic        [PlaceBinSumW-1:0] read_mismatch;
   logic                           seq_q;
+  logic                           pick_q;
   logic        [             2:0] cand_q;
   logic        [       StepW-1:0] step_q;
   logic        [             1:0] feed_sum;
@@ -173,9 +178,9 @@ module zb_guard_metric
   logic signed [     CordicW-1:0] track_feed_im;
 
   always_comb begin
-    if (seq_q) begin
+    if (seq_q || pick_q) begin
       read_guard = cand_q;
-      read_sel   = feed_sum;
+      read_sel   = pick_q ? 2'(RecordSum) : feed_sum;
     end else if (!place_idle) begin
       read_guard = {1'b0, place_read_bin[4:3]};
       read_sel   = place_read_bin[2:1];
@@ -195,30 +200,40 @@ module zb_guard_metric
   // ===========================================================================
   // Decision sequence
   // ===========================================================================
-  // Per candidate: four magnitudes, then the angles of (pre, main) for the
-  // reference and the compared symbols, all through one CORDIC. The CORDIC
-  // takes a new input in the clock of each result, so the steps are spaced
-  // by its latency.
+  // Measure pass: per candidate four magnitudes, the balance angles and the
+  // share angle, all through one CORDIC. The CORDIC takes a new input in the
+  // clock of each result, so the steps are spaced by its latency. Each record
+  // {share, distance} goes into the candidate's sum 0, which is not read
+  // again, and the pick pass applies the tests once the largest share is
+  // known.
   localparam int StepAngleIn = NumSums * CordicLat;
   localparam int StepAngleOut = StepAngleIn + CordicLat;
-  localparam int StepGate = StepAngleIn + 1;
-  localparam int StepEval = StepAngleOut + CordicLat + 1;
+  localparam int StepShareIn = StepAngleOut + CordicLat;
+  localparam int StepEval = StepShareIn + CordicLat;
+  localparam int ShareW = PhaseW;
+  localparam int ShareCmpW = ShareW + 5;
+  localparam logic signed [ShareW-1:0] ShareGate = 16'sd2862;
 
-  logic                     cand_last;
-  logic                     cand_skip;
-  logic                     feed_mag;
-  logic                     take_mag;
-  logic        [       1:0] take_sum;
-  logic        [  MagW-1:0] mag_q           [NumSums];
-  logic signed [AngleW-1:0] angle_ref_q;
-  logic signed [AngleW-1:0] angle_cmp_q;
-  logic                     gate_q;
-  logic                     best_valid_q;
-  logic        [AngleW-1:0] best_distance_q;
-  logic        [       2:0] best_guard_q;
-  logic        [AngleW-1:0] distance;
-  logic signed [ GateW-1:0] gate_value;
-  logic                     take;
+  logic                        cand_last;
+  logic                        cand_skip;
+  logic                        feed_mag;
+  logic                        take_mag;
+  logic        [          1:0] take_sum;
+  logic        [     MagW-1:0] mag_q           [NumSums];
+  logic signed [   AngleW-1:0] angle_ref_q;
+  logic signed [   AngleW-1:0] angle_cmp_q;
+  logic        [   AngleW-1:0] distance;
+  logic signed [   ShareW-1:0] share;
+  logic                        strong_valid_q;
+  logic signed [   ShareW-1:0] strong_q;
+  logic signed [   ShareW-1:0] record_share;
+  logic signed [ShareCmpW-1:0] share_floor;
+  logic        [   AngleW-1:0] record_distance;
+  logic                        eligible;
+  logic                        best_valid_q;
+  logic        [   AngleW-1:0] best_distance_q;
+  logic        [          2:0] best_guard_q;
+  logic                        take;
 
   assign cand_last = cand_q == 3'(NumGuards - 1);
   assign cand_skip = !mask_i[cand_q];
@@ -270,6 +285,10 @@ module zb_guard_metric
         feed_valid = 1'b1;
         feed_re = CordicW'(mag_q[2]);
         feed_im = CordicW'(mag_q[3]);
+      end else if (step_q == StepW'(StepShareIn)) begin
+        feed_valid = 1'b1;
+        feed_re = CordicW'(phi_q[cand_q]);
+        feed_im = CordicW'(mag_q[3]);
       end
     end
   end
@@ -294,25 +313,30 @@ module zb_guard_metric
   logic [CordicW-MagW:0] unused_mag_top;
   assign unused_mag_top = cordic_mag[CordicW:MagW];
 
-  // gate: the compared main windows hold a prefix (coefficient above 0.34)
-  logic [GateW-1:0] phi_scaled;
-  logic [GateW-1:0] phi_eighth;
-
-  assign phi_scaled = (GateW'(phi_q[cand_q]) * GateW'(13)) >> 5;
-  assign phi_eighth = GateW'(phi_q[cand_q] >> 3);
-  assign gate_value = signed'(GateW'(mag_q[3])) - signed'(phi_scaled) + signed'(phi_eighth);
-
-  // With three compared symbols one of them can meet a prefix by chance and
-  // lift the mean above the gate, so the reference symbol must hold one too.
-  logic                    full_set;
-  logic signed [GateW-1:0] ref_value;
-
-  assign full_set = &mask_i;
-  assign ref_value = signed'(GateW'(mag_q[1])) - signed'(GateW'(phi_q[cand_q] >> 4));
-
+  // record of the candidate
   assign distance = (angle_cmp_q >= angle_ref_q) ? angle_cmp_q - angle_ref_q
       : angle_ref_q - angle_cmp_q;
-  assign take = gate_q && (!best_valid_q || (distance < best_distance_q));
+  assign share = signed'(cordic_phase);
+  assign record = SumW'({share, distance});
+
+  always_comb begin
+    record_en = '0;
+    if (seq_q && !cand_skip && step_q == StepW'(StepEval)) begin
+      record_en[cand_q] = 1'b1;
+    end
+  end
+
+  // pick: gate, share of the strongest and smallest balance distance
+  logic [SumW-ShareW-AngleW-1:0] unused_record_top;
+
+  assign record_share = read_re[AngleW+:ShareW];
+  assign record_distance = read_re[AngleW-1:0];
+  assign unused_record_top = read_re[SumW-1:ShareW+AngleW];
+  assign share_floor = (ShareCmpW'(strong_q) <<< 3) + (ShareCmpW'(strong_q) <<< 2)
+      + ShareCmpW'(strong_q);
+  assign eligible = !cand_skip && (record_share > ShareGate)
+      && ((ShareCmpW'(record_share) <<< 4) >= share_floor);
+  assign take = eligible && (!best_valid_q || (record_distance < best_distance_q));
 
   always_ff @(posedge clk_i) begin
     if (seq_q && take_mag) begin
@@ -321,7 +345,7 @@ module zb_guard_metric
     if (seq_q && step_q == StepW'(StepAngleOut)) begin
       angle_ref_q <= AngleW'(signed'(cordic_phase));
     end
-    if (seq_q && step_q == StepW'(StepAngleOut + CordicLat)) begin
+    if (seq_q && step_q == StepW'(StepShareIn)) begin
       angle_cmp_q <= AngleW'(signed'(cordic_phase));
     end
   end
@@ -329,43 +353,55 @@ module zb_guard_metric
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_q           <= 1'b0;
+      pick_q          <= 1'b0;
       cand_q          <= '0;
       step_q          <= '0;
-      gate_q          <= 1'b0;
+      strong_valid_q  <= 1'b0;
+      strong_q        <= '0;
       best_valid_q    <= 1'b0;
       best_distance_q <= '0;
       best_guard_q    <= '0;
     end else if (clear_i) begin
-      seq_q        <= 1'b0;
-      cand_q       <= '0;
-      step_q       <= '0;
-      best_valid_q <= 1'b0;
+      seq_q          <= 1'b0;
+      pick_q         <= 1'b0;
+      cand_q         <= '0;
+      step_q         <= '0;
+      strong_valid_q <= 1'b0;
+      best_valid_q   <= 1'b0;
     end else if (seq_q) begin
-      if (step_q == StepW'(StepGate)) begin
-        gate_q <= (gate_value > 0) && (full_set || ref_value > 0);
-      end
       if (cand_skip || step_q == StepW'(StepEval)) begin
-        if (!cand_skip && take) begin
-          best_valid_q <= 1'b1;
-          best_distance_q <= distance;
-          best_guard_q <= cand_q;
+        if (!cand_skip && (!strong_valid_q || share > strong_q)) begin
+          strong_valid_q <= 1'b1;
+          strong_q       <= share;
         end
         step_q <= '0;
         cand_q <= cand_q + 1'b1;
         if (cand_last) begin
-          seq_q <= 1'b0;
+          seq_q  <= 1'b0;
+          pick_q <= 1'b1;
+          cand_q <= '0;
         end
       end else begin
         step_q <= step_q + 1'b1;
       end
+    end else if (pick_q) begin
+      if (take) begin
+        best_valid_q    <= 1'b1;
+        best_distance_q <= record_distance;
+        best_guard_q    <= cand_q;
+      end
+      cand_q <= cand_q + 1'b1;
+      if (cand_last) begin
+        pick_q <= 1'b0;
+      end
     end else if (term_valid_i && term_tag_i.last) begin
-      seq_q        <= 1'b1;
-      cand_q       <= '0;
-      step_q       <= '0;
-      best_valid_q <= 1'b0;
+      seq_q          <= 1'b1;
+      cand_q         <= '0;
+      step_q         <= '0;
+      strong_valid_q <= 1'b0;
+      best_valid_q   <= 1'b0;
     end
   end
-
 
   // ===========================================================================
   // Tracking evaluation and loss
@@ -419,9 +455,9 @@ module zb_guard_metric
   logic       result_valid_q;
   logic       result_found_q;
   logic [2:0] result_guard_q;
-  logic       seq_end;
+  logic       pick_end;
 
-  assign seq_end = seq_q && cand_last && (cand_skip || step_q == StepW'(StepEval));
+  assign pick_end = pick_q && cand_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -429,10 +465,10 @@ module zb_guard_metric
       result_found_q <= 1'b0;
       result_guard_q <= '0;
     end else begin
-      result_valid_q <= seq_end && !clear_i;
-      if (seq_end) begin
-        result_found_q <= best_valid_q || (!cand_skip && take);
-        result_guard_q <= (!cand_skip && take) ? cand_q : best_guard_q;
+      result_valid_q <= pick_end && !clear_i;
+      if (pick_end) begin
+        result_found_q <= best_valid_q || take;
+        result_guard_q <= take ? cand_q : best_guard_q;
       end
     end
   end
@@ -444,17 +480,18 @@ module zb_guard_metric
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `ZB_ASSERT_NEVER(term_during_decision, term_valid_i && seq_q)
+  `ZB_ASSERT_NEVER(term_during_decision, term_valid_i && (seq_q || pick_q))
   logic cordic_due;
 
   assign cordic_due = seq_q && !cand_skip && (take_mag || step_q == StepW'(StepAngleOut)
-      || step_q == StepW'(StepAngleOut + CordicLat));
+      || step_q == StepW'(StepShareIn) || step_q == StepW'(StepEval));
 
   `ZB_ASSERT(cordic_in_step, cordic_due |-> cordic_valid)
   `ZB_ASSERT_KNOWN(result_valid_known, result_valid_o)
   `ZB_ASSERT_NEVER(track_busy_term, term_valid_i && term_tag_i.track && !track_idle)
   `ZB_ASSERT_NEVER(track_feed_clash, track_feed && seq_q)
+  `ZB_ASSERT_NEVER(pick_in_measure, seq_q && pick_q)
   `ZB_ASSERT_NEVER(place_term_busy, place_term && !place_idle)
-  `ZB_ASSERT_NEVER(place_read_clash, !place_idle && (seq_q || !track_idle))
+  `ZB_ASSERT_NEVER(place_read_clash, !place_idle && (seq_q || pick_q || !track_idle))
 
 endmodule

@@ -22,6 +22,7 @@ STRIDES = (1, 2, 4, 8, 16)
 CORDIC_WIDTH = 46
 CORDIC_ITER = 12
 FIRST_SLOT_MARGIN = 64
+SHARE_GATE = 2862
 
 
 def guard_len(size, guard_code):
@@ -99,7 +100,7 @@ def search(td_re, td_im, end, s2, start_offset, depth=4096):
 
     start_offset is the offset from end of the first TD sample strobed with
     or after acq_start_i. Returns found, guard code, first_sym and the
-    per-candidate metrics (Ar, Aq, d, gate).
+    per-candidate metrics (Ar, Aq, d, share angle, gate).
     """
     mode = search_mode(s2, depth)
     n = mode["n"]
@@ -111,7 +112,6 @@ def search(td_re, td_im, end, s2, start_offset, depth=4096):
         return dict(found=0, guard=0, first_sym=0, late=True, metrics={}, size=mode["size"],
                     stride=stride, compared=compared)
 
-    best = None
     metrics = {}
     for g in sorted(lengths, key=lambda code: lengths[code]):
         length = lengths[g]
@@ -125,14 +125,19 @@ def search(td_re, td_im, end, s2, start_offset, depth=4096):
             qm += main
             energy += e
 
+        main_mag = magnitude(qm)
         a_r = angle(magnitude(rp), magnitude(rm))
-        a_q = angle(magnitude(qp), magnitude(qm))
-        distance = abs(a_q - a_r)
-        gate = magnitude(qm) - ((13 * energy) >> 5) + (energy >> 3) > 0
-        if compared != 7:
-            gate = gate and magnitude(rm) - (energy >> 4) > 0
-        metrics[g] = dict(ar=a_r, aq=a_q, d=distance, gate=gate, energy=energy)
-        if gate and (best is None or distance < metrics[best]["d"]):
+        a_q = angle(magnitude(qp), main_mag)
+        metrics[g] = dict(ar=a_r, aq=a_q, d=abs(a_q - a_r), share=angle(energy, main_mag),
+                          energy=energy)
+
+    # gate and share of the strongest candidate, then the smallest distance
+    strongest = max(m["share"] for m in metrics.values())
+    best = None
+    for g in sorted(lengths, key=lambda code: lengths[code]):
+        m = metrics[g]
+        m["gate"] = m["share"] > SHARE_GATE and 16 * m["share"] >= 13 * strongest
+        if m["gate"] and (best is None or m["d"] < metrics[best]["d"]):
             best = g
 
     if best is None:
