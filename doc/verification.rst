@@ -95,6 +95,8 @@ simulation starts.
      - Meaning
    * - ``spacing``
      - Clocks between input strobes, at least 5
+   * - ``spacing_max``
+     - Longest gap between input strobes, at least ``spacing``
    * - ``ready_pct``
      - Probability in percent that the sink is ready in a cycle
    * - ``seed``
@@ -198,6 +200,8 @@ read that ends with PSLVERR must return PRDATA = 0. An access that waits
 ----------
 
 The source plays ``input.hex`` with one strobe every ``spacing`` clocks.
+When ``spacing_max`` is larger, each gap is drawn evenly from ``spacing`` to
+``spacing_max`` clocks by a generator seeded from ``seed``.
 Outside a reset window a strobe must meet ``s_axis_tready`` high, because the
 front end cannot be held, and a strobe that does not is counted as a lost
 sample and fails the case. Inside a reset window the sample stays presented

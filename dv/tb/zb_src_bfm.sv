@@ -76,8 +76,19 @@ module zb_src_bfm
   // ===========================================================================
   // Playback
   // ===========================================================================
-  task automatic play(input string path, input int unsigned spacing);
+  // strobe gaps, xorshift32 as in the sink
+  function automatic logic [31:0] next_gap_random(input logic [31:0] state);
+    logic [31:0] value;
+    value = state ^ (state << 13);
+    value = value ^ (value >> 17);
+    return value ^ (value << 5);
+  endfunction
+
+  task automatic play(input string path, input int unsigned spacing, input int unsigned spacing_max,
+                      input int unsigned seed);
     int                 fd;
+    int unsigned        gap;
+    logic        [31:0] rng;
     int                 line_no;
     string              line;
     logic  [ 2*InW-1:0] sample;
@@ -90,6 +101,8 @@ module zb_src_bfm
       return;
     end
 
+    rng     = 32'(seed) ^ 32'h9e3779b9;
+    if (rng == 0) rng = 32'h2545f491;
     line_no = 0;
     forever begin
       if ($fgets(line, fd) == 0) break;
@@ -102,7 +115,12 @@ module zb_src_bfm
       sample = value[2*InW-1:0];
       while (pause_i) @(posedge clk_i);
       send(sample);
-      repeat (spacing - 1) @(posedge clk_i);
+      gap = spacing;
+      if (spacing_max > spacing) begin
+        rng = next_gap_random(rng);
+        gap = spacing + rng % (spacing_max - spacing + 1);
+      end
+      repeat (gap - 1) @(posedge clk_i);
     end
     $fclose(fd);
     done_o = 1'b1;

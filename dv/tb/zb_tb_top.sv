@@ -271,6 +271,7 @@ module zb_tb_top;
   string           test;
   string           mode;
   int unsigned     spacing;
+  int unsigned     spacing_max;
   int unsigned     ready_pct;
   int unsigned     seed;
   longint unsigned max_cycles;
@@ -314,7 +315,7 @@ module zb_tb_top;
     string line;
     string key;
     string value;
-    bit    [6:0] seen;
+    bit    [7:0] seen;
 
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -350,6 +351,9 @@ module zb_tb_top;
       end else if (key == "spacing") begin
         spacing = value.atoi();
         seen[0] = 1'b1;
+      end else if (key == "spacing_max") begin
+        spacing_max = value.atoi();
+        seen[7]     = 1'b1;
       end else if (key == "ready_pct") begin
         ready_pct = value.atoi();
         seen[1]   = 1'b1;
@@ -371,9 +375,11 @@ module zb_tb_top;
     end
     $fclose(fd);
 
-    if (seen != '1) cfg_fail($sformatf("%s: missing keys (found mask %07b)", path, seen));
+    if (seen != '1) cfg_fail($sformatf("%s: missing keys (found mask %08b)", path, seen));
     if (open_end > 1) cfg_fail($sformatf("open_end %0d is not 0 or 1", open_end));
     if (spacing < 5) cfg_fail($sformatf("spacing %0d below 5", spacing));
+    if (spacing_max < spacing)
+      cfg_fail($sformatf("spacing_max %0d below spacing %0d", spacing_max, spacing));
     if (ready_pct > 100) cfg_fail($sformatf("ready_pct %0d above 100", ready_pct));
     if (max_cycles == 0) cfg_fail("max_cycles is zero");
   endtask
@@ -451,6 +457,7 @@ module zb_tb_top;
     finished    = 1'b0;
     cfg_errors  = 0;
     spacing     = 0;
+    spacing_max = 0;
     ready_pct   = 0;
     seed        = 0;
     max_cycles  = 0;
@@ -509,7 +516,7 @@ module zb_tb_top;
         u_host.run({case_dir, "/host.txt"});
         begin
           repeat (SourceDelay) @(posedge clk);
-          u_src.play({case_dir, "/input.hex"}, spacing);
+          u_src.play({case_dir, "/input.hex"}, spacing, spacing_max, seed);
         end
         if (test == "hard_reset") u_reset.run_hard(reset_beats, reset_quiet);
         else if (test == "soft_reset") u_reset.run_soft(reset_beats, reset_quiet);

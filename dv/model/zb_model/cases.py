@@ -672,13 +672,15 @@ def write_case(case, outdir):
         handle.write(host.text())
 
     spacing = tb.get("spacing", 5)
+    spacing_max = tb.get("spacing_max", spacing)
     samples = len(built["input"])
     cfg_lines = {
         "spacing": spacing,
+        "spacing_max": spacing_max,
         "ready_pct": tb.get("ready_pct", 100),
         "seed": case.get("seed", 1),
         "mode": case.get("mode", "metric"),
-        "max_cycles": tb.get("max_cycles", int(samples * spacing * CYCLE_MARGIN) + 200000),
+        "max_cycles": tb.get("max_cycles", int(samples * spacing_max * CYCLE_MARGIN) + 200000),
         "tail_cycles": tb.get("tail_cycles", 200000),
         "open_end": int(any(seg.rotated and seg.fec_cells and seg.cons != "BPSK"
                             for cfg in frames for seg in cfg.segments)),
