@@ -127,13 +127,13 @@ def l1_writes(host, cfg, case_host, commit=True):
 
 
 def commit_mode(case):
-    """before_p1, after_p2 or never."""
+    """before_p1, after_p2, at or never."""
     case_host = case.get("host", {})
     if case.get("noise_only", False):
         return "never"
     if "commit" in case_host:
-        if case_host["commit"] not in ("before_p1", "after_p2", "never"):
-            raise ValueError("host.commit must be before_p1, after_p2 or never")
+        if case_host["commit"] not in ("before_p1", "after_p2", "at", "never"):
+            raise ValueError("host.commit must be before_p1, after_p2, at or never")
         return case_host["commit"]
     return "before_p1" if case_host.get("commit_before_p1", True) else "never"
 
@@ -225,6 +225,13 @@ def host_script(case, frames, regs, input_samples=0, tx_out=None):
         host.comment("commit after the first complete P2")
         host.lines.append("WAITP2 %d" % frames[0].n_p2)
         host.wait_clocks(case_host.get("commit_latency_clocks", 5000))
+        l1_writes(host, frames[0], case_host)
+
+    # at a fixed input sample, whatever the receiver has delivered by then
+    if commit == "at":
+        point = case_host["commit_at"]
+        host.comment("commit at frame %d symbol %s" % (point["frame"], point.get("symbol", "p1")))
+        host.wait_samples(event_sample(tx_out, dc.get("ratio", 1.4), point))
         l1_writes(host, frames[0], case_host)
 
     ratio = dc.get("ratio", 1.4)

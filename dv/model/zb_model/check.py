@@ -615,6 +615,12 @@ class Checker:
             missing = [int(r[2]) for r in rows if (frame, int(r[2])) not in seen]
             if missing:
                 raise Miss("frame %d: symbols %s not delivered" % (frame, missing[:8]))
+        for frame in self.check.get("whole_p2", []):
+            rows = self.table[(self.table[:, 0] == frame) & (self.table[:, 1] == SLOT_CODE["P2"])]
+            missing = [int(r[2]) for r in rows if (frame, int(r[2])) not in seen]
+            if missing:
+                raise Miss("frame %d: P2 symbols %s not delivered" % (frame, missing[:8]))
+            self.report.append("frame %d: all %d P2 symbols delivered: ok" % (frame, len(rows)))
         if partial == 1:
             first_rows = self.table[self.table[:, 0] == first]
             delivered = sorted(s for f, s in seen if f == first)
