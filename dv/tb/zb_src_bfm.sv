@@ -101,6 +101,8 @@ module zb_src_bfm
       return;
     end
 
+    // The sink draws from the same seed, so the gap generator starts from a
+    // scrambled state to keep the two patterns apart.
     rng     = 32'(seed) ^ 32'h9e3779b9;
     if (rng == 0) rng = 32'h2545f491;
     line_no = 0;
