@@ -473,6 +473,21 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        of the S2 group at 25 dB SNR. The guard found must be the one sent and
        every data symbol must be delivered (CR-3), and the MER is compared
        with the floating-point model (CR-12)
+   * - ``guard_echo_2k_19_128_small``
+     - Metric
+     - Small build, 2K, guard 19/128 with a path of 0.45 at 10 samples, 31 dB
+       SNR and strobes 5 to 9 clocks apart. The search runs at stride 2, and
+       candidate 1/128 meets the transmitted prefix in one compared symbol
+       and, for this seed, passes its gate. STATUS.GUARD must read 19/128
+       after acquisition and at the end, and the MER is compared with the
+       floating-point model
+   * - ``guard_mild_echo_2k_1_4_small``, ``_2k_1_8_small``,
+       ``_4k_1_8_small``, ``_4k_19_128_small``
+     - Metric
+     - Small build, 2K and 4K, with guards whose compared symbols candidate
+       1/128 can meet in a prefix, a path 10 dB down inside the guard, 28 dB
+       SNR and strobes 5 to 9 clocks apart. The guard found must be the one
+       sent and the MER is compared with the floating-point model
    * - ``p1_false_peaks_1k``, ``p1_false_peaks_32k``
      - Metric
      - Several frames in the parameters-needed state with the longest guard
@@ -581,6 +596,17 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        at the start (R2-4). The FEF P1 fails its trial, the T2 P1 after the
        FEF re-anchors the grid, its P2 is delivered whole, the host commits
        and data follows in that frame, and the next frame is delivered whole
+   * - ``cold_start_fef_1k_gi128``, ``_gi128_near``, ``_gi32``,
+       ``_gi16``, ``_gi16_far``
+     - Metric
+     - 1K cold start with no bank at the start and a FEF P1 and noise after
+       each of four T2 frames, at guards 1/128, 1/32 and 1/16. The FEF
+       lengths put the T2 P1 after the first FEF inside (``_gi16``,
+       ``_gi128_near``) or outside G + 32 samples of a slot boundary of the
+       acquired grid. The host commits with BANK_FEF_INT 1 in frame 1 after
+       its P2 symbols. Every P2 symbol of frame 1 must be delivered, the
+       cells after the commit must match the floating-point model, frames 2
+       and 3 must be whole and no loss may be reported
    * - ``miso_dx6_dy2_phase``
      - Metric
      - 16K MISO, Dx 6, Dy 2, one P2 symbol (R2-5). H1 + H2 is zero at both
