@@ -309,13 +309,14 @@ when both tests below hold:
 - the share test ``16 S(g) >= 13 Smax``.
 
 The share test removes a wrong candidate whose grid meets the transmitted
-prefix in only some of the compared symbols. In the others its main halves
-hold data, so with j of C symbols it collects about j / C of the correlation
-that the transmitted grid collects from the same channel, whatever the echo.
-With few terms the data adds enough to lift such a candidate over the gate,
-and its balance distance is then random and can beat the transmitted guard
-(2K, guard 19/128, taken as 1/128 with 8 terms a symbol). The transmitted
-grid meets a prefix in every symbol and has the largest share.
+prefix in only one or a few of the compared symbols. In the others its main
+halves hold data, so with j of C symbols it collects about j / C of the
+correlation that the transmitted grid collects from the same channel. With
+few terms the data can lift such a candidate over the gate, and its balance
+distance is then random and can beat the transmitted guard (1/128 against a
+transmitted 19/128 at 2K in the Small build, with 8 terms a symbol). The
+transmitted grid meets a prefix in every symbol, so its share is the largest
+or close to it (section 4.6).
 
 A candidate that passes replaces the best so far if there is none yet or if
 its ``d(g)`` is strictly smaller, so a tie keeps the shorter guard. The
@@ -387,10 +388,9 @@ The transmitted guard passed the share test in every search where it passed
 the gate, with S(t) at least 0.92 Smax. The candidates of the last row are
 near guards under a 0 dB echo, and the balance distance decides between them
 and the transmitted guard. One search chose a wrong guard (2K, 19/256 taken
-as 1/16, 0 dB echo at 90 percent with the P1 end on the echo), against 26
-with the gate alone. In 43 searches the transmitted guard 1/128 missed the
-gate, at 1K and 2K with a 0 dB echo and the P1 end 5 samples or more from
-the first path, as with the gate alone.
+as 1/16, 0 dB echo at 90 percent with the P1 end on the echo). In 43
+searches, all of guard 1/128 at 1K and 2K under a 0 dB echo, the
+transmitted guard missed the gate and no guard was found.
 
 ``make test-window`` includes three cases with the echo of 0.45 at 10
 samples on Dx 6, Dy 2 frames (2K guards 19/128 and 1/32, 4K guard 19/128).
