@@ -699,7 +699,8 @@ is ``2^e / 3`` samples with
 
   e = log2 N - 10 - sl - m,
 
-where N is the FFT length of the profiled symbol, and e lies between -3 and 5.
+where N is the FFT length of the profiled symbol. The exponent e lies between
+-4 (a 1K MISO symbol with Dx 24) and 5 (a 32K P2 symbol).
 
 7.5 Bin Power and Paths
 -----------------------

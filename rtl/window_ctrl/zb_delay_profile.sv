@@ -630,7 +630,7 @@ module zb_delay_profile
              !(state_q inside {DP_IDLE, DP_LOAD, DP_RESULT}) && !aux_i.recall |-> aux_i.gnt)
   `ZB_ASSERT(dp_load_pairs_even, aux_o.load_valid |-> !aux_o.load_pos[0])
   `ZB_ASSERT(dp_fill_in_range, state_q == DP_FILL |-> pos_q < CountW'(Bins))
-  `ZB_ASSERT(dp_bin_log2_range, state_q != DP_IDLE |-> bin_log2_q >= -4'sd3 && bin_log2_q <= 4'sd5)
+  `ZB_ASSERT(dp_bin_log2_range, state_q != DP_IDLE |-> bin_log2_q >= -4'sd4 && bin_log2_q <= 4'sd5)
   `ZB_ASSERT(dp_strongest_hits, state_q == DP_RESULT |-> seen_q)
   `ZB_ASSERT(dp_arc_ordered, state_q == DP_ARC |-> arc_first <= arc_last)
   `ZB_ASSERT(dp_peak_found, state_q == DP_RESULT && miso_q |-> climb_q)
