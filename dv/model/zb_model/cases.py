@@ -447,6 +447,11 @@ def status_step(host, step):
         host.lines.append("IRQ %d" % step["level"])
         return
     for reg in step["regs"]:
+        # MER_HIST names the whole history
+        if reg == "MER_HIST":
+            for index in range(host.regs["ZB_MER_HIST_DEPTH"]):
+                host.lines.append("RV %05x" % (host.regs["ZB_REG_MER_HIST0"] + 4 * index))
+            continue
         host.lines.append("RV %05x" % host.regs["ZB_REG_" + reg])
 
 
@@ -502,13 +507,22 @@ def symbol_at(out, point):
     return frame.symbols[point["symbol"]].start
 
 
-def blank_signal(samples, out, spans):
-    """Signal removed over whole symbols, so only the added noise is left there."""
+def blank_signal(samples, out, spans, seed):
+    """Signal removed over whole symbols, so only the added noise is left there.
+
+    A span with level_db is filled with noise of that level against the
+    signal power instead, from a generator of its own.
+    """
     samples = np.array(samples, dtype=complex)
+    rng = np.random.default_rng(seed + 3000)
     for span in spans:
         low = symbol_at(out, span["start"])
         high = symbol_at(out, span["end"]) if "end" in span else len(samples)
         samples[low:high] = 0
+        if "level_db" in span:
+            power = out.power * 10 ** (span["level_db"] / 10)
+            samples[low:high] = ((rng.standard_normal(high - low) + 1j * rng.standard_normal(high - low))
+                                 * np.sqrt(power / 2))
     return samples
 
 
@@ -625,7 +639,7 @@ def build(case):
     if cfo or ch.get("cfo_ramp", 0.0):
         samples = channel.carrier_offset(samples, cfo, ch.get("cfo_ramp", 0.0))
 
-    samples = blank_signal(samples, out, ch.get("blank", []))
+    samples = blank_signal(samples, out, ch.get("blank", []), seed)
     if case.get("p1_only", False):
         samples = keep_p1s(samples, out)
     samples = phase_steps(samples, out, ch)
@@ -877,13 +891,32 @@ def channel_gain(out, result):
     return {index: np.concatenate(parts) for index, parts in by_frame.items()}
 
 
-def measured_csi(out, result):
-    """Per-cell |H|^2 over the error power of the symbol sent before it.
+def decided_cells(cfg, low, high):
+    """Frame cells from low to high that enter the error power.
 
-    The equalizer measures its noise variance on the previous symbol against
-    the channel estimate, so estimation error counts as noise. The float model
-    does the same with the transmitted points, and the first symbol of the
-    stream has no value (NaN).
+    A cell of a rotated entry (rotated, QPSK to 256QAM, fec_cells not 0) is
+    never decided, whatever its output form, and neither is a cell of a
+    MISO frame or of an equalized-cell entry.
+    """
+    mask = np.zeros(max(high - low, 0), dtype=bool)
+    if cfg.miso:
+        return mask
+    for index in range(low, high):
+        seg = next((s for s in reversed(cfg.segments) if s.start <= index), None)
+        if seg is None or seg.cell_form:
+            continue
+        mask[index - low] = not (seg.rotated and seg.cons != "BPSK" and seg.fec_cells)
+    return mask
+
+
+def measured_csi(out, result):
+    """Per-cell |H|^2 over the error power of the latest earlier symbol with a
+    decided cell.
+
+    The equalizer measures its noise variance on the decided cells of that
+    symbol against the channel estimate, so estimation error counts as noise.
+    The float model does the same with the transmitted points, and a symbol
+    with no such symbol before it has no value (NaN).
     """
     symbols = out.symbols()
     by_frame = {}
@@ -897,7 +930,9 @@ def measured_csi(out, result):
         else:
             csi = np.abs(h) ** 2 / previous
         by_frame.setdefault(sym.frame_idx, []).append(csi)
-        previous = max(float(np.mean(np.abs(error) ** 2)), 1e-30)
+        counted = decided_cells(out.frames[sym.frame_idx].cfg, sym.cell_base, sym.cell_base + len(h))
+        if np.any(counted):
+            previous = max(float(np.mean(np.abs(error[counted]) ** 2)), 1e-30)
     return {index: np.concatenate(parts) for index, parts in by_frame.items()}
 
 
