@@ -440,6 +440,15 @@ After the last placement term:
    of the window, rounded.
 5. The advance is ``A = min(2 G - x, G - 1)``. With ``Q0 = 0`` it is
    ``G >> 1``.
+6. With ihi the last bin of the run, ``De = D(ihi + 1)`` and
+   ``Dn = D(ihi + 2)`` (Dhi when ihi + 2 is past the last bin), the part
+   of bin ihi + 1 below Dn is ``f = min(31, floor(32 (Dn - De) / (Dn - Dlo)))``
+   by a restoring division of 5 steps, and f is 0 when ``Dn <= De`` or
+   ``Dn <= Dlo``.
+7. ``y = ((32 (ihi + 1) + f) G + 2**(b+4)) >> (b + 5)``, the end of the
+   run in samples from the start of the window, and the zone advance is
+   ``Az = min(2 G - y, G - 1)``. A run that ends at the last bin gives
+   ``Az = 0``, and ``Q0 = 0`` gives ``Az = G >> 1``.
 
 The window of a slot then starts x samples after ``B - G``, in the middle of
 the zone. The resolution is a sixteenth of a bin, which is below one sample
@@ -449,8 +458,14 @@ mean, so only the run around the lowest bin is taken. A path
 weaker than about a sixteenth of the strongest, or noise at low SNR, still
 leaves bins beside the zone below L and moves the centre towards them.
 
-A is sent to the timer at most 200 clocks after the last placement term.
-The timer sends no window before then, and the first windowed boundary is
+The end of the zone, y samples after ``B - G``, is the start of the useful
+part of the earliest path, and Az is the advance of a window that starts
+there (7.6). Past that point only the earliest paths are heard, so bin
+ihi + 1 rises above Dlo in proportion to the part of it that lies past the
+point, up to about the level of the next bin.
+
+A and Az are sent to the timer at most 200 clocks after the last placement
+term. The timer sends no window before then, and the first windowed boundary is
 the first one at an offset of at least ``R = (kp + K) P - s + 64`` from E,
 from 3 to 10 symbols after ``first_sym``. The unit stays busy until the last
 placement term and starts no tracking window before.
@@ -825,14 +840,14 @@ SISO frame (``desc.miso = 0``) Dr is set to Dt, so that command carries
 ``move = 0``. In a MISO frame Dr is set by the rule below, where G is the
 guard of the last profiled symbol:
 
-  Dr = Dt - A + 4                   before the first completed job,
+  Dr = Dt - A + Az                  before the first completed job,
   Dr = clamp(-E, Dt - G, Dt + G)    after it,
   Dr = Dt                           while ``cfg_i.hold_window`` is 1.
 
-The earliest profiled path then lies at the start of the reference window,
-and before any profile a path at the P1 end appears 4 samples after it. A
-path delay d in the reference window is a phase slope of ``2 pi k d / N``
-across the carriers. The MISO sums and differences of the channel estimator
+The earliest profiled path then lies at the start of the reference window.
+Before any profile the end of the quiet span of 5.3 takes its place. On an anchored grid Az is 4, and a path at the P1 end appears
+4 samples after the start. A path delay d in the reference window is a
+phase slope of ``2 pi k d / N`` across the carriers. The MISO sums and differences of the channel estimator
 (channel estimator document, section 10.2) need that slope to be small
 between neighbouring pilots, and a window in the middle of the guard would
 give a slope of about G/2 samples. E comes from the peak of the earliest
@@ -845,7 +860,8 @@ While the window is held, every window carries ``move = 0``.
 The first window command of a timer run in a MISO frame also takes Dr by
 this rule, whatever its slot. Otherwise an acquisition frame whose first
 profile ends after its last P2 would keep the reference at the window until
-the next frame.
+the next frame. An acquisition frame whose first profile ends after its
+last P2 window keeps the reference of the quiet span for all its symbols.
 
 In a MISO symbol the first completed job of a timer run also marks the
 phase reference for a move. Dr is then taken by the MISO rule at the next

@@ -48,6 +48,8 @@ class Placer:
 
     def __init__(self, advance):
         self.advance = advance
+        # the bench drives the quiet-span advance as half the window advance
+        self.zone_advance = advance >> 1
         self.offset = 0
         self.reference = 0
         self.placed = False
@@ -58,7 +60,7 @@ class Placer:
     def miso_reference(self):
         """Dr that a MISO frame start would take now (section 7.6)."""
         if not self.placed:
-            return self.offset - self.advance + 4
+            return self.offset - self.advance + self.zone_advance
         return max(self.offset - self.last_guard, min(self.offset + self.last_guard, -self.earliest))
 
     def job(self, values, size, guard, spacing_log2, grid_last, threshold, miso=False):

@@ -159,14 +159,24 @@ def placement(samples, end, log2n, mode, depth, guard):
     quiet = [max(0, level - v) if near[i] else 0 for i, v in enumerate(bins)]
     total = sum(quiet)
     if total == 0:
-        advance = g_len // 2
+        advance = zone = g_len // 2
     else:
         u = 16 * (2 * sum(i * q for i, q in enumerate(quiet)) + total) // total
         half_bins = 2 * count
         middle = (u * g_len * 2 + 16 * half_bins // 2) // (16 * half_bins)
         advance = min(2 * g_len - middle, g_len - 1)
+        # end of the run, to a thirty-second of the bin above it
+        top = max(i for i in range(count) if inside[i])
+        if top == count - 1:
+            zone = 0
+        else:
+            edge = bins[top + 1]
+            loud = bins[top + 2] if top + 2 < count else high
+            frac = min(31, 32 * (loud - edge) // (loud - low)) if loud > edge and loud > low else 0
+            end_pos = ((32 * (top + 1) + frac) * g_len * 2 + 16 * half_bins // 2) // (16 * half_bins)
+            zone = min(2 * g_len - end_pos, g_len - 1)
     ready = (first + windows) * period - stride + 64
-    return advance, ready
+    return advance, zone, ready
 
 
 def cpe_angle(re, im):
@@ -245,14 +255,14 @@ def write_guard_cases(outdir, rng, depth, small):
                 burst = rng.standard_normal((gmax, 2)) * 6000
                 samples[end:end + gmax] = np.clip(np.round(burst), -8192, 8191)
             found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
-            advance, ready = (placement(samples, end, log2n, mode, depth, model_guard)
-                              if found else (0, 0))
+            advance, zone, ready = (placement(samples, end, log2n, mode, depth, model_guard)
+                                    if found else (0, 0, 0))
             name = f"guard_{num:02d}.txt"
             with open(outdir / name, "w") as f:
                 for re, im in samples:
                     f.write(f"{re & 0x3FFF:04x} {im & 0x3FFF:04x}\n")
             index.write(f"{name} {len(samples)} {end} {mode} {log2n} {guard} {delay} "
-                        f"{found} {model_guard} {first} {max(echo, 0)} {advance} {ready}\n")
+                        f"{found} {model_guard} {first} {max(echo, 0)} {advance} {ready} {zone}\n")
 
 
 # =============================================================================
@@ -308,14 +318,14 @@ def write_echo_cases(outdir, depth, small, sweep):
             samples, end = two_path_samples(log2n, mode, guard, echo, seed)
             delay = 300 + 50 * (num % 12)
             found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
-            advance, ready = (placement(samples, end, log2n, mode, depth, model_guard)
-                              if found else (0, 0))
+            advance, zone, ready = (placement(samples, end, log2n, mode, depth, model_guard)
+                                    if found else (0, 0, 0))
             name = f"echo_{num:02d}.txt"
             with open(outdir / name, "w") as f:
                 for re, im in samples:
                     f.write(f"{re & 0x3FFF:04x} {im & 0x3FFF:04x}\n")
             index.write(f"{name} {len(samples)} {end} {mode} {log2n} {guard} {delay} "
-                        f"{found} {model_guard} {first} {echo} {advance} {ready}\n")
+                        f"{found} {model_guard} {first} {echo} {advance} {ready} {zone}\n")
             zone = (guard_len(log2n, guard) - echo + 1) / 2
             middle = guard_len(log2n, guard) - advance
             print(f"echo case {name}: N {1 << log2n} mode {mode} guard {GUARD_NAME[guard]} "

@@ -32,26 +32,28 @@ module tb_guard_track;
 
   logic        place_valid;
   logic [13:0] place_advance;
+  logic [13:0] place_zone_advance;
 
   zb_guard_corr u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .td_valid_i     (td_valid),
-      .td_i           (td),
-      .start_i        (start),
-      .abort_i        (abort),
-      .p1_i           (p1),
-      .done_o         (done),
-      .result_o       (result),
-      .first_start_o  (first_start),
-      .symbol_len_o   (symbol_len),
-      .place_valid_o  (place_valid),
-      .place_advance_o(place_advance),
-      .tick_valid_i   (tick_valid),
-      .tick_i         (tick),
-      .loss_syms_i    (loss_syms),
-      .loss_thresh_i  (loss_threshold),
-      .stat_o         (stat)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .td_valid_i          (td_valid),
+      .td_i                (td),
+      .start_i             (start),
+      .abort_i             (abort),
+      .p1_i                (p1),
+      .done_o              (done),
+      .result_o            (result),
+      .first_start_o       (first_start),
+      .symbol_len_o        (symbol_len),
+      .place_valid_o       (place_valid),
+      .place_advance_o     (place_advance),
+      .place_zone_advance_o(place_zone_advance),
+      .tick_valid_i        (tick_valid),
+      .tick_i              (tick),
+      .loss_syms_i         (loss_syms),
+      .loss_thresh_i       (loss_threshold),
+      .stat_o              (stat)
   );
 
   // ===========================================================================

@@ -24,6 +24,7 @@ module tb_win_place;
   logic         [ SeqW-1:0] next_seq;
   logic                     ref_pending;
   logic         [     13:0] advance;
+  logic         [     13:0] zone_advance;
   zb_aux_req_t              aux_req;
   zb_aux_rsp_t              aux_rsp;
   logic                     res_valid;
@@ -69,24 +70,25 @@ module tb_win_place;
   );
 
   zb_win_place u_place (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .restart_i    (restart),
-      .relatch_i    (relatch),
-      .advance_i    (advance),
-      .miso_i       (relatch_miso),
-      .hold_i       (cfg.hold_window),
-      .res_valid_i  (res_valid),
-      .res_i        (res),
-      .offset_o     (offset),
-      .ref_offset_o (ref_offset),
-      .ref_next_o   (ref_next),
-      .move_o       (move),
-      .placed_o     (placed),
-      .ref_pending_o(ref_pending),
-      .done_o       (done),
-      .path_first_o (path_first),
-      .path_last_o  (path_last)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .restart_i     (restart),
+      .relatch_i     (relatch),
+      .advance_i     (advance),
+      .zone_advance_i(zone_advance),
+      .miso_i        (relatch_miso),
+      .hold_i        (cfg.hold_window),
+      .res_valid_i   (res_valid),
+      .res_i         (res),
+      .offset_o      (offset),
+      .ref_offset_o  (ref_offset),
+      .ref_next_o    (ref_next),
+      .move_o        (move),
+      .placed_o      (placed),
+      .ref_pending_o (ref_pending),
+      .done_o        (done),
+      .path_first_o  (path_first),
+      .path_last_o   (path_last)
   );
 
   // ===========================================================================
@@ -186,6 +188,7 @@ module tb_win_place;
     @(negedge clk_i);
     restart <= 1'b1;
     advance <= 14'(adv);
+    zone_advance <= 14'(adv >> 1);
     @(negedge clk_i);
     restart <= 1'b0;
   endtask
@@ -480,11 +483,11 @@ module tb_win_place;
       fail($sformatf("SISO relatch after MISO: reference %0d, offset %0d", ref_offset, offset));
     end
 
-    // before a profile the MISO reference lies 4 samples into the guard
+    // before a profile the MISO reference lies at the top of the quiet span
     pulse_restart(128);
     pulse_relatch(1'b1);
     checks++;
-    if (ref_offset !== -16'sd124 || move !== 16'sd124) begin
+    if (ref_offset !== -16'sd64 || move !== 16'sd64) begin
       fail($sformatf("MISO relatch before a profile: reference %0d, move %0d", ref_offset, move));
     end
 
@@ -577,6 +580,7 @@ module tb_win_place;
     relatch_miso = 1'b0;
     next_seq = '0;
     advance = '0;
+    zone_advance = '0;
     grant_en = 1'b1;
     recall = 1'b0;
     rst_ni = 1'b0;

@@ -115,6 +115,7 @@ module tb_window_ctrl;
   // placed advance of a searched grid and the first boundary that carries a
   // window, against the P1 end
   int          place_adv;
+  int          place_zone;
   int          place_ready;
   logic [31:0] place_end;
 
@@ -158,6 +159,20 @@ module tb_window_ctrl;
       plan       <= plan_q[0];
     end
     plan_taken = 1'b0;
+  end
+
+  // ===========================================================================
+  // Zone advance of a searched grid
+  // ===========================================================================
+  int zone_checks;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.place_valid && !u_dut.anchor_done) begin
+      zone_checks++;
+      if (int'(u_dut.place_zone_advance) != place_zone) begin
+        fail($sformatf("zone advance %0d, expected %0d", u_dut.place_zone_advance, place_zone));
+      end
+    end
   end
 
   // ===========================================================================
@@ -289,7 +304,8 @@ module tb_window_ctrl;
   task automatic run_case(input string dir, input string name, input int count, input int end_off,
                           input int mode, input int log2n, input int true_guard, input int delay,
                           input int model_found, input int model_guard, input int model_first,
-                          input int echo, input int model_adv, input int model_ready);
+                          input int echo, input int model_adv, input int model_ready,
+                          input int model_zone);
     int fd;
     int n;
     int slots;
@@ -326,6 +342,7 @@ module tb_window_ctrl;
     case_count++;
     end_idx = base + 32'(end_off);
     place_adv = model_adv;
+    place_zone = model_zone;
     place_ready = model_ready;
     place_end = end_idx;
     guard_seen = 1'b0;
@@ -595,7 +612,7 @@ module tb_window_ctrl;
     int index;
     string name;
     int count, end_off, mode, log2n, true_guard, delay, model_found, model_guard, model_first;
-    int echo, model_adv, model_ready;
+    int echo, model_adv, model_ready, model_zone;
     string index_names[2];
 
     if (!$value$plusargs("vec=%s", dir)) begin
@@ -603,6 +620,7 @@ module tb_window_ctrl;
     end
     errors = 0;
     checks = 0;
+    zone_checks = 0;
     case_count = 0;
     ticks_seen = 0;
     wins_seen = 0;
@@ -639,7 +657,7 @@ module tb_window_ctrl;
       end
       while ($fscanf(
           index,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d",
           name,
           count,
           end_off,
@@ -652,10 +670,11 @@ module tb_window_ctrl;
           model_first,
           echo,
           model_adv,
-          model_ready
-      ) == 13) begin
+          model_ready,
+          model_zone
+      ) == 14) begin
         run_case(dir, name, count, end_off, mode, log2n, true_guard, delay, model_found,
-                 model_guard, model_first, echo, model_adv, model_ready);
+                 model_guard, model_first, echo, model_adv, model_ready, model_zone);
       end
       $fclose(index);
     end
@@ -693,7 +712,7 @@ module tb_window_ctrl;
     index = $fopen({dir, "/guard_cases.txt"}, "r");
     void'($fscanf(
         index,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d",
         name,
         count,
         end_off,
@@ -706,14 +725,15 @@ module tb_window_ctrl;
         model_first,
         echo,
         model_adv,
-        model_ready
+        model_ready,
+        model_zone
     ));
     $fclose(index);
     run_case(dir, name, count, end_off, mode, log2n, true_guard, delay, model_found, model_guard,
-             model_first, echo, model_adv, model_ready);
+             model_first, echo, model_adv, model_ready, model_zone);
 
-    $display("tb_window_ctrl: %0d checks, %0d ticks, %0d windows, %0d errors", checks, ticks_seen,
-             wins_seen, errors);
+    $display("tb_window_ctrl: %0d checks, %0d zone checks, %0d ticks, %0d windows, %0d errors",
+             checks, zone_checks, ticks_seen, wins_seen, errors);
     if (errors != 0) begin
       $fatal(1, "tb_window_ctrl FAILED");
     end

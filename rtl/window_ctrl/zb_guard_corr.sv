@@ -26,6 +26,7 @@ module zb_guard_corr
     // advance of the first windows, measured after the decision
     output logic                          place_valid_o,
     output logic          [GuardLenW-1:0] place_advance_o,
+    output logic          [GuardLenW-1:0] place_zone_advance_o,
     // tracking of every symbol prefix on the timer grid
     input  logic                          tick_valid_i,
     input  zb_tick_t                      tick_i,
@@ -395,29 +396,30 @@ module zb_guard_corr
   // Candidate metrics, decision and placement
   // ===========================================================================
   zb_guard_metric u_metric (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (flush),
-      .mask_i            (mask_q),
-      .term_valid_i      (term_valid),
-      .term_tag_i        (term_tag),
-      .term_re_i         (term_re),
-      .term_im_i         (term_im),
-      .term_energy_i     (term_energy),
-      .term_mismatch_i   (term_mismatch),
-      .result_valid_o    (metric_valid),
-      .result_found_o    (metric_found),
-      .result_guard_o    (metric_guard),
-      .place_glen_i      (glen[chosen_q]),
-      .place_fine_i      ((stride << 4) <= glen[chosen_q]),
-      .place_valid_o     (place_valid_o),
-      .place_advance_o   (place_advance_o),
-      .loss_clear_i      (start_i),
-      .track_glen_i      (track_glen),
-      .track_stride_log_i(track_stride_log),
-      .loss_syms_i       (loss_syms_i),
-      .loss_thresh_i     (loss_thresh_i),
-      .stat_o            (stat_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clear_i             (flush),
+      .mask_i              (mask_q),
+      .term_valid_i        (term_valid),
+      .term_tag_i          (term_tag),
+      .term_re_i           (term_re),
+      .term_im_i           (term_im),
+      .term_energy_i       (term_energy),
+      .term_mismatch_i     (term_mismatch),
+      .result_valid_o      (metric_valid),
+      .result_found_o      (metric_found),
+      .result_guard_o      (metric_guard),
+      .place_glen_i        (glen[chosen_q]),
+      .place_fine_i        ((stride << 4) <= glen[chosen_q]),
+      .place_valid_o       (place_valid_o),
+      .place_advance_o     (place_advance_o),
+      .place_zone_advance_o(place_zone_advance_o),
+      .loss_clear_i        (start_i),
+      .track_glen_i        (track_glen),
+      .track_stride_log_i  (track_stride_log),
+      .loss_syms_i         (loss_syms_i),
+      .loss_thresh_i       (loss_thresh_i),
+      .stat_o              (stat_o)
   );
 
   assign decided = busy_q && metric_valid;

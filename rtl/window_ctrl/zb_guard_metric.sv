@@ -28,6 +28,7 @@ module zb_guard_metric
     input  logic                           place_fine_i,
     output logic                           place_valid_o,
     output logic          [ GuardLenW-1:0] place_advance_o,
+    output logic          [ GuardLenW-1:0] place_zone_advance_o,
     // tracking windows and loss
     input  logic                           loss_clear_i,
     input  logic          [ GuardLenW-1:0] track_glen_i,
@@ -400,17 +401,18 @@ module zb_guard_metric
   // Placement evaluation
   // ===========================================================================
   zb_guard_place u_place (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .start_i     (place_term && term_tag_i.place_last),
-      .fine_i      (place_fine_i),
-      .glen_i      (place_glen_i),
-      .idle_o      (place_idle),
-      .read_bin_o  (place_read_bin),
-      .read_value_i(read_mismatch),
-      .valid_o     (place_valid_o),
-      .advance_o   (place_advance_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .start_i       (place_term && term_tag_i.place_last),
+      .fine_i        (place_fine_i),
+      .glen_i        (place_glen_i),
+      .idle_o        (place_idle),
+      .read_bin_o    (place_read_bin),
+      .read_value_i  (read_mismatch),
+      .valid_o       (place_valid_o),
+      .advance_o     (place_advance_o),
+      .zone_advance_o(place_zone_advance_o)
   );
 
   // ===========================================================================

@@ -19,7 +19,8 @@ module zb_guard_place
     output logic [PlaceBinW-1:0] read_bin_o,
     input  logic [     BinW-1:0] read_value_i,
     output logic                 valid_o,
-    output logic [GuardLenW-1:0] advance_o
+    output logic [GuardLenW-1:0] advance_o,
+    output logic [GuardLenW-1:0] zone_advance_o
 );
 
   `include "zb_assert.svh"
@@ -32,8 +33,9 @@ module zb_guard_place
   localparam int NumW = MomW + 6;
   localparam int PosW = 10;
   localparam int ProdW = PosW + GuardLenW;
+  localparam int FracW = 5;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PLACE_IDLE,
     PLACE_RANGE,
     PLACE_LEVEL,
@@ -41,7 +43,10 @@ module zb_guard_place
     PLACE_DOWN,
     PLACE_QUIET,
     PLACE_DIV,
-    PLACE_OUT
+    PLACE_OUT,
+    PLACE_EDGE,
+    PLACE_ZONE,
+    PLACE_END
   } place_state_e;
 
   // ===========================================================================
@@ -56,7 +61,9 @@ module zb_guard_place
   // range, which lets the bins at the edges of the span count by the part of
   // them it covers. The weighted centre is the middle of the span. The last
   // pass reads the bins from the last one down, so the moment comes from
-  // tail sums.
+  // tail sums. The end of the span is where the earliest path begins its
+  // useful part. The bin above the run holds it, and the part of that bin
+  // below the level of the next bin up places it to a thirty-second of a bin.
   place_state_e                 state_q;
   logic         [PlaceBinW-1:0] index_q;
   logic         [PlaceBinW-1:0] last_bin;
@@ -81,6 +88,12 @@ module zb_guard_place
   logic         [  GuardLenW:0] span_end;
   logic         [  GuardLenW:0] advance;
   logic         [GuardLenW-1:0] advance_q;
+  logic         [  PlaceBinW:0] edge_bin;
+  logic         [     BinW-1:0] edge_q;
+  logic         [     BinW-1:0] loud_q;
+  logic         [    FracW-1:0] frac_q;
+  logic         [  GuardLenW:0] zone_advance;
+  logic         [GuardLenW-1:0] zone_advance_q;
   logic                         valid_q;
 
   assign last_bin = fine_i ? PlaceBinW'(31) : PlaceBinW'(15);
@@ -102,6 +115,15 @@ module zb_guard_place
     end
   end
 
+  // the end of the span comes through the centre product in the last state
+  assign edge_bin = (PlaceBinW + 1)'(run_hi_q) + 1'b1;
+  always_comb begin
+    zone_advance = (run_hi_q == last_bin) ? '0 : span_end - centre;
+    if (zone_advance > (GuardLenW + 1)'(glen_i - 1'b1)) begin
+      zone_advance = (GuardLenW + 1)'(glen_i - 1'b1);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= PLACE_IDLE;
@@ -120,6 +142,10 @@ module zb_guard_place
       pos_q          <= '0;
       step_q         <= '0;
       advance_q      <= '0;
+      edge_q         <= '0;
+      loud_q         <= '0;
+      frac_q         <= '0;
+      zone_advance_q <= '0;
       valid_q        <= 1'b0;
     end else if (clear_i) begin
       state_q <= PLACE_IDLE;
@@ -152,6 +178,8 @@ module zb_guard_place
           weight_level_q <= low_q + ((high_q - low_q) >> 1);
           run_lo_q       <= low_bin_q;
           run_hi_q       <= low_bin_q;
+          edge_q         <= high_q;
+          loud_q         <= high_q;
           tail_q         <= '0;
           moment_q       <= '0;
           if (low_bin_q != last_bin) begin
@@ -192,6 +220,12 @@ module zb_guard_place
         end
         PLACE_QUIET: begin
           tail_q <= tail_next;
+          if ((PlaceBinW + 1)'(index_q) == edge_bin) begin
+            edge_q <= read_value_i;
+          end
+          if ((PlaceBinW + 1)'(index_q) == edge_bin + 1'b1) begin
+            loud_q <= read_value_i;
+          end
           if (index_q != '0) begin
             moment_q <= moment_q + MomW'(tail_next);
             index_q  <= index_q - 1'b1;
@@ -206,9 +240,10 @@ module zb_guard_place
         PLACE_DIV: begin
           if (divisor_q == '0) begin
             // a flat profile leaves the window in the middle of the guard
-            state_q   <= PLACE_IDLE;
-            advance_q <= glen_i >> 1;
-            valid_q   <= 1'b1;
+            state_q        <= PLACE_IDLE;
+            advance_q      <= glen_i >> 1;
+            zone_advance_q <= glen_i >> 1;
+            valid_q        <= 1'b1;
           end else begin
             if (rem_q >= divisor_q) begin
               rem_q <= rem_q - divisor_q;
@@ -224,9 +259,33 @@ module zb_guard_place
           end
         end
         PLACE_OUT: begin
-          state_q   <= PLACE_IDLE;
+          state_q   <= PLACE_EDGE;
           advance_q <= GuardLenW'(advance);
-          valid_q   <= 1'b1;
+          rem_q     <= (loud_q > edge_q) ? NumW'(loud_q - edge_q) << FracW : '0;
+          divisor_q <= (loud_q > low_q) ? NumW'(loud_q - low_q) << (FracW - 1) : '0;
+          step_q    <= '0;
+        end
+        PLACE_EDGE: begin
+          if (divisor_q != '0 && rem_q >= divisor_q) begin
+            rem_q  <= rem_q - divisor_q;
+            frac_q <= {frac_q[FracW-2:0], 1'b1};
+          end else begin
+            frac_q <= {frac_q[FracW-2:0], 1'b0};
+          end
+          divisor_q <= divisor_q >> 1;
+          step_q    <= step_q + 1'b1;
+          if (step_q == 4'(FracW - 1)) begin
+            state_q <= PLACE_ZONE;
+          end
+        end
+        PLACE_ZONE: begin
+          state_q <= PLACE_END;
+          pos_q   <= {edge_bin[PlaceBinW-1:0], frac_q};
+        end
+        PLACE_END: begin
+          state_q        <= PLACE_IDLE;
+          zone_advance_q <= GuardLenW'(zone_advance);
+          valid_q        <= 1'b1;
         end
         default: begin
           state_q <= PLACE_IDLE;
@@ -238,6 +297,7 @@ module zb_guard_place
   assign idle_o = state_q == PLACE_IDLE;
   assign valid_o = valid_q;
   assign advance_o = advance_q;
+  assign zone_advance_o = zone_advance_q;
 
   // ===========================================================================
   // Assertions

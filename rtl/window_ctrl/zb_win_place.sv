@@ -11,6 +11,7 @@ module zb_win_place
     input  logic                    restart_i,
     input  logic                    relatch_i,
     input  logic        [     13:0] advance_i,
+    input  logic        [     13:0] zone_advance_i,
     input  logic                    miso_i,
     input  logic                    hold_i,
     // profile result
@@ -35,7 +36,6 @@ module zb_win_place
   localparam int ProdW = BinW + 16;
   localparam int DelayW = 24;
   localparam logic [15:0] Third = 16'd21846;  // 2**16 / 3, rounded up
-  localparam int FirstLead = 4;
 
   function automatic logic signed [MoveW-1:0] sat_move(input logic signed [DelayW-1:0] value);
     if (value > DelayW'(32767)) begin
@@ -198,7 +198,7 @@ module zb_win_place
   // window, because the pair sums of the channel estimator fail on the phase
   // slope of a path half a guard into it.
   assign ref_target = placed_q ? -DelayW'(earliest_q) :
-      DelayW'(offset_q) - advance_wide + DelayW'(FirstLead);
+      DelayW'(offset_q) - advance_wide + DelayW'(zone_advance_i);
   assign ref_low = DelayW'(offset_q) - guard_wide;
   assign ref_high = DelayW'(offset_q) + guard_wide;
   assign ref_next = (hold_i || !miso_i) ? offset_q :

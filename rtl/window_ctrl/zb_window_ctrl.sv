@@ -49,6 +49,7 @@ module zb_window_ctrl
   localparam int GuardW = 14;
   // covers the clocks from an anchor to its first window command
   localparam logic [SidxW-1:0] AnchorMargin = 32'd4;
+  localparam int AnchorLead = 4;
 
   // ===========================================================================
   // Guard search
@@ -62,30 +63,32 @@ module zb_window_ctrl
   zb_win_stat_t               guard_stat;
   logic                       place_valid;
   logic          [GuardW-1:0] place_advance;
+  logic          [GuardW-1:0] place_zone_advance;
 
   // a stop in the cycle of a start wins
   assign search_start = acq_start_i && !timer_stop_i;
   assign search_abort = timer_stop_i;
 
   zb_guard_corr u_guard_corr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .td_valid_i     (td_valid_i),
-      .td_i           (td_i),
-      .start_i        (search_start),
-      .abort_i        (search_abort),
-      .p1_i           (acq_p1_i),
-      .done_o         (guard_done),
-      .result_o       (guard_res),
-      .first_start_o  (first_start),
-      .symbol_len_o   (symbol_len),
-      .place_valid_o  (place_valid),
-      .place_advance_o(place_advance),
-      .tick_valid_i   (tick_valid_o),
-      .tick_i         (tick_o),
-      .loss_syms_i    (cfg_i.loss_syms),
-      .loss_thresh_i  (cfg_i.loss_threshold),
-      .stat_o         (guard_stat)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .td_valid_i          (td_valid_i),
+      .td_i                (td_i),
+      .start_i             (search_start),
+      .abort_i             (search_abort),
+      .p1_i                (acq_p1_i),
+      .done_o              (guard_done),
+      .result_o            (guard_res),
+      .first_start_o       (first_start),
+      .symbol_len_o        (symbol_len),
+      .place_valid_o       (place_valid),
+      .place_advance_o     (place_advance),
+      .place_zone_advance_o(place_zone_advance),
+      .tick_valid_i        (tick_valid_o),
+      .tick_i              (tick_o),
+      .loss_syms_i         (cfg_i.loss_syms),
+      .loss_thresh_i       (cfg_i.loss_threshold),
+      .stat_o              (guard_stat)
   );
 
   // ===========================================================================
@@ -183,6 +186,7 @@ module zb_window_ctrl
   logic         [  SeqW-1:0] next_seq;
   logic                      ref_pending;
   logic         [GuardW-1:0] advance;
+  logic         [GuardW-1:0] zone_advance_q;
 
   assign timer_start = (guard_done && guard_res.found) || anchor_done;
   assign timer_stop = timer_stop_i || acq_start_i;
@@ -227,6 +231,21 @@ module zb_window_ctrl
       .spec_hit_o     (anchor_spec)
   );
 
+  // The end of the quiet span is the advance of a window that starts on the
+  // earliest path. An anchored grid has no quiet span and puts that window 4
+  // samples before the end of the guard of the P1 end.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zone_advance_q <= '0;
+    end else if (!timer_stop) begin
+      if (timer_start) begin
+        zone_advance_q <= anchor_done ? GuardW'(AnchorLead) : (search_guard_len >> 1);
+      end else if (place_valid && !anchor_done) begin
+        zone_advance_q <= place_zone_advance;
+      end
+    end
+  end
+
   // ===========================================================================
   // Delay profile and placement
   // ===========================================================================
@@ -263,24 +282,25 @@ module zb_window_ctrl
   );
 
   zb_win_place u_win_place (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .restart_i    (restart),
-      .relatch_i    (relatch),
-      .advance_i    (advance),
-      .miso_i       (plan_i.miso),
-      .hold_i       (cfg_i.hold_window),
-      .res_valid_i  (res_valid),
-      .res_i        (res),
-      .offset_o     (offset),
-      .ref_offset_o (ref_offset),
-      .ref_next_o   (ref_next),
-      .move_o       (move),
-      .placed_o     (placed),
-      .ref_pending_o(ref_pending),
-      .done_o       (profile_done),
-      .path_first_o (path_first),
-      .path_last_o  (path_last)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .restart_i     (restart),
+      .relatch_i     (relatch),
+      .advance_i     (advance),
+      .zone_advance_i(zone_advance_q),
+      .miso_i        (plan_i.miso),
+      .hold_i        (cfg_i.hold_window),
+      .res_valid_i   (res_valid),
+      .res_i         (res),
+      .offset_o      (offset),
+      .ref_offset_o  (ref_offset),
+      .ref_next_o    (ref_next),
+      .move_o        (move),
+      .placed_o      (placed),
+      .ref_pending_o (ref_pending),
+      .done_o        (profile_done),
+      .path_first_o  (path_first),
+      .path_last_o   (path_last)
   );
 
   always_comb begin

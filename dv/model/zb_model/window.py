@@ -159,13 +159,31 @@ def placement_symbol(n, length, freeze):
     return -(-(freeze + 2 * length) // period) - 1
 
 
+def zone_end(bins, top, low, high, length, log_bins):
+    """End of the quiet span in samples from the window start: the start of
+    the useful part of the earliest path. The part of the bin above the run
+    that lies below the level of the next bin up gives the thirty-second of
+    a bin."""
+    count = len(bins)
+    if top == count - 1:
+        return 2 * length
+    edge = int(bins[top + 1])
+    loud = int(bins[top + 2]) if top + 2 < count else high
+    rem = (loud - edge) << 5 if loud > edge else 0
+    divisor = loud - low if loud > low else 0
+    frac = min(rem // divisor, 31) if divisor else 0
+    pos = ((top + 1) << 5) + frac
+    return (pos * length + (1 << (log_bins + 4))) >> (log_bins + 5)
+
+
 def placement(td_re, td_im, end, s2, guard_code, depth=4096):
     """Advance of the first windows from the prefix difference of the symbols
     after the search.
 
-    Returns the advance A (samples before the end of the guard), the offset
-    from end of the first boundary that may carry a window, the bins and the
-    quiet-span position u (half bins, 4 fraction bits).
+    Returns the advance A (samples before the end of the guard), the advance
+    Az of the end of the quiet span, the offset from end of the first
+    boundary that may carry a window, the bins and the quiet-span position u
+    (half bins, 4 fraction bits).
     """
     mode = search_mode(s2, depth)
     n = mode["n"]
@@ -205,13 +223,15 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096):
     q1 = sum(i * v for i, v in enumerate(quiet))
     if q0 == 0:
         u = None
-        advance = length >> 1
+        advance = zone_advance = length >> 1
     else:
         u = (16 * (2 * q1 + q0)) // q0
         x = (u * length + (1 << (log_bins + 4))) >> (log_bins + 5)
         advance = min(max(2 * length - x, 0), length - 1)
+        zone_advance = min(2 * length - zone_end(bins, top, low, high, length, log_bins), length - 1)
     ready = (first + windows) * period - stride + PLACE_MARGIN
-    return dict(advance=advance, ready=ready, first=first, bins=bins, u=u, log_bins=log_bins)
+    return dict(advance=advance, zone_advance=zone_advance, ready=ready, first=first, bins=bins,
+                u=u, log_bins=log_bins)
 
 
 # =============================================================================
