@@ -845,12 +845,13 @@ guard of the last profiled symbol:
   Dr = Dt                           while ``cfg_i.hold_window`` is 1.
 
 The earliest profiled path then lies at the start of the reference window.
-Before any profile the end of the quiet span of 5.3 takes its place. On an anchored grid Az is 4, and a path at the P1 end appears
-4 samples after the start. A path delay d in the reference window is a
-phase slope of ``2 pi k d / N`` across the carriers. The MISO sums and differences of the channel estimator
-(channel estimator document, section 10.2) need that slope to be small
-between neighbouring pilots, and a window in the middle of the guard would
-give a slope of about G/2 samples. E comes from the peak of the earliest
+Before any profile the end of the quiet span (5.3) takes its place, and on
+an anchored grid, where Az is 4, a path at the P1 end appears 4 samples
+after the start. A path delay d in the reference window is a phase slope of
+``2 pi k d / N`` across the carriers. The MISO sums and differences of the
+channel estimator (channel estimator document, section 10.2) need that
+slope to be small between neighbouring pilots, and a window in the middle
+of the guard would give a slope of about G/2 samples. E comes from the peak of the earliest
 path rather than from pf, because the side lobes of 7.5 put pf about
 2 samples before the path. In the float model of ``miso_dx12_1k`` (Dx 12)
 that lead cost 2.7 dB of MER.
@@ -860,8 +861,8 @@ While the window is held, every window carries ``move = 0``.
 The first window command of a timer run in a MISO frame also takes Dr by
 this rule, whatever its slot. Otherwise an acquisition frame whose first
 profile ends after its last P2 would keep the reference at the window until
-the next frame. An acquisition frame whose first profile ends after its
-last P2 window keeps the reference of the quiet span for all its symbols.
+the next frame. Such a frame keeps the reference of the quiet span for all
+its symbols.
 
 In a MISO symbol the first completed job of a timer run also marks the
 phase reference for a move. Dr is then taken by the MISO rule at the next
