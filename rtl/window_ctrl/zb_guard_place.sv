@@ -305,5 +305,6 @@ module zb_guard_place
   `ZB_ASSERT_NEVER(place_restart_busy, start_i && (state_q != PLACE_IDLE))
   `ZB_ASSERT_NEVER(place_range_order, (state_q == PLACE_QUIET) && (low_q > high_q))
   `ZB_ASSERT_NEVER(place_run_order, (state_q == PLACE_QUIET) && (run_lo_q > run_hi_q))
+  `ZB_ASSERT_NEVER(place_edge_order, (state_q == PLACE_OUT) && (edge_q < low_q || loud_q < low_q))
 
 endmodule
