@@ -1049,6 +1049,8 @@ The unit checks the properties below with concurrent assertions.
      - A placement never starts while the last one is evaluated
    * - ``place_range_order``
      - The smallest placement bin never exceeds the largest
+   * - ``place_edge_order``
+     - The two bins above the quiet run are never below the smallest bin
    * - ``place_term_busy``
      - No placement term arrives while the bins are evaluated
    * - ``place_read_clash``
