@@ -48,6 +48,8 @@ class Placer:
 
     def __init__(self, advance):
         self.advance = advance
+        # the bench drives the quiet-span advance as half the window advance
+        self.zone_advance = advance >> 1
         self.offset = 0
         self.reference = 0
         self.placed = False
@@ -58,7 +60,7 @@ class Placer:
     def miso_reference(self):
         """Dr that a MISO frame start would take now (section 7.6)."""
         if not self.placed:
-            return self.offset - self.advance + 4
+            return self.offset - self.advance + self.zone_advance
         return max(self.offset - self.last_guard, min(self.offset + self.last_guard, -self.earliest))
 
     def job(self, values, size, guard, spacing_log2, grid_last, threshold, miso=False):
@@ -216,11 +218,17 @@ MISO_PATHS = {
     "miso_p2": [(-4, 0.8j), (-1, 0.3 + 0.2j)],
     "miso_late": [(40, 0.9), (52, -0.4j)],
     "miso_dx12": [(16, 0.8j), (18.2, 0.3 + 0.2j)],
+    "miso_dx24": [(16, 0.8j), (18, 0.3 + 0.2j)],
+    "miso_dx24_g128": [(4, 0.8j), (6, 0.3 + 0.2j)],
 }
 CASES += [
     ("miso_p2", 64, "1K", "1/8", 0, [(-4, 1.0), (-1, 0.25)], 0x0800),
     ("miso_late", 64, "1K", "1/8", 0, [(30, 1.0), (44, 0.5j)], 0x0800),
     ("miso_dx12", 16, "1K", "1/32", 2, [(16, 1.0), (19.1, 0.25)], 0x0800),
+    # bins of 1/48 sample (e = -4), on an axis shorter than the guard and
+    # on one of 2.7 guards
+    ("miso_dx24", 16, "1K", "1/32", 3, [(16, 1.0), (17.4, 0.3)], 0x0800),
+    ("miso_dx24_g128", 4, "1K", "1/128", 3, [(4, 1.0), (5.4, 0.3)], 0x0800),
 ]
 
 
