@@ -350,14 +350,14 @@ def write_echo_cases(outdir, depth, small, sweep):
             end += error
             delay = 300 + 50 * num
             found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
-            advance, ready = (placement(samples, end, log2n, mode, depth, model_guard)
-                              if found else (0, 0))
+            advance, zone, ready = (placement(samples, end, log2n, mode, depth, model_guard)
+                                    if found else (0, 0, 0))
             name = f"echo_{num:02d}.txt"
             with open(outdir / name, "w") as f:
                 for re, im in samples:
                     f.write(f"{re & 0x3FFF:04x} {im & 0x3FFF:04x}\n")
             index.write(f"{name} {len(samples)} {end} {mode} {log2n} {guard} {delay} "
-                        f"{found} {model_guard} {first} 10 {advance} {ready}\n")
+                        f"{found} {model_guard} {first} 10 {advance} {ready} {zone}\n")
             print(f"echo case {name}: N {1 << log2n} mode {mode} guard {GUARD_NAME[guard]} "
                   f"echo 0.45 at 10: model guard {GUARD_NAME[model_guard]} found {found}")
 
