@@ -35,6 +35,7 @@ rtl/window_ctrl/zb_guard_cand.sv
 rtl/window_ctrl/zb_guard_track_win.sv
 rtl/window_ctrl/zb_guard_corr.sv
 rtl/window_ctrl/zb_symbol_timer.sv
+rtl/window_ctrl/zb_window_delay.sv
 rtl/window_ctrl/zb_delay_profile.sv
 rtl/window_ctrl/zb_win_place.sv
 rtl/window_ctrl/zb_window_ctrl.sv

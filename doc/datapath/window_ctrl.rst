@@ -58,6 +58,8 @@ The submodules are listed below.
      - Vectoring CORDIC shared by the decision and the tracking
    * - ``zb_symbol_timer``
      - Slot boundaries, plan handshake, ticks and window commands
+   * - ``zb_window_delay``
+     - TD stream of the FFT, 256 samples late
    * - ``zb_delay_profile``
      - Profile jobs: tap selection, aux transform loading, bin powers,
        quality tests, path arc and earliest peak
@@ -130,6 +132,10 @@ value between strobes.
      - out
      - ``zb_win_cmd_t``
      - FFT window command (section 6)
+   * - ``fft_td_valid_o``, ``fft_td_o``
+     - out
+     - ``zb_td_t``
+     - TD stream of the FFT (section 6.5)
    * - ``dp_valid_i``, ``dp_i``
      - in
      - ``zb_dp_tap_t``
@@ -527,10 +533,7 @@ clocks after the boundary sample.
 The window is placed A samples into the guard rather than at its end. On a
 grid from a guard search, A comes from the placement of section 5.3 and is
 kept until the next start. On an anchored grid, A is
-``min(cfg_i.win_advance, G >> 3)``, because an anchor is decided about 70
-samples after the P1 end and a larger advance would put the window of
-symbol 0 in the past at short guards. That A is taken from
-``cfg_i.win_advance`` when the timer starts.
+``min(cfg_i.win_advance, G >> 1)``, taken when the timer starts.
 
 Inside the guard the window sees a cyclic shift of the symbol, which the FFT
 turns into the phase slope ``-2 pi k A / N`` across carriers. The slope is
@@ -543,8 +546,8 @@ An anchor restarts the timer at a P1 end E given by the frame controller,
 with the FFT size and guard of the frame, and runs no guard search. It
 arrives together with ``timer_stop_i``, which clears the old grid in the
 same cycle. With ``G`` and ``A`` of section 6.3 for the anchored mode and
-``I`` the index of the last TD sample received before the anchor, the first
-symbol is chosen as below.
+``I`` the index of the last sample that the FFT has received before the
+anchor (section 6.5), the first symbol is chosen as below.
 
 .. list-table::
    :header-rows: 1
@@ -567,6 +570,25 @@ sends one guard result with ``found = 1``, the given guard,
 ``grid_start = E`` and ``first_sym`` from the table, and starts the timer
 from B with the miss length ``N + G``. A stop or an ``acq_start_i`` in that
 clock cancels both.
+
+6.5 FFT Sample Delay
+--------------------
+
+The FFT takes its TD stream from ``fft_td_o`` rather than from the input
+conditioning, delayed by D = 256 samples. Sample k leaves three clocks after
+the strobe of sample k + D with its own index, so window starts keep their
+meaning. Nothing leaves during the first D strobes after the datapath reset.
+A P1 peak is decided about 75 samples after its P1 end, so the window of
+symbol 0 after an anchor (``E + G - A``, at least ``E + 4``) always lies
+ahead of the FFT by more than the margin of section 6.4, at every guard and
+wherever the P1 lies. First symbol 1 is therefore only taken by an anchor
+whose P1 end lies more than about 250 samples in the past.
+
+The samples sit in a single-port RAM of 128 words, two samples to a word.
+The old sample of a position is read in the clock after the strobe and the
+new one written into its half of the word in the next clock, under the bit
+mask. The delay adds D samples to the latency from the input to every
+output beat.
 
 7 Delay Profile and Placement
 =============================

@@ -45,6 +45,9 @@ module tb_window_ctrl;
     forever #5 clk = !clk;
   end
 
+  logic   fft_td_valid;
+  zb_td_t fft_td;
+
   zb_window_ctrl u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -67,6 +70,8 @@ module tb_window_ctrl;
       .tick_o        (tick),
       .win_valid_o   (win_valid),
       .win_o         (win),
+      .fft_td_valid_o(fft_td_valid),
+      .fft_td_o      (fft_td),
       .dp_valid_i    (1'b0),
       .dp_i          ('0),
       .aux_o         (aux_req),
@@ -118,30 +123,22 @@ module tb_window_ctrl;
   int          place_ready;
   logic [31:0] place_end;
 
-  // window start after the slot boundary on an anchored grid and in a
-  // speculative window: the guard less the advance, which is limited to an
-  // eighth of the guard and to half of it
-  function automatic int n_p2_of(zb_fft_size_e size);
-    case (size)
-      FFT_1K:  return 16;
-      FFT_2K:  return 8;
-      FFT_4K:  return 4;
-      FFT_8K:  return 2;
-      default: return 1;
-    endcase
-  endfunction
+  // samples by which the FFT stream follows the TD stream
+  localparam int FftDelay = 256;
 
+  // window start after the slot boundary: the guard less the advance, which
+  // is limited to half of the guard on an anchored grid
   function automatic int window_offset(zb_sym_desc_t d, logic anchored);
     int g;
     int adv;
-    int limit;
-    g     = int'(guard_len(d.fft_size, d.guard));
-    adv   = int'(cfg.win_advance);
-    limit = anchored ? g / 8 : g / 2;
-    if (adv > limit) adv = limit;
-    if (!anchored && !d.deliver) return g - adv;
+    g   = int'(guard_len(d.fft_size, d.guard));
+    adv = int'(cfg.win_advance);
+    if (adv > g / 2) adv = g / 2;
     return g - (anchored ? adv : place_adv);
   endfunction
+
+  // every sample since the reset leaves once, in order, FftDelay samples late
+  zb_td_t td_sent[$];
 
   // ===========================================================================
   // Plan source
@@ -161,13 +158,31 @@ module tb_window_ctrl;
   end
 
   // ===========================================================================
-  // Expected ticks and windows
+  // Expected ticks, windows and FFT samples
   // ===========================================================================
   always @(posedge clk) begin
+    if (!rst_n) begin
+      td_sent.delete();
+    end else begin
+      if (td_valid) begin
+        td_sent.push_back(td);
+      end
+      if (fft_td_valid) begin
+        checks++;
+        if (td_sent.size() <= FftDelay || fft_td !== td_sent[0]) begin
+          fail($sformatf(
+               "FFT sample %0d after %0d strobes, expected %0d",
+               fft_td.idx,
+               td_sent.size(),
+               td_sent[0].idx
+               ));
+        end
+        void'(td_sent.pop_front());
+      end
+    end
     if (rst_n && plan_valid && plan_ready) begin
       zb_tick_t    t;
       zb_win_cmd_t w;
-      int spec_after;
       checks++;
       if (!timer_armed) begin
         fail("descriptor taken before the timer was armed");
@@ -194,16 +209,6 @@ module tb_window_ctrl;
         w.desc = t.desc;
         exp_wins.push_back(w);
         exp_seq++;
-      end
-      // speculative P2 symbol 0 of an open-ended data slot (interface 9.3)
-      spec_after = n_p2_of(t.desc.fft_size);
-      if (!t.desc.deliver && !t.desc.bank_valid && t.desc.slot == SLOT_DATA &&
-          int'(t.desc.sym_idx) > spec_after) begin
-        w.start = ((t.desc.fft_size == FFT_1K) ? exp_bound - slot_len(t.desc) : exp_bound) +
-            32'(P1Len) + 32'(window_offset(t.desc, 1'b0));
-        w.move = '0;
-        w.desc = t.desc;
-        exp_wins.push_back(w);
       end
       anchor_take = 1'b0;
       exp_bound += slot_len(plan_q[0]);
@@ -482,8 +487,8 @@ module tb_window_ctrl;
   // ===========================================================================
   // The anchor arrives lag samples after the P1 end while the timer runs an
   // old grid. The first symbol is windowed when its window starts more than
-  // four samples after the last sample seen, otherwise the grid starts one
-  // symbol later.
+  // four samples after the last sample that the FFT has seen, otherwise the
+  // grid starts one symbol later.
   task automatic run_anchor(input int log2n, input zb_guard_e gi, input int lag,
                             input logic [7:0] advance, input logic miso = 1'b0);
     zb_fft_size_e size;
@@ -507,7 +512,7 @@ module tb_window_ctrl;
     d.guard = gi;
     first_window = p1_end + 32'(window_offset(d, 1'b1));
     grid_anchored = 1'b1;
-    first = ($signed(first_window - last_sent) > 4) ? 0 : 1;
+    first = ($signed(first_window - (last_sent - 32'(FftDelay))) > 4) ? 0 : 1;
 
     // a grid left running by the last anchor is stopped by this one
     guards_before = guards_seen;
@@ -663,10 +668,10 @@ module tb_window_ctrl;
     // anchors on both sides of the late limit
     run_anchor(10, GI_1_8, 70, 8'd0);
     run_anchor(10, GI_1_128, 70, 8'd0);
-    run_anchor(11, GI_1_32, 59, 8'd0);
-    run_anchor(11, GI_1_32, 60, 8'd0, 1'b1);
-    run_anchor(11, GI_1_32, 55, 8'd4, 1'b1);
-    run_anchor(11, GI_1_32, 56, 8'd4, 1'b1);
+    run_anchor(11, GI_1_32, 315, 8'd0);
+    run_anchor(11, GI_1_32, 316, 8'd0, 1'b1);
+    run_anchor(11, GI_1_32, 311, 8'd4, 1'b1);
+    run_anchor(11, GI_1_32, 312, 8'd4, 1'b1);
     run_anchor(12, GI_1_4, 90, 8'd255, 1'b1);
     pulse_stop();
 

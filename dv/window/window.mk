@@ -15,7 +15,8 @@ WINDOW_GUARD_SRC := rtl/window_ctrl/zb_guard_pkg.sv rtl/window_ctrl/zb_guard_cor
   rtl/window_ctrl/zb_guard_cand.sv rtl/window_ctrl/zb_guard_track_win.sv \
   rtl/window_ctrl/zb_guard_corr.sv
 WINDOW_WC_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv $(WINDOW_GUARD_SRC) \
-  rtl/window_ctrl/zb_symbol_timer.sv rtl/window_ctrl/zb_delay_profile.sv \
+  rtl/window_ctrl/zb_symbol_timer.sv rtl/window_ctrl/zb_window_delay.sv \
+  rtl/window_ctrl/zb_delay_profile.sv \
   rtl/window_ctrl/zb_win_place.sv \
   rtl/window_ctrl/zb_window_ctrl.sv dv/window/tb_window_ctrl.sv
 WINDOW_PT_SRC := rtl/common/zb_pkg.sv rtl/pilot_track/zb_pilot_track_pkg.sv \

@@ -67,6 +67,8 @@ module zb_ofdm_top
   zb_in_sample_t              in_sample;
   logic                       td_valid;
   zb_td_t                     td;
+  logic                       fft_td_valid;
+  zb_td_t                     fft_td;
 
   logic          [RatioW-1:0] ratio;
   logic                       ratio_load;
@@ -208,6 +210,8 @@ module zb_ofdm_top
       .tick_o        (tick),
       .win_valid_o   (win_valid),
       .win_o         (win),
+      .fft_td_valid_o(fft_td_valid),
+      .fft_td_o      (fft_td),
       .dp_valid_i    (dp_valid),
       .dp_i          (dp),
       .aux_o         (aux_req),
@@ -219,8 +223,8 @@ module zb_ofdm_top
   zb_fft u_fft (
       .clk_i      (clk_i),
       .rst_ni     (dp_rst_n),
-      .td_valid_i (td_valid),
-      .td_i       (td),
+      .td_valid_i (fft_td_valid),
+      .td_i       (fft_td),
       .win_valid_i(win_valid),
       .win_i      (win),
       .hold_i     (fft_hold),

@@ -9,7 +9,7 @@ module zb_symbol_timer
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
-    // only the FEF lengths and the window advance of the configuration are used
+    // only the FEF lengths of the configuration are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  zb_cfg_t                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -40,10 +40,7 @@ module zb_symbol_timer
     output zb_sym_desc_t             last_o,
     output logic                     relatch_o,
     output logic         [ SeqW-1:0] next_seq_o,
-    output logic         [     13:0] advance_o,
-    // speculative windows of open-ended data symbols
-    input  logic         [SidxW-1:0] spec_probe_i,
-    output logic                     spec_hit_o
+    output logic         [     13:0] advance_o
 );
 
   `include "zb_assert.svh"
@@ -122,58 +119,6 @@ module zb_symbol_timer
   assign plan_ready_o = hit_q && !stop_i && !start_i;
 
   // ===========================================================================
-  // Speculative P2 windows
-  // ===========================================================================
-  function automatic logic [SymW-1:0] n_p2_of(zb_fft_size_e size);
-    case (size)
-      FFT_1K:  return SymW'(16);
-      FFT_2K:  return SymW'(8);
-      FFT_4K:  return SymW'(4);
-      FFT_8K:  return SymW'(2);
-      default: return SymW'(1);
-    endcase
-  endfunction
-
-  logic [GuardW-1:0] spec_guard;
-  logic [GuardW-1:0] spec_advance;
-  logic [  SymW-1:0] spec_after;
-  logic [ SidxW-1:0] spec_back;
-  logic [ SidxW-1:0] spec_start;
-  logic              spec;
-  logic [ SidxW-1:0] spec_start_q [2];
-  logic [       1:0] spec_valid_q;
-
-  // From the second data symbol of an open-ended frame on, each slot gets the
-  // window that P2 symbol 0 would have if a P1 had started at this boundary,
-  // or one slot earlier at 1K, so the window starts inside this slot.
-  assign spec_after = n_p2_of(plan_i.fft_size);
-  assign spec = take && (plan_i.slot == SLOT_DATA) && !plan_i.deliver && !plan_i.bank_valid &&
-      (plan_i.sym_idx > spec_after);
-  assign spec_guard = guard_len(plan_i.fft_size, plan_i.guard);
-  assign spec_advance = (GuardW'(cfg_i.win_advance) > (spec_guard >> 1)) ?
-      (spec_guard >> 1) : GuardW'(cfg_i.win_advance);
-  assign spec_back = (plan_i.fft_size == FFT_1K) ? SidxW'(SlotW'(1024) + SlotW'(spec_guard)) : '0;
-  assign spec_start = bound_q - spec_back + P1Len + SidxW'(spec_guard - spec_advance);
-
-  // the two latest, for an anchor decided after the next boundary
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      spec_start_q[0] <= '0;
-      spec_start_q[1] <= '0;
-      spec_valid_q    <= '0;
-    end else if (stop_i || start_i || (take && plan_i.deliver)) begin
-      spec_valid_q <= '0;
-    end else if (spec) begin
-      spec_start_q[0] <= spec_start;
-      spec_start_q[1] <= spec_start_q[0];
-      spec_valid_q    <= {spec_valid_q[0], 1'b1};
-    end
-  end
-
-  assign spec_hit_o = (spec_valid_q[0] && spec_start_q[0] == spec_probe_i) ||
-      (spec_valid_q[1] && spec_start_q[1] == spec_probe_i);
-
-  // ===========================================================================
   // Ticks and windows
   // ===========================================================================
   logic         [  SeqW-1:0] seq_q;
@@ -224,12 +169,7 @@ module zb_symbol_timer
       last_q       <= '0;
     end else begin
       tick_valid_q <= take;
-      win_valid_q  <= (take && window) || spec;
-      if (spec) begin
-        win_q.start <= spec_start;
-        win_q.move  <= '0;
-        win_q.desc  <= stamped;
-      end
+      win_valid_q  <= take && window;
       if (take) begin
         tick_q.start <= bound_q;
         tick_q.desc  <= stamped;

@@ -31,6 +31,9 @@ module zb_window_ctrl
     // FFT windows
     output logic                      win_valid_o,
     output zb_win_cmd_t               win_o,
+    // TD stream of the FFT, delayed past the anchor decision
+    output logic                      fft_td_valid_o,
+    output zb_td_t                    fft_td_o,
     // grid values of the channel estimator
     input  logic                      dp_valid_i,
     input  zb_dp_tap_t                dp_i,
@@ -89,20 +92,34 @@ module zb_window_ctrl
   );
 
   // ===========================================================================
+  // FFT sample delay
+  // ===========================================================================
+  // The FFT sees every sample FftDelay samples late, so the window of P2
+  // symbol 0 after an anchor is still ahead of it wherever the P1 lies.
+  localparam logic [SidxW-1:0] FftDelay = 32'd256;
+
+  zb_window_delay #(
+      .DelaySamples(int'(FftDelay))
+  ) u_fft_delay (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .td_valid_i(td_valid_i),
+      .td_i      (td_i),
+      .td_valid_o(fft_td_valid_o),
+      .td_o      (fft_td_o)
+  );
+
+  // ===========================================================================
   // Anchor from a P1 peak
   // ===========================================================================
-  logic          [ SidxW-1:0] td_idx_q;
+  logic          [ SidxW-1:0] fft_idx_q;
   logic          [GuardW-1:0] anchor_guard_len;
   logic          [GuardW-1:0] anchor_advance_max;
   logic          [GuardW-1:0] anchor_advance;
-  logic          [GuardW-1:0] anchor_spec_max;
-  logic          [GuardW-1:0] anchor_spec_advance;
-  logic          [ SidxW-1:0] anchor_spec_window;
   logic          [ SlotW-1:0] anchor_symbol_len;
   logic          [ SidxW-1:0] anchor_window;
   logic signed   [ SidxW-1:0] anchor_lead;
   logic                       anchor_late;
-  logic                       anchor_spec;
   logic                       anchor_done_q;
   zb_guard_res_t              anchor_res_q;
   logic          [ SidxW-1:0] anchor_start_q;
@@ -110,34 +127,26 @@ module zb_window_ctrl
   logic          [GuardW-1:0] anchor_res_adv_q;
   logic                       anchor_done;
 
+  // last sample that the FFT has seen
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      td_idx_q <= '0;
+      fft_idx_q <= '0;
     end else if (td_valid_i) begin
-      td_idx_q <= td_i.idx;
+      fft_idx_q <= td_i.idx - FftDelay;
     end
   end
 
   assign anchor_guard_len = guard_len(anchor_fft_i, anchor_guard_i);
-  // An anchor is decided about 70 samples after the P1 end, so its advance is
-  // held to an eighth of the guard to keep the first window ahead.
-  assign anchor_advance_max = anchor_guard_len >> 3;
-  // a grid that takes over a speculative window keeps the advance of a searched grid
-  assign anchor_spec_max = anchor_guard_len >> 1;
-  assign anchor_spec_advance = (GuardW'(cfg_i.win_advance) > anchor_spec_max) ?
-      anchor_spec_max : GuardW'(cfg_i.win_advance);
-  assign anchor_spec_window = anchor_end_i + SidxW'(anchor_guard_len - anchor_spec_advance);
-  assign anchor_advance = anchor_spec ? anchor_spec_advance :
-      (GuardW'(cfg_i.win_advance) > anchor_advance_max) ?
+  assign anchor_advance_max = anchor_guard_len >> 1;
+  assign anchor_advance = (GuardW'(cfg_i.win_advance) > anchor_advance_max) ?
       anchor_advance_max : GuardW'(cfg_i.win_advance);
   assign anchor_symbol_len = (SlotW'(1) << fft_log2(anchor_fft_i)) + SlotW'(anchor_guard_len);
   assign anchor_window = anchor_end_i + SidxW'(anchor_guard_len - anchor_advance);
-  assign anchor_lead = $signed(anchor_window - td_idx_q);
+  assign anchor_lead = $signed(anchor_window - fft_idx_q);
 
-  // The peak is decided about 70 samples after the P1 end, so with a short
-  // guard the first window has begun and the grid starts one symbol later,
-  // unless a speculative window of the timer already collects it.
-  assign anchor_late = (anchor_lead <= $signed(AnchorMargin)) && !anchor_spec;
+  // The anchor follows the P1 end by about 75 samples, well inside the FFT
+  // delay, so the window of symbol 0 is normally still ahead of the FFT.
+  assign anchor_late = anchor_lead <= $signed(AnchorMargin);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,9 +231,7 @@ module zb_window_ctrl
       .last_o         (timer_last),
       .relatch_o      (relatch),
       .next_seq_o     (next_seq),
-      .advance_o      (advance),
-      .spec_probe_i   (anchor_spec_window),
-      .spec_hit_o     (anchor_spec)
+      .advance_o      (advance)
   );
 
   // ===========================================================================
