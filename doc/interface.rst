@@ -393,7 +393,7 @@ after rst_ni. A soft reset changes no register.
      - WIN_ADVANCE
      - RW
      - 0x000000FF
-     - FFT window advance into the guard on an anchored grid and in speculative windows, samples
+     - FFT window advance into the guard on an anchored grid, samples
    * - 0x058
      - DP_CFG
      - RW
@@ -747,8 +747,7 @@ that are tolerated (section 9.3).
 WIN_ADVANCE bits 7:0 move the FFT window of every P2, data and frame-closing
 symbol of an anchored grid into its guard before the delay profile places
 it. With G the guard length, the window starts at slot start + G -
-min(WIN_ADVANCE, G/8), rounded down, and a speculative window (below) at
-slot start + G - min(WIN_ADVANCE, G/2). A grid from a guard search does not
+min(WIN_ADVANCE, G/2), rounded down. A grid from a guard search does not
 use WIN_ADVANCE: its windows are placed in the middle of the ISI-free zone
 measured from the cyclic prefixes of the two symbols after the guard
 decision, and no window is sent before that placement (window control
@@ -1431,9 +1430,11 @@ and guard code together with SISO or MISO.
        P1 dropped), lock is lost and acquisition restarts from this P1.
    * - T2, outside the window, with a matching bank
      - As for a new mode.
-   * - T2, same mode, in the parameters-needed state
-     - Re-anchor, confirmed by the decode (see below). Lock is kept.
-   * - T2, same mode, in an open FEF interval
+   * - T2, same mode, in the parameters-needed state or in an open FEF
+       interval without a matching bank
+     - Trial grid from the peak, confirmed by the decode (see below). Lock
+       is kept.
+   * - T2, same mode, in an open FEF interval with a matching bank
      - Re-time. The grid restarts from this P1 through the guard search,
        and lock is kept.
    * - T2, new mode, in the parameters-needed state or in an open FEF
@@ -1454,91 +1455,33 @@ and guard code together with SISO or MISO.
 
 In the parameters-needed state a peak decision of the P1 detector starts a
 trial grid, before the decode, because the decode comes too late for the first
-P2 symbol. A peak starts a trial only after the tick of the second data symbol
-of the current frame (symbol index n_P2 + 1 or later), so a peak during the P2
-symbols of a frame never touches them. The trial ends the frame (fft_drop and
-fft_eof), stops the timer and restarts it at the trial P1 end, with the guard
-and carrier offset of the frame. No guard search is run and no integer offset
-is applied. The P1 of the trial starts 2,048 samples before the P1 end given
-with the peak. When that start lies within G + 32 samples of a slot boundary b
-of the grid in use (the last tick or one of the two slot boundaries before
-it), the trial P1 end is b + 2,048, so the trial keeps the grid. Otherwise it
-is the P1 end given with the peak. The trial grid has no placement offset.
-Its advance is A_S = min(WIN_ADVANCE, G/2), the advance of a speculative
-window, when the window of P2 symbol 0 with that advance (trial P1 end + G - A_S)
-equals the start of one of the two latest speculative windows described
-below. The trial grid then starts at P2 symbol 0 and takes over that window.
-Otherwise the advance is A_T = min(WIN_ADVANCE, G/8), and the first symbol is
-P2 symbol 0 when its window start (trial P1 end + G - A_T) lies more than 4
-samples after the last sample received at the anchor, and P2 symbol 1 when it
-does not. The peak is decided about 70 samples after the P1 end, so for guards
-up to about 75 samples plus the advance the window of P2 symbol 0 has already
-begun at the anchor, and only a speculative window provides that symbol. The
-trial counts as a frame start, fft_hold stays high until the trial is
-resolved, and lock does not rise from a symbol of a trial.
+P2 symbol. A peak starts a trial after the tick of the second data symbol of
+the current frame (symbol index n_P2 + 1 or later), so a peak during the P2
+symbols of a frame never touches them, and at any time in an open FEF interval
+without a matching bank (section 9.4). The trial ends the open frame
+(fft_drop and fft_eof), stops the timer and restarts it at the trial P1 end,
+with the guard and carrier offset of the frame. No guard search is run and no
+integer offset is applied. The P1 of the trial starts 2,048 samples before the
+P1 end given with the peak. When that start lies within G + 32 samples of a
+slot boundary b of the grid in use (the last tick or one of the two slot
+boundaries before it), the trial P1 end is b + 2,048, so the trial keeps the
+grid. Otherwise it is the P1 end given with the peak. In an open FEF interval
+no grid is in use, so the trial P1 end is always the P1 end given with the
+peak. The trial grid has no placement offset, and its advance is
+min(WIN_ADVANCE, G/2).
 
-Speculative windows serve the short guards. The data symbols of a frame
-without a matching bank are not delivered and get no FFT window of their own,
-so the FFT is idle during them. With the descriptor of each such data symbol
-from index n_P2 + 1 on, window control sends a window command with
-deliver = 0. It covers P2 symbol 0 of a P1 assumed to start at slot boundary
-b, and starts at b + 2,048 + G - A_S. For a descriptor whose slot starts at
-boundary t, b is chosen as in the table below, so the window starts inside
-that slot. Successive speculative windows lie one slot length apart with G
-samples between them, so at most one is collected at a time and one set is
-enough for them. In a frame sequenced with a learned length no trial starts,
-so its speculative windows are freed unused.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - FFT size
-     - Assumed P1 start b
-     - Window start
-   * - 1K
-     - t - (N + G)
-     - t + N - A_S
-   * - 2K to 32K
-     - t
-     - t + 2,048 + G - A_S
-
-The FFT collects a speculative window only into a free set. A speculative
-window that finds no free set at its start is skipped without an overflow. A
-drop (fft_drop) neither discards a speculative window nor cancels its waiting
-command, and a speculative window that reaches its last sample is freed
-without being computed or unloaded. A window command with deliver = 1 is then
-handled by the rules below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Window command with deliver = 1
-     - Outcome in the FFT
-   * - Start equal to that of the speculative window being collected, or
-       starting in the same clock
-     - Relabel. The collected samples become the symbol of this command,
-       with its descriptor and move, and it is computed and unloaded like
-       any symbol, after the end-of-frame marker of the trial.
-   * - Start equal to that of a waiting speculative command
-     - It replaces the waiting command.
-   * - Any other start, while a speculative window is collected
-     - The speculative window is freed and the command waits as usual.
-   * - Start already passed, and no relabel
-     - Lost. A drop marker takes its place, an input overflow is counted,
-       and later commands are dropped as after an overflow.
-
-A relabel is the normal path at short guards. At longer guards the anchor
-comes before the speculative window starts, the trial sends an ordinary
-command with the same start, and the speculative command is replaced. The
-lost outcome occurs only when the speculative window found no free set, which
-needs a sink stall across the P2 symbols before it. The relabelled symbol
-waits for the trial decode under fft_hold while P2 symbol 1 is collected in
-the other set. At 1K and the 8-sample guard the hold ends at most about 1,070
-samples after the trial P1 end, so P2 symbol 0 is computed and unloaded
-before P2 symbol 2 needs its set (about 2,070 samples after that end), as
-long as the sink keeps up with the unload.
+The FFT receives every TD sample 256 samples after window control (window
+control datapath, section 6.5), and a peak is decided about 75 samples after
+its P1 end. The window of P2 symbol 0 of a trial (trial P1 end + G - A) is
+therefore still ahead of the FFT at the anchor, at every guard and wherever
+the P1 lies, and the trial grid starts at P2 symbol 0. Window control starts
+it at P2 symbol 1 only when that window start lies 4 samples or less after
+the last sample that the FFT has received at the anchor. The trial counts as
+a frame start, fft_hold stays high until the trial is resolved, and lock does
+not rise from a symbol of a trial. At 1K and the 8-sample guard the hold ends
+at most about 1,070 samples after the trial P1 end, so P2 symbol 0 is
+computed and unloaded before P2 symbol 2 needs its set (about 2,070 samples
+after that end), as long as the sink keeps up with the unload.
 
 A peak decided while a trial waits for its decode replaces the candidate. The
 P1 detector decides a second peak during a decode only when it is stronger
@@ -1562,7 +1505,10 @@ peak is ignored. The trial is resolved as listed below.
    * - T2, new mode, supported
      - As for a new mode. The trial frame had no computed symbol, so no
        end-of-frame marker is sent.
-   * - Below threshold, S1 = 2 to 7, or a mode not supported by the build
+   * - FEF (S1 = 2)
+     - The trial frame ends (fft_drop) and an open FEF interval starts
+       (section 9.4).
+   * - Below threshold, S1 = 3 to 7, or a mode not supported by the build
      - Failed. The grid in use before the peak resumes, as below.
    * - No result within 5,000 clocks of the last trial peak
      - Failed, as above.
@@ -1577,7 +1523,10 @@ PARAM_NEEDED event or integer offset follows. The receiver stays in the
 parameters-needed state with lock kept and searches continuously. The frame
 was closed by the trial, so a commit takes effect at the next frame start and
 not within the resumed frame. For the same reason a commit made while a trial
-waits for its decode takes effect at the next frame start.
+waits for its decode takes effect at the next frame start. A trial started in
+an open FEF interval has no grid to resume. When it fails, its symbols are
+discarded (fft_drop), the hold is released, the timer stays stopped and the
+interval stays open.
 
 The frame length is learned at a trial. The P1 of the trial starts 2,048
 samples before the P1 end given with the peak. When the last slot boundary of
@@ -1641,9 +1590,23 @@ bank in use.
      - The symbol timer stops and the receiver searches until the next T2
        P1, which re-times the grid through the guard search (section 9.3).
 
+Without a matching bank the FEF length is not known, and every FEF interval
+is open. It starts at a FEF P1 in the window of a learned frame length, or
+at a trial whose P1 decodes as a FEF (section 9.3). The symbol timer stays
+stopped, so no window is placed over the FEF content and no loss is judged
+there. The next T2 P1 of the same mode starts a trial at its own P1 end, so
+the T2 frame after the FEF is windowed from P2 symbol 0 at every guard,
+whatever the FEF length. A FEF P1 found by a trial is not counted in
+CNT_FEF. Its trial has already counted a frame start and a PARAM_NEEDED
+event, and the frame index that it took passes to the T2 frame after the
+FEF. A trial that fails inside the interval gives its frame index back in
+the same way.
+
 STATUS.FEF falls when the P1 after a timed interval is resolved (confirmed,
 missing or a restart), when a T2 P1 ends an open interval, and at every
-return to SEARCH or IDLE. In a timed interval a FEF P1 in the window starts
+return to SEARCH or IDLE. In an open interval without a matching bank it
+falls at the peak that starts a trial and rises again when that trial
+fails or decodes a FEF P1. In a timed interval a FEF P1 in the window starts
 the next interval, and a T2 P1 outside the window ends the frame and
 restarts acquisition as for a new mode.
 
@@ -1658,9 +1621,8 @@ CNT_P1_MISS), and the FEF interval starts as for a FEF P1 found in the
 window, timed or open by BANK_FEF_LEN. CNT_FEF does not count it. The
 symbols collected after the slot are dropped, so a FEF interval is never
 transformed as T2 symbols and never flywheeled. A T2 P1 confirmed where a
-FEF is expected leaves the schedule unknown until the next FEF P1. A trial
-that fails on a decoded FEF P1 in the parameters-needed state also restarts
-the count.
+FEF is expected leaves the schedule unknown until the next FEF P1. A FEF P1
+found by a trial also restarts the count.
 
 The lower bound of 4,096 samples places the T2 P1 after the FEF at least
 2,048 samples after the end of the FEF P1, which is later than the FEF P1
@@ -1746,8 +1708,7 @@ detector, pilot tracking and the FFT. Every pulse lasts one clock.
        after acq_start or timer_stop, when it is withdrawn. It is never
        withdrawn in the cycle of the decision that leads to the pulse,
        because window control could still take it there. A descriptor with
-       deliver = 0 only moves the timer and gets no FFT window of its own,
-       only the speculative window of section 9.3 where that applies. seq counts
+       deliver = 0 only moves the timer and gets no FFT window. seq counts
        accepted descriptors with deliver = 1 from 0 after the datapath reset,
        without gaps.
    * - tick

@@ -1819,6 +1819,7 @@ module tb_frame;
     int eof_before;
     int acq_before;
     int anchor_before;
+    logic [31:0] fefs;
     tb_log::section = "anchor";
     host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
     clocks(4);
@@ -1888,9 +1889,66 @@ module tb_frame;
       ticks(3);
     end
 
-    // a decode of another mode restarts acquisition from that P1
-    p1_end = p1_end + 32'd50000;
+    // A trial on a FEF P1 ends the frame. No grid runs through the FEF, and
+    // a peak at any offset after it gives the grid at its own P1.
+    tb_log::section = "FEF in the parameters-needed state";
+    tick_one(d, start);
+    p1_end = start + 32'd300;
     anchor_start(p1_end, 0, 1'b0);
+    ticks(1);
+    host.rd(reg_addr("ZB_REG_CNT_FEF"), fefs);
+    stop_before   = n_stop;
+    drop_before   = n_drop;
+    eof_before    = n_eof;
+    anchor_before = n_anchor;
+    p1_send(3'd2, S2_2K, 1'b1, p1_end);
+    clocks(4);
+    m_on = 1'b0;
+    m_frame_next--;
+    check(
+        n_stop == stop_before + 1 && n_drop == drop_before + 1 && n_eof == eof_before &&
+          n_anchor == anchor_before,
+        "FEF trial not ended, or a grid resumed after it");
+    check(!fft_hold && search_en && !plan_valid, "hold, search or plan after the FEF trial");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_FEF")) != 0 && (status & tb_header::get(
+          "ZB_STATUS_LOCK")) != 0 && (status & tb_header::get("ZB_STATUS_PARAM_NEEDED")) == 0,
+          "FEF, lock or parameters-needed state after the FEF trial");
+    expect_state(int'(FS_TRACK), "in the FEF");
+    expect_cnt("FEF", int'(fefs));
+
+    // a noise peak in the FEF fails its trial and leaves the interval open
+    p1_end = p1_end + 32'd4321;
+    anchor_start(p1_end, 0, 1'b0);
+    ticks(1);
+    stop_before   = n_stop;
+    anchor_before = n_anchor;
+    p1_send(3'd0, S2_2K, 1'b0, p1_end);
+    clocks(4);
+    m_on = 1'b0;
+    m_frame_next--;
+    check(n_stop == stop_before + 1 && n_anchor == anchor_before && !fft_hold && !plan_valid,
+          "failed trial in the FEF resumed a grid");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_FEF")) != 0, "FEF closed by a failed trial");
+
+    // the T2 P1 after the FEF, off every boundary of the grid before it
+    p1_end = p1_end + 32'd6613;
+    anchor_start(p1_end, 0, 1'b0);
+    ticks(1);
+    stop_before = n_stop;
+    p1_send(3'd0, S2_2K, 1'b1, p1_end);
+    check(!fft_hold && n_stop == stop_before, "trial after the FEF not confirmed");
+    rd_status(status);
+    check((status & tb_header::get("ZB_STATUS_FEF")) == 0 && (status & tb_header::get(
+          "ZB_STATUS_PARAM_NEEDED")) != 0, "FEF or parameters-needed state after the T2 P1");
+    expect_cnt("FEF", int'(fefs));
+    ticks(20);
+
+    // a decode of another mode restarts acquisition from that P1
+    tb_log::section = "anchor";
+    p1_end = p1_end + 32'd50000;
+    anchor_start(p1_end, 0, 1'b1);
     ticks(1);
     acq_before    = n_acq;
     eof_before    = n_eof;

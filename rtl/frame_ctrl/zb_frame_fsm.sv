@@ -84,6 +84,7 @@ module zb_frame_fsm
   logic                   fef_timed_q;
   logic                   fef_anchor_q;
   logic                   fef_retime_q;
+  logic                   fef_trial_q;
   logic                   anchor_q;
   logic                   anchor_wait_q;
   logic                   restore_q;
@@ -177,6 +178,7 @@ module zb_frame_fsm
       .track_i          (track),
       .anchor_wait_i    (anchor_wait_q),
       .restore_i        (restore_q),
+      .no_grid_i        (fef_q || fef_trial_q),
       .n_p2_i           (n_p2),
       .grid_len_i       (grid_len),
       .p1_range_i       (p1_range),
@@ -200,6 +202,7 @@ module zb_frame_fsm
   logic deliver_take;
   logic frame_start;
   logic start_match;
+  logic committed_match;
   logic active_valid;
 
   zb_frame_plan u_plan (
@@ -236,6 +239,7 @@ module zb_frame_fsm
       .deliver_take_o   (deliver_take),
       .frame_start_o    (frame_start),
       .start_match_o    (start_match),
+      .committed_match_o(committed_match),
       .active_valid_o   (active_valid),
       .active_bank_o    (active_bank_o),
       .bank_busy_o      (bank_busy_o),
@@ -296,13 +300,6 @@ module zb_frame_fsm
           fef_phase_q  <= 1'b1;
           fef_frames_q <= '0;
         end
-        ACT_RESTORE: begin
-          // a trial on a FEF P1 gives the phase too
-          if (trial_result && p1_fef) begin
-            fef_phase_q  <= 1'b1;
-            fef_frames_q <= '0;
-          end
-        end
         ACT_CONFIRM, ACT_MISS: begin
           if (fef_frames_q != '1) begin
             fef_frames_q <= fef_frames_q + 1'b1;
@@ -315,7 +312,7 @@ module zb_frame_fsm
         ACT_RETIME: begin
           fef_frames_q <= 8'd1;
         end
-        ACT_NONE, ACT_ANCHOR, ACT_REPEAK: ;
+        ACT_NONE, ACT_ANCHOR, ACT_REPEAK, ACT_RESTORE: ;
         default: fef_phase_q <= 1'b0;
       endcase
     end
@@ -326,8 +323,11 @@ module zb_frame_fsm
   // ===========================================================================
   logic anchor_open;
 
-  // the peak arrives before the decode, so the mode is checked when it comes
-  assign anchor_open = !active_valid && !fef_q && !learned && (p2_done || anchor_wait_q);
+  // The peak arrives before the decode, so the mode is checked when it comes.
+  // Without a matching bank an open FEF interval has no grid, and the next
+  // peak gives one at its own P1.
+  assign anchor_open = !learned && (fef_q ? !committed_match :
+                                    (!active_valid && (p2_done || anchor_wait_q)));
 
   always_comb begin
     action = ACT_NONE;
@@ -349,10 +349,10 @@ module zb_frame_fsm
           if (p1_pass) begin
             action = p1_same_mode ? ACT_CONFIRM : ACT_ACQUIRE;
           end else begin
-            action = ACT_RESTORE;
+            action = (p1_fef || fef_trial_q) ? ACT_FEF : ACT_RESTORE;
           end
         end else if (anchor_due) begin
-          action = ACT_RESTORE;
+          action = fef_trial_q ? ACT_FEF : ACT_RESTORE;
         end else if (peak_valid) begin
           // a stronger peak replaced the candidate in the detector
           action = (snap_found && snap_end == anchor_end) ? ACT_REPEAK : ACT_ANCHOR;
@@ -399,6 +399,7 @@ module zb_frame_fsm
       fef_timed_q   <= 1'b0;
       fef_anchor_q  <= 1'b0;
       fef_retime_q  <= 1'b0;
+      fef_trial_q   <= 1'b0;
       acq_start_q   <= 1'b0;
       acq_p1_q      <= '0;
       timer_stop_q  <= 1'b0;
@@ -437,19 +438,25 @@ module zb_frame_fsm
           s2_mode_q     <= p1.s2[3:1];
           miso_q        <= p1_miso;
           anchor_wait_q <= 1'b0;
+          fef_trial_q   <= 1'b0;
           eof_next_q    <= track && !fef_q && !anchor_wait_q && !restored_q;
         end
         ACT_CONFIRM: begin
           fef_timed_q   <= 1'b0;
           anchor_wait_q <= 1'b0;
+          fef_trial_q   <= 1'b0;
         end
         ACT_ANCHOR: begin
           // window control answers through the guard result port
           state_q       <= FS_GUARD;
+          fef_q         <= 1'b0;
           anchor_q      <= 1'b1;
           anchor_wait_q <= 1'b1;
           timer_stop_q  <= 1'b1;
-          eof_next_q    <= !anchor_wait_q && !restored_q;
+          eof_next_q    <= !anchor_wait_q && !restored_q && !fef_q;
+          if (!anchor_wait_q) begin
+            fef_trial_q <= fef_q;
+          end
         end
         ACT_RESTORE: begin
           state_q       <= FS_GUARD;
@@ -459,8 +466,12 @@ module zb_frame_fsm
           timer_stop_q  <= 1'b1;
         end
         ACT_FEF: begin
-          fef_q        <= 1'b1;
-          timer_stop_q <= 1'b1;
+          // a trial on a FEF P1 ends its frame, and the timer stays stopped
+          // until a T2 P1 gives the next grid
+          fef_q         <= 1'b1;
+          anchor_wait_q <= 1'b0;
+          fef_trial_q   <= 1'b0;
+          timer_stop_q  <= 1'b1;
         end
         ACT_FEF_TIMED: begin
           state_q      <= FS_GUARD;
@@ -487,6 +498,7 @@ module zb_frame_fsm
           fef_timed_q   <= 1'b0;
           fef_anchor_q  <= 1'b0;
           fef_retime_q  <= 1'b0;
+          fef_trial_q   <= 1'b0;
           restore_q     <= 1'b0;
           anchor_wait_q <= 1'b0;
           timer_stop_q  <= 1'b1;
@@ -568,7 +580,8 @@ module zb_frame_fsm
   assign ev_unsupported_o = p1_valid && p1.ok && p1_t2 && !p1_supported;
   assign ev_param_needed_o = frame_start && !start_match;
   assign ev_frame_o = frame_start;
-  assign ev_fef_o = (action == ACT_FEF) || (action == ACT_FEF_TIMED);
+  // a FEF P1 that ends a trial is not one found in the window
+  assign ev_fef_o = (action == ACT_FEF && !anchor_wait_q) || (action == ACT_FEF_TIMED);
 
   // ===========================================================================
   // Assertions
@@ -578,6 +591,8 @@ module zb_frame_fsm
   `ZB_ASSERT(anchor_with_stop, anchor_valid_o |-> timer_stop_o && state_q == FS_GUARD)
   `ZB_ASSERT(anchor_wait_no_window, anchor_wait_q |-> !p1_hold)
   `ZB_ASSERT(restore_only_after_trial, action == ACT_RESTORE |-> anchor_wait_q)
+  `ZB_ASSERT(fef_trial_in_trial, fef_trial_q |-> anchor_wait_q)
+  `ZB_ASSERT_NEVER(restore_without_grid, action == ACT_RESTORE && fef_trial_q)
   `ZB_ASSERT_NEVER(fef_anchor_and_trial, fef_anchor_q && (anchor_wait_q || restore_q))
   `ZB_ASSERT(fef_timed_with_bank, fef_timed_q |-> active_valid || state_q != FS_TRACK)
   // Every drop follows a flush pulse by one clock, and window control takes

@@ -12,6 +12,7 @@ module zb_frame_grid
     input  logic                         track_i,
     input  logic                         anchor_wait_i,
     input  logic                         restore_i,
+    input  logic                         no_grid_i,
     input  logic             [ SymW-1:0] n_p2_i,
     input  logic             [SidxW-1:0] grid_len_i,
     input  logic             [SidxW-1:0] p1_range_i,
@@ -63,8 +64,7 @@ module zb_frame_grid
   // boundary is the last tick or one of the two before it (1K slots are 1,032
   // samples at the least), and its symbol index is the frame length. The
   // trial grid starts at that boundary when it lies within G + 32 samples,
-  // so the grid is kept and a speculative window of the timer can serve as
-  // P2 symbol 0.
+  // so the grid is kept. In an open FEF interval no grid is in use.
   logic [SidxW-1:0] trial_p1_start;
   logic [SidxW-1:0] slot_start     [3];
   logic [SidxW-1:0] slot_dev       [3];
@@ -88,11 +88,12 @@ module zb_frame_grid
       if (slot_dev[m][SidxW-1]) begin
         slot_dev[m] = -slot_dev[m];
       end
-      if (!snap_found && slot_dev[m] <= p1_range_i) begin
+      if (!no_grid_i && !snap_found && slot_dev[m] <= p1_range_i) begin
         snap_found = 1'b1;
         snap_end   = slot_start[m] + P1Len;
       end
-      if (!learn_found && slot_dev[m] <= p1_range_i && last_sym_q > n_p2_i + SymW'(m)) begin
+      if (!no_grid_i && !learn_found && slot_dev[m] <= p1_range_i &&
+          last_sym_q > n_p2_i + SymW'(m)) begin
         learn_found = 1'b1;
         learn_len   = last_sym_q - SymW'(m);
       end

@@ -43,6 +43,7 @@ module zb_frame_plan
     output logic                        deliver_take_o,
     output logic                        frame_start_o,
     output logic                        start_match_o,
+    output logic                        committed_match_o,
     output logic                        active_valid_o,
     output logic                        active_bank_o,
     output logic             [     1:0] bank_busy_o,
@@ -216,13 +217,12 @@ module zb_frame_plan
       grid_frame_idx_q   <= '0;
       grid_frame_count_q <= '0;
     end else begin
-      if ((action_i == ACT_ANCHOR && !anchor_wait_i) ||
-          (action_i inside {ACT_FEF_TIMED, ACT_FEF, ACT_FEF_LOST})) begin
+      if (!anchor_wait_i && action_i inside {ACT_ANCHOR, ACT_FEF_TIMED, ACT_FEF, ACT_FEF_LOST}) begin
         grid_frame_idx_q   <= frame_idx_q;
         grid_frame_count_q <= frame_count_q;
       end
-      // a replaced candidate does not count as a frame
-      if (action_i == ACT_ANCHOR && anchor_wait_i) begin
+      // a replaced candidate, or a trial that ends in a FEF interval, is no frame
+      if (anchor_wait_i && action_i inside {ACT_ANCHOR, ACT_FEF}) begin
         frame_count_q <= grid_frame_count_q;
       end
       if (plan_take && plan_q.deliver) begin
@@ -316,16 +316,17 @@ module zb_frame_plan
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign plan_valid_o   = plan_valid_q;
-  assign plan_o         = plan_q;
-  assign deliver_take_o = plan_take && plan_q.deliver;
-  assign frame_start_o  = frame_start;
-  assign start_match_o  = start_match;
-  assign active_valid_o = active_valid_q;
-  assign active_bank_o  = active_q;
-  assign frame_idx_o    = frame_idx_q;
-  assign fef_len_o      = active_bank.fef_len;
-  assign fef_interval_o = active_bank.fef_interval;
+  assign plan_valid_o      = plan_valid_q;
+  assign plan_o            = plan_q;
+  assign deliver_take_o    = plan_take && plan_q.deliver;
+  assign frame_start_o     = frame_start;
+  assign start_match_o     = start_match;
+  assign committed_match_o = committed_match;
+  assign active_valid_o    = active_valid_q;
+  assign active_bank_o     = active_q;
+  assign frame_idx_o       = frame_idx_q;
+  assign fef_len_o         = active_bank.fef_len;
+  assign fef_interval_o    = active_bank.fef_interval;
 
   // ===========================================================================
   // Assertions

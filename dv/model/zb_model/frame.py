@@ -6,9 +6,9 @@
 The per-symbol MER follows the Interface Specification, section 6.5
 (Counters and Results). The symbol plan follows the architecture: after
 acquisition the timer starts at first_sym of the guard search, and every
-later frame is sequenced whole, with a P1 slot between frames. The
-speculative windows and trial grids of the parameters-needed state follow
-section 9.3, and main() checks them in the window log of a top-level run.
+later frame is sequenced whole, with a P1 slot between frames. The trial
+grids of the parameters-needed state follow section 9.3, and main() checks
+the P2 windows of every frame in the window log of a top-level run.
 """
 
 import os
@@ -62,113 +62,78 @@ def symbol_plan(frames, first_symbol=2):
 P1_SAMPLES = 2048
 P1_TIMING_ERROR = 32
 ANCHOR_MARGIN = 4
+FFT_DELAY = 256
 
 
 def slot_samples(size, guard_code):
     return (1 << FFT_LOG2[size]) + window.guard_len(size, guard_code)
 
 
-def speculative_start(boundary, size, guard_code, advance):
-    """Window start of the speculative P2 symbol 0 sent with the slot at boundary."""
-    g = window.guard_len(size, guard_code)
-    p1_start = boundary - slot_samples(size, guard_code) if size == "1K" else boundary
-    return p1_start + P1_SAMPLES + g - window.window_advance(size, guard_code, advance)
-
-
-def speculative(desc):
-    """A descriptor that gets a speculative window: open-ended data after n_P2 + 1."""
-    return (desc["slot"] == SLOT_CODE["DATA"] and not desc["deliver"] and not desc["bank_valid"]
-            and desc["sym"] > N_P2[desc["size"]])
-
-
-def trial_grid(peak_end, last_start, size, guard_code, advance, last_sample, spec_starts):
+def trial_grid(peak_end, last_start, size, guard_code, advance, last_sample, grid=True):
     """Trial P1 end, advance and first symbol of a trial started by a peak.
 
-    last_start is the boundary of the last tick of the grid in use,
-    last_sample the newest sample at the anchor and spec_starts the two
-    latest speculative window starts.
+    last_start is the boundary of the last tick of the grid in use, grid is
+    False in an open FEF interval, where no grid is in use, and last_sample
+    is the newest TD sample at the anchor. The FFT sees that sample
+    FFT_DELAY samples later (Window Control, section 6.5).
     """
     g = window.guard_len(size, guard_code)
     length = slot_samples(size, guard_code)
     end = peak_end
-    for m in range(3):
+    for m in range(3 if grid else 0):
         boundary = last_start - m * length
         if abs(boundary - (peak_end - P1_SAMPLES)) <= g + P1_TIMING_ERROR:
             end = boundary + P1_SAMPLES
             break
     wide = window.window_advance(size, guard_code, advance)
-    if end + g - wide in spec_starts:
-        return dict(end=end, advance=wide, first_sym=0, relabel=True)
-    narrow = window.window_advance(size, guard_code, advance, anchored=True)
-    first = 0 if end + g - narrow - last_sample > ANCHOR_MARGIN else 1
-    return dict(end=end, advance=narrow, first_sym=first, relabel=False)
+    first = 0 if end + g - wide - (last_sample - FFT_DELAY) > ANCHOR_MARGIN else 1
+    return dict(end=end, advance=wide, first_sym=first)
 
 
 # =============================================================================
 # Window log check
 # =============================================================================
-FFT_CODE = {0: "1K", 1: "2K", 2: "4K", 3: "8K", 4: "16K", 5: "32K"}
+def check_log(path):
+    """P2 symbols of every frame in a window log (windows.txt).
 
-
-def check_log(path, advance):
-    """Speculative windows and their relabels in a window log (windows.txt).
-
-    Every speculative command must be sent in the clock of the tick of its
-    slot at the start of speculative_start, and a P2 symbol 0 whose window
-    start lies at or before its own tick plus the guard must take over one
-    of the two latest speculative windows. Returns a list of report lines
+    Every window command must be delivered, and every frame index between
+    the first and the last, which the start and end of the input can cut,
+    must have had each of its P2 symbols windowed, on a trial grid or on the
+    grid carried across its P1 slot. Returns a list of report lines
     and a list of misses.
     """
-    entries = []
+    p2 = {}
+    sizes = {}
+    misses = []
     with open(path) as handle:
         for line in handle:
             parts = line.split()
-            if len(parts) != 14 or parts[0] not in ("T", "W"):
+            if len(parts) != 14 or parts[0] != "W":
                 continue
             values = [int(v) for v in parts[1:]]
-            entries.append(dict(kind=parts[0], cycle=values[0], start=values[3], slot=values[5],
-                                frame=values[6], sym=values[7], size=FFT_CODE.get(values[8], "1K"),
-                                guard=values[9], deliver=values[10]))
-    misses = []
-    specs = []
-    relabels = 0
-    ticks = {}
-    for entry in entries:
-        if entry["kind"] == "T":
-            ticks[entry["cycle"]] = entry
-    for entry in entries:
-        if entry["kind"] != "W":
-            continue
-        tick = ticks.get(entry["cycle"])
-        if tick is None:
-            misses.append("window at clock %d without a tick" % entry["cycle"])
-            continue
-        if not entry["deliver"]:
-            tick = dict(tick, bank_valid=0)
-            want = speculative_start(tick["start"], tick["size"], tick["guard"], advance)
-            if not speculative(tick) or entry["start"] != want % (1 << 32):
-                misses.append("speculative window at %d for frame %d symbol %d, expected %s"
-                              % (entry["start"], tick["frame"], tick["sym"],
-                                 want if speculative(tick) else "none"))
-            specs = (specs + [entry["start"]])[-2:]
-            continue
-        g = window.guard_len(entry["size"], entry["guard"])
-        passed = entry["slot"] == SLOT_CODE["P2"] and entry["sym"] == 0 and \
-            entry["start"] <= tick["start"] + g and entry["cycle"] > 0
-        if passed and entry["start"] in specs:
-            relabels += 1
-        specs = []
-    report = ["%d speculative windows, %d taken over as P2 symbol 0"
-              % (sum(1 for e in entries if e["kind"] == "W" and not e["deliver"]), relabels)]
+            slot, frame, sym, deliver = values[5], values[6], values[7], values[10]
+            if not deliver:
+                misses.append("window at %d for frame %d symbol %d not delivered" % (values[3], frame, sym))
+            if slot == SLOT_CODE["P2"]:
+                p2.setdefault(frame, set()).add(sym)
+                sizes[frame] = FFT_NAME.get(values[8], "1K")
+    frames = sorted(p2)
+    for frame in frames[1:-1]:
+        missing = sorted(set(range(N_P2[sizes[frame]])) - p2[frame])
+        if missing:
+            misses.append("frame %d: P2 symbols %s never windowed" % (frame, missing[:8]))
+    report = ["%d frames with P2 windows, %d checked whole" % (len(frames), max(len(frames) - 2, 0))]
     return report, misses
 
 
+FFT_NAME = {0: "1K", 1: "2K", 2: "4K", 3: "8K", 4: "16K", 5: "32K"}
+
+
 def main(argv):
-    if len(argv) not in (2, 3):
-        print("usage: python3 -m zb_model.frame <case-dir> [win-advance]")
+    if len(argv) != 2:
+        print("usage: python3 -m zb_model.frame <case-dir>")
         return 2
-    advance = int(argv[2]) if len(argv) == 3 else window.WIN_ADVANCE_RESET
-    report, misses = check_log(os.path.join(argv[1], "windows.txt"), advance)
+    report, misses = check_log(os.path.join(argv[1], "windows.txt"))
     for line in report:
         print("  " + line)
     for miss in misses[:8]:
