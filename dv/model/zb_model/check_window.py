@@ -318,8 +318,7 @@ def timer_starts(results, ticks, tick_index, advance):
     fresh = [True] + [restart_possible(ticks, tick_index, a[7], b[7]) for a, b in zip(results[:-1], results[1:])]
     started = [False] * len(results)
     for index, result in enumerate(results):
-        grids = (min(advance, result[6] >> 1), min(advance, result[6] >> 3))
-        if fresh[index] and result[5] in grids:
+        if fresh[index] and result[5] == min(advance, result[6] >> 1):
             advances[index] = result[5]
             started[index] = True
         elif not fresh[index]:
@@ -332,9 +331,8 @@ def check_placement(case, results, ticks, tick_index, schedule, report):
 
     lead is A + Dt, the samples from the window start to the end of the
     guard. A timer start resets Dt to 0, so its first window has lead A,
-    min(WIN_ADVANCE, G >> 1) on a grid from a guard search and
-    min(WIN_ADVANCE, G >> 3) on an anchored grid. Any other change of lead
-    is a placement.
+    min(WIN_ADVANCE, G >> 1) on a grid from a guard search or an anchor.
+    Any other change of lead is a placement.
     """
     frame = case.get("frame", {})
     size = frame.get("size", "1K")

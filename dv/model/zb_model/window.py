@@ -219,11 +219,11 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096):
 # =============================================================================
 
 
-def window_advance(size, guard_code, advance, anchored=False):
-    """Samples that the window moves into the guard on an anchored grid (at
-    most an eighth of it) or in a speculative window (at most half)."""
+def window_advance(size, guard_code, advance):
+    """Samples that the window moves into the guard on an anchored grid, at
+    most half of it."""
     guard = guard_len(size, guard_code)
-    return min(int(advance), guard >> 3 if anchored else guard >> 1)
+    return min(int(advance), guard >> 1)
 
 
 def window_starts(end, size, guard_code, slots, advance, first_sym=2, ready=0):
