@@ -593,9 +593,10 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
    * - ``cold_start_fef_every_frame``
      - Metric
      - 16K cold start with one P2 and a timed FEF after every frame, no bank
-       at the start (R2-4). The FEF P1 fails its trial, the T2 P1 after the
-       FEF re-anchors the grid, its P2 is delivered whole, the host commits
-       and data follows in that frame, and the next frame is delivered whole
+       at the start (R2-4). The trial on the FEF P1 ends the frame, the T2
+       P1 after the FEF starts a trial grid, its P2 is delivered whole, the
+       host commits and data follows in that frame, and the next frame is
+       delivered whole
    * - ``cold_start_fef_1k_gi128``, ``_gi128_near``, ``_gi32``,
        ``_gi16``, ``_gi16_far``
      - Metric
