@@ -419,8 +419,8 @@ module zb_frame_fsm
       int_valid_q  <= 1'b0;
 
       // The drop reaches the FFT one clock after the flush pulse, in which
-      // window control takes no descriptor, so no window command (and no
-      // relabel of a speculative window) can meet it in the FFT.
+      // window control takes no descriptor, so no window command can meet it
+      // in the FFT.
       drop_next_q  <= drop;
       eof_next_q   <= 1'b0;
       fft_drop_q   <= drop_next_q;
@@ -597,7 +597,7 @@ module zb_frame_fsm
   `ZB_ASSERT(fef_timed_with_bank, fef_timed_q |-> active_valid || state_q != FS_TRACK)
   // Every drop follows a flush pulse by one clock, and window control takes
   // no descriptor during a flush pulse, so no window command reaches the FFT
-  // in the clock of a drop and a relabel never meets one.
+  // in the clock of a drop.
   `ZB_ASSERT(drop_after_flush, fft_drop_o |-> $past(acq_start_o || timer_stop_o))
   `ZB_ASSERT(eof_with_drop, fft_eof_o |-> fft_drop_o)
   `ZB_ASSERT(flush_no_take, acq_start_o || timer_stop_o |-> !deliver_take)
