@@ -15,6 +15,10 @@ set corners  {
   fast {sg13g2_stdcell_fast_1p32V_m40C fast_1p32V_m55C}
 }
 
+# The soft reset clears the datapath flops through their clear pins, and the
+# hard-reset registers take data from them, so clear and preset arcs are timed.
+set sta_preset_clear_arcs_enabled 1
+
 # -----------------------------------------------------------------------------
 # Libraries and netlist
 # -----------------------------------------------------------------------------

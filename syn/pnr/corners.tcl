@@ -4,6 +4,9 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 
+# soft reset paths through clear arcs
+set sta_preset_clear_arcs_enabled 1
+
 # -----------------------------------------------------------------------------
 # Last stage written
 # -----------------------------------------------------------------------------
