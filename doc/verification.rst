@@ -1101,7 +1101,10 @@ tree as it stands.
        offered only in TRACK or in the clock of its flush, a delivered
        descriptor is never a P1 slot, an anchor comes with a timer stop in
        GUARD, SEARCH always searches, and the fraction steers the NCO only in
-       SEARCH
+       SEARCH. The FFT hold is high only in GUARD or TRACK, in the clock of a
+       flush and in the clock after it, which covers a clear of CTRL.RUN in
+       TRACK, where the hold stays up for the drop that follows the timer
+       stop
      - Proved
    * - ``zb_frame_fsm_relabel``
      - No FFT drop in the clock after a descriptor is taken. A window
@@ -1127,11 +1130,6 @@ The FFT task ``zb_fft_unload`` first ended with a counterexample in which a
 marker job, which carries set 0, moved a computed set 0 to unload with no
 unload running, so the output stopped. A set now moves to unload only on
 the pop of its own data job (design review CR-47).
-
-The state property that the FFT hold exists only in GUARD or TRACK was
-dropped. The split state machine raises the hold in the clock between a
-flush and its drop, and a top-level run with a loss of signal showed it
-outside those states as well.
 
 9.4 Concurrent Twins
 --------------------
@@ -1169,9 +1167,9 @@ every simulation. The twins are listed below.
        ``fft_marker_keeps_set``
    * - Frame states
      - ``zb_frame_fsm``: ``lock_only_in_frame``, ``plan_only_in_track``,
-       ``plan_deliver_not_p1``, ``acq_and_stop``, ``anchor_with_stop``.
-       ``zb_frame_ctrl``, on the ports of the state machine:
-       ``fsm_stop_to_idle``, ``fsm_param_needed_in_track``,
+       ``plan_deliver_not_p1``, ``acq_and_stop``, ``anchor_with_stop``,
+       ``hold_in_frame``. ``zb_frame_ctrl``, on the ports of the state
+       machine: ``fsm_stop_to_idle``, ``fsm_param_needed_in_track``,
        ``fsm_fef_in_frame``, ``fsm_search_in_search``,
        ``fsm_frac_in_search``
    * - Relabel and drop

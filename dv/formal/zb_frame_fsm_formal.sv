@@ -135,16 +135,19 @@ module zb_frame_fsm_formal
   logic run_q;
   logic take_q;
   logic flush;
+  logic flush_q;
 
   assign flush = acq_start || timer_stop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q  <= 1'b1;
-      take_q <= 1'b0;
+      run_q   <= 1'b1;
+      take_q  <= 1'b0;
+      flush_q <= 1'b0;
     end else begin
-      run_q  <= run_i;
-      take_q <= plan_valid && plan_ready_i;
+      run_q   <= run_i;
+      take_q  <= plan_valid && plan_ready_i;
+      flush_q <= flush;
     end
   end
 
@@ -170,6 +173,10 @@ module zb_frame_fsm_formal
   assert property (@(posedge clk_i) !rst_ni || !anchor_valid || (timer_stop && state == FS_GUARD));
   a_search_in_search :
   assert property (@(posedge clk_i) !rst_ni || state != FS_SEARCH || search_en);
+  // A stop in TRACK leaves the hold up through the flush pulse and its drop
+  a_hold_in_frame :
+  assert property (@(posedge clk_i) !rst_ni || !fft_hold || state == FS_GUARD ||
+                   state == FS_TRACK || flush || flush_q);
   a_frac_in_search :
   assert property (@(posedge clk_i) !rst_ni || !frac_en || state == FS_SEARCH);
 

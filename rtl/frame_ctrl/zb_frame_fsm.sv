@@ -587,5 +587,7 @@ module zb_frame_fsm
   `ZB_ASSERT(eof_with_drop, fft_eof_o |-> fft_drop_o)
   `ZB_ASSERT(flush_no_take, acq_start_o || timer_stop_o |-> !deliver_take)
   `ZB_ASSERT(hold_before_drop, drop_next_q |-> fft_hold_o)
+  `ZB_ASSERT(hold_in_frame, fft_hold_o |-> state_q == FS_GUARD || state_q == FS_TRACK || flush ||
+                            $past(flush))
 
 endmodule
