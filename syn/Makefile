@@ -151,7 +151,7 @@ pnr:
 	$(MAKE) pnr-report
 
 # The slacks are taken per corner from the last stage written, so a run that
-# stopped early still gives its figures before the report fails on DRC.
+# stopped early still gives its figures before the report fails on its stage.
 pnr-report:
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/pnr/corners.tcl RUN_LOG_NAME_STEM=zb_corners
 	$(PYTHON) zb_pnr_report.py $(PNR_OUT) ihp-sg13g2 $(DESIGN)_$(PNR_BUILD)

@@ -7,7 +7,10 @@ import json
 import pathlib
 import sys
 
+from zb_synth_report import finish, judge, read_expected
+
 CORNERS = ("slow", "fast")
+FINAL_STAGE = "6_final"
 
 
 def fail(message):
@@ -36,7 +39,7 @@ def read_corners(path):
 
 def read_drc(path):
     if not path.is_file():
-        fail(f"missing {path} (the unit was not routed)")
+        return None
     metrics = json.loads(path.read_text())
     key = "detailedroute__route__drc_errors"
     if key not in metrics:
@@ -59,7 +62,20 @@ def main():
             fail(f"zb_corners.rpt: no {key}")
     for key in expected:
         print(f"{key:<16} {figures[key]}")
-    print(f"{'drc_count':<16} {read_drc(logs / '5_2_route.json')}")
+    drc = read_drc(logs / "5_2_route.json")
+    print(f"{'drc_count':<16} {'none' if drc is None else drc}")
+
+    # slacks, DRC and stage against their targets
+    unit, _, build = nickname.rpartition("_")
+    gated = {key.replace("_ws", ""): figures[key] for key in expected[:4]}
+    if drc is not None:
+        gated["drc_count"] = drc
+    misses = judge(f"pnr/{build}/{unit}", gated, read_expected())
+    if figures["stage"] != FINAL_STAGE:
+        misses.append(f"pnr/{build}/{unit} stage {figures['stage']} is not {FINAL_STAGE}")
+    if drc is None:
+        misses.append(f"pnr/{build}/{unit} drc_count missing, the unit was not routed")
+    finish(misses)
 
 
 if __name__ == "__main__":

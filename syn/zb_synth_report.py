@@ -14,6 +14,8 @@ BIT_INDEX = re.compile(r"\[\d+\]|_\d+_$")
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 PATHS_SHOWN = 3
+EXPECTED = Path(__file__).with_name("expected_misses.txt")
+FIGURES = ("setup_slow", "setup_fast", "hold_slow", "hold_fast", "drc_count")
 
 
 def fail(message):
@@ -24,6 +26,55 @@ def read_text(path):
     if not path.is_file():
         fail(f"missing {path}")
     return path.read_text()
+
+
+# -----------------------------------------------------------------------------
+# Targets and expected misses
+# -----------------------------------------------------------------------------
+def read_expected(path=EXPECTED):
+    listed = {}
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        fields = line.split(maxsplit=3)
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) < 4 or fields[1] not in FIGURES:
+            fail(f"{path}:{number}: unparsed line '{line}'")
+        try:
+            listed[(fields[0], fields[1])] = float(fields[2])
+        except ValueError:
+            fail(f"{path}:{number}: unparsed figure '{fields[2]}'")
+    return listed
+
+
+def judge(run, figures, listed):
+    """Misses of one run beyond the expected ones, each as a line."""
+    misses = []
+    for figure, value in figures.items():
+        miss = value > 0 if figure == "drc_count" else value < 0
+        limit = listed.get((run, figure))
+        if limit is None:
+            if miss:
+                misses.append(f"{run} {figure} {value:g} misses its target")
+            continue
+        within = value <= limit if figure == "drc_count" else value >= limit
+        if not miss:
+            print(f"{run} {figure} {value:g} meets its target, listed as a miss of {limit:g}")
+        elif within:
+            print(f"{run} {figure} {value:g} expected miss, listed at {limit:g}")
+        else:
+            misses.append(f"{run} {figure} {value:g} beyond its listed miss of {limit:g}")
+    return misses
+
+
+def setup_figures(slack):
+    return {f"setup_{corner}": slack[(corner, "setup")] for corner in CORNERS}
+
+
+def finish(misses):
+    for line in misses:
+        print(f"MISS {line}")
+    if misses:
+        sys.exit(f"{len(misses)} miss(es) not listed in {EXPECTED.name}")
 
 
 # -----------------------------------------------------------------------------
@@ -222,6 +273,19 @@ def unit_lines(run, units):
     return lines
 
 
+def soft_reset_lines(run):
+    lines = ["Soft reset through the datapath clear pins into the hard-reset registers",
+             "",
+             f"{'corner':<7} {'check':<6} {'slack':>8} {'endpoints':>10}"]
+    for line in read_text(run / "soft_reset.txt").splitlines():
+        fields = line.split()
+        if len(fields) != 4 or fields[0] not in CORNERS or fields[1] not in CHECKS:
+            fail(f"{run}/soft_reset.txt: unparsed line '{line}'")
+        lines.append(f"{fields[0]:<7} {fields[1]:<6} {float(fields[2]):>8.3f} {int(fields[3]):>10}")
+    lines.append("")
+    return lines
+
+
 def flat_lines(run, units):
     cells, flops, macros = cell_stats(run)
     slack = slacks(run)
@@ -239,7 +303,7 @@ def flat_lines(run, units):
     for slack_value, start, end in worst_setup_paths(run):
         lines.append(f"  {slack_value:>8.3f}  {start} -> {end}")
     lines.append("")
-    return lines + unit_lines(run, units) + boundary_lines(run, units)
+    return lines + soft_reset_lines(run) + unit_lines(run, units) + boundary_lines(run, units)
 
 
 # -----------------------------------------------------------------------------
@@ -252,10 +316,14 @@ def main():
             fail("usage: zb_synth_report.py --flat OUT BUILD... -- UNIT...")
         split = args.index("--")
         out = Path(args[1])
+        listed = read_expected()
         lines = []
+        misses = []
         for build in args[2:split]:
             lines += [f"Build {build}", ""] + flat_lines(out / build / "flat", args[split + 1:])
+            misses += judge(f"synth/{build}/flat", setup_figures(slacks(out / build / "flat")), listed)
         print("\n".join(lines))
+        finish(misses)
         return
     if args.count("--") != 3:
         fail("usage: zb_synth_report.py OUT BUILD... -- UNIT... -- PART_UNIT... "
@@ -269,6 +337,8 @@ def main():
     part_units = args[second + 1:third]
     part_build = args[third + 1]
     flat_builds = args[third + 2:]
+    listed = read_expected()
+    misses = []
     lines = []
     for build in builds:
         lines.append(f"Build {build}")
@@ -281,6 +351,7 @@ def main():
             run = out / build / unit
             cells, flops, macros = cell_stats(run)
             slack = slacks(run)
+            misses += judge(f"synth/{build}/{unit}", setup_figures(slack), listed)
             synth_s, _ = runtime(run)
             macro_text = ", ".join(f"{n} {t}" for t, n in sorted(macros.items())) or "none"
             for name, count in macros.items():
@@ -306,9 +377,11 @@ def main():
                 lines += part_lines(out, build, unit)
         if build in flat_builds:
             lines += flat_lines(out / build / "flat", units)
+            misses += judge(f"synth/{build}/flat", setup_figures(slacks(out / build / "flat")), listed)
     text = "\n".join(lines)
     (out / "summary.txt").write_text(text + "\n")
     print(text)
+    finish(misses)
 
 
 if __name__ == "__main__":
