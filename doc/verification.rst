@@ -898,11 +898,47 @@ waivers are in ``dv/tb/tb.vlt``, each with its reason. Each run passes
      - Every case and the three directed tests of the bench on both builds,
        in parallel, then ``N passed, M failed``. It fails if any run failed.
 
-A run whose name appears in ``dv/tb/known_failing.txt`` (name, then a reason)
-is still run and printed with its reason but does not set the exit code. A
-case whose YAML contains ``build: small`` runs on the Small build. A case that
-cannot be generated, a simulation that crashes or exceeds ``TB_TIMEOUT``
-seconds (1,800 by default) and a run with no result line all fail.
+A case whose YAML contains ``build: small`` runs on the Small build. A case
+that cannot be generated, a simulation that crashes or exceeds
+``TB_TIMEOUT`` seconds (1,800 by default) and a run with no result line all
+fail. The metric and window checks of a case run whenever the simulation left
+an output file, also after a failed simulation, and every failed check is
+reported.
+
+7.1 Known Failures
+------------------
+
+``dv/tb/known_failing.txt`` lists the failed checks that are expected of a
+run, one check per line, as given in the table below. A run is printed as
+``KNOWN`` and does not set the exit code only when each of its failed checks
+matches a line of its own and is within that line's figure. A failed check
+that is not listed, or is beyond its figure, fails the run. A listed run that
+passes is printed as passing with a note that its entries are to be removed,
+and ``test-top`` counts such runs. A listed check that passes while another
+check of the run fails is named on the run's line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Field
+     - Content
+   * - Run
+     - Name of the case or bench run
+   * - Check
+     - Source (``sim``, ``metric`` or ``window``), a colon, and the start of
+       the failed clause up to its figure, with every space written as an
+       underscore (``metric:MER``, ``metric:recovery:_frame_2_symbol_0_MER``).
+       A clause without a figure is given whole
+   * - Figure
+     - ``>=`` or ``<=`` and the worst value accepted, as printed after the
+       check, or ``-`` for a clause given whole
+   * - Reason
+     - Cause of the failure, the rest of the line
+
+The figures are those measured on the current tree. The simulations are
+deterministic for a given seed, so a figure is listed as measured, and any
+change of the failure is seen.
 
 The variables ``TB_FILELIST_large`` and ``TB_FILELIST_small`` select other
 file lists than ``rtl/zb_large.f`` and ``rtl/zb_small.f``, and
@@ -940,9 +976,13 @@ A single case is run by hand as follows::
 
 The bench builds on both file lists and runs every case and directed test
 listed in section 5. The latest run of ``make test`` in a clean clone gave
-102 passing runs and 29 known failures, and every one of the 29 is in
-``dv/tb/known_failing.txt`` with its reason. In the bit-true cases every
-beat matched ``expect.hex``. The failures group as listed below.
+102 passing runs and 29 known failures. In the bit-true cases every beat
+matched ``expect.hex``. The 23 runs now listed in ``dv/tb/known_failing.txt``
+were then run again one by one (``make JOBS=3 tb-run-<name>``), and each
+failed on exactly its listed checks at its listed figures. The window check,
+which now also runs after a failed metric check, fails in
+``sfn_late_lock_dx12``, ``miso_window_move_1k`` and
+``window_move_mid_frame_1k``. The failures group as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -961,7 +1001,7 @@ beat matched ``expect.hex``. The failures group as listed below.
    * - ``guard_echo_1k_1_128_p90``, ``sfn_echo_32k``
      - A profile moves the window past the 0.8-sample zone, and the 32K
        echo case misses its MER after the first-window placement
-   * - ``sfn_late_lock_dx12``, ``sfn_late_lock_32k``
+   * - ``sfn_late_lock_dx12``
      - A Dx 12 profile reads the early path aliased (R3-3)
    * - ``llr_dx12_1k``, ``llr_dx24_2k``, ``cold_acq_2k_rot``
      - LLR signs agree with max-log on the block's own cells, but not with
@@ -974,9 +1014,11 @@ beat matched ``expect.hex``. The failures group as listed below.
    * - ``miso_window_move_1k``, ``miso_8k``, ``miso_dx12_1k``
      - MISO cells give no MER, a mid-frame move costs both receivers about
        14 dB, and the acquisition frame at Dx 12 keeps the reference of the
-       P1 end (R3-19)
-   * - ``track_window_before_p1_32k``
-     - Long target, run only before the fix of R3-18
+       P1 end (R3-19). In ``miso_8k`` the first data window of the
+       acquisition frame is placed at symbol 9, two symbols after the timer
+       start, so symbols 9 and 10 have grid points without an occurrence
+       (Channel Estimator, section 5.5.1) and leave with CSI 0 and every LLR
+       0. The LLR signs agree with the float receiver on 0.78753
    * - ``p1_false_peaks_32k``
      - Frames shorter than the guard search (CR-17)
 

@@ -47,6 +47,7 @@ run_sim() {
 
 if [ "$phase" != check ]; then
   rm -f "$state"
+  [ $# -eq 0 ] && rm -f "$out_dir/out.hex"
   start=$(date +%s)
   status=PASS
   reason=""
@@ -66,31 +67,56 @@ if ! { read -r status start reason < "$state"; } 2>/dev/null; then
   start=$(date +%s)
   reason="no simulation result"
 fi
+failed=()
+[ "$status" = PASS ] || failed+=("sim:$reason")
 
-if [ "$status" = PASS ] && [ $# -eq 0 ] &&
-  grep -Eq '^mode[[:space:]]*=[[:space:]]*metric' "$case_dir/case.cfg"; then
-  if ! "$PYTHON" -m zb_model.check "$case_dir" > "$out_dir/check.log" 2>&1; then
-    status=FAIL
-    reason="metric check: $(tail -1 "$out_dir/check.log")"
+# Checks of a case run on whatever output the simulation left, so that a
+# failed simulation still shows which figures it missed.
+check() {
+  local kind=$1 log=$2
+  shift 2
+  "$PYTHON" -m "$@" "$case_dir" > "$log" 2>&1 && return 0
+  local line
+  line=$(tail -1 "$log")
+  line=${line#FAIL "$case_dir": }
+  while [ -n "$line" ]; do
+    failed+=("$kind:${line%%; *}")
+    [ "$line" = "${line#*; }" ] && break
+    line=${line#*; }
+  done
+}
+
+if [ $# -eq 0 ] && { [ "$status" = PASS ] || [ -f "$out_dir/out.hex" ]; }; then
+  if grep -Eq '^mode[[:space:]]*=[[:space:]]*metric' "$case_dir/case.cfg"; then
+    check metric "$out_dir/check.log" zb_model.check
   fi
-fi
-
-# every case run, bit-true or metric, keeps its windows in the ISI-free zone
-if [ "$status" = PASS ] && [ $# -eq 0 ] &&
-  ! "$PYTHON" -m zb_model.check_window "$case_dir" > "$out_dir/window.log" 2>&1; then
-  status=FAIL
-  reason="window check: $(tail -1 "$out_dir/window.log")"
+  # every case run, bit-true or metric, keeps its windows in the ISI-free zone
+  check window "$out_dir/window.log" zb_model.check_window
 fi
 seconds=$(($(date +%s) - start))
 
-# line and result, a known failure marked as such
-why=$(sed -n -E "s/^$name[[:space:]]+//p" "$TB_KNOWN" 2>/dev/null | head -1)
-if [ -n "$why" ]; then
-  printf '%-5s %-32s %s [known: %s] (%d s)\n' "$status" "$name" "$reason" "$why" "$seconds"
-  status=KNOWN
-elif [ "$status" = PASS ]; then
-  printf 'PASS  %-32s (%d s)\n' "$name" "$seconds"
+# Every failed check must be listed for the run, within its figure, for the
+# run to count as a known failure.
+verdict=$(printf '%s\n' "${failed[@]}" |
+  "$PYTHON" "$(dirname "$0")/known_failing.py" "$TB_KNOWN" "$name") || {
+  verdict=FAIL
+  failed+=("known list: unreadable entry for $name")
+}
+status=$(head -1 <<< "$verdict")
+notes=$(tail -n +2 <<< "$verdict" | paste -sd ';' | sed 's/;/; /g')
+detail=$(printf '%s; ' "${failed[@]}")
+detail=${detail%; }
+case $status in
+  PASS) printf 'PASS  %-32s (%d s)\n' "$name" "$seconds" ;;
+  STALE)
+    printf 'PASS  %-32s listed as known failing but passes, entry to be removed (%d s)\n' \
+      "$name" "$seconds"
+    ;;
+  KNOWN) printf 'KNOWN %-32s %s%s (%d s)\n' "$name" "$detail" "${notes:+ [$notes]}" "$seconds" ;;
+  *) printf 'FAIL  %-32s %s%s (%d s)\n' "$name" "$detail" "${notes:+ [$notes]}" "$seconds" ;;
+esac
+if [ "$status" = STALE ]; then
+  printf 'PASS %d stale\n' "$seconds" > "$result"
 else
-  printf 'FAIL  %-32s %s (%d s)\n' "$name" "$reason" "$seconds"
+  printf '%s %d\n' "$status" "$seconds" > "$result"
 fi
-printf '%s %d\n' "$status" "$seconds" > "$result"

@@ -75,9 +75,10 @@ $(BUILD)/tb_%/V$(TB_TOP): $(TB_SOURCES) $(TB_WAIVERS) $(TB_HEADER) rtl/zb_%.f \
 # =============================================================================
 # Every case and bench test is a target of its own, so make runs them in
 # parallel. Each prints one line and leaves a result file, and test-top counts
-# them. Runs named in the known-failing list are printed but do not set the
-# exit code. A case whose YAML holds "build: small" runs on the Small build,
-# and the bench tests run on the input of the base case, on both builds.
+# them. A run whose every failed check is listed for it in the known-failing
+# list, within its figure, is printed as KNOWN and does not set the exit
+# code. A case whose YAML holds "build: small" runs on the Small build, and
+# the bench tests run on the input of the base case, on both builds.
 #
 # A soft-bit run whose reference comes from an equalized-cell run of the same
 # input is two targets, the simulation (tb-sim-<name>) and the checks with the
@@ -163,14 +164,16 @@ TB_RESULTS = $(foreach c,$(TB_CASE_NAMES) $(TB_SMALL_RUNS),$(TB_CASES)/$(c)/resu
              $(foreach r,$(TB_BENCH_RUNS),$(TB_RUNS)/$(r)/result)
 
 test-top: $(addprefix tb-run-,$(TB_ORDER))
-	@pass=0; fail=0; known=0; \
+	@pass=0; fail=0; known=0; stale=0; \
 	for result in $(TB_RESULTS); do \
 	  case "$$(cut -d' ' -f1 $$result 2>/dev/null)" in \
 	    PASS) pass=$$((pass + 1)) ;; \
 	    KNOWN) known=$$((known + 1)) ;; \
 	    *) fail=$$((fail + 1)) ;; \
 	  esac; \
+	  grep -q ' stale$$' $$result 2>/dev/null && stale=$$((stale + 1)); \
 	done; \
 	echo "$$known known failing, not counted"; \
+	echo "$$stale listed as known failing but passing, entries to be removed"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
