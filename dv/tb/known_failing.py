@@ -50,15 +50,14 @@ def main():
     matched = set()
     unknown = []
     for clause in clauses:
-        hits = [(check, bound) for check, bound in entries if figure_of(clause, check) is not None]
-        if hits:
-            matched.add(hits[0])
-        if hits and within(figure_of(clause, hits[0][0]), hits[0][1]):
-            continue
-        if hits:
-            unknown.append(f"beyond its listed figure {hits[0][1]}: {clause}")
-        else:
+        hits = [entry for entry in entries if figure_of(clause, entry[0]) is not None]
+        if not hits:
             unknown.append(f"not listed: {clause}")
+            continue
+        check, bound = hits[0]
+        matched.add(hits[0])
+        if not within(figure_of(clause, check), bound):
+            unknown.append(f"beyond its listed figure {bound}: {clause}")
 
     # verdict on the first line, then the notes
     if not entries:
