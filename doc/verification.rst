@@ -905,6 +905,37 @@ fail. The metric and window checks of a case run whenever the simulation left
 an output file, also after a failed simulation, and every failed check is
 reported.
 
+The variables ``TB_FILELIST_large`` and ``TB_FILELIST_small`` select other
+file lists than ``rtl/zb_large.f`` and ``rtl/zb_small.f``, and
+``TB_BASE_CASE`` selects the base case of the directed tests.
+
+The plusargs of the bench are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Plusarg
+     - Meaning
+   * - ``+case_dir=<dir>``
+     - Case directory (required)
+   * - ``+out=<file>``
+     - Output beat file, ``<dir>/out.hex`` by default
+   * - ``+test=<name>``
+     - ``case`` (default), ``hard_reset``, ``soft_reset`` or ``apb_errors``
+   * - ``+reset_beats=<n>``
+     - Output beats before the reset, 100 by default
+   * - ``+reset_quiet=<n>``
+     - Cycles checked for old traffic after the reset, 20,000 by default
+   * - ``+host_trace``
+     - Prints every host command with its time
+
+A single case is run by hand as follows::
+
+   make build-tb-large
+   PYTHONPATH=dv/model python3 -m zb_model.cases dv/tests/cases/awgn_1k.yaml build/cases/awgn_1k
+   build/tb_large/Vzb_tb_top +case_dir=build/cases/awgn_1k +verilator+rand+reset+2
+
 7.1 Known Failures
 ------------------
 
@@ -939,37 +970,6 @@ check of the run fails is named on the run's line.
 The figures are those measured on the current tree. The simulations are
 deterministic for a given seed, so a figure is listed as measured, and any
 change of the failure is seen.
-
-The variables ``TB_FILELIST_large`` and ``TB_FILELIST_small`` select other
-file lists than ``rtl/zb_large.f`` and ``rtl/zb_small.f``, and
-``TB_BASE_CASE`` selects the base case of the directed tests.
-
-The plusargs of the bench are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 74
-
-   * - Plusarg
-     - Meaning
-   * - ``+case_dir=<dir>``
-     - Case directory (required)
-   * - ``+out=<file>``
-     - Output beat file, ``<dir>/out.hex`` by default
-   * - ``+test=<name>``
-     - ``case`` (default), ``hard_reset``, ``soft_reset`` or ``apb_errors``
-   * - ``+reset_beats=<n>``
-     - Output beats before the reset, 100 by default
-   * - ``+reset_quiet=<n>``
-     - Cycles checked for old traffic after the reset, 20,000 by default
-   * - ``+host_trace``
-     - Prints every host command with its time
-
-A single case is run by hand as follows::
-
-   make build-tb-large
-   PYTHONPATH=dv/model python3 -m zb_model.cases dv/tests/cases/awgn_1k.yaml build/cases/awgn_1k
-   build/tb_large/Vzb_tb_top +case_dir=build/cases/awgn_1k +verilator+rand+reset+2
 
 8 Status
 ========
