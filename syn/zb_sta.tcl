@@ -15,10 +15,6 @@ set corners  {
   fast {sg13g2_stdcell_fast_1p32V_m40C fast_1p32V_m55C}
 }
 
-# The soft reset clears the datapath flops through their clear pins, and the
-# hard-reset registers take data from them, so clear and preset arcs are timed.
-set sta_preset_clear_arcs_enabled 1
-
 # -----------------------------------------------------------------------------
 # Libraries and netlist
 # -----------------------------------------------------------------------------
@@ -104,68 +100,6 @@ foreach corner [dict keys $corners] {
 close $summary
 
 # -----------------------------------------------------------------------------
-# Soft reset into the hard-reset registers
-# -----------------------------------------------------------------------------
-# The soft reset starts at the CTRL.SOFT_RST register in the top, or at the
-# datapath reset port of a unit. A register is on the datapath reset when its
-# clear pin lies in the fanout of that start, and on the hard reset when it
-# has a clear pin outside it.
-set soft_starts [get_ports -quiet dp_rst_ni]
-set soft_outputs $soft_starts
-dict for {cell net} $net_of {
-  if {[regexp {(^|[.])soft_rst(_q|_o)?$} $net]} {
-    lappend soft_starts [get_cells $cell]
-    lappend soft_outputs {*}[get_pins -of_objects [get_cells $cell] -filter "direction == output"]
-  }
-}
-if {[llength $soft_starts] > 0} {
-  set clear_pins {}
-  set datapath [dict create]
-  foreach pin [get_fanout -from $soft_outputs -endpoints_only -flat] {
-    if {[dict exists $async_pins $pin]} {
-      lappend clear_pins $pin
-      dict set datapath $pin 1
-    }
-  }
-  set hard_cells [dict create]
-  dict for {pin unused} $async_pins {
-    if {![dict exists $datapath $pin]} {
-      set name [get_full_name $pin]
-      dict set hard_cells [string range $name 0 [expr {[string last / $name] - 1}]] 1
-    }
-  }
-  set hard_ends {}
-  foreach pin [all_registers -data_pins] {
-    set name [get_full_name $pin]
-    if {![dict exists $async_pins $pin]
-        && [dict exists $hard_cells [string range $name 0 [expr {[string last / $name] - 1}]]]} {
-      lappend hard_ends $pin
-    }
-  }
-
-  set soft_report $out_dir/soft_reset.rpt
-  file delete -force $soft_report
-  set soft_summary [open $out_dir/soft_reset.txt w]
-  foreach corner [dict keys $corners] {
-    foreach {check delay} {setup max hold min} {
-      set path_ends [find_timing_paths -path_delay $delay -scenes $corner -from $soft_starts \
-        -through $clear_pins -to $hard_ends -group_path_count 100000 -endpoint_path_count 1 \
-        -sort_by_slack]
-      if {[llength $path_ends] == 0} {
-        error "no soft reset $check path found at the $corner corner"
-      }
-      set slack [[lindex $path_ends 0] slack]
-      puts $soft_summary [format "%-5s %-5s %9.3f %6d" $corner $check [sta::time_sta_ui $slack] \
-        [llength $path_ends]]
-      report_checks -path_delay $delay -scenes $corner -from $soft_starts -through $clear_pins \
-        -to $hard_ends -group_path_count 3 -endpoint_path_count 1 -sort_by_slack \
-        -fields {slew capacitance fanout} -digits 3 >> $soft_report
-    }
-  }
-  close $soft_summary
-}
-
-# -----------------------------------------------------------------------------
 # Paths between units
 # -----------------------------------------------------------------------------
 # In the flat top a register or macro belongs to the unit whose instance name
@@ -232,4 +166,71 @@ if {[info exists ::env(ZB_PARTS)]} {
       $start_name $end_name]
   }
   close $units
+}
+
+# -----------------------------------------------------------------------------
+# Soft reset into the hard-reset registers
+# -----------------------------------------------------------------------------
+# CTRL.SOFT_RST clears the datapath registers one clock after its write, and
+# the hard-reset registers take data from them, so these paths are timed
+# through the clear arcs. They start at the soft reset register of the top, or
+# at the dp_rst_ni port of a unit. A register is on the hard reset when its
+# clear pin lies in the fanout of rst_ni and not in that of the soft reset.
+# Clear arcs are timed here only. Elsewhere they would add the asynchronous
+# assertion of the hard reset, and the clear of registers that the same reset
+# clears or that hold no state (their clear pin tied off).
+set soft_starts [get_ports -quiet dp_rst_ni]
+set soft_outputs $soft_starts
+dict for {cell net} $net_of {
+  if {[regexp {(^|[.])soft_rst(_q|_o)?$} $net]} {
+    lappend soft_starts [get_cells $cell]
+    lappend soft_outputs {*}[get_pins -of_objects [get_cells $cell] -filter "direction == output"]
+  }
+}
+if {[llength $soft_starts] > 0} {
+  set clear_pins {}
+  set datapath [dict create]
+  foreach pin [get_fanout -from $soft_outputs -endpoints_only -flat] {
+    if {[dict exists $async_pins $pin]} {
+      lappend clear_pins $pin
+      dict set datapath $pin 1
+    }
+  }
+  set hard_cells [dict create]
+  foreach pin [get_fanout -from [get_ports rst_ni] -endpoints_only -flat] {
+    if {[dict exists $async_pins $pin] && ![dict exists $datapath $pin]} {
+      set name [get_full_name $pin]
+      dict set hard_cells [string range $name 0 [expr {[string last / $name] - 1}]] 1
+    }
+  }
+  set hard_ends {}
+  foreach pin [all_registers -data_pins] {
+    set name [get_full_name $pin]
+    if {![dict exists $async_pins $pin]
+        && [dict exists $hard_cells [string range $name 0 [expr {[string last / $name] - 1}]]]} {
+      lappend hard_ends $pin
+    }
+  }
+
+  set sta_preset_clear_arcs_enabled 1
+  set soft_report $out_dir/soft_reset.rpt
+  file delete -force $soft_report
+  set soft_summary [open $out_dir/soft_reset.txt w]
+  foreach corner [dict keys $corners] {
+    foreach {check delay} {setup max hold min} {
+      set path_ends [find_timing_paths -path_delay $delay -scenes $corner -from $soft_starts \
+        -through $clear_pins -to $hard_ends -group_path_count 100000 -endpoint_path_count 1 \
+        -sort_by_slack]
+      if {[llength $path_ends] == 0} {
+        error "no soft reset $check path found at the $corner corner"
+      }
+      set slack [[lindex $path_ends 0] slack]
+      puts $soft_summary [format "%-5s %-5s %9.3f %6d" $corner $check [sta::time_sta_ui $slack] \
+        [llength $path_ends]]
+      report_checks -path_delay $delay -scenes $corner -from $soft_starts -through $clear_pins \
+        -to $hard_ends -group_path_count 3 -endpoint_path_count 1 -sort_by_slack \
+        -fields {slew capacitance fanout} -digits 3 >> $soft_report
+    }
+  }
+  close $soft_summary
 }

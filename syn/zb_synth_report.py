@@ -15,7 +15,8 @@ CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 PATHS_SHOWN = 3
 EXPECTED = Path(__file__).with_name("expected_misses.txt")
-FIGURES = ("setup_slow", "setup_fast", "hold_slow", "hold_fast", "drc_count")
+FIGURES = ("setup_slow", "setup_fast", "hold_slow", "hold_fast", "soft_setup_slow",
+           "soft_setup_fast", "drc_count")
 
 
 def fail(message):
@@ -66,8 +67,16 @@ def judge(run, figures, listed):
     return misses
 
 
-def setup_figures(slack):
-    return {f"setup_{corner}": slack[(corner, "setup")] for corner in CORNERS}
+def setup_figures(run):
+    """Setup slack of a run, and of its soft reset paths where it has them."""
+    slack = slacks(run)
+    figures = {f"setup_{corner}": slack[(corner, "setup")] for corner in CORNERS}
+    if (run / "soft_reset.txt").is_file():
+        for line in read_text(run / "soft_reset.txt").splitlines():
+            fields = line.split()
+            if len(fields) == 4 and fields[1] == "setup":
+                figures[f"soft_setup_{fields[0]}"] = float(fields[2])
+    return figures
 
 
 def finish(misses):
@@ -321,7 +330,7 @@ def main():
         misses = []
         for build in args[2:split]:
             lines += [f"Build {build}", ""] + flat_lines(out / build / "flat", args[split + 1:])
-            misses += judge(f"synth/{build}/flat", setup_figures(slacks(out / build / "flat")), listed)
+            misses += judge(f"synth/{build}/flat", setup_figures(out / build / "flat"), listed)
         print("\n".join(lines))
         finish(misses)
         return
@@ -351,7 +360,7 @@ def main():
             run = out / build / unit
             cells, flops, macros = cell_stats(run)
             slack = slacks(run)
-            misses += judge(f"synth/{build}/{unit}", setup_figures(slack), listed)
+            misses += judge(f"synth/{build}/{unit}", setup_figures(run), listed)
             synth_s, _ = runtime(run)
             macro_text = ", ".join(f"{n} {t}" for t, n in sorted(macros.items())) or "none"
             for name, count in macros.items():
@@ -377,7 +386,7 @@ def main():
                 lines += part_lines(out, build, unit)
         if build in flat_builds:
             lines += flat_lines(out / build / "flat", units)
-            misses += judge(f"synth/{build}/flat", setup_figures(slacks(out / build / "flat")), listed)
+            misses += judge(f"synth/{build}/flat", setup_figures(out / build / "flat"), listed)
     text = "\n".join(lines)
     (out / "summary.txt").write_text(text + "\n")
     print(text)

@@ -4,9 +4,6 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 
-# soft reset paths through clear arcs
-set sta_preset_clear_arcs_enabled 1
-
 # -----------------------------------------------------------------------------
 # Last stage written
 # -----------------------------------------------------------------------------
@@ -26,6 +23,16 @@ if {![file exists $::env(RESULTS_DIR)/$sdc]} {
   set sdc 1_synth.sdc
 }
 load_design $stage.odb $sdc
+
+# -----------------------------------------------------------------------------
+# Clear arcs
+# -----------------------------------------------------------------------------
+# The soft reset reaches the hard-reset registers through the clear arcs of
+# the datapath registers, so these arcs are timed. The hard reset asserts
+# asynchronously with every register it clears, so its paths through a
+# register output are false. Its recovery and removal checks stay.
+set sta_preset_clear_arcs_enabled 1
+set_false_path -from [get_ports rst_ni] -through [all_registers -output_pins]
 
 # -----------------------------------------------------------------------------
 # Parasitics
