@@ -9,7 +9,7 @@ EQ_DEMAP_CASES   := sweep adaptive defaults markers ideal rate reset stall walk 
                     rot_qpsk rot_16qam rot_64qam rot_256qam rot_fade rot_marker rot_rate \
                     rot_random rot_reset rot_short rot_join sign_256qam \
                     miso_pairs miso_fade miso_marker miso_rotated miso_rate \
-                    zero_h default_zf
+                    zero_h default_zf marker_noise
 EQ_DEMAP_RTL     := rtl/common/zb_pkg.sv rtl/common/zb_fifo.sv \
                     rtl/common/zb_recip.sv rtl/eq_demap/zb_eq_pkg.sv \
                     rtl/eq_demap/zb_eq_seg_walk.sv rtl/eq_demap/zb_eq_derot.sv \

@@ -50,6 +50,7 @@ class Cfg:
         self.noise_change = None  # (line, value)
         self.min_agree = 0.999
         self.min_faded = 0
+        self.default_syms = []  # (frame, sym) that must carry csi_default
 
     def write(self, path):
         lines = [
@@ -70,6 +71,8 @@ class Cfg:
             lines.append(f"min_faded {self.min_faded}")
         if self.noise_change:
             lines.append(f"noise_change {self.noise_change[0]} {self.noise_change[1]}")
+        for frame, sym in self.default_syms:
+            lines.append(f"default_sym {frame} {sym}")
         lines.append("end 0")
         pathlib.Path(path).write_text("\n".join(lines) + "\n")
 
@@ -93,6 +96,8 @@ class Cfg:
                 cfg.min_agree = float(words[1])
             elif key == "noise_change":
                 cfg.noise_change = (int(words[1]), int(words[2]))
+            elif key == "default_sym":
+                cfg.default_syms.append((int(words[1]), int(words[2])))
             elif key != "end":
                 setattr(cfg, key, int(words[1]))
         return cfg
@@ -361,7 +366,7 @@ def gen_case(name, outdir):
                   "rot_reset": 49})
     seeds.update({"miso_pairs": 51, "miso_fade": 52, "miso_marker": 53, "miso_rotated": 54,
                   "miso_rate": 55, "sign_256qam": 56, "rot_short": 57, "rot_join": 58,
-                  "zero_h": 59, "default_zf": 60})
+                  "zero_h": 59, "default_zf": 60, "marker_noise": 61})
     src = Source(seeds[name])
     cfg.seed = seeds[name]
     h_scale = 4096.0
@@ -429,6 +434,30 @@ def gen_case(name, outdir):
         src.symbol(200, p2_default, 1, 3, SLOT_P2, 200, h_scale, 30.0, bank_valid=0)
         cfg.hold_noise = 0
         cfg.noise_var = int(round(h_scale ** 2))
+        cfg.ready_pct = 60
+    elif name == "marker_noise":
+        # Noise symbols end a frame, then a marker with no symbol open. A
+        # later noise symbol is cut by a drop marker. The first symbol after
+        # each marker runs on NOISE_VAR, which is set 10 dB away from the
+        # noise of the signal.
+        cfg.n_seg[0] = 1
+        cfg.seg[0] = [(0, QAM16, 0, 0)]
+        cons_of = segment_lookup(cfg, 0)
+        for sym in range(2):
+            src.symbol(150, cons_of, sym, 1, SLOT_DATA, sym * 150, h_scale, 30.0)
+        for sym in range(2, 5):
+            src.symbol(150, cons_of, sym, 1, SLOT_DATA, sym * 150, h_scale, -10.0)
+        src.marker(MARK_EOF, 0, 0)
+        for sym in range(2):
+            src.symbol(150, cons_of, sym, 2, SLOT_DATA, sym * 150, h_scale, 30.0)
+        src.symbol(150, cons_of, 2, 2, SLOT_DATA, 300, h_scale, -10.0, cut=90)
+        src.marker(MARK_DROP, 0, 0)
+        for sym in range(2):
+            src.symbol(150, cons_of, sym, 3, SLOT_DATA, sym * 150, h_scale, 30.0)
+        cfg.default_syms = [(1, 0), (2, 0), (3, 0)]
+        cfg.hold_noise = 0
+        cfg.noise_var = int(round(h_scale ** 2 * 10 ** -2.0))
+        cfg.cell_form = 1
         cfg.ready_pct = 60
     elif name == "markers":
         cfg.n_seg[0] = 1
@@ -1119,6 +1148,15 @@ def check(outdir):
 
     if (out / "join.txt").exists():
         check_join(out / "join.txt", got, want, fail)
+
+    # after reset and after every marker the first symbol runs on NOISE_VAR
+    for frame, sym in cfg.default_syms:
+        beats = [g for g in got if (g["frame"], g["sym"]) == (frame, sym) and not g["erased"]]
+        clear = sum(1 for g in beats if not g.get("csi_default", 1))
+        if not beats or clear:
+            fail(f"frame {frame} symbol {sym}: {clear} of {len(beats)} beats without csi_default")
+        else:
+            print(f"frame {frame} symbol {sym}: csi_default on all {len(beats)} beats")
 
     # zero-forcing points while s2 is the register default
     check_default_points(got, want, cells[first_line:], fail)

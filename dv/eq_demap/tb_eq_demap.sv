@@ -50,7 +50,7 @@ module tb_eq_demap;
   logic          err_valid;
   zb_err_t       err;
 
-  line_t         lines           [$];
+  line_t         lines               [$];
   string         dir;
   int            out_fd;
   int            ready_pct;
@@ -72,6 +72,8 @@ module tb_eq_demap;
   bit            first_seen;
   bit            first_measured;
   bit            second_seen;
+  bit            marker_taken;
+  bit            second_after_marker;
   int            first_key;
   int            second_key;
   int            default_set;
@@ -151,6 +153,9 @@ module tb_eq_demap;
         end
         "noise_change": begin
           code = $fscanf(fd, "%d %d", change_line, change_value);
+        end
+        "default_sym": begin
+          code = $fscanf(fd, "%d %d", bank, value);
         end
         default: begin
           code = $fscanf(fd, "%d", value);
@@ -242,8 +247,8 @@ module tb_eq_demap;
   // ===========================================================================
   // After reset with HOLD_NOISE clear, the first symbol runs on NOISE_VAR and
   // every beat of it carries csi_default. Once that symbol has a decided cell,
-  // the next symbol runs on its measured variance and carries none. Closing
-  // beats carry no CSI and are skipped.
+  // the next symbol runs on its measured variance and carries none, unless a
+  // marker came between them. Closing beats carry no CSI and are skipped.
   task automatic check_csi_default();
     int key;
     if (cfg.hold_noise || (out_user.erased && out_data == '0)) begin
@@ -255,7 +260,8 @@ module tb_eq_demap;
       first_key  = key;
     end else if (!second_seen && key != first_key) begin
       second_seen = 1'b1;
-      second_key  = key;
+      second_key = key;
+      second_after_marker = marker_taken;
     end
 
     if (key == first_key) begin
@@ -264,7 +270,7 @@ module tb_eq_demap;
         default_errors++;
         $display("FAIL csi_default clear on car %0d of the first symbol after reset", out_user.car);
       end
-    end else if (second_seen && key == second_key && first_measured) begin
+    end else if (second_seen && key == second_key && first_measured && !second_after_marker) begin
       default_clear++;
       if (out_user.csi_default) begin
         default_errors++;
@@ -281,6 +287,8 @@ module tb_eq_demap;
     first_seen = 1'b0;
     first_measured = 1'b0;
     second_seen = 1'b0;
+    marker_taken = 1'b0;
+    second_after_marker = 1'b0;
     default_set = 0;
     default_clear = 0;
     default_errors = 0;
@@ -293,9 +301,10 @@ module tb_eq_demap;
         // packed struct is printed as the whole struct word
         llr_i = out_data.llr_i;
         llr_q = out_data.llr_q;
-        $fdisplay(out_fd, "B %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", llr_i, llr_q,
+        $fdisplay(out_fd, "B %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", llr_i, llr_q,
                   out_user.csi, out_user.car, out_user.sym_idx, out_user.frame_idx, out_user.slot,
-                  out_user.pair, out_user.cell_form, out_user.erased, out_user.aborted, out_last);
+                  out_user.pair, out_user.cell_form, out_user.erased, out_user.aborted,
+                  out_user.csi_default, out_last);
         check_csi_default();
       end
       if (err_valid && rst_n) begin
@@ -325,6 +334,7 @@ module tb_eq_demap;
     first_seen = 1'b0;
     first_measured = 1'b0;
     second_seen = 1'b0;
+    marker_taken = 1'b0;
     rst_n = 1'b1;
   endtask
 
@@ -390,6 +400,9 @@ module tb_eq_demap;
       end
       last_accept = clock_count;
       accepted++;
+      if (lines[index].mark != int'(MARK_NONE)) begin
+        marker_taken = 1'b1;
+      end
       if (lines[index].mark == int'(MARK_NONE)) begin
         if (lines[index].sos != 0) begin
           sym_first = clock_count;

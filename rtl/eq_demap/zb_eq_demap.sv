@@ -39,6 +39,7 @@ module zb_eq_demap
   logic                         accept;
   logic                         enter;
   logic                         closes;
+  logic                         forget;
   logic                         open_q;
   logic                         pending_q;
   zb_eq_tag_t                   last_tag_q;
@@ -177,8 +178,9 @@ module zb_eq_demap
   // Acceptance
   // ===========================================================================
   // A symbol is open from its sos cell to its eos cell. After a symbol
-  // closes no cell is taken until the noise variance for the next one is
-  // ready, because every cell of a symbol must see the same variance. Cells
+  // closes or a marker is taken, no cell is taken until the noise variance
+  // for the next one is ready, because every cell of a symbol must see the
+  // same variance. Cells
   // are taken in the last step of a window only, one per four clocks.
   assign marker = cell_i.mark != MARK_NONE;
   assign cell_ready_o = tick && !pending_q && !noise_busy && cell_slot_free && (marker || settled)
@@ -186,6 +188,7 @@ module zb_eq_demap
   assign accept = cell_valid_i && cell_ready_o;
   assign enter = accept && (!marker || open_q || block_open_q);
   assign closes = accept && (marker ? open_q : cell_i.eos);
+  assign forget = accept && marker && !enter;
   assign quiet = !open_q && !pending_q && !cell_valid_i && (flight_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,7 +201,7 @@ module zb_eq_demap
       end else if (accept) begin
         open_q <= !cell_i.eos;
       end
-      if (closes) begin
+      if (closes || (accept && marker)) begin
         pending_q <= 1'b1;
       end else if (noise_done) begin
         pending_q <= 1'b0;
@@ -412,6 +415,7 @@ module zb_eq_demap
       .hold_noise_i   (cfg_i.hold_noise),
       .cfg_noise_var_i(cfg_i.noise_var),
       .quiet_i        (quiet),
+      .forget_i       (forget),
       .in_valid_i     (eq_valid),
       .in_cons_i      ((eq_cell.tag.rotated || eq_cell.tag.miso) ? CONST_CELL : eq_cell.tag.cons),
       .in_close_i     (eq_cell.tag.eos),

@@ -13,11 +13,13 @@ module zb_eq_err_power
     input  logic        [      PowW-1:0] cfg_noise_var_i,
     // no symbol open and no cell presented
     input  logic                         quiet_i,
+    // marker taken that does not enter the pipeline
+    input  logic                         forget_i,
     // equalized cell
     input  logic                         in_valid_i,
     input  zb_const_e                    in_cons_i,
     input  logic                         in_close_i,       // last cell or closing beat
-    input  logic                         in_empty_i,       // closing beat, no cell
+    input  logic                         in_empty_i,       // marker beat, no cell
     input  logic        [      SymW-1:0] in_sym_idx_i,
     input  logic        [      FrmW-1:0] in_frame_idx_i,
     input  logic signed [        YW-1:0] in_y_re_i,
@@ -73,6 +75,7 @@ module zb_eq_err_power
   typedef struct packed {
     logic            decided;
     logic            close;
+    logic            marker;
     logic [SymW-1:0] sym_idx;
     logic [FrmW-1:0] frame_idx;
   } mark_t;
@@ -189,6 +192,7 @@ module zb_eq_err_power
       w2_mark_q <= '{
           decided: decided(in_cons_i) && !in_empty_i && !channel_zero,
           close: in_close_i,
+          marker: in_empty_i,
           sym_idx: in_sym_idx_i,
           frame_idx: in_frame_idx_i
       };
@@ -305,12 +309,17 @@ module zb_eq_err_power
   logic   [ RecipExpW-1:0] recip_exp;
   logic                    use_count;
   logic                    close;
+  logic                    forget;
   logic                    reselect;
 
   // ===========================================================================
   // Symbol sums
   // ===========================================================================
-  assign close = term_valid_q && term_mark_q.close;
+  assign close  = term_valid_q && term_mark_q.close;
+
+  // A marker ends the frame early, and the cells after it can come from a new
+  // acquisition, so the noise variance returns to the host value.
+  assign forget = forget_i || (term_valid_q && term_mark_q.marker);
 
   always_comb begin
     err_next   = (PowW + 1)'(err_acc_q);
@@ -357,12 +366,15 @@ module zb_eq_err_power
         err_o.sym_idx   <= term_mark_q.sym_idx;
         err_o.frame_idx <= term_mark_q.frame_idx;
         noise_total_q   <= noise_next[NoiseAccW-1:0];
-        count_total_q   <= count_next;
+        count_total_q   <= forget ? '0 : count_next;
       end else begin
         err_acc_q   <= err_next[PowW-1:0];
         sig_acc_q   <= sig_next[PowW-1:0];
         noise_acc_q <= noise_next[NoiseAccW-1:0];
         count_acc_q <= count_next;
+      end
+      if (forget && !close) begin
+        count_total_q <= '0;
       end
     end
   end
@@ -399,8 +411,11 @@ module zb_eq_err_power
       done_o <= 1'b0;
       case (state_q)
         ST_IDLE: begin
-          if (close || reselect) begin
+          if (close || forget || reselect) begin
             state_q <= ST_SELECT;
+          end
+          if (forget) begin
+            measured_q <= 1'b0;
           end
         end
         ST_SELECT: begin
@@ -449,6 +464,8 @@ module zb_eq_err_power
   assign noise_exp_o  = noise_exp_q;
 
   `ZB_ASSERT_NEVER(err_power_close_busy, close && busy_o)
+  `ZB_ASSERT_NEVER(err_power_forget_busy, forget && busy_o)
+  `ZB_ASSERT_NEVER(err_power_forget_in_flight, forget_i && (w2_valid_q || term_valid_q))
   `ZB_ASSERT_NEVER(err_power_cell_busy, in_valid_i && state_q inside {ST_COUNT, ST_MEAN})
   `ZB_ASSERT_KNOWN(err_power_valid_known, err_valid_o)
 

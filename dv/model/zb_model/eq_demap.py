@@ -372,6 +372,9 @@ class EqDemap:
             user = self.user(self.last_tags, 0, erased=1, csi_default=0)
             beats.append((0, 0, user, 1, dict(kind="close")))
             self.close()
+        self.last_noise = None
+        self.measured = False
+        self.s2 = self.noise_source()
         return beats
 
     def cell(self, cell, meta=None):
