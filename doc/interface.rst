@@ -214,15 +214,19 @@ symbol. The fields of tuser are listed below.
    * - 59
      - csi_default
      - The CSI of the cell was computed from NOISE_VAR because no symbol has
-       been measured since the datapath reset
+       been measured since the datapath reset or since a frame last ended
+       early
    * - 63:60
      - reserved
      - 0
 
 The equalizer takes the noise variance that divides the CSI from NOISE_VAR
 until it has measured one symbol with decided cells (equalizer and demapper
-datapath, section 5). csi_default is 1 on every beat of a cell taken while
-CTRL.HOLD_NOISE is 0 and no symbol has been measured since the datapath reset.
+datapath, section 5). It returns to NOISE_VAR whenever a frame ends early
+(loss of lock, a new acquisition or an input overflow), because the symbols
+before that point may have held noise only. csi_default is 1 on every beat
+of a cell taken while CTRL.HOLD_NOISE is 0 and no symbol has been measured
+since the datapath reset or since a frame last ended early.
 It is 0 while CTRL.HOLD_NOISE is 1, once a measured variance is in use, and on
 closing and terminating beats. A rotated cell carries the flag when either of
 its two components carries it. The reset value of NOISE_VAR is the noise

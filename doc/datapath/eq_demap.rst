@@ -536,9 +536,9 @@ at a marker that closes it (section 7.3). ``err`` and ``sig`` saturate at
 ``frame_idx`` come from the symbol's descriptor. A symbol with no decided
 cell reports zero sums.
 
-The noise variance ``s2`` is updated after reset and each time a symbol
-closes, and it stays fixed while the cells of a symbol pass. It is chosen
-as listed below.
+The noise variance ``s2`` is updated after reset, each time a symbol
+closes and at every marker, and it stays fixed while the cells of a symbol
+pass. It is chosen as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -548,35 +548,44 @@ as listed below.
      - ``s2``
    * - ``cfg.hold_noise`` set
      - ``cfg.noise_var``
-   * - no symbol with a decided cell closed since reset
+   * - no symbol with a decided cell closed since reset or since the
+       latest marker
      - ``cfg.noise_var``
    * - otherwise
      - ``round(N rm / 2^(18 + re))`` saturated to 32 bits, where ``N`` is the
        noise sum and ``1/cells = rm 2^-18 2^-re`` (section 4.2) of the
        latest closed symbol that had a decided cell
 
-The first symbol after reset therefore uses ``cfg.noise_var``, which holds
-the reset value of NOISE_VAR (167,772, the variance at 20 dB SNR of a
-unit-power cell with ``|H|`` of 4,096) until the host writes it. While
-``cfg.noise_var`` is the source, a new value written between symbols is also
-taken as soon as no symbol is open, no cell is presented and no cell is
-between the input register and the MMSE output, so that the value at the
-first cell of a symbol is the one used. A value of zero is
-treated as one by the reciprocal, so CSI then saturates.
+A marker (section 7.3) returns ``s2`` to the state after reset. It comes
+when a frame ends early, for example at a loss of lock, and the latest
+error power may then have been measured on symbols that held only noise,
+while the cells after the marker can belong to a new acquisition. A symbol
+that the marker closes still reports its sums on ``err_o``, but they are
+not used for ``s2``.
+
+The first symbol after reset or after a marker therefore uses
+``cfg.noise_var``, which holds the reset value of NOISE_VAR (167,772, the
+variance at 20 dB SNR of a unit-power cell with ``|H|`` of 4,096) until the
+host writes it. While ``cfg.noise_var`` is the source, a new value written
+between symbols is also taken as soon as no symbol is open, no cell is
+presented and no cell is between the input register and the MMSE output, so
+that the value at the first cell of a symbol is the one used. A value of
+zero is treated as one by the reciprocal, so CSI then saturates.
 
 A cell is marked ``csi_default`` when it is accepted while
 ``cfg.hold_noise`` is clear and no measured ``s2`` has been formed since
-reset (the second row of the table above). A measured ``s2`` is formed when
-a symbol with at least one decided cell closes while ``cfg.hold_noise`` is
-clear, so the cells of the next symbol are no longer marked. The mark is
-clear for every cell accepted while ``cfg.hold_noise`` is set and for a
-closing beat. A rotated cell is marked when the cell itself or the cell that
-gives its Q part is marked, and a cut cell takes its own mark. Every beat of
-a marked cell has ``tuser.csi_default`` set. After a symbol
-closes, the unit takes no further cell until the new ``s2`` and its
-reciprocal are ready, which costs 26 clocks per symbol, or 31 when ``s2`` is
-measured. The noise update uses the reciprocal of the MMSE stage, which is
-free at that time because no cell is in the equalizer pipeline.
+reset or since the latest marker (the second row of the table above). A
+measured ``s2`` is formed when a symbol with at least one decided cell
+closes while ``cfg.hold_noise`` is clear, so the cells of the next symbol
+are no longer marked. The mark is clear for every cell accepted while
+``cfg.hold_noise`` is set and for a closing beat. A rotated cell is marked
+when the cell itself or the cell that gives its Q part is marked, and a cut
+cell takes its own mark. Every beat of a marked cell has
+``tuser.csi_default`` set. After a symbol closes or a marker is taken, the
+unit takes no further cell until the new ``s2`` and its reciprocal are
+ready, which costs 26 clocks, or 31 when ``s2`` is measured. The noise
+update uses the reciprocal of the MMSE stage, which is free at that time
+because no cell is in the equalizer pipeline.
 
 The hard point comes from the constellation of the cell's segment, so the
 frame-cell index of section 6 must be right for the noise sum to hold noise
@@ -708,7 +717,8 @@ cell with ``eos`` followed), the unit then sends one closing beat after that
 symbol's last cell: ``tdata`` zero, ``csi`` zero, ``erased`` set, the tags
 of the last cell, and ``tlast``. The symbol's error power is reported at the
 same point. A marker with no open symbol leaves no closing beat. Both
-markers restart the segment walk.
+markers restart the segment walk and return the noise variance to
+``cfg.noise_var`` (section 5).
 
 Because a block can span symbols, the last cell of a symbol can wait for
 the first cell of the next symbol, and so can its ``tlast`` beat. A stream
