@@ -48,9 +48,9 @@ class Cfg:
         self.seed = 1
         self.min_rate = 0.0
         self.noise_change = None  # (line, value)
+        self.default_syms = []  # (frame, sym) that must carry csi_default
         self.min_agree = 0.999
         self.min_faded = 0
-        self.default_syms = []  # (frame, sym) that must carry csi_default
 
     def write(self, path):
         lines = [
@@ -361,12 +361,13 @@ def gen_case(name, outdir):
              "ideal": 15, "rate": 16, "reset": 17, "stall": 18, "walk": 19, "fade": 20,
              "bulk": 21, "extreme": 22, "frame_1k": 23}
     seeds.update({f"random{n}": 30 + n for n in range(1, 7)})
+    seeds.update({"marker_noise": 63})
     seeds.update({"rot_qpsk": 41, "rot_16qam": 42, "rot_64qam": 43, "rot_256qam": 44,
                   "rot_fade": 45, "rot_marker": 46, "rot_rate": 47, "rot_random": 48,
                   "rot_reset": 49})
     seeds.update({"miso_pairs": 51, "miso_fade": 52, "miso_marker": 53, "miso_rotated": 54,
                   "miso_rate": 55, "sign_256qam": 56, "rot_short": 57, "rot_join": 58,
-                  "zero_h": 59, "default_zf": 60, "marker_noise": 61})
+                  "zero_h": 59, "default_zf": 60})
     src = Source(seeds[name])
     cfg.seed = seeds[name]
     h_scale = 4096.0
@@ -1149,6 +1150,9 @@ def check(outdir):
     if (out / "join.txt").exists():
         check_join(out / "join.txt", got, want, fail)
 
+    # zero-forcing points while s2 is the register default
+    check_default_points(got, want, cells[first_line:], fail)
+
     # after reset and after every marker the first symbol runs on NOISE_VAR
     for frame, sym in cfg.default_syms:
         beats = [g for g in got if (g["frame"], g["sym"]) == (frame, sym) and not g["erased"]]
@@ -1157,9 +1161,6 @@ def check(outdir):
             fail(f"frame {frame} symbol {sym}: {clear} of {len(beats)} beats without csi_default")
         else:
             print(f"frame {frame} symbol {sym}: csi_default on all {len(beats)} beats")
-
-    # zero-forcing points while s2 is the register default
-    check_default_points(got, want, cells[first_line:], fail)
 
     # accuracy against the float max-log demapper
     stats = sign_statistics(got, want, cells, fail)
