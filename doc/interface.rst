@@ -142,10 +142,11 @@ the following hold.
   was open (beats were sent without tlast), one terminating beat follows it
   with tlast = 1, tuser.aborted = 1, tdata = 0, CSI = 0, csi_default = 0 and
   the other tags of the symbol it closes. No further beat of the old traffic is sent.
-* P1 results, error-power reports, FFT events and the status of window
-  control and pilot tracking are ignored, so P1_LAST, the MER registers,
+* P1 results, error-power reports, FFT events, the status of window
+  control and pilot tracking and the events of the frame state machine are
+  ignored from the clock after the write, so P1_LAST, the MER registers,
   WIN_TIMING, WIN_METRIC, WIN_PATHS and TRACK_STAT are not updated and no
-  event is counted from them.
+  event is counted from them. Only the lock edge is still seen.
 * STATUS.SHADOW_BUSY is 0, because no descriptor is in flight.
 
 After the bit is cleared, the state machine starts in IDLE and enters SEARCH

@@ -291,6 +291,13 @@ module zb_frame_ctrl
     end
   end
 
+  // The hard-reset copy of CTRL.SOFT_RST blocks every report on a clocked
+  // path, because the clear of the datapath flops reaches their outputs
+  // through clear arcs late in the cycle of the write.
+  logic events_on;
+
+  assign events_on = dp_active_q && !soft_rst_o;
+
   // lock edges are found here, so a soft reset that clears the lock is seen
   logic lock_prev_q;
 
@@ -332,7 +339,7 @@ module zb_frame_ctrl
     if (!rst_ni) begin
       p1_seen_q <= 1'b0;
       p1_last_q <= '0;
-    end else if (p1_valid_i && dp_active_q) begin
+    end else if (p1_valid_i && events_on) begin
       p1_seen_q <= 1'b1;
       p1_last_q <= p1_i;
     end
@@ -358,17 +365,17 @@ module zb_frame_ctrl
   logic signed  [7:0] slip_off_q;
 
   // reports from a datapath in soft reset are ignored like every other event
-  assign ev_loss          = win_stat_i.lost && dp_active_q;
-  assign ev_profile       = win_stat_i.profile_done && dp_active_q;
-  assign ev_profile_abort = win_stat_i.profile_abort && dp_active_q;
-  assign ev_int_slip      = track_stat_i.int_slip && dp_active_q;
+  assign ev_loss          = win_stat_i.lost && events_on;
+  assign ev_profile       = win_stat_i.profile_done && events_on;
+  assign ev_profile_abort = win_stat_i.profile_abort && events_on;
+  assign ev_int_slip      = track_stat_i.int_slip && events_on;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_stat_q <= '0;
       slip_off_q <= '0;
     end else begin
-      if (dp_active_q) begin
+      if (events_on) begin
         win_stat_q <= win_stat_i;
       end
       if (ev_int_slip) begin
@@ -402,7 +409,7 @@ module zb_frame_ctrl
   zb_frame_mer u_mer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .err_valid_i(err_valid_i && dp_active_q),
+      .err_valid_i(err_valid_i && events_on),
       .err_i      (err_i),
       .mer_last_o (mer_last),
       .mer_ptr_o  (mer_ptr),
@@ -413,24 +420,24 @@ module zb_frame_ctrl
   logic              overflow;
   logic              sat;
 
-  assign overflow = overflow_i && dp_active_q;
-  assign sat      = sat_i && dp_active_q;
+  assign overflow = overflow_i && events_on;
+  assign sat      = sat_i && events_on;
 
   always_comb begin
     cnt_event                    = '0;
     cnt_event[CNT_OVERFLOW]      = overflow;
-    cnt_event[CNT_P1_LOW]        = ev_p1_low;
-    cnt_event[CNT_P1_MISS]       = ev_p1_miss;
-    cnt_event[CNT_GUARD_FAIL]    = ev_guard_fail;
-    cnt_event[CNT_UNSUPPORTED]   = ev_unsupported;
+    cnt_event[CNT_P1_LOW]        = ev_p1_low && events_on;
+    cnt_event[CNT_P1_MISS]       = ev_p1_miss && events_on;
+    cnt_event[CNT_GUARD_FAIL]    = ev_guard_fail && events_on;
+    cnt_event[CNT_UNSUPPORTED]   = ev_unsupported && events_on;
     cnt_event[CNT_SAT]           = sat;
     cnt_event[CNT_COMMIT_REJECT] = commit_reject;
-    cnt_event[CNT_PARAM_NEEDED]  = ev_param_needed;
+    cnt_event[CNT_PARAM_NEEDED]  = ev_param_needed && events_on;
     cnt_event[CNT_APB_ERR]       = apb_err;
-    cnt_event[CNT_FRAMES]        = ev_frame;
+    cnt_event[CNT_FRAMES]        = ev_frame && events_on;
     cnt_event[CNT_LOSS]          = ev_loss;
     cnt_event[CNT_INT_SLIP]      = ev_int_slip;
-    cnt_event[CNT_FEF]           = ev_fef;
+    cnt_event[CNT_FEF]           = ev_fef && events_on;
     cnt_event[CNT_PROFILES]      = ev_profile;
     cnt_event[CNT_PROFILE_ABORT] = ev_profile_abort;
   end
@@ -448,13 +455,13 @@ module zb_frame_ctrl
   always_comb begin
     irq_event                    = '0;
     irq_event[IRQ_OVERFLOW]      = overflow;
-    irq_event[IRQ_P1_LOW]        = ev_p1_low;
-    irq_event[IRQ_P1_MISS]       = ev_p1_miss;
-    irq_event[IRQ_GUARD_FAIL]    = ev_guard_fail;
-    irq_event[IRQ_UNSUPPORTED]   = ev_unsupported;
+    irq_event[IRQ_P1_LOW]        = ev_p1_low && events_on;
+    irq_event[IRQ_P1_MISS]       = ev_p1_miss && events_on;
+    irq_event[IRQ_GUARD_FAIL]    = ev_guard_fail && events_on;
+    irq_event[IRQ_UNSUPPORTED]   = ev_unsupported && events_on;
     irq_event[IRQ_SAT]           = sat;
     irq_event[IRQ_COMMIT_REJECT] = commit_reject;
-    irq_event[IRQ_PARAM_NEEDED]  = ev_param_needed;
+    irq_event[IRQ_PARAM_NEEDED]  = ev_param_needed && events_on;
     irq_event[IRQ_APB_ERR]       = apb_err;
     irq_event[IRQ_LOCK_GAINED]   = ev_lock_gained;
     irq_event[IRQ_LOCK_LOST]     = ev_lock_lost;
