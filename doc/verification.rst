@@ -486,9 +486,9 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - Metric
      - Small build, 2K and 4K, with guards whose compared symbols candidate
        1/128 can meet in a prefix, a path 10 dB down inside the guard, 28 dB
-       SNR and strobes 5 to 9 clocks apart. The seeds of the 2K 1/8 and 4K
-       19/128 cases give candidate 1/128 a passed gate and the smallest
-       balance distance. The guard found must be the one sent and the MER
+       SNR and strobes 5 to 9 clocks apart. The seeds of the 2K cases and
+       of the 4K 19/128 case give candidate 1/128 a passed gate and the
+       smallest balance distance. The guard found must be the one sent and the MER
        is compared with the floating-point model
    * - ``p1_false_peaks_1k``, ``p1_false_peaks_32k``
      - Metric
