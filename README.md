@@ -43,7 +43,8 @@ What the block does today, each item exercised by the tests named below:
   time after its peak decision, and in TRACK the search stays open over the
   whole acceptance range of a late P1. The P1 tables sit in a RAM.
 - Guard detection by symbol period over the guards allowed by S2, which
-  holds under a 0 dB echo anywhere inside the guard, symbol timer carried
+  holds under a 0 dB echo anywhere inside the guard and passes only
+  candidates whose share of the compared prefix energy is near the best, symbol timer carried
   across P1, FFT window commands. The first windows of a searched grid are
   placed from the prefix correlation after the guard decision, in the middle
   of the span where every path repeats its own prefix, and no window is sent
@@ -56,7 +57,9 @@ What the block does today, each item exercised by the tests named below:
   profile whose strongest path does not stand above the bin floor, or whose
   paths fit no reading, places nothing. Grids of data symbols are profiled
   only once pilot tracking reports the timing loop settled. In MISO frames
-  the phase reference sits on the earliest profiled path.
+  the phase reference sits on the earliest profiled path, and in an
+  acquisition frame on the end of the ISI-free zone measured from the
+  prefixes.
 - Guard tracking of every symbol (fine timing, cyclic-prefix phase, guard
   metric) with loss of signal from a coherent sum of eight tracking windows,
   normalised so that the reset threshold serves every guard.
@@ -67,7 +70,8 @@ What the block does today, each item exercised by the tests named below:
   over shared pilots for P2 and frame-closing symbols. Sampling offset from
   the phase slope across carriers, and carrier and timing loops that steer
   the NCO and the resampler at symbol boundaries, updated only from adjacent
-  symbols, skipped after a weak guard metric and while a carrier slip is
+  symbols, skipped after a tracking window whose prefix correlation lies
+  below the loss threshold and while a carrier slip is
   held, and held by CTRL.HOLD_LOOPS. A residual integer carrier offset is
   found from the pilot powers and corrected at a symbol boundary.
 - Channel estimation at every size and pilot geometry (Dx 3 to 24, Dy 2, 4
@@ -89,16 +93,19 @@ What the block does today, each item exercised by the tests named below:
   MISO cell pairs (Large),
   equalized-cell output form.
   Cells whose CSI comes from the reset value of NOISE_VAR before any measured
-  symbol are flagged (tuser.csi_default).
+  symbol, or after an end-of-frame or drop marker, are flagged
+  (tuser.csi_default).
 - Frame state machine (SEARCH, GUARD, TRACK), parameter banks tied to the P1
   mode with commit validation, parameters-needed state with trial grids that
-  only a decoded P1 keeps and speculative P2 windows that give short guards
-  their first P2 symbol, a SISO commit taken at the next symbol from the P2
-  seed, a learned frame length, timed and open FEF
-  intervals on the schedule of BANK_FEF_INT, per-symbol MER with a 16-entry history, counters and maskable
-  interrupts for the error table, loss and carrier slip, and status
-  registers for the window and tracking measurements. The Small build
-  ignores a 32K or MISO P1 and flags it as unsupported.
+  only a decoded P1 keeps (the FFT takes its samples 256 samples late, so the
+  first P2 window of a trial always lies ahead of it), a FEF P1 that ends the
+  frame in that state so the next T2 P1 is windowed on its own position, a
+  SISO commit taken at the next symbol from the P2 seed, a learned frame
+  length, timed and open FEF intervals on the schedule of BANK_FEF_INT,
+  per-symbol MER with a 16-entry history, counters and maskable interrupts
+  for the error table, loss and carrier slip, and status registers for the
+  window and tracking measurements. The Small build ignores a 32K or MISO P1
+  and flags it as unsupported.
 - Input overflow drops the rest of the frame with every accepted cell
   delivered once, and an open rotated block is closed with its cut cell
   erased.
