@@ -62,14 +62,14 @@ test with its present status.
      - In TRACK the symbol grid is carried across P1 by the window timer and
        the detected P1 end only selects the boundary. From the first window
        placed by a delay profile, the window never leaves the ISI-free zone.
-     - Window placement from the delay profile is built. The ISI-free-zone
-       check runs in every top-level case. ``sfn_echo_32k`` (CI) and
-       ``sfn_echo_32k_frames`` (``make test-sfn-echo-long``) meet the MER
-       target, and 13 of the 14 1K ``guard_echo`` cases at 10 and 50 percent
-       of the guard pass. The acquisition frame is windowed with ISI until
-       its first profile, so the seven cases at 90 percent miss and the
-       first windows of ``sfn_echo_32k`` lie outside the zone before its
-       first placement (known issue).
+     - Window placement from the delay profile is built, and the
+       ISI-free-zone check runs in every top-level case. ``sfn_echo_32k``,
+       the CI case of use case 1, misses the MER target on the tree as it
+       stands, 12.24 dB against 13.11 dB from the float model (known issue,
+       ``make test``). ``sfn_echo_32k_frames`` (``make
+       test-sfn-echo-long``) gave 9.45 dB against 8.51 dB on an earlier tree
+       and was not run on this one. Of the 21 1K ``guard_echo`` cases,
+       ``guard_echo_1k_1_128_p90`` fails (known issue) and the others pass.
    * - DR-4
      - PP7 (Dy 4). Readers of the last data symbols run after the next frame's
        P2 and first data symbol are written and lose the occurrences they
@@ -215,7 +215,8 @@ test with its present status.
      - The re-anchor is built and covered by the anchor sections of
        ``test-frame`` and ``test-window``. FEF sequencing is built and
        ``fef_between_frames_1k`` covers timed FEF intervals with a bank.
-       ``cold_start_fef_every_frame`` (16K, one P2) passes since R3-10.
+       ``cold_start_fef_every_frame`` (16K, one P2) passes since R3-10, and
+       the 1K cold starts with a FEF after every frame since R4-5.
    * - R2-5
      - MISO, Dx 6, Dy 2, one P2. Every pilot shared by P2 and data symbol 1
        has opposite second-group signs, so the sign-agreement rule leaves the
@@ -942,3 +943,131 @@ still fails is on the known-issues list of the README and in
      - Every P1 result leaves a fixed 4,102 clocks after its decision, and the
        bench compares the position and count of every decision.
      - ``test-p1``, 9 of 9 runs.
+
+5 Fourth Review Findings
+========================
+
+A fourth reading of the design and its checks found the cases below. They are
+numbered R4-1 onward and kept in the same form. A case that still fails is on
+the known-issues list of the README and in ``dv/tb/known_failing.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - R4-1
+     - 1K, a frame joined in a rotated 256QAM entry that the segment walk
+       reaches by three moves, at position 48 of 58. The sos cell was taken
+       in the first clock after the last move, with the remainder of an
+       earlier walk, so the joined block was placed at position 0 and two
+       cells of every later block took the wrong Q part.
+     - High
+     - The walk is settled only after the pointer has rested on the cell's
+       entry for a clock, so the remainder decision is current whenever an
+       sos cell can be taken, after any number of moves.
+     - ``test-eq_demap`` case ``rot_join_walk`` (fails on the earlier RTL),
+       ``rotated_join_walk_1k`` on both builds and at three acceptance
+       phases, all pass.
+   * - R4-2
+     - CTRL.CELL_FORM = 1 over a rotated QPSK entry. Its cells were decided
+       on the unrotated grid and counted in the error power, so CSI read 6 dB
+       and every point was shrunk.
+     - Medium
+     - A cell of a rotated entry is never a decided cell, whatever its
+       output form (Equalizer and Demapper, sections 5 and 6).
+     - ``test-eq_demap`` case ``rot_cell_form``, ``cellform_rotated_1k``,
+       both pass.
+   * - R4-3
+     - 1K, guard 1/16 or 1/128, 22 symbol periods of noise. The fixed loop
+       gate never closed on noise at short guards, so the loops moved the
+       carrier and the ratio, the re-acquiring P1 read FRAC up to 7,287, and
+       the first symbol after recovery was equalized with the noise variance
+       of the noise.
+     - High
+     - The loops are gated on the newest tracking window's prefix
+       correlation against LOSS_CFG.THRESH in noise standard deviations,
+       the measure of the loss test. An end-of-frame or drop marker returns
+       the noise variance to NOISE_VAR.
+     - ``signal_loss_frac_1k_gi16`` passes. ``signal_loss_frac_1k_gi128``
+       passes its FRAC and recovery clauses and fails its MER clause on the
+       1K guard 1/128 shortfall (known issue). ``tb_guard_track`` checks the
+       gate bit, ``test-eq_demap`` case ``marker_noise``.
+   * - R4-4
+     - Small build, 2K, guard 19/128, an echo of 0.45 at 10 samples. The
+       grid of 1/128 met one transmitted prefix of seven, the data of the
+       other six lifted it over the gate, and its balance distance beat the
+       right guard.
+     - High
+     - A candidate passes only when its share of the compared prefix energy
+       is above the gate and at least 13/16 of the largest share (Window
+       Control, sections 4.3 to 4.6).
+     - ``test-window`` cases with the 0.45 echo, ``guard_echo_2k_19_128_small``
+       and four ``guard_mild_echo`` cases on the Small build pass.
+       ``make test-window-sweep`` found every guard (60 cases) before the
+       last merges.
+   * - R4-5
+     - Cold start at 1K with a FEF after every frame and no bank. The T2 P1
+       after a FEF of unknown length fell off the resumed grid, so P2 symbol
+       0 was never windowed, or the trial snapped to a wrong boundary, or the
+       windows over the FEF reported a loss.
+     - High
+     - The FFT takes its samples 256 samples after window control, so the
+       first P2 window of a trial always lies ahead of it, and the
+       speculative P2 windows are removed. In the parameters-needed state a
+       FEF P1 ends the frame with the timer stopped, and the next T2 P1 is
+       windowed on its own position (interface specification, sections 9.3
+       and 9.4).
+     - ``cold_start_fef_1k_gi32``, ``_gi16``, ``_gi16_far`` and
+       ``_gi128_near`` pass. ``cold_start_fef_1k_gi128`` delivers every P2
+       symbol and fails its MER clause on the 1K guard 1/128 shortfall
+       (known issue).
+   * - R4-6
+     - MISO at 1K with Dx 24. Every profile has the bin exponent -4, which
+       an assertion refused, and the acquisition frame kept its phase
+       reference 1 to 2 samples after the earliest path, which left wrong
+       signs past carrier 840.
+     - High
+     - The exponent lies between -4 and 5. The phase reference of an
+       acquisition frame is taken at the end of the ISI-free zone measured
+       from the prefixes, refined to a thirty-second of a bin (Window
+       Control, sections 5.3 and 7.6).
+     - ``test-window-place`` vectors at Dx 24, ``miso_dx24_1k`` and
+       ``miso_dx24_1k_gi128``: LLR signs agree on every cell, and every
+       frame is about 1 dB below the float model (known issue).
+       ``miso_dx12_1k`` passes since the fix.
+   * - R4-7
+     - CTRL.RUN cleared in TRACK. The frame-hold property of the frame state
+       machine had been dropped from its proof, so a hold left high outside
+       a frame was unchecked.
+     - Medium
+     - The property allows the clock after a flush and is back in the proof
+       harness and, as a twin, in the RTL assertions.
+     - ``make formal-zb_frame_fsm``: the property proves by k-induction at
+       depth 8. The relabel task still does not close (known issue).
+   * - R4-8
+     - A soft reset clears the datapath through clear arcs that timing did
+       not follow, and about 75 hard-reset registers took data from the
+       cleared flops.
+     - Medium
+     - The clear arcs are timed in a report of their own, and every report
+       of a soft-reset datapath is blocked by the hard-reset copy of
+       CTRL.SOFT_RST on a clocked path.
+     - ``make -C syn flat FLAT=large`` gave -2.479 ns at the slow corner on
+       those paths before the blocking was added; the flat top was not run
+       after it (known issue).
+   * - R4-9
+     - A layout with negative slack and DRC errors, a synthesis with
+       negative slack and a known-failing case with a new failure all
+       passed their checks.
+     - Medium
+     - The report readers fail on DRC errors, negative setup or hold slack
+       and a last stage short of the final one, unless the miss is listed in
+       ``syn/expected_misses.txt`` within its figure. A known-failing entry
+       names the check and the figure it expects.
+     - The readers were tried on made-up report sets. Every listed run of
+       ``make test`` matches its entries.
