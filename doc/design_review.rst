@@ -1017,8 +1017,9 @@ the known-issues list of the README and in ``dv/tb/known_failing.txt``.
        windows over the FEF reported a loss.
      - High
      - The FFT takes its samples 256 samples after window control, so the
-       first P2 window of a trial always lies ahead of it, and the
-       speculative P2 windows are removed. In the parameters-needed state a
+       first P2 window of a trial lies ahead of it (with the anchored advance
+       held to 128 samples), and the speculative P2 windows are removed. In
+       the parameters-needed state a
        FEF P1 ends the frame with the timer stopped, and the next T2 P1 is
        windowed on its own position (interface specification, sections 9.3
        and 9.4).
@@ -1071,3 +1072,30 @@ the known-issues list of the README and in ``dv/tb/known_failing.txt``.
        names the check and the figure it expects.
      - The readers were tried on made-up report sets. Every listed run of
        ``make test`` matches its entries.
+   * - R4-10
+     - 8K, guard 1/16, WIN_ADVANCE at reset, a 0 dB echo at 0.9 of the
+       guard, no bank. A trial whose peak lies on the late path snaps to the
+       old boundary, so its anchor lies G + 19 samples after the P1 end it
+       keeps, and with an advance of 255 the window of P2 symbol 0 starts
+       18 samples behind the delayed FFT stream and is lost.
+     - Medium
+     - The advance of an anchored grid is at most 128 samples, which keeps
+       that window at least 26 samples ahead for any snap within G + 32.
+     - ``test-window`` anchor case at 8K guard 1/16, 531 samples late, with
+       the reset advance.
+   * - R4-11
+     - 1K, guard 1/32, no bank. Every trial now windows P2 symbol 0 itself,
+       which clears the candidate of the learned frame length, so no length
+       is learned, and a later missing P1 is neither counted nor
+       flywheeled.
+     - Low
+     - Not fixed. The learned frame length is listed as unreachable (known
+       issue).
+     - None yet.
+   * - R4-12
+     - A host write of NCO_FREQ or RATIO during an open FEF interval waits for
+       the next tick. The first tick of a trial comes about 71 samples after
+       its boundary, so the load lands inside the window of P2 symbol 0.
+     - Low
+     - Not fixed (known issue).
+     - None yet.

@@ -756,7 +756,7 @@ that are tolerated (section 9.3).
 WIN_ADVANCE bits 7:0 move the FFT window of every P2, data and frame-closing
 symbol of an anchored grid into its guard before the delay profile places
 it. With G the guard length, the window starts at slot start + G -
-min(WIN_ADVANCE, G/2), rounded down. A grid from a guard search does not
+min(WIN_ADVANCE, G/2, 128), rounded down. A grid from a guard search does not
 use WIN_ADVANCE: its windows are placed in the middle of the ISI-free zone
 measured from the cyclic prefixes of the two symbols after the guard
 decision, and no window is sent before that placement (window control
@@ -1483,14 +1483,16 @@ slot boundary b of the grid in use (the last tick or one of the two slot
 boundaries before it), the trial P1 end is b + 2,048, so the trial keeps the
 grid. Otherwise it is the P1 end given with the peak. In an open FEF interval
 no grid is in use, so the trial P1 end is always the P1 end given with the
-peak. The trial grid has no placement offset, and its advance is
-min(WIN_ADVANCE, G/2).
+peak. The trial grid has no placement offset, and its advance A is
+min(WIN_ADVANCE, G/2, 128).
 
 The FFT receives every TD sample 256 samples after window control (window
 control datapath, section 6.5), and a peak is decided about 75 samples after
 its P1 end. The window of P2 symbol 0 of a trial (trial P1 end + G - A) is
 therefore still ahead of the FFT at the anchor, at every guard and wherever
-the P1 lies, and the trial grid starts at P2 symbol 0. Window control starts
+the P1 lies. A trial snapped to a boundary b can anchor up to G + 32 samples
+after b + 2,048, and the cap of 128 on A keeps that window at least 26
+samples ahead even then. The trial grid starts at P2 symbol 0. Window control starts
 it at P2 symbol 1 only when that window start lies 4 samples or less after
 the last sample that the FFT has received at the anchor. The trial counts as
 a frame start, fft_hold stays high until the trial is resolved, and lock does

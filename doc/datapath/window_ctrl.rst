@@ -600,7 +600,7 @@ clocks after the boundary sample.
 The window is placed A samples into the guard rather than at its end. On a
 grid from a guard search, A comes from the placement of section 5.3 and is
 kept until the next start. On an anchored grid, A is
-``min(cfg_i.win_advance, G >> 1)``, taken when the timer starts.
+``min(cfg_i.win_advance, G >> 1, 128)``, taken when the timer starts.
 
 Inside the guard the window sees a cyclic shift of the symbol, which the FFT
 turns into the phase slope ``-2 pi k A / N`` across carriers. The slope is
@@ -646,10 +646,13 @@ conditioning, delayed by D = 256 samples. Sample k leaves three clocks after
 the strobe of sample k + D with its own index, so window starts keep their
 meaning. Nothing leaves during the first D strobes after the datapath reset.
 A P1 peak is decided about 75 samples after its P1 end, so the window of
-symbol 0 after an anchor (``E + G - A``, at least ``E + 4``) always lies
-ahead of the FFT by more than the margin of section 6.4, at every guard and
-wherever the P1 lies. First symbol 1 is therefore only taken by an anchor
-whose P1 end lies more than about 250 samples in the past.
+symbol 0 after an anchor (``E + G - A``, at least ``E + 4``) lies ahead of
+the FFT by more than the margin of section 6.4, at every guard and wherever
+the P1 lies. A trial snapped to an old boundary (interface specification,
+section 9.3) gives an E up to G + 32 samples before its own P1 end, and the
+cap of 128 on A keeps the window at least 26 samples ahead even then. First
+symbol 1 is therefore only taken by an anchor whose P1 end lies more than
+about 250 samples in the past.
 
 The samples sit in a single-port RAM of 128 words, two samples to a word.
 The old sample of a position is read in the clock after the strobe and the

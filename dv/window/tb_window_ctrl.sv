@@ -128,13 +128,14 @@ module tb_window_ctrl;
   localparam int FftDelay = 256;
 
   // window start after the slot boundary: the guard less the advance, which
-  // is limited to half of the guard on an anchored grid
+  // is limited to half of the guard and to 128 on an anchored grid
   function automatic int window_offset(zb_sym_desc_t d, logic anchored);
     int g;
     int adv;
     g   = int'(guard_len(d.fft_size, d.guard));
     adv = int'(cfg.win_advance);
     if (adv > g / 2) adv = g / 2;
+    if (adv > 128) adv = 128;
     return g - (anchored ? adv : place_adv);
   endfunction
 
@@ -507,7 +508,8 @@ module tb_window_ctrl;
   // four samples after the last sample that the FFT has seen, otherwise the
   // grid starts one symbol later.
   task automatic run_anchor(input int log2n, input zb_guard_e gi, input int lag,
-                            input logic [7:0] advance, input logic miso = 1'b0);
+                            input logic [7:0] advance, input logic miso = 1'b0,
+                            input int want_first = -1);
     zb_fft_size_e size;
     logic [31:0] p1_end;
     logic [31:0] first_window;
@@ -530,6 +532,10 @@ module tb_window_ctrl;
     first_window = p1_end + 32'(window_offset(d, 1'b1));
     grid_anchored = 1'b1;
     first = ($signed(first_window - (last_sent - 32'(FftDelay))) > 4) ? 0 : 1;
+    if (want_first >= 0 && first != want_first) begin
+      fail($sformatf("anchor %0d samples late at guard %0d windows symbol %0d first",
+                     lag, guard_len(size, gi), first));
+    end
 
     // a grid left running by the last anchor is stopped by this one
     guards_before = guards_seen;
@@ -692,6 +698,8 @@ module tb_window_ctrl;
     run_anchor(11, GI_1_32, 311, 8'd4, 1'b1);
     run_anchor(11, GI_1_32, 312, 8'd4, 1'b1);
     run_anchor(12, GI_1_4, 90, 8'd255, 1'b1);
+    // a trial snapped G + 19 samples behind its P1 end, at the reset advance
+    run_anchor(13, GI_1_16, 531, 8'd255, 1'b0, 0);
     pulse_stop();
 
     // reset in mid-traffic, then a full case from the first clock after it

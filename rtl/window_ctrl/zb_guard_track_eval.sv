@@ -93,6 +93,7 @@ module zb_guard_track_eval
   logic         [                 HistW-1:0] hist_n_q;
   logic         [               MetricW-1:0] metric_q;
   logic         [LossSumW+HalfGainShift-1:0] loss_den_product;
+  logic         [              LossSumW-1:0] loss_e_q;
   logic         [                    JW-1:0] best_j_q;
   logic         [                  DivW-1:0] div_den_q;
   logic         [                  DivW-1:0] div_rem_q;
@@ -122,7 +123,7 @@ module zb_guard_track_eval
 
   assign take_peak = (j_q == '0) || (cordic_mag_i > (CordicW + 1)'(best_mag_q));
   assign den_product = (MoveSumW+HalfGainShift)'(best_e_q) * (MoveSumW+HalfGainShift)'(HalfGainNum);
-  assign loss_den_product = (LossSumW+HalfGainShift)'(loss_e) *
+  assign loss_den_product = (LossSumW+HalfGainShift)'(loss_e_q) *
       (LossSumW+HalfGainShift)'(HalfGainNum);
 
   // the window and up to seven before it, all of one acquisition
@@ -156,6 +157,7 @@ module zb_guard_track_eval
       metric_q     <= '0;
       best_j_q     <= '0;
       div_den_q    <= '0;
+      loss_e_q     <= '0;
       div_rem_q    <= '0;
       div_quot_q   <= '0;
       div_step_q   <= '0;
@@ -238,9 +240,12 @@ module zb_guard_track_eval
             end
           end
         end
+        // the energy sum is registered here, so that the adder tree and the
+        // gain multiply take a clock each
         TRACK_LOSS_FEED: begin
           state_q  <= TRACK_LOSS_WAIT;
           metric_q <= div_quot_q;
+          loss_e_q <= loss_e;
         end
         TRACK_LOSS_WAIT: begin
           if (cordic_valid_i) begin

@@ -53,6 +53,7 @@ module zb_window_ctrl
   // covers the clocks from an anchor to its first window command
   localparam logic [SidxW-1:0] AnchorMargin = 32'd4;
   localparam int AnchorLead = 4;
+  localparam int AnchorAdvanceCap = 128;
 
   // ===========================================================================
   // Guard search
@@ -140,7 +141,11 @@ module zb_window_ctrl
   end
 
   assign anchor_guard_len = guard_len(anchor_fft_i, anchor_guard_i);
-  assign anchor_advance_max = anchor_guard_len >> 1;
+  // A trial snapped to an old slot boundary can anchor up to G + 32 samples
+  // behind its own P1 end, so the advance is also held to 128 samples to keep
+  // the window of P2 symbol 0 ahead of the delayed FFT stream.
+  assign anchor_advance_max = ((anchor_guard_len >> 1) > GuardW'(AnchorAdvanceCap)) ?
+      GuardW'(AnchorAdvanceCap) : (anchor_guard_len >> 1);
   assign anchor_advance = (GuardW'(cfg_i.win_advance) > anchor_advance_max) ?
       anchor_advance_max : GuardW'(cfg_i.win_advance);
   assign anchor_symbol_len = (SlotW'(1) << fft_log2(anchor_fft_i)) + SlotW'(anchor_guard_len);

@@ -318,7 +318,7 @@ def timer_starts(results, ticks, tick_index, advance):
     fresh = [True] + [restart_possible(ticks, tick_index, a[7], b[7]) for a, b in zip(results[:-1], results[1:])]
     started = [False] * len(results)
     for index, result in enumerate(results):
-        if fresh[index] and result[5] == min(advance, result[6] >> 1):
+        if fresh[index] and result[5] == min(advance, result[6] >> 1, window.ANCHOR_ADVANCE_CAP):
             advances[index] = result[5]
             started[index] = True
         elif not fresh[index]:
@@ -331,7 +331,7 @@ def check_placement(case, results, ticks, tick_index, schedule, report):
 
     lead is A + Dt, the samples from the window start to the end of the
     guard. A timer start resets Dt to 0, so its first window has lead A,
-    min(WIN_ADVANCE, G >> 1) on a grid from a guard search or an anchor.
+    min(WIN_ADVANCE, G >> 1, 128) on an anchored grid.
     Any other change of lead is a placement.
     """
     frame = case.get("frame", {})
@@ -358,7 +358,7 @@ def check_placement(case, results, ticks, tick_index, schedule, report):
         middle = window.placement_target(schedule[after[8]], g)
         base = after[2] + after[5]
         candidates = [advances[index]] if advances[index] is not None else \
-            [min(advance, g >> 1), min(advance, g >> 3)]
+            [min(advance, g >> 1, window.ANCHOR_ADVANCE_CAP), min(advance, g >> 3)]
         expected = min((base - float(np.clip(base - middle, a - (g >> 1), g - 1)) for a in candidates),
                        key=lambda value: abs(after[2] - value))
         moves.append((after[0], after[1], after[2], expected))

@@ -14,6 +14,8 @@ import numpy as np
 
 from . import cordic
 
+ANCHOR_ADVANCE_CAP = 128
+
 GUARD_NAMES = ("1/128", "1/32", "1/16", "19/256", "1/8", "19/128", "1/4")
 S2_FFT = {0: "2K", 1: "8K", 2: "4K", 3: "1K", 4: "16K", 5: "32K", 6: "8K", 7: "32K"}
 S2_GUARD_MASK = {1: 0b1010110, 5: 0b0010110, 6: 0b0101001, 7: 0b0101001}
@@ -246,9 +248,9 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096):
 
 def window_advance(size, guard_code, advance):
     """Samples that the window moves into the guard on an anchored grid, at
-    most half of it."""
+    most half of it and at most 128."""
     guard = guard_len(size, guard_code)
-    return min(int(advance), guard >> 1)
+    return min(int(advance), guard >> 1, ANCHOR_ADVANCE_CAP)
 
 
 def window_starts(end, size, guard_code, slots, advance, first_sym=2, ready=0):

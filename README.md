@@ -98,7 +98,7 @@ What the block does today, each item exercised by the tests named below:
 - Frame state machine (SEARCH, GUARD, TRACK), parameter banks tied to the P1
   mode with commit validation, parameters-needed state with trial grids that
   only a decoded P1 keeps (the FFT takes its samples 256 samples late, so the
-  first P2 window of a trial always lies ahead of it), a FEF P1 that ends the
+  first P2 window of a trial lies ahead of it), a FEF P1 that ends the
   frame in that state so the next T2 P1 is windowed on its own position, a
   SISO commit taken at the next symbol from the P2 seed, a learned frame
   length, timed and open FEF intervals on the schedule of BANK_FEF_INT,
