@@ -186,26 +186,28 @@ run again on the tree as it stands.
 | P1 decode after the P1 end | at most 5,000 clocks | every result 4,102 clocks after its peak decision, at most 4,462 clocks after the P1 end | `make test-p1` |
 | P1 peak decisions against the model | same position and count | 9 of 9 runs | `make test-p1` |
 | Highest P1 correlator metric of a data or P2 prefix, every size and guard | below the reset threshold 0.45 | 0.323 (1K, guard 1/4), earlier tree | `make p1-metric` |
-| Guard found under a 0 dB echo at 10, 50 and 90 percent of every guard of the S2 group, 1K, 8K and 32K, 25 dB SNR | every case | 60 of 60, earlier tree (not run after the first-window placement) | `make test-window-sweep` |
+| Guard found under a 0 dB echo at 10, 50 and 90 percent of every guard of the S2 group, 1K, 8K and 32K, 25 dB SNR | every case | 60 of 60 with the share test, before the last merges | `make test-window-sweep` |
 | Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16, MISO at Dx 3, 6 and 12, delay centring | every cell, H1 and H2 | every run (32 runs, with delay centring at moves of -180 to +243 samples) | `make test-chan_est` |
 | Demapper against the model, every constellation, rotated, joined and MISO pairs | every beat | 39 of 39 runs | `make test-eq_demap` |
 | Delay-profile placement against an independent calculation, 1K to 32K, both builds | every job | 31 of 31 jobs, 114 checks | `make test-window` |
 | Top level, bit-true cases (`p1_to_llr_1k_ideal`, `p2_segments_1k`, `advance_clamp_1k`, `cfo_boundary_1k_ideal`, `fc_backpressure_1k`) | every beat | every beat equal | `make test` |
 | Top level, 1K AWGN 20 dB (`awgn_1k`), equalized MER | within 0.5 dB of the float model | 19.07 dB against 19.07 dB | `make test` |
 | Use case 3, LLR signs against an exhaustive float max-log demapper on the block's own cells (`llr_quality_1k`) | at least 99.9 percent per constellation | 100 percent for every constellation, rotated and not | `make test` |
-| Use case 3, LLR signs against the float receiver at Dx 12 and 24 (`llr_dx12_1k`, `llr_dx24_2k`) | at least 99.9 percent | 99.873 and 98.258 percent (known issues) | `make test` |
+| Use case 3, LLR signs against the float receiver at Dx 12 and 24 (`llr_dx12_1k`, `llr_dx24_2k`) | at least 99.9 percent | 98.804 and 93.435 percent (known issues) | `make test` |
 | Use case 4, 32K, guard 1/128, strobes 5 clocks apart, 256QAM, sink ready 70 percent (`throughput_32k`) | no overflow, latency at most Dy + 2 = 6 symbol periods | no overflow, latency 4.34 median, 4.41 worst | `make test` |
 | Use case 2, cold acquisition over 23 seeded modes | 95 percent pass within two frames | stopped after 15 of 23 cases, before the equalizer fix of CR-48: 13 gave their first data beat within two frames, 2 also passed every check of their own (known issues) | `make test-acq-sweep` |
-| Use case 1, 32K, guard 1/128, 256QAM, 25 dB, 0 dB echo at 90 percent of the guard (`sfn_echo_32k_frames`, 61 symbols) | MER within 0.5 dB of the float model, every window ISI-free | 9.45 dB against 8.51 dB, 59 windows all ISI-free from the first delivered symbol, earlier tree (window control branch) | `make test-sfn-echo-long` |
+| Use case 1, 32K, guard 1/128, 256QAM, 25 dB, 0 dB echo at 90 percent of the guard (`sfn_echo_32k`, the CI case) | MER within 0.5 dB of the float model, every window ISI-free | 12.24 dB against 13.11 dB, missed (known issue) | `make test` |
+| Use case 1, the same channel over 61 symbols (`sfn_echo_32k_frames`) | MER within 0.5 dB of the float model, every window ISI-free | 9.45 dB against 8.51 dB, 59 windows all ISI-free from the first delivered symbol, earlier tree (not run on this one) | `make test-sfn-echo-long` |
 | Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, 212 windows in the zone, MER 17.63 dB against 18.15 dB (0.02 dB short), earlier tree (window control branch) | `make test-track-200` |
 | 0 dB echo at 10, 50 and 90 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model, every window ISI-free from the first delivered symbol | 20 of 21 pass, every window in the zone from the first delivered symbol; `guard_echo_1k_1_128_p90` misses (known issues) | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
-| Top level, cases and bench tests run, some cases also on the Small build | every run | 102 pass, 29 known failing (listed below), 9 of which are regressions of this round | `make test` |
+| Top level, cases and bench tests run, some cases also on the Small build | every run | 124 of 150 pass, 26 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`) | `make test` |
 | Proofs at small sizes | every task proved | 8 of 9 tasks: FIFO at depths 2, 3 and 4, output stage, APB register file, FFT set ownership and unload, frame states; the relabel task does not close (known issues) | `make formal` |
 | Line and branch coverage, top-level bench, short set of 35 cases and 6 bench tests | 90 percent | 96.8 percent of lines and 95.8 percent of branches, 90 of 138 covergroup bins, earlier tree | `make coverage COV_SET=short` |
-| Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | 0.221 ns slow, 7.593 ns fast, 558,834 cells, on the tree before this round of fixes; hold -0.919 ns before clock tree synthesis | `make -C syn flat FLAT=large` |
-| Timing at 64 MHz, units changed since | no negative setup slack | window control -2.095 ns slow on its anchor input port path (known issues), channel estimator 3.51 ns, equalizer 1.17 ns, input conditioning 6.69 ns, pilot tracking 6.47 ns | `make synth` unit targets |
-| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 149,853, P1 detector 123,403 and window control 94,266 miss; channel estimator 79,636, FFT 68,597, input conditioning 31,102, pilot tracking 30,281, frame controller 26,337 | `make synth` unit targets |
+| Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | -1.466 ns slow (a CORDIC stage of the guard metric), 7.614 ns fast, 591,232 cells, on the tree before the frame sequencing and timing fixes of this round (known issue) | `make -C syn flat FLAT=large` |
+| Soft reset paths through the clear arcs into hard-reset registers, flat Large top | no negative setup or hold slack | setup -2.479 ns slow and 7.843 ns fast, hold 1.384 and 0.445 ns, before every report of a soft-reset datapath was blocked by the hard-reset copy of CTRL.SOFT_RST (known issue) | `make -C syn flat FLAT=large` |
+| Timing at 64 MHz, units changed since | no negative setup slack | window control 0.423 ns slow, frame controller 3.587 ns (soft reset paths 0.270 ns), equalizer 0.827 ns | `make synth` unit targets |
+| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 123,403 and window control 94,520 miss; channel estimator 79,636, FFT 68,597, input conditioning 31,102, pilot tracking 30,281, frame controller 26,706 | `make synth` unit targets |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small, before the tap copy of the channel estimator (one 256 x 64 two-port macro) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the frame controller reached global routing (setup -0.015 ns slow after clock tree), the FFT was stopped in global placement of its second attempt (known issues) | `make pnr DESIGN=<unit>` |
 | Mutants, 53 one-line faults over the eight units | every one killed, at most two waived | 46 killed, 2 waived as equivalent, 5 survivors that each need a test (known issues) | `make mutants` |
