@@ -314,6 +314,15 @@ to the phase reference of the Window Control document, section 7.6, which
 starts at the earliest path of the delay profile of the first P2 symbol of
 the frame.
 
+The front end of the model resamples the input of the case at the positions
+of the Input Conditioning document, section 3.1, so it samples the signal at
+the phase of the design. Whole samples are dropped at the start to keep its
+index within half a sample of the transmitter's. At the transmitter's own
+sample instants the band-limited signal would carry no tail of the
+neighbouring symbol, which a window only 4 samples from either end of a
+guard of 8 samples picks up at any other phase (up to 1.6 dB of MER per
+symbol at 38 dB SNR).
+
 3.4 End of Test
 ---------------
 

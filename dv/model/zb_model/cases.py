@@ -669,7 +669,7 @@ def build(case):
         path_power = channel_power(case)
         re_q, im_q, gain, clipped = channel.quantize(resampled, level, out.power * path_power)
     ratio = dc.get("ratio", 1.4)
-    front_end = float_rx.farrow_resample(resampled, ratio, len(samples))
+    front_end = float_rx.farrow_resample(resampled, ratio, len(samples), float_rx.front_start(ratio))
     front_end = phase_steps(front_end, out, ch, undo=True)
     return dict(frames=frames, tx=out, rx=front_end, rx_input=resampled, noise_var=noise_var,
                 cfo=cfo, input=channel.pack_input(re_q, im_q), gain=gain, clipped=clipped)

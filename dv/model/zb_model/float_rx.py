@@ -17,27 +17,40 @@ from .tx import (CAR_CONT, CAR_DATA, CAR_EDGE, CAR_P2, CAR_SCAT, constellation,
 # =============================================================================
 
 
-def farrow_resample(x, ratio, count=None):
-    """Eight-tap Farrow interpolation at input positions k * ratio.
+# TD sample k lies at input position k R - 2 (Input Conditioning, section
+# 3.1). The float front end keeps that phase, because at the transmitter's own
+# instants the signal carries no tail of the neighbouring symbol, which costs
+# a guard of 8 samples up to 1.6 dB of MER. Whole samples are dropped to keep
+# the index within half a sample of the transmitter's.
+RESAMPLER_LEAD = 2
+
+
+def front_start(ratio):
+    """Input position of TD sample 0 of the float front end."""
+    return np.round(RESAMPLER_LEAD / ratio) * ratio - RESAMPLER_LEAD
+
+
+def farrow_resample(x, ratio, count=None, start=0.0):
+    """Eight-tap Farrow interpolation at input positions start + k * ratio.
 
     This is the floating-point form of the input-conditioning resampler, so
     the float receiver sees the same interpolation error as the design.
     """
     x = np.asarray(x, dtype=complex)
     if count is None:
-        count = int(np.floor((len(x) - 5) / ratio))
-    return farrow_at(x, np.arange(count) * ratio)
+        count = int(np.floor((len(x) - 5 - start) / ratio))
+    return farrow_at(x, start + np.arange(count) * ratio)
 
 
 def farrow_at(x, position):
     """Farrow interpolation of x at the given input positions."""
     coef = np.array(input_cond.FARROW_C, dtype=float) / 65536.0
     base = np.floor(position).astype(np.int64)
-    base = np.clip(base, 0, len(x))
+    base = np.clip(base, -input_cond.TAPS, len(x))
     mu = (position - base)[:, None]
     weights = coef[0] + mu * (coef[1] + mu * (coef[2] + mu * coef[3]))
-    padded = np.concatenate([np.zeros(3, complex), x, np.zeros(5, complex)])
-    taps = padded[base[:, None] + np.arange(input_cond.TAPS)[None, :]]
+    padded = np.concatenate([np.zeros(input_cond.TAPS + 3, complex), x, np.zeros(5, complex)])
+    taps = padded[base[:, None] + input_cond.TAPS + np.arange(input_cond.TAPS)[None, :]]
     return np.sum(weights * taps, axis=1)
 
 
@@ -282,7 +295,7 @@ class TrackedFrontEnd:
     after it, make no update.
     """
 
-    def __init__(self, x, ratio, cfo, hold=False, threshold=LOSS_THRESHOLD, depth=4096):
+    def __init__(self, x, ratio, cfo, hold=False, threshold=LOSS_THRESHOLD, depth=4096, start=0.0):
         self.x = np.asarray(x, dtype=complex)
         self.ratio = float(ratio)
         self.cfo = float(cfo)
@@ -292,7 +305,7 @@ class TrackedFrontEnd:
         self.weak_left = 0
         self.carrier = 0.0
         self.timing = 0.0
-        self.position = 0.0
+        self.position = float(start)
         self.phase = 0.0
         self.td = np.zeros(0, complex)
         self.pending = []           # (TD index, carrier, timing)
@@ -394,10 +407,11 @@ def receive(samples, tx_out, noise_var, window_offset=0, cfo=0.0, first_tap=-3,
             taps_by_dx=None, frames=None, loops=None, remove_slope=True):
     """Run the floating-point receiver over the elementary-rate samples.
 
-    samples must be time-aligned with the transmitter output. window_offset
-    moves every FFT window from the start of the useful part, either one value
-    for every frame or a function of the frame's configuration, and cfo (cycles
-    per sample) is removed before the FFT. noise_var is per sample. Without
+    samples must be time-aligned with the transmitter output to within half a
+    sample (front_start). window_offset moves every FFT window from the start
+    of the useful part, either one value for every frame or a function of the
+    frame's configuration, and cfo (cycles per sample) is removed before the
+    FFT. noise_var is per sample. Without
     remove_slope the phase slope of the window offset is left to the channel
     estimate, as in the design.
 
@@ -484,7 +498,8 @@ def frame_llrs(cfg, cells, csi):
 def tracked_spectra(tx_out, loops, cfo, offset_of):
     """Carriers of every symbol through the tracked front end, keyed by symbol."""
     front = TrackedFrontEnd(loops["input"], loops["ratio"], cfo, loops.get("hold", False),
-                            loops.get("threshold", LOSS_THRESHOLD), loops.get("depth", 4096))
+                            loops.get("threshold", LOSS_THRESHOLD), loops.get("depth", 4096),
+                            front_start(loops["ratio"]))
     ordered = [(frame, sym) for frame in tx_out.frames for sym in frame.symbols]
     out = {}
     for index, (frame, sym) in enumerate(ordered):
