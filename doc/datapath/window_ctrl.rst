@@ -975,10 +975,14 @@ a little of the next symbol in.
 
 Otherwise the window is moved to the middle of the ISI-free zone:
 
-  Mn = (G - pf - pl) >>> 1,
+  Mn = (G >> 1) - pm,
+  pm = ((2 br + xf + xl) * 21846 * 2^(e+6) + 2^22) >>> 23,
   Dt = clamp(Dr + Mn, -(G >> 1), min(G - A - 1, Dt' + G)),
 
-where Dt' is the offset before the job. The lower limit keeps the window
+where pm is the mean of the two path delays of 7.5, rounded once from the
+bins, and Dt' is the offset before the job. Halving the sum of pf and pl
+would add the rounding of both, which at guard 1/128 with paths most of a
+guard apart moves the window out of a zone narrower than a sample. The lower limit keeps the window
 within half a guard after the end of the guard. The upper limit keeps its
 start after the boundary, and no job moves the window earlier by more than
 a guard, so a window never starts before the previous one ends. A new Dt
@@ -1019,8 +1023,8 @@ section 6), so loading the 285 values of a 1K P2 takes about 3,400 clocks.
      - 1,027
    * - Third bin pass, MISO only
      - 1,027
-   * - Arc, conversion of xf, xl and xp and placement
-     - 10
+   * - Arc, conversion of xf, xl, their sum and xp, and placement
+     - 11
 
 A job therefore ends at most about 3,900 clocks after its last value, and a
 MISO job about 4,950 clocks, less than 1,000 samples at 5 clocks per

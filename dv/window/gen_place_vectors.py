@@ -133,7 +133,8 @@ class Placer:
         margin = g_len >> 4
         keep = pf + move >= margin and pl + move <= g_len - margin
         if not keep:
-            centre = (g_len - pf - pl) >> 1
+            half = (2 * ref_bin + first + last) * THIRD * (1 << (e + 6)) + (1 << 22) >> 23
+            centre = (g_len >> 1) - half
             target = self.reference + centre
             self.offset = max(-(g_len >> 1), min(g_len - self.advance - 1, self.offset + g_len,
                                                  target))

@@ -49,12 +49,13 @@ module zb_win_place
   // ===========================================================================
   // Bins to samples
   // ===========================================================================
-  // The three arc positions share one multiplier, a product a clock.
-  localparam int Conversions = 3;
+  // The arc positions and their sum share one multiplier, a product a clock.
+  localparam int Conversions = 4;
 
   typedef enum logic [1:0] {
     CONV_FIRST,
     CONV_LAST,
+    CONV_SUM,
     CONV_PEAK
   } conv_e;
 
@@ -74,6 +75,7 @@ module zb_win_place
   logic                     delay_valid_q;
   logic signed [DelayW-1:0] first_delay_q;
   logic signed [DelayW-1:0] last_delay_q;
+  logic signed [DelayW-1:0] mean_delay_q;
   logic signed [DelayW-1:0] peak_delay_q;
   logic        [       4:0] delay_shift;
   logic signed [ ProdW-1:0] delay_round;
@@ -85,12 +87,15 @@ module zb_win_place
     case (conv_q)
       CONV_FIRST: operand = first_bin_q;
       CONV_LAST:  operand = last_bin_q;
+      CONV_SUM:   operand = first_bin_q + last_bin_q;
       default:    operand = peak_bin_q;
     endcase
   end
 
   // cv(v) = (v * 21846 * 2^(e+6) + 2^21) >>> 22 = (v * 21846 + 2^(15-e)) >>> (16-e)
-  assign delay_shift = 5'd16 - {bin_log2_q[3], bin_log2_q};
+  // The sum of the arc ends is halved in the same rounding, so the window is
+  // centred to the nearest sample rather than from two rounded ends.
+  assign delay_shift = 5'd16 - {bin_log2_q[3], bin_log2_q} + 5'(prod_conv_q == CONV_SUM);
   assign delay_round = ProdW'(1) <<< (delay_shift - 1'b1);
   assign rounded = DelayW'((prod_q + delay_round) >>> delay_shift);
 
@@ -110,6 +115,7 @@ module zb_win_place
       delay_valid_q <= 1'b0;
       first_delay_q <= '0;
       last_delay_q  <= '0;
+      mean_delay_q  <= '0;
       peak_delay_q  <= '0;
     end else begin
       delay_valid_q <= 1'b0;
@@ -143,6 +149,7 @@ module zb_win_place
         case (prod_conv_q)
           CONV_FIRST: first_delay_q <= rounded;
           CONV_LAST:  last_delay_q <= rounded;
+          CONV_SUM:   mean_delay_q <= rounded;
           default: begin
             peak_delay_q  <= rounded;
             delay_valid_q <= 1'b1;
@@ -184,7 +191,7 @@ module zb_win_place
   assign margin = guard_wide >>> 4;
   assign keep = (first_delay_q + move_wide >= margin) &&
       (last_delay_q + move_wide <= guard_wide - margin);
-  assign centre = (guard_wide - first_delay_q - last_delay_q) >>> 1;
+  assign centre = (guard_wide >>> 1) - mean_delay_q;
   assign target = DelayW'(ref_q) + centre;
   assign low_limit = -(guard_wide >>> 1);
   // never more than a guard earlier than the last window, so windows cannot overlap

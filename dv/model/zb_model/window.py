@@ -454,20 +454,23 @@ def scan_arc(power, br, threshold, e, guard, count=AUX_N, miso=False):
 
 
 def scan_paths(power, br, threshold, e, guard, count=AUX_N):
-    """(pf, pl) in samples from the phase reference, or None (section 7.5)."""
+    """(pf, pl, pm) in samples from the phase reference, or None (section
+    7.5), where pm is the mean of the two, rounded once."""
     arc = scan_arc(power, br, threshold, e, guard, count)
     if arc is None:
         return None
-    return bin_delay(br + arc[0], e), bin_delay(br + arc[1], e)
+    return (bin_delay(br + arc[0], e), bin_delay(br + arc[1], e),
+            bin_delay(2 * br + arc[0] + arc[1], e - 1))
 
 
-def place(first, last, guard, advance, offset, reference):
-    """New placement offset Dt for paths at first and last (section 7.6)."""
+def place(first, last, mean, guard, advance, offset, reference):
+    """New placement offset Dt for paths at first and last, whose mean is
+    mean (section 7.6)."""
     move = offset - reference
     margin = guard >> 4
     if first + move >= margin and last + move <= guard - margin:
         return offset
-    middle = (guard - first - last) >> 1
+    middle = (guard >> 1) - mean
     return int(np.clip(reference + middle, -(guard >> 1), min(guard - advance - 1, offset + guard)))
 
 
