@@ -68,8 +68,8 @@ test with its present status.
        stands, 12.24 dB against 13.11 dB from the float model (known issue,
        ``make test``). ``sfn_echo_32k_frames`` (``make
        test-sfn-echo-long``) gave 9.45 dB against 8.51 dB on an earlier tree
-       and was not run on this one. Of the 21 1K ``guard_echo`` cases,
-       ``guard_echo_1k_1_128_p90`` fails (known issue) and the others pass.
+       and was not run on this one. Every one of the 21 1K ``guard_echo``
+       cases passes.
    * - DR-4
      - PP7 (Dy 4). Readers of the last data symbols run after the next frame's
        P2 and first data symbol are written and lose the occurrences they

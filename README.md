@@ -199,7 +199,7 @@ run again on the tree as it stands.
 | Use case 1, 32K, guard 1/128, 256QAM, 25 dB, 0 dB echo at 90 percent of the guard (`sfn_echo_32k`, the CI case) | MER within 0.5 dB of the float model, every window ISI-free | 12.24 dB against 13.11 dB, missed (known issue) | `make test` |
 | Use case 1, the same channel over 61 symbols (`sfn_echo_32k_frames`) | MER within 0.5 dB of the float model, every window ISI-free | 9.45 dB against 8.51 dB, 59 windows all ISI-free from the first delivered symbol, earlier tree (not run on this one) | `make test-sfn-echo-long` |
 | Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, 212 windows in the zone, MER 17.63 dB against 18.15 dB (0.02 dB short), earlier tree (window control branch) | `make test-track-200` |
-| 0 dB echo at 10, 50 and 90 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model, every window ISI-free from the first delivered symbol | 20 of 21 pass, every window in the zone from the first delivered symbol; `guard_echo_1k_1_128_p90` misses (known issues) | `make test` |
+| 0 dB echo at 10, 50 and 90 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model, every window ISI-free from the first delivered symbol | 21 of 21 pass, every window in the zone from the first delivered symbol | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
 | Top level, cases and bench tests run, some cases also on the Small build | every run | 124 of 150 pass, 26 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`) | `make test` |
 | Proofs at small sizes | every task proved | 8 of 9 tasks: FIFO at depths 2, 3 and 4, output stage, APB register file, FFT set ownership and unload, frame states; the relabel task does not close (known issues) | `make formal` |
