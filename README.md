@@ -222,31 +222,31 @@ yet built. The failing top-level runs are listed with their reasons in
 
 - Regressions of the first-window placement: `cfo_both_integer_2k`,
   `cfo_data_half_2k` and `cfo_data_integer_2k` (about 13 dB against 24 dB)
-  and `p1_jitter_gi8` (LLR signs 0.965) passed before the first windows
-  were placed from the prefix difference and fail since. The prefix
+  passed before the first windows were placed from the prefix difference
+  and fail since. The prefix
   difference |a - b|**2 is not invariant to the carrier offset left at the
   time of the placement, which raises the bins of the ISI-free span (a
   half-carrier offset inverts them). A phase-invariant measure, the bin
   energy less twice the magnitude of the bin correlation or a difference
   derotated by the phase of the guard decision, is the likely fix.
-- Further regressions on the merged tree, each passing on its own branch
-  before the merge, causes not isolated: `track_ramp_8k` (5.07 dB against
-  8.78 dB, also failing on the channel estimator branch), `eqcell_dx12_1k`
-  (18.48 against 18.99 dB), `miso_dx3_1k` (25.37 against 26.22 dB),
-  `window_move_mid_frame_1k` (one symbol after the forced move 0.8 dB low)
-  and `p1_late_path_32k` (no symbol of the acquisition frame delivered,
-  likely because the first windows of a searched grid now wait for the
-  placement).
-- `signal_loss_1k_gi128`: loss is reported at the reset LOSS_CFG and no
-  window moves on the noise, but a symbol of the frame after the recovery
-  reads 0 dB.
-- `guard_echo_1k_1_128_p90`: the first windows lie inside the 0.8-sample
-  zone, and a later delay profile moves the window 0.2 to 0.5 samples past
-  it (23.89 dB against 27.32 dB).
-- Window control maps to 94,266 cells against the unit budget of 80,000
-  and misses the slow corner by 2.1 ns at unit level on the path from its
-  anchor input port, both since the first-window placement. Registering
-  the guard length of the anchor mode is the proposed timing fix.
+- Regressions on an earlier merged tree, causes not isolated:
+  `track_ramp_8k` (5.07 dB against 8.78 dB), `window_move_mid_frame_1k`
+  (one symbol after the forced move 0.8 dB low) and `p1_late_path_32k` (no
+  symbol of the acquisition frame delivered). `eqcell_dx12_1k` and
+  `miso_dx3_1k` pass again since the float front end samples at the
+  resampler phase of the design, with margins of 0.44 and 0.46 dB.
+- Symbols whose grid points have no pilot occurrence leave with a zero
+  channel, zero CSI and zero LLRs (Channel Estimator, section 5.5.1), and
+  the checks still count them: as sign disagreements in `p1_jitter_gi8`
+  (0.96537, frame 0 symbols 21 to 23 at guard 1/128, where the eight
+  placement symbols put the first window) and `miso_8k` (0.78753), and as
+  a 0 dB recovery symbol in `signal_loss_1k_gi128` (the recovered frame is
+  acquired at data symbol 21 of 24).
+- At 1K guard 1/128 a tracking window holds 8 terms, so the loop gate
+  passes only where 2|M|/F exceeds 0.8. Below about 6 dB SNR, or under a
+  0 dB echo beyond about 40 percent of the guard, the carrier and timing
+  loops mostly keep their last values.
+- Window control maps to 94,520 cells against the unit budget of 80,000.
 - `sfn_late_lock_dx12` and `sfn_late_lock_32k` (`make test-sfn-late-32k`):
   delay centring is built, but a Dx 12 profile reads the early path aliased
   and moves the window out of the zone for part of a frame.
@@ -254,16 +254,24 @@ yet built. The failing top-level runs are listed with their reasons in
   over its budget), so MISO frames measure no noise variance or MER
   (`miso_8k`, `miso_window_move_1k`). MISO frames still take a new phase
   reference in mid-frame, and after a mid-frame move both receivers lose
-  about 14 dB. At Dx 12 the acquisition frame's data symbols keep the phase
-  reference of the P1 end (`miso_dx12_1k`, 22.96 dB against 23.97 dB).
+  about 14 dB. At 1K with Dx 24 every frame is about 1 dB below the float
+  model (`miso_dx24_1k` 17.29 against 18.20 dB, `miso_dx24_1k_gi128` 27.57
+  against 28.65 dB), with every LLR sign right. The float model times its
+  MISO reference ideally, while the design's is a whole number of samples,
+  so a fractional window move is the likely mend. Carriers 841 to 852 of
+  that geometry, past the last Dx 24 grid carrier, reach only 12 to 14 dB
+  in both the design and the float model, because the half-step MISO grid
+  ends at 828 and the taps hold one value over 24 carriers.
 - `lone_dy2_symbol_8k`: the lone symbol is now flagged by a zero channel
   and zero CSI, as the channel estimator section states, but the case still
   checks its MER, and the next P2 symbol runs on the reset NOISE_VAR.
 - `int_slip_1k`, `int_slip_m2_1k`: the first symbol of the frame after a
   removed slip inherits the noise variance of the last slipped symbol
-  (17.9 dB against 23.9 dB).
+  (17.85 dB against 23.91 dB). An end-of-frame or drop marker returns the
+  noise variance to NOISE_VAR, but a slip sends none. Giving the symbols
+  equalized from slipped pilots a zero channel is the likely mend.
 - LLR signs against the float receiver miss 0.999 at Dx 12 and 24
-  (`llr_dx12_1k` 0.99873, `llr_dx24_2k` 0.98258 with 256QAM at 0.958) and in
+  (`llr_dx12_1k` 0.98804, `llr_dx24_2k` 0.93435) and in
   `cold_acq_2k_rot` (0.99897), while the demapper agrees with exhaustive
   max-log on its own cells. Cause not found.
 - `rotated_join_1k`: one cell of the joined block is paired with neither
@@ -273,10 +281,19 @@ yet built. The failing top-level runs are listed with their reasons in
   every check). A MISO or extended-carrier commit with Dy 16, or close to
   the frame end, still waits for the next frame.
 - `p1_false_peaks_32k`: a frame must hold first_sym symbols after its P1
-  (7 at 32K, 7 or 8 at 8K and 11 to 13 at the other sizes) to be acquired, as the interface specification states.
+  (7 at 32K, 7 or 8 at 8K and 11 to 13 at the other sizes) to be acquired,
+  as the interface specification states.
 - `make formal`: the relabel task of the frame state machine does not close
   (its harness leaves the descriptor handshake of window control free), so
-  the target fails and is not part of CI.
+  the target fails and is not part of CI. Since the FFT takes its samples
+  256 samples late, window control sends no speculative window, and the
+  FFT's speculative-window and relabel logic is no longer reached.
+- With the FFT sample delay every trial windows P2 symbol 0 itself, which
+  clears the candidate of the learned frame length, so no frame length is
+  learned in practice and a missing P1 without a bank is neither counted
+  nor flywheeled (design review R4-11). A host load of NCO_FREQ or RATIO
+  during an open FEF interval lands inside the window of P2 symbol 0 of the
+  next trial (R4-12).
 - Coverage was measured on the short set and before the last merges. No
   case uses extended carriers, and 48 of 138 covergroup bins are unhit
   (reasons in the verification plan, section 10.3).
@@ -285,21 +302,36 @@ yet built. The failing top-level runs are listed with their reasons in
 - Layout: no unit was routed. The FFT was stopped in global placement of
   its second attempt, and the frame controller reached routing with -0.015
   ns of setup slack at the slow corner after clock tree synthesis. The full
-  top (558,834 cells) is not laid out, because about 30,000 cells route in
-  an hour here.
-- The flat Large top was synthesized and timed on the tree before this
-  round of fixes (0.221 ns slow). The flat Small top was not run.
-- The equalizer maps to 149,853 cells against its budget of 60,000 and the
+  top (591,232 cells) is not laid out, because about 30,000 cells route in
+  an hour here. `make pnr` now fails on any DRC error, negative slack or a
+  last stage short of the final one, so no unit passes it yet.
+- The flat Large top misses the slow corner by 1.466 ns on a CORDIC stage
+  of the guard metric, and the soft reset paths through the clear arcs by
+  2.479 ns (`syn/expected_misses.txt`). Both were measured before the frame
+  sequencing changes, the soft reset blocking and the registered loss sum
+  of this round, and the flat top was not run again. The flat Small top was
+  not run.
+- The equalizer maps to 151,290 cells against its budget of 60,000 and the
   P1 detector to 123,403 against 80,000, after two attempts each.
+- A P1 under a 0 dB echo of opposite phase at 200 samples (1K, guard 1/4)
+  failed its decode threshold on three of five frames in TRACK in a probe,
+  and the frames were flywheeled. The decode of S1 and S2 under long strong
+  echoes is not characterised.
+- The bit-true chain model searches the guard at the Large stride, so the
+  expected output of Small runs assumes the Large search. The Small guard
+  cases compare by metric and are not affected.
+- Window Control section 5.3 step 2 weighs the run alone against level L,
+  while the RTL and both models weigh the run and one bin on each side
+  against the half-range level.
 - Eight frequency-interpolation taps cannot flatten a delay band near N/Dx:
   at 8K, guard 1/8 and Dx 6 (85 percent of N/Dx) the error reaches -14.7 dB
   at the band edge (`make model-selftest` prints it).
 - Delay profiles of data symbols wait until the timing loop reports
   settled. At low SNR or under strong Doppler that may never happen, and
   the window is then placed once per frame from P2.
-- Cells equalized before any measured noise variance are formed without
-  the noise term and carry CSI from the reset NOISE_VAR, flagged by
-  `tuser.csi_default`.
+- Cells equalized before any measured noise variance, and after an
+  end-of-frame or drop marker, are formed without the noise term and carry
+  CSI from NOISE_VAR, flagged by `tuser.csi_default`.
 - The P1 detector holds more RAM than the 80 Kbit of the plan, and the P1
   tables add a 256 x 32 RAM. `syn/README.rst` gives the inventory.
 - The bench takes whole clocks between input strobes, so `throughput_32k`
