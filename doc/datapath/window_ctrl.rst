@@ -487,9 +487,10 @@ After the last placement term:
 1. ``Dlo`` and ``Dhi`` are the smallest and the largest ``D(i)``, imin is
    the smallest i with ``D(i) = Dlo``, and ``L = Dlo + ((Dhi - Dlo) >> 4)``.
 2. The run is the longest span of consecutive bins that holds imin and in
-   which every ``D(i)`` is below L. Each bin of the run weighs
-   ``q(i) = L - D(i)``, and every other bin weighs 0. ``Q0`` is the sum of
-   q(i) and ``Q1`` the sum of ``i q(i)``, both exact.
+   which every ``D(i)`` is below L. With ``H = Dlo + ((Dhi - Dlo) >> 1)``,
+   each bin of the run and the one bin on each side of it (where it exists)
+   weighs ``q(i) = max(0, H - D(i))``, and every other bin weighs 0. ``Q0``
+   is the sum of q(i) and ``Q1`` the sum of ``i q(i)``, both exact.
 3. ``u = floor(16 (2 Q1 + Q0) / Q0)`` by a restoring division of 10 steps,
    the weighted centre in half bins with 4 fraction bits.
 4. ``x = (u G + 2**(b+4)) >> (b + 5)``, the centre in samples from the start

@@ -320,9 +320,6 @@ yet built. The failing top-level runs are listed with their reasons in
 - The bit-true chain model searches the guard at the Large stride, so the
   expected output of Small runs assumes the Large search. The Small guard
   cases compare by metric and are not affected.
-- Window Control section 5.3 step 2 weighs the run alone against level L,
-  while the RTL and both models weigh the run and one bin on each side
-  against the half-range level.
 - Eight frequency-interpolation taps cannot flatten a delay band near N/Dx:
   at 8K, guard 1/8 and Dx 6 (85 percent of N/Dx) the error reaches -14.7 dB
   at the band edge (`make model-selftest` prints it).
