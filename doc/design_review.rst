@@ -400,12 +400,10 @@ list of the README.
        below about 75 samples, a re-anchor starts at P2 symbol 1, so no whole
        P2 is delivered and the host never commits.
      - High
-     - Undelivered data slots of the parameters-needed state carry
-       speculative windows where P2 symbol 0 would lie after a P1 at an
-       earlier slot boundary. The FFT collects them only into a free set, and
-       a trial snapped to that boundary relabels the collected window as its
-       P2 symbol 0 (interface section 9.3).
-     - ``test-fft`` case ``speculative``, ``test-frame``. The three cases now
+     - Window control passes the FFT its sample stream 256 samples late
+       (window control section 6.5), so the window of P2 symbol 0 after a
+       re-anchor lies ahead of the FFT at every guard.
+     - ``test-window``, ``test-frame``. The three cases now
        acquire within two frames and fail on signal quality (known issue).
        ``make test-acq-sweep`` gives 23 of 23 within two frames.
    * - CR-15
@@ -868,13 +866,11 @@ still fails is on the known-issues list of the README and in
      - A relabel of a speculative P2 window in the same clock as a drop was
        only asserted never to happen.
      - Medium
-     - It holds by construction: the drop follows the flush pulse by one
-       clock, and window control takes no descriptor during that pulse.
-     - Assertions ``drop_after_flush``, ``flush_no_take`` and
-       ``collect_relabel_in_drop`` run in every simulation. The proof task
-       ``zb_frame_fsm_relabel`` of ``make formal`` fails, because its harness
-       leaves the descriptor handshake of window control free (known
-       issue).
+     - The speculative windows and their relabel are removed with the
+       late FFT stream of CR-14, so every window command is delivered (FFT
+       section 3.1).
+     - Assertions ``collect_delivered``, ``drop_after_flush`` and
+       ``flush_no_take`` run in every simulation.
    * - R3-13
      - ``cold_acq_1k_dx12``: LLR signs agreed with the float receiver on
        0.915 of the cells while the MER agreed.

@@ -1741,13 +1741,11 @@ detector, pilot tracking and the FFT. Every pulse lasts one clock.
        missing (section 9.3). During a trial it is high from the anchor until
        the trial is resolved.
    * - fft_drop
-     - The FFT discards the symbols it has collected but not computed. A
-       speculative window (deliver = 0) and its waiting command are kept.
+     - The FFT discards the symbols it has collected but not computed.
        The drop comes one clock after the acq_start or timer_stop pulse of
        its decision. Window control takes no descriptor in the clock of that
-       pulse, so no window command reaches the FFT in the clock of a drop,
-       and a relabel never meets one. fft_hold is high from the decision to
-       the drop.
+       pulse, so no window command reaches the FFT in the clock of a drop.
+       fft_hold is high from the decision to the drop.
    * - fft_eof
      - The frame has ended early. An end-of-frame marker follows the last
        computed symbol.

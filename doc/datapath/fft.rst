@@ -122,18 +122,9 @@ At most one command can wait for its start sample. A command may arrive while
 the previous window is still being collected, but it must arrive before its
 own start sample, and windows never overlap. Both are asserted.
 
-A command with ``desc.deliver`` = 0 is speculative (Interface Specification,
-section 9.3). It is collected only into a set that is free at its start
-sample, and it raises no overflow when none is. It is not accepted as a
-symbol: no job is queued at its claim, and at its last sample its set is
-freed without a compute. A command with ``desc.deliver`` = 1 whose start
-equals that of the speculative window being collected, or of the one claimed
-in the same clock, relabels it. The job is queued at that clock with the
-descriptor and move of the command, and the collection goes on as an ordinary
-window. A command with ``desc.deliver`` = 1 and any other start frees a
-speculative window being collected, because the two may overlap. A command
-with ``desc.deliver`` = 1 whose start sample has already passed and that
-relabels nothing is lost: it is handled as an overflow of that window.
+Every command carries ``desc.deliver`` = 1, which is asserted. A command
+whose start sample has already passed is lost, and it is handled as an
+overflow of that window.
 
 3.2 Compute
 -----------
@@ -181,9 +172,8 @@ order. The rules are given in the table below.
      - The waiting command, the set being collected and every full set
        are discarded and their symbols never leave. Sets already computing
        or unloading are not affected. A command arriving in the same cycle
-       is kept, and so are a speculative window and a waiting speculative
-       command.
-   * - Lost command (start passed, no relabel)
+       is kept.
+   * - Lost command (start passed)
      - As for a window start with no free set, with the descriptor of the
        lost command.
 
@@ -429,14 +419,12 @@ The unit carries the concurrent assertions listed below.
        ``fft_collect_owner``
      - A set is claimed only when free, computed only when full, and
        written only by its owner
+   * - ``collect_delivered``
+     - Every window command has ``desc.deliver`` = 1
    * - ``collect_one_waiting``, ``collect_start_ahead``, ``collect_no_overlap``
      - One command waits at a time, it arrives before its start sample, and
-       windows do not overlap. A waiting speculative command can be replaced,
-       and a relabel arrives after its start.
-   * - ``collect_relabel_in_drop``, ``fft_one_first_job``,
-       ``fft_spec_free_collect``
-     - No relabel meets a drop, a relabel queues the only job of its clock,
-       and a freed speculative set was collecting
+       windows do not overlap. In drop mode a waiting command can be
+       replaced.
    * - ``fft_job_room``, ``fft_queue_room``
      - The output order and compute order queues never overflow
    * - ``fft_compute_budget``
@@ -625,17 +613,11 @@ largest size limited to 16K, in the Small build.
        end-of-frame marker with no window pending
    * - ``overflow``
      - Sink stalled over two 1K symbols, overflow, drop marker, and resume
-       at the next frame
+       at the next frame, then a command whose start has passed, which is
+       lost and drops its frame
    * - ``reset``
      - Datapath reset in the middle of an unload, and a window command in
        the first cycle after the reset
-   * - ``speculative``
-     - A speculative window that is freed unused, one relabelled while it is
-       collected after a drop and an end-of-frame marker and then held, a
-       waiting one kept through a drop and replaced by a command with its
-       start, one freed by a command with another start, and one that finds
-       no set during a sink stall, whose relabel is lost as an overflow and
-       drops the frame
    * - ``random``
      - Twenty-four windows of random size (1K to 4K), guard, level and phase
        ramp, commands that arrive while the previous window is collected,

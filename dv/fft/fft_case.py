@@ -53,15 +53,12 @@ class Case:
         im = np.clip(np.round(wave.imag), -TD_MAX - 1, TD_MAX).astype(int)
         self.samples.extend(zip(re.tolist(), im.tolist()))
 
-    def window(self, at, start, log2n, sym, slot, frame, move=0, ext=0, outcome="sym", deliver=1):
+    def window(self, at, start, log2n, sym, slot, frame, move=0, ext=0, outcome="sym"):
         """Window command issued before sample `at`; outcome is sym, drop or none."""
         size = log2n - 10
-        self.events.append((at, f"W {start} {size} {sym} {slot} {frame} {move} {ext} {self.seq} "
-                                f"{deliver}"))
+        self.events.append((at, f"W {start} {size} {sym} {slot} {frame} {move} {ext} {self.seq}"))
         entry = {"start": start, "log2n": log2n, "ext": ext, "move": move, "frame": frame,
                  "sym": sym, "seq": self.seq}
-        if not deliver:
-            return entry
         self.seq = (self.seq + 1) % 256
         if outcome == "sym":
             self.expect.append(dict(entry, kind="sym", carriers=CARRIERS[(log2n, ext)]))
@@ -215,13 +212,13 @@ def case_hold_drop(_log2_max):
 
 
 def case_overflow(_log2_max):
-    """Sink stalled across two symbols, drop until the next frame."""
+    """Sink stalled across two symbols, drop until the next frame, a lost command."""
     case = Case(seed=14)
     case.config["tail"] = 20000
     guard = 8
     period = 1024 + guard
     case.event(0, "R 0")
-    case.noise(period * 8, 1500.0)
+    case.noise(period * 10, 1500.0)
     case.window(0, guard, 10, 0, SLOT_P2, 0)
     case.window(period, period + guard, 10, 1, SLOT_DATA, 0)
     case.window(2 * period, 2 * period + guard, 10, 2, SLOT_DATA, 0, outcome="drop")
@@ -230,6 +227,11 @@ def case_overflow(_log2_max):
     case.window(4 * period, 4 * period + guard, 10, 4, SLOT_DATA, 0, outcome="none")
     case.window(5 * period, 5 * period + guard, 10, 0, SLOT_P2, 1)
     case.window(6 * period, 6 * period + guard, 10, 1, SLOT_DATA, 1)
+
+    # a command whose start has passed is lost and drops its frame
+    case.window(7 * period + 100, 7 * period + guard, 10, 0, SLOT_P2, 2, outcome="drop")
+    case.window(8 * period, 8 * period + guard, 10, 1, SLOT_DATA, 2, outcome="none")
+    case.window(9 * period, 9 * period + guard, 10, 0, SLOT_P2, 3)
     return case
 
 
@@ -249,57 +251,7 @@ def case_reset(_log2_max):
     return case
 
 
-def case_speculative(_log2_max):
-    """Speculative windows: freed, relabelled after a drop, cancelled, lost."""
-    case = Case(seed=18, ready=80)
-    case.config["tail"] = 30000
-    guard = 8
-    period = 1024 + guard
-    case.noise(period * 20, 1200.0)
-
-    # a speculative window that nothing relabels leaves nothing
-    w0 = case.window(0, guard, 10, 0, SLOT_P2, 0)
-    case.window(period, period + guard, 10, 9, SLOT_DATA, 0, outcome="none", deliver=0)
-
-    # relabelled while collected, after the drop and end of frame of a trial
-    start = 2 * period + guard
-    case.window(start - 600, start, 10, 10, SLOT_DATA, 0, outcome="none", deliver=0)
-    case.event(start + 60, "H 1")
-    case.event(start + 70, "D")
-    case.event(start + 70, "E")
-    case.marker(w0, MARK_EOF)
-    case.window(start + 75, start, 10, 0, SLOT_P2, 1)
-    case.window(start + period - 600, start + period, 10, 1, SLOT_DATA, 1)
-    case.event(start + period + 200, "H 0")
-
-    # a waiting speculative window outlives a drop, and a regular command
-    # with its start takes its place
-    start = 5 * period + guard
-    case.window(start - 900, start, 10, 11, SLOT_DATA, 1, outcome="none", deliver=0)
-    case.event(start - 500, "D")
-    case.window(start - 400, start, 10, 0, SLOT_P2, 2)
-
-    # a regular command with another start ends a speculative collection
-    start = 7 * period + guard
-    case.window(start - 500, start, 10, 12, SLOT_DATA, 2, outcome="none", deliver=0)
-    case.window(start + 300, start + period - 100, 10, 1, SLOT_DATA, 2)
-
-    # no free set at the speculative start, so its relabel is lost
-    case.event(10 * period + 500, "R 0")
-    start = 11 * period + guard
-    case.window(start - 500, start, 10, 0, SLOT_P2, 3)
-    case.window(start + period - 500, start + period, 10, 1, SLOT_DATA, 3)
-    start += 2 * period
-    case.window(start - 500, start, 10, 13, SLOT_DATA, 3, outcome="none", deliver=0)
-    case.window(start + 70, start, 10, 0, SLOT_P2, 4, outcome="drop")
-    case.window(start + period - 500, start + period, 10, 1, SLOT_DATA, 4, outcome="none")
-    case.event(start + period + 100, "R 80")
-    start += 3 * period
-    case.window(start - 500, start, 10, 0, SLOT_P2, 5)
-    return case
-
-
-CASES = {"speculative": case_speculative, "sizes": case_sizes, "b2b": case_b2b, "hold_drop": case_hold_drop,
+CASES = {"sizes": case_sizes, "b2b": case_b2b, "hold_drop": case_hold_drop,
          "overflow": case_overflow, "reset": case_reset, "b2b_max": case_b2b_max,
          "random": case_random}
 

@@ -153,27 +153,15 @@ module zb_fft_tb;
     int move;
     int ext;
     int seq;
-    int deliver;
     int level;
     case (kind)
       "W": begin
         void'($fscanf(
-            fd_evt,
-            "%d %d %d %d %d %d %d %d %d",
-            start,
-            size,
-            sym_idx,
-            slot,
-            frame,
-            move,
-            ext,
-            seq,
-            deliver
+            fd_evt, "%d %d %d %d %d %d %d %d", start, size, sym_idx, slot, frame, move, ext, seq
         ));
         if (size < 0 || size > 5 || sym_idx < 0 || sym_idx >= (1 << SymW) || slot < 0 || slot > 4
             || frame < 0 || frame >= (1 << FrmW) || move < -(1 << (MoveW - 1))
-            || move >= (1 << (MoveW - 1)) || ext < 0 || ext > 1 || seq < 0 || seq >= (1 << SeqW)
-            || deliver < 0 || deliver > 1)
+            || move >= (1 << (MoveW - 1)) || ext < 0 || ext > 1 || seq < 0 || seq >= (1 << SeqW))
         begin
           $fatal(1, "window command field out of range at sample %0d", start);
         end
@@ -186,7 +174,7 @@ module zb_fft_tb;
         win.desc.frame_idx = FrmW'(frame);
         win.desc.ext = ext[0];
         win.desc.seq = SeqW'(seq);
-        win.desc.deliver = deliver[0];
+        win.desc.deliver = 1'b1;
         win_valid = 1'b1;
         tick();
         win_valid = 1'b0;

@@ -135,8 +135,8 @@ module zb_fft_formal
   // Window control
   // ===========================================================================
   // Window control numbers the samples one by one and sends each command
-  // before its start sample, and a regular window starts only after the one
-  // in collection ends. These are the input assertions of zb_fft_collect.
+  // before its start sample, and a window starts only after the one in
+  // collection ends. These are the input assertions of zb_fft_collect.
   logic             seen_q;
   logic [SidxW-1:0] last_idx_q;
 
@@ -155,9 +155,9 @@ module zb_fft_formal
       assume (!(td_valid_i && seen_q) || td_i.idx == last_idx_q + 1'b1);
       assume (!(u_fft.u_collect.accept_cmd && seen_q) || $signed(win_i.start - last_idx_q) > 0);
       assume (!(u_fft.u_collect.accept_cmd && td_valid_i) || td_i.idx != win_i.start);
-      assume (!u_fft.u_collect.start || !u_fft.u_collect.active_q || u_fft.u_collect.spec_cancel);
-      assume (!(win_valid_i && u_fft.u_collect.armed_q && !u_fft.u_collect.start && !drop_i &&
-                !u_fft.u_collect.cmd_spec) ||
+      assume (!win_valid_i || win_i.desc.deliver);
+      assume (!u_fft.u_collect.start || !u_fft.u_collect.active_q);
+      assume (!(win_valid_i && u_fft.u_collect.armed_q && !u_fft.u_collect.start && !drop_i) ||
               (u_fft.u_collect.dropping_q && !u_fft.u_collect.resume));
     end
   end

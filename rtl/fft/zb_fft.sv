@@ -48,16 +48,6 @@ module zb_fft
   zb_sym_desc_t claim_desc;
   logic overflow;
   zb_sym_desc_t overflow_desc;
-  logic claim_spec;
-  logic claim_regular;
-  logic relabel;
-  logic relabel_set;
-  zb_sym_desc_t relabel_desc;
-  logic signed [MoveW-1:0] relabel_move;
-  logic spec_free;
-  logic col_spec;
-  logic col_done_spec;
-  logic col_full;
   logic col_set;
   logic col_wr_valid;
   logic [1:0] col_wr_bank;
@@ -122,32 +112,18 @@ module zb_fft
       .claim_desc_o   (claim_desc),
       .overflow_o     (overflow),
       .overflow_desc_o(overflow_desc),
-      .claim_spec_o   (claim_spec),
-      .relabel_o      (relabel),
-      .relabel_set_o  (relabel_set),
-      .relabel_desc_o (relabel_desc),
-      .relabel_move_o (relabel_move),
-      .spec_free_o    (spec_free),
-      .col_spec_o     (col_spec),
       .col_set_o      (col_set),
       .wr_valid_o     (col_wr_valid),
       .wr_bank_o      (col_wr_bank),
       .wr_req_o       (col_req),
       .done_o         (col_done),
-      .done_spec_o    (col_done_spec),
       .done_mag_o     (col_mag)
   );
-
-  assign claim_regular = claim && !claim_spec;
-  // a speculative window that ends without a relabel frees its set
-  assign col_full = col_done && !col_done_spec;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_desc_q <= '0;
-    end else if (relabel) begin
-      last_desc_q <= relabel_desc;
-    end else if (claim_regular) begin
+    end else if (claim) begin
       last_desc_q <= claim_desc;
     end
   end
@@ -167,9 +143,7 @@ module zb_fft
             end
           end
           SET_COLLECT: begin
-            if (drop_i && !col_spec) begin
-              set_state_q[s] <= SET_FREE;
-            end else if (spec_free || (col_done && col_done_spec)) begin
+            if (drop_i) begin
               set_state_q[s] <= SET_FREE;
             end else if (col_done) begin
               set_state_q[s] <= SET_FULL;
@@ -229,10 +203,10 @@ module zb_fft
       if (cmp_start) begin
         queue_q[0] <= queue_q[1];
       end
-      if (col_full) begin
+      if (col_done) begin
         queue_q[1'(queue_count_q-2'(cmp_start))] <= col_set;
       end
-      queue_count_q <= queue_count_q + 2'(col_full) - 2'(cmp_start);
+      queue_count_q <= queue_count_q + 2'(col_done) - 2'(cmp_start);
     end
   end
 
@@ -261,19 +235,14 @@ module zb_fft
   // ===========================================================================
   // Output order
   // ===========================================================================
-  assign push_first  = claim_regular || relabel || overflow;
+  assign push_first  = claim || overflow;
   assign push_second = eof_i;
 
   always_comb begin
     first_job      = '0;
     first_job.mark = MARK_DROP;
     first_job.desc = overflow_desc;
-    if (relabel) begin
-      first_job.mark = MARK_NONE;
-      first_job.set  = relabel_set;
-      first_job.move = relabel_move;
-      first_job.desc = relabel_desc;
-    end else if (claim_regular) begin
+    if (claim) begin
       first_job.mark = MARK_NONE;
       first_job.set  = claim_set;
       first_job.move = claim_move;
@@ -281,7 +250,7 @@ module zb_fft
     end
     second_job      = '0;
     second_job.mark = MARK_EOF;
-    second_job.desc = claim_regular ? claim_desc : last_desc_q;
+    second_job.desc = claim ? claim_desc : last_desc_q;
   end
 
   assign head_job = job_q[head_q];
@@ -441,9 +410,7 @@ module zb_fft
   `ZB_ASSERT(fft_start_full, cmp_start |-> set_state_q[queue_q[0]] == SET_FULL)
   `ZB_ASSERT(fft_job_room,
              job_count_q + JobCountW'(push_first) + JobCountW'(push_second) <= JobCountW'(JobDepth))
-  `ZB_ASSERT(fft_queue_room, col_full |-> queue_count_q < 2'(Sets) || cmp_start)
-  `ZB_ASSERT_NEVER(fft_one_first_job, relabel && (claim_regular || overflow))
-  `ZB_ASSERT(fft_spec_free_collect, spec_free |-> set_state_q[col_set] == SET_COLLECT)
+  `ZB_ASSERT(fft_queue_room, col_done |-> queue_count_q < 2'(Sets) || cmp_start)
   `ZB_ASSERT(fft_compute_budget, cmp_done |-> cmp_cycles_q <= cmp_budget)
   `ZB_ASSERT(fft_no_clip, !cmp_sat)
   `ZB_ASSERT(fft_log2_supported, claim |-> fft_log2(claim_desc.fft_size) <= FftLog2Max)
