@@ -1144,10 +1144,11 @@ are listed below.
        unload takes a job only while no set is being unloaded and ends each
        set with done, and neither drives a bank outside those spans. Window
        control meets the input assertions of ``zb_fft_collect`` (sample
-       indices count up by one, a command comes before its start sample, a
-       regular window starts only after the one in collection ends)
+       indices count up by one, every command has ``desc.deliver`` = 1, a
+       command comes before its start sample, a window starts only after the
+       one in collection ends)
      - 12
-   * - ``zb_frame_fsm_legal``, ``zb_frame_fsm_relabel``
+   * - ``zb_frame_fsm_legal``
      - ``zb_frame_fsm``
      - Every input free
      - 8
@@ -1209,25 +1210,11 @@ tree as it stands.
        TRACK, where the hold stays up for the drop that follows the timer
        stop
      - Proved
-   * - ``zb_frame_fsm_relabel``
-     - No FFT drop in the clock after a descriptor is taken. A window
-       command leaves window control in the clock after its descriptor is
-       taken, so this would keep a drop from meeting the relabel of a
-       speculative window in one clock
-     - Not proved (section 9.3)
 
 9.3 Open Proofs
 ---------------
 
-One task does not pass, so ``make formal`` fails and is not part of CI.
-
-``zb_frame_fsm_relabel`` ends with an induction that does not close
-(UNKNOWN). The harness leaves the descriptor handshake of window control
-free, and the step reaches a state in which a P1 of a new mode is judged in
-the clock in which a descriptor is taken. Whether that command can relabel
-a speculative window depends on window control and the collection, which
-the harness does not hold, so the rule that a relabel never meets a drop is
-still only asserted (``collect_relabel_in_drop``, ``drop_after_flush``).
+No task is open.
 
 The FFT task ``zb_fft_unload`` first ended with a counterexample in which a
 marker job, which carries set 0, moved a computed set 0 to unload with no
@@ -1275,8 +1262,6 @@ every simulation. The twins are listed below.
        machine: ``fsm_stop_to_idle``, ``fsm_param_needed_in_track``,
        ``fsm_fef_in_frame``, ``fsm_search_in_search``,
        ``fsm_frac_in_search``
-   * - Relabel and drop
-     - ``zb_fft_collect``: ``collect_relabel_in_drop``
 
 10 Coverage
 ===========

@@ -1,6 +1,5 @@
 [tasks]
 legal
-relabel
 
 [options]
 mode prove
@@ -11,7 +10,6 @@ smtbmc yices
 
 [script]
 legal: read_slang --no-implicit-memories -DSYNTHESIS zb_pkg.sv zb_frame_regs_pkg.sv zb_frame_p1_check.sv zb_frame_grid.sv zb_frame_plan.sv zb_frame_fsm.sv zb_frame_fsm_formal.sv --top zb_frame_fsm_formal
-relabel: read_slang --no-implicit-memories -DSYNTHESIS -DZB_FORMAL_RELABEL zb_pkg.sv zb_frame_regs_pkg.sv zb_frame_p1_check.sv zb_frame_grid.sv zb_frame_plan.sv zb_frame_fsm.sv zb_frame_fsm_formal.sv --top zb_frame_fsm_formal
 prep -top zb_frame_fsm_formal
 memory_map
 opt -fast

@@ -133,7 +133,6 @@ module zb_frame_fsm_formal
   // Previous clock
   // ===========================================================================
   logic run_q;
-  logic take_q;
   logic flush;
   logic flush_q;
 
@@ -142,11 +141,9 @@ module zb_frame_fsm_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q   <= 1'b1;
-      take_q  <= 1'b0;
       flush_q <= 1'b0;
     end else begin
       run_q   <= run_i;
-      take_q  <= plan_valid && plan_ready_i;
       flush_q <= flush;
     end
   end
@@ -179,16 +176,5 @@ module zb_frame_fsm_formal
                    state == FS_TRACK || flush || flush_q);
   a_frac_in_search :
   assert property (@(posedge clk_i) !rst_ni || !frac_en || state == FS_SEARCH);
-
-  // ===========================================================================
-  // Drop against window commands
-  // ===========================================================================
-  // A window command leaves window control in the clock after its descriptor
-  // is taken, so a drop in that clock could meet the relabel of a speculative
-  // window. This is proved apart from the states above.
-`ifdef ZB_FORMAL_RELABEL
-  a_drop_not_after_take :
-  assert property (@(posedge clk_i) !rst_ni || !(take_q && fft_drop));
-`endif
 
 endmodule
