@@ -403,9 +403,9 @@ list of the README.
      - Window control passes the FFT its sample stream 256 samples late
        (window control section 6.5), so the window of P2 symbol 0 after a
        re-anchor lies ahead of the FFT at every guard.
-     - ``test-window``, ``test-frame``. The three cases now
-       acquire within two frames and fail on signal quality (known issue).
-       ``make test-acq-sweep`` gives 23 of 23 within two frames.
+     - ``test-window``, ``test-frame``, and ``fft_size_change_1k_gi128``
+       passes. ``make test-acq-sweep`` gives 20 of 23 within two frames
+       (known issue).
    * - CR-15
      - ``fft_size_change_stale_bank``: a commit that takes effect with fewer
        than Dy-1 data symbols left in the frame starts an unseeded
