@@ -195,14 +195,14 @@ run again on the tree as it stands.
 | Use case 3, LLR signs against an exhaustive float max-log demapper on the block's own cells (`llr_quality_1k`) | at least 99.9 percent per constellation | 100 percent for every constellation, rotated and not | `make test` |
 | Use case 3, LLR signs against the float receiver at Dx 12 and 24 (`llr_dx12_1k`, `llr_dx24_2k`) | at least 99.9 percent | 98.804 and 93.435 percent (known issues) | `make test` |
 | Use case 4, 32K, guard 1/128, strobes 5 clocks apart, 256QAM, sink ready 70 percent (`throughput_32k`) | no overflow, latency at most Dy + 2 = 6 symbol periods | no overflow, latency 4.34 median, 4.41 worst | `make test` |
-| Use case 2, cold acquisition over 23 seeded modes | 95 percent pass within two frames | stopped after 15 of 23 cases, before the equalizer fix of CR-48: 13 gave their first data beat within two frames, 2 also passed every check of their own (known issues) | `make test-acq-sweep` |
+| Use case 2, cold acquisition over 23 seeded modes | 95 percent pass within two frames | 20 of 23 give their first data beat within two frames (`acq_1k_rot` 2.017, `acq_32k_gi128` 2.096 and `acq_32k_gi19` 2.505 frames miss), and 11 of the 23 miss their LLR sign check (0.842 to 0.9988), measured on the branch that removed the speculative FFT path (known issue) | `make test-acq-sweep` |
 | Use case 1, 32K, guard 1/128, 256QAM, 25 dB, 0 dB echo at 90 percent of the guard (`sfn_echo_32k`, the CI case) | MER within 0.5 dB of the float model, every window ISI-free | 12.24 dB against 13.11 dB, missed (known issue) | `make test` |
 | Use case 1, the same channel over 61 symbols (`sfn_echo_32k_frames`) | MER within 0.5 dB of the float model, every window ISI-free | 9.45 dB against 8.51 dB, 59 windows all ISI-free from the first delivered symbol, earlier tree (not run on this one) | `make test-sfn-echo-long` |
 | Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, 212 windows in the zone, MER 17.63 dB against 18.15 dB (0.02 dB short), earlier tree (window control branch) | `make test-track-200` |
 | 0 dB echo at 10, 50 and 90 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model, every window ISI-free from the first delivered symbol | 21 of 21 pass, every window in the zone from the first delivered symbol | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
 | Top level, cases and bench tests run, some cases also on the Small build | every run | 124 of 150 pass, 26 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`) | `make test` |
-| Proofs at small sizes | every task proved | 8 of 9 tasks: FIFO at depths 2, 3 and 4, output stage, APB register file, FFT set ownership and unload, frame states; the relabel task does not close (known issues) | `make formal` |
+| Proofs at small sizes | every task proved | FFT set ownership and unload and the frame states (with the restored frame-hold property, k-induction at depth 8) prove on this tree; the FIFO, output stage and APB register file tasks proved on an earlier tree and were not run again | `make formal` |
 | Line and branch coverage, top-level bench, short set of 35 cases and 6 bench tests | 90 percent | 96.8 percent of lines and 95.8 percent of branches, 90 of 138 covergroup bins, earlier tree | `make coverage COV_SET=short` |
 | Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | -1.466 ns slow (a CORDIC stage of the guard metric), 7.614 ns fast, 591,232 cells, on the tree before the frame sequencing and timing fixes of this round (known issue) | `make -C syn flat FLAT=large` |
 | Soft reset paths through the clear arcs into hard-reset registers, flat Large top | no negative setup or hold slack | setup -2.479 ns slow and 7.843 ns fast, hold 1.384 and 0.445 ns, before every report of a soft-reset datapath was blocked by the hard-reset copy of CTRL.SOFT_RST (known issue) | `make -C syn flat FLAT=large` |
@@ -276,18 +276,15 @@ yet built. The failing top-level runs are listed with their reasons in
   max-log on its own cells. Cause not found.
 - `rotated_join_1k`: one cell of the joined block is paired with neither
   partner in the check.
-- Use case 2: `make test-acq-sweep` was last run before the equalizer fix
-  of CR-48 and stopped after 15 of 23 cases (13 within two frames, 2 passing
-  every check). A MISO or extended-carrier commit with Dy 16, or close to
-  the frame end, still waits for the next frame.
+- Use case 2: `make test-acq-sweep` gives 20 of 23 cases within two frames
+  against 95 percent, and 11 of the 23 miss their LLR sign check (0.842 to
+  0.9988), causes not analysed. A MISO or extended-carrier commit with Dy
+  16, or close to the frame end, still waits for the next frame.
 - `p1_false_peaks_32k`: a frame must hold first_sym symbols after its P1
   (7 at 32K, 7 or 8 at 8K and 11 to 13 at the other sizes) to be acquired,
   as the interface specification states.
-- `make formal`: the relabel task of the frame state machine does not close
-  (its harness leaves the descriptor handshake of window control free), so
-  the target fails and is not part of CI. Since the FFT takes its samples
-  256 samples late, window control sends no speculative window, and the
-  FFT's speculative-window and relabel logic is no longer reached.
+- `make formal` is not part of CI, and its FIFO, output stage and APB
+  tasks were not run on this tree.
 - With the FFT sample delay every trial windows P2 symbol 0 itself, which
   clears the candidate of the learned frame length, so no frame length is
   learned in practice and a missing P1 without a bank is neither counted
