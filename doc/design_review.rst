@@ -743,13 +743,12 @@ still fails is on the known-issues list of the README and in
      - ``test-window`` checks the placement bit for bit. Every window of the
        21 ``guard_echo_1k_*`` cases lies in the ISI-free zone from the first
        delivered symbol, and the window check has no allowance before the
-       first placement, and 20 of the 21 cases pass.
-       ``guard_echo_1k_1_128_p90`` (zone 0.8 samples) gets its first window
-       at -0.5 samples, and a later profile moves it 0.2 to 0.5 samples past
-       the zone. The prefix difference is not invariant to the carrier
+       first placement, and all 21 cases pass since a placed window is
+       centred on the once-rounded mean of the path delays (window control
+       section 7.6). The prefix difference is not invariant to the carrier
        offset left at the time of the placement, and ``cfo_both_integer_2k``,
-       ``cfo_data_half_2k``, ``cfo_data_integer_2k`` and ``p1_jitter_gi8``
-       fail since this change (regressions, known issues). Open.
+       ``cfo_data_half_2k`` and ``cfo_data_integer_2k`` fail since this
+       change (regressions, known issues). Open.
    * - R3-2
      - 1K, 0.9-guard echo, guards 19/128 and 1/4. After a first placement
        that moved the window by 62 or 92 samples, the following symbols were

@@ -1045,11 +1045,11 @@ change of the failure is seen.
 ========
 
 The bench builds on both file lists and runs every case and directed test
-listed in section 5. The latest run of ``make test`` on the tree as it stands
-gave 150 top-level runs, of which 124 passed and 26 failed on exactly their
-listed checks at their listed figures (``dv/tb/known_failing.txt``). In the
-bit-true cases every beat matched ``expect.hex``. The failures group as
-listed below.
+listed in section 5. The latest run of ``bash .ci/run`` in a clean clone of
+the tree as it stands gave 150 top-level runs, of which 131 passed and 19
+failed on exactly their listed checks at their listed figures
+(``dv/tb/known_failing.txt``). In the bit-true cases every beat matched
+``expect.hex``. The failures group as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1058,18 +1058,13 @@ listed below.
    * - Runs
      - Cause
    * - ``cfo_both_integer_2k``, ``cfo_data_half_2k``,
-       ``cfo_data_integer_2k``, ``p1_jitter_gi8``
+       ``cfo_data_integer_2k``
      - Regressions since the first windows are placed from the prefix
        difference, which a residual carrier offset disturbs (R3-1)
-   * - ``track_ramp_8k``, ``eqcell_dx12_1k``, ``miso_dx3_1k``,
-       ``window_move_mid_frame_1k``, ``p1_late_path_32k``
+   * - ``track_ramp_8k``, ``window_move_mid_frame_1k``, ``p1_late_path_32k``
      - Regressions on an earlier merged tree, causes not isolated
-   * - ``guard_echo_1k_1_128_p90``, ``sfn_echo_32k``
-     - A profile moves the window past the 0.8-sample zone, and the 32K
-       echo case misses its MER after the first-window placement
-   * - ``signal_loss_frac_1k_gi128``, ``cold_start_fef_1k_gi128``
-     - At 1K guard 1/128 single symbols are 0.5 to 1.6 dB below the float
-       model on a clean path, cause not isolated
+   * - ``sfn_echo_32k``
+     - The 32K echo case misses its MER after the first-window placement
    * - ``sfn_late_lock_dx12``
      - A Dx 12 profile reads the early path aliased (R3-3)
    * - ``llr_dx12_1k``, ``llr_dx24_2k``, ``cold_acq_2k_rot``
@@ -1078,23 +1073,14 @@ listed below.
    * - ``int_slip_1k``, ``int_slip_m2_1k``
      - P2 symbol 0 of the frame after a removed slip takes the noise
        variance of a symbol equalized from slipped pilots (R3-16)
-   * - ``signal_loss_1k_gi128``
-     - The recovered frame is acquired at data symbol 21, and its three
-       delivered symbols leave with a zero channel that the recovery check
-       still measures
-   * - ``lone_dy2_symbol_8k``
-     - The check asks for the MER of a symbol that the channel estimator
-       now flags by a zero channel (R3-11)
-   * - ``miso_window_move_1k``, ``miso_8k``, ``miso_dx24_1k``,
-       ``miso_dx24_1k_gi128``
+   * - ``p1_jitter_gi8``, ``miso_8k``, ``signal_loss_1k_gi128``,
+       ``lone_dy2_symbol_8k``
+     - Symbols whose grid points have no pilot occurrence leave with a zero
+       channel (Channel Estimator, section 5.5.1), and the checks still
+       count their cells or their MER
+   * - ``miso_window_move_1k``, ``miso_8k``
      - MISO cells give no MER, and a mid-frame move costs both receivers
-       about 14 dB (R3-19). In ``miso_8k`` the first data window of the
-       acquisition frame is placed at symbol 9, two symbols after the timer
-       start, so symbols 9 and 10 have grid points without an occurrence
-       (Channel Estimator, section 5.5.1) and leave with CSI 0 and every LLR
-       0, and the LLR signs agree with the float receiver on 0.78753. At Dx
-       24 every frame is about 1 dB below the float model, whose timing is
-       ideal (R4-6)
+       about 14 dB (R3-19)
    * - ``p1_false_peaks_32k``
      - Frames shorter than the guard search (CR-17)
 

@@ -201,8 +201,8 @@ run again on the tree as it stands.
 | Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, 212 windows in the zone, MER 17.63 dB against 18.15 dB (0.02 dB short), earlier tree (window control branch) | `make test-track-200` |
 | 0 dB echo at 10, 50 and 90 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model, every window ISI-free from the first delivered symbol | 21 of 21 pass, every window in the zone from the first delivered symbol | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
-| Top level, cases and bench tests run, some cases also on the Small build | every run | 124 of 150 pass, 26 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`) | `make test` |
-| Proofs at small sizes | every task proved | FFT set ownership and unload and the frame states (with the restored frame-hold property, k-induction at depth 8) prove on this tree; the FIFO, output stage and APB register file tasks proved on an earlier tree and were not run again | `make formal` |
+| Top level, cases and bench tests run, some cases also on the Small build | every run | 131 of 150 pass, 19 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`) | `make test` |
+| Proofs at small sizes | every task proved | 8 of 8 tasks: FIFO at depths 2, 3 and 4, output stage, APB register file, FFT set ownership and unload, frame states with the restored frame-hold property (k-induction at depth 8) | `make formal` |
 | Line and branch coverage, top-level bench, short set of 35 cases and 6 bench tests | 90 percent | 96.8 percent of lines and 95.8 percent of branches, 90 of 138 covergroup bins, earlier tree | `make coverage COV_SET=short` |
 | Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | -1.466 ns slow (a CORDIC stage of the guard metric), 7.614 ns fast, 591,232 cells, on the tree before the frame sequencing and timing fixes of this round (known issue) | `make -C syn flat FLAT=large` |
 | Soft reset paths through the clear arcs into hard-reset registers, flat Large top | no negative setup or hold slack | setup -2.479 ns slow and 7.843 ns fast, hold 1.384 and 0.445 ns, before every report of a soft-reset datapath was blocked by the hard-reset copy of CTRL.SOFT_RST (known issue) | `make -C syn flat FLAT=large` |
@@ -283,8 +283,7 @@ yet built. The failing top-level runs are listed with their reasons in
 - `p1_false_peaks_32k`: a frame must hold first_sym symbols after its P1
   (7 at 32K, 7 or 8 at 8K and 11 to 13 at the other sizes) to be acquired,
   as the interface specification states.
-- `make formal` is not part of CI, and its FIFO, output stage and APB
-  tasks were not run on this tree.
+- `make formal` passes on this tree but is not part of CI.
 - With the FFT sample delay every trial windows P2 symbol 0 itself, which
   clears the candidate of the learned frame length, so no frame length is
   learned in practice and a missing P1 without a bank is neither counted
