@@ -152,8 +152,10 @@ Each testbench is built once per build with warnings fatal (top-level
 waivers with reasons in `dv/tb/tb.vlt`). Every top-level case and bench test
 is a target of its own (for example `make tb-run-awgn_1k`), so cases and unit
 benches run side by side. `make test-top` prints one line per run with its
-time and ends with the pass and fail counts. Runs listed in
-`dv/tb/known_failing.txt` are printed with their reason but not counted.
+time and ends with the pass and fail counts. A run listed in
+`dv/tb/known_failing.txt` is printed as known and not counted only when each
+of its failed checks is listed for it and within its listed figure; any
+other failure fails the run.
 
 CI (`.ci/run`) installs the Python packages, runs `make lint test elab` and
 then `make mutants`. Outside CI are the following targets, because each
