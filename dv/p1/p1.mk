@@ -53,3 +53,22 @@ test-p1: $(addprefix p1-run-,$(P1_CASES))
 
 p1-metric:
 	$(PYTHON) $(P1_DIR)/p1_metric.py
+
+# FRAC under a 0 dB echo, outside CI (about four minutes on three jobs). The
+# bench sweeps delay and phase up to the longest guard, and the TRACK runs add
+# the residual that the carrier loop leaves.
+P1_ECHO_CHUNKS := 0 1 2 3 4 5 6 7
+P1_ECHO_DIR    := $(P1_BUILD)/echo_sweep
+P1_ECHO_TRACK  := frac_echo_1k_gi4 frac_echo_2k_gi4 frac_echo_8k_gi4
+
+.PHONY: p1-frac-echo $(addprefix p1-echo-chunk-,$(P1_ECHO_CHUNKS))
+
+$(addprefix p1-echo-chunk-,$(P1_ECHO_CHUNKS)): p1-echo-chunk-%: $(P1_BUILD)/Vtb_p1_detect
+	@d=$(P1_ECHO_DIR)/chunk$*; rm -rf $$d; \
+	$(PYTHON) $(P1_DIR)/p1_echo.py gen $$d --chunk $* --chunks $(words $(P1_ECHO_CHUNKS)) && \
+	$(P1_BUILD)/Vtb_p1_detect +dir=$$d +verilator+rand+reset+2 > $$d/sim.log 2>&1 && \
+	! grep -q "assertion" $$d/sim.log && touch $$d/done || tail -5 $$d/sim.log
+
+p1-frac-echo: $(addprefix p1-echo-chunk-,$(P1_ECHO_CHUNKS)) $(addprefix tb-run-,$(P1_ECHO_TRACK))
+	@$(PYTHON) $(P1_DIR)/p1_echo.py report $(addprefix $(P1_ECHO_DIR)/chunk,$(P1_ECHO_CHUNKS)) \
+	  --track $(addprefix $(LONG_CASES)/,$(P1_ECHO_TRACK))

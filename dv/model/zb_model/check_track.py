@@ -432,9 +432,11 @@ def mer_history(checker):
 
 
 def p1_frac(checker):
-    """Logged P1_LAST1 reads: a passed result with FRAC within the bound."""
+    """Logged P1_LAST1 reads: a passed result with FRAC within the bound.
+    With passed_only false a result that failed its decode counts too."""
     regs = read_header()
     limit = checker.check["p1_frac"]["limit"]
+    passed_only = checker.check["p1_frac"].get("passed_only", True)
     words = [(value, sample) for addr, value, sample in read_values(checker.outdir)
              if addr == regs["ZB_REG_P1_LAST1"]]
     if not words:
@@ -442,13 +444,15 @@ def p1_frac(checker):
     misses = []
     for word, sample in words:
         frac = signed(word & regs["ZB_P1_LAST1_FRAC_MASK"])
-        passed = bool(word & regs["ZB_P1_LAST1_VALID"]) and bool(word & regs["ZB_P1_LAST1_OK"])
+        ok = bool(word & regs["ZB_P1_LAST1_OK"])
+        passed = bool(word & regs["ZB_P1_LAST1_VALID"]) and (ok or not passed_only)
         verdict = "ok" if passed and abs(frac) <= limit else "MISS"
-        checker.report.append("P1_LAST1 %08x at input sample %d: FRAC %+d LSB, OK %d, target a passed P1 "
-                              "within %d LSB: %s" % (word, sample, frac, int(passed), limit, verdict))
+        checker.report.append("P1_LAST1 %08x at input sample %d: FRAC %+d LSB, OK %d, target %s P1 "
+                              "within %d LSB: %s" % (word, sample, frac, int(ok),
+                                                     "a passed" if passed_only else "any", limit, verdict))
         if verdict != "ok":
             misses.append("P1_LAST1 at input sample %d reads FRAC %+d LSB (OK %d), outside %d LSB"
-                          % (sample, frac, int(passed), limit))
+                          % (sample, frac, int(ok), limit))
     if misses:
         raise Miss("; ".join(misses))
 
