@@ -699,7 +699,10 @@ on samples that the NCO had already corrected, so it is the residual of the
 carrier offset at the time of that P1 and not the total offset, and 0xFFFF
 is -1. In TRACK it is the residual of the carrier loop. A P1 on a clean single
 path then reads within 64 LSB of 0, and under a 0 dB echo inside the guard
-within 256 LSB. The same bounds hold in SEARCH once the offset is cancelled,
+within 1,000 LSB for an echo delay of up to 256 samples and within 4,000 LSB
+for a longer one, except for a delay within one sample of 1,024 (the lag of
+the P1 correlator), where FRAC follows the phase of the echo and can take any
+value. The same bounds hold in SEARCH once the offset is cancelled,
 by NCO_FREQ or by an earlier P1. The total correction is NCO_FREQ
 plus the corrections applied since the datapath reset (section 9.1). The
 fields are listed below.

@@ -857,6 +857,15 @@ The long runs below sit outside ``make test`` (``dv/tb/long.mk``).
        and every miss printed
    * - ``make test-long``
      - All of the above
+   * - ``make p1-frac-echo``
+     - FRAC of P1_LAST under a 0 dB echo (Interface section 6.5). The P1
+       bench sweeps the echo delay from 1 to 8,192 samples in four or eight
+       phases, with the data and P2 symbols of every FFT size around each
+       P1, and prints the largest FRAC per delay range against its bound.
+       The long cases ``frac_echo_1k_gi4``, ``frac_echo_2k_gi4`` and
+       ``frac_echo_8k_gi4`` read P1_LAST1 in TRACK against the same bounds.
+       The target fails when a run does not complete, a bound is exceeded
+       or a TRACK case fails
 
 Every top-level case also runs the ISI-free-zone check
 (``zb_model.check_window``). A monitor logs every window command and slot

@@ -54,7 +54,7 @@ test-p1: $(addprefix p1-run-,$(P1_CASES))
 p1-metric:
 	$(PYTHON) $(P1_DIR)/p1_metric.py
 
-# FRAC under a 0 dB echo, outside CI (about four minutes on three jobs). The
+# FRAC under a 0 dB echo, outside CI (about five minutes on three jobs). The
 # bench sweeps delay and phase up to the longest guard, and the TRACK runs add
 # the residual that the carrier loop leaves.
 P1_ECHO_CHUNKS := 0 1 2 3 4 5 6 7

@@ -39,12 +39,13 @@ GRID = (
     (1120, 8192, 32, range(0, 360, 90), 1),
 )
 
-# delay ranges of the report, with the lag of the correlator kept apart
+# delay ranges of the report with the FRAC bound of each, and the lag of the
+# correlator kept apart with no bound
 RANGES = (
-    ("up to 256 samples", lambda d: d <= 256),
-    ("257 to 1,023 samples", lambda d: 256 < d <= 1023),
-    ("within 1 sample of 1,024", lambda d: 1023 < d < 1025),
-    ("1,025 to 8,192 samples", lambda d: d >= 1025),
+    ("up to 256 samples", lambda d: d <= 256, 1000),
+    ("257 to 1,023 samples", lambda d: 256 < d <= 1023, 4000),
+    ("within 1 sample of 1,024", lambda d: 1023 < d < 1025, None),
+    ("1,025 to 8,192 samples", lambda d: d >= 1025, 4000),
 )
 INTERP_TAPS = 32
 
@@ -159,8 +160,8 @@ def read_chunk(outdir):
 
 
 def report(outdirs):
-    worst = {label: None for label, _ in RANGES}
-    counts = {label: 0 for label, _ in RANGES}
+    worst = {label: None for label, _, _ in RANGES}
+    counts = {label: 0 for label, _, _ in RANGES}
     missing = []
     incomplete = []
     for outdir in outdirs:
@@ -171,23 +172,28 @@ def report(outdirs):
         for index, (_, _, end, delay, phase, size) in enumerate(segments):
             if not found[index]:
                 missing.append(f"{size}, delay {delay:g}, phase {phase}")
-            label = next(label for label, inside in RANGES if inside(delay))
+            label = next(label for label, inside, _ in RANGES if inside(delay))
             for frac, ok, got_end in found[index]:
                 counts[label] += 1
                 row = (abs(frac), frac, ok, delay, phase, size, got_end - end)
                 if worst[label] is None or row > worst[label]:
                     worst[label] = row
 
+    within = True
     print(f"P1 detector, 0 dB echo, {SNR_DB:g} dB SNR, no carrier offset, "
           f"threshold {P1_THRESHOLD / 65536:.2f}")
-    for label, _ in RANGES:
+    for label, _, bound in RANGES:
         row = worst[label]
         if row is None:
             print(f"  echo {label:<26} no P1 result")
             continue
         _, frac, ok, delay, phase, size, offset = row
-        print(f"  echo {label:<26} max |FRAC| {abs(frac):>5} LSB over {counts[label]:>5} results "
-              f"(FRAC {frac:+d}, OK {ok}, {size}, delay {delay:g}, phase {phase}, "
+        verdict = "no bound"
+        if bound is not None:
+            verdict = f"bound {bound}: " + ("ok" if abs(frac) <= bound else "MISS")
+            within &= abs(frac) <= bound
+        print(f"  echo {label:<26} max |FRAC| {abs(frac):>5} LSB over {counts[label]:>5} results, "
+              f"{verdict} (FRAC {frac:+d}, OK {ok}, {size}, delay {delay:g}, phase {phase}, "
               f"end {offset:+d} from the first path)")
     # a P1 that the detector misses leaves P1_LAST as it was
     print(f"  {len(missing)} P1s gave no result")
@@ -195,7 +201,7 @@ def report(outdirs):
         print(f"    {name}")
     for name in incomplete:
         print(f"  {name}: run did not complete")
-    return not incomplete
+    return within and not incomplete
 
 
 def report_track(case_dirs):

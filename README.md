@@ -169,6 +169,7 @@ would exceed the CI time aim on its own or does not pass yet:
 | `make coverage` | the top-level bench with line, branch and covergroup coverage; `COV_SET=short` runs the short set |
 | `make test-window-sweep` | the 60-case guard sweep at 1K, 8K and 32K |
 | `make p1-metric` | the P1 threshold measurement |
+| `make p1-frac-echo` | P1_LAST FRAC under a 0 dB echo, a P1 bench sweep of echo delay and phase and three TRACK runs, about five minutes |
 | `make test-sfn-echo-long`, `make test-track-200` | use case 1 |
 | `make test-acq-sweep` | use case 2, 23 seeded modes |
 | `make test-sfn-late-32k`, `make test-profile-axis-32k`, `make test-track-edge-32k` | 32K late lock, profile axis and tracking window cases |
@@ -187,6 +188,7 @@ run again on the tree as it stands.
 | FFT compute, 32K | about 65,600 clocks | 65,601 clocks | `make test-fft` |
 | P1 decode after the P1 end | at most 5,000 clocks | every result 4,102 clocks after its peak decision, at most 4,462 clocks after the P1 end | `make test-p1` |
 | P1 peak decisions against the model | same position and count | 9 of 9 runs | `make test-p1` |
+| P1_LAST FRAC under a 0 dB echo, on the P1 bench with the echo swept from 1 to 8,192 samples in four or eight phases amid the data and P2 symbols of every FFT size, 30 dB SNR (9,104 P1s), and read in TRACK (`frac_echo_1k_gi4` at 190 samples, `frac_echo_2k_gi4` at 230.4, `frac_echo_8k_gi4` at 1,843.2) | within 1,000 LSB up to 256 samples and 4,000 LSB beyond, none within one sample of 1,024 (Interface section 6.5) | bench 790 LSB up to 256 samples, 2,996 from 257 to 1,023 and 1,917 from 1,025 to 8,192, and up to 31,429 within one sample of 1,024; TRACK 223, 290 and 517 LSB | `make p1-frac-echo` |
 | Highest P1 correlator metric of a data or P2 prefix, every size and guard | below the reset threshold 0.45 | 0.323 (1K, guard 1/4), earlier tree | `make p1-metric` |
 | Guard found under a 0 dB echo at 10, 50 and 90 percent of every guard of the S2 group, 1K, 8K and 32K, 25 dB SNR | every case | 60 of 60 with the share test, before the last merges | `make test-window-sweep` |
 | Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16, MISO at Dx 3, 6 and 12, delay centring | every cell, H1 and H2 | every run (32 runs, with delay centring at moves of -180 to +243 samples) | `make test-chan_est` |
@@ -315,6 +317,13 @@ yet built. The failing top-level runs are listed with their reasons in
   failed its decode threshold on three of five frames in TRACK in a probe,
   and the frames were flywheeled. The decode of S1 and S2 under long strong
   echoes is not characterised.
+- Under a 0 dB echo of about 380 to 470 samples the P1 correlation stays
+  below the reset threshold for some echo phases, and the P1 gives no
+  result (3 of the 9,104 P1s of `make p1-frac-echo`).
+- `frac_echo_2k_gi4` and `frac_echo_8k_gi4`: under a 0 dB echo at 2K
+  (230.4 samples) and 8K (1,843.2 samples) with Dx 3 and Dy 4 the MER is
+  10 and 11 dB below the float model, with every window in the ISI-free
+  zone and with or without a carrier offset. Cause not analysed.
 - The bit-true chain model searches the guard at the Large stride, so the
   expected output of Small runs assumes the Large search. The Small guard
   cases compare by metric and are not affected.
