@@ -106,8 +106,7 @@ have no backpressure. Data ports hold their last value between strobes.
    * - ``guard_weak_i``
      - in
      - logic
-     - The newest tracking window of window control holds no prefix
-       (section 6.5)
+     - The loop gate judgement of window control (section 6.5)
    * - ``tick_valid_i``, ``tick_i``
      - in
      - ``zb_tick_t``
@@ -338,8 +337,10 @@ Both loops are integrators that reset to 0. Only adjacent symbols update
 them. A symbol is adjacent when it is chained (4.1) and its descriptor has
 the same ``frame_idx`` as the descriptor of the previous symbol and a
 ``sym_idx`` exactly one more (modulo 2^12). Each update is made within two
-clocks of its error, and none is made while ``cfg_i.hold_loops`` is 1, so
-the outputs then keep their values. The errors and the updates are given in
+clocks of its error, and none is made while ``cfg_i.hold_loops`` is 1 or
+the gate of section 6.5 is set. While ``cfg_i.hold_loops`` is 1 the outputs
+keep their values, and otherwise they change only by updates and by the
+restores of section 6.5. The errors and the updates are given in
 the table below, where n = log2 N of the measured symbol (10 for 1K to 15
 for 32K) and r = ``cfg_i.ratio[31:16]``.
 
@@ -409,39 +410,87 @@ terms of section 6.5), slopes are not taken into M and ``timing_settled_o``
 is low. The pilots of a slipped symbol sit off their positions, so its grid
 shows no path, and a delay profile of it would move the window.
 
-6.5 Loop Gate
--------------
+6.5 Loop Gate and Retraction
+----------------------------
 
 A symbol that holds noise, or whose pilots have slipped, gives errors that
 steer both loops away, and the symbols after a recovery then start from a
 wrong carrier and ratio. The loops therefore make no update while the gate
-below is set, in the same way as for a symbol that is not adjacent. The
-common phase and the integer check are unaffected.
+below is set, in the same way as for a symbol that is not adjacent. Both
+judgements can come after the errors of the symbols they concern, so the
+loops also keep checkpoints and remove the updates of those symbols when a
+judgement arrives late. The common phase and the integer check are
+unaffected.
 
-The gate is evaluated when the symbol's record enters the phase stage
-(the ``eos`` beat of its sums) and again at each update, and it is set when
-any of the following holds:
+The record of a symbol is the clock in which its sums enter the phase stage,
+6 clocks after its ``eos`` beat. Every symbol that passes the tap with an
+``eos`` beat has one, whether or not it is adjacent. The gate is evaluated
+at the record and again at each update, and it is set when any of the
+following holds:
 
-- ``guard_weak_i`` is high. The top drives it from the ``guard_weak``
-  field of window control, which is set when the prefix correlation of the
-  newest tracking window alone lies below ``cfg_i.loss_threshold`` in noise
-  standard deviations (Window Control, section 10.4). The loss test applies
-  the same threshold to eight windows, so one setting serves both at every
-  guard and stride.
+- ``guard_weak_i`` is high. The top drives it from the ``guard_weak`` field
+  of window control (Window Control, section 10.4), which judges the newest
+  tracking window alone where it holds at least 64 terms, and otherwise the
+  coherent sum of up to eight windows that the loss test uses.
 - ``guard_weak_i`` was high at the record of one of the two previous
   symbols, because the guard metric of a symbol is published up to two
-  symbols before its loop errors.
+  symbols before its loop errors, and the symbol after a weak one pairs
+  with it.
 - The integer check holds a slip (section 7.4): its last checked symbol had
   a winner other than 0, a step is pending, or its symbols are muted.
 - The integer check held a slip at the record of the previous symbol, whose
   sums pair it with the last slipped symbol.
 
-An update therefore needs three windows in a row that pass the threshold,
-which noise alone rarely does. A window of 8 terms (1K, guard 1/128) reads
-at most 2.83, so it passes the reset threshold only when 2|M|/F exceeds 0.8.
-A single path below about 6 dB SNR or a 0 dB echo beyond about 40 percent
-of that guard does not reach it, and the carrier and ratio then mostly keep
-their last values.
+At its record, the values of C and R are stored as the checkpoint of the
+symbol, so a checkpoint holds the loops as they were before any update from
+that symbol. The checkpoints of the last eight records are kept. The events
+below restore an older checkpoint, which removes every update made since it
+was stored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 32 32
+
+   * - Event
+     - Checkpoint restored
+     - Updates removed
+   * - Record of symbol X with ``guard_weak_i`` high
+     - That of symbol X - 8, in the clock of the record
+     - Those of symbols X - 8 to X - 1
+   * - Decision of the integer check on a checked symbol Y with a winner
+       other than 0 (section 7.3)
+     - That of symbol Y - 1, in the clock after the decision
+     - Those of symbols Y - 1 and Y
+
+Symbols are counted by their records, so X - 8 is the eighth record before
+that of X. A restore sets C, R and every newer checkpoint to the restored
+values, so a later restore cannot bring a removed update back, and an update
+in the same clock is dropped. R is limited to plus or minus m after a
+restore as after an update (6.3). Nothing is removed while
+``cfg_i.hold_loops`` is 1, and the checkpoints then take the held values.
+The restored values reach the NCO and the resampler at the next tick, as
+any change of C and R does (6.1, 6.2). Repeated events restore the same
+values, because a gated symbol makes no update.
+
+Where a tracking window holds fewer than 64 terms, a sum of up to eight
+windows turns weak some windows after the first window of noise, and the
+newest of its windows belongs to the symbol of the record or to one of the
+two after it. Eight records back therefore reach the oldest window of the
+sum, also across a P1 slot, after which the first P2 symbol has a record
+but no window. Where a window holds 64 terms or more, the window alone is
+judged, before the errors of its own symbol, and the restore then removes
+at most eight updates of symbols that carried signal.
+
+A slip in the middle of a symbol moves its pilots for part of it, so its
+integer check still reads winner 0 and the gate stays open, while its phase
+step and slope are already wrong. The next symbol is the first to read the
+slip, and its decision comes in the clock of its record, before its own
+errors. The restore at that decision removes the update of the part-slipped
+symbol after one tick at most. It is made at the first winner other than 0
+and not at the declared slip, because the update would otherwise steer the
+NCO for one more symbol period, and a winner that is not confirmed costs
+only one update. The second symbol of a slipped pair finds the update
+already removed.
 
 7 Integer Carrier Check
 =======================
@@ -546,6 +595,8 @@ The unit checks the properties below with concurrent assertions.
      - No sum enters the CORDIC while the halves of a CP sum are fed
    * - ``hold_moves_carrier``
      - C does not change in the clock after ``cfg_i.hold_loops`` is 1
+   * - ``retract_at_record``
+     - A decision with a winner other than 0 falls in the clock of a record
    * - ``cordic_overlap``
      - A sum never enters the CORDIC while the previous one is still in it
    * - ``slip_pending_muted``

@@ -1322,8 +1322,9 @@ A counter of weak symbols counts the weak published windows. A window that
 is not weak clears it. When the count reaches ``cfg_i.loss_syms``, ``lost``
 is high for one clock, in the clock in which the fields of that window
 change, and the counter and the sums restart from 0. A sum of fewer than
-eight windows is never weak, so neither a new acquisition nor the windows
-after a loss can report a loss before eight windows are measured. A
+eight windows never counts as weak here, so neither a new acquisition nor
+the windows after a loss can report a loss before eight windows are
+measured. A
 ``cfg_i.loss_syms``
 of 0 turns the detection off. Reset and ``acq_start_i`` clear the counter
 and the sums, and voided windows leave both unchanged. After the signal
@@ -1332,11 +1333,24 @@ reported at most ``7 + cfg_i.loss_syms`` windows after the last window of
 signal.
 The frame controller decides what a loss does to the frame state.
 
-``guard_weak`` is the same test with ``w = 1`` on ``guard_metric``, the
-window alone, and pilot tracking takes it as its loop gate (Pilot Tracking,
-section 6.5). It needs no history, so the first window of noise can set it,
-and one window of noise has about the same spread as a sum. It plays no
-part in the loss count.
+``guard_weak`` is the loop gate of pilot tracking (Pilot Tracking, section
+6.5). It is the weak test above, applied to a sum that holds at least 64
+terms where the mode allows it, and published with the other fields. It
+plays no part in the loss count.
+
+- With ``n >= 64`` it is the test with ``w = 1`` on ``guard_metric``, the
+  window alone.
+- With ``n < 64`` it is the test on the loss sum ``mw`` of the same window,
+  with w the windows that sum holds (1 to 8). A sum of fewer than eight
+  windows is judged as it stands.
+
+A sum of ``w n`` terms scores about ``2|M|/F * sqrt(w n)`` for a signal,
+and noise alone gives the same spread for every w, so the threshold of the
+loss test serves the gate as well. At 64 terms a 0 dB echo at 90 percent of
+the guard (``2|M|/F`` about 0.55) scores about 4.4. A window of 8 terms
+(1K, guard 1/128) would need ``2|M|/F`` above 0.8 to pass alone. Because a
+sum reacts to noise up to seven windows late, pilot tracking removes the
+loop updates of the symbols that such a sum covers when it turns weak.
 
 10.5 Status Fields
 ------------------

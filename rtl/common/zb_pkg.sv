@@ -358,7 +358,7 @@ package zb_pkg;
     logic signed [MoveW-1:0]  fine_timing;    // guard peak against the window, samples
     logic signed [PhaseW-1:0] frac_off;       // cyclic-prefix correlation phase
     logic [MetricW-1:0]       guard_metric;
-    logic                     guard_weak;     // newest window alone below loss_threshold
+    logic                     guard_weak;     // loop gate, window or sum below loss_threshold
     logic signed [MoveW-1:0]  path_first;     // earliest path against the grid, samples
     logic signed [MoveW-1:0]  path_last;      // latest path against the grid, samples
   } zb_win_stat_t;

@@ -71,8 +71,10 @@ What the block does today, each item exercised by the tests named below:
   the phase slope across carriers, and carrier and timing loops that steer
   the NCO and the resampler at symbol boundaries, updated only from adjacent
   symbols, skipped after a tracking window whose prefix correlation lies
-  below the loss threshold and while a carrier slip is
-  held, and held by CTRL.HOLD_LOOPS. A residual integer carrier offset is
+  below the loss threshold (on a sum of up to eight windows where a window
+  holds fewer than 64 terms) and while a carrier slip is held, with the
+  updates of the symbols that such a late judgement covers removed again,
+  and held by CTRL.HOLD_LOOPS. A residual integer carrier offset is
   found from the pilot powers and corrected at a symbol boundary.
 - Channel estimation at every size and pilot geometry (Dx 3 to 24, Dy 2, 4
   and 16): one carrier classifier whose tag also serves pilot tracking,
@@ -244,10 +246,6 @@ yet built. The failing top-level runs are listed with their reasons in
   placement symbols put the first window) and `miso_8k` (0.78753), and as
   a 0 dB recovery symbol in `signal_loss_1k_gi128` (the recovered frame is
   acquired at data symbol 21 of 24).
-- At 1K guard 1/128 a tracking window holds 8 terms, so the loop gate
-  passes only where 2|M|/F exceeds 0.8. Below about 6 dB SNR, or under a
-  0 dB echo beyond about 40 percent of the guard, the carrier and timing
-  loops mostly keep their last values.
 - Window control maps to 94,520 cells against the unit budget of 80,000.
 - `sfn_late_lock_dx12` and `sfn_late_lock_32k` (`make test-sfn-late-32k`):
   delay centring is built, but a Dx 12 profile reads the early path aliased
