@@ -632,7 +632,9 @@ the next frame, each followed by adjacent data or P2 symbols. The carrier
 and sampling offsets advance over the missing slots. A symbol that is not
 adjacent must report no error, and the word and ratio at the next tick must
 equal those at its own tick. Each adjacent symbol must report its phase step
-and, for kind CP, its slope within the 5.4 tolerance. The results of
+and, for kind CP, its slope within the 5.4 tolerance. The reference keeps
+the checkpoints of section 6.5 and restores them from the symbols that the
+test marks weak or moves by whole carriers. The results of
 ``make test-window`` are given in the table below.
 
 .. list-table::
@@ -652,6 +654,18 @@ and, for kind CP, its slope within the 5.4 tolerance. The results of
        are not adjacent
      - No update from the four, words unchanged at the next tick, every
        adjacent symbol updated, slopes within the tolerance
+   * - Carrier word offset 45,000 and -150 ppm, ``guard_weak_i`` high at
+       three symbols
+     - No update from those symbols and the two after them. At the tick
+       after the first weak record the word falls from 0x168C0 to 0xF670
+       and the ratio from 0x100F7DC7 to 0x100FADAA, the words of the tick
+       before the eighth symbol ahead of it
+   * - Same offsets, a symbol whose pilots turn by 0.2 turn and 0.3 samples
+       on their positions, then two symbols moved by one carrier
+     - The first symbol moves the word from 0xC250 to 0x423E0 and the ratio
+       from 0x100F6C98 to 0x100F8A13. The words at the tick after the first
+       moved symbol equal those before it, one slip of +1 is declared, and
+       the next tick raises the word by exactly 2^22
    * - Loops held again, carrier offset 90,000
      - Word and ratio unchanged
 

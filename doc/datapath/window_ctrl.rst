@@ -1419,8 +1419,11 @@ expected fields come from ``dv/window/gen_track_vectors.py``, which computes
 every window of section 10 with NumPy and the model CORDIC, and which also
 checks each measured signal window against the timing error and carrier
 offset the case was built with. The generator also requires
-``guard_weak`` to be clear in every signal window of 64 terms or more and
-never clear in two noise windows in a row. The cases are listed below, at
+``guard_weak`` to be set in no signal window judged on 64 terms or more.
+Once the judged windows hold noise alone, ``guard_weak`` must not be clear
+in two windows in a row where the window is judged alone, nor in three
+where a sum is judged, because a sum of noise changes by one window at a
+time. The cases are listed below, at
 25 dB SNR. Every field of every published window must equal the expected
 value, the number of published windows and of losses must match, and no
 other window may be published.
@@ -1461,12 +1464,21 @@ other window may be published.
      - ``abort_i`` (the stop of window control) inside the last term span of a
        window, during fourteen symbols of noise alone
      - That window voided, the weak count and the loss sums kept across the
-       abort, one loss (none in Small)
+       abort, one loss (none in Small). ``guard_weak`` judges the sum and is
+       set in the last 5 windows (Small 2 of the last 5)
    * - 1K, guard 1/128, noise
      - Ticks 2 samples late, 0.18 carriers, four symbols, then twelve of
        noise alone
-     - 15 windows, ``guard_weak`` in every noise window and in no signal
-       window, one loss
+     - 15 windows, one loss, ``guard_weak`` in no signal window and in the
+       last 7 of the 12 noise windows. The sums of the first five noise
+       windows still hold signal windows
+   * - 1K, guard 1/128, echo
+     - A 0 dB echo at 7 samples, 34 dB, ticks 1 sample late, 0.11 carriers,
+       fourteen symbols, then twelve of noise alone
+     - 25 windows, one loss. ``guard_weak`` in the first two windows (8 and
+       16 terms), in none of the other 11 signal windows and in the last 6
+       of the 12 noise windows. The window alone would be weak in 9 of the
+       13 signal windows
    * - 4K, guard 1/4, noise
      - Ticks 20 samples early, -0.09 carriers, three symbols, then eleven of
        noise alone (stride 1, Small 2)

@@ -26,6 +26,7 @@ SLOT_DATA = 2
 LOSS_SYMS = 2
 LOSS_THRESHOLD = 0x2400
 LOSS_WINDOWS = 8
+GATE_TERMS = 64
 
 
 def guard_len(log2n, guard):
@@ -100,16 +101,29 @@ def below_threshold(metric, windows, g_len, depth):
     return metric * metric * terms < (LOSS_THRESHOLD * LOSS_THRESHOLD) << 8
 
 
-def weak(history, g_len, depth):
-    """Loss test of the newest window over the coherent sum of the history,
-    which counts only once the sum holds LOSS_WINDOWS windows."""
-    if len(history) < LOSS_WINDOWS:
-        return False
+def sum_below(history, g_len, depth):
+    """The coherent sum of the history under the threshold."""
     m_re = sum(h[0] for h in history)
     m_im = sum(h[1] for h in history)
     f = sum(h[2] for h in history)
     mag, _ = cordic.vector(m_re, m_im, 46, 12)
     return below_threshold(ratio(mag, f), len(history), g_len, depth)
+
+
+def weak(history, g_len, depth):
+    """Loss test of the newest window over the coherent sum of the history,
+    which counts only once the sum holds LOSS_WINDOWS windows."""
+    if len(history) < LOSS_WINDOWS:
+        return False
+    return sum_below(history, g_len, depth)
+
+
+def gate_weak(metric, history, g_len, depth):
+    """Loop gate: the window alone where it holds GATE_TERMS terms or more,
+    otherwise the loss sum with the windows it holds."""
+    if g_len // stride(g_len, depth) >= GATE_TERMS:
+        return below_threshold(metric, 1, g_len, depth)
+    return sum_below(history, g_len, depth)
 
 
 def ofdm_stream(rng, log2n, g_len, symbols, signal, rms=1200.0):
@@ -127,7 +141,7 @@ def ofdm_stream(rng, log2n, g_len, symbols, signal, rms=1200.0):
 
 
 def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier, snr_db,
-                     depth, p1_after=None, cut=None):
+                     depth, p1_after=None, cut=None, echo=None):
     """One run of symbols, optionally split by a P1 slot, then checked.
 
     signal holds one flag per symbol (True for an OFDM symbol, False for
@@ -135,6 +149,8 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
     starts. p1_after puts a 2048-sample P1 slot after that symbol. cut is
     (symbol, offset, kind): a reset (kind 1) or an abort (kind 2) right
     after the sample that lies offset samples after that symbol's tick.
+    echo adds a copy of the stream delayed by that many samples at 0 dB,
+    and the fine timing and metric of its windows are then not checked.
     """
     n = 1 << log2n
     g_len = guard_len(log2n, guard)
@@ -160,6 +176,8 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
                   * 1200.0)
     sig = np.concatenate(pieces)
     idx = first_idx + np.arange(sig.size)
+    if echo is not None:
+        sig = (sig + np.concatenate([np.zeros(echo, complex), sig[:-echo]])) / np.sqrt(2)
     sig = sig * np.exp(2j * np.pi * carrier * idx / n)
     noise = (rng.standard_normal(sig.size) + 1j * rng.standard_normal(sig.size)) / np.sqrt(2)
     sig = sig + noise * 1200.0 * 10 ** (-snr_db / 20)
@@ -222,6 +240,8 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
         if w["keep"] and not w["void"] and w["done"] < stream_end:
             lost = 0
             history = (history + [w["peak"]])[-LOSS_WINDOWS:]
+            gate = int(gate_weak(w["metric"], history, g_len, depth))
+            alone = int(below_threshold(w["metric"], 1, g_len, depth))
             if weak(history, g_len, depth):
                 count += 1
                 if count >= LOSS_SYMS:
@@ -230,27 +250,39 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
                     history = []
             else:
                 count = 0
-            gate = int(below_threshold(w["metric"], 1, g_len, depth))
-            expect.append((w["fine"], w["frac"], w["metric"], lost, w["bound"], gate))
+            expect.append((w["fine"], w["frac"], w["metric"], lost, w["bound"], gate, alone,
+                           len(history)))
 
     # checks against the offsets the case was built with, and the loop gate:
-    # open on a signal of 64 terms or more, and never open in two noise
-    # windows in a row, because the loops need three (Pilot Tracking 6.5)
+    # open on a signal judged on 64 terms or more, and never open in three
+    # noise windows in a row once the judged windows hold noise alone,
+    # because the loops need three (Pilot Tracking 6.5). A window judged alone
+    # must not open in two, as before; a sum of noise changes by one window
+    # at a time, so one lucky sum tends to stay for a second window.
     step = max(g_len // 8, g_len // 4 if g_len < 64 else 0)
+    terms = g_len // stride(g_len, depth)
     noise_open = 0
-    for fine, frac, metric, lost, bound, gate in expect:
+    noise_run = 0
+    for fine, frac, metric, lost, bound, gate, alone, held in expect:
         k = next((k for k in range(nsym) if starts[k] + grid_err == bound), None)
         if k is None:
             continue
+        judged = 1 if terms >= GATE_TERMS else held
         if not signal[k]:
+            noise_run += 1
+            if noise_run < judged:
+                continue
             noise_open = 0 if gate else noise_open + 1
-            if noise_open > 1:
-                raise SystemExit("%s: two noise windows up to %d open the loop gate"
-                                 % (name, bound))
+            if noise_open > (1 if judged == 1 else 2):
+                raise SystemExit("%s: %d noise windows up to %d open the loop gate"
+                                 % (name, noise_open, bound))
             continue
         noise_open = 0
-        if gate and g_len // stride(g_len, depth) >= 64:
+        noise_run = 0
+        if gate and judged * terms >= GATE_TERMS:
             raise SystemExit("%s: signal window at %d closes the loop gate" % (name, bound))
+        if echo is not None:
+            continue
         if abs(fine + grid_err) > step:
             raise SystemExit("%s: fine timing %d for a grid %d late" % (name, fine, grid_err))
         turn = (frac / 65536.0 - carrier + 0.5) % 1.0 - 0.5
@@ -267,11 +299,12 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
             f.write("%d %d\n" % (re, im))
         for seq, (start, slot) in enumerate(ticks):
             f.write("%d %d %d\n" % (start, slot, seq & 0xFF))
-        for fine, frac, metric, lost, bound, gate in expect:
+        for fine, frac, metric, lost, bound, gate, _, _ in expect:
             f.write("%d %d %d %d %d %d\n" % (fine, frac, metric, lost, bound, gate))
     losses = sum(e[3] for e in expect)
-    print("guard case %s: %d windows, %d losses, metrics %s, gate %s" % (
-        name, len(expect), losses, [e[2] for e in expect], "".join(str(e[5]) for e in expect)))
+    print("guard case %s: %d windows, %d losses, metrics %s, gate %s, window alone %s" % (
+        name, len(expect), losses, [e[2] for e in expect], "".join(str(e[5]) for e in expect),
+        "".join(str(e[6]) for e in expect)))
     return name
 
 
@@ -436,6 +469,9 @@ def main():
                                   [True] * 4 + [False] * 12, 2, 0.18, 25.0, depth))
     names.append(write_guard_case(outdir, "4k_4_noise", gate_rng, 12, 6,
                                   [True] * 3 + [False] * 11, -20, -0.09, 25.0, depth))
+    # a 0 dB echo at 90 percent of a guard of 8 terms, judged on the sum
+    names.append(write_guard_case(outdir, "1k_128_echo", gate_rng, 10, 0,
+                                  [True] * 14 + [False] * 12, 1, 0.11, 34.0, depth, echo=7))
     with open(outdir / "gt_cases.txt", "w") as f:
         f.write("\n".join(names) + "\n")
 

@@ -92,30 +92,32 @@ module tb_pilot_track;
   int            num_expect;
   int            num_diffs;
   int            cpe_seen;
-  int            beat_car   [MaxBeats];
-  int            beat_re    [MaxBeats];
-  int            beat_im    [MaxBeats];
-  int            beat_sos   [MaxBeats];
-  int            beat_eos   [MaxBeats];
-  int            beat_seq   [MaxBeats];
-  int            beat_slot  [MaxBeats];
-  int            beat_bank  [MaxBeats];
-  int            beat_sym   [MaxBeats];
-  int            beat_mark  [MaxBeats];
-  int            exp_seq    [ MaxSyms];
-  int            exp_phase  [ MaxSyms];
-  int            exp_truth  [ MaxSyms];
-  int            exp_steps  [ MaxSyms];
-  int            diff_seq   [ MaxSyms];
-  logic   [31:0] diff_re    [ MaxSyms];
-  logic   [31:0] diff_im    [ MaxSyms];
-  longint        eos_time   [     256];
-  longint        diff_time  [     256];
+  int            beat_car      [MaxBeats];
+  int            beat_re       [MaxBeats];
+  int            beat_im       [MaxBeats];
+  int            beat_sos      [MaxBeats];
+  int            beat_eos      [MaxBeats];
+  int            beat_seq      [MaxBeats];
+  int            beat_slot     [MaxBeats];
+  int            beat_bank     [MaxBeats];
+  int            beat_sym      [MaxBeats];
+  int            beat_mark     [MaxBeats];
+  int            exp_seq       [ MaxSyms];
+  int            exp_phase     [ MaxSyms];
+  int            exp_truth     [ MaxSyms];
+  int            exp_steps     [ MaxSyms];
+  int            diff_seq      [ MaxSyms];
+  logic   [31:0] diff_re       [ MaxSyms];
+  logic   [31:0] diff_im       [ MaxSyms];
+  longint        eos_time      [     256];
+  longint        diff_time     [     256];
   int            cur_seq;
   int            cur_car;
   bit            loop_phase;
   bit            loop_gated;
   bit            int_phase;
+  int            slips_seen;
+  int            slip_off_seen;
 
   task automatic fail(input string msg);
     errors++;
@@ -380,10 +382,10 @@ module tb_pilot_track;
   // Data symbols of 1K with guard 32 are made here. Every continual pilot
   // turns by the carrier residual and by the timing drift of the symbol, and
   // the residuals follow the words that the unit loads at each tick.
-  int     loop_prev_re    [LoopCars];
-  int     loop_prev_im    [LoopCars];
-  int     loop_cur_re     [LoopCars];
-  int     loop_cur_im     [LoopCars];
+  int     loop_prev_re     [LoopCars];
+  int     loop_prev_im     [LoopCars];
+  int     loop_cur_re      [LoopCars];
+  int     loop_cur_im      [LoopCars];
   real    loop_carrier;
   real    loop_delay;
   int     loop_seq;
@@ -408,6 +410,13 @@ module tb_pilot_track;
   bit     delta_fresh;
   int     ref_slope;
   bit     ref_slope_valid;
+  longint m_mark_carrier   [       8];
+  longint m_mark_timing    [       8];
+  longint m_slip_word;
+  bit     slip_unsettled;
+  bit     slip_slopes_skip;
+  int     tick_nco_log     [       $];
+  int     tick_ratio_log   [       $];
 
   // Loop filter reference, from the steps the unit reports. Whether a symbol
   // may update the loops is decided here from the descriptors sent.
@@ -458,12 +467,49 @@ module tb_pilot_track;
     if (!rst_n) begin
       m_settle = 0;
       m_mean   = 0;
-    end else if (u_dut.slope_valid) begin
+    end else if (u_dut.slope_valid && !slip_slopes_skip) begin
       if (m_settle == 0) m_mean = int'(u_dut.slope) * 8;
       else m_mean = m_mean + ((int'(u_dut.slope) * 8 - m_mean) >>> 3);
       if (m_settle < 8) m_settle++;
     end
   end
+
+  // Checkpoints of the loop reference at each symbol record (section 6.5),
+  // restored from the judgements that this test itself gives
+  function automatic longint clamp_timing(input longint value);
+    longint limit;
+    limit = longint'(cfg.ratio) >>> 11;
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  task automatic ref_record(input bit weak_record, input bit moved);
+    if (!cfg.hold_loops && weak_record) begin
+      longint carrier_back, timing_back;
+      carrier_back = m_mark_carrier[7];
+      timing_back  = m_mark_timing[7];
+      for (int k = 0; k < 8; k++) begin
+        m_mark_carrier[k] = carrier_back;
+        m_mark_timing[k]  = timing_back;
+      end
+      m_carrier = carrier_back;
+      m_timing  = clamp_timing(timing_back);
+      return;
+    end
+    for (int k = 7; k > 0; k--) begin
+      m_mark_carrier[k] = m_mark_carrier[k-1];
+      m_mark_timing[k]  = m_mark_timing[k-1];
+    end
+    m_mark_carrier[0] = m_carrier;
+    m_mark_timing[0]  = m_timing;
+    if (!cfg.hold_loops && moved) begin
+      m_mark_carrier[0] = m_mark_carrier[1];
+      m_mark_timing[0] = m_mark_timing[1];
+      m_carrier = m_mark_carrier[1];
+      m_timing = clamp_timing(m_mark_timing[1]);
+    end
+  endtask
 
   function automatic int turn_units(input real turns);
     real wrapped;
@@ -537,18 +583,25 @@ module tb_pilot_track;
 
   // The symbol lies the given number of symbol periods after the previous
   // one, with loop_seq, loop_sym and loop_frame set by the caller.
+  // A residual of whole data carriers moves every pilot by that many places.
+  // extra_turn and extra_delay turn the pilots of this symbol alone, and
+  // moved tells the reference that the integer check reads a winner other
+  // than 0 in it.
   task automatic send_loop_symbol(input real true_carrier, input real true_ratio,
                                   input string where, input zb_slot_e slot = SLOT_DATA,
-                                  input int periods = 1);
+                                  input int periods = 1, input real extra_turn = 0.0,
+                                  input real extra_delay = 0.0, input bit moved = 1'b0);
     zb_fd_beat_t beat;
     real residual_word;
     real drift;
     int sign_now;
+    int shift;
     bit words_frozen;
 
     // one tick at the boundary, then the symbol sees the loaded words
     @(negedge clk);
     tick_valid <= 1'b1;
+    tick.desc.seq <= SeqW'(loop_seq);
     @(negedge clk);
     tick_valid <= 1'b0;
     repeat (3) @(negedge clk);
@@ -567,8 +620,10 @@ module tb_pilot_track;
              ));
       end
     end
-    loop_nco_tick = int'(nco_freq);
+    loop_nco_tick   = int'(nco_freq);
     loop_ratio_tick = int'(ratio);
+    tick_nco_log.push_back(loop_nco_tick);
+    tick_ratio_log.push_back(loop_ratio_tick);
 
     // adjacency and kind from the descriptors this test sends
     loop_adjacent = loop_prev_valid && ((loop_seq - loop_prev_seq) % 256 == 1) &&
@@ -581,21 +636,23 @@ module tb_pilot_track;
     loop_carrier += residual_word * real'(LoopNs) * real'(periods) / 4294967296.0;
     loop_delay += drift * real'(periods);
     sign_now = sym_words[0][loop_sym/32][loop_sym%32] ? -1 : 1;
+    shift = $rtoi($floor(residual_word / 4194304.0 + 0.5));
 
     for (int k = 0; k < LoopCars; k++) begin
-      real turns;
       loop_prev_re[k] = loop_cur_re[k];
       loop_prev_im[k] = loop_cur_im[k];
-      turns = loop_carrier - (real'(k) - real'(LoopCars - 1) / 2.0) * loop_delay /
-          real'(1 << LoopFftLog2);
-      if (cp_flag[0][k]) begin
-        loop_cur_re[k] = sign_now *
+      loop_cur_re[k]  = 0;
+      loop_cur_im[k]  = 0;
+    end
+    for (int k = 0; k < LoopCars; k++) begin
+      real turns;
+      turns = loop_carrier + extra_turn - (real'(k) - real'(LoopCars - 1) / 2.0) *
+          (loop_delay + extra_delay) / real'(1 << LoopFftLog2);
+      if (cp_flag[0][k] && k + shift >= 0 && k + shift < LoopCars) begin
+        loop_cur_re[k+shift] = sign_now *
             $rtoi($floor(LoopAmp * $cos(2.0 * 3.14159265358979 * turns) + 0.5));
-        loop_cur_im[k] = sign_now *
+        loop_cur_im[k+shift] = sign_now *
             $rtoi($floor(LoopAmp * $sin(2.0 * 3.14159265358979 * turns) + 0.5));
-      end else begin
-        loop_cur_re[k] = 0;
-        loop_cur_im[k] = 0;
       end
     end
     ref_slope_valid = 1'b0;
@@ -622,6 +679,7 @@ module tb_pilot_track;
     end
     @(negedge clk);
     fd_valid <= 1'b0;
+    ref_record(guard_weak, moved);
     if (loop_prev_valid && ((loop_seq - loop_prev_seq) % 256 == 1) && !loop_cp_kind) begin
       send_loop_diff(sign_now * loop_prev_ref);
     end
@@ -642,12 +700,15 @@ module tb_pilot_track;
 
   task automatic check_words(input string where);
     checks++;
-    if (nco_freq !== NcoW'(cfg.nco_freq + NcoW'(m_carrier))) begin
+    if (nco_freq !== NcoW'(cfg.nco_freq + NcoW'(m_carrier) + NcoW'(m_slip_word))) begin
       fail($sformatf(
-           "%s: NCO word %h, filter reference %h", where, nco_freq, cfg.nco_freq + NcoW'(m_carrier)
+           "%s: NCO word %h, filter reference %h",
+           where,
+           nco_freq,
+           cfg.nco_freq + NcoW'(m_carrier) + NcoW'(m_slip_word)
            ));
     end
-    if (settled !== (m_settle == 8 && m_mean >= -8192 && m_mean <= 8192)) begin
+    if (settled !== (m_settle == 8 && m_mean >= -8192 && m_mean <= 8192 && !slip_unsettled)) begin
       fail($sformatf(
            "%s: timing settled %0d after %0d slopes, mean %0d/8", where, settled, m_settle, m_mean
            ));
@@ -722,9 +783,11 @@ module tb_pilot_track;
   endtask
 
   // A weak guard metric stops both loops for its symbols and the two after
-  // them, while the errors are still measured.
+  // them, while the errors are still measured, and removes the updates of
+  // the eight symbols before each weak one.
   task automatic run_weak();
     real true_carrier, true_ratio;
+    int last;
     true_carrier = 45000.0;
     true_ratio   = real'(cfg.ratio) * (1.0 - 150.0e-6);
     for (int n = 0; n < 9; n++) begin
@@ -732,11 +795,110 @@ module tb_pilot_track;
       loop_gated = (n >= 2 && n <= 6);
       loop_gap_symbol(true_carrier, true_ratio, loop_gated ? "weak guard" : "strong guard",
                       SLOT_DATA, 1, 1'b1);
+      // the tick after the first weak symbol carries the words of the tick
+      // before the eighth symbol ahead of it
+      if (n == 3) begin
+        last = tick_nco_log.size() - 1;
+        checks++;
+        if (tick_nco_log[last] != tick_nco_log[last-9] ||
+            tick_ratio_log[last] != tick_ratio_log[last-9]) begin
+          fail($sformatf(
+               "weak guard: words %h %h after the restore, %h %h at the eighth symbol before",
+               tick_nco_log[last],
+               tick_ratio_log[last],
+               tick_nco_log[last-9],
+               tick_ratio_log[last-9]
+               ));
+        end
+        if (tick_nco_log[last] == tick_nco_log[last-1]) begin
+          fail("weak guard: the restore left the carrier word unchanged");
+        end
+        $display("weak guard: words %h %h restored to %h %h", tick_nco_log[last-1],
+                 tick_ratio_log[last-1], tick_nco_log[last], tick_ratio_log[last]);
+      end
     end
     guard_weak = 1'b0;
     loop_gated = 1'b0;
     // the word moved only on the symbols after the gate
     send_loop_symbol(true_carrier, true_ratio, "after weak guard");
+  endtask
+
+  // A carrier step of one data carrier inside a symbol leaves its pilots on
+  // their positions but turns them, so the integer check reads winner 0 and
+  // the symbol updates both loops. The next symbol reads +1, which removes
+  // that update, and the one after declares the slip.
+  task automatic run_slip();
+    real true_carrier, true_ratio;
+    int nco_before, ratio_before, slips_before;
+    true_carrier = 45000.0;
+    true_ratio   = real'(cfg.ratio) * (1.0 - 150.0e-6);
+    for (int n = 0; n < 6; n++) begin
+      send_loop_symbol(true_carrier, true_ratio, "before slip");
+    end
+    slips_before = slips_seen;
+
+    send_loop_symbol(true_carrier, true_ratio, "part-slipped", SLOT_DATA, 1, 0.2, 0.3);
+    nco_before   = loop_nco_tick;
+    ratio_before = loop_ratio_tick;
+    checks++;
+    if (!delta_fresh || !slope_fresh) begin
+      fail("part-slipped symbol gave no loop error");
+    end
+
+    // slopes of the slipped symbols and the first corrected one stay out of
+    // the settled mean (section 6.4)
+    loop_gated = 1'b1;
+    slip_slopes_skip = 1'b1;
+    send_loop_symbol(true_carrier + 4194304.0, true_ratio, "first slipped", SLOT_DATA, 1, 0.0, 0.0,
+                     1'b1);
+    checks++;
+    if (loop_nco_tick == nco_before || loop_ratio_tick == ratio_before) begin
+      fail("part-slipped symbol moved neither word");
+    end
+    $display("part-slipped update: words %h %h to %h %h", nco_before, ratio_before, loop_nco_tick,
+             loop_ratio_tick);
+
+    slip_unsettled = 1'b1;
+    send_loop_symbol(true_carrier + 4194304.0, true_ratio, "second slipped", SLOT_DATA, 1, 0.0, 0.0,
+                     1'b1);
+    checks++;
+    if (loop_nco_tick != nco_before || loop_ratio_tick != ratio_before) begin
+      fail($sformatf(
+           "words %h %h after the first slipped symbol, %h %h before the part-slipped one",
+           loop_nco_tick,
+           loop_ratio_tick,
+           nco_before,
+           ratio_before
+           ));
+    end
+
+    // the tick before the next symbol applies the step of +1
+    m_slip_word = 64'sd4194304;
+    send_loop_symbol(true_carrier + 4194304.0, true_ratio, "corrected");
+    checks++;
+    if (slips_seen != slips_before + 1 || slip_off_seen != 1) begin
+      fail($sformatf(
+           "%0d slips of %0d, expected one of +1", slips_seen - slips_before, slip_off_seen));
+    end
+    if (loop_nco_tick != nco_before + 4194304 || loop_ratio_tick != ratio_before) begin
+      fail($sformatf(
+           "words %h %h after the step, expected %h %h",
+           loop_nco_tick,
+           loop_ratio_tick,
+           nco_before + 4194304,
+           ratio_before
+           ));
+    end
+    slip_slopes_skip = 1'b0;
+    send_loop_symbol(true_carrier + 4194304.0, true_ratio, "after slip");
+    loop_gated = 1'b0;
+    slip_unsettled = 1'b0;
+    send_loop_symbol(true_carrier + 4194304.0, true_ratio, "after slip");
+    for (int n = 0; n < 6; n++) begin
+      send_loop_symbol(true_carrier + 4194304.0, true_ratio, "after slip");
+      $display("after slip: carrier residual %0d, delta %0d",
+               $rtoi(true_carrier + 4194304.0 - real'(nco_freq - cfg.nco_freq)), delta_last);
+    end
   endtask
 
   task automatic run_loops();
@@ -783,6 +945,13 @@ module tb_pilot_track;
     loop_delay = 0.0;
     loop_prev_ref = 1;
     slope_seen = 0;
+    m_slip_word = 0;
+    slip_unsettled = 1'b0;
+    slip_slopes_skip = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      m_mark_carrier[k] = 0;
+      m_mark_timing[k]  = 0;
+    end
     for (int k = 0; k < LoopCars; k++) begin
       loop_cur_re[k] = 0;
       loop_cur_im[k] = 0;
@@ -854,10 +1023,11 @@ module tb_pilot_track;
 
     run_gaps();
     run_weak();
+    run_slip();
 
     // held again: nothing moves
     cfg.hold_loops = 1'b1;
-    true_carrier   = 90000.0;
+    true_carrier   = 90000.0 + real'(m_slip_word);
     for (int n = 0; n < 4; n++) begin
       int nco_before, ratio_before;
       nco_before   = int'(nco_freq);
@@ -879,9 +1049,6 @@ module tb_pilot_track;
   // the NCO integer term must move by the applied steps only.
   localparam int IntCars = 853;
   localparam int IntMaxCp = 64;
-
-  int slips_seen;
-  int slip_off_seen;
 
   always @(posedge clk) begin
     if (rst_n && stat.int_slip) begin
@@ -1191,8 +1358,8 @@ module tb_pilot_track;
 
     run_loops();
     checks++;
-    if (slips_seen != 0) begin
-      fail($sformatf("%0d integer slips before the integer part", slips_seen));
+    if (slips_seen != 1) begin
+      fail($sformatf("%0d integer slips before the integer part, expected 1", slips_seen));
     end
     run_int_check(dir);
 

@@ -24,6 +24,7 @@ module zb_int_check
     output logic                      apply_o,
     output logic signed    [NcoW-1:0] step_o,
     output logic                      busy_o,
+    output logic                      moved_o,
     output zb_track_stat_t            stat_o
 );
 
@@ -343,6 +344,7 @@ module zb_int_check
   // A symbol whose pilots may sit off their positions, from the first
   // nonzero winner until the corrected symbols arrive
   assign busy_o  = pend_q || wait_q || (hist_valid_q && (hist_q != 3'd2));
+  assign moved_o = dec_last && checked && (winner != 3'd2);
   assign apply_o = apply;
   assign step_o  = step_word_q;
   assign stat_o  = stat_q;

@@ -132,10 +132,14 @@ module zb_pilot_track
   // symbols after the guard metric of its symbol, so the gate stays for two
   // more symbols after the metric recovers, and for one more symbol after a
   // slip has been removed, whose sum still pairs it with a slipped symbol.
+  // Judgements that come after the errors they concern restore checkpoints
+  // in the loop filters instead.
   localparam int WeakHoldSyms = 2;
   localparam int WeakCountW = $clog2(WeakHoldSyms + 1);
 
   logic                  slip_busy;
+  logic                  slip_moved;
+  logic                  slip_restore_q;
   logic [WeakCountW-1:0] weak_left_q;
   logic                  slip_left_q;
   logic                  sym_gate_q;
@@ -158,21 +162,34 @@ module zb_pilot_track
     end
   end
 
+  // one clock after the decision, once the record of its symbol is stored
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slip_restore_q <= 1'b0;
+    end else begin
+      slip_restore_q <= slip_moved;
+    end
+  end
+
   assign slip_gate = slip_busy || slip_left_q;
   assign loop_gate = sym_gate_q || guard_weak_i || slip_busy;
 
   zb_track_loops u_track_loops (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .hold_i       (cfg_i.hold_loops || loop_gate),
-      .cfg_ratio_i  (cfg_i.ratio),
-      .delta_valid_i(delta_valid),
-      .delta_i      (delta),
-      .slope_valid_i(slope_valid),
-      .slope_i      (slope),
-      .size_i       (size),
-      .carrier_o    (carrier),
-      .timing_o     (timing)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .hold_i        (cfg_i.hold_loops),
+      .gate_i        (loop_gate),
+      .record_i      (rec_valid),
+      .weak_restore_i(rec_valid && guard_weak_i),
+      .slip_restore_i(slip_restore_q),
+      .cfg_ratio_i   (cfg_i.ratio),
+      .delta_valid_i (delta_valid),
+      .delta_i       (delta),
+      .slope_valid_i (slope_valid),
+      .slope_i       (slope),
+      .size_i        (size),
+      .carrier_o     (carrier),
+      .timing_o      (timing)
   );
 
   // ===========================================================================
@@ -195,6 +212,7 @@ module zb_pilot_track
       .apply_o     (slip_apply),
       .step_o      (slip_step),
       .busy_o      (slip_busy),
+      .moved_o     (slip_moved),
       .stat_o      (stat_o)
   );
 
@@ -269,5 +287,6 @@ module zb_pilot_track
   `ZB_ASSERT_KNOWN(loop_gate_known, loop_gate)
   `ZB_ASSERT_KNOWN(nco_load_known, nco_load_o)
   `ZB_ASSERT_NEVER(settle_count_range, settle_count_q > SettleSyms)
+  `ZB_ASSERT(retract_at_record, slip_moved |-> rec_valid)
 
 endmodule

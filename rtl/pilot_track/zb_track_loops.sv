@@ -8,6 +8,11 @@ module zb_track_loops
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      hold_i,
+    input  logic                      gate_i,
+    // checkpoints at each record, restored by a late judgement
+    input  logic                      record_i,
+    input  logic                      weak_restore_i,
+    input  logic                      slip_restore_i,
     input  logic         [RatioW-1:0] cfg_ratio_i,
     input  logic                      delta_valid_i,
     input  logic signed  [PhaseW-1:0] delta_i,
@@ -29,15 +34,64 @@ module zb_track_loops
   localparam logic signed [NcoW-1:0] CarrierOne = 1;
 
   logic [3:0] log2_size;
+  logic       update_hold;
 
-  assign log2_size = 4'(fft_log2(size_i));
+  assign log2_size   = 4'(fft_log2(size_i));
+  assign update_hold = hold_i || gate_i;
+
+  // ===========================================================================
+  // Checkpoints
+  // ===========================================================================
+  // Entry 0 holds the loops as they were at the newest record. A weak record
+  // restores entry 7, the values before the updates of the eight symbols
+  // before it, and a first slipped symbol restores entry 1, the values
+  // before the update of the symbol before it. Every newer entry takes the
+  // restored values, so a later restore cannot bring a removed update back.
+  localparam int Checkpoints = 8;
+  localparam int SlipMark = 1;
+
+  logic signed [  NcoW-1:0] carrier_q;
+  logic signed [RatioW-1:0] timing_q;
+  logic signed [  NcoW-1:0] carrier_mark_q[Checkpoints];
+  logic signed [RatioW-1:0] timing_mark_q [Checkpoints];
+  logic                     restore;
+  logic        [       2:0] restore_depth;
+  logic signed [  NcoW-1:0] carrier_back;
+  logic signed [RatioW-1:0] timing_back;
+
+  assign restore       = !hold_i && (weak_restore_i || slip_restore_i);
+  assign restore_depth = weak_restore_i ? 3'(Checkpoints - 1) : 3'(SlipMark);
+  assign carrier_back  = carrier_mark_q[restore_depth];
+  assign timing_back   = timing_mark_q[restore_depth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < Checkpoints; k++) begin
+        carrier_mark_q[k] <= '0;
+        timing_mark_q[k]  <= '0;
+      end
+    end else if (restore) begin
+      for (int k = 0; k < Checkpoints; k++) begin
+        if (3'(k) <= restore_depth) begin
+          carrier_mark_q[k] <= carrier_back;
+          timing_mark_q[k]  <= timing_back;
+        end
+      end
+    end else if (record_i) begin
+      carrier_mark_q[0] <= carrier_q;
+      timing_mark_q[0]  <= timing_q;
+      for (int k = 1; k < Checkpoints; k++) begin
+        carrier_mark_q[k] <= carrier_mark_q[k-1];
+        timing_mark_q[k]  <= timing_mark_q[k-1];
+      end
+    end
+  end
 
   // ===========================================================================
   // Carrier loop
   // ===========================================================================
   // The word step that cancels a phase step d per symbol is d 2^16 / Ns, so
   // a step of d 2^(14 - log2 N) corrects about a quarter of it.
-  logic signed [NcoW-1:0] carrier_q;
   logic signed [NcoW-1:0] carrier_step;
   logic        [     2:0] carrier_shift;
 
@@ -48,7 +102,9 @@ module zb_track_loops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       carrier_q <= '0;
-    end else if (delta_valid_i && !hold_i) begin
+    end else if (restore) begin
+      carrier_q <= carrier_back;
+    end else if (delta_valid_i && !update_hold) begin
       carrier_q <= carrier_q + carrier_step;
     end
   end
@@ -59,7 +115,6 @@ module zb_track_loops
   logic                     product_valid_q;
   logic signed [ ProdW-1:0] product_q;
   logic        [       3:0] product_log2_q;
-  logic signed [RatioW-1:0] timing_q;
   logic signed [ ProdW-1:0] timing_step;
   logic        [       4:0] timing_shift;
   logic signed [RatioW-1:0] timing_limit;
@@ -69,7 +124,7 @@ module zb_track_loops
     if (!rst_ni) begin
       product_valid_q <= 1'b0;
     end else begin
-      product_valid_q <= slope_valid_i && !hold_i;
+      product_valid_q <= slope_valid_i && !update_hold;
     end
   end
 
@@ -81,14 +136,15 @@ module zb_track_loops
   end
 
   assign timing_shift = 5'(product_log2_q) + 5'(TimingGainShift);
-  assign timing_step  = (product_q + (ProdW'(1) <<< (timing_shift - 1'b1))) >>> timing_shift;
+  assign timing_step = (product_q + (ProdW'(1) <<< (timing_shift - 1'b1))) >>> timing_shift;
   assign timing_limit = signed'(cfg_ratio_i >> TimingLimitShift);
-  assign timing_next  = (RatioW + 1)'(timing_q) - timing_step;
+  // a restore drops an update in the same clock and is limited as one
+  assign timing_next = restore ? (RatioW + 1)'(timing_back) : (RatioW + 1)'(timing_q) - timing_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timing_q <= '0;
-    end else if (product_valid_q) begin
+    end else if (product_valid_q || restore) begin
       if (timing_next > (RatioW + 1)'(timing_limit)) begin
         timing_q <= timing_limit;
       end else if (timing_next < -(RatioW + 1)'(timing_limit)) begin
@@ -106,5 +162,6 @@ module zb_track_loops
   // Assertions
   // ===========================================================================
   `ZB_ASSERT_NEVER(hold_moves_carrier, $past(hold_i) && $past(rst_ni) && $changed(carrier_o))
+  `ZB_ASSERT_NEVER(restore_clash, weak_restore_i && slip_restore_i)
 
 endmodule

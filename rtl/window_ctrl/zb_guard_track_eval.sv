@@ -56,6 +56,7 @@ module zb_guard_track_eval
   localparam int LossSumW = MoveSumW + 3;
   localparam int TermsW = 14;
   localparam int ScoreW = 2 * MetricW + TermsW;
+  localparam int GateTerms = 64;
 
   typedef enum logic [3:0] {
     TRACK_IDLE,
@@ -270,7 +271,8 @@ module zb_guard_track_eval
   // standard deviations above zero: 2 |M| / F * sqrt(windows * G / s) below
   // it. Noise alone gives the same spread at every guard, so one threshold
   // serves all. The loss test takes the last eight published windows summed
-  // coherently, and the loop gate the newest window alone.
+  // coherently. The loop gate takes the newest window alone where it holds
+  // 64 terms or more, and otherwise the loss sum with the windows it holds.
   logic                       publish;
   zb_win_stat_t               stat_q;
   logic         [        7:0] weak_count_q;
@@ -284,6 +286,7 @@ module zb_guard_track_eval
   logic                       below_bar;
   logic                       below_threshold;
   logic                       window_weak_q;
+  logic                       gate_on_sum;
   logic         [  JW+14-1:0] peak_pos;
   logic signed  [  MoveW-1:0] fine_timing;
 
@@ -293,6 +296,7 @@ module zb_guard_track_eval
   assign score_sum = state_q == TRACK_PUBLISH;
   assign score_quot = score_sum ? div_quot_q : metric_q;
   assign score_windows = score_sum ? (HistW + 1)'(hist_n_q) + 1'b1 : (HistW + 1)'(1);
+  assign gate_on_sum = (glen_i >> stride_log_i) < GuardLenW'(GateTerms);
   assign terms = (glen_i >> stride_log_i) * TermsW'(score_windows);
   assign score = ScoreW'(score_quot) * ScoreW'(score_quot) * ScoreW'(terms);
   assign bar = (ScoreW'(loss_thresh_i) * ScoreW'(loss_thresh_i)) << 8;
@@ -331,7 +335,7 @@ module zb_guard_track_eval
         stat_q.fine_timing  <= fine_timing;
         stat_q.frac_off     <= -best_phase_q;
         stat_q.guard_metric <= metric_q;
-        stat_q.guard_weak   <= window_weak_q;
+        stat_q.guard_weak   <= gate_on_sum ? below_bar : window_weak_q;
         hist_re_q[0]        <= best_re_q;
         hist_im_q[0]        <= best_im_q;
         hist_e_q[0]         <= best_e_q;
