@@ -657,8 +657,8 @@ test marks weak or moves by whole carriers. The results of
    * - Carrier word offset 45,000 and -150 ppm, ``guard_weak_i`` high at
        three symbols
      - No update from those symbols and the two after them. At the tick
-       after the first weak record the word falls from 0x168C0 to 0xF670
-       and the ratio from 0x100F7DC7 to 0x100FADAA, the words of the tick
+       after the first weak record the word returns from 0xF670 to 0x168C0
+       and the ratio from 0x100FADAA to 0x100F7DC7, the words of the tick
        before the eighth symbol ahead of it
    * - Same offsets, a symbol whose pilots turn by 0.2 turn and 0.3 samples
        on their positions, then two symbols moved by one carrier
