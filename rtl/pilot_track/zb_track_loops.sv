@@ -118,6 +118,7 @@ module zb_track_loops
   logic signed [ ProdW-1:0] timing_step;
   logic        [       4:0] timing_shift;
   logic signed [RatioW-1:0] timing_limit;
+  logic signed [  RatioW:0] timing_sum;
   logic signed [  RatioW:0] timing_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -136,10 +137,12 @@ module zb_track_loops
   end
 
   assign timing_shift = 5'(product_log2_q) + 5'(TimingGainShift);
-  assign timing_step = (product_q + (ProdW'(1) <<< (timing_shift - 1'b1))) >>> timing_shift;
+  assign timing_step  = (product_q + (ProdW'(1) <<< (timing_shift - 1'b1))) >>> timing_shift;
   assign timing_limit = signed'(cfg_ratio_i >> TimingLimitShift);
+  assign timing_sum   = (RatioW + 1)'(timing_q) - timing_step;
+
   // a restore drops an update in the same clock and is limited as one
-  assign timing_next = restore ? (RatioW + 1)'(timing_back) : (RatioW + 1)'(timing_q) - timing_step;
+  assign timing_next  = restore ? (RatioW + 1)'(timing_back) : timing_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
