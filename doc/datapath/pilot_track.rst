@@ -107,6 +107,14 @@ have no backpressure. Data ports hold their last value between strobes.
      - in
      - logic
      - The loop gate judgement of window control (section 6.5)
+   * - ``guard_summed_i``
+     - in
+     - logic
+     - ``guard_weak_i`` judges a sum of two or more windows (section 6.5)
+   * - ``acq_start_i``
+     - in
+     - logic
+     - Start of an acquisition, one clock (section 6.5)
    * - ``tick_valid_i``, ``tick_i``
      - in
      - ``zb_tick_t``
@@ -422,11 +430,14 @@ loops also keep checkpoints and remove the updates of those symbols when a
 judgement arrives late. The common phase and the integer check are
 unaffected.
 
-The record of a symbol is the clock in which its sums enter the phase stage,
-6 clocks after its ``eos`` beat. Every symbol that passes the tap with an
-``eos`` beat has one, whether or not it is adjacent. The gate is evaluated
-at the record and again at each update, and it is set when any of the
-following holds:
+The record of a symbol is the clock 6 clocks after its ``eos`` beat, for
+every kind of symbol. Every symbol that passes the tap with an ``eos`` beat
+has one, whether or not it is adjacent. A symbol of kind CP or first enters
+the phase stage at its record. A symbol of kind differential enters it when
+its sum arrives (5.2), so its update can come after the record of the next
+symbol. The gate is evaluated at the record and again at each update, with
+the state at the newest record, and it is set when any of the following
+holds:
 
 - ``guard_weak_i`` is high. The top drives it from the ``guard_weak`` field
   of window control (Window Control, section 10.4), which judges the newest
@@ -441,11 +452,15 @@ following holds:
 - The integer check held a slip at the record of the previous symbol, whose
   sums pair it with the last slipped symbol.
 
-At its record, the values of C and R are stored as the checkpoint of the
-symbol, so a checkpoint holds the loops as they were before any update from
-that symbol. The checkpoints of the last eight records are kept. The events
-below restore an older checkpoint, which removes every update made since it
-was stored.
+The loops keep eight checkpoints of C and R, numbered 1 to 8 from the
+newest. Reset sets C, R and every checkpoint to 0. At each record the
+checkpoints move down by one place, checkpoint 8 is dropped, and checkpoint
+1 takes C and R as they are in the clock of the record, before an update in
+that clock. In the clock of ``acq_start_i`` every checkpoint takes the
+current C and R and no restore is made, so with fewer than eight records
+since the acquisition start the oldest checkpoints hold the values at the
+start. The events below restore a checkpoint, which removes every update
+made since it was stored.
 
 .. list-table::
    :header-rows: 1
@@ -454,42 +469,55 @@ was stored.
    * - Event
      - Checkpoint restored
      - Updates removed
-   * - Record of symbol X with ``guard_weak_i`` high
-     - That of symbol X - 8, in the clock of the record
-     - Those of symbols X - 8 to X - 1
+   * - Record with ``guard_weak_i`` and ``guard_summed_i`` high
+     - 8, read in the clock of the record before the checkpoints move
+     - Those made since the eighth record before, or since the acquisition
+       start if fewer than eight records followed it
    * - Decision of the integer check on a checked symbol Y with a winner
        other than 0 (section 7.3)
-     - That of symbol Y - 1, in the clock after the decision
-     - Those of symbols Y - 1 and Y
+     - 2, in the clock after the decision
+     - Those made since the record of the symbol before Y
 
-Symbols are counted by their records, so X - 8 is the eighth record before
-that of X. A restore sets C, R and every newer checkpoint to the restored
-values, so a later restore cannot bring a removed update back, and an update
-in the same clock is dropped. R is limited to plus or minus m after a
-restore as after an update (6.3). Nothing is removed while
-``cfg_i.hold_loops`` is 1, and the checkpoints then take the held values.
-The restored values reach the NCO and the resampler at the next tick, as
-any change of C and R does (6.1, 6.2). Repeated events restore the same
-values, because a gated symbol makes no update.
+A restore sets C and R to the checkpoint read, and every newer checkpoint
+takes the same values. At a record that restores, checkpoint 1 of that
+record therefore holds the restored values, as do all the others, so a
+later restore cannot bring a removed update back. An update in the clock of
+a restore is dropped. R is limited to plus or minus m after a restore as
+after an update (6.3). Nothing is removed while ``cfg_i.hold_loops`` is 1,
+and the checkpoints then take the held values. The restored values reach
+the NCO and the resampler at the next tick, as any change of C and R does
+(6.1, 6.2). Repeated events restore the same values, because a gated symbol
+makes no update.
 
-Where a tracking window holds fewer than 64 terms, a sum of up to eight
-windows turns weak some windows after the first window of noise, and the
-newest of its windows belongs to the symbol of the record or to one of the
-two after it. Eight records back therefore reach the oldest window of the
-sum, also across a P1 slot, after which the first P2 symbol has a record
-but no window. Where a window holds 64 terms or more, the window alone is
-judged, before the errors of its own symbol, and the restore then removes
-at most eight updates of symbols that carried signal.
+Both events also set the gate until the next record at least, so no update
+is made between a restore and the next record. A late update of a
+differential symbol is therefore dropped when the record of the next
+symbol, or the decision made at it, restores a checkpoint.
+
+A judgement on one window comes before the errors of its own symbol, so the
+gate alone keeps them out and nothing is restored. This holds for every
+window of 64 terms or more and for the first window of a sum.
+``guard_summed_i`` is high only while ``guard_weak_i`` judges a sum of two
+or more windows (Window Control, section 10.4). Such a sum turns weak some
+windows after the first window of noise, and the newest of its windows
+belongs to the symbol of the record or to one of the two after it. Eight
+records back therefore reach the oldest window of the sum, also across a P1
+slot, after which the first P2 symbol has a record but no window. Where the
+sum of a signal falls below the threshold, the restore also removes the
+updates of up to eight symbols that carried signal.
 
 A slip in the middle of a symbol moves its pilots for part of it, so its
 integer check still reads winner 0 and the gate stays open, while its phase
 step and slope are already wrong. The next symbol is the first to read the
 slip, and its decision comes in the clock of its record, before its own
 errors. The restore at that decision removes the update of the part-slipped
-symbol after one tick at most. It is made at the first winner other than 0
-and not at the declared slip, because the update would otherwise steer the
-NCO for one more symbol period, and a winner that is not confirmed costs
-only one update. The second symbol of a slipped pair finds the update
+symbol. Until then the update steers the NCO and the resampler from the
+tick after it to the tick after the decision, which is one slot without
+sink backpressure and can be longer where backpressure delays the ``eos``
+beat of the next symbol. The restore is made at the first winner other than
+0 and not at the declared slip, because the update would otherwise steer
+the NCO for one more symbol period, and a winner that is not confirmed
+costs only one update. The second symbol of a slipped pair finds the update
 already removed.
 
 7 Integer Carrier Check
@@ -597,6 +625,8 @@ The unit checks the properties below with concurrent assertions.
      - C does not change in the clock after ``cfg_i.hold_loops`` is 1
    * - ``retract_at_record``
      - A decision with a winner other than 0 falls in the clock of a record
+   * - ``update_after_restore``
+     - No loop update is made after a restore until the next record
    * - ``cordic_overlap``
      - A sum never enters the CORDIC while the previous one is still in it
    * - ``slip_pending_muted``

@@ -1308,9 +1308,45 @@ sum:
 - the window is weak when ``mw**2 * w * n < (cfg_i.loss_threshold**2) << 8``.
 
 The test reads ``cfg_i.loss_threshold`` as Q4.12. ``mw * sqrt(w n)`` is the
-correlation in standard deviations of noise alone, which is about 1.3 at the
-median and below 3 in 99 percent of the windows at every guard. At 1K with
-guard 1/128 (8 terms), the hardest case, a sum of four windows gave about
+correlation in standard deviations of noise alone. The score of one window
+is the largest of its nine moving sums (10.3), while a sum of windows adds
+their chosen moving sums with random phases and is no maximum, so its
+spread is wider than that of one window. Sums of consecutive windows share
+all but one window, so their passes on noise come in runs. The table below
+gives the spread on noise alone at 1K with guard 1/128, over 10,000 windows
+(``dv/window/gen_track_vectors.py --noise-spread``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 20 24 24
+
+   * - Windows w
+     - Median
+     - 99th percentile
+     - At or above 2.25
+     - Three in a row at or above 2.25
+   * - 1
+     - 1.28
+     - 2.11
+     - 0.2 %
+     - 0.00 %
+   * - 2
+     - 1.25
+     - 2.42
+     - 2.8 %
+     - 0.02 %
+   * - 4
+     - 1.17
+     - 2.67
+     - 5.5 %
+     - 0.66 %
+   * - 8
+     - 1.15
+     - 2.83
+     - 6.1 %
+     - 1.78 %
+
+At 1K with guard 1/128 (8 terms), the hardest case, a sum of four windows gave about
 3.6 at the median for a 0 dB echo at 90 percent of the guard at 25 dB, too
 close to noise, so eight windows are summed. In ``guard_echo_1k_1_128_p90``
 the sum of eight still fell to 2.6 in some windows, because a window whose
@@ -1344,13 +1380,19 @@ plays no part in the loss count.
   with w the windows that sum holds (1 to 8). A sum of fewer than eight
   windows is judged as it stands.
 
-A sum of ``w n`` terms scores about ``2|M|/F * sqrt(w n)`` for a signal,
-and noise alone gives the same spread for every w, so the threshold of the
-loss test serves the gate as well. At 64 terms a 0 dB echo at 90 percent of
-the guard (``2|M|/F`` about 0.55) scores about 4.4. A window of 8 terms
-(1K, guard 1/128) would need ``2|M|/F`` above 0.8 to pass alone. Because a
-sum reacts to noise up to seven windows late, pilot tracking removes the
-loop updates of the symbols that such a sum covers when it turns weak.
+``guard_summed`` is published with it and is high when ``n < 64`` and the
+sum holds two or more windows. Pilot tracking restores loop checkpoints only
+on such a judgement, because a sum reacts to noise up to seven windows late,
+while a window judged alone comes before the loop errors of its symbol.
+
+A sum of ``w n`` terms scores about ``2|M|/F * sqrt(w n)`` for a signal. At
+64 terms a 0 dB echo at 90 percent of the guard (``2|M|/F`` about 0.55)
+scores about 4.4. A window of 8 terms (1K, guard 1/128) would need
+``2|M|/F`` above 0.8 to pass alone. On noise alone a judged sum passes the
+reset threshold more often than a window alone, as the table above shows,
+and so the gate on a sum opens on noise now and then. The loop updates
+that it then lets through are removed when the sum turns weak again within
+eight records.
 
 10.5 Status Fields
 ------------------
@@ -1374,9 +1416,11 @@ below. The other fields come from the delay profile.
      - Section 10.3, Q0.16
    * - ``guard_weak``
      - Section 10.4
+   * - ``guard_summed``
+     - Section 10.4
 
 ``guard_weak`` resets to 1, so the loops wait for the first window, and the
-other four reset to 0.
+other five reset to 0.
 
 10.6 Assertions
 ---------------

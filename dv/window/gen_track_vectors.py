@@ -9,6 +9,7 @@ Pilot Tracking datasheet, section 7, computed here with NumPy and the model
 CORDIC. Each case is also checked against the offsets it was built with.
 
 Usage: gen_track_vectors.py OUTDIR [--small]
+       gen_track_vectors.py --noise-spread [WINDOWS]
 """
 
 import sys
@@ -434,7 +435,48 @@ def write_int_case(outdir, rng):
 # =============================================================================
 # Main
 # =============================================================================
+def noise_spread(count):
+    """Scores of the loop gate on noise alone at 1K, guard 1/128, for the
+    window alone and for sums of two to eight windows in a row."""
+    rng = np.random.default_rng(20261226)
+    log2n, g_len, depth = 10, 8, 4096
+    n = 1 << log2n
+    period = n + g_len
+    first_idx = 0
+    size = (count + 2) * period
+    x = rng.standard_normal((size, 2)) * (1200.0 / np.sqrt(2))
+    x = np.clip(np.round(x), -8192, 8191).astype(np.int64)
+    peaks = []
+    alone = []
+    for k in range(count):
+        _, _, metric, _, peak = measure(x, first_idx, g_len + k * period, log2n, g_len, depth)
+        peaks.append(peak)
+        alone.append(metric)
+    terms = g_len // stride(g_len, depth)
+    bar = LOSS_THRESHOLD / 4096.0
+    print("noise alone, 1K guard 1/128, %d windows, threshold %.2f" % (count, bar))
+    for w in range(1, LOSS_WINDOWS + 1):
+        scores = []
+        for k in range(w - 1, count):
+            if w == 1:
+                metric = alone[k]
+            else:
+                part = peaks[k - w + 1:k + 1]
+                mag, _ = cordic.vector(sum(h[0] for h in part), sum(h[1] for h in part), 46, 12)
+                metric = ratio(mag, sum(h[2] for h in part))
+            scores.append(metric / 65536.0 * np.sqrt(w * terms))
+        scores = np.array(scores)
+        passing = scores >= bar
+        three = passing[2:] & passing[1:-1] & passing[:-2]
+        print("w %d: median %.2f, 99th percentile %.2f, at or above threshold %.1f %%, "
+              "three in a row %.2f %%" % (w, np.median(scores), np.percentile(scores, 99),
+                                          100.0 * passing.mean(), 100.0 * three.mean()))
+
+
 def main():
+    if sys.argv[1] == "--noise-spread":
+        noise_spread(int(sys.argv[2]) if len(sys.argv) > 2 else 10000)
+        return
     outdir = Path(sys.argv[1])
     small = "--small" in sys.argv[2:]
     depth = 2048 if small else 4096
