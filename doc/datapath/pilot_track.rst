@@ -663,8 +663,9 @@ and sampling offsets advance over the missing slots. A symbol that is not
 adjacent must report no error, and the word and ratio at the next tick must
 equal those at its own tick. Each adjacent symbol must report its phase step
 and, for kind CP, its slope within the 5.4 tolerance. The reference keeps
-the checkpoints of section 6.5 and restores them from the symbols that the
-test marks weak or moves by whole carriers. The results of
+the checkpoints of section 6.5, loads them at the acquisition start that the
+test gives, and restores them from the symbols that the test marks weak on a
+sum or moves by whole carriers. The results of
 ``make test-window`` are given in the table below.
 
 .. list-table::
@@ -684,16 +685,26 @@ test marks weak or moves by whole carriers. The results of
        are not adjacent
      - No update from the four, words unchanged at the next tick, every
        adjacent symbol updated, slopes within the tolerance
-   * - Carrier word offset 45,000 and -150 ppm, ``guard_weak_i`` high at
-       three symbols
+   * - Carrier word offset 45,000 and -150 ppm, ``guard_weak_i`` and
+       ``guard_summed_i`` high at three symbols
      - No update from those symbols and the two after them. At the tick
        after the first weak record the word returns from 0xF670 to 0x168C0
        and the ratio from 0x100FADAA to 0x100F7DC7, the words of the tick
        before the eighth symbol ahead of it
-   * - Same offsets, a symbol whose pilots turn by 0.2 turn and 0.3 samples
-       on their positions, then two symbols moved by one carrier
-     - The first symbol moves the word from 0xC250 to 0x423E0 and the ratio
-       from 0x100F6C98 to 0x100F8A13. The words at the tick after the first
+   * - Carrier word offset 38,000 and +120 ppm, ``guard_weak_i`` high at one
+       symbol with ``guard_summed_i`` low
+     - No update from it and the two after it. The words at the tick after
+       it stay at 0x11B30 and 0x100FA954, those of the tick before it
+   * - Carrier word offset 52,000 and -90 ppm, ``acq_start_i`` after three
+       symbols, then a weak sum at the fourth symbol after it
+     - At the tick after the weak record the word returns from 0xD410 to
+       0xE660 and the ratio from 0x100FBB17 to 0x100FC4F5, the words at the
+       acquisition start
+   * - Carrier word offset 45,000 and -150 ppm, a symbol whose pilots turn by
+       0.2 turn and 0.3 samples on their positions, then two symbols moved
+       by one carrier
+     - The first symbol moves the word from 0xA150 to 0x40500 and the ratio
+       from 0x100F93F9 to 0x100FAD6A. The words at the tick after the first
        moved symbol equal those before it, one slip of +1 is declared, and
        the next tick raises the word by exactly 2^22
    * - Loops held again, carrier offset 90,000

@@ -242,6 +242,7 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
             lost = 0
             history = (history + [w["peak"]])[-LOSS_WINDOWS:]
             gate = int(gate_weak(w["metric"], history, g_len, depth))
+            summed = int(g_len // stride(g_len, depth) < GATE_TERMS and len(history) >= 2)
             alone = int(below_threshold(w["metric"], 1, g_len, depth))
             if weak(history, g_len, depth):
                 count += 1
@@ -252,7 +253,7 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
             else:
                 count = 0
             expect.append((w["fine"], w["frac"], w["metric"], lost, w["bound"], gate, alone,
-                           len(history)))
+                           len(history), summed))
 
     # checks against the offsets the case was built with, and the loop gate:
     # open on a signal judged on 64 terms or more, and never open in three
@@ -264,7 +265,7 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
     terms = g_len // stride(g_len, depth)
     noise_open = 0
     noise_run = 0
-    for fine, frac, metric, lost, bound, gate, alone, held in expect:
+    for fine, frac, metric, lost, bound, gate, alone, held, _ in expect:
         k = next((k for k in range(nsym) if starts[k] + grid_err == bound), None)
         if k is None:
             continue
@@ -300,8 +301,8 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
             f.write("%d %d\n" % (re, im))
         for seq, (start, slot) in enumerate(ticks):
             f.write("%d %d %d\n" % (start, slot, seq & 0xFF))
-        for fine, frac, metric, lost, bound, gate, _, _ in expect:
-            f.write("%d %d %d %d %d %d\n" % (fine, frac, metric, lost, bound, gate))
+        for fine, frac, metric, lost, bound, gate, _, _, summed in expect:
+            f.write("%d %d %d %d %d %d %d\n" % (fine, frac, metric, lost, bound, gate, summed))
     losses = sum(e[3] for e in expect)
     print("guard case %s: %d windows, %d losses, metrics %s, gate %s, window alone %s" % (
         name, len(expect), losses, [e[2] for e in expect], "".join(str(e[5]) for e in expect),

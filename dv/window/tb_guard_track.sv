@@ -70,6 +70,7 @@ module tb_guard_track;
   int   exp_lost    [];
   int   exp_bound   [];
   int   exp_gate    [];
+  int   exp_summed  [];
   logic published_q;
 
   task automatic fail(input string msg);
@@ -90,9 +91,10 @@ module tb_guard_track;
                      int'(stat.frac_off) != exp_frac[seen] ||
                      int'(stat.guard_metric) != exp_metric[seen] ||
                      int'(stat.lost) != exp_lost[seen] ||
-                     int'(stat.guard_weak) != exp_gate[seen]) begin
+                     int'(stat.guard_weak) != exp_gate[seen] ||
+                     int'(stat.guard_summed) != exp_summed[seen]) begin
           fail($sformatf(
-               "window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d weak %0d, model %0d %0d %0d %0d %0d",
+               "window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d weak %0d summed %0d, model %0d %0d %0d %0d %0d %0d",
                seen,
                exp_bound[seen],
                int'(stat.fine_timing),
@@ -100,16 +102,19 @@ module tb_guard_track;
                stat.guard_metric,
                stat.lost,
                stat.guard_weak,
+               stat.guard_summed,
                exp_fine[seen],
                exp_frac[seen],
                exp_metric[seen],
                exp_lost[seen],
-               exp_gate[seen]
+               exp_gate[seen],
+               exp_summed[seen]
                ));
         end else begin
-          $display("window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d weak %0d",
-                   seen, exp_bound[seen], int'(stat.fine_timing), int'(stat.frac_off),
-                   stat.guard_metric, stat.lost, stat.guard_weak);
+          $display(
+              "window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d weak %0d summed %0d",
+              seen, exp_bound[seen], int'(stat.fine_timing), int'(stat.frac_off),
+              stat.guard_metric, stat.lost, stat.guard_weak, stat.guard_summed);
         end
         seen++;
       end else if (stat.lost) begin
@@ -166,6 +171,7 @@ module tb_guard_track;
     exp_lost   = new[num_expect];
     exp_bound  = new[num_expect];
     exp_gate   = new[num_expect];
+    exp_summed = new[num_expect];
     for (int i = 0; i < num_samples; i++) begin
       void'($fscanf(fd_in, "%d %d", sample_re[i], sample_im[i]));
     end
@@ -176,13 +182,14 @@ module tb_guard_track;
     for (int i = 0; i < num_expect; i++) begin
       void'($fscanf(
           fd_in,
-          "%d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d",
           exp_fine[i],
           exp_frac[i],
           exp_metric[i],
           exp_lost[i],
           exp_bound[i],
-          exp_gate[i]
+          exp_gate[i],
+          exp_summed[i]
       ));
       exp_losses += exp_lost[i];
     end

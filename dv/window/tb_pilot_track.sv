@@ -40,6 +40,8 @@ module tb_pilot_track;
   logic                        int_valid;
   logic signed    [       7:0] int_off;
   logic                        guard_weak;
+  logic                        guard_summed;
+  logic                        acq_start;
   logic                        tick_valid;
   zb_tick_t                    tick;
   logic           [RatioW-1:0] ratio;
@@ -73,6 +75,8 @@ module tb_pilot_track;
       .int_valid_i     (int_valid),
       .int_off_i       (int_off),
       .guard_weak_i    (guard_weak),
+      .guard_summed_i  (guard_summed),
+      .acq_start_i     (acq_start),
       .tick_valid_i    (tick_valid),
       .tick_i          (tick),
       .ratio_o         (ratio),
@@ -679,7 +683,7 @@ module tb_pilot_track;
     end
     @(negedge clk);
     fd_valid <= 1'b0;
-    ref_record(guard_weak, moved);
+    ref_record(guard_weak && guard_summed, moved);
     if (loop_prev_valid && ((loop_seq - loop_prev_seq) % 256 == 1) && !loop_cp_kind) begin
       send_loop_diff(sign_now * loop_prev_ref);
     end
@@ -791,8 +795,9 @@ module tb_pilot_track;
     true_carrier = 45000.0;
     true_ratio   = real'(cfg.ratio) * (1.0 - 150.0e-6);
     for (int n = 0; n < 9; n++) begin
-      guard_weak = (n >= 2 && n <= 4);
-      loop_gated = (n >= 2 && n <= 6);
+      guard_weak   = (n >= 2 && n <= 4);
+      guard_summed = guard_weak;
+      loop_gated   = (n >= 2 && n <= 6);
       loop_gap_symbol(true_carrier, true_ratio, loop_gated ? "weak guard" : "strong guard",
                       SLOT_DATA, 1, 1'b1);
       // the tick after the first weak symbol carries the words of the tick
@@ -817,10 +822,95 @@ module tb_pilot_track;
                  tick_ratio_log[last-1], tick_nco_log[last], tick_ratio_log[last]);
       end
     end
-    guard_weak = 1'b0;
-    loop_gated = 1'b0;
+    guard_weak   = 1'b0;
+    guard_summed = 1'b0;
+    loop_gated   = 1'b0;
     // the word moved only on the symbols after the gate
     send_loop_symbol(true_carrier, true_ratio, "after weak guard");
+  endtask
+
+  // A weak window judged alone gates the loops but restores nothing.
+  task automatic run_weak_alone();
+    real true_carrier, true_ratio;
+    int last;
+    true_carrier = 38000.0;
+    true_ratio   = real'(cfg.ratio) * (1.0 + 120.0e-6);
+    for (int n = 0; n < 7; n++) begin
+      guard_weak = (n == 2);
+      loop_gated = (n >= 2 && n <= 4);
+      loop_gap_symbol(true_carrier, true_ratio, loop_gated ? "weak window" : "strong window",
+                      SLOT_DATA, 1, 1'b1);
+      if (n == 3) begin
+        last = tick_nco_log.size() - 1;
+        checks++;
+        if (tick_nco_log[last] != tick_nco_log[last-1] ||
+            tick_ratio_log[last] != tick_ratio_log[last-1]) begin
+          fail($sformatf(
+               "weak window: words %h %h after it, %h %h before it",
+               tick_nco_log[last],
+               tick_ratio_log[last],
+               tick_nco_log[last-1],
+               tick_ratio_log[last-1]
+               ));
+        end
+        $display("weak window: words %h %h kept", tick_nco_log[last], tick_ratio_log[last]);
+      end
+    end
+    guard_weak = 1'b0;
+    loop_gated = 1'b0;
+  endtask
+
+  // An acquisition start loads every checkpoint, so a weak sum three
+  // records later restores the words of that start.
+  task automatic run_acq_start();
+    real true_carrier, true_ratio;
+    int last, start_nco, start_ratio;
+    true_carrier = 52000.0;
+    true_ratio   = real'(cfg.ratio) * (1.0 - 90.0e-6);
+    for (int n = 0; n < 3; n++) begin
+      send_loop_symbol(true_carrier, true_ratio, "before acquisition start");
+    end
+    @(negedge clk);
+    acq_start <= 1'b1;
+    @(negedge clk);
+    acq_start <= 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      m_mark_carrier[k] = m_carrier;
+      m_mark_timing[k]  = m_timing;
+    end
+    for (int n = 0; n < 7; n++) begin
+      guard_weak   = (n == 3);
+      guard_summed = guard_weak;
+      loop_gated   = (n >= 3 && n <= 5);
+      loop_gap_symbol(true_carrier, true_ratio,
+                      loop_gated ? "weak sum after start" : "after acquisition start", SLOT_DATA, 1,
+                      1'b1);
+      // the first tick after the start loads the words it stored
+      if (n == 0) begin
+        start_nco   = loop_nco_tick;
+        start_ratio = loop_ratio_tick;
+      end
+      if (n == 4) begin
+        last = tick_nco_log.size() - 1;
+        checks++;
+        if (tick_nco_log[last] != start_nco || tick_ratio_log[last] != start_ratio ||
+            tick_nco_log[last-1] == start_nco) begin
+          fail($sformatf(
+               "weak sum after start: words %h %h, %h %h at the start, %h before the restore",
+               tick_nco_log[last],
+               tick_ratio_log[last],
+               start_nco,
+               start_ratio,
+               tick_nco_log[last-1]
+               ));
+        end
+        $display("weak sum after start: words %h %h restored to %h %h", tick_nco_log[last-1],
+                 tick_ratio_log[last-1], tick_nco_log[last], tick_ratio_log[last]);
+      end
+    end
+    guard_weak   = 1'b0;
+    guard_summed = 1'b0;
+    loop_gated   = 1'b0;
   endtask
 
   // A carrier step of one data carrier inside a symbol leaves its pilots on
@@ -1023,6 +1113,8 @@ module tb_pilot_track;
 
     run_gaps();
     run_weak();
+    run_weak_alone();
+    run_acq_start();
     run_slip();
 
     // held again: nothing moves
@@ -1301,6 +1393,8 @@ module tb_pilot_track;
     int_off = '0;
     tick_valid = 1'b0;
     guard_weak = 1'b0;
+    guard_summed = 1'b0;
+    acq_start = 1'b0;
     loop_gated = 1'b0;
     tick = '0;
     cfg = '0;

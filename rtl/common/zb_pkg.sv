@@ -359,6 +359,7 @@ package zb_pkg;
     logic signed [PhaseW-1:0] frac_off;       // cyclic-prefix correlation phase
     logic [MetricW-1:0]       guard_metric;
     logic                     guard_weak;     // loop gate, window or sum below loss_threshold
+    logic                     guard_summed;   // guard_weak judges two or more windows
     logic signed [MoveW-1:0]  path_first;     // earliest path against the grid, samples
     logic signed [MoveW-1:0]  path_last;      // latest path against the grid, samples
   } zb_win_stat_t;

@@ -388,7 +388,11 @@ module zb_frame_ctrl
   // only pilot tracking reads the loop gate
   logic unused_stat_pulses;
   assign unused_stat_pulses = ^{
-    win_stat_q.lost, win_stat_q.profile_done, win_stat_q.profile_abort, win_stat_q.guard_weak
+    win_stat_q.lost,
+    win_stat_q.profile_done,
+    win_stat_q.profile_abort,
+    win_stat_q.guard_weak,
+    win_stat_q.guard_summed
   };
 
   always_comb begin

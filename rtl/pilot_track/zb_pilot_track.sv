@@ -34,6 +34,8 @@ module zb_pilot_track
     input  logic signed    [       7:0] int_off_i,
     // slot boundaries
     input  logic                        guard_weak_i,
+    input  logic                        guard_summed_i,
+    input  logic                        acq_start_i,
     input  logic                        tick_valid_i,
     // boundaries matter here, and the sequence number of their descriptors
     /* verilator lint_off UNUSEDSIGNAL */
@@ -133,7 +135,8 @@ module zb_pilot_track
   // more symbols after the metric recovers, and for one more symbol after a
   // slip has been removed, whose sum still pairs it with a slipped symbol.
   // Judgements that come after the errors they concern restore checkpoints
-  // in the loop filters instead.
+  // in the loop filters instead. A window judged alone comes before the
+  // errors of its symbol, so only a weak sum of windows restores.
   localparam int WeakHoldSyms = 2;
   localparam int WeakCountW = $clog2(WeakHoldSyms + 1);
 
@@ -179,8 +182,9 @@ module zb_pilot_track
       .rst_ni        (rst_ni),
       .hold_i        (cfg_i.hold_loops),
       .gate_i        (loop_gate),
+      .acq_start_i   (acq_start_i),
       .record_i      (rec_valid),
-      .weak_restore_i(rec_valid && guard_weak_i),
+      .weak_restore_i(rec_valid && guard_weak_i && guard_summed_i),
       .slip_restore_i(slip_restore_q),
       .cfg_ratio_i   (cfg_i.ratio),
       .delta_valid_i (delta_valid),

@@ -10,6 +10,7 @@ module zb_track_loops
     input  logic                      hold_i,
     input  logic                      gate_i,
     // checkpoints at each record, restored by a late judgement
+    input  logic                      acq_start_i,
     input  logic                      record_i,
     input  logic                      weak_restore_i,
     input  logic                      slip_restore_i,
@@ -47,6 +48,8 @@ module zb_track_loops
   // before it, and a first slipped symbol restores entry 1, the values
   // before the update of the symbol before it. Every newer entry takes the
   // restored values, so a later restore cannot bring a removed update back.
+  // A weak record reads entry 7 before the shift and then fills all eight,
+  // which is the shift with the restored values stored.
   localparam int Checkpoints = 8;
   localparam int SlipMark = 1;
 
@@ -59,7 +62,8 @@ module zb_track_loops
   logic signed [  NcoW-1:0] carrier_back;
   logic signed [RatioW-1:0] timing_back;
 
-  assign restore       = !hold_i && (weak_restore_i || slip_restore_i);
+  // an acquisition start loads every entry, so the oldest one restores to it
+  assign restore       = !hold_i && !acq_start_i && (weak_restore_i || slip_restore_i);
   assign restore_depth = weak_restore_i ? 3'(Checkpoints - 1) : 3'(SlipMark);
   assign carrier_back  = carrier_mark_q[restore_depth];
   assign timing_back   = timing_mark_q[restore_depth];
@@ -69,6 +73,11 @@ module zb_track_loops
       for (int k = 0; k < Checkpoints; k++) begin
         carrier_mark_q[k] <= '0;
         timing_mark_q[k]  <= '0;
+      end
+    end else if (acq_start_i) begin
+      for (int k = 0; k < Checkpoints; k++) begin
+        carrier_mark_q[k] <= carrier_q;
+        timing_mark_q[k]  <= timing_q;
       end
     end else if (restore) begin
       for (int k = 0; k < Checkpoints; k++) begin
@@ -162,9 +171,26 @@ module zb_track_loops
   assign timing_o  = timing_q;
 
   // ===========================================================================
+  // Restore to record
+  // ===========================================================================
+  logic restored_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restored_q <= 1'b0;
+    end else if (restore) begin
+      restored_q <= 1'b1;
+    end else if (record_i) begin
+      restored_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
   `ZB_ASSERT_NEVER(hold_moves_carrier, $past(hold_i) && $past(rst_ni) && $changed(carrier_o))
   `ZB_ASSERT_NEVER(restore_clash, weak_restore_i && slip_restore_i)
+  `ZB_ASSERT_NEVER(update_after_restore,
+                   restored_q && !restore && ((delta_valid_i && !update_hold) || product_valid_q))
 
 endmodule

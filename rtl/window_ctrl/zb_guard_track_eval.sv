@@ -336,6 +336,7 @@ module zb_guard_track_eval
         stat_q.frac_off     <= -best_phase_q;
         stat_q.guard_metric <= metric_q;
         stat_q.guard_weak   <= gate_on_sum ? below_bar : window_weak_q;
+        stat_q.guard_summed <= gate_on_sum && (hist_n_q != '0);
         hist_re_q[0]        <= best_re_q;
         hist_im_q[0]        <= best_im_q;
         hist_e_q[0]         <= best_e_q;
@@ -368,5 +369,6 @@ module zb_guard_track_eval
   // ===========================================================================
   `ZB_ASSERT_KNOWN(lost_known, stat_o.lost)
   `ZB_ASSERT_KNOWN(guard_weak_known, stat_o.guard_weak)
+  `ZB_ASSERT_KNOWN(guard_summed_known, stat_o.guard_summed)
 
 endmodule

@@ -72,10 +72,12 @@ What the block does today, each item exercised by the tests named below:
   the NCO and the resampler at symbol boundaries, updated only from adjacent
   symbols, skipped after a tracking window whose prefix correlation lies
   below the loss threshold (on a sum of up to eight windows where a window
-  holds fewer than 64 terms) and while a carrier slip is held, with the
-  updates of the symbols that such a late judgement covers removed again,
-  and held by CTRL.HOLD_LOOPS. A residual integer carrier offset is
-  found from the pilot powers and corrected at a symbol boundary.
+  holds fewer than 64 terms) and while a carrier slip is held, and held by
+  CTRL.HOLD_LOOPS. A weak sum of several windows and the first slipped
+  symbol come after the errors they concern, so they also remove the
+  updates of the symbols they cover, never reaching back past an
+  acquisition start. A residual integer carrier offset is found from the
+  pilot powers and corrected at a symbol boundary.
 - Channel estimation at every size and pilot geometry (Dx 3 to 24, Dy 2, 4
   and 16): one carrier classifier whose tag also serves pilot tracking,
   four-slot cell store, reader-side time interpolation with a pilot store,
