@@ -106,8 +106,15 @@ have no backpressure. Data ports hold their last value between strobes.
    * - ``guard_weak_i``
      - in
      - logic
-     - The newest tracking window of window control holds no prefix
-       (section 6.5)
+     - The loop gate judgement of window control (section 6.5)
+   * - ``guard_summed_i``
+     - in
+     - logic
+     - ``guard_weak_i`` judges a sum of two or more windows (section 6.5)
+   * - ``acq_start_i``
+     - in
+     - logic
+     - Start of an acquisition, one clock (section 6.5)
    * - ``tick_valid_i``, ``tick_i``
      - in
      - ``zb_tick_t``
@@ -338,8 +345,10 @@ Both loops are integrators that reset to 0. Only adjacent symbols update
 them. A symbol is adjacent when it is chained (4.1) and its descriptor has
 the same ``frame_idx`` as the descriptor of the previous symbol and a
 ``sym_idx`` exactly one more (modulo 2^12). Each update is made within two
-clocks of its error, and none is made while ``cfg_i.hold_loops`` is 1, so
-the outputs then keep their values. The errors and the updates are given in
+clocks of its error, and none is made while ``cfg_i.hold_loops`` is 1 or
+the gate of section 6.5 is set. While ``cfg_i.hold_loops`` is 1 the outputs
+keep their values, and otherwise they change only by updates and by the
+restores of section 6.5. The errors and the updates are given in
 the table below, where n = log2 N of the measured symbol (10 for 1K to 15
 for 32K) and r = ``cfg_i.ratio[31:16]``.
 
@@ -409,39 +418,107 @@ terms of section 6.5), slopes are not taken into M and ``timing_settled_o``
 is low. The pilots of a slipped symbol sit off their positions, so its grid
 shows no path, and a delay profile of it would move the window.
 
-6.5 Loop Gate
--------------
+6.5 Loop Gate and Retraction
+----------------------------
 
 A symbol that holds noise, or whose pilots have slipped, gives errors that
 steer both loops away, and the symbols after a recovery then start from a
 wrong carrier and ratio. The loops therefore make no update while the gate
-below is set, in the same way as for a symbol that is not adjacent. The
-common phase and the integer check are unaffected.
+below is set, in the same way as for a symbol that is not adjacent. Both
+judgements can come after the errors of the symbols they concern, so the
+loops also keep checkpoints and remove the updates of those symbols when a
+judgement arrives late. The common phase and the integer check are
+unaffected.
 
-The gate is evaluated when the symbol's record enters the phase stage
-(the ``eos`` beat of its sums) and again at each update, and it is set when
-any of the following holds:
+The record of a symbol is the clock 6 clocks after its ``eos`` beat, for
+every kind of symbol. Every symbol that passes the tap with an ``eos`` beat
+has one, whether or not it is adjacent. A symbol of kind CP or first enters
+the phase stage at its record. A symbol of kind differential enters it when
+its sum arrives (5.2), so its update can come after the record of the next
+symbol. The gate is evaluated at the record and again at each update, with
+the state at the newest record, and it is set when any of the following
+holds:
 
-- ``guard_weak_i`` is high. The top drives it from the ``guard_weak``
-  field of window control, which is set when the prefix correlation of the
-  newest tracking window alone lies below ``cfg_i.loss_threshold`` in noise
-  standard deviations (Window Control, section 10.4). The loss test applies
-  the same threshold to eight windows, so one setting serves both at every
-  guard and stride.
+- ``guard_weak_i`` is high. The top drives it from the ``guard_weak`` field
+  of window control (Window Control, section 10.4), which judges the newest
+  tracking window alone where it holds at least 64 terms, and otherwise the
+  coherent sum of up to eight windows that the loss test uses.
 - ``guard_weak_i`` was high at the record of one of the two previous
   symbols, because the guard metric of a symbol is published up to two
-  symbols before its loop errors.
+  symbols before its loop errors, and the symbol after a weak one pairs
+  with it.
 - The integer check holds a slip (section 7.4): its last checked symbol had
   a winner other than 0, a step is pending, or its symbols are muted.
 - The integer check held a slip at the record of the previous symbol, whose
   sums pair it with the last slipped symbol.
 
-An update therefore needs three windows in a row that pass the threshold,
-which noise alone rarely does. A window of 8 terms (1K, guard 1/128) reads
-at most 2.83, so it passes the reset threshold only when 2|M|/F exceeds 0.8.
-A single path below about 6 dB SNR or a 0 dB echo beyond about 40 percent
-of that guard does not reach it, and the carrier and ratio then mostly keep
-their last values.
+The loops keep eight checkpoints of C and R, numbered 1 to 8 from the
+newest. Reset sets C, R and every checkpoint to 0. At each record the
+checkpoints move down by one place, checkpoint 8 is dropped, and checkpoint
+1 takes C and R as they are in the clock of the record, before an update in
+that clock. In the clock of ``acq_start_i`` every checkpoint takes the
+current C and R and no restore is made, so with fewer than eight records
+since the acquisition start the oldest checkpoints hold the values at the
+start. The events below restore a checkpoint, which removes every update
+made since it was stored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 32 32
+
+   * - Event
+     - Checkpoint restored
+     - Updates removed
+   * - Record with ``guard_weak_i`` and ``guard_summed_i`` high
+     - 8, read in the clock of the record before the checkpoints move
+     - Those made since the eighth record before, or since the acquisition
+       start if fewer than eight records followed it
+   * - Decision of the integer check on a checked symbol Y with a winner
+       other than 0 (section 7.3)
+     - 2, in the clock after the decision
+     - Those made since the record of the symbol before Y
+
+A restore sets C and R to the checkpoint read, and every newer checkpoint
+takes the same values. At a record that restores, checkpoint 1 of that
+record therefore holds the restored values, as do all the others, so a
+later restore cannot bring a removed update back. An update in the clock of
+a restore is dropped. R is limited to plus or minus m after a restore as
+after an update (6.3). Nothing is removed while ``cfg_i.hold_loops`` is 1,
+and the checkpoints then take the held values. The restored values reach
+the NCO and the resampler at the next tick, as any change of C and R does
+(6.1, 6.2). Repeated events restore the same values, because a gated symbol
+makes no update.
+
+Both events also set the gate until the next record at least, so no update
+is made between a restore and the next record. A late update of a
+differential symbol is therefore dropped when the record of the next
+symbol, or the decision made at it, restores a checkpoint.
+
+A judgement on one window comes before the errors of its own symbol, so the
+gate alone keeps them out and nothing is restored. This holds for every
+window of 64 terms or more and for the first window of a sum.
+``guard_summed_i`` is high only while ``guard_weak_i`` judges a sum of two
+or more windows (Window Control, section 10.4). Such a sum turns weak some
+windows after the first window of noise, and the newest of its windows
+belongs to the symbol of the record or to one of the two after it. Eight
+records back therefore reach the oldest window of the sum, also across a P1
+slot, after which the first P2 symbol has a record but no window. Where the
+sum of a signal falls below the threshold, the restore also removes the
+updates of up to eight symbols that carried signal.
+
+A slip in the middle of a symbol moves its pilots for part of it, so its
+integer check still reads winner 0 and the gate stays open, while its phase
+step and slope are already wrong. The next symbol is the first to read the
+slip, and its decision comes in the clock of its record, before its own
+errors. The restore at that decision removes the update of the part-slipped
+symbol. Until then the update steers the NCO and the resampler from the
+tick after it to the tick after the decision, which is one slot without
+sink backpressure and can be longer where backpressure delays the ``eos``
+beat of the next symbol. The restore is made at the first winner other than
+0 and not at the declared slip, because the update would otherwise steer
+the NCO for one more symbol period, and a winner that is not confirmed
+costs only one update. The second symbol of a slipped pair finds the update
+already removed.
 
 7 Integer Carrier Check
 =======================
@@ -546,6 +623,10 @@ The unit checks the properties below with concurrent assertions.
      - No sum enters the CORDIC while the halves of a CP sum are fed
    * - ``hold_moves_carrier``
      - C does not change in the clock after ``cfg_i.hold_loops`` is 1
+   * - ``retract_at_record``
+     - A decision with a winner other than 0 falls in the clock of a record
+   * - ``update_after_restore``
+     - No loop update is made after a restore until the next record
    * - ``cordic_overlap``
      - A sum never enters the CORDIC while the previous one is still in it
    * - ``slip_pending_muted``
@@ -581,7 +662,10 @@ the next frame, each followed by adjacent data or P2 symbols. The carrier
 and sampling offsets advance over the missing slots. A symbol that is not
 adjacent must report no error, and the word and ratio at the next tick must
 equal those at its own tick. Each adjacent symbol must report its phase step
-and, for kind CP, its slope within the 5.4 tolerance. The results of
+and, for kind CP, its slope within the 5.4 tolerance. The reference keeps
+the checkpoints of section 6.5, loads them at the acquisition start that the
+test gives, and restores them from the symbols that the test marks weak on a
+sum or moves by whole carriers. The results of
 ``make test-window`` are given in the table below.
 
 .. list-table::
@@ -601,6 +685,28 @@ and, for kind CP, its slope within the 5.4 tolerance. The results of
        are not adjacent
      - No update from the four, words unchanged at the next tick, every
        adjacent symbol updated, slopes within the tolerance
+   * - Carrier word offset 45,000 and -150 ppm, ``guard_weak_i`` and
+       ``guard_summed_i`` high at three symbols
+     - No update from those symbols and the two after them. At the tick
+       after the first weak record the word returns from 0xF670 to 0x168C0
+       and the ratio from 0x100FADAA to 0x100F7DC7, the words of the tick
+       before the eighth symbol ahead of it
+   * - Carrier word offset 38,000 and +120 ppm, ``guard_weak_i`` high at one
+       symbol with ``guard_summed_i`` low
+     - No update from it and the two after it. The words at the tick after
+       it stay at 0x11B30 and 0x100FA954, those of the tick before it
+   * - Carrier word offset 52,000 and -90 ppm, ``acq_start_i`` after three
+       symbols, then a weak sum at the fourth symbol after it
+     - At the tick after the weak record the word returns from 0xD410 to
+       0xE660 and the ratio from 0x100FBB17 to 0x100FC4F5, the words at the
+       acquisition start
+   * - Carrier word offset 45,000 and -150 ppm, a symbol whose pilots turn by
+       0.2 turn and 0.3 samples on their positions, then two symbols moved
+       by one carrier
+     - The first symbol moves the word from 0xA150 to 0x40500 and the ratio
+       from 0x100F93F9 to 0x100FAD6A. The words at the tick after the first
+       moved symbol equal those before it, one slip of +1 is declared, and
+       the next tick raises the word by exactly 2^22
    * - Loops held again, carrier offset 90,000
      - Word and ratio unchanged
 

@@ -1308,9 +1308,45 @@ sum:
 - the window is weak when ``mw**2 * w * n < (cfg_i.loss_threshold**2) << 8``.
 
 The test reads ``cfg_i.loss_threshold`` as Q4.12. ``mw * sqrt(w n)`` is the
-correlation in standard deviations of noise alone, which is about 1.3 at the
-median and below 3 in 99 percent of the windows at every guard. At 1K with
-guard 1/128 (8 terms), the hardest case, a sum of four windows gave about
+correlation in standard deviations of noise alone. The score of one window
+is the largest of its nine moving sums (10.3), while a sum of windows adds
+their chosen moving sums with random phases and is no maximum, so its
+spread is wider than that of one window. Sums of consecutive windows share
+all but one window, so their passes on noise come in runs. The table below
+gives the spread on noise alone at 1K with guard 1/128, over 10,000 windows
+(``dv/window/gen_track_vectors.py --noise-spread``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 20 24 24
+
+   * - Windows w
+     - Median
+     - 99th percentile
+     - At or above 2.25
+     - Three in a row at or above 2.25
+   * - 1
+     - 1.28
+     - 2.11
+     - 0.2 %
+     - 0.00 %
+   * - 2
+     - 1.25
+     - 2.42
+     - 2.8 %
+     - 0.02 %
+   * - 4
+     - 1.17
+     - 2.67
+     - 5.5 %
+     - 0.66 %
+   * - 8
+     - 1.15
+     - 2.83
+     - 6.1 %
+     - 1.78 %
+
+At 1K with guard 1/128 (8 terms), the hardest case, a sum of four windows gave about
 3.6 at the median for a 0 dB echo at 90 percent of the guard at 25 dB, too
 close to noise, so eight windows are summed. In ``guard_echo_1k_1_128_p90``
 the sum of eight still fell to 2.6 in some windows, because a window whose
@@ -1322,8 +1358,9 @@ A counter of weak symbols counts the weak published windows. A window that
 is not weak clears it. When the count reaches ``cfg_i.loss_syms``, ``lost``
 is high for one clock, in the clock in which the fields of that window
 change, and the counter and the sums restart from 0. A sum of fewer than
-eight windows is never weak, so neither a new acquisition nor the windows
-after a loss can report a loss before eight windows are measured. A
+eight windows never counts as weak here, so neither a new acquisition nor
+the windows after a loss can report a loss before eight windows are
+measured. A
 ``cfg_i.loss_syms``
 of 0 turns the detection off. Reset and ``acq_start_i`` clear the counter
 and the sums, and voided windows leave both unchanged. After the signal
@@ -1332,11 +1369,30 @@ reported at most ``7 + cfg_i.loss_syms`` windows after the last window of
 signal.
 The frame controller decides what a loss does to the frame state.
 
-``guard_weak`` is the same test with ``w = 1`` on ``guard_metric``, the
-window alone, and pilot tracking takes it as its loop gate (Pilot Tracking,
-section 6.5). It needs no history, so the first window of noise can set it,
-and one window of noise has about the same spread as a sum. It plays no
-part in the loss count.
+``guard_weak`` is the loop gate of pilot tracking (Pilot Tracking, section
+6.5). It is the weak test above, applied to a sum that holds at least 64
+terms where the mode allows it, and published with the other fields. It
+plays no part in the loss count.
+
+- With ``n >= 64`` it is the test with ``w = 1`` on ``guard_metric``, the
+  window alone.
+- With ``n < 64`` it is the test on the loss sum ``mw`` of the same window,
+  with w the windows that sum holds (1 to 8). A sum of fewer than eight
+  windows is judged as it stands.
+
+``guard_summed`` is published with it and is high when ``n < 64`` and the
+sum holds two or more windows. Pilot tracking restores loop checkpoints only
+on such a judgement, because a sum reacts to noise up to seven windows late,
+while a window judged alone comes before the loop errors of its symbol.
+
+A sum of ``w n`` terms scores about ``2|M|/F * sqrt(w n)`` for a signal. At
+64 terms a 0 dB echo at 90 percent of the guard (``2|M|/F`` about 0.55)
+scores about 4.4. A window of 8 terms (1K, guard 1/128) would need
+``2|M|/F`` above 0.8 to pass alone. On noise alone a judged sum passes the
+reset threshold more often than a window alone, as the table above shows,
+and so the gate on a sum opens on noise now and then. The loop updates
+that it then lets through are removed when the sum turns weak again within
+eight records.
 
 10.5 Status Fields
 ------------------
@@ -1360,9 +1416,11 @@ below. The other fields come from the delay profile.
      - Section 10.3, Q0.16
    * - ``guard_weak``
      - Section 10.4
+   * - ``guard_summed``
+     - Section 10.4
 
 ``guard_weak`` resets to 1, so the loops wait for the first window, and the
-other four reset to 0.
+other five reset to 0.
 
 10.6 Assertions
 ---------------
@@ -1405,8 +1463,11 @@ expected fields come from ``dv/window/gen_track_vectors.py``, which computes
 every window of section 10 with NumPy and the model CORDIC, and which also
 checks each measured signal window against the timing error and carrier
 offset the case was built with. The generator also requires
-``guard_weak`` to be clear in every signal window of 64 terms or more and
-never clear in two noise windows in a row. The cases are listed below, at
+``guard_weak`` to be set in no signal window judged on 64 terms or more.
+Once the judged windows hold noise alone, ``guard_weak`` must not be clear
+in two windows in a row where the window is judged alone, nor in three
+where a sum is judged, because a sum of noise changes by one window at a
+time. The cases are listed below, at
 25 dB SNR. Every field of every published window must equal the expected
 value, the number of published windows and of losses must match, and no
 other window may be published.
@@ -1447,12 +1508,21 @@ other window may be published.
      - ``abort_i`` (the stop of window control) inside the last term span of a
        window, during fourteen symbols of noise alone
      - That window voided, the weak count and the loss sums kept across the
-       abort, one loss (none in Small)
+       abort, one loss (none in Small). ``guard_weak`` judges the sum and is
+       set in the last 5 windows (Small 2 of the last 5)
    * - 1K, guard 1/128, noise
      - Ticks 2 samples late, 0.18 carriers, four symbols, then twelve of
        noise alone
-     - 15 windows, ``guard_weak`` in every noise window and in no signal
-       window, one loss
+     - 15 windows, one loss, ``guard_weak`` in no signal window and in the
+       last 7 of the 12 noise windows. The sums of the first five noise
+       windows still hold signal windows
+   * - 1K, guard 1/128, echo
+     - A 0 dB echo at 7 samples, 34 dB, ticks 1 sample late, 0.11 carriers,
+       fourteen symbols, then twelve of noise alone
+     - 25 windows, one loss. ``guard_weak`` in the first two windows (8 and
+       16 terms), in none of the other 11 signal windows and in the last 6
+       of the 12 noise windows. The window alone would be weak in 9 of the
+       13 signal windows
    * - 4K, guard 1/4, noise
      - Ticks 20 samples early, -0.09 carriers, three symbols, then eleven of
        noise alone (stride 1, Small 2)
