@@ -1598,15 +1598,28 @@ bank in use.
    * - 4,096 or more (timed)
      - The next T2 P1 is expected to start BANK_FEF_LEN samples after the
        start of the FEF P1, which is the start of its P1 slot. The timer is
-       re-anchored (anchor_valid) at the predicted end of that P1, so the
-       first slot after it is P2 symbol 0 of the next frame. The P1 detector
-       searches through the interval. The expected P1 is checked as in
-       section 9.3, with the window of G + 32 samples around its predicted
-       end, the compute hold, the close of the search and the decode
-       deadline.
+       re-anchored (anchor_valid with anchor_keep) at the predicted end of
+       that P1, so the first slot after it is P2 symbol 0 of the next frame.
+       The P1 detector searches through the interval. The expected P1 is
+       checked as in section 9.3, with the window of G + 32 samples around
+       its predicted end, the compute hold, the close of the search and the
+       decode deadline.
    * - Below 4,096 (open)
      - The symbol timer stops and the receiver searches until the next T2
        P1, which re-times the grid through the guard search (section 9.3).
+
+The grid after a timed interval continues the grid before it, over the
+same channel, so anchor_keep tells window control to keep the window
+position. The FFT window of every P2, data and frame-closing symbol of the
+next frame starts at the same offset from its slot boundary as the last
+window before the FEF: the advance into the guard and the placement from
+the delay profile are kept, and WIN_ADVANCE is not applied again. The
+phase reference is taken anew at P2 symbol 0, as at every frame start, so
+in SISO that window has no move, and in MISO the reference lies on the
+earliest path measured before the FEF (window control datapath, sections
+6.4 and 7.6). Every other grid start clears the placement: a restart of
+acquisition, a re-time after an open interval, a trial and the grid resumed
+after a failed trial.
 
 Without a matching bank the FEF length is not known, and every FEF interval
 is open. It starts at a FEF P1 in the window of a learned frame length, or

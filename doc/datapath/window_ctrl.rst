@@ -116,6 +116,11 @@ value between strobes.
      - in
      - ``zb_fft_size_e``, ``zb_guard_e``
      - FFT size and guard of the anchored grid, read with ``anchor_valid_i``
+   * - ``anchor_keep_i``
+     - in
+     - logic
+     - The anchor continues the running grid and keeps its placement
+       (section 6.4), read with ``anchor_valid_i``
    * - ``guard_valid_o``, ``guard_o``
      - out
      - ``zb_guard_res_t``
@@ -601,7 +606,9 @@ clocks after the boundary sample.
 The window is placed A samples into the guard rather than at its end. On a
 grid from a guard search, A comes from the placement of section 5.3 and is
 kept until the next start. On an anchored grid, A is
-``min(cfg_i.win_advance, G >> 1, 128)``, taken when the timer starts.
+``min(cfg_i.win_advance, G >> 1, 128)``, taken when the timer starts, except
+after an anchor that keeps the grid, which keeps the A of the grid it
+continues (section 6.4).
 
 Inside the guard the window sees a cyclic shift of the symbol, which the FFT
 turns into the phase slope ``-2 pi k A / N`` across carriers. The slope is
@@ -638,6 +645,46 @@ sends one guard result with ``found = 1``, the given guard,
 ``grid_start = E`` and ``first_sym`` from the table, and starts the timer
 from B with the miss length ``N + G``. A stop or an ``acq_start_i`` in that
 clock cancels both.
+
+An anchor with ``anchor_keep_i`` high continues the grid that it stops. The
+frame controller raises it only for the anchor after a timed FEF interval
+(interface specification, section 9.4). That P1 end is the predicted end of
+the FEF P1 plus the FEF length, so it lies on the old grid, and the channel
+is the one that the delay profile measured before the FEF. Such an anchor
+keeps the values below from the timer that it stops, and with them the
+position of every window against its slot boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Value
+     - Kept from the stopped grid
+   * - Advance A
+     - The advance of section 6.3 in force, from section 5.3 or from the
+       anchored rule, in place of ``min(cfg_i.win_advance, G >> 1, 128)``
+   * - Zone advance Az
+     - The value of section 5.3, or 4 on an anchored grid
+   * - Placement
+     - Dt, Dr, E and ``placed`` of section 7.6
+
+The first-symbol test of the table then uses the kept values, with A + Dt in
+place of A (``E + G - A - Dt - I > 4``). The anchor must carry the FFT size
+and guard of the grid that it continues. Every other start clears these
+values, so A is the anchored or the searched advance and the placement state
+is 0:
+
+- a guard search (``acq_start_i``), which covers a new acquisition and a
+  re-time after an open FEF interval,
+- an anchor with ``anchor_keep_i`` low, which covers a trial grid from a
+  detected P1 peak and the grid resumed after a failed trial,
+- a stop alone.
+
+A trial grid is taken from a detected P1 peak in the parameters-needed state
+or in an open FEF interval, where the position of the grid is not known in
+advance, so a placement measured on an earlier grid is not carried onto it.
+The grid resumed after a failed trial follows a trial, which has already
+cleared the placement.
 
 6.5 FFT Sample Delay
 --------------------
@@ -829,7 +876,8 @@ after the phase reference:
   r  = (placed ? (G >> 1) : A) - Mv,
   br = (3 * r * 64) >>> (e + 6)        (floor, signed),
 
-where ``placed`` is set once a job has completed since the timer started, A
+where ``placed`` is set once a job has completed since the placement was
+last cleared (6.4), A
 is the advance of section 6.3, G the guard and Mv = Dt - Dr the current move
 (7.6). Before the first placement the reference therefore lies at the P1
 end, and afterwards in the middle of the window. The bin at scan position q
@@ -901,7 +949,8 @@ the strongest does not set the reference and is seen before it.
 7.6 Placement
 -------------
 
-The timer keeps four values, all reset to 0 when it starts:
+The timer keeps four values, all reset to 0 when it starts, except at an
+anchor that keeps the grid (6.4):
 
 - Dt, the placement offset. The window starts A + Dt samples before the end
   of the guard of its slot, so a larger Dt moves the window earlier.
@@ -918,8 +967,8 @@ SISO frame (``desc.miso = 0``) Dr is set to Dt, so that command carries
 ``move = 0``. In a MISO frame Dr is set by the rule below, where G is the
 guard of the last profiled symbol:
 
-  Dr = Dt - A + Az                  before the first completed job,
-  Dr = clamp(-E, Dt - G, Dt + G)    after it,
+  Dr = Dt - A + Az                  while ``placed`` is 0,
+  Dr = clamp(-E, Dt - G, Dt + G)    once it is set,
   Dr = Dt                           while ``cfg_i.hold_window`` is 1.
 
 The earliest profiled path then lies at the start of the reference window.
@@ -936,14 +985,15 @@ that lead cost 2.7 dB of MER.
 The clamp keeps ``|move|`` within one guard when a profile is wrong.
 While the window is held, every window carries ``move = 0``.
 
-The first window command of a timer run in a MISO frame also takes Dr by
-this rule, whatever its slot. Otherwise an acquisition frame whose first
-profile ends after its last P2 would keep the reference at the window until
-the next frame. Such a frame keeps the reference of the quiet span for all
-its symbols.
+The first window command of a timer run also takes Dr by this rule,
+whatever its slot. Otherwise a MISO acquisition frame whose first profile
+ends after its last P2 would keep the reference at the window until the
+next frame. Such a frame keeps the reference of the quiet span for all its
+symbols. In a SISO run whose placement was cleared, Dt and Dr are both 0
+there, so the rule changes nothing.
 
-In a MISO symbol the first completed job of a timer run also marks the
-phase reference for a move. Dr is then taken by the MISO rule at the next
+In a MISO symbol the first completed job after the placement was cleared
+also marks the phase reference for a move. Dr is then taken by the MISO rule at the next
 window command of a P2 symbol, so the earliest path lies at the reference
 from then on. P2 symbols take their pilots from their own slot, so no time
 interpolation spans that move. A SISO frame keeps its reference until the
@@ -954,6 +1004,19 @@ mid-frame would let the differential sum across it feed the carrier loop a
 phase step of the whole move. Symbols windowed before a move of the
 reference are not profiled afterwards (7.2), and a move ends a running job
 (7.3), so pf and pl of every job are measured against a single Dr.
+
+After an anchor that keeps the grid, the first window of the run takes Dr
+by the rule above, and it is that of P2 symbol 0 of the next frame. In a
+SISO frame Dr is set to the kept Dt and the window carries ``move = 0``.
+In a MISO frame the reference lies again on the earliest path E measured
+before the FEF. The FEF ends the frame, so no time interpolation, common
+phase or loop update combines a symbol before it with one after it, and the
+next frame seeds its pilot store from its own P2 symbols. The kept Dt
+therefore needs no phase ramp across the FEF, and the channel estimator
+finds the paths at the same delays in its interpolation taps as in the frame
+before the FEF. The first job of the new frame is due at once (7.2) and is
+read against the kept reference (7.5), so a channel that changed across the
+FEF is placed again from the first profiled symbol on.
 
 A window with ``move = Mv`` is rotated by the FFT (FFT document, section 4.7)
 so that its carriers equal those of a window at offset Dr, which need not be
@@ -998,10 +1061,10 @@ job, which leaves it in place. While ``cfg_i.hold_window`` is 1 no job
 starts and Dt keeps its value.
 
 With A, Dt and Dr of one slot, the window starts at ``B + G - A - Dt`` and
-carries ``move = Dt - Dr``. From the first job after a timer start on, a
-window leaves the ISI-free zone only when the channel changes by more than
-the margins of 7.5 and of the rule above between two jobs, or when the
-spread exceeds the guard.
+carries ``move = Dt - Dr``. From the first job after a timer start on, and
+across an anchor that keeps the grid, a window leaves the ISI-free zone only
+when the channel changes by more than the margins of 7.5 and of the rule
+above between two jobs, or when the spread exceeds the guard.
 
 7.7 Job Timing
 --------------
@@ -1070,7 +1133,8 @@ until the guard correlator provides them.
 with the new P1. ``timer_stop_i`` aborts either and returns the unit to idle.
 An abort sends no guard result, tick or window. A strobe already in its
 output register in the cycle of the abort still leaves. When both inputs are
-high in one cycle, the stop wins.
+high in one cycle, the stop wins. Both clear the advance and the placement
+(6.4), except a stop that comes with an anchor with ``anchor_keep_i`` high.
 
 9 Assertions
 ============
@@ -1099,6 +1163,9 @@ The unit checks the properties below with concurrent assertions.
      - An anchor arrives together with ``timer_stop_i``
    * - ``anchor_and_guard``
      - An anchor result and a search result never leave in one clock
+   * - ``anchor_keep_running``
+     - An anchor that keeps the grid stops a running timer of its own FFT
+       size and guard
    * - ``anchor_lead_bound``
      - At an anchor, the first window start lies less than one symbol in the
        past, so one symbol of delay always suffices
