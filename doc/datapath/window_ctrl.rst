@@ -1557,7 +1557,40 @@ at 1K guard 1/32 puts the reference on the earliest path, 2 samples after
 pf. The bench also checks the start rules of section 7.2 (interval,
 frame end, other frame, held window, refused grant) and the abort of a job
 by a P1 peak during the load and during the transform, and by a frame start.
-All jobs and rules pass in the Large and the Small build.
+A restart with ``keep_i`` after the placement of the 1K guard 1/4 profile
+``q90_late`` leaves Dt, ``placed`` and the path fields unchanged, a MISO
+frame start then takes the reference of the generator, and a plain restart
+clears them. All jobs and rules pass in the Large and the Small build.
+
+``tb_window_ctrl`` runs the same ``q90_late`` profile through the whole unit,
+with the aux transform lent, on a 1K guard 1/4 grid anchored with
+``win_advance`` 255 (A = 128). The generator's Dt of -58 samples moves no
+window of that run, because P2 symbols 0 to 2 are windowed before the job
+and the later slots are not delivered. The bench then checks P2 symbols 0 to
+2 of the grids that follow, against the lead A + Dt and the move computed
+from the generator's values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Next grid
+     - Lead A + Dt, samples
+     - Move
+   * - Anchor with ``anchor_keep_i``, SISO
+     - 70
+     - 0
+   * - Anchor with ``anchor_keep_i``, MISO descriptors
+     - 70
+     - 11 (Dt less the MISO reference of -69)
+   * - Anchor without ``anchor_keep_i`` (a trial)
+     - 128
+     - 0
+
+A second anchored grid is then placed by the same profile and left running
+into the first guard case, whose acquisition must clear the placement, so
+its windows are checked as those of any search. A design that keeps nothing
+across the kept anchor, or that never clears, fails these checks.
 
 The table below gives the top-level runs of the reading rule, the quality
 tests and the MISO reference, each with ``make tb-run-<case>`` in the Large

@@ -20,6 +20,7 @@ module tb_win_place;
   logic                     settled;
   zb_sym_desc_t             last;
   logic                     restart;
+  logic                     keep;
   logic                     relatch;
   logic         [ SeqW-1:0] next_seq;
   logic                     ref_pending;
@@ -73,6 +74,7 @@ module tb_win_place;
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .restart_i     (restart),
+      .keep_i        (keep),
       .relatch_i     (relatch),
       .advance_i     (advance),
       .zone_advance_i(zone_advance),
@@ -240,6 +242,9 @@ module tb_win_place;
   // ===========================================================================
   // Vector cases against the generator
   // ===========================================================================
+  int kept_offset;
+  int kept_ref;
+
   task automatic run_vectors(input string dir);
     int index;
     string name;
@@ -305,6 +310,10 @@ module tb_win_place;
         fail($sformatf("%s: MISO reference %0d, expected %0d", name, ref_next, exp_ref));
       end
       relatch_miso <= 1'b0;
+      if (name == "q90_late") begin
+        kept_offset = exp_offset;
+        kept_ref = exp_ref;
+      end
       $display("case %-14s paths %0d..%0d offset %0d reference %0d", name, path_first, path_last,
                offset, ref_next);
     end
@@ -503,6 +512,64 @@ module tb_win_place;
   endtask
 
   // ===========================================================================
+  // Placement kept across a restart that continues the grid
+  // ===========================================================================
+  task automatic run_keep(input string dir);
+    logic signed [MoveW-1:0] first_before;
+    logic signed [MoveW-1:0] last_before;
+
+    load_values(dir, "q90_late", 284);
+    cfg.dp_threshold = 16'h0800;
+    cfg.dp_interval = 8'd8;
+    next_seq = '0;
+    last = symbol(0, 6, 0, 0);
+    pulse_restart(128);
+    send_symbol(0, 6, 0, 284, 0, -1);
+    wait_idle();
+    first_before = path_first;
+    last_before  = path_last;
+
+    // the stop and the start of a kept anchor
+    for (int i = 0; i < 2; i++) begin
+      @(negedge clk_i);
+      restart <= 1'b1;
+      keep    <= 1'b1;
+      @(negedge clk_i);
+      restart <= 1'b0;
+      keep    <= 1'b0;
+    end
+    checks++;
+    if (offset !== MoveW'(kept_offset) || !placed || ref_offset !== '0 ||
+        path_first !== first_before || path_last !== last_before) begin
+      fail($sformatf(
+           "kept restart: offset %0d placed %0d reference %0d, expected %0d 1 0",
+           offset,
+           placed,
+           ref_offset,
+           kept_offset
+           ));
+    end
+    pulse_relatch(1'b1);
+    checks++;
+    if (ref_offset !== MoveW'(kept_ref) || move !== MoveW'(kept_offset - kept_ref)) begin
+      fail($sformatf("MISO reference after a kept restart %0d, expected %0d", ref_offset, kept_ref
+           ));
+    end
+
+    // a plain restart clears what the kept one left
+    pulse_restart(128);
+    checks++;
+    if (offset !== '0 || placed || ref_offset !== '0 || ref_pending) begin
+      fail($sformatf(
+           "restart after a kept one: offset %0d placed %0d reference %0d",
+           offset,
+           placed,
+           ref_offset
+           ));
+    end
+  endtask
+
+  // ===========================================================================
   // Jobs on a time-interpolated grid
   // ===========================================================================
   task automatic run_settle(input string dir);
@@ -576,6 +643,7 @@ module tb_win_place;
     settled = 1'b1;
     last = '0;
     restart = 1'b0;
+    keep = 1'b0;
     relatch = 1'b0;
     relatch_miso = 1'b0;
     next_seq = '0;
@@ -589,6 +657,7 @@ module tb_win_place;
 
     run_vectors(dir);
     run_rules(dir);
+    run_keep(dir);
     run_settle(dir);
 
     $display("tb_win_place: %0d checks, %0d profiles, %0d aborts, %0d errors", checks, dones,

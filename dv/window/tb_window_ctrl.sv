@@ -28,6 +28,7 @@ module tb_window_ctrl;
   logic          [31:0] anchor_end;
   zb_fft_size_e         anchor_fft;
   zb_guard_e            anchor_guard;
+  logic                 anchor_keep;
   logic                 guard_valid;
   zb_guard_res_t        guard;
   logic                 plan_valid;
@@ -38,6 +39,9 @@ module tb_window_ctrl;
   logic                 win_valid;
   zb_win_cmd_t          win;
   zb_aux_req_t          aux_req;
+  zb_aux_rsp_t          aux_rsp;
+  logic                 dp_valid;
+  zb_dp_tap_t           dp;
   zb_win_stat_t         stat;
 
   initial begin
@@ -61,6 +65,7 @@ module tb_window_ctrl;
       .anchor_end_i  (anchor_end),
       .anchor_fft_i  (anchor_fft),
       .anchor_guard_i(anchor_guard),
+      .anchor_keep_i (anchor_keep),
       .guard_valid_o (guard_valid),
       .guard_o       (guard),
       .plan_valid_i  (plan_valid),
@@ -72,13 +77,59 @@ module tb_window_ctrl;
       .win_o         (win),
       .fft_td_valid_o(fft_td_valid),
       .fft_td_o      (fft_td),
-      .dp_valid_i    (1'b0),
-      .dp_i          ('0),
+      .dp_valid_i    (dp_valid),
+      .dp_i          (dp),
       .aux_o         (aux_req),
-      .aux_i         ('0),
+      .aux_i         (aux_rsp),
       .settled_i     (1'b1),
       .stat_o        (stat)
   );
+
+  // ===========================================================================
+  // Aux transform lent as by the P1 detector
+  // ===========================================================================
+  logic               lent_q;
+  logic               aux_done;
+  logic               aux_busy;
+  logic               aux_rd_valid;
+  logic signed [15:0] aux_rd_re;
+  logic signed [15:0] aux_rd_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lent_q <= 1'b0;
+    end else begin
+      lent_q <= aux_req.req;
+    end
+  end
+
+  zb_p1_aux u_aux (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .clr_i       (aux_req.req && aux_req.clr),
+      .flush_i     (aux_req.req && aux_req.flush),
+      .load_valid_i(aux_req.req && aux_req.load_valid),
+      .load_pos_i  (aux_req.load_pos),
+      .load_re_i   (aux_req.load_re),
+      .load_im_i   (aux_req.load_im),
+      .start_i     (aux_req.req && aux_req.start),
+      .done_o      (aux_done),
+      .busy_o      (aux_busy),
+      .rd_valid_i  (aux_req.req && aux_req.rd_valid),
+      .rd_bin_i    (aux_req.rd_bin),
+      .rd_valid_o  (aux_rd_valid),
+      .rd_re_o     (aux_rd_re),
+      .rd_im_o     (aux_rd_im)
+  );
+
+  always_comb begin
+    aux_rsp          = '0;
+    aux_rsp.gnt      = aux_req.req;
+    aux_rsp.done     = aux_done && lent_q;
+    aux_rsp.rd_valid = aux_rd_valid && lent_q;
+    aux_rsp.rd_re    = aux_rd_re;
+    aux_rsp.rd_im    = aux_rd_im;
+  end
 
   // ===========================================================================
   // Scoreboard state
@@ -96,6 +147,11 @@ module tb_window_ctrl;
   logic                 timer_armed;
   logic                 anchor_take;
   logic                 grid_anchored;
+  // window lead A + Dt and move of a grid with a placement, -1 without one
+  int                   placed_lead;
+  int                   placed_move;
+  int                   profiles;
+  zb_win_cmd_t          win_last;
   logic                 guard_seen;
   int                   guards_seen;
   zb_guard_res_t        guard_seen_res;
@@ -222,6 +278,10 @@ module tb_window_ctrl;
         // window, 4 samples into the guard
         w.move = t.desc.miso ? MoveW'(int'(guard_len(t.desc.fft_size, t.desc.guard)) -
                                       window_offset(t.desc, grid_anchored) - 4) : '0;
+        if (placed_lead >= 0) begin
+          w.start = exp_bound + 32'(int'(guard_len(t.desc.fft_size, t.desc.guard)) - placed_lead);
+          w.move  = MoveW'(placed_move);
+        end
         w.desc = t.desc;
         exp_wins.push_back(w);
         exp_seq++;
@@ -253,6 +313,7 @@ module tb_window_ctrl;
       end
     end
     if (rst_n && win_valid) begin
+      win_last = win;
       wins_seen++;
       checks++;
       if (exp_wins.size() == 0) begin
@@ -272,6 +333,9 @@ module tb_window_ctrl;
                ));
         end
       end
+    end
+    if (rst_n && stat.profile_done) begin
+      profiles++;
     end
     if (rst_n && guard_valid) begin
       guard_seen = 1'b1;
@@ -311,7 +375,7 @@ module tb_window_ctrl;
                           input int mode, input int log2n, input int true_guard, input int delay,
                           input int model_found, input int model_guard, input int model_first,
                           input int echo, input int model_adv, input int model_ready,
-                          input int model_zone);
+                          input int model_zone, input logic handover = 1'b0);
     int fd;
     int n;
     int slots;
@@ -324,6 +388,7 @@ module tb_window_ctrl;
     logic abort_mid;
     int guards_before_abort;
     zb_guard_res_t case_res;
+    zb_sym_desc_t case_plan[$];
 
     fd = $fopen({dir, "/", name}, "r");
     if (fd == 0) begin
@@ -379,7 +444,12 @@ module tb_window_ctrl;
       d.deliver = (k != 2);
       d.bank = (k == 5);
       d.seq = 8'hA5;
-      plan_q.push_back(d);
+      case_plan.push_back(d);
+    end
+    // with a handover the running grid keeps its plan up to the acquisition
+    if (!handover) begin
+      plan_q = case_plan;
+      placed_lead = -1;
     end
 
     for (int i = 0; i < count; i++) begin
@@ -390,6 +460,11 @@ module tb_window_ctrl;
         acq_p1.end_idx <= end_idx;
         acq_p1.s2      <= {3'(mode), 1'b0};
         acq_p1.ok      <= 1'b1;
+        if (handover) begin
+          plan_q = case_plan;
+          timer_armed = 1'b0;
+          placed_lead = -1;
+        end
         @(negedge clk);
         acq_start <= 1'b0;
       end
@@ -520,6 +595,7 @@ module tb_window_ctrl;
 
     size = zb_fft_size_e'(log2n - 10);
     cfg.win_advance = advance;
+    placed_lead = -1;
     symbol = (32'd1 << log2n) + 32'(guard_len(size, gi));
 
     p1_end = next_idx + 32'd300;
@@ -533,8 +609,14 @@ module tb_window_ctrl;
     grid_anchored = 1'b1;
     first = ($signed(first_window - (last_sent - 32'(FftDelay))) > 4) ? 0 : 1;
     if (want_first >= 0 && first != want_first) begin
-      fail($sformatf("anchor %0d samples late at guard %0d windows symbol %0d first",
-                     lag, guard_len(size, gi), first));
+      fail($sformatf(
+           "anchor %0d samples late at guard %0d windows symbol %0d first",
+           lag,
+           guard_len(
+               size, gi
+           ),
+           first
+           ));
     end
 
     // a grid left running by the last anchor is stopped by this one
@@ -616,6 +698,181 @@ module tb_window_ctrl;
   endtask
 
   // ===========================================================================
+  // Placement across anchors
+  // ===========================================================================
+  localparam int MaxGrid = 2048;
+  localparam int ProfileTimeout = 400000;
+
+  logic [15:0] grid_re[MaxGrid];
+  logic [15:0] grid_im[MaxGrid];
+
+  // A 1K guard 1/4 grid anchored 70 samples after its P1 end, with P2
+  // symbols 0 to 2 windowed and quiet P2 slots after them. lead is A + Dt.
+  task automatic anchor_grid(input logic keep, input logic miso, input int lead, input int move,
+                             input int quiet);
+    logic [31:0] p1_end;
+    zb_sym_desc_t d;
+    int guards_before;
+
+    p1_end = next_idx + 32'd300;
+    while (last_sent != p1_end + 32'd70) begin
+      send_sample(28'(last_sent));
+    end
+    guards_before = guards_seen;
+    @(negedge clk);
+    plan_q.delete();
+    exp_ticks.delete();
+    exp_wins.delete();
+    timer_stop   <= 1'b1;
+    anchor_valid <= 1'b1;
+    anchor_keep  <= keep;
+    anchor_end   <= p1_end;
+    anchor_fft   <= FFT_1K;
+    anchor_guard <= GI_1_4;
+    @(negedge clk);
+    timer_stop   <= 1'b0;
+    anchor_valid <= 1'b0;
+    anchor_keep  <= 1'b0;
+    for (int k = 0; k < 3 + quiet; k++) begin
+      d = '0;
+      d.slot = SLOT_P2;
+      d.sym_idx = SymW'(k);
+      d.fft_size = FFT_1K;
+      d.guard = GI_1_4;
+      d.deliver = (k < 3);
+      d.miso = miso;
+      plan_q.push_back(d);
+    end
+    repeat (3) @(negedge clk);
+    checks++;
+    if (guards_seen != guards_before + 1 || guard_seen_res.grid_start !== p1_end ||
+        guard_seen_res.first_sym !== '0) begin
+      fail($sformatf(
+           "anchor keep %0d: %0d results, first symbol %0d",
+           keep,
+           guards_seen - guards_before,
+           guard_seen_res.first_sym
+           ));
+    end
+    grid_anchored = 1'b1;
+    placed_lead   = lead;
+    placed_move   = move;
+    timer_armed   = 1'b1;
+    anchor_take   = 1'b1;
+    exp_bound     = p1_end;
+    while (plan_q.size() > quiet) begin
+      send_sample(28'(last_sent));
+    end
+    repeat (10) @(negedge clk);
+    checks++;
+    if (exp_ticks.size() != 0 || exp_wins.size() != 0) begin
+      fail($sformatf(
+           "anchor keep %0d miso %0d: %0d ticks and %0d windows missing",
+           keep,
+           miso,
+           exp_ticks.size(),
+           exp_wins.size()
+           ));
+    end
+    $display("anchor keep %0d miso %0d: window lead %0d move %0d", keep, miso, lead, move);
+  endtask
+
+  // grid values of the last windowed symbol, then the end of its job
+  task automatic feed_profile(input int sl, input int grid_last);
+    zb_sym_desc_t desc;
+    int profiles_before;
+    int count;
+
+    desc = win_last.desc;
+    profiles_before = profiles;
+    for (int g = 0; g <= grid_last; g++) begin
+      @(negedge clk);
+      dp_valid        <= 1'b1;
+      dp              <= '0;
+      dp.re           <= grid_re[g];
+      dp.im           <= grid_im[g];
+      dp.first        <= (g == 0);
+      dp.grid_last    <= CarW'(grid_last);
+      dp.spacing_log2 <= 2'(sl);
+      dp.desc         <= desc;
+      @(negedge clk);
+      dp_valid <= 1'b0;
+      repeat ($urandom_range(0, 3)) @(negedge clk);
+    end
+    count = 0;
+    while (profiles == profiles_before && count < ProfileTimeout) begin
+      @(negedge clk);
+      count++;
+    end
+    repeat (20) @(negedge clk);
+    checks++;
+    if (profiles != profiles_before + 1) begin
+      fail("no profile of the anchored grid");
+    end
+  endtask
+
+  // The profile of the generator's q90_late case places the window of an
+  // anchored grid. An anchor that keeps the grid keeps A and Dt, and a MISO
+  // frame after it takes the reference on the earliest path. A trial anchor
+  // and, through the handover to the next guard case, an acquisition clear
+  // the placement.
+  task automatic run_keep(input string dir);
+    int fd;
+    string name;
+    int restart_flag, adv, size, guard_code, sl, grid_last, seq, threshold, exp_done;
+    int exp_first, exp_last, exp_offset, miso, exp_ref;
+    logic found;
+
+    found = 1'b0;
+    fd = $fopen({dir, "/place_cases.txt"}, "r");
+    if (fd == 0) $fatal(1, "no place_cases.txt in %s", dir);
+    while (!found && $fscanf(
+        fd,
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        name,
+        restart_flag,
+        adv,
+        size,
+        guard_code,
+        sl,
+        grid_last,
+        seq,
+        threshold,
+        exp_done,
+        exp_first,
+        exp_last,
+        exp_offset,
+        miso,
+        exp_ref
+    ) == 15) begin
+      found = (name == "q90_late");
+    end
+    $fclose(fd);
+    if (!found || size != 0 || guard_code != int'(GI_1_4) || adv != 128 || exp_done != 1) begin
+      $fatal(1, "no usable q90_late case in %s", dir);
+    end
+    fd = $fopen({dir, "/q90_late.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open q90_late.txt");
+    for (int g = 0; g <= grid_last; g++) begin
+      void'($fscanf(fd, "%h %h", grid_re[g], grid_im[g]));
+    end
+    $fclose(fd);
+
+    // the anchored advance is 128, half of the guard
+    cfg.win_advance  = 8'd255;
+    cfg.dp_threshold = 16'(threshold);
+    cfg.dp_interval  = 8'd8;
+
+    anchor_grid(1'b0, 1'b0, adv, 0, 12);
+    feed_profile(sl, grid_last);
+    anchor_grid(1'b1, 1'b0, adv + exp_offset, 0, 2);
+    anchor_grid(1'b1, 1'b1, adv + exp_offset, exp_offset - exp_ref, 2);
+    anchor_grid(1'b0, 1'b0, adv, 0, 2);
+    anchor_grid(1'b0, 1'b0, adv, 0, 12);
+    feed_profile(sl, grid_last);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -625,9 +882,14 @@ module tb_window_ctrl;
     int count, end_off, mode, log2n, true_guard, delay, model_found, model_guard, model_first;
     int echo, model_adv, model_ready, model_zone;
     string index_names[2];
+    string place_dir;
+    logic  handover;
 
     if (!$value$plusargs("vec=%s", dir)) begin
       dir = "build/window/vec";
+    end
+    if (!$value$plusargs("place=%s", place_dir)) begin
+      place_dir = "build/window/place";
     end
     errors = 0;
     checks = 0;
@@ -651,6 +913,13 @@ module tb_window_ctrl;
     anchor_end = '0;
     anchor_fft = FFT_1K;
     anchor_guard = GI_1_128;
+    anchor_keep = 1'b0;
+    dp_valid = 1'b0;
+    dp = '0;
+    placed_lead = -1;
+    placed_move = 0;
+    profiles = 0;
+    win_last = '0;
     plan_taken = 1'b0;
     plan = '0;
     cfg = '0;
@@ -659,6 +928,10 @@ module tb_window_ctrl;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+
+    // the first guard case starts while the placed grid still runs
+    run_keep(place_dir);
+    handover = 1'b1;
 
     index_names = '{"guard_cases.txt", "echo_cases.txt"};
     foreach (index_names[i]) begin
@@ -685,7 +958,8 @@ module tb_window_ctrl;
           model_zone
       ) == 14) begin
         run_case(dir, name, count, end_off, mode, log2n, true_guard, delay, model_found,
-                 model_guard, model_first, echo, model_adv, model_ready, model_zone);
+                 model_guard, model_first, echo, model_adv, model_ready, model_zone, handover);
+        handover = 1'b0;
       end
       $fclose(index);
     end
@@ -747,6 +1021,7 @@ module tb_window_ctrl;
 
     $display("tb_window_ctrl: %0d checks, %0d zone checks, %0d ticks, %0d windows, %0d errors",
              checks, zone_checks, ticks_seen, wins_seen, errors);
+    $display("tb_window_ctrl: %0d profiles", profiles);
     if (errors != 0) begin
       $fatal(1, "tb_window_ctrl FAILED");
     end

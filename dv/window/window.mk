@@ -14,7 +14,10 @@ WINDOW_GUARD_SRC := rtl/window_ctrl/zb_guard_pkg.sv rtl/window_ctrl/zb_guard_cor
   rtl/window_ctrl/zb_guard_metric.sv rtl/window_ctrl/zb_guard_pipe.sv \
   rtl/window_ctrl/zb_guard_cand.sv rtl/window_ctrl/zb_guard_track_win.sv \
   rtl/window_ctrl/zb_guard_corr.sv
-WINDOW_WC_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv $(WINDOW_GUARD_SRC) \
+WINDOW_AUX_SRC := rtl/fft/zb_fft_pkg.sv rtl/common/zb_ram_2p.sv rtl/fft/zb_fft_addr.sv \
+  rtl/fft/zb_fft_twiddle_rom.sv rtl/fft/zb_fft_twiddle.sv rtl/fft/zb_fft_bfly.sv \
+  rtl/p1_detect/zb_p1_aux.sv
+WINDOW_WC_SRC := rtl/common/zb_pkg.sv rtl/common/zb_ram_sp.sv $(WINDOW_GUARD_SRC) $(WINDOW_AUX_SRC) \
   rtl/window_ctrl/zb_symbol_timer.sv rtl/window_ctrl/zb_window_delay.sv \
   rtl/window_ctrl/zb_delay_profile.sv \
   rtl/window_ctrl/zb_win_place.sv \
@@ -41,11 +44,14 @@ WINDOW_RUNS := wc wcs pt wp wps
 
 test-window: $(addprefix window-run-,$(WINDOW_RUNS))
 
-window-run-wc: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_VEC)/guard_cases.txt
-	$< +vec=$(WINDOW_VEC) +verilator+rand+reset+2 +verilator+seed+7
+window-run-wc: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_VEC)/guard_cases.txt \
+               $(WINDOW_BUILD)/place/place_cases.txt
+	$< +vec=$(WINDOW_VEC) +place=$(WINDOW_BUILD)/place +verilator+rand+reset+2 +verilator+seed+7
 
-window-run-wcs: $(WINDOW_BUILD)/wcs/Vtb_window_ctrl $(WINDOW_VEC)_small/guard_cases.txt
-	$< +vec=$(WINDOW_VEC)_small +verilator+rand+reset+2 +verilator+seed+9
+window-run-wcs: $(WINDOW_BUILD)/wcs/Vtb_window_ctrl $(WINDOW_VEC)_small/guard_cases.txt \
+                $(WINDOW_BUILD)/place/place_cases.txt
+	$< +vec=$(WINDOW_VEC)_small +place=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
+	  +verilator+seed+9
 
 window-run-pt: $(WINDOW_BUILD)/pt/Vtb_pilot_track $(WINDOW_VEC)/guard_cases.txt
 	$< +vec=$(WINDOW_VEC) +verilator+rand+reset+2 +verilator+seed+11
@@ -60,9 +66,10 @@ window-run-wps: $(WINDOW_BUILD)/wps/Vtb_win_place $(WINDOW_BUILD)/place/place_ca
 test-window-place: window-run-wp window-run-wps
 
 # every guard of the 1K, 8K and 32K S2 groups under a 0 dB echo, outside CI
-test-window-sweep: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_VEC)_sweep/guard_cases.txt
-	$(WINDOW_BUILD)/wc/Vtb_window_ctrl +vec=$(WINDOW_VEC)_sweep +verilator+rand+reset+2 \
-	  +verilator+seed+13
+test-window-sweep: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_VEC)_sweep/guard_cases.txt \
+                   $(WINDOW_BUILD)/place/place_cases.txt
+	$(WINDOW_BUILD)/wc/Vtb_window_ctrl +vec=$(WINDOW_VEC)_sweep +place=$(WINDOW_BUILD)/place \
+	  +verilator+rand+reset+2 +verilator+seed+13
 
 WINDOW_GEN := dv/window/gen_window_vectors.py dv/model/zb_model/tx.py dv/model/zb_model/window.py \
   dv/model/zb_model/channel.py dv/model/zb_model/tables.py

@@ -33,6 +33,7 @@ module zb_frame_fsm
     output logic                        timer_stop_o,
     output logic                        anchor_valid_o,
     output logic            [SidxW-1:0] anchor_end_o,
+    output logic                        anchor_keep_o,
     input  logic                        guard_valid_i,
     input  zb_guard_res_t               guard_i,
     output logic                        plan_valid_o,
@@ -558,6 +559,8 @@ module zb_frame_fsm
   assign timer_stop_o = timer_stop_q;
   assign anchor_valid_o = anchor_q;
   assign anchor_end_o = anchor_end;
+  // the grid after a timed FEF continues the old one and keeps its placement
+  assign anchor_keep_o = anchor_q && fef_anchor_q;
   assign int_valid_o = int_valid_q;
   assign int_off_o = acq_p1_q.int_off;
   // the hold also covers the clocks up to a drop, so nothing it discards starts

@@ -89,6 +89,7 @@ module zb_ofdm_top
   logic          [ SidxW-1:0] peak_end;
   logic                       anchor_valid;
   logic          [ SidxW-1:0] anchor_end;
+  logic                       anchor_keep;
   zb_fft_size_e               anchor_fft;
   zb_guard_e                  anchor_guard;
   logic                       guard_valid;
@@ -199,6 +200,7 @@ module zb_ofdm_top
       .timer_stop_i  (timer_stop),
       .anchor_valid_i(anchor_valid),
       .anchor_end_i  (anchor_end),
+      .anchor_keep_i (anchor_keep),
       .anchor_fft_i  (anchor_fft),
       .anchor_guard_i(anchor_guard),
       .guard_valid_o (guard_valid),
@@ -335,6 +337,7 @@ module zb_ofdm_top
       .timer_stop_o  (timer_stop),
       .anchor_valid_o(anchor_valid),
       .anchor_end_o  (anchor_end),
+      .anchor_keep_o (anchor_keep),
       .anchor_fft_o  (anchor_fft),
       .anchor_guard_o(anchor_guard),
       .guard_valid_i (guard_valid),

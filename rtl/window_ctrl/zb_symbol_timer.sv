@@ -138,9 +138,9 @@ module zb_symbol_timer
   assign guard_samples = guard_len(plan_i.fft_size, plan_i.guard);
 
   // the first P2 of a frame, the next P2 after a first MISO profile and the
-  // first MISO window of a run take a new phase reference
+  // first window of a run take a new phase reference
   assign relatch = take && window && (((plan_i.slot == SLOT_P2) &&
-      ((plan_i.sym_idx == '0) || ref_pending_i)) || (first_window_q && plan_i.miso));
+      ((plan_i.sym_idx == '0) || ref_pending_i)) || first_window_q);
 
   always_comb begin
     stamped = plan_i;

@@ -7,8 +7,10 @@ module zb_win_place
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    // timer start or stop, and the first P2 window of a frame
+    // timer start or stop, kept across an anchor that continues the grid,
+    // and the first P2 window of a frame
     input  logic                    restart_i,
+    input  logic                    keep_i,
     input  logic                    relatch_i,
     input  logic        [     13:0] advance_i,
     input  logic        [     13:0] zone_advance_i,
@@ -225,10 +227,12 @@ module zb_win_place
     end else begin
       done_q <= 1'b0;
       if (restart_i) begin
-        offset_q      <= '0;
-        ref_q         <= '0;
-        placed_q      <= 1'b0;
-        ref_pending_q <= 1'b0;
+        if (!keep_i) begin
+          offset_q      <= '0;
+          ref_q         <= '0;
+          placed_q      <= 1'b0;
+          ref_pending_q <= 1'b0;
+        end
       end else if (relatch_i) begin
         ref_q         <= ref_next;
         ref_pending_q <= 1'b0;

@@ -19,6 +19,8 @@ module zb_window_ctrl
     input  logic          [SidxW-1:0] anchor_end_i,
     input  zb_fft_size_e              anchor_fft_i,
     input  zb_guard_e                 anchor_guard_i,
+    // the anchored grid continues the running one and keeps its placement
+    input  logic                      anchor_keep_i,
     output logic                      guard_valid_o,
     output zb_guard_res_t             guard_o,
     // symbol plan from the frame controller, one descriptor per slot
@@ -129,7 +131,13 @@ module zb_window_ctrl
   logic          [ SidxW-1:0] anchor_start_q;
   logic          [ SlotW-1:0] anchor_len_q;
   logic          [GuardW-1:0] anchor_res_adv_q;
+  logic                       anchor_keep_q;
   logic                       anchor_done;
+  logic                       anchor_keep;
+  logic          [GuardW-1:0] anchor_start_adv;
+  logic signed   [ MoveW-1:0] anchor_offset;
+  logic          [GuardW-1:0] advance;
+  logic signed   [ MoveW-1:0] offset;
 
   // last sample that the FFT has seen
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,7 +157,14 @@ module zb_window_ctrl
   assign anchor_advance = (GuardW'(cfg_i.win_advance) > anchor_advance_max) ?
       anchor_advance_max : GuardW'(cfg_i.win_advance);
   assign anchor_symbol_len = (SlotW'(1) << fft_log2(anchor_fft_i)) + SlotW'(anchor_guard_len);
-  assign anchor_window = anchor_end_i + SidxW'(anchor_guard_len - anchor_advance);
+
+  // a kept grid keeps its advance and placement offset, so its first window
+  // lies where the running grid would have put it
+  assign anchor_keep = anchor_valid_i && anchor_keep_i && !acq_start_i;
+  assign anchor_start_adv = anchor_keep ? advance : anchor_advance;
+  assign anchor_offset = anchor_keep ? offset : '0;
+  assign anchor_window = anchor_end_i + SidxW'(anchor_guard_len - anchor_start_adv) -
+      SidxW'(anchor_offset);
   assign anchor_lead = $signed(anchor_window - fft_idx_q);
 
   // The anchor follows the P1 end by about 75 samples, well inside the FFT
@@ -163,16 +178,18 @@ module zb_window_ctrl
       anchor_start_q <= '0;
       anchor_len_q <= '0;
       anchor_res_adv_q <= '0;
+      anchor_keep_q <= 1'b0;
     end else begin
       anchor_done_q <= anchor_valid_i;
       if (anchor_valid_i) begin
+        anchor_keep_q <= anchor_keep;
         anchor_res_q.guard <= anchor_guard_i;
         anchor_res_q.found <= 1'b1;
         anchor_res_q.grid_start <= anchor_end_i;
         anchor_res_q.first_sym <= anchor_late ? SymW'(1) : '0;
         anchor_start_q <= anchor_late ? anchor_end_i + SidxW'(anchor_symbol_len) : anchor_end_i;
         anchor_len_q <= anchor_symbol_len;
-        anchor_res_adv_q <= anchor_advance;
+        anchor_res_adv_q <= anchor_start_adv;
       end
     end
   end
@@ -189,7 +206,7 @@ module zb_window_ctrl
   logic                      timer_stop;
   logic         [GuardW-1:0] search_guard_len;
   logic         [GuardW-1:0] start_advance;
-  logic signed  [ MoveW-1:0] offset;
+  logic                      keep_start;
   logic signed  [ MoveW-1:0] ref_offset;
   logic signed  [ MoveW-1:0] ref_next;
   logic signed  [ MoveW-1:0] move;
@@ -199,11 +216,11 @@ module zb_window_ctrl
   logic                      relatch;
   logic         [  SeqW-1:0] next_seq;
   logic                      ref_pending;
-  logic         [GuardW-1:0] advance;
   logic         [GuardW-1:0] zone_advance_q;
 
   assign timer_start = (guard_done && guard_res.found) || anchor_done;
   assign timer_stop = timer_stop_i || acq_start_i;
+  assign keep_start = anchor_done && anchor_keep_q;
 
   // An anchored grid keeps its advance from the start. A searched grid sends
   // no window until the guard correlator has placed it from the prefixes
@@ -250,7 +267,7 @@ module zb_window_ctrl
     if (!rst_ni) begin
       zone_advance_q <= '0;
     end else if (!timer_stop) begin
-      if (timer_start) begin
+      if (timer_start && !keep_start) begin
         zone_advance_q <= anchor_done ? GuardW'(AnchorLead) : (search_guard_len >> 1);
       end else if (place_valid && !anchor_done) begin
         zone_advance_q <= place_zone_advance;
@@ -262,6 +279,7 @@ module zb_window_ctrl
   // Delay profile and placement
   // ===========================================================================
   logic                    restart;
+  logic                    keep_place;
   logic                    res_valid;
   zb_dp_res_t              res;
   logic                    profile_abort;
@@ -270,6 +288,8 @@ module zb_window_ctrl
   logic signed [MoveW-1:0] path_last;
 
   assign restart = timer_start || timer_stop;
+  // both halves of a kept anchor, the stop with it and the start after it
+  assign keep_place = anchor_keep || keep_start;
 
   zb_delay_profile u_delay_profile (
       .clk_i      (clk_i),
@@ -297,6 +317,7 @@ module zb_window_ctrl
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .restart_i     (restart),
+      .keep_i        (keep_place),
       .relatch_i     (relatch),
       .advance_i     (advance),
       .zone_advance_i(zone_advance_q),
@@ -353,6 +374,10 @@ module zb_window_ctrl
   `ZB_ASSERT_NEVER(anchor_and_guard, anchor_done && guard_done)
   // the anchor arrives with the stop that flushes the timer and the search
   `ZB_ASSERT(anchor_with_stop, anchor_valid_i |-> timer_stop_i)
+  // a kept grid continues a running grid of its own mode
+  `ZB_ASSERT(
+      anchor_keep_running,
+      anchor_keep |-> timer_run && timer_last.fft_size == anchor_fft_i && timer_last.guard == anchor_guard_i)
   // one symbol always covers the decision latency
   `ZB_ASSERT(anchor_lead_bound, anchor_valid_i |-> anchor_lead > -$signed(SidxW'(anchor_symbol_len)
                                                                              ))
