@@ -123,19 +123,21 @@ module zb_window_ctrl
   logic          [GuardW-1:0] anchor_advance_max;
   logic          [GuardW-1:0] anchor_advance;
   logic          [ SlotW-1:0] anchor_symbol_len;
-  logic          [ SidxW-1:0] anchor_window;
   logic signed   [ SidxW-1:0] anchor_lead;
   logic                       anchor_late;
   logic                       anchor_done_q;
   zb_guard_res_t              anchor_res_q;
-  logic          [ SidxW-1:0] anchor_start_q;
+  zb_guard_res_t              anchor_res;
+  logic          [ SidxW-1:0] anchor_start;
   logic          [ SlotW-1:0] anchor_len_q;
   logic          [GuardW-1:0] anchor_res_adv_q;
   logic                       anchor_keep_q;
   logic                       anchor_done;
   logic                       anchor_keep;
   logic          [GuardW-1:0] anchor_start_adv;
-  logic signed   [ MoveW-1:0] anchor_offset;
+  logic signed   [ MoveW-1:0] anchor_window_off;
+  logic signed   [ SidxW-1:0] anchor_gap_q;
+  logic signed   [ MoveW-1:0] anchor_window_off_q;
   logic          [GuardW-1:0] advance;
   logic signed   [ MoveW-1:0] offset;
 
@@ -162,20 +164,16 @@ module zb_window_ctrl
   // lies where the running grid would have put it
   assign anchor_keep = anchor_valid_i && anchor_keep_i && !acq_start_i;
   assign anchor_start_adv = anchor_keep ? advance : anchor_advance;
-  assign anchor_offset = anchor_keep ? offset : '0;
-  assign anchor_window = anchor_end_i + SidxW'(anchor_guard_len - anchor_start_adv) -
-      SidxW'(anchor_offset);
-  assign anchor_lead = $signed(anchor_window - fft_idx_q);
-
-  // The anchor follows the P1 end by about 75 samples, well inside the FFT
-  // delay, so the window of symbol 0 is normally still ahead of the FFT.
-  assign anchor_late = anchor_lead <= $signed(AnchorMargin);
+  // window of symbol 0 against the P1 end, G - A - Dt
+  assign anchor_window_off = MoveW'(anchor_guard_len) - MoveW'(anchor_start_adv) -
+      (anchor_keep ? offset : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       anchor_done_q <= 1'b0;
       anchor_res_q <= '0;
-      anchor_start_q <= '0;
+      anchor_gap_q <= '0;
+      anchor_window_off_q <= '0;
       anchor_len_q <= '0;
       anchor_res_adv_q <= '0;
       anchor_keep_q <= 1'b0;
@@ -186,18 +184,32 @@ module zb_window_ctrl
         anchor_res_q.guard <= anchor_guard_i;
         anchor_res_q.found <= 1'b1;
         anchor_res_q.grid_start <= anchor_end_i;
-        anchor_res_q.first_sym <= anchor_late ? SymW'(1) : '0;
-        anchor_start_q <= anchor_late ? anchor_end_i + SidxW'(anchor_symbol_len) : anchor_end_i;
+        anchor_gap_q <= $signed(anchor_end_i - fft_idx_q);
+        anchor_window_off_q <= anchor_window_off;
         anchor_len_q <= anchor_symbol_len;
         anchor_res_adv_q <= anchor_start_adv;
       end
     end
   end
 
+  // The first symbol is chosen in the clock after the anchor, from the
+  // values taken with it, to keep the anchor inputs off the long compare.
+  // The anchor follows the P1 end by about 75 samples, well inside the FFT
+  // delay, so the window of symbol 0 is normally still ahead of the FFT.
+  assign anchor_lead = anchor_gap_q + SidxW'(anchor_window_off_q);
+  assign anchor_late = anchor_lead <= $signed(AnchorMargin);
+  assign anchor_start = anchor_late ? anchor_res_q.grid_start + SidxW'(anchor_len_q) :
+      anchor_res_q.grid_start;
+
+  always_comb begin
+    anchor_res = anchor_res_q;
+    anchor_res.first_sym = anchor_late ? SymW'(1) : '0;
+  end
+
   assign anchor_done = anchor_done_q && !timer_stop_i && !acq_start_i;
 
   assign guard_valid_o = guard_done || anchor_done;
-  assign guard_o = anchor_done ? anchor_res_q : guard_res;
+  assign guard_o = anchor_done ? anchor_res : guard_res;
 
   // ===========================================================================
   // Symbol timer
@@ -235,7 +247,7 @@ module zb_window_ctrl
       .td_valid_i     (td_valid_i),
       .td_idx_i       (td_i.idx),
       .start_i        (timer_start),
-      .first_start_i  (anchor_done ? anchor_start_q : first_start),
+      .first_start_i  (anchor_done ? anchor_start : first_start),
       .symbol_len_i   (anchor_done ? anchor_len_q : symbol_len),
       .advance_i      (start_advance),
       .ready_i        (anchor_done),
@@ -379,8 +391,7 @@ module zb_window_ctrl
       anchor_keep_running,
       anchor_keep |-> timer_run && timer_last.fft_size == anchor_fft_i && timer_last.guard == anchor_guard_i)
   // one symbol always covers the decision latency
-  `ZB_ASSERT(anchor_lead_bound, anchor_valid_i |-> anchor_lead > -$signed(SidxW'(anchor_symbol_len)
-                                                                             ))
+  `ZB_ASSERT(anchor_lead_bound, anchor_done_q |-> anchor_lead > -$signed(SidxW'(anchor_len_q)))
   `ZB_ASSERT_KNOWN(plan_ready_known, plan_ready_o)
   `ZB_ASSERT_NEVER(profile_done_and_abort, stat_o.profile_done && stat_o.profile_abort)
   `ZB_ASSERT(aux_req_only_running, aux_o.req |-> timer_run || $past(timer_run))
