@@ -35,6 +35,7 @@ module tb_frame;
   logic [SidxW-1:0] peak_end;
   logic anchor_valid;
   logic [SidxW-1:0] anchor_end;
+  logic anchor_keep;
   zb_fft_size_e anchor_fft;
   zb_guard_e anchor_guard;
   logic guard_valid;
@@ -110,6 +111,7 @@ module tb_frame;
       .timer_stop_o  (timer_stop),
       .anchor_valid_o(anchor_valid),
       .anchor_end_o  (anchor_end),
+      .anchor_keep_o (anchor_keep),
       .anchor_fft_o  (anchor_fft),
       .anchor_guard_o(anchor_guard),
       .guard_valid_i (guard_valid),
@@ -226,6 +228,7 @@ module tb_frame;
   int n_int = 0;
   int n_anchor = 0;
   logic [31:0] last_anchor_end;
+  logic last_anchor_keep;
   zb_fft_size_e last_anchor_fft;
   zb_guard_e last_anchor_guard;
   logic signed [7:0] last_int_off;
@@ -241,6 +244,7 @@ module tb_frame;
     if (anchor_valid) begin
       n_anchor++;
       last_anchor_end   = anchor_end;
+      last_anchor_keep  = anchor_keep;
       last_anchor_fft   = anchor_fft;
       last_anchor_guard = anchor_guard;
     end
@@ -1738,6 +1742,7 @@ module tb_frame;
     check(last_anchor_end == grid_end && last_anchor_fft == m_fft && last_anchor_guard == m_gi,
           $sformatf("anchor end %0d, expected %0d, or FFT size or guard", last_anchor_end, grid_end
           ));
+    check(!last_anchor_keep, "a trial anchor keeps the placement");
     check(n_stop == stop_before + 1 && n_drop == drop_before + 1 && n_acq == acq_before,
           "anchor stop and drop");
     check(n_eof == eof_before + int'(eof), "end of frame at the anchor");
@@ -1784,6 +1789,7 @@ module tb_frame;
     clocks(4);
     check(n_anchor == anchor_before + 1 && last_anchor_end == resume, $sformatf(
           "grid not resumed at %0d, anchor at %0d", resume, last_anchor_end));
+    check(!last_anchor_keep, "the resumed grid keeps the placement");
     check(n_stop == stop_before + 1 && n_drop == drop_before + 1 && n_eof == eof_before,
           "failed trial not dropped");
     check(!fft_hold, "FFT held after the failed trial");
@@ -2662,6 +2668,7 @@ module tb_frame;
     check(n_anchor == anchor_before + 1 && last_anchor_end == next_end, $sformatf(
           "FEF anchor at %0d, expected %0d", last_anchor_end, next_end));
     check(last_anchor_fft == m_fft && last_anchor_guard == m_gi, "FEF anchor mode");
+    check(last_anchor_keep, "the FEF anchor does not keep the placement");
     check(n_stop == stop_before + 1 && n_drop == drop_before + 1 && n_eof == eof_before,
           "FEF stop, drop and end of frame");
     expect_state(int'(FS_GUARD), "at the FEF anchor");
