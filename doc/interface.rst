@@ -1610,11 +1610,11 @@ bank in use.
 
 The grid after a timed interval continues the grid before it, over the
 same channel, so anchor_keep tells window control to keep the window
-position. The FFT window of every P2, data and frame-closing symbol of the
-next frame starts at the same offset from its slot boundary as the last
-window before the FEF: the advance into the guard and the placement from
-the delay profile are kept, and WIN_ADVANCE is not applied again. The
-phase reference is taken anew at P2 symbol 0, as at every frame start, so
+position. The FFT windows of the next frame start at the same offset from
+their slot boundaries as the last window before the FEF, until a delay
+profile of the new frame moves them: the advance into the guard and the
+placement from the delay profile are kept, and WIN_ADVANCE is not applied
+again. The phase reference is taken anew at P2 symbol 0, as at every frame start, so
 in SISO that window has no move, and in MISO the reference lies on the
 earliest path measured before the FEF (window control datapath, sections
 6.4 and 7.6). Every other grid start clears the placement: a restart of

@@ -993,9 +993,9 @@ symbols. In a SISO run whose placement was cleared, Dt and Dr are both 0
 there, so the rule changes nothing.
 
 In a MISO symbol the first completed job after the placement was cleared
-also marks the phase reference for a move. Dr is then taken by the MISO rule at the next
-window command of a P2 symbol, so the earliest path lies at the reference
-from then on. P2 symbols take their pilots from their own slot, so no time
+also marks the phase reference for a move. Dr is then taken by the MISO
+rule at the next window command of a P2 symbol, so the earliest path lies
+at the reference from then on. P2 symbols take their pilots from their own slot, so no time
 interpolation spans that move. A SISO frame keeps its reference until the
 next frame, however far the first job moves the window. The channel
 estimator centres the paths of a moved window in its interpolation taps
