@@ -764,8 +764,11 @@ datapath section 5.3), so the first delivered symbol of an acquisition lies
 K or K + 1 symbols after first_sym, where K is the number of placement
 symbols (2 or 3 symbols where K = 2, and 8 or 9 where K = 8). A constant advance
 only adds a phase slope across the carriers, which the channel estimate
-absorbs. The value is taken when the symbol timer starts. The delay profile
-then moves the window as the window control datapath section specifies.
+absorbs. The value is taken when the symbol timer starts. The grid after a
+timed FEF interval does not use WIN_ADVANCE either, because it keeps the
+window position of the grid before the FEF (section 9.4), unless window
+control has to start it without the placement. The delay profile then moves
+the window as the window control datapath section specifies.
 
 DP_CFG and LOSS_CFG hold settings of window control, which reads them for
 every symbol. The delay-profile and loss rules that use them are given in the
@@ -1610,16 +1613,27 @@ bank in use.
 
 The grid after a timed interval continues the grid before it, over the
 same channel, so anchor_keep tells window control to keep the window
-position. The FFT windows of the next frame start at the same offset from
-their slot boundaries as the last window before the FEF, until a delay
-profile of the new frame moves them: the advance into the guard and the
-placement from the delay profile are kept, and WIN_ADVANCE is not applied
-again. The phase reference is taken anew at P2 symbol 0, as at every frame start, so
-in SISO that window has no move, and in MISO the reference lies on the
-earliest path measured before the FEF (window control datapath, sections
-6.4 and 7.6). Every other grid start clears the placement: a restart of
-acquisition, a re-time after an open interval, a trial and the grid resumed
-after a failed trial.
+position. The FFT windows of the next frame, from P2 symbol 0, start at the
+offset from their slot boundaries of the placement in force at the anchor,
+until a delay profile of the new frame moves them: the advance into the
+guard and the placement from the delay profile are kept, and WIN_ADVANCE is
+not applied again. The phase reference is taken anew at P2 symbol 0, as at
+every frame start, so in SISO that window has no move, and in MISO the
+reference lies on the earliest path measured before the FEF until the first
+delay profile of the new frame, which takes it again at the next P2 symbol
+(window control datapath, sections 6.4 and 7.6).
+
+No timing correction is made across the FEF, so the grid drifts against the
+signal by the residual sampling-rate error of the timing loop times the FEF
+length. The kept windows stay in the ISI-free zone only while that drift
+stays within the margin of the placement, the distance from the window to
+the nearer edge of the zone (window control datapath, section 7.6). Where a
+short FEF at a guard of 3,209 samples or more resolves its P1 too late for
+the kept window of P2 symbol 0, window control starts the grid without the
+placement instead, as after a trial, so P2 symbol 0 is still windowed. Every
+other grid start clears the placement: a restart of acquisition, a re-time
+after an open interval, a trial and the grid resumed after a failed
+trial.
 
 Without a matching bank the FEF length is not known, and every FEF interval
 is open. It starts at a FEF P1 in the window of a learned frame length, or
@@ -1656,8 +1670,9 @@ FEF is expected leaves the schedule unknown until the next FEF P1. A FEF P1
 found by a trial also restarts the count.
 
 The lower bound of 4,096 samples places the T2 P1 after the FEF at least
-2,048 samples after the end of the FEF P1, which is later than the FEF P1
-decode (5,000 clocks, at most 1,000 samples).
+2,048 samples after the end of the FEF P1, which is later than the decode of
+a FEF P1 found near its predicted end (5,000 clocks, at most 1,000
+samples).
 
 9.5 Lock and Loss
 -----------------
@@ -1730,6 +1745,11 @@ detector, pilot tracking and the FFT. Every pulse lasts one clock.
        and answers in the next clock with one guard result that is found,
        carries the guard, grid_start equal to anchor_end and first_sym 0 or 1.
        The state machine waits for it in GUARD.
+   * - anchor_keep
+     - Read with anchor_valid. High only for the anchor after a timed FEF
+       interval, whose grid continues the running one, so window control
+       keeps the advance and the placement of the delay profile (section
+       9.4). Low for a trial and for the grid resumed after a failed trial.
    * - timer_stop
      - Window control drops every queued descriptor and stops the symbol timer.
    * - plan_valid, plan_ready, plan

@@ -666,13 +666,27 @@ position of every window against its slot boundary.
    * - Zone advance Az
      - The value of section 5.3, or 4 on an anchored grid
    * - Placement
-     - Dt, Dr, E and ``placed`` of section 7.6
+     - Dt, Dr, Ep and ``placed`` of section 7.6
 
 The first-symbol test of the table then uses the kept values, with A + Dt in
-place of A (``E + G - A - Dt - I > 4``). The anchor must carry the FFT size
-and guard of the grid that it continues. Every other start clears these
-values, so A is the anchored or the searched advance and the placement state
-is 0:
+place of A (``E + G - A - Dt - I > 4``, E being the P1 end of the anchor).
+When the kept window of symbol 0 passes the test, the grid starts at symbol
+0 with the kept values. When it fails, the anchor keeps nothing and starts
+as an anchor with ``anchor_keep_i`` low, which windows symbol 0 (6.5), so
+P2 symbol 0 of the frame after a timed FEF is always windowed. The anchor
+must carry the FFT size and guard of the grid that it continues.
+
+The kept window can only fail after a FEF that is short against the guard.
+The anchor comes when the FEF P1 is resolved, at most G + 1,140 samples
+after its predicted end (interface specification, section 9.3), and E lies
+BANK_FEF_LEN samples after that end, so the test holds whenever
+``A + Dt < BANK_FEF_LEN - 888``. With A + Dt at most G - 1 and BANK_FEF_LEN
+at least 4,096, it can fail only for guards of 3,209 samples or more (16K
+guard 1/4, 32K guards 1/8, 19/128 and 1/4). The frame after such a FEF is
+then windowed as after a trial until its first job.
+
+Every start other than a kept anchor clears the values of the table, so A
+is the anchored or the searched advance and the placement state is 0:
 
 - a guard search (``acq_start_i``), which covers a new acquisition and a
   re-time after an open FEF interval,
@@ -955,7 +969,7 @@ anchor that keeps the grid (6.4):
 - Dt, the placement offset. The window starts A + Dt samples before the end
   of the guard of its slot, so a larger Dt moves the window earlier.
 - Dr, the phase reference of the frame, on the same scale as Dt.
-- E, the earliest path against the grid, set to ``pe - Dr`` at every
+- Ep, the earliest path against the grid, set to ``pe - Dr`` at every
   completed job (pe of 7.5). It does not depend on Dr, because pe is
   measured from the reference in force when the profiled symbol was
   windowed.
@@ -968,7 +982,7 @@ SISO frame (``desc.miso = 0``) Dr is set to Dt, so that command carries
 guard of the last profiled symbol:
 
   Dr = Dt - A + Az                  while ``placed`` is 0,
-  Dr = clamp(-E, Dt - G, Dt + G)    once it is set,
+  Dr = clamp(-Ep, Dt - G, Dt + G)   once it is set,
   Dr = Dt                           while ``cfg_i.hold_window`` is 1.
 
 The earliest profiled path then lies at the start of the reference window.
@@ -978,7 +992,7 @@ after the start. A path delay d in the reference window is a phase slope of
 ``2 pi k d / N`` across the carriers. The MISO sums and differences of the
 channel estimator (channel estimator document, section 10.2) need that
 slope to be small between neighbouring pilots, and a window in the middle
-of the guard would give a slope of about G/2 samples. E comes from the peak of the earliest
+of the guard would give a slope of about G/2 samples. Ep comes from the peak of the earliest
 path rather than from pf, because the side lobes of 7.5 put pf about
 2 samples before the path. In the float model of ``miso_dx12_1k`` (Dx 12)
 that lead cost 2.7 dB of MER.
@@ -992,10 +1006,11 @@ next frame. Such a frame keeps the reference of the quiet span for all its
 symbols. In a SISO run whose placement was cleared, Dt and Dr are both 0
 there, so the rule changes nothing.
 
-In a MISO symbol the first completed job after the placement was cleared
-also marks the phase reference for a move. Dr is then taken by the MISO
-rule at the next window command of a P2 symbol, so the earliest path lies
-at the reference from then on. P2 symbols take their pilots from their own slot, so no time
+In a MISO symbol the first completed job after every timer start, an
+anchor that keeps the grid included, also marks the phase reference for a
+move. A, Az, Dt and Ep are not cleared by that mark. Dr is then taken by
+the MISO rule at the next window command of a P2 symbol, so the earliest
+path lies at the reference from then on. P2 symbols take their pilots from their own slot, so no time
 interpolation spans that move. A SISO frame keeps its reference until the
 next frame, however far the first job moves the window. The channel
 estimator centres the paths of a moved window in its interpolation taps
@@ -1006,10 +1021,11 @@ reference are not profiled afterwards (7.2), and a move ends a running job
 (7.3), so pf and pl of every job are measured against a single Dr.
 
 After an anchor that keeps the grid, the first window of the run takes Dr
-by the rule above, and it is that of P2 symbol 0 of the next frame. In a
-SISO frame Dr is set to the kept Dt and the window carries ``move = 0``.
-In a MISO frame the reference lies again on the earliest path E measured
-before the FEF. The FEF ends the frame, so no time interpolation, common
+by the rule above, and it is that of P2 symbol 0 of the next frame (6.4).
+In a SISO frame Dr is set to the kept Dt and the window carries
+``move = 0``. In a MISO frame the reference lies again on the earliest path
+Ep measured before the FEF, and the first job of the new frame takes it
+again at the next P2 symbol, on the paths as they lie after the FEF. The FEF ends the frame, so no time interpolation, common
 phase or loop update combines a symbol before it with one after it, and the
 next frame seeds its pilot store from its own P2 symbols. The kept Dt
 therefore needs no phase ramp across the FEF, and the channel estimator
@@ -1061,10 +1077,25 @@ job, which leaves it in place. While ``cfg_i.hold_window`` is 1 no job
 starts and Dt keeps its value.
 
 With A, Dt and Dr of one slot, the window starts at ``B + G - A - Dt`` and
-carries ``move = Dt - Dr``. From the first job after a timer start on, and
-across an anchor that keeps the grid, a window leaves the ISI-free zone only
-when the channel changes by more than the margins of 7.5 and of the rule
-above between two jobs, or when the spread exceeds the guard.
+carries ``move = Dt - Dr``. From the first job after a timer start on, a
+window leaves the ISI-free zone only when the channel changes by more than
+the margins of 7.5 and of the rule above between two jobs, or when the
+spread exceeds the guard.
+
+Across an anchor that keeps the grid, no job runs and the timing loop of
+pilot tracking makes no update for the length of the FEF, so the grid
+drifts against the signal by the residual sampling-rate error of the loop
+times the FEF length. Neither the kept placement nor an anchored advance
+corrects that drift. The windows of the next frame up to its first job
+therefore stay in the ISI-free zone only while that drift, together with
+any change of the channel, stays within the margin of the placement in
+force at the anchor, which is the distance from the window to the nearer
+edge of the zone. After a job the margin is at least ``G >> 4``, or half
+the width of the zone where the spread exceeds ``G - (G >> 3)``. At 1K guard
+1/8 under a 0 dB echo at 90 percent of the guard, the zone is 12.8 samples
+wide and the margin 6.4 samples, so a residual error of 6 ppm leaves the zone
+after a FEF of about 1.1 million samples. The first job of the new frame
+places the window again.
 
 7.7 Job Timing
 --------------
@@ -1135,6 +1166,8 @@ An abort sends no guard result, tick or window. A strobe already in its
 output register in the cycle of the abort still leaves. When both inputs are
 high in one cycle, the stop wins. Both clear the advance and the placement
 (6.4), except a stop that comes with an anchor with ``anchor_keep_i`` high.
+Such a stop leaves them for the start in the next clock, which keeps them or
+clears them by the first-symbol test of 6.4.
 
 9 Assertions
 ============

@@ -59,10 +59,10 @@ What the block does today, each item exercised by the tests named below:
   only once pilot tracking reports the timing loop settled. In MISO frames
   the phase reference sits on the earliest profiled path, and in an
   acquisition frame on the end of the ISI-free zone measured from the
-  prefixes. The grid anchored after a timed FEF interval keeps the advance,
-  the placement and the MISO phase reference, so the next frame is windowed
-  in the ISI-free zone from P2 symbol 0. Every other new grid starts without
-  a placement.
+  prefixes. The grid anchored after a timed FEF interval keeps the advance
+  and the placement, so the next frame is windowed from P2 symbol 0 where
+  the frame before the FEF was, and in MISO its first profile takes the
+  phase reference again. Every other new grid starts without a placement.
 - Guard tracking of every symbol (fine timing, cyclic-prefix phase, guard
   metric) with loss of signal from a coherent sum of eight tracking windows,
   normalised so that the reset threshold serves every guard.
