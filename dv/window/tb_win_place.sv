@@ -517,6 +517,7 @@ module tb_win_place;
   task automatic run_keep(input string dir);
     logic signed [MoveW-1:0] first_before;
     logic signed [MoveW-1:0] last_before;
+    int dones_before;
 
     load_values(dir, "q90_late", 284);
     cfg.dp_threshold = 16'h0800;
@@ -555,6 +556,25 @@ module tb_win_place;
       fail($sformatf("MISO reference after a kept restart %0d, expected %0d", ref_offset, kept_ref
            ));
     end
+
+    // the first MISO job after a kept restart marks the reference for a move
+    dones_before = dones;
+    miso_sym = 1'b1;
+    send_symbol(0, 6, 0, 284, 1, -1);
+    miso_sym = 1'b0;
+    wait_idle();
+    checks++;
+    if (dones != dones_before + 1 || !ref_pending || !placed) begin
+      fail($sformatf(
+           "MISO job after a kept restart: %0d profiles, pending %0d placed %0d",
+           dones - dones_before,
+           ref_pending,
+           placed
+           ));
+    end
+    pulse_relatch(1'b1);
+    checks++;
+    if (ref_pending) fail("reference move still pending after a kept restart and a relatch");
 
     // a plain restart clears what the kept one left
     pulse_restart(128);

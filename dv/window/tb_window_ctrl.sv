@@ -706,16 +706,16 @@ module tb_window_ctrl;
   logic [15:0] grid_re[MaxGrid];
   logic [15:0] grid_im[MaxGrid];
 
-  // A 1K guard 1/4 grid anchored 70 samples after its P1 end, with P2
+  // A 1K guard 1/4 grid anchored lag samples after its P1 end, with P2
   // symbols 0 to 2 windowed and quiet P2 slots after them. lead is A + Dt.
   task automatic anchor_grid(input logic keep, input logic miso, input int lead, input int move,
-                             input int quiet);
+                             input int quiet, input int lag);
     logic [31:0] p1_end;
     zb_sym_desc_t d;
     int guards_before;
 
     p1_end = next_idx + 32'd300;
-    while (last_sent != p1_end + 32'd70) begin
+    while (last_sent != p1_end + 32'(lag)) begin
       send_sample(28'(last_sent));
     end
     guards_before = guards_seen;
@@ -813,14 +813,15 @@ module tb_window_ctrl;
 
   // The profile of the generator's q90_late case places the window of an
   // anchored grid. An anchor that keeps the grid keeps A and Dt, and a MISO
-  // frame after it takes the reference on the earliest path. A trial anchor
-  // and, through the handover to the next guard case, an acquisition clear
-  // the placement.
+  // frame after it takes the reference on the earliest path. A kept anchor
+  // too late for the kept window, a trial anchor and, through the handover to
+  // the next guard case, an acquisition clear the placement.
   task automatic run_keep(input string dir);
     int fd;
     string name;
     int restart_flag, adv, size, guard_code, sl, grid_last, seq, threshold, exp_done;
     int exp_first, exp_last, exp_offset, miso, exp_ref;
+    int   late_lag;
     logic found;
 
     found = 1'b0;
@@ -863,12 +864,23 @@ module tb_window_ctrl;
     cfg.dp_threshold = 16'(threshold);
     cfg.dp_interval  = 8'd8;
 
-    anchor_grid(1'b0, 1'b0, adv, 0, 12);
+    anchor_grid(1'b0, 1'b0, adv, 0, 12, 70);
     feed_profile(sl, grid_last);
-    anchor_grid(1'b1, 1'b0, adv + exp_offset, 0, 2);
-    anchor_grid(1'b1, 1'b1, adv + exp_offset, exp_offset - exp_ref, 2);
-    anchor_grid(1'b0, 1'b0, adv, 0, 2);
-    anchor_grid(1'b0, 1'b0, adv, 0, 12);
+    anchor_grid(1'b1, 1'b0, adv + exp_offset, 0, 2, 70);
+    anchor_grid(1'b1, 1'b1, adv + exp_offset, exp_offset - exp_ref, 2, 70);
+
+    // A kept anchor so late that the kept window of P2 symbol 0 has passed
+    // the FFT, while the plain window with no advance has not, starts as a
+    // plain anchor at P2 symbol 0.
+    late_lag = 2 * 256 - (adv + exp_offset) + 20;
+    if (adv + exp_offset < 40) $fatal(1, "q90_late leaves no room for a late kept anchor");
+    cfg.win_advance = 8'd0;
+    anchor_grid(1'b1, 1'b0, 0, 0, 2, late_lag);
+    cfg.win_advance = 8'd255;
+
+    anchor_grid(1'b1, 1'b0, 0, 0, 2, 70);
+    anchor_grid(1'b0, 1'b0, adv, 0, 2, 70);
+    anchor_grid(1'b0, 1'b0, adv, 0, 12, 70);
     feed_profile(sl, grid_last);
   endtask
 

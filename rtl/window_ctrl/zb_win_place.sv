@@ -169,6 +169,7 @@ module zb_win_place
   logic                     placed_q;
   logic                     done_q;
   logic                     ref_pending_q;
+  logic                     fresh_q;
   logic signed [ MoveW-1:0] path_first_q;
   logic signed [ MoveW-1:0] path_last_q;
   logic signed [DelayW-1:0] move_wide;
@@ -221,17 +222,19 @@ module zb_win_place
       placed_q      <= 1'b0;
       done_q        <= 1'b0;
       ref_pending_q <= 1'b0;
+      fresh_q       <= 1'b0;
       earliest_q    <= '0;
       path_first_q  <= '0;
       path_last_q   <= '0;
     end else begin
       done_q <= 1'b0;
       if (restart_i) begin
+        fresh_q       <= 1'b1;
+        ref_pending_q <= 1'b0;
         if (!keep_i) begin
-          offset_q      <= '0;
-          ref_q         <= '0;
-          placed_q      <= 1'b0;
-          ref_pending_q <= 1'b0;
+          offset_q <= '0;
+          ref_q    <= '0;
+          placed_q <= 1'b0;
         end
       end else if (relatch_i) begin
         ref_q         <= ref_next;
@@ -239,18 +242,20 @@ module zb_win_place
       end else if (delay_valid_q) begin
         done_q       <= 1'b1;
         placed_q     <= 1'b1;
+        fresh_q      <= 1'b0;
         earliest_q   <= sat_move(peak_delay_q - DelayW'(ref_q));
         path_first_q <= sat_move(first_delay_q - advance_wide - DelayW'(ref_q));
         path_last_q  <= sat_move(last_delay_q - advance_wide - DelayW'(ref_q));
         if (!keep) begin
           offset_q <= placed_offset;
         end
-        // The first MISO profile of a grid also moves the phase reference at
-        // the next P2, to the earliest path. A SISO frame keeps its reference
-        // until the next frame, because the channel estimator centres a moved
-        // window in its taps, and a reference taken in mid-frame would give
-        // the loops a phase step across it.
-        if (!placed_q && res_miso_q) begin
+        // The first MISO profile of a timer run, kept placement or not, also
+        // moves the phase reference at the next P2, to the earliest path. A
+        // SISO frame keeps its reference until the next frame, because the
+        // channel estimator centres a moved window in its taps, and a
+        // reference taken in mid-frame would give the loops a phase step
+        // across it.
+        if (fresh_q && res_miso_q) begin
           ref_pending_q <= 1'b1;
         end
       end

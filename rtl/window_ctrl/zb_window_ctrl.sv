@@ -130,14 +130,20 @@ module zb_window_ctrl
   zb_guard_res_t              anchor_res;
   logic          [ SidxW-1:0] anchor_start;
   logic          [ SlotW-1:0] anchor_len_q;
-  logic          [GuardW-1:0] anchor_res_adv_q;
+  logic          [GuardW-1:0] anchor_plain_adv_q;
+  logic          [GuardW-1:0] anchor_keep_adv_q;
   logic                       anchor_keep_q;
   logic                       anchor_done;
   logic                       anchor_keep;
-  logic          [GuardW-1:0] anchor_start_adv;
-  logic signed   [ MoveW-1:0] anchor_window_off;
+  logic signed   [ MoveW-1:0] anchor_plain_off;
+  logic signed   [ MoveW-1:0] anchor_keep_off;
   logic signed   [ SidxW-1:0] anchor_gap_q;
-  logic signed   [ MoveW-1:0] anchor_window_off_q;
+  logic signed   [ MoveW-1:0] anchor_plain_off_q;
+  logic signed   [ MoveW-1:0] anchor_keep_off_q;
+  logic signed   [ SidxW-1:0] anchor_plain_lead;
+  logic signed   [ SidxW-1:0] anchor_keep_lead;
+  logic                       anchor_keep_fit;
+  logic          [GuardW-1:0] anchor_start_adv;
   logic          [GuardW-1:0] advance;
   logic signed   [ MoveW-1:0] offset;
 
@@ -163,19 +169,20 @@ module zb_window_ctrl
   // a kept grid keeps its advance and placement offset, so its first window
   // lies where the running grid would have put it
   assign anchor_keep = anchor_valid_i && anchor_keep_i && !acq_start_i;
-  assign anchor_start_adv = anchor_keep ? advance : anchor_advance;
-  // window of symbol 0 against the P1 end, G - A - Dt
-  assign anchor_window_off = MoveW'(anchor_guard_len) - MoveW'(anchor_start_adv) -
-      (anchor_keep ? offset : '0);
+  // window of symbol 0 against the P1 end, G - A and G - A - Dt
+  assign anchor_plain_off = MoveW'(anchor_guard_len) - MoveW'(anchor_advance);
+  assign anchor_keep_off = MoveW'(anchor_guard_len) - MoveW'(advance) - offset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       anchor_done_q <= 1'b0;
       anchor_res_q <= '0;
       anchor_gap_q <= '0;
-      anchor_window_off_q <= '0;
+      anchor_plain_off_q <= '0;
+      anchor_keep_off_q <= '0;
       anchor_len_q <= '0;
-      anchor_res_adv_q <= '0;
+      anchor_plain_adv_q <= '0;
+      anchor_keep_adv_q <= '0;
       anchor_keep_q <= 1'b0;
     end else begin
       anchor_done_q <= anchor_valid_i;
@@ -185,9 +192,11 @@ module zb_window_ctrl
         anchor_res_q.found <= 1'b1;
         anchor_res_q.grid_start <= anchor_end_i;
         anchor_gap_q <= $signed(anchor_end_i - fft_idx_q);
-        anchor_window_off_q <= anchor_window_off;
+        anchor_plain_off_q <= anchor_plain_off;
+        anchor_keep_off_q <= anchor_keep_off;
         anchor_len_q <= anchor_symbol_len;
-        anchor_res_adv_q <= anchor_start_adv;
+        anchor_plain_adv_q <= anchor_advance;
+        anchor_keep_adv_q <= advance;
       end
     end
   end
@@ -196,8 +205,16 @@ module zb_window_ctrl
   // values taken with it, to keep the anchor inputs off the long compare.
   // The anchor follows the P1 end by about 75 samples, well inside the FFT
   // delay, so the window of symbol 0 is normally still ahead of the FFT.
-  assign anchor_lead = anchor_gap_q + SidxW'(anchor_window_off_q);
-  assign anchor_late = anchor_lead <= $signed(AnchorMargin);
+  assign anchor_plain_lead = anchor_gap_q + SidxW'(anchor_plain_off_q);
+  assign anchor_keep_lead = anchor_gap_q + SidxW'(anchor_keep_off_q);
+
+  // A kept placement that can no longer window P2 symbol 0 is dropped, and
+  // the grid starts as a plain anchor. This follows a short FEF at a long
+  // guard, where the FEF P1 is resolved late against the next P1 end.
+  assign anchor_keep_fit = anchor_keep_q && (anchor_keep_lead > $signed(AnchorMargin));
+  assign anchor_lead = anchor_keep_fit ? anchor_keep_lead : anchor_plain_lead;
+  assign anchor_late = !anchor_keep_fit && (anchor_plain_lead <= $signed(AnchorMargin));
+  assign anchor_start_adv = anchor_keep_fit ? anchor_keep_adv_q : anchor_plain_adv_q;
   assign anchor_start = anchor_late ? anchor_res_q.grid_start + SidxW'(anchor_len_q) :
       anchor_res_q.grid_start;
 
@@ -232,13 +249,13 @@ module zb_window_ctrl
 
   assign timer_start = (guard_done && guard_res.found) || anchor_done;
   assign timer_stop = timer_stop_i || acq_start_i;
-  assign keep_start = anchor_done && anchor_keep_q;
+  assign keep_start = anchor_done && anchor_keep_fit;
 
   // An anchored grid keeps its advance from the start. A searched grid sends
   // no window until the guard correlator has placed it from the prefixes
   // after the decision, and holds the middle of the guard until then.
   assign search_guard_len = guard_len(s2_fft(acq_p1_i.s2[3:1]), guard_res.guard);
-  assign start_advance = anchor_done ? anchor_res_adv_q : (search_guard_len >> 1);
+  assign start_advance = anchor_done ? anchor_start_adv : (search_guard_len >> 1);
 
   zb_symbol_timer u_symbol_timer (
       .clk_i          (clk_i),
