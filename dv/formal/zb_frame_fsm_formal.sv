@@ -34,6 +34,7 @@ module zb_frame_fsm_formal
   logic                        timer_stop;
   logic                        anchor_valid;
   logic            [SidxW-1:0] anchor_end;
+  logic                        anchor_keep;
   logic                        plan_valid;
   zb_sym_desc_t                plan;
   logic                        int_valid;
@@ -82,6 +83,7 @@ module zb_frame_fsm_formal
       .timer_stop_o     (timer_stop),
       .anchor_valid_o   (anchor_valid),
       .anchor_end_o     (anchor_end),
+      .anchor_keep_o    (anchor_keep),
       .guard_valid_i    (guard_valid_i),
       .guard_i          (guard_i),
       .plan_valid_o     (plan_valid),
@@ -168,6 +170,8 @@ module zb_frame_fsm_formal
   assert property (@(posedge clk_i) !rst_ni || !(acq_start && timer_stop));
   a_anchor_with_stop :
   assert property (@(posedge clk_i) !rst_ni || !anchor_valid || (timer_stop && state == FS_GUARD));
+  a_keep_with_anchor :
+  assert property (@(posedge clk_i) !rst_ni || !anchor_keep || anchor_valid);
   a_search_in_search :
   assert property (@(posedge clk_i) !rst_ni || state != FS_SEARCH || search_en);
   // A stop in TRACK leaves the hold up through the flush pulse and its drop
