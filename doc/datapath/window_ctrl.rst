@@ -1006,33 +1006,35 @@ next frame. Such a frame keeps the reference of the quiet span for all its
 symbols. In a SISO run whose placement was cleared, Dt and Dr are both 0
 there, so the rule changes nothing.
 
-In a MISO symbol the first completed job after every timer start, an
-anchor that keeps the grid included, also marks the phase reference for a
-move. A, Az, Dt and Ep are not cleared by that mark. Dr is then taken by
-the MISO rule at the next window command of a P2 symbol, so the earliest
-path lies at the reference from then on. P2 symbols take their pilots from their own slot, so no time
-interpolation spans that move. A SISO frame keeps its reference until the
-next frame, however far the first job moves the window. The channel
-estimator centres the paths of a moved window in its interpolation taps
-(channel estimator document, section 5.8), and a reference taken in
-mid-frame would let the differential sum across it feed the carrier loop a
-phase step of the whole move. Symbols windowed before a move of the
-reference are not profiled afterwards (7.2), and a move ends a running job
-(7.3), so pf and pl of every job are measured against a single Dr.
+In a MISO symbol the first completed job after every timer start, an anchor
+that keeps the grid included, also marks the phase reference for a move. A,
+Az, Dt and Ep are not cleared by that mark. Dr is then taken by the MISO
+rule at the next window command of a P2 symbol, so the earliest path lies at
+the reference from then on. P2 symbols take their pilots from their own
+slot, so no time interpolation spans that move. A SISO frame keeps its
+reference until the next frame, however far the first job moves the window.
+The channel estimator centres the paths of a moved window in its
+interpolation taps (channel estimator document, section 5.8), and a
+reference taken in mid-frame would let the differential sum across it feed
+the carrier loop a phase step of the whole move. Symbols windowed before a
+move of the reference are not profiled afterwards (7.2), and a move ends a
+running job (7.3), so pf and pl of every job are measured against a single
+Dr.
 
-After an anchor that keeps the grid, the first window of the run takes Dr
-by the rule above, and it is that of P2 symbol 0 of the next frame (6.4).
-In a SISO frame Dr is set to the kept Dt and the window carries
-``move = 0``. In a MISO frame the reference lies again on the earliest path
-Ep measured before the FEF, and the first job of the new frame takes it
-again at the next P2 symbol, on the paths as they lie after the FEF. The FEF ends the frame, so no time interpolation, common
-phase or loop update combines a symbol before it with one after it, and the
-next frame seeds its pilot store from its own P2 symbols. The kept Dt
-therefore needs no phase ramp across the FEF, and the channel estimator
-finds the paths at the same delays in its interpolation taps as in the frame
-before the FEF. The first job of the new frame is due at once (7.2) and is
-read against the kept reference (7.5), so a channel that changed across the
-FEF is placed again from the first profiled symbol on.
+After an anchor that keeps the grid, the first window of the run takes Dr by
+the rule above, and it is that of P2 symbol 0 of the next frame (6.4). In a
+SISO frame Dr is set to the kept Dt and the window carries ``move = 0``. In
+a MISO frame the reference lies again on the earliest path Ep measured
+before the FEF, and the first job of the new frame takes it again at the
+next P2 symbol, on the paths as they lie after the FEF. The FEF ends the
+frame, so no time interpolation, common phase or loop update combines a
+symbol before it with one after it, and the next frame seeds its pilot store
+from its own P2 symbols. The kept Dt therefore needs no phase ramp across
+the FEF, and the channel estimator finds the paths at the same delays in its
+interpolation taps as in the frame before the FEF. The first job of the new
+frame is due at once (7.2) and is read against the kept reference (7.5), so
+a channel that changed across the FEF is placed again from the first
+profiled symbol on.
 
 A window with ``move = Mv`` is rotated by the FFT (FFT document, section 4.7)
 so that its carriers equal those of a window at offset Dr, which need not be
