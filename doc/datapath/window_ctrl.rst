@@ -116,6 +116,11 @@ value between strobes.
      - in
      - ``zb_fft_size_e``, ``zb_guard_e``
      - FFT size and guard of the anchored grid, read with ``anchor_valid_i``
+   * - ``anchor_keep_i``
+     - in
+     - logic
+     - The anchor continues the running grid and keeps its placement
+       (section 6.4), read with ``anchor_valid_i``
    * - ``guard_valid_o``, ``guard_o``
      - out
      - ``zb_guard_res_t``
@@ -601,7 +606,9 @@ clocks after the boundary sample.
 The window is placed A samples into the guard rather than at its end. On a
 grid from a guard search, A comes from the placement of section 5.3 and is
 kept until the next start. On an anchored grid, A is
-``min(cfg_i.win_advance, G >> 1, 128)``, taken when the timer starts.
+``min(cfg_i.win_advance, G >> 1, 128)``, taken when the timer starts, except
+after an anchor that keeps the grid, which keeps the A of the grid it
+continues (section 6.4).
 
 Inside the guard the window sees a cyclic shift of the symbol, which the FFT
 turns into the phase slope ``-2 pi k A / N`` across carriers. The slope is
@@ -638,6 +645,60 @@ sends one guard result with ``found = 1``, the given guard,
 ``grid_start = E`` and ``first_sym`` from the table, and starts the timer
 from B with the miss length ``N + G``. A stop or an ``acq_start_i`` in that
 clock cancels both.
+
+An anchor with ``anchor_keep_i`` high continues the grid that it stops. The
+frame controller raises it only for the anchor after a timed FEF interval
+(interface specification, section 9.4). That P1 end is the predicted end of
+the FEF P1 plus the FEF length, so it lies on the old grid, and the channel
+is the one that the delay profile measured before the FEF. Such an anchor
+keeps the values below from the timer that it stops, and with them the
+position of every window against its slot boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Value
+     - Kept from the stopped grid
+   * - Advance A
+     - The advance of section 6.3 in force, from section 5.3 or from the
+       anchored rule, in place of ``min(cfg_i.win_advance, G >> 1, 128)``
+   * - Zone advance Az
+     - The value of section 5.3, or 4 on an anchored grid
+   * - Placement
+     - Dt, Dr, Ep and ``placed`` of section 7.6
+
+The first-symbol test of the table then uses the kept values, with A + Dt in
+place of A (``E + G - A - Dt - I > 4``, E being the P1 end of the anchor).
+When the kept window of symbol 0 passes the test, the grid starts at symbol
+0 with the kept values. When it fails, the anchor keeps nothing and starts
+as an anchor with ``anchor_keep_i`` low, which windows symbol 0 (6.5), so
+P2 symbol 0 of the frame after a timed FEF is always windowed. The anchor
+must carry the FFT size and guard of the grid that it continues.
+
+The kept window can only fail after a FEF that is short against the guard.
+The anchor comes when the FEF P1 is resolved, at most G + 1,140 samples
+after its predicted end (interface specification, section 9.3), and E lies
+BANK_FEF_LEN samples after that end, so the test holds whenever
+``A + Dt < BANK_FEF_LEN - 888``. With A + Dt at most G - 1 and BANK_FEF_LEN
+at least 4,096, it can fail only for guards of 3,209 samples or more (16K
+guard 1/4, 32K guards 1/8, 19/128 and 1/4). The frame after such a FEF is
+then windowed as after a trial until its first job.
+
+Every start other than a kept anchor clears the values of the table, so A
+is the anchored or the searched advance and the placement state is 0:
+
+- a guard search (``acq_start_i``), which covers a new acquisition and a
+  re-time after an open FEF interval,
+- an anchor with ``anchor_keep_i`` low, which covers a trial grid from a
+  detected P1 peak and the grid resumed after a failed trial,
+- a stop alone.
+
+A trial grid is taken from a detected P1 peak in the parameters-needed state
+or in an open FEF interval, where the position of the grid is not known in
+advance, so a placement measured on an earlier grid is not carried onto it.
+The grid resumed after a failed trial follows a trial, which has already
+cleared the placement.
 
 6.5 FFT Sample Delay
 --------------------
@@ -829,7 +890,8 @@ after the phase reference:
   r  = (placed ? (G >> 1) : A) - Mv,
   br = (3 * r * 64) >>> (e + 6)        (floor, signed),
 
-where ``placed`` is set once a job has completed since the timer started, A
+where ``placed`` is set once a job has completed since the placement was
+last cleared (6.4), A
 is the advance of section 6.3, G the guard and Mv = Dt - Dr the current move
 (7.6). Before the first placement the reference therefore lies at the P1
 end, and afterwards in the middle of the window. The bin at scan position q
@@ -901,12 +963,13 @@ the strongest does not set the reference and is seen before it.
 7.6 Placement
 -------------
 
-The timer keeps four values, all reset to 0 when it starts:
+The timer keeps four values, all reset to 0 when it starts, except at an
+anchor that keeps the grid (6.4):
 
 - Dt, the placement offset. The window starts A + Dt samples before the end
   of the guard of its slot, so a larger Dt moves the window earlier.
 - Dr, the phase reference of the frame, on the same scale as Dt.
-- E, the earliest path against the grid, set to ``pe - Dr`` at every
+- Ep, the earliest path against the grid, set to ``pe - Dr`` at every
   completed job (pe of 7.5). It does not depend on Dr, because pe is
   measured from the reference in force when the profiled symbol was
   windowed.
@@ -918,8 +981,8 @@ SISO frame (``desc.miso = 0``) Dr is set to Dt, so that command carries
 ``move = 0``. In a MISO frame Dr is set by the rule below, where G is the
 guard of the last profiled symbol:
 
-  Dr = Dt - A + Az                  before the first completed job,
-  Dr = clamp(-E, Dt - G, Dt + G)    after it,
+  Dr = Dt - A + Az                  while ``placed`` is 0,
+  Dr = clamp(-Ep, Dt - G, Dt + G)   once it is set,
   Dr = Dt                           while ``cfg_i.hold_window`` is 1.
 
 The earliest profiled path then lies at the start of the reference window.
@@ -929,31 +992,49 @@ after the start. A path delay d in the reference window is a phase slope of
 ``2 pi k d / N`` across the carriers. The MISO sums and differences of the
 channel estimator (channel estimator document, section 10.2) need that
 slope to be small between neighbouring pilots, and a window in the middle
-of the guard would give a slope of about G/2 samples. E comes from the peak of the earliest
+of the guard would give a slope of about G/2 samples. Ep comes from the peak of the earliest
 path rather than from pf, because the side lobes of 7.5 put pf about
 2 samples before the path. In the float model of ``miso_dx12_1k`` (Dx 12)
 that lead cost 2.7 dB of MER.
 The clamp keeps ``|move|`` within one guard when a profile is wrong.
 While the window is held, every window carries ``move = 0``.
 
-The first window command of a timer run in a MISO frame also takes Dr by
-this rule, whatever its slot. Otherwise an acquisition frame whose first
-profile ends after its last P2 would keep the reference at the window until
-the next frame. Such a frame keeps the reference of the quiet span for all
-its symbols.
+The first window command of a timer run also takes Dr by this rule,
+whatever its slot. Otherwise a MISO acquisition frame whose first profile
+ends after its last P2 would keep the reference at the window until the
+next frame. Such a frame keeps the reference of the quiet span for all its
+symbols. In a SISO run whose placement was cleared, Dt and Dr are both 0
+there, so the rule changes nothing.
 
-In a MISO symbol the first completed job of a timer run also marks the
-phase reference for a move. Dr is then taken by the MISO rule at the next
-window command of a P2 symbol, so the earliest path lies at the reference
-from then on. P2 symbols take their pilots from their own slot, so no time
-interpolation spans that move. A SISO frame keeps its reference until the
-next frame, however far the first job moves the window. The channel
-estimator centres the paths of a moved window in its interpolation taps
-(channel estimator document, section 5.8), and a reference taken in
-mid-frame would let the differential sum across it feed the carrier loop a
-phase step of the whole move. Symbols windowed before a move of the
-reference are not profiled afterwards (7.2), and a move ends a running job
-(7.3), so pf and pl of every job are measured against a single Dr.
+In a MISO symbol the first completed job after every timer start, an anchor
+that keeps the grid included, also marks the phase reference for a move. A,
+Az, Dt and Ep are not cleared by that mark. Dr is then taken by the MISO
+rule at the next window command of a P2 symbol, so the earliest path lies at
+the reference from then on. P2 symbols take their pilots from their own
+slot, so no time interpolation spans that move. A SISO frame keeps its
+reference until the next frame, however far the first job moves the window.
+The channel estimator centres the paths of a moved window in its
+interpolation taps (channel estimator document, section 5.8), and a
+reference taken in mid-frame would let the differential sum across it feed
+the carrier loop a phase step of the whole move. Symbols windowed before a
+move of the reference are not profiled afterwards (7.2), and a move ends a
+running job (7.3), so pf and pl of every job are measured against a single
+Dr.
+
+After an anchor that keeps the grid, the first window of the run takes Dr by
+the rule above, and it is that of P2 symbol 0 of the next frame (6.4). In a
+SISO frame Dr is set to the kept Dt and the window carries ``move = 0``. In
+a MISO frame the reference lies again on the earliest path Ep measured
+before the FEF, and the first job of the new frame takes it again at the
+next P2 symbol, on the paths as they lie after the FEF. The FEF ends the
+frame, so no time interpolation, common phase or loop update combines a
+symbol before it with one after it, and the next frame seeds its pilot store
+from its own P2 symbols. The kept Dt therefore needs no phase ramp across
+the FEF, and the channel estimator finds the paths at the same delays in its
+interpolation taps as in the frame before the FEF. The first job of the new
+frame is due at once (7.2) and is read against the kept reference (7.5), so
+a channel that changed across the FEF is placed again from the first
+profiled symbol on.
 
 A window with ``move = Mv`` is rotated by the FFT (FFT document, section 4.7)
 so that its carriers equal those of a window at offset Dr, which need not be
@@ -1002,6 +1083,21 @@ carries ``move = Dt - Dr``. From the first job after a timer start on, a
 window leaves the ISI-free zone only when the channel changes by more than
 the margins of 7.5 and of the rule above between two jobs, or when the
 spread exceeds the guard.
+
+Across an anchor that keeps the grid, no job runs and the timing loop of
+pilot tracking makes no update for the length of the FEF, so the grid
+drifts against the signal by the residual sampling-rate error of the loop
+times the FEF length. Neither the kept placement nor an anchored advance
+corrects that drift. The windows of the next frame up to its first job
+therefore stay in the ISI-free zone only while that drift, together with
+any change of the channel, stays within the margin of the placement in
+force at the anchor, which is the distance from the window to the nearer
+edge of the zone. After a job the margin is at least ``G >> 4``, or half
+the width of the zone where the spread exceeds ``G - (G >> 3)``. At 1K guard
+1/8 under a 0 dB echo at 90 percent of the guard, the zone is 12.8 samples
+wide and the margin 6.4 samples, so a residual error of 6 ppm leaves the zone
+after a FEF of about 1.1 million samples. The first job of the new frame
+places the window again.
 
 7.7 Job Timing
 --------------
@@ -1070,7 +1166,10 @@ until the guard correlator provides them.
 with the new P1. ``timer_stop_i`` aborts either and returns the unit to idle.
 An abort sends no guard result, tick or window. A strobe already in its
 output register in the cycle of the abort still leaves. When both inputs are
-high in one cycle, the stop wins.
+high in one cycle, the stop wins. Both clear the advance and the placement
+(6.4), except a stop that comes with an anchor with ``anchor_keep_i`` high.
+Such a stop leaves them for the start in the next clock, which keeps them or
+clears them by the first-symbol test of 6.4.
 
 9 Assertions
 ============
@@ -1099,6 +1198,9 @@ The unit checks the properties below with concurrent assertions.
      - An anchor arrives together with ``timer_stop_i``
    * - ``anchor_and_guard``
      - An anchor result and a search result never leave in one clock
+   * - ``anchor_keep_running``
+     - An anchor that keeps the grid stops a running timer of its own FFT
+       size and guard
    * - ``anchor_lead_bound``
      - At an anchor, the first window start lies less than one symbol in the
        past, so one symbol of delay always suffices
@@ -1560,7 +1662,40 @@ at 1K guard 1/32 puts the reference on the earliest path, 2 samples after
 pf. The bench also checks the start rules of section 7.2 (interval,
 frame end, other frame, held window, refused grant) and the abort of a job
 by a P1 peak during the load and during the transform, and by a frame start.
-All jobs and rules pass in the Large and the Small build.
+A restart with ``keep_i`` after the placement of the 1K guard 1/4 profile
+``q90_late`` leaves Dt, ``placed`` and the path fields unchanged, a MISO
+frame start then takes the reference of the generator, and a plain restart
+clears them. All jobs and rules pass in the Large and the Small build.
+
+``tb_window_ctrl`` runs the same ``q90_late`` profile through the whole unit,
+with the aux transform lent, on a 1K guard 1/4 grid anchored with
+``win_advance`` 255 (A = 128). The generator's Dt of -58 samples moves no
+window of that run, because P2 symbols 0 to 2 are windowed before the job
+and the later slots are not delivered. The bench then checks P2 symbols 0 to
+2 of the grids that follow, against the lead A + Dt and the move computed
+from the generator's values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Next grid
+     - Lead A + Dt, samples
+     - Move
+   * - Anchor with ``anchor_keep_i``, SISO
+     - 70
+     - 0
+   * - Anchor with ``anchor_keep_i``, MISO descriptors
+     - 70
+     - 11 (Dt less the MISO reference of -69)
+   * - Anchor without ``anchor_keep_i`` (a trial)
+     - 128
+     - 0
+
+A second anchored grid is then placed by the same profile and left running
+into the first guard case, whose acquisition must clear the placement, so
+its windows are checked as those of any search. A design that keeps nothing
+across the kept anchor, or that never clears, fails these checks.
 
 The table below gives the top-level runs of the reading rule, the quality
 tests and the MISO reference, each with ``make tb-run-<case>`` in the Large

@@ -19,6 +19,8 @@ module zb_window_ctrl
     input  logic          [SidxW-1:0] anchor_end_i,
     input  zb_fft_size_e              anchor_fft_i,
     input  zb_guard_e                 anchor_guard_i,
+    // the anchored grid continues the running one and keeps its placement
+    input  logic                      anchor_keep_i,
     output logic                      guard_valid_o,
     output zb_guard_res_t             guard_o,
     // symbol plan from the frame controller, one descriptor per slot
@@ -121,15 +123,29 @@ module zb_window_ctrl
   logic          [GuardW-1:0] anchor_advance_max;
   logic          [GuardW-1:0] anchor_advance;
   logic          [ SlotW-1:0] anchor_symbol_len;
-  logic          [ SidxW-1:0] anchor_window;
   logic signed   [ SidxW-1:0] anchor_lead;
   logic                       anchor_late;
   logic                       anchor_done_q;
   zb_guard_res_t              anchor_res_q;
-  logic          [ SidxW-1:0] anchor_start_q;
+  zb_guard_res_t              anchor_res;
+  logic          [ SidxW-1:0] anchor_start;
   logic          [ SlotW-1:0] anchor_len_q;
-  logic          [GuardW-1:0] anchor_res_adv_q;
+  logic          [GuardW-1:0] anchor_plain_adv_q;
+  logic          [GuardW-1:0] anchor_keep_adv_q;
+  logic                       anchor_keep_q;
   logic                       anchor_done;
+  logic                       anchor_keep;
+  logic signed   [ MoveW-1:0] anchor_plain_off;
+  logic signed   [ MoveW-1:0] anchor_keep_off;
+  logic signed   [ SidxW-1:0] anchor_gap_q;
+  logic signed   [ MoveW-1:0] anchor_plain_off_q;
+  logic signed   [ MoveW-1:0] anchor_keep_off_q;
+  logic signed   [ SidxW-1:0] anchor_plain_lead;
+  logic signed   [ SidxW-1:0] anchor_keep_lead;
+  logic                       anchor_keep_fit;
+  logic          [GuardW-1:0] anchor_start_adv;
+  logic          [GuardW-1:0] advance;
+  logic signed   [ MoveW-1:0] offset;
 
   // last sample that the FFT has seen
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,38 +165,68 @@ module zb_window_ctrl
   assign anchor_advance = (GuardW'(cfg_i.win_advance) > anchor_advance_max) ?
       anchor_advance_max : GuardW'(cfg_i.win_advance);
   assign anchor_symbol_len = (SlotW'(1) << fft_log2(anchor_fft_i)) + SlotW'(anchor_guard_len);
-  assign anchor_window = anchor_end_i + SidxW'(anchor_guard_len - anchor_advance);
-  assign anchor_lead = $signed(anchor_window - fft_idx_q);
 
-  // The anchor follows the P1 end by about 75 samples, well inside the FFT
-  // delay, so the window of symbol 0 is normally still ahead of the FFT.
-  assign anchor_late = anchor_lead <= $signed(AnchorMargin);
+  // a kept grid keeps its advance and placement offset, so its first window
+  // lies where the running grid would have put it
+  assign anchor_keep = anchor_valid_i && anchor_keep_i && !acq_start_i;
+  // window of symbol 0 against the P1 end, G - A and G - A - Dt
+  assign anchor_plain_off = MoveW'(anchor_guard_len) - MoveW'(anchor_advance);
+  assign anchor_keep_off = MoveW'(anchor_guard_len) - MoveW'(advance) - offset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       anchor_done_q <= 1'b0;
       anchor_res_q <= '0;
-      anchor_start_q <= '0;
+      anchor_gap_q <= '0;
+      anchor_plain_off_q <= '0;
+      anchor_keep_off_q <= '0;
       anchor_len_q <= '0;
-      anchor_res_adv_q <= '0;
+      anchor_plain_adv_q <= '0;
+      anchor_keep_adv_q <= '0;
+      anchor_keep_q <= 1'b0;
     end else begin
       anchor_done_q <= anchor_valid_i;
       if (anchor_valid_i) begin
+        anchor_keep_q <= anchor_keep;
         anchor_res_q.guard <= anchor_guard_i;
         anchor_res_q.found <= 1'b1;
         anchor_res_q.grid_start <= anchor_end_i;
-        anchor_res_q.first_sym <= anchor_late ? SymW'(1) : '0;
-        anchor_start_q <= anchor_late ? anchor_end_i + SidxW'(anchor_symbol_len) : anchor_end_i;
+        anchor_gap_q <= $signed(anchor_end_i - fft_idx_q);
+        anchor_plain_off_q <= anchor_plain_off;
+        anchor_keep_off_q <= anchor_keep_off;
         anchor_len_q <= anchor_symbol_len;
-        anchor_res_adv_q <= anchor_advance;
+        anchor_plain_adv_q <= anchor_advance;
+        anchor_keep_adv_q <= advance;
       end
     end
+  end
+
+  // The first symbol is chosen in the clock after the anchor, from the
+  // values taken with it, to keep the anchor inputs off the long compare.
+  // The anchor follows the P1 end by about 75 samples, well inside the FFT
+  // delay, so the window of symbol 0 is normally still ahead of the FFT.
+  assign anchor_plain_lead = anchor_gap_q + SidxW'(anchor_plain_off_q);
+  assign anchor_keep_lead = anchor_gap_q + SidxW'(anchor_keep_off_q);
+
+  // A kept placement that can no longer window P2 symbol 0 is dropped, and
+  // the grid starts as a plain anchor. This follows a short FEF at a long
+  // guard, where the FEF P1 is resolved late against the next P1 end.
+  assign anchor_keep_fit = anchor_keep_q && (anchor_keep_lead > $signed(AnchorMargin));
+  assign anchor_lead = anchor_keep_fit ? anchor_keep_lead : anchor_plain_lead;
+  assign anchor_late = !anchor_keep_fit && (anchor_plain_lead <= $signed(AnchorMargin));
+  assign anchor_start_adv = anchor_keep_fit ? anchor_keep_adv_q : anchor_plain_adv_q;
+  assign anchor_start = anchor_late ? anchor_res_q.grid_start + SidxW'(anchor_len_q) :
+      anchor_res_q.grid_start;
+
+  always_comb begin
+    anchor_res = anchor_res_q;
+    anchor_res.first_sym = anchor_late ? SymW'(1) : '0;
   end
 
   assign anchor_done = anchor_done_q && !timer_stop_i && !acq_start_i;
 
   assign guard_valid_o = guard_done || anchor_done;
-  assign guard_o = anchor_done ? anchor_res_q : guard_res;
+  assign guard_o = anchor_done ? anchor_res : guard_res;
 
   // ===========================================================================
   // Symbol timer
@@ -189,7 +235,7 @@ module zb_window_ctrl
   logic                      timer_stop;
   logic         [GuardW-1:0] search_guard_len;
   logic         [GuardW-1:0] start_advance;
-  logic signed  [ MoveW-1:0] offset;
+  logic                      keep_start;
   logic signed  [ MoveW-1:0] ref_offset;
   logic signed  [ MoveW-1:0] ref_next;
   logic signed  [ MoveW-1:0] move;
@@ -199,17 +245,17 @@ module zb_window_ctrl
   logic                      relatch;
   logic         [  SeqW-1:0] next_seq;
   logic                      ref_pending;
-  logic         [GuardW-1:0] advance;
   logic         [GuardW-1:0] zone_advance_q;
 
   assign timer_start = (guard_done && guard_res.found) || anchor_done;
   assign timer_stop = timer_stop_i || acq_start_i;
+  assign keep_start = anchor_done && anchor_keep_fit;
 
   // An anchored grid keeps its advance from the start. A searched grid sends
   // no window until the guard correlator has placed it from the prefixes
   // after the decision, and holds the middle of the guard until then.
   assign search_guard_len = guard_len(s2_fft(acq_p1_i.s2[3:1]), guard_res.guard);
-  assign start_advance = anchor_done ? anchor_res_adv_q : (search_guard_len >> 1);
+  assign start_advance = anchor_done ? anchor_start_adv : (search_guard_len >> 1);
 
   zb_symbol_timer u_symbol_timer (
       .clk_i          (clk_i),
@@ -218,7 +264,7 @@ module zb_window_ctrl
       .td_valid_i     (td_valid_i),
       .td_idx_i       (td_i.idx),
       .start_i        (timer_start),
-      .first_start_i  (anchor_done ? anchor_start_q : first_start),
+      .first_start_i  (anchor_done ? anchor_start : first_start),
       .symbol_len_i   (anchor_done ? anchor_len_q : symbol_len),
       .advance_i      (start_advance),
       .ready_i        (anchor_done),
@@ -250,7 +296,7 @@ module zb_window_ctrl
     if (!rst_ni) begin
       zone_advance_q <= '0;
     end else if (!timer_stop) begin
-      if (timer_start) begin
+      if (timer_start && !keep_start) begin
         zone_advance_q <= anchor_done ? GuardW'(AnchorLead) : (search_guard_len >> 1);
       end else if (place_valid && !anchor_done) begin
         zone_advance_q <= place_zone_advance;
@@ -262,6 +308,7 @@ module zb_window_ctrl
   // Delay profile and placement
   // ===========================================================================
   logic                    restart;
+  logic                    keep_place;
   logic                    res_valid;
   zb_dp_res_t              res;
   logic                    profile_abort;
@@ -270,6 +317,8 @@ module zb_window_ctrl
   logic signed [MoveW-1:0] path_last;
 
   assign restart = timer_start || timer_stop;
+  // both halves of a kept anchor, the stop with it and the start after it
+  assign keep_place = anchor_keep || keep_start;
 
   zb_delay_profile u_delay_profile (
       .clk_i      (clk_i),
@@ -297,6 +346,7 @@ module zb_window_ctrl
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .restart_i     (restart),
+      .keep_i        (keep_place),
       .relatch_i     (relatch),
       .advance_i     (advance),
       .zone_advance_i(zone_advance_q),
@@ -353,9 +403,12 @@ module zb_window_ctrl
   `ZB_ASSERT_NEVER(anchor_and_guard, anchor_done && guard_done)
   // the anchor arrives with the stop that flushes the timer and the search
   `ZB_ASSERT(anchor_with_stop, anchor_valid_i |-> timer_stop_i)
+  // a kept grid continues a running grid of its own mode
+  `ZB_ASSERT(
+      anchor_keep_running,
+      anchor_keep |-> timer_run && timer_last.fft_size == anchor_fft_i && timer_last.guard == anchor_guard_i)
   // one symbol always covers the decision latency
-  `ZB_ASSERT(anchor_lead_bound, anchor_valid_i |-> anchor_lead > -$signed(SidxW'(anchor_symbol_len)
-                                                                             ))
+  `ZB_ASSERT(anchor_lead_bound, anchor_done_q |-> anchor_lead > -$signed(SidxW'(anchor_len_q)))
   `ZB_ASSERT_KNOWN(plan_ready_known, plan_ready_o)
   `ZB_ASSERT_NEVER(profile_done_and_abort, stat_o.profile_done && stat_o.profile_abort)
   `ZB_ASSERT(aux_req_only_running, aux_o.req |-> timer_run || $past(timer_run))
