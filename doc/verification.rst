@@ -684,6 +684,18 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - Metric
      - Use case 1, short: 8K with a carrier-offset ramp and 50 ppm sampling
        offset over about 20 symbols, no cell slip
+   * - ``track_echo_1k_gi128``
+     - Metric
+     - 1K, guard 1/128, Dx 24, 34 dB, a 0 dB echo at half the guard, 50 ppm
+       and a carrier ramp from 0.05 to 0.10 carriers over seven frames. No
+       lock lost or loss reported, every symbol after the acquisition frame
+       delivered, the P1s of frames 2 to 6 within 256 LSB of FRAC, and the
+       MER from frame 1 within 0.5 dB of the float model
+   * - ``track_echo_2k_gi128_p90``
+     - Metric
+     - The same checks at 2K, guard 1/128, 25 dB, a 0 dB echo at 90 percent
+       of the guard, 50 ppm and a ramp from 0.05 to 0.15 carriers over six
+       frames
    * - ``cold_acq_1k_gi128``, ``cold_acq_1k_dx12``, ``cold_acq_2k_rot``
      - Metric
      - Use case 2, short: cold acquisition with the host committing after
