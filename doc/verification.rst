@@ -323,6 +323,15 @@ neighbouring symbol, which a window only 4 samples from either end of a
 guard of 8 samples picks up at any other phase (up to 1.6 dB of MER per
 symbol at 38 dB SNR).
 
+Unless a case holds them, the carrier and timing loops of the model steer
+that front end with the errors and gains of the Pilot Tracking document,
+section 6.3. Their gate and the removal of updates follow section 6.5 and
+Window Control section 10.4, with each symbol's own prefix as its tracking
+window and no window for the first symbol of a frame. The model has no
+integer carrier check. Because its windows never move, a sampling offset
+shifts them against the signal until the timing loop has converged, which
+lowers the reference MER of such a case.
+
 3.4 End of Test
 ---------------
 

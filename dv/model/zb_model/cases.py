@@ -887,11 +887,13 @@ def float_loops(case, built):
     # A stream cut by noise would steer the float loops away while the
     # design restarts them at its next acquisition, so such a case may hold them.
     regs = read_header()
-    threshold = case.get("host", {}).get("loss_cfg", {}).get(
-        "thresh", (regs["ZB_LOSS_CFG_RESET"] & regs["ZB_LOSS_CFG_THRESH_MASK"])
-        >> regs["ZB_LOSS_CFG_THRESH_SHIFT"])
+    loss = case.get("host", {}).get("loss_cfg", {})
+    threshold = loss.get("thresh", (regs["ZB_LOSS_CFG_RESET"] & regs["ZB_LOSS_CFG_THRESH_MASK"])
+                         >> regs["ZB_LOSS_CFG_THRESH_SHIFT"])
+    syms = loss.get("syms", (regs["ZB_LOSS_CFG_RESET"] & regs["ZB_LOSS_CFG_SYMS_MASK"])
+                    >> regs["ZB_LOSS_CFG_SYMS_SHIFT"])
     return dict(input=built["rx_input"], ratio=case.get("downconverter", {}).get("ratio", 1.4),
-                hold=case.get("float_hold_loops", False), threshold=threshold / 4096,
+                hold=case.get("float_hold_loops", False), threshold=threshold / 4096, loss_syms=syms,
                 depth=2048 if case.get("build") == "small" else 4096)
 
 

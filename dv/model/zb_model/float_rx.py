@@ -254,31 +254,35 @@ def mer_db(received, reference):
 # measured one, which is where the design's FFT and tracking latency put them
 # at every FFT size.
 LOOP_DELAY = 2
-# reset value of LOSS_CFG.THRESH, noise standard deviations
+# reset values of LOSS_CFG, noise standard deviations and symbols
 LOSS_THRESHOLD = 0x2400 / 4096
+LOSS_SYMS = 2
 WEAK_HOLD_SYMS = 2
+# windows in the loss sum, and the terms from which a window is judged alone
+SUM_WINDOWS = 8
+GATE_TERMS = 64
+CHECKPOINTS = 8
 
 
-def guard_metric(td, guard_start, n, g, stride=1):
-    """Normalized correlation of the guard with the end of the symbol, 2|M|/F,
+def prefix_sums(td, guard_start, n, g, stride=1):
+    """Correlation M of the guard with the end of the symbol and energy F,
     over every stride-th sample of the guard."""
-    if guard_start < 0 or g == 0:
-        return 1.0
     head = td[guard_start:guard_start + g:stride]
     tail = td[guard_start + n:guard_start + n + g:stride]
-    energy = np.sum(np.abs(head) ** 2) + np.sum(np.abs(tail) ** 2)
-    return 2 * abs(np.sum(tail * np.conj(head))) / max(energy, 1e-30)
+    return np.sum(tail * np.conj(head)), np.sum(np.abs(head) ** 2) + np.sum(np.abs(tail) ** 2)
 
 
-def guard_weak(td, guard_start, n, g, threshold, depth):
-    """The symbol's own prefix correlation lies less than threshold noise
-    standard deviations above zero, with the terms and stride of the design's
-    tracking window."""
-    if guard_start < 0 or g == 0:
-        return False
+def window_terms(g, depth):
+    """Stride and terms of a tracking window in a buffer of depth samples."""
     stride = next((s for s in window.STRIDES if 4 * g <= s * depth), window.STRIDES[-1])
-    terms = len(range(0, g, stride))
-    return guard_metric(td, guard_start, n, g, stride) * np.sqrt(terms) < threshold
+    return stride, len(range(0, g, stride))
+
+
+def guard_weak(correlation, energy, terms, threshold):
+    """A coherent sum of prefix correlations over the given terms lies less
+    than threshold noise standard deviations above zero."""
+    metric = 2 * abs(correlation) / max(energy, 1e-30)
+    return metric * np.sqrt(terms) < threshold
 
 
 class TrackedFrontEnd:
@@ -289,22 +293,36 @@ class TrackedFrontEnd:
     R = clamp(R - e ratio / 4N, +-ratio / 2048), with delta and e in turns.
     A symbol updates the loops only when it is the next symbol of the same
     frame as the previous one, while the common phase chains across frames.
-    As in the design, a symbol whose own prefix correlation lies below
-    threshold (LOSS_CFG.THRESH in noise standard deviations, with the terms
-    of a tracking window of a buffer of depth samples), and the two symbols
-    after it, make no update.
+
+    The loop gate and its retraction follow Pilot Tracking section 6.5 and
+    Window Control section 10.4. Each symbol's own prefix is its tracking
+    window, with the terms and stride of a buffer of depth samples, except
+    the first symbol of a frame, whose window the design never publishes.
+    A window of 64 terms or more is judged alone, a shorter one by the loss
+    sum of up to eight windows, against threshold (LOSS_CFG.THRESH in noise
+    standard deviations). A weak judgement gates its own symbol and the two
+    after it, and restores the loops to their values before the eighth
+    symbol back. The loss sum restarts after loss_syms weak sums of eight
+    windows in a row. The front end has no integer carrier check, so the
+    restore at a slip decision has no counterpart here.
     """
 
-    def __init__(self, x, ratio, cfo, hold=False, threshold=LOSS_THRESHOLD, depth=4096, start=0.0):
+    def __init__(self, x, ratio, cfo, hold=False, threshold=LOSS_THRESHOLD, depth=4096, start=0.0,
+                 loss_syms=LOSS_SYMS):
         self.x = np.asarray(x, dtype=complex)
         self.ratio = float(ratio)
         self.cfo = float(cfo)
         self.hold = hold
         self.threshold = threshold
         self.depth = depth
+        self.loss_syms = loss_syms
+        self.weak = True
         self.weak_left = 0
+        self.loss_sum = []          # (M, F) of the windows in the loss sum
+        self.weak_count = 0
         self.carrier = 0.0
         self.timing = 0.0
+        self.checkpoints = [(0.0, 0.0)] * CHECKPOINTS
         self.position = float(start)
         self.phase = 0.0
         self.td = np.zeros(0, complex)
@@ -312,6 +330,26 @@ class TrackedFrontEnd:
         self.previous = None        # (cfg, frame_idx, slot, sym_idx, y)
         self.cpe = 0.0
         self.history = []
+
+    def judge(self, guard_start, cfg):
+        """Gate judgement of one published window and the loss sum it joins."""
+        stride, terms = window_terms(cfg.g, self.depth)
+        correlation, energy = prefix_sums(self.td, guard_start, cfg.n, cfg.g, stride)
+        self.loss_sum = self.loss_sum[-(SUM_WINDOWS - 1):] + [(correlation, energy)]
+        total = sum(c for c, _ in self.loss_sum)
+        power = sum(e for _, e in self.loss_sum)
+        count = len(self.loss_sum)
+        if terms >= GATE_TERMS:
+            self.weak = guard_weak(correlation, energy, terms, self.threshold)
+        else:
+            self.weak = guard_weak(total, power, count * terms, self.threshold)
+
+        # a loss restarts the sum, which counts as weak only with every window
+        lost = count == SUM_WINDOWS and guard_weak(total, power, count * terms, self.threshold)
+        self.weak_count = self.weak_count + 1 if lost else 0
+        if self.loss_syms and self.weak_count >= self.loss_syms:
+            self.loss_sum = []
+            self.weak_count = 0
 
     def generate(self, stop):
         chunks = [self.td]
@@ -337,10 +375,20 @@ class TrackedFrontEnd:
         if guard_start is not None:
             end = max(end, guard_start + cfg.n + cfg.g)
         self.generate(end)
-        weak = (guard_start is not None
-                and guard_weak(self.td, guard_start, cfg.n, cfg.g, self.threshold, self.depth))
+
+        # loop gate
+        if guard_start is not None and guard_start >= 0 and cfg.g and sym_idx > 0:
+            self.judge(guard_start, cfg)
+        weak = self.weak
         gated = weak or self.weak_left > 0
         self.weak_left = WEAK_HOLD_SYMS if weak else max(self.weak_left - 1, 0)
+
+        # checkpoint at the record, restored eight records back on a weak one
+        if weak and not self.hold:
+            self.carrier, self.timing = self.checkpoints[0]
+            self.checkpoints = [self.checkpoints[0]] * CHECKPOINTS
+        self.checkpoints = self.checkpoints[1:] + [(self.carrier, self.timing)]
+
         block = self.td[first:first + cfg.n]
         spectrum = np.fft.fft(block) * np.sqrt(cfg.k_total) / cfg.n
         y = spectrum[carrier_bin(np.arange(cfg.k_total), cfg.size, cfg.ext)]
@@ -383,7 +431,7 @@ class TrackedFrontEnd:
         if not self.hold and boundary_ahead is not None:
             self.pending.append((boundary_ahead, self.carrier, self.timing))
             self.pending.sort(key=lambda item: item[0])
-        self.history.append(dict(cpe=self.cpe, delta=delta, slope=slope, steer=steer,
+        self.history.append(dict(cpe=self.cpe, delta=delta, slope=slope, steer=steer, weak=weak,
                                  gated=gated, carrier=self.carrier, timing=self.timing))
         self.previous = (cfg, frame_idx, slot, sym_idx, y)
         return y * np.exp(-2j * np.pi * self.cpe)
@@ -499,7 +547,7 @@ def tracked_spectra(tx_out, loops, cfo, offset_of):
     """Carriers of every symbol through the tracked front end, keyed by symbol."""
     front = TrackedFrontEnd(loops["input"], loops["ratio"], cfo, loops.get("hold", False),
                             loops.get("threshold", LOSS_THRESHOLD), loops.get("depth", 4096),
-                            front_start(loops["ratio"]))
+                            front_start(loops["ratio"]), loops.get("loss_syms", LOSS_SYMS))
     ordered = [(frame, sym) for frame in tx_out.frames for sym in frame.symbols]
     out = {}
     for index, (frame, sym) in enumerate(ordered):

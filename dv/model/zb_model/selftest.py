@@ -101,7 +101,7 @@ def test_loops():
     gap = cfg.n_p2 + 1
     taken = ordered[:gap] + ordered[gap + 1:]
     for frame, sym in taken:
-        front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, None)
+        front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, None, sym.useful - cfg.g)
 
     right = True
     for index in range(1, len(taken)):
@@ -109,18 +109,19 @@ def test_loops():
         entry, before = front.history[index], front.history[index - 1]
         steer = frame.frame_idx == p_frame.frame_idx and sym.sym_idx == p_sym.sym_idx + 1
         moved = entry["carrier"] != before["carrier"] or entry["timing"] != before["timing"]
-        right &= entry["delta"] is not None and entry["steer"] == steer and moved == steer
+        right &= entry["delta"] is not None and entry["steer"] == steer and moved == (steer and not entry["gated"])
     first = len(ordered[0][0].symbols) - 1
-    expect(right and front.history[first]["cpe"] != 0,
+    opened = [entry["gated"] for entry in front.history] == [True] * 3 + [False] * (len(taken) - 3)
+    expect(right and opened and front.history[first]["cpe"] != 0,
            "loops skip a symbol after a gap or a frame start, the common phase chains on")
 
-    # six symbols replaced by noise at the signal's power, shortest 1K guard
-    cfg = tx.FrameConfig(size="1K", guard="1/128", l_data=4)
+    # twelve symbols replaced by noise at the signal's power, shortest 1K guard
+    cfg = tx.FrameConfig(size="1K", guard="1/128", l_data=12)
     out = tx.transmit([cfg], seed=11, lead=500, tail=3000)
     ordered = [(frame, sym) for frame in out.frames for sym in frame.symbols]
     start = ordered[4][1].useful - cfg.g
-    stop = ordered[10][1].useful - cfg.g
-    signal = out.samples.copy()
+    stop = ordered[16][1].useful - cfg.g
+    signal = channel.carrier_offset(out.samples, 0.01 / 1024)
     power = np.mean(np.abs(signal[start:stop]) ** 2)
     rng = np.random.default_rng(12)
     signal[start:stop] = ((rng.standard_normal(stop - start) + 1j * rng.standard_normal(stop - start))
@@ -129,9 +130,16 @@ def test_loops():
     for frame, sym in ordered:
         front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, None,
                      sym.useful - cfg.g)
-    gated = [entry["gated"] for entry in front.history]
-    expect(not any(gated[:4]) and all(gated[4:12]) and not any(gated[12:]),
-           "loop gate closed on every noise symbol and the two after it, open on the signal")
+
+    # Every update of a noise symbol is removed again, so the loops that the
+    # signal finds after the noise held those values before the noise began.
+    history = front.history
+    before = {(0.0, 0.0)} | {(entry["carrier"], entry["timing"]) for entry in history[:4]}
+    resumed = next(index for index in range(16, len(history)) if not history[index]["gated"])
+    held = (history[resumed - 1]["carrier"], history[resumed - 1]["timing"]) in before
+    expect(not history[3]["gated"] and any(entry["weak"] for entry in history[4:16]) and held
+           and not any(entry["gated"] for entry in history[resumed:]),
+           "loop updates of the noise symbols removed, gate open on the signal before and after")
 
 
 # =============================================================================
