@@ -323,6 +323,15 @@ neighbouring symbol, which a window only 4 samples from either end of a
 guard of 8 samples picks up at any other phase (up to 1.6 dB of MER per
 symbol at 38 dB SNR).
 
+Unless a case holds them, the carrier and timing loops of the model steer
+that front end with the errors and gains of the Pilot Tracking document,
+section 6.3. Their gate and the removal of updates follow section 6.5 and
+Window Control section 10.4, with each symbol's own prefix as its tracking
+window and no window for the first symbol of a frame. The model has no
+integer carrier check. Because its windows never move, a sampling offset
+shifts them against the signal until the timing loop has converged, which
+lowers the reference MER of such a case.
+
 3.4 End of Test
 ---------------
 
@@ -684,6 +693,18 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - Metric
      - Use case 1, short: 8K with a carrier-offset ramp and 50 ppm sampling
        offset over about 20 symbols, no cell slip
+   * - ``track_echo_1k_gi128``
+     - Metric
+     - 1K, guard 1/128, Dx 24, 34 dB, a 0 dB echo at half the guard, 50 ppm
+       and a carrier ramp from 0.05 to 0.10 carriers over seven frames. No
+       lock lost or loss reported, every symbol after the acquisition frame
+       delivered, the P1s of frames 2 to 6 within 256 LSB of FRAC, and the
+       MER from frame 1 within 0.5 dB of the float model
+   * - ``track_echo_2k_gi128_p90``
+     - Metric
+     - The same checks at 2K, guard 1/128, 25 dB, a 0 dB echo at 90 percent
+       of the guard, 50 ppm and a ramp from 0.05 to 0.15 carriers over six
+       frames
    * - ``cold_acq_1k_gi128``, ``cold_acq_1k_dx12``, ``cold_acq_2k_rot``
      - Metric
      - Use case 2, short: cold acquisition with the host committing after
