@@ -816,6 +816,16 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        P1 that brings lock back reads a FRAC within 64 LSB, and every
        symbol delivered from the next two frames lies within 1 dB of the
        float model
+   * - ``int_slip_in_symbol_1k``, ``int_slip_in_symbol_late_1k``
+     - Metric
+     - 1K, guard 1/4, Dx 3, Dy 4, 256QAM data, 38 dB. The channel carrier
+       steps by +1 data carrier 544 and 832 samples after the first guard
+       sample of frame 1 symbol 18, so the integer check reads that symbol
+       at shift 0 and the next two at +1. Slip of +1 in TRACK_STAT,
+       CNT_INT_SLIP, INT_SLIP and ``irq_o``, lock kept, LLR signs of frames
+       2 and 3 on at least 0.999 of the cells against the float model fed
+       without the step, and the P1s of frames 2 and 3 within 64 LSB of
+       FRAC
    * - ``miso_dx24_1k``, ``miso_dx24_1k_gi128``
      - Metric
      - 1K MISO with Dx 24 and Dy 4 at guard 1/32 and 1/128, groups 2

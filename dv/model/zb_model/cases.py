@@ -615,6 +615,36 @@ def phase_steps(samples, out, ch, undo=False):
     return samples * np.exp((-1j if undo else 1j) * angle)
 
 
+def carrier_steps(samples, out, ch):
+    """Carrier offset steps that start at a sample inside a symbol.
+
+    Each step adds a whole or fractional number of carriers of its frame's
+    FFT from its first guard sample plus offset, with the phase kept
+    continuous. Returns the samples and the steps as (elementary sample,
+    cycles per sample), from which the float model removes them again.
+    """
+    applied = []
+    if not ch.get("cfo_steps"):
+        return samples, applied
+    samples = np.array(samples, dtype=complex)
+    for step in ch["cfo_steps"]:
+        start = step_position(out, step) + int(step.get("offset", 0))
+        freq = step["carriers"] / out.frames[step["frame"]].cfg.n
+        samples[start:] *= np.exp(2j * np.pi * freq * np.arange(len(samples) - start))
+        applied.append((start, freq))
+    return samples, applied
+
+
+def remove_carrier_steps(samples, times, applied):
+    """Carrier steps taken out of input-rate samples at elementary times."""
+    if not applied:
+        return samples
+    angle = np.zeros(len(samples))
+    for start, freq in applied:
+        angle += freq * np.maximum(times - start, 0.0)
+    return samples * np.exp(-2j * np.pi * angle)
+
+
 def build(case):
     """Transmitter, channel and down-converter for one case."""
     seed = case.get("seed", 1)
@@ -645,6 +675,7 @@ def build(case):
     cfo = ch.get("cfo_carriers", 0.0) / frames[0].n
     if cfo or ch.get("cfo_ramp", 0.0):
         samples = channel.carrier_offset(samples, cfo, ch.get("cfo_ramp", 0.0))
+    samples, stepped = carrier_steps(samples, out, ch)
 
     samples = blank_signal(samples, out, ch.get("blank", []), seed)
     if case.get("p1_only", False):
@@ -661,7 +692,7 @@ def build(case):
         samples, _ = channel.impulse_bursts(samples, burst["count"], burst["length"],
                                             out.power * 10 ** (burst.get("level_db", 10) / 10), rng)
 
-    resampled, _ = channel.downconvert(samples, dc.get("ratio", 1.4), dc.get("ppm", 0.0))
+    resampled, times = channel.downconvert(samples, dc.get("ratio", 1.4), dc.get("ppm", 0.0))
     level = dc.get("level_dbfs", DEFAULT_LEVEL)
     if case.get("noise_only", False):
         re_q, im_q, gain, clipped = channel.quantize(resampled, level)
@@ -669,9 +700,13 @@ def build(case):
         path_power = channel_power(case)
         re_q, im_q, gain, clipped = channel.quantize(resampled, level, out.power * path_power)
     ratio = dc.get("ratio", 1.4)
-    front_end = float_rx.farrow_resample(resampled, ratio, len(samples), float_rx.front_start(ratio))
+
+    # The float model gets the input without the carrier steps, so it gives
+    # the cells of a receiver that removes each slip at once.
+    float_input = remove_carrier_steps(resampled, times, stepped)
+    front_end = float_rx.farrow_resample(float_input, ratio, len(samples), float_rx.front_start(ratio))
     front_end = phase_steps(front_end, out, ch, undo=True)
-    return dict(frames=frames, tx=out, rx=front_end, rx_input=resampled, noise_var=noise_var,
+    return dict(frames=frames, tx=out, rx=front_end, rx_input=float_input, noise_var=noise_var,
                 cfo=cfo, input=channel.pack_input(re_q, im_q), gain=gain, clipped=clipped)
 
 

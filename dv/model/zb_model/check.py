@@ -253,6 +253,10 @@ class Checker:
         mer_from = self.check.get("mer_from_frame", 0)
         erased = 0
         llr_margin = self.check.get("llr_margin", DEFAULT_LLR_MARGIN)
+        llr_low = self.check.get("llr_from_frame", 0)
+        llr_high = self.check.get("llr_to_frame", len(self.frames) - 1)
+        llr_outside = 0
+        llr_misses = {}
 
         beyond = 0
         data_frames = set()
@@ -341,6 +345,9 @@ class Checker:
                     mer_ref.append(tx_cells[index])
                     mer_float.append(float_point)
                     continue
+                if not llr_low <= frame <= llr_high:
+                    llr_outside += 1
+                    continue
                 bits = BITS_PER_CELL[cons]
                 got = []
                 for beat in cell:
@@ -362,6 +369,8 @@ class Checker:
                 compared += 1
                 if np.all(np.sign(got[sure]) == np.sign(ref[sure])):
                     agree += 1
+                else:
+                    llr_misses[key] = llr_misses.get(key, 0) + 1
             if user["slot"] == SLOT_CODE["DATA"]:
                 data_frames.add(frame)
             mer_symbols.append((key, len(mer_rtl)))
@@ -425,6 +434,13 @@ class Checker:
             raise Miss("; ".join(late))
 
         need = self.check.get("llr_agree", DEFAULT_AGREE)
+        if llr_outside:
+            self.report.append("%d LLR cells outside frames %d to %d left out of the sign agreement"
+                               % (llr_outside, llr_low, llr_high))
+        if llr_misses and ("llr_from_frame" in self.check or "llr_to_frame" in self.check):
+            self.report.append("cells with a wrong LLR sign per symbol: %s"
+                               % ", ".join("frame %d symbol %d %d" % (key + (count,))
+                                           for key, count in sorted(llr_misses.items())))
         if compared:
             rate = agree / compared
             verdict = "ok" if rate >= need else "MISS"

@@ -446,9 +446,11 @@ def p1_frac(checker):
         verdict = "ok" if passed and abs(frac) <= limit else "MISS"
         checker.report.append("P1_LAST1 %08x at input sample %d: FRAC %+d LSB, OK %d, target a passed P1 "
                               "within %d LSB: %s" % (word, sample, frac, int(passed), limit, verdict))
-        if verdict != "ok":
-            misses.append("P1_LAST1 at input sample %d reads FRAC %+d LSB (OK %d), outside %d LSB"
-                          % (sample, frac, int(passed), limit))
+        if not passed:
+            misses.append("P1_LAST1 at input sample %d holds no passed P1 (FRAC %+d LSB)" % (sample, frac))
+        elif verdict != "ok":
+            misses.append("P1_LAST1 at input sample %d reads |FRAC| %d LSB, outside %d LSB (FRAC %+d)"
+                          % (sample, abs(frac), limit, frac))
     if misses:
         raise Miss("; ".join(misses))
 
