@@ -450,9 +450,11 @@ def p1_frac(checker):
         checker.report.append("P1_LAST1 %08x at input sample %d: FRAC %+d LSB, OK %d, target %s P1 "
                               "within %d LSB: %s" % (word, sample, frac, int(ok),
                                                      "a passed" if passed_only else "any", limit, verdict))
-        if verdict != "ok":
-            misses.append("P1_LAST1 at input sample %d reads FRAC %+d LSB (OK %d), outside %d LSB"
-                          % (sample, frac, int(ok), limit))
+        if not passed:
+            misses.append("P1_LAST1 at input sample %d holds no passed P1 (FRAC %+d LSB)" % (sample, frac))
+        elif verdict != "ok":
+            misses.append("P1_LAST1 at input sample %d reads |FRAC| %d LSB, outside %d LSB (FRAC %+d)"
+                          % (sample, abs(frac), limit, frac))
     if misses:
         raise Miss("; ".join(misses))
 
