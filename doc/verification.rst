@@ -601,6 +601,19 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        the second FEF P1 (R2-4). The due FEF P1 is counted missing and starts
        its interval, no cell comes from it, lock is held and the T2 frame
        after it is whole with the next frame index
+   * - ``fef_echo_1k_<guard>_p90``, ``fef_echo_cells_1k_<guard>_p90``
+     - Metric
+     - Eight cases, 1K at guards 1/8, 1/16, 19/256 (Dx 6) and 19/128 with a
+       0 dB echo at 90 percent of the guard and 35 dB SNR. The frames are T2,
+       T2, FEF, T2, FEF, T2, and the bank committed before CTRL.RUN times
+       the FEF intervals (BANK_FEF_LEN 5,048 to 8,548, BANK_FEF_INT 1). The
+       first window after each FEF must keep the lead of the last window
+       before it, and every window must lie in the ISI-free zone. In the
+       soft-bit cases the LLR signs of the P2 symbols of frame 1 and of each
+       frame after a FEF must agree with the floating-point model on 99.9
+       percent of the cells of each frame, with the BPSK L1 cells reported
+       apart. In the equalized-cell cases each of those P2 symbols must come
+       within 1 dB of the model and the run within 0.5 dB
    * - ``cold_start_fef_every_frame``
      - Metric
      - 16K cold start with one P2 and a timed FEF after every frame, no bank
@@ -870,6 +883,12 @@ it, so a path that starts or changes its gain during the run counts only
 from then on. The windows from such a change to the next move of the window,
 at most to the end of the next frame, are reported apart, because only the
 next delay profile can follow the change (Window Control, section 7.6).
+
+When the bank is committed before CTRL.RUN with a timed FEF length, the
+anchor after each FEF interval continues the grid before it (Window Control,
+section 6.4). The first window after the FEF is then not taken as a timer
+start, so any change of lead there must follow the placement rule, and a
+case that sets ``fef_keeps_window`` requires the lead to be kept exactly.
 
 6 Cover Points
 ==============

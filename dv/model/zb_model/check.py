@@ -244,6 +244,7 @@ class Checker:
         mer_float = []
         mer_symbols = []
         by_symbol = {}
+        llr_by_symbol = {}
         by_carrier = {}
         agree = 0
         compared = 0
@@ -360,8 +361,13 @@ class Checker:
                     skipped += 1
                     continue
                 compared += 1
-                if np.all(np.sign(got[sure]) == np.sign(ref[sure])):
-                    agree += 1
+                same = bool(np.all(np.sign(got[sure]) == np.sign(ref[sure])))
+                agree += same
+                counts = llr_by_symbol.setdefault(key, [0, 0, 0, 0])
+                counts[0] += 1
+                counts[1] += same
+                counts[2] += cons == "BPSK"
+                counts[3] += cons == "BPSK" and not same
             if user["slot"] == SLOT_CODE["DATA"]:
                 data_frames.add(frame)
             mer_symbols.append((key, len(mer_rtl)))
@@ -412,6 +418,8 @@ class Checker:
             steps.append(lambda: self.check_symbol_mer(mer_symbols, mer_rtl, mer_ref, mer_float))
         for span in self.check.get("symbol_mer", []):
             steps.append(lambda span=span: self.check_symbol_span(span, by_symbol))
+        for span in self.check.get("symbol_llr", []):
+            steps.append(lambda span=span: self.check_llr_span(span, llr_by_symbol))
         if "centre_band" in self.check:
             steps.append(lambda: self.check_centre(by_carrier))
         if "csi_db" in self.check:
@@ -506,6 +514,30 @@ class Checker:
                 misses.append(str(miss))
         if misses:
             raise Miss("; ".join(misses))
+
+    def check_llr_span(self, span, llr_by_symbol):
+        """LLR sign agreement over the symbols of a span, with the worst symbol
+        and the BPSK cells reported apart."""
+        name = span.get("name", "span")
+        need = span.get("agree", DEFAULT_AGREE)
+        start = (span["from"]["frame"], span["from"].get("symbol", 0))
+        stop = (span["to"]["frame"], span["to"].get("symbol", 0))
+        keys = [key for key in sorted(llr_by_symbol) if start <= key <= stop]
+        if not keys:
+            raise Miss("%s: no LLR symbol delivered from frame %d symbol %d" % ((name,) + start))
+        totals = np.sum([llr_by_symbol[key] for key in keys], axis=0)
+        worst = max(keys, key=lambda key: llr_by_symbol[key][0] - llr_by_symbol[key][1])
+        wrong = llr_by_symbol[worst][0] - llr_by_symbol[worst][1]
+        rate = totals[1] / totals[0] if totals[0] else 0.0
+        verdict = "ok" if rate >= need else "MISS"
+        self.report.append("LLR signs, %s: %d symbols from frame %d symbol %d to frame %d symbol %d agree on "
+                           "%.5f of %d cells, %d BPSK cells of %d differ, worst frame %d symbol %d with %d, "
+                           "target %.5f or more: %s"
+                           % ((name, len(keys)) + keys[0] + keys[-1] + (rate, totals[0], totals[3], totals[2])
+                              + worst + (wrong, need, verdict)))
+        if verdict != "ok":
+            raise Miss("%s: LLR sign agreement %.5f below %.5f, %d cells differ"
+                       % (name, rate, need, totals[0] - totals[1]))
 
     def check_centre(self, by_carrier):
         """Error of the carriers near the band centre against the rest of the band,

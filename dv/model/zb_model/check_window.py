@@ -10,7 +10,7 @@ import yaml
 
 from . import SLOT_CODE, window
 from . import check
-from .cases import read_header
+from .cases import frame_configs, read_header
 from .check import group_symbols, read_beats
 
 SLOT_NAME = {v: k for k, v in SLOT_CODE.items()}
@@ -267,7 +267,17 @@ def run(case_dir, report):
                 break
             exempt[index] = not inside[index]
     outside = [r for index, r in enumerate(results) if not inside[index] and not exempt[index]]
-    check_placement(case, results, ticks, tick_index, schedule, report)
+    continued = kept_anchors(case, results)
+    misses = []
+    try:
+        check_placement(case, results, ticks, tick_index, schedule, report, continued)
+    except Miss as miss:
+        misses.append(str(miss))
+    if case.get("check", {}).get("fef_keeps_window", False):
+        try:
+            check_kept(results, continued, report)
+        except Miss as miss:
+            misses.append(str(miss))
     if any(exempt):
         report.append("%d windows between a change of the paths and the next move lie outside the zone, as "
                       "allowed until a delay profile follows the change" % sum(exempt))
@@ -280,8 +290,10 @@ def run(case_dir, report):
                   % (len(results), offsets.min(), offsets.max(), low, high, tolerance, verdict))
     if outside:
         first = outside[0]
-        raise Miss("%d of %d windows leave the ISI-free zone, first frame %d symbol %d at %.1f "
-                   "(zone %.1f to %.1f)" % ((len(outside), len(results)) + first[:5]))
+        misses.append("%d of %d windows leave the ISI-free zone, first frame %d symbol %d at %.1f "
+                      "(zone %.1f to %.1f)" % ((len(outside), len(results)) + first[:5]))
+    if misses:
+        raise Miss("; ".join(misses))
 
 
 def slot_length(tick):
@@ -311,11 +323,50 @@ def restart_possible(ticks, tick_index, before, after):
     return False
 
 
-def timer_starts(results, ticks, tick_index, advance):
+def kept_anchors(case, results):
+    """Windows that follow a timed FEF interval directly.
+
+    The anchor after a timed interval keeps the advance and the placement of
+    the grid that it continues, so such a window is not the first of a new
+    timer run. Only a case whose bank times its FEF intervals before the
+    first P1 (BANK_FEF_LEN of 4,096 or more, committed before CTRL.RUN) is
+    known to take that anchor at every FEF.
+    """
+    host = case.get("host", {})
+    timed = (host.get("commit", "before_p1" if host.get("commit_before_p1", True) else "never") == "before_p1"
+             and host.get("fef_len", 0) >= 4096)
+    if not timed:
+        return [False] * len(results)
+    fef = [cfg.fef for cfg in frame_configs(case)]
+    kept = [False]
+    for before, after in zip(results[:-1], results[1:]):
+        between = range(before[0] + 1, after[0])
+        kept.append(bool(between) and all(fef[frame] for frame in between))
+    return kept
+
+
+def check_kept(results, continued, report):
+    """The first window after every timed FEF keeps the lead of the last
+    window before it."""
+    pairs = [(results[index - 1], results[index]) for index in range(1, len(results)) if continued[index]]
+    if not pairs:
+        raise Miss("no window on both sides of a timed FEF interval")
+    changed = [(b[0], b[1], b[5], a[0], a[1], a[5]) for a, b in pairs if b[5] != a[5]]
+    verdict = "ok" if not changed else "MISS"
+    report.append("%d timed FEF intervals with a window on both sides, %d with the lead changed across the "
+                  "anchor, target the lead kept: %s" % (len(pairs), len(changed), verdict))
+    if changed:
+        raise Miss("window of frame %d symbol %d has lead %d, the last window before the FEF (frame %d "
+                   "symbol %d) had %d" % changed[0])
+
+
+def timer_starts(results, ticks, tick_index, advance, continued=None):
     """Per window: a start may precede it, it is the first of a timer run,
     and the advance A of its run where known."""
     advances = [None] * len(results)
     fresh = [True] + [restart_possible(ticks, tick_index, a[7], b[7]) for a, b in zip(results[:-1], results[1:])]
+    if continued is not None:
+        fresh = [f and not c for f, c in zip(fresh, continued)]
     started = [False] * len(results)
     for index, result in enumerate(results):
         if fresh[index] and result[5] == min(advance, result[6] >> 1, window.ANCHOR_ADVANCE_CAP):
@@ -326,7 +377,7 @@ def timer_starts(results, ticks, tick_index, advance):
     return fresh, started, advances
 
 
-def check_placement(case, results, ticks, tick_index, schedule, report):
+def check_placement(case, results, ticks, tick_index, schedule, report, continued=None):
     """Every move of the window ends at the clamped middle of the zone.
 
     lead is A + Dt, the samples from the window start to the end of the
@@ -341,7 +392,7 @@ def check_placement(case, results, ticks, tick_index, schedule, report):
     limit = window.placement_tolerance(n, guard, frame.get("dx", 3), frame.get("miso", False))
     advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
 
-    fresh, started, advances = timer_starts(results, ticks, tick_index, advance)
+    fresh, started, advances = timer_starts(results, ticks, tick_index, advance, continued)
 
     # placements
     moves = []
@@ -349,7 +400,7 @@ def check_placement(case, results, ticks, tick_index, schedule, report):
     blank_moves = []
     for index in range(1, len(results)):
         before, after = results[index - 1], results[index]
-        if after[5] == before[5] or started[index]:
+        if after[5] == before[5] or started[index] or (continued and continued[index]):
             continue
         if in_blank(case, after[0], after[1]):
             blank_moves.append((after[0], after[1], before[2], after[2]))
