@@ -382,7 +382,8 @@ def check_placement(case, results, ticks, tick_index, schedule, report, continue
 
     lead is A + Dt, the samples from the window start to the end of the
     guard. A timer start resets Dt to 0, so its first window has lead A,
-    min(WIN_ADVANCE, G >> 1, 128) on an anchored grid.
+    min(WIN_ADVANCE, G >> 1, 128) on an anchored grid. The anchor after a
+    timed FEF keeps A and Dt, so its window continues the run before it.
     Any other change of lead is a placement.
     """
     frame = case.get("frame", {})
