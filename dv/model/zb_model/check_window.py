@@ -330,18 +330,21 @@ def kept_anchors(case, results):
     the grid that it continues, so such a window is not the first of a new
     timer run. Only a case whose bank times its FEF intervals before the
     first P1 (BANK_FEF_LEN of 4,096 or more, committed before CTRL.RUN) is
-    known to take that anchor at every FEF.
+    known to take that anchor at every FEF. A lead too long for the FEF may
+    fail the first-symbol test, and a changed lead there is a timer start.
     """
     host = case.get("host", {})
+    fef_len = host.get("fef_len", 0)
     timed = (host.get("commit", "before_p1" if host.get("commit_before_p1", True) else "never") == "before_p1"
-             and host.get("fef_len", 0) >= 4096)
+             and fef_len >= 4096)
     if not timed:
         return [False] * len(results)
     fef = [cfg.fef for cfg in frame_configs(case)]
     kept = [False]
     for before, after in zip(results[:-1], results[1:]):
         between = range(before[0] + 1, after[0])
-        kept.append(bool(between) and all(fef[frame] for frame in between))
+        across = bool(between) and all(fef[frame] for frame in between)
+        kept.append(across and (window.anchor_keeps(before[5], fef_len) or after[5] == before[5]))
     return kept
 
 

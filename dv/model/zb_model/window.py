@@ -253,6 +253,16 @@ def window_advance(size, guard_code, advance):
     return min(int(advance), guard >> 1, ANCHOR_ADVANCE_CAP)
 
 
+KEPT_ANCHOR_SLACK = 888
+
+
+def anchor_keeps(lead, fef_len):
+    """The anchor after a timed FEF of BANK_FEF_LEN fef_len surely keeps a
+    grid whose windows lead by A + Dt = lead. A longer lead can fail the
+    first-symbol test, and the anchor then starts as a plain one."""
+    return lead < fef_len - KEPT_ANCHOR_SLACK
+
+
 def window_starts(end, size, guard_code, slots, advance, first_sym=2, ready=0):
     """Window start per slot of a searched grid, the first slot at symbol
     first_sym after P1.
