@@ -301,10 +301,13 @@ class TrackedFrontEnd:
     A window of 64 terms or more is judged alone, a shorter one by the loss
     sum of up to eight windows, against threshold (LOSS_CFG.THRESH in noise
     standard deviations). A weak judgement gates its own symbol and the two
-    after it, and restores the loops to their values before the eighth
-    symbol back. The loss sum restarts after loss_syms weak sums of eight
-    windows in a row. The front end has no integer carrier check, so the
-    restore at a slip decision has no counterpart here.
+    after it. A weak judgement on a sum of two or more windows also restores
+    the loops to their values before the eighth symbol back, and every
+    checkpoint then takes those values. The loss sum restarts after
+    loss_syms weak sums of eight windows in a row. The model acquires once,
+    at its first symbol, so every checkpoint starts at the reset value of
+    the loops. It has no integer carrier check, so the restore at a slip
+    decision has no counterpart here.
     """
 
     def __init__(self, x, ratio, cfo, hold=False, threshold=LOSS_THRESHOLD, depth=4096, start=0.0,
@@ -317,6 +320,7 @@ class TrackedFrontEnd:
         self.depth = depth
         self.loss_syms = loss_syms
         self.weak = True
+        self.summed = False
         self.weak_left = 0
         self.loss_sum = []          # (M, F) of the windows in the loss sum
         self.weak_count = 0
@@ -339,6 +343,7 @@ class TrackedFrontEnd:
         total = sum(c for c, _ in self.loss_sum)
         power = sum(e for _, e in self.loss_sum)
         count = len(self.loss_sum)
+        self.summed = terms < GATE_TERMS and count > 1
         if terms >= GATE_TERMS:
             self.weak = guard_weak(correlation, energy, terms, self.threshold)
         else:
@@ -383,8 +388,8 @@ class TrackedFrontEnd:
         gated = weak or self.weak_left > 0
         self.weak_left = WEAK_HOLD_SYMS if weak else max(self.weak_left - 1, 0)
 
-        # checkpoint at the record, restored eight records back on a weak one
-        if weak and not self.hold:
+        # checkpoint at the record, restored eight records back on a weak sum
+        if weak and self.summed and not self.hold:
             self.carrier, self.timing = self.checkpoints[0]
             self.checkpoints = [self.checkpoints[0]] * CHECKPOINTS
         self.checkpoints = self.checkpoints[1:] + [(self.carrier, self.timing)]

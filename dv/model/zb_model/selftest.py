@@ -141,6 +141,27 @@ def test_loops():
            and not any(entry["gated"] for entry in history[resumed:]),
            "loop updates of the noise symbols removed, gate open on the signal before and after")
 
+    # a window of 128 terms judged alone keeps its noise out and restores nothing
+    cfg = tx.FrameConfig(size="1K", guard="1/8", l_data=12)
+    out = tx.transmit([cfg], seed=13, lead=500, tail=3000)
+    ordered = [(frame, sym) for frame in out.frames for sym in frame.symbols]
+    start = ordered[22][1].useful - cfg.g
+    stop = ordered[23][1].useful - cfg.g
+    signal = channel.carrier_offset(out.samples, 0.01 / 1024)
+    power = np.mean(np.abs(signal[start:stop]) ** 2)
+    signal[start:stop] = ((rng.standard_normal(stop - start) + 1j * rng.standard_normal(stop - start))
+                          * np.sqrt(power / 2))
+    front = float_rx.TrackedFrontEnd(signal, 1.0, 0.0)
+    for frame, sym in ordered:
+        front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, None,
+                     sym.useful - cfg.g)
+    history = front.history
+    weak = [index for index, entry in enumerate(history) if entry["weak"]]
+    kept = all((history[index]["carrier"], history[index]["timing"])
+               == (history[index - 1]["carrier"], history[index - 1]["timing"]) for index in weak if index)
+    expect(weak[1:] == [22] and kept and history[21]["carrier"] != history[13]["carrier"],
+           "a weak window judged alone gates its symbol and restores no checkpoint")
+
 
 # =============================================================================
 # FFT model against numpy
