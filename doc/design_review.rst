@@ -987,7 +987,8 @@ the known-issues list of the README and in ``dv/tb/known_failing.txt``.
      - The loops are gated on the newest tracking window's prefix
        correlation against LOSS_CFG.THRESH in noise standard deviations,
        the measure of the loss test. An end-of-frame or drop marker returns
-       the noise variance to NOISE_VAR.
+       the noise variance to NOISE_VAR. The gate measure was changed by
+       R5-1.
      - ``signal_loss_frac_1k_gi16`` passes. ``signal_loss_frac_1k_gi128``
        passes its FRAC and recovery clauses and fails its MER clause on the
        1K guard 1/128 shortfall (known issue). ``tb_guard_track`` checks the
@@ -1094,3 +1095,150 @@ the known-issues list of the README and in ``dv/tb/known_failing.txt``.
      - Low
      - Not fixed (known issue).
      - None yet.
+
+6 Fifth Review Findings
+=======================
+
+The loop gate, the slip handling and the placement after a timed FEF were
+changed again, and the changed specification was given to a reviewer who
+had no part in it, with the requirements and the architecture. R5-1 to R5-4
+are the cases that started the work, and R5-5 onward are the reviewer's
+cases, each worked through the changed text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - R5-1
+     - 1K, guard 1/128, a 0 dB echo at 4 samples, +50 ppm and a carrier
+       ramp. A tracking window of 8 terms passes the loss threshold only
+       above 2|M|/F = 0.8, so the gate closed on about half of the windows,
+       the loops seldom updated, the window drifted out of the zone and
+       lock fell on three of four seeds.
+     - High
+     - Where a window holds fewer than 64 terms, the gate judges the loss
+       test's coherent sum of up to eight windows. Because a sum judges
+       late, the loops keep checkpoints at the record of each of the last
+       eight symbols, and a weak sum restores the oldest (Pilot Tracking,
+       section 6.5, Window Control, section 10.4).
+     - ``track_echo_1k_gi128`` and ``track_echo_2k_gi128_p90`` (fail on the
+       earlier RTL), ``tb_guard_track`` sum case, ``tb_pilot_track`` restore
+       cases, ``signal_loss_frac_1k_gi16`` and ``_gi128``, all pass.
+   * - R5-2
+     - 1K, guard 1/4, a carrier step of one data carrier part-way through a
+       data symbol in TRACK. That symbol reads winner 0 at the integer
+       check, so its phase step and slope updated both loops, and the next
+       frame had up to 290 wrong LLR signs per symbol and a P1 at FRAC -967.
+     - High
+     - The first checked symbol with a winner other than 0 restores the
+       checkpoint from before the update of the symbol before it.
+     - ``int_slip_in_symbol_1k`` and ``int_slip_in_symbol_late_1k`` (fail
+       on the earlier RTL), ``tb_pilot_track`` part-slip case, all pass.
+   * - R5-3
+     - 1K, guard 1/8, a 0 dB echo at 90 percent of the guard, timed FEFs.
+       The anchor after each FEF cleared the placement, so P2 symbols 0 to
+       2 of the next frame were windowed at the anchored advance outside the
+       13-sample zone and left 8 to 21 wrong LLR signs each.
+     - High
+     - The anchor of a timed FEF carries ``anchor_keep``, and window control
+       keeps the advance, the zone advance and the placement of the grid it
+       continues (Window Control, section 6.4, interface specification,
+       section 9.4).
+     - ``fef_echo_1k_1_8_p90``, ``fef_echo_1k_1_16_p90``,
+       ``fef_echo_cells_1k_*`` and the ``tb_window_ctrl`` kept-anchor case
+       pass. ``fef_echo_1k_19_256_p90`` and ``fef_echo_1k_19_128_p90`` fail
+       on windows and cells of the acquisition frame and of frame 1 before
+       any FEF (known issues).
+   * - R5-4
+     - 1K, guard 1/4, a 0 dB echo at 190 samples. The P1 in TRACK read FRAC
+       274 against the 256 LSB that the interface specification gave.
+     - Low
+     - The bound is now the measured one, per range of echo delay, with the
+       delay of the P1 correlator lag excepted (interface specification,
+       section 6.5).
+     - ``make p1-frac-echo`` (outside CI), passes.
+   * - R5-5
+     - 1K, guard 1/8, a 0 dB echo at 90 percent of the guard, a timed FEF
+       of about 1.1 million samples with a residual sampling error of
+       6 ppm. The kept placement does not see the drift during the FEF, so
+       the first P2 windows after it leave the 6.4-sample margin until the
+       first profile of the new frame.
+     - High
+     - Not fixed. The condition under which the windows after a timed FEF
+       stay in the zone is stated (Window Control, section 7.6). The fixed
+       advance used before had the same drift.
+     - None yet (known issue).
+   * - R5-6
+     - MISO 1K, Dx 12, a timed FEF. With the placement kept, the first job
+       of the new frame did not mark a move of the phase reference, so a
+       reference left early by drift stayed for the whole frame.
+     - Medium
+     - The first completed job after every timer start, kept anchors
+       included, marks the reference.
+     - ``tb_win_place`` kept-restart check (fails with the earlier
+       condition), passes.
+   * - R5-7
+     - 8K, guard 1/4, then a P1 of 1K guard 1/128 under a 0 dB echo. The
+       first sums after the restart are weak and restored checkpoints of
+       the old acquisition. After reset the checkpoints had no stated value.
+     - Medium
+     - Reset clears every checkpoint with C and R. An acquisition start
+       loads every checkpoint with the current C and R, so a restore never
+       reaches past it.
+     - ``tb_pilot_track`` acquisition-start case, passes.
+   * - R5-8
+     - 1K, guard 1/128, a fade or noise burst of three symbols. The faded
+       windows add little to a sum of eight, so the gate stays open, and
+       every faded symbol updates the loops from a random phase step.
+     - Medium
+     - Not fixed. A further gate on the energy of the newest window
+       against the mean of the sum is the likely mend.
+     - None yet (known issue).
+   * - R5-9
+     - 8K, guard 1/128 (64 terms), use case 1. A window judged alone
+       restored eight updates of symbols that carried signal, although its
+       judgement comes before the errors of its own symbol.
+     - Medium
+     - Only a weak sum of two or more windows (``guard_summed``) restores.
+       A window judged alone only gates.
+     - ``tb_pilot_track`` weak-window-alone case, passes.
+   * - R5-10
+     - Window Control 10.4 said that noise gives the same spread for every
+       number of windows in a sum. A single window's score is a maximum
+       over candidates and a sum's is not.
+     - Low
+     - The section gives the measured spread per number of windows.
+     - ``gen_track_vectors.py --noise-spread`` (10,000 seeded windows).
+   * - R5-11
+     - A restore and the checkpoint of its own record met in one clock with
+       no stated order. The record of a differential-kind symbol was not
+       defined, and its late update could land after a restore meant to
+       remove it.
+     - Low
+     - The checkpoint stored at a restoring record takes the restored
+       value. The record is 6 clocks after the ``eos`` beat for every kind,
+       and a restore keeps the gate set until the next record.
+     - Assertion ``update_after_restore`` on in every top-level run.
+   * - R5-12
+     - 32K, guard 1/4, a placement with A + Dt of about 7,700 samples, a
+       short timed FEF. The kept window of P2 symbol 0 had passed the FFT
+       before the anchor, so P2 symbol 0 was skipped.
+     - Low
+     - When the kept window of P2 symbol 0 has passed, the anchor clears
+       the placement and starts as a plain anchor, whose window is always
+       ahead. That frame is then windowed as after a trial until its first
+       job.
+     - ``tb_window_ctrl`` late kept-anchor case, passes.
+   * - R5-13
+     - Window Control 6.4 used E for both the anchor P1 end and the
+       earliest path, and interface section 9.4 named the last window
+       before the FEF where the placement in force at the anchor applies.
+     - Low
+     - The earliest path is named Ep, and section 9.4 names the placement
+       in force at the anchor.
+     - Documents only.
