@@ -1104,9 +1104,9 @@ change of the failure is seen.
 ========
 
 The bench builds on both file lists and runs every case and directed test
-listed in section 5. The latest run of ``bash .ci/run`` in a clean clone of
-the tree as it stands gave 150 top-level runs, of which 131 passed and 19
-failed on exactly their listed checks at their listed figures
+listed in section 5. The latest run of ``make lint test elab`` on the tree
+as it stands gave 162 top-level runs, of which 140 passed and 22 failed on
+exactly their listed checks at their listed figures
 (``dv/tb/known_failing.txt``). In the bit-true cases every beat matched
 ``expect.hex``. The failures group as listed below.
 
@@ -1142,6 +1142,11 @@ failed on exactly their listed checks at their listed figures
        about 14 dB (R3-19)
    * - ``p1_false_peaks_32k``
      - Frames shorter than the guard search (CR-17)
+   * - ``fef_echo_1k_19_256_p90``, ``fef_echo_cells_1k_19_256_p90``,
+       ``fef_echo_1k_19_128_p90``
+     - Windows of the acquisition frame outside the zone at guard 19/256,
+       and P2 cells at 19/128 and 19/256 that differ in sign from the float
+       receiver before and after the FEFs (R5-3)
 
 ``make test-sfn-echo-long`` and ``make test-track-200`` were run on the
 window control branch before the last merges (section R3-7 of the design

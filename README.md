@@ -204,15 +204,18 @@ run again on the tree as it stands.
 | Top level, bit-true cases (`p1_to_llr_1k_ideal`, `p2_segments_1k`, `advance_clamp_1k`, `cfo_boundary_1k_ideal`, `fc_backpressure_1k`) | every beat | every beat equal | `make test` |
 | Top level, 1K AWGN 20 dB (`awgn_1k`), equalized MER | within 0.5 dB of the float model | 19.07 dB against 19.07 dB | `make test` |
 | Use case 3, LLR signs against an exhaustive float max-log demapper on the block's own cells (`llr_quality_1k`) | at least 99.9 percent per constellation | 100 percent for every constellation, rotated and not | `make test` |
-| Use case 3, LLR signs against the float receiver at Dx 12 and 24 (`llr_dx12_1k`, `llr_dx24_2k`) | at least 99.9 percent | 98.804 and 93.435 percent (known issues) | `make test` |
+| Use case 3, LLR signs against the float receiver at Dx 12 and 24 (`llr_dx12_1k`, `llr_dx24_2k`) | at least 99.9 percent | 99.229 and 93.511 percent (known issues) | `make test` |
 | Use case 4, 32K, guard 1/128, strobes 5 clocks apart, 256QAM, sink ready 70 percent (`throughput_32k`) | no overflow, latency at most Dy + 2 = 6 symbol periods | no overflow, latency 4.34 median, 4.41 worst | `make test` |
 | Use case 2, cold acquisition over 23 seeded modes | 95 percent pass within two frames | 20 of 23 give their first data beat within two frames (`acq_1k_rot` 2.017, `acq_32k_gi128` 2.096 and `acq_32k_gi19` 2.505 frames miss), and 11 of the 23 miss their LLR sign check (0.842 to 0.9988), measured on the branch that removed the speculative FFT path (known issue) | `make test-acq-sweep` |
 | Use case 1, 32K, guard 1/128, 256QAM, 25 dB, 0 dB echo at 90 percent of the guard (`sfn_echo_32k`, the CI case) | MER within 0.5 dB of the float model, every window ISI-free | 12.24 dB against 13.11 dB, missed (known issue) | `make test` |
 | Use case 1, the same channel over 61 symbols (`sfn_echo_32k_frames`) | MER within 0.5 dB of the float model, every window ISI-free | 9.45 dB against 8.51 dB, 59 windows all ISI-free from the first delivered symbol, earlier tree (not run on this one) | `make test-sfn-echo-long` |
 | Use case 1, 8K, carrier-offset ramp and 50 ppm over 214 symbols (`track_ramp_8k_200`) | no cell slip | no slip, 212 windows in the zone, MER 17.63 dB against 18.15 dB (0.02 dB short), earlier tree (window control branch) | `make test-track-200` |
 | 0 dB echo at 10, 50 and 90 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model, every window ISI-free from the first delivered symbol | 21 of 21 pass, every window in the zone from the first delivered symbol | `make test` |
+| Tracking under a 0 dB echo at guard 1/128 with +50 ppm and a carrier ramp, 1K echo at 4 samples (`track_echo_1k_gi128`) and 2K at 90 percent of the guard (`track_echo_2k_gi128_p90`) | lock kept, every symbol delivered, every window ISI-free, P1 FRAC within 256 LSB | both pass, FRAC at most 76 and 86 LSB | `make test` |
+| Carrier step of one carrier part-way through a data symbol in TRACK (`int_slip_in_symbol_1k`, `int_slip_in_symbol_late_1k`) | LLR signs of the next frames at least 99.9 percent, next P1s within 64 LSB | 99.982 and 99.993 percent, FRAC at most 5 LSB | `make test` |
+| Timed FEFs under a 0 dB echo at 90 percent of the guard, 1K (`fef_echo_1k_*`, `fef_echo_cells_1k_*`) | every window ISI-free, P2 cells after each FEF as before it | guards 1/8 and 1/16 pass, 19/128 and 19/256 fail on frames before the first FEF (known issues) | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
-| Top level, cases and bench tests run, some cases also on the Small build | every run | 131 of 150 pass, 19 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`) | `make test` |
+| Top level, cases and bench tests run, some cases also on the Small build | every run | 140 of 162 pass, 22 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`) | `make test` |
 | Proofs at small sizes | every task proved | 8 of 8 tasks: FIFO at depths 2, 3 and 4, output stage, APB register file, FFT set ownership and unload, frame states with the restored frame-hold property (k-induction at depth 8) | `make formal` |
 | Line and branch coverage, top-level bench, short set of 35 cases and 6 bench tests | 90 percent | 96.8 percent of lines and 95.8 percent of branches, 90 of 138 covergroup bins, earlier tree | `make coverage COV_SET=short` |
 | Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | -1.466 ns slow (a CORDIC stage of the guard metric), 7.614 ns fast, 591,232 cells, on the tree before the frame sequencing and timing fixes of this round (known issue) | `make -C syn flat FLAT=large` |
@@ -253,7 +256,7 @@ yet built. The failing top-level runs are listed with their reasons in
   placement symbols put the first window) and `miso_8k` (0.78753), and as
   a 0 dB recovery symbol in `signal_loss_1k_gi128` (the recovered frame is
   acquired at data symbol 21 of 24).
-- Window control maps to 94,520 cells against the unit budget of 80,000.
+- Window control maps to more cells than the unit budget of 80,000.
 - `sfn_late_lock_dx12` and `sfn_late_lock_32k` (`make test-sfn-late-32k`):
   delay centring is built, but a Dx 12 profile reads the early path aliased
   and moves the window out of the zone for part of a frame.
@@ -291,6 +294,40 @@ yet built. The failing top-level runs are listed with their reasons in
   (7 at 32K, 7 or 8 at 8K and 11 to 13 at the other sizes) to be acquired,
   as the interface specification states.
 - `make formal` passes on this tree but is not part of CI.
+- After a timed FEF the windows keep the placement found before it, and
+  the drift during the FEF is not corrected. They stay in the ISI-free
+  zone only while the residual sampling error times the FEF length stays
+  within the placement margin (6.4 samples at 1K guard 1/8 under a 0 dB
+  echo at 90 percent of the guard, about 6 ppm over 100 ms), until the
+  first delay-profile job of the new frame places the window again (design
+  review R5-5). Where the kept window of P2 symbol 0 has already passed
+  the FFT (guards of 3,209 samples or more with a short FEF), the frame is
+  windowed without a placement until its first job (R5-12).
+- Where a tracking window holds fewer than 64 terms (1K guard 1/128), a
+  fade or noise burst shorter than the sum of eight windows barely lowers
+  the sum, so the gate stays open and each faded symbol updates the loops
+  from a random phase step, with no restore (R5-8). A gate on the energy of
+  the newest window against the mean of the sum is the likely mend.
+- `fef_echo_1k_19_256_p90` and `fef_echo_cells_1k_19_256_p90`: three
+  windows of the acquisition frame, before any FEF and before the first
+  profile, lie at -36.5 samples against the zone of -7.6 to 0.0 (the
+  searched placement), and 12 P2 cells after the first FEF differ in sign
+  from the float receiver (0.99868). `fef_echo_1k_19_128_p90`: 10 P2 cells
+  of frame 1, before any FEF, differ in sign (0.99890), cause not found.
+- In `track_echo_1k_gi128` and `track_echo_2k_gi128_p90` the float
+  model's windows do not follow the 50 ppm drift, so its MER lies 3 to 4.6
+  dB below the design's and the MER clause of these cases is loose.
+- The formal harness of the frame state machine proves that anchor_keep is
+  raised only with an anchor, but not that it is raised only for the
+  anchor of a timed FEF (that property failed induction at depth 8).
+- At 1K guard 1/8 under a 0 dB echo at 90 percent of the guard, one seed
+  of two tried (3811) had the guard search pick 1/128, in both the design
+  and the float model, because the 1/128 candidate passes the share test
+  on that channel. The timed-FEF cases use another seed.
+- A 2K guard 1/4 probe with a 0 dB echo at 460.8 samples (90 percent of
+  the guard) moved the window to 212 samples at frame 1 symbol 2 against a
+  placement target of -25.6, and the MER fell to about 0 dB (not a case
+  of the suite).
 - With the FFT sample delay every trial windows P2 symbol 0 itself, which
   clears the candidate of the learned frame length, so no frame length is
   learned in practice and a missing P1 without a bank is neither counted
