@@ -220,8 +220,8 @@ run again on the tree as it stands.
 | Line and branch coverage, top-level bench, short set of 35 cases and 6 bench tests | 90 percent | 96.8 percent of lines and 95.8 percent of branches, 90 of 138 covergroup bins, earlier tree | `make coverage COV_SET=short` |
 | Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | -1.466 ns slow (a CORDIC stage of the guard metric), 7.614 ns fast, 591,232 cells, on the tree before the frame sequencing and timing fixes of this round (known issue) | `make -C syn flat FLAT=large` |
 | Soft reset paths through the clear arcs into hard-reset registers, flat Large top | no negative setup or hold slack | setup -2.479 ns slow and 7.843 ns fast, hold 1.384 and 0.445 ns, before every report of a soft-reset datapath was blocked by the hard-reset copy of CTRL.SOFT_RST (known issue) | `make -C syn flat FLAT=large` |
-| Timing at 64 MHz, units changed since | no negative setup slack | window control 0.423 ns slow, frame controller 3.587 ns (soft reset paths 0.270 ns), equalizer 0.827 ns | `make synth` unit targets |
-| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 123,403 and window control 94,520 miss; channel estimator 79,636, FFT 68,597, input conditioning 31,102, pilot tracking 30,281, frame controller 26,706 | `make synth` unit targets |
+| Timing at 64 MHz, units changed since | no negative setup slack | window control 0.530 ns slow, pilot tracking 5.694 ns, frame controller 3.587 ns (soft reset paths 0.270 ns), equalizer 0.827 ns | `make synth` unit targets |
+| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 123,403 and window control 94,812 miss; channel estimator 79,636, FFT 68,597, input conditioning 31,102, pilot tracking 32,741, frame controller 26,706 | `make synth` unit targets |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small, before the tap copy of the channel estimator (one 256 x 64 two-port macro) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the frame controller reached global routing (setup -0.015 ns slow after clock tree), the FFT was stopped in global placement of its second attempt (known issues) | `make pnr DESIGN=<unit>` |
 | Mutants, 53 one-line faults over the eight units | every one killed, at most two waived | 46 killed, 2 waived as equivalent, 5 survivors that each need a test (known issues) | `make mutants` |
