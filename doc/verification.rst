@@ -1523,7 +1523,10 @@ equalizer, input conditioning, pilot tracking and window control changes
 were merged, where every earlier row still applied. The channel estimator
 and the guard correlator were then split, which removed the lines of rows
 41, 44 and 55, so those rows left the table, and rows 61 to 65 were drawn
-for the grown shares. The shares on the tree as it stands are listed below.
+for the grown shares. Registering the anchor path of window control removed
+the line of row 36, and rows 66 and 67 were drawn with the same seed for
+that unit's grown share. The shares on the tree as it stands are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1540,49 +1543,49 @@ for the grown shares. The shares on the tree as it stands are listed below.
      - 1
      - 0, 1
    * - ``p1_detect``
-     - 2,176
+     - 2,200
      - 6
      - 8
      - 5, 3
    * - ``window_ctrl``
-     - 3,204
-     - 9
-     - 9
-     - 6, 3
+     - 3,436
+     - 10
+     - 10
+     - 6, 4
    * - ``fft``
-     - 1,657
+     - 1,576
      - 5
      - 5
      - 2, 3
    * - ``pilot_track``
-     - 1,346
+     - 1,429
      - 4
      - 4
      - 2, 2
    * - ``chan_est``
      - 2,893
-     - 9
+     - 8
      - 9
      - 5, 4
    * - ``eq_demap``
-     - 2,878
-     - 9
+     - 2,901
+     - 8
      - 9
      - 5, 4
    * - ``frame_ctrl``
-     - 2,363
-     - 7
+     - 2,776
+     - 8
      - 8
      - 5, 3
 
-The table holds 53 rows, 29 of them in control logic. The P1 detector and
-the frame controller hold rows above their share from earlier draws.
+The table holds 54 rows, 29 of them in control logic. The P1 detector, the
+channel estimator and the equalizer hold rows above their share from
+earlier draws.
 
 11.1 Results
 ------------
 
-A clean-clone run of ``make mutants`` on the tree as it stands killed 46
-rows. Rows 12 and 34 are waived as equivalent, and the five rows below
+A run of ``make mutants`` on the tree as it stands killed 47 rows. Rows 12 and 34 are waived as equivalent, and the five rows below
 survive. Each is listed in ``dv/mutants/known_survivors.tsv`` with the test
 it needs, and the runner reports them without failing.
 

@@ -224,7 +224,7 @@ run again on the tree as it stands.
 | Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 123,403 and window control 94,812 miss; channel estimator 79,636, FFT 68,597, input conditioning 31,102, pilot tracking 32,741, frame controller 26,706 | `make synth` unit targets |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small, before the tap copy of the channel estimator (one 256 x 64 two-port macro) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the frame controller reached global routing (setup -0.015 ns slow after clock tree), the FFT was stopped in global placement of its second attempt (known issues) | `make pnr DESIGN=<unit>` |
-| Mutants, 53 one-line faults over the eight units | every one killed, at most two waived | 46 killed, 2 waived as equivalent, 5 survivors that each need a test (known issues) | `make mutants` |
+| Mutants, 54 one-line faults over the eight units | every one killed, at most two waived | 47 killed, 2 waived as equivalent, 5 survivors that each need a test (known issues) | `make mutants` |
 | `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 18 minutes for lint, test and elab, 27 minutes for the whole `.ci/run` with mutants (missed, known issue) | `bash .ci/run` |
 
 ## Known issues
