@@ -1104,9 +1104,9 @@ change of the failure is seen.
 ========
 
 The bench builds on both file lists and runs every case and directed test
-listed in section 5. The latest run of ``make lint test elab`` on the tree
-as it stands gave 162 top-level runs, of which 140 passed and 22 failed on
-exactly their listed checks at their listed figures
+listed in section 5. The latest run of ``bash .ci/run`` in a clean clone of
+the tree as it stands gave 162 top-level runs, of which 140 passed and 22
+failed on exactly their listed checks at their listed figures
 (``dv/tb/known_failing.txt``). In the bit-true cases every beat matched
 ``expect.hex``. The failures group as listed below.
 
@@ -1585,7 +1585,8 @@ earlier draws.
 11.1 Results
 ------------
 
-A run of ``make mutants`` on the tree as it stands killed 47 rows. Rows 12 and 34 are waived as equivalent, and the five rows below
+A clean-clone run of ``make mutants`` on the tree as it stands killed 47
+rows. Rows 12 and 34 are waived as equivalent, and the five rows below
 survive. Each is listed in ``dv/mutants/known_survivors.tsv`` with the test
 it needs, and the runner reports them without failing.
 

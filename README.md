@@ -225,7 +225,7 @@ run again on the tree as it stands.
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small, before the tap copy of the channel estimator (one 256 x 64 two-port macro) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the frame controller reached global routing (setup -0.015 ns slow after clock tree), the FFT was stopped in global placement of its second attempt (known issues) | `make pnr DESIGN=<unit>` |
 | Mutants, 54 one-line faults over the eight units | every one killed, at most two waived | 47 killed, 2 waived as equivalent, 5 survivors that each need a test (known issues) | `make mutants` |
-| `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 18 minutes for lint, test and elab, 27 minutes for the whole `.ci/run` with mutants (missed, known issue) | `bash .ci/run` |
+| `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 20 minutes for lint, test and elab, 35 minutes for the whole `.ci/run` with mutants (missed, known issue) | `bash .ci/run` |
 
 ## Known issues
 
@@ -383,5 +383,5 @@ yet built. The failing top-level runs are listed with their reasons in
   ratio 1.001.
 - One hold bit (CTRL.HOLD_LOOPS) serves both loops.
 - The Small-build runs of the 0.9-guard echo cases were not made.
-- The CI run takes about 18 minutes for lint, test and elab in a clean
+- The CI run takes about 20 minutes for lint, test and elab in a clean
   clone on 8 cores (aim ten), and `make mutants` follows.
