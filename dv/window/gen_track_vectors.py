@@ -27,7 +27,6 @@ SLOT_DATA = 2
 LOSS_SYMS = 2
 LOSS_THRESHOLD = 0x2400
 LOSS_WINDOWS = 8
-GATE_TERMS = 64
 
 
 def guard_len(log2n, guard):
@@ -116,14 +115,6 @@ def weak(history, g_len, depth):
     which counts only once the sum holds LOSS_WINDOWS windows."""
     if len(history) < LOSS_WINDOWS:
         return False
-    return sum_below(history, g_len, depth)
-
-
-def gate_weak(metric, history, g_len, depth):
-    """Loop gate: the window alone where it holds GATE_TERMS terms or more,
-    otherwise the loss sum with the windows it holds."""
-    if g_len // stride(g_len, depth) >= GATE_TERMS:
-        return below_threshold(metric, 1, g_len, depth)
     return sum_below(history, g_len, depth)
 
 
@@ -241,9 +232,6 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
         if w["keep"] and not w["void"] and w["done"] < stream_end:
             lost = 0
             history = (history + [w["peak"]])[-LOSS_WINDOWS:]
-            gate = int(gate_weak(w["metric"], history, g_len, depth))
-            summed = int(g_len // stride(g_len, depth) < GATE_TERMS and len(history) >= 2)
-            alone = int(below_threshold(w["metric"], 1, g_len, depth))
             if weak(history, g_len, depth):
                 count += 1
                 if count >= LOSS_SYMS:
@@ -252,37 +240,14 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
                     history = []
             else:
                 count = 0
-            expect.append((w["fine"], w["frac"], w["metric"], lost, w["bound"], gate, alone,
-                           len(history), summed))
+            expect.append((w["fine"], w["frac"], w["metric"], lost, w["bound"]))
 
-    # checks against the offsets the case was built with, and the loop gate:
-    # open on a signal judged on 64 terms or more, and never open in three
-    # noise windows in a row once the judged windows hold noise alone,
-    # because the loops need three (Pilot Tracking 6.5). A window judged alone
-    # must not open in two, as before; a sum of noise changes by one window
-    # at a time, so one lucky sum tends to stay for a second window.
+    # checks against the offsets the case was built with
     step = max(g_len // 8, g_len // 4 if g_len < 64 else 0)
-    terms = g_len // stride(g_len, depth)
-    noise_open = 0
-    noise_run = 0
-    for fine, frac, metric, lost, bound, gate, alone, held, _ in expect:
+    for fine, frac, metric, lost, bound in expect:
         k = next((k for k in range(nsym) if starts[k] + grid_err == bound), None)
-        if k is None:
+        if k is None or not signal[k]:
             continue
-        judged = 1 if terms >= GATE_TERMS else held
-        if not signal[k]:
-            noise_run += 1
-            if noise_run < judged:
-                continue
-            noise_open = 0 if gate else noise_open + 1
-            if noise_open > (1 if judged == 1 else 2):
-                raise SystemExit("%s: %d noise windows up to %d open the loop gate"
-                                 % (name, noise_open, bound))
-            continue
-        noise_open = 0
-        noise_run = 0
-        if gate and judged * terms >= GATE_TERMS:
-            raise SystemExit("%s: signal window at %d closes the loop gate" % (name, bound))
         if echo is not None:
             continue
         if abs(fine + grid_err) > step:
@@ -301,12 +266,11 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
             f.write("%d %d\n" % (re, im))
         for seq, (start, slot) in enumerate(ticks):
             f.write("%d %d %d\n" % (start, slot, seq & 0xFF))
-        for fine, frac, metric, lost, bound, gate, _, _, summed in expect:
-            f.write("%d %d %d %d %d %d %d\n" % (fine, frac, metric, lost, bound, gate, summed))
+        for fine, frac, metric, lost, bound in expect:
+            f.write("%d %d %d %d %d\n" % (fine, frac, metric, lost, bound))
     losses = sum(e[3] for e in expect)
-    print("guard case %s: %d windows, %d losses, metrics %s, gate %s, window alone %s" % (
-        name, len(expect), losses, [e[2] for e in expect], "".join(str(e[5]) for e in expect),
-        "".join(str(e[6]) for e in expect)))
+    print("guard case %s: %d windows, %d losses, metrics %s" % (
+        name, len(expect), losses, [e[2] for e in expect]))
     return name
 
 
@@ -437,7 +401,7 @@ def write_int_case(outdir, rng):
 # Main
 # =============================================================================
 def noise_spread(count):
-    """Scores of the loop gate on noise alone at 1K, guard 1/128, for the
+    """Scores of the loss test on noise alone at 1K, guard 1/128, for the
     window alone and for sums of two to eight windows in a row."""
     rng = np.random.default_rng(20261226)
     log2n, g_len, depth = 10, 8, 4096
@@ -474,9 +438,55 @@ def noise_spread(count):
                                           100.0 * passing.mean(), 100.0 * three.mean()))
 
 
+def term_amplitude(re, im):
+    """max + min / 2 of a sum term, before the floor of Pilot Tracking 4.2."""
+    a_re = np.abs(re)
+    a_im = np.abs(im)
+    return np.maximum(a_re, a_im) + (np.minimum(a_re, a_im) >> 1)
+
+
+def coherent(pilots, previous):
+    """Loop gate test of Pilot Tracking 6.5 on the CP sum of two symbols."""
+    prod = pilots * np.conj(previous)
+    t_re = (np.round(prod.real).astype(np.int64) + 1024) >> 11
+    t_im = (np.round(prod.imag).astype(np.int64) + 1024) >> 11
+    norm = int(np.maximum(term_amplitude(t_re, t_im), 4).sum())
+    half = len(pilots) // 2
+    mag = 0
+    for part in (slice(0, half), slice(half, None)):
+        m, _ = cordic.vector(int(t_re[part].sum()), int(t_im[part].sum()), 32, 14)
+        mag += m
+    return mag >= norm + (norm >> 2)
+
+
+def coherence_spread(count):
+    """Pass rate of the loop gate test on noise alone against a pilot symbol,
+    and its result under a sampling drift, for a few CP counts."""
+    rng = np.random.default_rng(20261230)
+    amp = 6000.0
+    for cps in (8, 14, 20, 30):
+        place = np.sort(rng.choice(853, cps, replace=False)) / 1024.0
+        passed = 0
+        for _ in range(count):
+            previous = amp * np.exp(2j * np.pi * rng.random(cps))
+            noise = (rng.standard_normal(cps) + 1j * rng.standard_normal(cps)) * 300.0
+            passed += coherent(noise, previous)
+        drift = []
+        for turn in (0.2, 0.42, 0.6):
+            previous = amp * np.exp(2j * np.pi * rng.random(cps))
+            pilots = previous * np.exp(-2j * np.pi * turn * place / place[-1])
+            drift.append("%.2f turn %s" % (turn, "passes" if coherent(pilots, previous)
+                                           else "gated"))
+        print("%d CPs: noise passes in %.3f %% of %d symbols, band edge turned by %s" % (
+            cps, 100.0 * passed / count, count, ", ".join(drift)))
+
+
 def main():
     if sys.argv[1] == "--noise-spread":
         noise_spread(int(sys.argv[2]) if len(sys.argv) > 2 else 10000)
+        return
+    if sys.argv[1] == "--coherence-spread":
+        coherence_spread(int(sys.argv[2]) if len(sys.argv) > 2 else 100000)
         return
     outdir = Path(sys.argv[1])
     small = "--small" in sys.argv[2:]
@@ -505,15 +515,15 @@ def main():
                                   -5, 0.13, 25.0, depth, cut=(2, 300, 1)))
     names.append(write_guard_case(outdir, "1k_32_abort", rng, 10, 1, [True] * 3 + [False] * 14,
                                   3, -0.05, 25.0, depth, cut=(5, 1040, 2)))
-    # the loop gate on noise at the shortest guard and at a stride of 2 in
+    # the loss test on noise at the shortest guard and at a stride of 2 in
     # Small, the same stimulus in both builds
-    gate_rng = np.random.default_rng(20261224)
-    names.append(write_guard_case(outdir, "1k_128_noise", gate_rng, 10, 0,
+    noise_rng = np.random.default_rng(20261224)
+    names.append(write_guard_case(outdir, "1k_128_noise", noise_rng, 10, 0,
                                   [True] * 4 + [False] * 12, 2, 0.18, 25.0, depth))
-    names.append(write_guard_case(outdir, "4k_4_noise", gate_rng, 12, 6,
+    names.append(write_guard_case(outdir, "4k_4_noise", noise_rng, 12, 6,
                                   [True] * 3 + [False] * 11, -20, -0.09, 25.0, depth))
-    # a 0 dB echo at 90 percent of a guard of 8 terms, judged on the sum
-    names.append(write_guard_case(outdir, "1k_128_echo", gate_rng, 10, 0,
+    # a 0 dB echo at 90 percent of a guard of 8 terms, on the loss sum
+    names.append(write_guard_case(outdir, "1k_128_echo", noise_rng, 10, 0,
                                   [True] * 14 + [False] * 12, 1, 0.11, 34.0, depth, echo=7))
     with open(outdir / "gt_cases.txt", "w") as f:
         f.write("\n".join(names) + "\n")

@@ -30,9 +30,14 @@ module tb_guard_track;
     forever #5 clk = !clk;
   end
 
-  logic        place_valid;
-  logic [13:0] place_advance;
-  logic [13:0] place_zone_advance;
+  logic               place_valid;
+  logic        [13:0] place_advance;
+  logic        [13:0] place_zone_advance;
+  // the prefix mean is checked in the window control benches
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               prefix_valid;
+  logic signed [15:0] prefix_mean;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   zb_guard_corr u_dut (
       .clk_i               (clk),
@@ -41,6 +46,7 @@ module tb_guard_track;
       .td_i                (td),
       .start_i             (start),
       .abort_i             (abort),
+      .keep_i              (1'b0),
       .p1_i                (p1),
       .done_o              (done),
       .result_o            (result),
@@ -53,7 +59,9 @@ module tb_guard_track;
       .tick_i              (tick),
       .loss_syms_i         (loss_syms),
       .loss_thresh_i       (loss_threshold),
-      .stat_o              (stat)
+      .stat_o              (stat),
+      .prefix_valid_o      (prefix_valid),
+      .prefix_mean_o       (prefix_mean)
   );
 
   // ===========================================================================
@@ -69,8 +77,6 @@ module tb_guard_track;
   int   exp_metric  [];
   int   exp_lost    [];
   int   exp_bound   [];
-  int   exp_gate    [];
-  int   exp_summed  [];
   logic published_q;
 
   task automatic fail(input string msg);
@@ -90,31 +96,24 @@ module tb_guard_track;
         end else if (int'(stat.fine_timing) != exp_fine[seen] ||
                      int'(stat.frac_off) != exp_frac[seen] ||
                      int'(stat.guard_metric) != exp_metric[seen] ||
-                     int'(stat.lost) != exp_lost[seen] ||
-                     int'(stat.guard_weak) != exp_gate[seen] ||
-                     int'(stat.guard_summed) != exp_summed[seen]) begin
+                     int'(stat.lost) != exp_lost[seen]) begin
           fail($sformatf(
-               "window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d weak %0d summed %0d, model %0d %0d %0d %0d %0d %0d",
+               "window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d, model %0d %0d %0d %0d",
                seen,
                exp_bound[seen],
                int'(stat.fine_timing),
                int'(stat.frac_off),
                stat.guard_metric,
                stat.lost,
-               stat.guard_weak,
-               stat.guard_summed,
                exp_fine[seen],
                exp_frac[seen],
                exp_metric[seen],
-               exp_lost[seen],
-               exp_gate[seen],
-               exp_summed[seen]
+               exp_lost[seen]
                ));
         end else begin
-          $display(
-              "window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d weak %0d summed %0d",
-              seen, exp_bound[seen], int'(stat.fine_timing), int'(stat.frac_off),
-              stat.guard_metric, stat.lost, stat.guard_weak, stat.guard_summed);
+          $display("window %0d (boundary %0d): timing %0d phase %0d metric %0d lost %0d", seen,
+                   exp_bound[seen], int'(stat.fine_timing), int'(stat.frac_off), stat.guard_metric,
+                   stat.lost);
         end
         seen++;
       end else if (stat.lost) begin
@@ -170,8 +169,6 @@ module tb_guard_track;
     exp_metric = new[num_expect];
     exp_lost   = new[num_expect];
     exp_bound  = new[num_expect];
-    exp_gate   = new[num_expect];
-    exp_summed = new[num_expect];
     for (int i = 0; i < num_samples; i++) begin
       void'($fscanf(fd_in, "%d %d", sample_re[i], sample_im[i]));
     end
@@ -182,14 +179,12 @@ module tb_guard_track;
     for (int i = 0; i < num_expect; i++) begin
       void'($fscanf(
           fd_in,
-          "%d %d %d %d %d %d %d",
+          "%d %d %d %d %d",
           exp_fine[i],
           exp_frac[i],
           exp_metric[i],
           exp_lost[i],
-          exp_bound[i],
-          exp_gate[i],
-          exp_summed[i]
+          exp_bound[i]
       ));
       exp_losses += exp_lost[i];
     end
@@ -235,7 +230,7 @@ module tb_guard_track;
         rst_n = 1'b0;
         @(negedge clk);
         checks++;
-        if (stat != '{guard_weak: 1'b1, default: '0}) begin
+        if (stat != '0) begin
           fail("status not cleared by reset");
         end
         rst_n = 1'b1;

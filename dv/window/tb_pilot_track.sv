@@ -39,8 +39,6 @@ module tb_pilot_track;
   logic                        frac_en;
   logic                        int_valid;
   logic signed    [       7:0] int_off;
-  logic                        guard_weak;
-  logic                        guard_summed;
   logic                        acq_start;
   logic                        tick_valid;
   zb_tick_t                    tick;
@@ -74,8 +72,6 @@ module tb_pilot_track;
       .frac_en_i       (frac_en),
       .int_valid_i     (int_valid),
       .int_off_i       (int_off),
-      .guard_weak_i    (guard_weak),
-      .guard_summed_i  (guard_summed),
       .acq_start_i     (acq_start),
       .tick_valid_i    (tick_valid),
       .tick_i          (tick),
@@ -119,6 +115,7 @@ module tb_pilot_track;
   int            cur_car;
   bit            loop_phase;
   bit            loop_gated;
+  bit            fade_noise;
   bit            int_phase;
   int            slips_seen;
   int            slip_off_seen;
@@ -414,8 +411,10 @@ module tb_pilot_track;
   bit     delta_fresh;
   int     ref_slope;
   bit     ref_slope_valid;
-  longint m_mark_carrier   [       8];
-  longint m_mark_timing    [       8];
+  longint m_mark_carrier   [       2];
+  longint m_mark_timing    [       2];
+  bit     ref_coherent;
+  int     coherent_gated;
   longint m_slip_word;
   bit     slip_unsettled;
   bit     slip_slopes_skip;
@@ -437,7 +436,7 @@ module tb_pilot_track;
         longint step;
         shift = LoopFftLog2 - 9;
         step  = ((longint'(u_dut.delta) * 32) + (longint'(1) << (shift - 1))) >>> shift;
-        if (!cfg.hold_loops && loop_adjacent && !loop_gated) begin
+        if (!cfg.hold_loops && loop_adjacent && !loop_gated && ref_coherent) begin
           m_carrier = longint'(int'(m_carrier + step));
         end
         delta_last  = int'(u_dut.delta);
@@ -450,7 +449,7 @@ module tb_pilot_track;
         product = longint'(u_dut.slope) * longint'(cfg.ratio[31:16]);
         step = (product + (longint'(1) << (shift - 1))) >>> shift;
         limit = longint'(cfg.ratio) >>> 11;
-        if (!cfg.hold_loops && loop_adjacent && !loop_gated) begin
+        if (!cfg.hold_loops && loop_adjacent && !loop_gated && ref_coherent) begin
           m_timing = m_timing - step;
           if (m_timing > limit) m_timing = limit;
           if (m_timing < -limit) m_timing = -limit;
@@ -488,23 +487,9 @@ module tb_pilot_track;
     return value;
   endfunction
 
-  task automatic ref_record(input bit weak_record, input bit moved);
-    if (!cfg.hold_loops && weak_record) begin
-      longint carrier_back, timing_back;
-      carrier_back = m_mark_carrier[7];
-      timing_back  = m_mark_timing[7];
-      for (int k = 0; k < 8; k++) begin
-        m_mark_carrier[k] = carrier_back;
-        m_mark_timing[k]  = timing_back;
-      end
-      m_carrier = carrier_back;
-      m_timing  = clamp_timing(timing_back);
-      return;
-    end
-    for (int k = 7; k > 0; k--) begin
-      m_mark_carrier[k] = m_mark_carrier[k-1];
-      m_mark_timing[k]  = m_mark_timing[k-1];
-    end
+  task automatic ref_record(input bit moved);
+    m_mark_carrier[1] = m_mark_carrier[0];
+    m_mark_timing[1]  = m_mark_timing[0];
     m_mark_carrier[0] = m_carrier;
     m_mark_timing[0]  = m_timing;
     if (!cfg.hold_loops && moved) begin
@@ -513,6 +498,57 @@ module tb_pilot_track;
       m_carrier = m_mark_carrier[1];
       m_timing = clamp_timing(m_mark_timing[1]);
     end
+  endtask
+
+  // Coherence of a sum (section 6.5), with the CORDIC magnitude taken as
+  // its gain times the true magnitude. A stimulus within 1 percent of the
+  // bar fails, because the reference cannot decide it.
+  function automatic real cordic_gain();
+    real gain;
+    gain = 1.0;
+    for (int i = 0; i < 14; i++) gain = gain * $sqrt(1.0 + 1.0 / real'(longint'(1) << (2 * i)));
+    return gain;
+  endfunction
+
+  // unit normal sample, Box-Muller on the seeded generator
+  function automatic real gauss();
+    real u1, u2;
+    u1 = (real'($urandom_range(0, 32'hFFFF_FFFE)) + 1.0) / 4294967296.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * 3.14159265358979 * u2);
+  endfunction
+
+  function automatic int clip_sample(input real value);
+    int rounded;
+    rounded = $rtoi($floor(value + 0.5));
+    return (rounded > 32767) ? 32767 : ((rounded < -32768) ? -32768 : rounded);
+  endfunction
+
+  function automatic longint amplitude(input longint re, input longint im);
+    longint a_re, a_im;
+    a_re = (re < 0) ? -re : re;
+    a_im = (im < 0) ? -im : im;
+    return (a_re >= a_im) ? a_re + (a_im >>> 1) : a_im + (a_re >>> 1);
+  endfunction
+
+  // a term counts at least 4 in the norm
+  function automatic longint term_norm(input longint re, input longint im);
+    longint a;
+    a = amplitude(re, im);
+    return (a < 4) ? 4 : a;
+  endfunction
+
+  function automatic real magnitude(input longint re, input longint im);
+    return $sqrt(real'(re) * real'(re) + real'(im) * real'(im));
+  endfunction
+
+  task automatic coherence_rule(input real mag, input longint norm, input string where);
+    real bar;
+    bar = real'(norm + (norm >>> 2));
+    if (mag * cordic_gain() > 0.99 * bar && mag * cordic_gain() < 1.01 * bar) begin
+      fail($sformatf("%s: sum within 1 percent of the coherence bar", where));
+    end
+    ref_coherent = mag * cordic_gain() >= bar;
   endtask
 
   function automatic int turn_units(input real turns);
@@ -528,13 +564,14 @@ module tb_pilot_track;
   endfunction
 
   // slope of the symbol just built, from the rule of the datasheet in reals
-  task automatic slope_reference(input int flip);
-    longint hi_re, hi_im, lo_re, lo_im;
+  task automatic slope_reference(input int flip, input string where);
+    longint hi_re, hi_im, lo_re, lo_im, norm;
     real angle_hi, angle_lo;
     hi_re = 0;
     hi_im = 0;
     lo_re = 0;
     lo_im = 0;
+    norm  = 0;
     for (int k = 0; k < LoopCars; k++) begin
       if (cp_flag[0][k]) begin
         longint p_re, p_im, t_re, t_im;
@@ -542,6 +579,7 @@ module tb_pilot_track;
         p_im = longint'(loop_cur_im[k]) * loop_prev_re[k] - longint'(loop_cur_re[k]) * loop_prev_im[k];
         t_re = (p_re + 1024) >>> 11;
         t_im = (p_im + 1024) >>> 11;
+        norm += term_norm(t_re, t_im);
         if (k >= LoopCars / 2) begin
           hi_re += t_re;
           hi_im += t_im;
@@ -561,26 +599,39 @@ module tb_pilot_track;
     angle_lo = $atan2(real'(lo_im), real'(lo_re)) / (2.0 * 3.14159265358979);
     ref_slope = turn_units(angle_hi - angle_lo);
     ref_slope_valid = 1'b1;
+    if ((hi_re != 0 || hi_im != 0) && (lo_re != 0 || lo_im != 0)) begin
+      coherence_rule(magnitude(hi_re, hi_im) + magnitude(lo_re, lo_im), norm, where);
+    end else begin
+      coherence_rule(magnitude(hi_re + lo_re, hi_im + lo_im), norm, where);
+    end
   endtask
 
   // sum of a symbol without continual pilots, pilot signs removed
-  task automatic send_loop_diff(input int sign_product);
-    longint sum_re, sum_im;
+  // Its norm is formed as the channel estimator does, at the scale of the sum.
+  task automatic send_loop_diff(input int sign_product, input string where);
+    longint sum_re, sum_im, norm;
     sum_re = 0;
     sum_im = 0;
+    norm   = 0;
     for (int k = 0; k < LoopCars; k++) begin
       if (cp_flag[0][k]) begin
-        sum_re += (longint'(loop_cur_re[k]) * loop_prev_re[k] +
-                   longint'(loop_cur_im[k]) * loop_prev_im[k] + 1024) >>> 11;
-        sum_im += (longint'(loop_cur_im[k]) * loop_prev_re[k] -
-                   longint'(loop_cur_re[k]) * loop_prev_im[k] + 1024) >>> 11;
+        longint t_re, t_im;
+        t_re = (longint'(loop_cur_re[k]) * loop_prev_re[k] +
+                longint'(loop_cur_im[k]) * loop_prev_im[k] + 1024) >>> 11;
+        t_im = (longint'(loop_cur_im[k]) * loop_prev_re[k] -
+                longint'(loop_cur_re[k]) * loop_prev_im[k] + 1024) >>> 11;
+        sum_re += t_re;
+        sum_im += t_im;
+        norm += term_norm(t_re, t_im);
       end
     end
+    coherence_rule(magnitude(sum_re, sum_im), norm, where);
     @(negedge clk);
     diff_valid <= 1'b1;
     diff.seq <= SeqW'(loop_seq);
     diff.re <= 32'(sum_re * sign_product);
     diff.im <= 32'(sum_im * sign_product);
+    diff.norm <= 32'(norm);
     @(negedge clk);
     diff_valid <= 1'b0;
   endtask
@@ -594,7 +645,8 @@ module tb_pilot_track;
   task automatic send_loop_symbol(input real true_carrier, input real true_ratio,
                                   input string where, input zb_slot_e slot = SLOT_DATA,
                                   input int periods = 1, input real extra_turn = 0.0,
-                                  input real extra_delay = 0.0, input bit moved = 1'b0);
+                                  input real extra_delay = 0.0, input bit moved = 1'b0,
+                                  input real noise_rms = 0.0, input bit noise_everywhere = 1'b0);
     zb_fd_beat_t beat;
     real residual_word;
     real drift;
@@ -652,7 +704,10 @@ module tb_pilot_track;
       real turns;
       turns = loop_carrier + extra_turn - (real'(k) - real'(LoopCars - 1) / 2.0) *
           (loop_delay + extra_delay) / real'(1 << LoopFftLog2);
-      if (cp_flag[0][k] && k + shift >= 0 && k + shift < LoopCars) begin
+      if (noise_rms > 0.0 && (cp_flag[0][k] || noise_everywhere)) begin
+        loop_cur_re[k] = clip_sample(noise_rms * gauss());
+        loop_cur_im[k] = clip_sample(noise_rms * gauss());
+      end else if (cp_flag[0][k] && k + shift >= 0 && k + shift < LoopCars) begin
         loop_cur_re[k+shift] = sign_now *
             $rtoi($floor(LoopAmp * $cos(2.0 * 3.14159265358979 * turns) + 0.5));
         loop_cur_im[k+shift] = sign_now *
@@ -660,8 +715,9 @@ module tb_pilot_track;
       end
     end
     ref_slope_valid = 1'b0;
+    ref_coherent = 1'b1;
     if (loop_cp_kind) begin
-      slope_reference((sign_now != loop_prev_ref) ? 1 : 0);
+      slope_reference((sign_now != loop_prev_ref) ? 1 : 0, where);
     end
 
     for (int k = 0; k < LoopCars; k++) begin
@@ -683,10 +739,11 @@ module tb_pilot_track;
     end
     @(negedge clk);
     fd_valid <= 1'b0;
-    ref_record(guard_weak && guard_summed, moved);
+    ref_record(moved);
     if (loop_prev_valid && ((loop_seq - loop_prev_seq) % 256 == 1) && !loop_cp_kind) begin
-      send_loop_diff(sign_now * loop_prev_ref);
+      send_loop_diff(sign_now * loop_prev_ref, where);
     end
+    if (loop_adjacent && !ref_coherent) coherent_gated++;
     loop_prev_ref   = sign_now;
     loop_prev_valid = 1'b1;
     loop_prev_seq   = loop_seq;
@@ -786,131 +843,89 @@ module tb_pilot_track;
     loop_gap_symbol(true_carrier, true_ratio, "data", SLOT_DATA, 1, 1'b1);
   endtask
 
-  // A weak guard metric stops both loops for its symbols and the two after
-  // them, while the errors are still measured, and removes the updates of
-  // the eight symbols before each weak one.
-  task automatic run_weak();
+  // Symbols of noise alone, far below the pilots and far above them, make
+  // no update, and neither does the symbol after each run of them, whose sum
+  // pairs it with noise. The words at the tick after the last gated symbol
+  // equal those at the tick before the first noise symbol.
+  task automatic run_fade(input real noise_rms, input int first, input int last, input string where,
+                          input bit noise_everywhere = 1'b0);
     real true_carrier, true_ratio;
-    int last;
+    int first_tick, gated_before;
     true_carrier = 45000.0;
     true_ratio   = real'(cfg.ratio) * (1.0 - 150.0e-6);
-    for (int n = 0; n < 9; n++) begin
-      guard_weak   = (n >= 2 && n <= 4);
-      guard_summed = guard_weak;
-      loop_gated   = (n >= 2 && n <= 6);
-      loop_gap_symbol(true_carrier, true_ratio, loop_gated ? "weak guard" : "strong guard",
-                      SLOT_DATA, 1, 1'b1);
-      // the tick after the first weak symbol carries the words of the tick
-      // before the eighth symbol ahead of it
-      if (n == 3) begin
-        last = tick_nco_log.size() - 1;
-        checks++;
-        if (tick_nco_log[last] != tick_nco_log[last-9] ||
-            tick_ratio_log[last] != tick_ratio_log[last-9]) begin
-          fail($sformatf(
-               "weak guard: words %h %h after the restore, %h %h at the eighth symbol before",
-               tick_nco_log[last],
-               tick_ratio_log[last],
-               tick_nco_log[last-9],
-               tick_ratio_log[last-9]
-               ));
-        end
-        if (tick_nco_log[last] == tick_nco_log[last-1]) begin
-          fail("weak guard: the restore left the carrier word unchanged");
-        end
-        $display("weak guard: words %h %h restored to %h %h", tick_nco_log[last-1],
-                 tick_ratio_log[last-1], tick_nco_log[last], tick_ratio_log[last]);
+    gated_before = coherent_gated;
+    for (int n = 0; n < last + 4; n++) begin
+      fade_noise = (n >= first && n <= last);
+      send_loop_symbol(true_carrier, true_ratio, where, SLOT_DATA, 1, 0.0, 0.0, 1'b0,
+                       fade_noise ? noise_rms : 0.0, noise_everywhere);
+      if (n == first) first_tick = tick_nco_log.size() - 1;
+      checks++;
+      if (ref_coherent == (n >= first && n <= last + 1)) begin
+        fail($sformatf("%s: symbol %0d reads coherent %0d in the reference", where, n, ref_coherent
+             ));
       end
+      $display("%s: symbol %0d, noise %0d, coherent %0d, delta %0d (%0d)", where, n, fade_noise,
+               ref_coherent, delta_last, delta_fresh);
     end
-    guard_weak   = 1'b0;
-    guard_summed = 1'b0;
-    loop_gated   = 1'b0;
-    // the word moved only on the symbols after the gate
-    send_loop_symbol(true_carrier, true_ratio, "after weak guard");
+    checks++;
+    // the tick of symbol last + 2 follows the last gated symbol
+    if (tick_nco_log[first_tick+last+2-first] != tick_nco_log[first_tick] ||
+        tick_ratio_log[first_tick+last+2-first] != tick_ratio_log[first_tick]) begin
+      fail($sformatf(
+           "%s: words %h %h after the fade, %h %h before it",
+           where,
+           tick_nco_log[first_tick+last+2-first],
+           tick_ratio_log[first_tick+last+2-first],
+           tick_nco_log[first_tick],
+           tick_ratio_log[first_tick]
+           ));
+    end
+    if (coherent_gated - gated_before != last - first + 2) begin
+      fail($sformatf(
+           "%s: %0d symbols gated, expected %0d",
+           where,
+           coherent_gated - gated_before,
+           last - first + 2
+           ));
+    end
+    $display("%s: words %h %h kept over %0d gated symbols", where, tick_nco_log[first_tick],
+             tick_ratio_log[first_tick], coherent_gated - gated_before);
+    fade_noise = 1'b0;
   endtask
 
-  // A weak window judged alone gates the loops but restores nothing.
-  task automatic run_weak_alone();
+  // A P2 symbol of noise between P2 symbols, judged on its differential sum
+  task automatic run_p2_noise();
     real true_carrier, true_ratio;
     int last;
-    true_carrier = 38000.0;
-    true_ratio   = real'(cfg.ratio) * (1.0 + 120.0e-6);
-    for (int n = 0; n < 7; n++) begin
-      guard_weak = (n == 2);
-      loop_gated = (n >= 2 && n <= 4);
-      loop_gap_symbol(true_carrier, true_ratio, loop_gated ? "weak window" : "strong window",
-                      SLOT_DATA, 1, 1'b1);
-      if (n == 3) begin
-        last = tick_nco_log.size() - 1;
-        checks++;
-        if (tick_nco_log[last] != tick_nco_log[last-1] ||
-            tick_ratio_log[last] != tick_ratio_log[last-1]) begin
-          fail($sformatf(
-               "weak window: words %h %h after it, %h %h before it",
-               tick_nco_log[last],
-               tick_ratio_log[last],
-               tick_nco_log[last-1],
-               tick_ratio_log[last-1]
-               ));
-        end
-        $display("weak window: words %h %h kept", tick_nco_log[last], tick_ratio_log[last]);
-      end
-    end
-    guard_weak = 1'b0;
-    loop_gated = 1'b0;
-  endtask
-
-  // An acquisition start loads every checkpoint, so a weak sum three
-  // records later restores the words of that start.
-  task automatic run_acq_start();
-    real true_carrier, true_ratio;
-    int last, start_nco, start_ratio;
-    true_carrier = 52000.0;
-    true_ratio   = real'(cfg.ratio) * (1.0 - 90.0e-6);
+    true_carrier = 41000.0;
+    true_ratio   = real'(cfg.ratio) * (1.0 + 80.0e-6);
+    loop_frame++;
+    loop_sym = 0;
+    loop_gap_symbol(true_carrier, true_ratio, "P2 after frame change", SLOT_P2, 20, 1'b0);
+    loop_gap_symbol(true_carrier, true_ratio, "P2", SLOT_P2, 1, 1'b1);
     for (int n = 0; n < 3; n++) begin
-      send_loop_symbol(true_carrier, true_ratio, "before acquisition start");
-    end
-    @(negedge clk);
-    acq_start <= 1'b1;
-    @(negedge clk);
-    acq_start <= 1'b0;
-    for (int k = 0; k < 8; k++) begin
-      m_mark_carrier[k] = m_carrier;
-      m_mark_timing[k]  = m_timing;
-    end
-    for (int n = 0; n < 7; n++) begin
-      guard_weak   = (n == 3);
-      guard_summed = guard_weak;
-      loop_gated   = (n >= 3 && n <= 5);
-      loop_gap_symbol(true_carrier, true_ratio,
-                      loop_gated ? "weak sum after start" : "after acquisition start", SLOT_DATA, 1,
-                      1'b1);
-      // the first tick after the start loads the words it stored
-      if (n == 0) begin
-        start_nco   = loop_nco_tick;
-        start_ratio = loop_ratio_tick;
-      end
-      if (n == 4) begin
-        last = tick_nco_log.size() - 1;
-        checks++;
-        if (tick_nco_log[last] != start_nco || tick_ratio_log[last] != start_ratio ||
-            tick_nco_log[last-1] == start_nco) begin
-          fail($sformatf(
-               "weak sum after start: words %h %h, %h %h at the start, %h before the restore",
-               tick_nco_log[last],
-               tick_ratio_log[last],
-               start_nco,
-               start_ratio,
-               tick_nco_log[last-1]
-               ));
-        end
-        $display("weak sum after start: words %h %h restored to %h %h", tick_nco_log[last-1],
-                 tick_ratio_log[last-1], tick_nco_log[last], tick_ratio_log[last]);
+      send_loop_symbol(true_carrier, true_ratio, "P2 noise", SLOT_P2, 1, 0.0, 0.0, 1'b0,
+                       (n == 0) ? 300.0 : 0.0);
+      checks++;
+      if (ref_coherent != (n == 2)) begin
+        fail($sformatf("P2 noise: symbol %0d reads coherent %0d in the reference", n, ref_coherent
+             ));
       end
     end
-    guard_weak   = 1'b0;
-    guard_summed = 1'b0;
-    loop_gated   = 1'b0;
+    checks++;
+    last = tick_nco_log.size() - 1;
+    if (tick_nco_log[last] != tick_nco_log[last-2] || tick_ratio_log[last] != tick_ratio_log[last-2])
+    begin
+      fail($sformatf(
+           "P2 noise: words %h %h after it, %h %h before it",
+           tick_nco_log[last],
+           tick_ratio_log[last],
+           tick_nco_log[last-2],
+           tick_ratio_log[last-2]
+           ));
+    end
+    $display("P2 noise: words %h %h kept", tick_nco_log[last], tick_ratio_log[last]);
+    loop_gap_symbol(true_carrier, true_ratio, "data after P2", SLOT_DATA, 1, 1'b1);
   endtask
 
   // A carrier step of one data carrier inside a symbol leaves its pilots on
@@ -1038,10 +1053,11 @@ module tb_pilot_track;
     m_slip_word = 0;
     slip_unsettled = 1'b0;
     slip_slopes_skip = 1'b0;
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < 2; k++) begin
       m_mark_carrier[k] = 0;
       m_mark_timing[k]  = 0;
     end
+    coherent_gated = 0;
     for (int k = 0; k < LoopCars; k++) begin
       loop_cur_re[k] = 0;
       loop_cur_im[k] = 0;
@@ -1112,9 +1128,11 @@ module tb_pilot_track;
     $display("timing settled at %0d checks", settled_seen);
 
     run_gaps();
-    run_weak();
-    run_weak_alone();
-    run_acq_start();
+    run_fade(25.0, 2, 5, "deep fade");
+    run_fade(12000.0, 3, 3, "noise burst");
+    // noise on every carrier gives the integer check random sums to compare
+    run_fade(25.0, 2, 9, "fade on every carrier", 1'b1);
+    run_p2_noise();
     run_slip();
 
     // held again: nothing moves
@@ -1392,8 +1410,6 @@ module tb_pilot_track;
     int_valid = 1'b0;
     int_off = '0;
     tick_valid = 1'b0;
-    guard_weak = 1'b0;
-    guard_summed = 1'b0;
     acq_start = 1'b0;
     loop_gated = 1'b0;
     tick = '0;

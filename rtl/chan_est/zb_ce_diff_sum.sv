@@ -280,6 +280,15 @@ module zb_ce_diff_sum
   logic signed [ProdW:0] prod_im_q;
   logic signed [AccW-1:0] acc_re_q;
   logic signed [AccW-1:0] acc_im_q;
+  logic signed [ProdW:0] prod_low_re_q;
+  logic signed [ProdW:0] prod_low_im_q;
+  logic signed [ProdW:0] prod_high_re_q;
+  logic signed [ProdW:0] prod_high_im_q;
+  logic prod_use_low_q;
+  logic prod_use_high_q;
+  logic amp_valid_q;
+  logic [ProdW+1:0] amp_q;
+  logic [AccW-1:0] acc_norm_q;
   logic sym_done_q;
   logic emit;
   logic issue;
@@ -291,6 +300,10 @@ module zb_ce_diff_sum
   zb_ce_cell_t ref_high;
   logic signed [ProdW:0] term_re;
   logic signed [ProdW:0] term_im;
+  logic signed [ProdW:0] low_re;
+  logic signed [ProdW:0] low_im;
+  logic signed [ProdW:0] high_re;
+  logic signed [ProdW:0] high_im;
   logic word_shared;
   logic high_shared;
   zb_ce_cell_t op_low;
@@ -389,26 +402,48 @@ module zb_ce_diff_sum
     return (ProdW + 1)'(a.im) * (ProdW + 1)'(b.re) - (ProdW + 1)'(a.re) * (ProdW + 1)'(b.im);
   endfunction
 
-  always_comb begin
-    term_re = '0;
-    term_im = '0;
-    if (read_use_low_q) begin
-      term_re = term_re + dot_term(read_low_q, ref_low);
-      term_im = term_im + cross_term(read_low_q, ref_low);
+  // amplitude of one carrier's term for the norm, max + min / 2
+  function automatic logic [ProdW:0] amplitude(input logic signed [ProdW:0] re,
+                                               input logic signed [ProdW:0] im);
+    logic [ProdW:0] mag_re;
+    logic [ProdW:0] mag_im;
+    mag_re = re[ProdW] ? -re : re;
+    mag_im = im[ProdW] ? -im : im;
+    if (mag_re >= mag_im) begin
+      return mag_re + (mag_im >> 1);
     end
-    if (read_use_high_q) begin
-      term_re = term_re + dot_term(read_high_q, ref_high);
-      term_im = term_im + cross_term(read_high_q, ref_high);
+    return mag_im + (mag_re >> 1);
+  endfunction
+
+  // A shared carrier counts at least NormFloor, the product of two stored
+  // values of about 6 LSB, so that a sum of noise terms rounded to a few
+  // LSB never reads as coherent in pilot tracking.
+  localparam logic [ProdW:0] NormFloor = 32;
+
+  function automatic logic [ProdW:0] carrier_norm(input logic used, input logic signed [ProdW:0] re,
+                                                  input logic signed [ProdW:0] im);
+    logic [ProdW:0] amp;
+    amp = amplitude(re, im);
+    if (!used) begin
+      return '0;
     end
-  end
+    return (amp < NormFloor) ? NormFloor : amp;
+  endfunction
+
+  assign low_re = read_use_low_q ? dot_term(read_low_q, ref_low) : '0;
+  assign low_im = read_use_low_q ? cross_term(read_low_q, ref_low) : '0;
+  assign high_re = read_use_high_q ? dot_term(read_high_q, ref_high) : '0;
+  assign high_im = read_use_high_q ? cross_term(read_high_q, ref_high) : '0;
+  assign term_re = prod_low_re_q + prod_high_re_q;
+  assign term_im = prod_low_im_q + prod_high_im_q;
 
   // The second read of a pair goes out two clocks after the first, in the
   // next read turn, so the writer keeps off the store until it is granted.
   assign pair_hold = pair_first_q || (rd_pend_q && pair_second_q);
   assign diff_busy = rd_pend_q || pair_gap_q || diff_rvalid_i || read_valid_q || prod_valid_q ||
-      sym_done_q;
+      amp_valid_q || sym_done_q;
   assign emit = sym_done_q && !rd_pend_q && !pair_gap_q && !diff_rvalid_i && !read_valid_q &&
-      !prod_valid_q;
+      !prod_valid_q && !amp_valid_q;
 
   // The macro clock-to-output leaves no room for the products, so the read
   // word is registered first. The operands ride along because the next
@@ -445,23 +480,32 @@ module zb_ce_diff_sum
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_pend_q     <= 1'b0;
-      rd_word_q     <= '0;
-      cur_low_q     <= '0;
-      cur_high_q    <= '0;
-      use_low_q     <= 1'b0;
-      use_high_q    <= 1'b0;
-      pair_first_q  <= 1'b0;
-      pair_second_q <= 1'b0;
-      pair_gap_q    <= 1'b0;
-      pair_word_q   <= '0;
-      pair_high_q   <= 1'b0;
-      prod_valid_q  <= 1'b0;
-      prod_re_q     <= '0;
-      prod_im_q     <= '0;
-      acc_re_q      <= '0;
-      acc_im_q      <= '0;
-      sym_done_q    <= 1'b0;
+      rd_pend_q       <= 1'b0;
+      rd_word_q       <= '0;
+      cur_low_q       <= '0;
+      cur_high_q      <= '0;
+      use_low_q       <= 1'b0;
+      use_high_q      <= 1'b0;
+      pair_first_q    <= 1'b0;
+      pair_second_q   <= 1'b0;
+      pair_gap_q      <= 1'b0;
+      pair_word_q     <= '0;
+      pair_high_q     <= 1'b0;
+      prod_valid_q    <= 1'b0;
+      prod_re_q       <= '0;
+      prod_im_q       <= '0;
+      prod_low_re_q   <= '0;
+      prod_low_im_q   <= '0;
+      prod_high_re_q  <= '0;
+      prod_high_im_q  <= '0;
+      prod_use_low_q  <= 1'b0;
+      prod_use_high_q <= 1'b0;
+      amp_valid_q     <= 1'b0;
+      amp_q           <= '0;
+      acc_re_q        <= '0;
+      acc_im_q        <= '0;
+      acc_norm_q      <= '0;
+      sym_done_q      <= 1'b0;
     end else begin
       // read requests
       if (issue && fire) begin
@@ -494,19 +538,35 @@ module zb_ce_diff_sum
       end
       pair_gap_q   <= diff_gnt_i && pair_first_q;
 
-      // products and sums
+      // products, their word sum and amplitudes, then the sums
       prod_valid_q <= read_valid_q && !read_first_q;
       if (read_valid_q) begin
+        prod_use_low_q  <= read_use_low_q;
+        prod_use_high_q <= read_use_high_q;
+        prod_low_re_q   <= low_re;
+        prod_low_im_q   <= low_im;
+        prod_high_re_q  <= high_re;
+        prod_high_im_q  <= high_im;
+      end
+      amp_valid_q <= prod_valid_q;
+      if (prod_valid_q) begin
         prod_re_q <= term_re;
         prod_im_q <= term_im;
+        amp_q <= (ProdW + 2)'(carrier_norm(
+            prod_use_low_q, prod_low_re_q, prod_low_im_q
+        )) + (ProdW + 2)'(carrier_norm(
+            prod_use_high_q, prod_high_re_q, prod_high_im_q
+        ));
       end
 
       if (sym_begin_i) begin
-        acc_re_q <= '0;
-        acc_im_q <= '0;
-      end else if (prod_valid_q) begin
-        acc_re_q <= acc_re_q + AccW'(prod_re_q);
-        acc_im_q <= acc_im_q + AccW'(prod_im_q);
+        acc_re_q   <= '0;
+        acc_im_q   <= '0;
+        acc_norm_q <= '0;
+      end else if (amp_valid_q) begin
+        acc_re_q   <= acc_re_q + AccW'(prod_re_q);
+        acc_im_q   <= acc_im_q + AccW'(prod_im_q);
+        acc_norm_q <= acc_norm_q + AccW'(amp_q);
       end
 
       if (complete_i && diff_emit_q) begin
@@ -531,6 +591,17 @@ module zb_ce_diff_sum
     return shifted[PowW-1:0];
   endfunction
 
+  localparam logic [AccW-1:0] NormMax = AccW'((64'd1 << PowW) - 1);
+
+  function automatic logic [PowW-1:0] scale_norm(input logic [AccW-1:0] sum);
+    logic [AccW-1:0] shifted;
+    shifted = (sum + AccW'(1 << (DiffShift - 1))) >> DiffShift;
+    if (shifted > NormMax) begin
+      return '1;
+    end
+    return shifted[PowW-1:0];
+  endfunction
+
   logic [SeqW-1:0] sym_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -544,9 +615,10 @@ module zb_ce_diff_sum
       end
       diff_valid_o <= emit;
       if (emit) begin
-        diff_o.re  <= scale_sum(acc_re_q);
-        diff_o.im  <= scale_sum(acc_im_q);
-        diff_o.seq <= sym_seq_q;
+        diff_o.re   <= scale_sum(acc_re_q);
+        diff_o.im   <= scale_sum(acc_im_q);
+        diff_o.norm <= scale_norm(acc_norm_q);
+        diff_o.seq  <= sym_seq_q;
       end
     end
   end

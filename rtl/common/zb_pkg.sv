@@ -250,6 +250,7 @@ package zb_pkg;
   typedef struct packed {
     logic signed [PowW-1:0] re;
     logic signed [PowW-1:0] im;
+    logic [PowW-1:0]        norm;  // sum of the term amplitudes
     logic [SeqW-1:0]        seq;
   } zb_diff_t;
 
@@ -358,8 +359,6 @@ package zb_pkg;
     logic signed [MoveW-1:0]  fine_timing;    // guard peak against the window, samples
     logic signed [PhaseW-1:0] frac_off;       // cyclic-prefix correlation phase
     logic [MetricW-1:0]       guard_metric;
-    logic                     guard_weak;     // loop gate, window or sum below loss_threshold
-    logic                     guard_summed;   // guard_weak judges two or more windows
     logic signed [MoveW-1:0]  path_first;     // earliest path against the grid, samples
     logic signed [MoveW-1:0]  path_last;      // latest path against the grid, samples
   } zb_win_stat_t;

@@ -386,16 +386,9 @@ module zb_frame_ctrl
     end
   end
 
-  // the pulses of the copy are not read, the events above count them, and
-  // only pilot tracking reads the loop gate
+  // the pulses of the copy are not read, the events above count them
   logic unused_stat_pulses;
-  assign unused_stat_pulses = ^{
-    win_stat_q.lost,
-    win_stat_q.profile_done,
-    win_stat_q.profile_abort,
-    win_stat_q.guard_weak,
-    win_stat_q.guard_summed
-  };
+  assign unused_stat_pulses = ^{win_stat_q.lost, win_stat_q.profile_done, win_stat_q.profile_abort};
 
   always_comb begin
     for (int i = 0; i < NumStat; i++) begin

@@ -26,6 +26,7 @@ module zb_cp_sum
     output logic signed  [SumW-1:0] rec_im_o,
     output logic signed  [SumW-1:0] rec_hi_re_o,
     output logic signed  [SumW-1:0] rec_hi_im_o,
+    output logic         [SumW-1:0] rec_norm_o,
     output zb_fft_size_e            rec_size_o
 );
 
@@ -371,6 +372,7 @@ module zb_cp_sum
   // Sum
   // ===========================================================================
   localparam logic signed [ProdW-1:0] Half = ProdW'(1) <<< (ProdShift - 1);
+  localparam logic [TermW:0] AmpFloor = 4;
 
   logic signed  [TermW-1:0] term_re;
   logic signed  [TermW-1:0] term_im;
@@ -389,6 +391,13 @@ module zb_cp_sum
   logic signed  [ SumW-1:0] hi_base_im;
   logic                     hi_term;
   zb_fft_size_e             t4_size_q;
+  logic         [TermW-1:0] term_mag_re;
+  logic         [TermW-1:0] term_mag_im;
+  logic                     amp_valid_q;
+  logic         [  TermW:0] amp_q;
+  logic         [  TermW:0] term_amp;
+  logic         [ SumW-1:0] norm_q;
+  logic         [ SumW-1:0] norm_total;
 
   assign term_re = TermW'((t3_re_q + Half) >>> ProdShift);
   assign term_im = TermW'((t3_im_q + Half) >>> ProdShift);
@@ -399,6 +408,32 @@ module zb_cp_sum
   assign hi_base_re = t4_eos_q ? '0 : hi_re_q;
   assign hi_base_im = t4_eos_q ? '0 : hi_im_q;
   assign hi_term = t3_term_q && t3_hi_q;
+
+  // The amplitude of a term is registered before it enters the norm, so the
+  // norm of a symbol is complete one clock after its sums and is read at the
+  // record together with the amplitude still in the register. A term counts
+  // at least AmpFloor, because terms of weak noise round to a few LSB, and a
+  // sum of one or two such terms would otherwise read as coherent.
+  assign term_mag_re = term_re[TermW-1] ? unsigned'(-term_re) : unsigned'(term_re);
+  assign term_mag_im = term_im[TermW-1] ? unsigned'(-term_im) : unsigned'(term_im);
+  assign norm_total = norm_q + (amp_valid_q ? SumW'(amp_q) : '0);
+  assign term_amp = (term_mag_re >= term_mag_im) ?
+      (TermW + 1)'(term_mag_re) + (TermW + 1)'(term_mag_im >> 1) :
+      (TermW + 1)'(term_mag_im) + (TermW + 1)'(term_mag_re >> 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amp_valid_q <= 1'b0;
+      amp_q       <= '0;
+      norm_q      <= '0;
+    end else begin
+      amp_valid_q <= t3_term_q;
+      if (t3_term_q) begin
+        amp_q <= (term_amp < AmpFloor) ? AmpFloor : term_amp;
+      end
+      norm_q <= t4_eos_q ? '0 : norm_total;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,6 +474,7 @@ module zb_cp_sum
   logic signed  [SumW-1:0] rec_im_q;
   logic signed  [SumW-1:0] rec_hi_re_q;
   logic signed  [SumW-1:0] rec_hi_im_q;
+  logic         [SumW-1:0] rec_norm_q;
   zb_fft_size_e            rec_size_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -451,6 +487,7 @@ module zb_cp_sum
       rec_im_q    <= '0;
       rec_hi_re_q <= '0;
       rec_hi_im_q <= '0;
+      rec_norm_q  <= '0;
       rec_size_q  <= FFT_1K;
     end else begin
       rec_valid_q <= t4_eos_q;
@@ -462,6 +499,7 @@ module zb_cp_sum
         rec_im_q    <= t4_flip_q ? -sum_im_q : sum_im_q;
         rec_hi_re_q <= t4_flip_q ? -hi_re_q : hi_re_q;
         rec_hi_im_q <= t4_flip_q ? -hi_im_q : hi_im_q;
+        rec_norm_q  <= norm_total;
         rec_size_q  <= t4_size_q;
       end
     end
@@ -475,6 +513,7 @@ module zb_cp_sum
   assign rec_im_o    = rec_im_q;
   assign rec_hi_re_o = rec_hi_re_q;
   assign rec_hi_im_o = rec_hi_im_q;
+  assign rec_norm_o  = rec_norm_q;
   assign rec_size_o  = rec_size_q;
 
   // ===========================================================================

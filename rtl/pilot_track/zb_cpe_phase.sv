@@ -18,6 +18,7 @@ module zb_cpe_phase
     input  logic signed  [  SumW-1:0] rec_im_i,
     input  logic signed  [  SumW-1:0] rec_hi_re_i,
     input  logic signed  [  SumW-1:0] rec_hi_im_i,
+    input  logic         [  SumW-1:0] rec_norm_i,
     input  zb_fft_size_e              rec_size_i,
     input  logic                      diff_valid_i,
     input  zb_diff_t                  diff_i,
@@ -28,6 +29,7 @@ module zb_cpe_phase
     output logic signed  [PhaseW-1:0] delta_o,
     output logic                      slope_valid_o,
     output logic signed  [PhaseW-1:0] slope_o,
+    output logic                      coherent_o,
     output zb_fft_size_e              size_o
 );
 
@@ -82,13 +84,16 @@ module zb_cpe_phase
   logic signed  [  SumW-1:0] in_re;
   logic signed  [  SumW-1:0] in_im;
   logic                      cordic_valid;
-  logic         [    SumW:0] unused_cordic_mag;
+  logic         [    SumW:0] cordic_mag;
   logic         [PhaseW-1:0] cordic_phase;
   logic                      side_first_q;
   logic                      side_zero_q;
   logic         [  SeqW-1:0] side_seq_q;
   zb_fft_size_e              side_size_q;
   logic                      side_adjacent_q;
+  logic                      side_slope_q;
+  logic         [  SumW+1:0] side_bar_q;
+  logic         [  SumW-1:0] norm;
   logic                      main_valid;
   logic                      inflight_q;
 
@@ -162,7 +167,7 @@ module zb_cpe_phase
       .in_re_i    (in_re),
       .in_im_i    (in_im),
       .out_valid_o(cordic_valid),
-      .out_mag_o  (unused_cordic_mag),
+      .out_mag_o  (cordic_mag),
       .out_phase_o(cordic_phase)
   );
 
@@ -177,6 +182,9 @@ module zb_cpe_phase
     end
   end
 
+  // coherence bar, 1.25 times the norm
+  assign norm = diff_go ? diff_q.norm : rec_norm_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       side_first_q <= 1'b0;
@@ -184,12 +192,16 @@ module zb_cpe_phase
       side_seq_q <= '0;
       side_size_q <= FFT_1K;
       side_adjacent_q <= 1'b0;
+      side_slope_q <= 1'b0;
+      side_bar_q <= '0;
     end else if (go) begin
       side_first_q <= !diff_go && (rec_kind_i == KIND_FIRST);
       side_zero_q <= (in_re == '0) && (in_im == '0);
       side_seq_q <= diff_go ? wait_seq_q : rec_seq_i;
       side_size_q <= diff_go ? wait_size_q : rec_size_i;
       side_adjacent_q <= diff_go ? wait_adjacent_q : rec_adjacent_i;
+      side_slope_q <= slope_start;
+      side_bar_q <= (SumW + 2)'(norm) + (SumW + 2)'(norm >> 2);
     end
   end
 
@@ -248,7 +260,21 @@ module zb_cpe_phase
   logic                      slope_valid_q;
   logic signed  [PhaseW-1:0] slope_q;
   logic         [PhaseW-1:0] angle_hi_q;
+  logic         [    SumW:0] mag_hi_q;
+  logic                      coherent_q;
+  logic                      delta_wait_q;
+  logic                      delta_due;
+  logic                      hi_result;
+  logic                      lo_result;
+  logic         [  SumW+1:0] halves_mag;
   zb_fft_size_e              size_q;
+
+  // The phase step of a symbol with a slope waits for the halves, because
+  // both errors are judged by the magnitudes of the halves.
+  assign delta_due  = main_valid && !side_first_q && !side_zero_q && side_adjacent_q;
+  assign hi_result  = cordic_valid && !inflight_q && (slope_due_q == 2'd2);
+  assign lo_result  = cordic_valid && !inflight_q && (slope_due_q == 2'd1);
+  assign halves_mag = (SumW + 2)'(mag_hi_q) + (SumW + 2)'(cordic_mag);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -267,18 +293,27 @@ module zb_cpe_phase
       slope_valid_q <= 1'b0;
       slope_q       <= '0;
       angle_hi_q    <= '0;
+      mag_hi_q      <= '0;
+      coherent_q    <= 1'b0;
+      delta_wait_q  <= 1'b0;
       size_q        <= FFT_1K;
     end else begin
-      delta_valid_q <= main_valid && !side_first_q && !side_zero_q && side_adjacent_q;
-      slope_valid_q <= cordic_valid && !inflight_q && (slope_due_q == 2'd1);
+      delta_valid_q <= (delta_due && !side_slope_q) || (lo_result && delta_wait_q);
+      slope_valid_q <= lo_result;
       if (main_valid) begin
-        delta_q <= delta;
-        size_q  <= side_size_q;
+        delta_q      <= delta;
+        size_q       <= side_size_q;
+        delta_wait_q <= delta_due && side_slope_q;
+        coherent_q   <= (SumW + 2)'(cordic_mag) >= side_bar_q;
+      end else if (lo_result) begin
+        delta_wait_q <= 1'b0;
+        coherent_q   <= halves_mag >= side_bar_q;
       end
-      if (cordic_valid && !inflight_q && (slope_due_q == 2'd2)) begin
+      if (hi_result) begin
         angle_hi_q <= cordic_phase;
+        mag_hi_q   <= cordic_mag;
       end
-      if (cordic_valid && !inflight_q && (slope_due_q == 2'd1)) begin
+      if (lo_result) begin
         slope_q <= angle_hi_q - cordic_phase;
       end
     end
@@ -288,6 +323,7 @@ module zb_cpe_phase
   assign delta_o = delta_q;
   assign slope_valid_o = slope_valid_q;
   assign slope_o = slope_q;
+  assign coherent_o = coherent_q;
   assign size_o = size_q;
 
   // ===========================================================================

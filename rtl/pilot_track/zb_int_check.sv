@@ -4,28 +4,33 @@
 
 module zb_int_check
   import zb_pkg::*;
+  import zb_pilot_track_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      hold_i,
-    input  logic                      fd_valid_i,
-    input  logic                      fd_ready_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          hold_i,
+    input  logic                          fd_valid_i,
+    input  logic                          fd_ready_i,
     // the check reads the carrier values and a few descriptor fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  zb_fd_beat_t               fd_i,
+    input  zb_fd_beat_t                   fd_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      tag_valid_i,
+    input  logic                          tag_valid_i,
     // only the continual pilot bit of the tag is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  zb_car_tag_t               tag_i,
+    input  zb_car_tag_t                   tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      tick_valid_i,
-    input  logic           [SeqW-1:0] tick_seq_i,
-    output logic                      apply_o,
-    output logic signed    [NcoW-1:0] step_o,
-    output logic                      busy_o,
-    output logic                      moved_o,
-    output zb_track_stat_t            stat_o
+    input  logic                          tick_valid_i,
+    input  logic           [    SeqW-1:0] tick_seq_i,
+    // a slip needs at least this power at the shifted positions
+    input  logic           [CpPowerW-1:0] floor_i,
+    output logic                          power_valid_o,
+    output logic           [CpPowerW-1:0] power_o,
+    output logic                          apply_o,
+    output logic signed    [    NcoW-1:0] step_o,
+    output logic                          busy_o,
+    output logic                          moved_o,
+    output zb_track_stat_t                stat_o
 );
 
   `include "zb_assert.svh"
@@ -33,7 +38,7 @@ module zb_int_check
   localparam int AmpW = FdW + 1;
   localparam int PowShift = 8;
   localparam int CpPowW = 2 * AmpW - PowShift;
-  localparam int SumW = CpPowW + 10;
+  localparam int SumW = CpPowerW;
   localparam int NumShifts = 5;
   localparam int OffW = 8;
 
@@ -220,6 +225,7 @@ module zb_int_check
   logic         [ SumW-1:0] cmp_a;
   logic         [ SumW-1:0] cmp_b;
   logic                     greater;
+  logic                     above_floor;
   logic                     dec_last;
 
   always_comb begin
@@ -241,7 +247,8 @@ module zb_int_check
     end
   end
 
-  assign greater  = cmp_a > cmp_b;
+  assign greater = cmp_a > cmp_b;
+  assign above_floor = final_q[best_q] >= floor_i;
   assign dec_last = dec_q && (step_q == StepW'(StepMargin));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -292,7 +299,7 @@ module zb_int_check
   logic                      apply;
   logic           [     4:0] word_shift;
 
-  assign winner = (best_q != 3'd2 && greater) ? best_q : 3'd2;
+  assign winner = (best_q != 3'd2 && greater && above_floor) ? best_q : 3'd2;
   assign winner_off = OffW'(signed'({1'b0, winner}) - 4'sd2);
   assign seq_after = dec_seq_q - wait_seq_q;
   assign muted = pend_q || (wait_q && seq_after[SeqW-1]);
@@ -343,11 +350,13 @@ module zb_int_check
 
   // A symbol whose pilots may sit off their positions, from the first
   // nonzero winner until the corrected symbols arrive
-  assign busy_o  = pend_q || wait_q || (hist_valid_q && (hist_q != 3'd2));
+  assign busy_o = pend_q || wait_q || (hist_valid_q && (hist_q != 3'd2));
   assign moved_o = dec_last && checked && (winner != 3'd2);
+  assign power_valid_o = dec_last && checked;
+  assign power_o = final_q[2];
   assign apply_o = apply;
-  assign step_o  = step_word_q;
-  assign stat_o  = stat_q;
+  assign step_o = step_word_q;
+  assign stat_o = stat_q;
 
   // ===========================================================================
   // Assertions

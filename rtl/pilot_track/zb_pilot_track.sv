@@ -33,8 +33,6 @@ module zb_pilot_track
     input  logic                        int_valid_i,
     input  logic signed    [       7:0] int_off_i,
     // slot boundaries
-    input  logic                        guard_weak_i,
-    input  logic                        guard_summed_i,
     input  logic                        acq_start_i,
     input  logic                        tick_valid_i,
     // boundaries matter here, and the sequence number of their descriptors
@@ -67,6 +65,7 @@ module zb_pilot_track
   logic signed  [PowW-1:0] rec_im;
   logic signed  [PowW-1:0] rec_hi_re;
   logic signed  [PowW-1:0] rec_hi_im;
+  logic         [PowW-1:0] rec_norm;
   zb_fft_size_e            rec_size;
 
   zb_cp_sum u_cp_sum (
@@ -85,6 +84,7 @@ module zb_pilot_track
       .rec_im_o      (rec_im),
       .rec_hi_re_o   (rec_hi_re),
       .rec_hi_im_o   (rec_hi_im),
+      .rec_norm_o    (rec_norm),
       .rec_size_o    (rec_size)
   );
 
@@ -95,6 +95,7 @@ module zb_pilot_track
   logic signed  [PhaseW-1:0] delta;
   logic                      slope_valid;
   logic signed  [PhaseW-1:0] slope;
+  logic                      coherent;
   zb_fft_size_e              size;
 
   zb_cpe_phase u_cpe_phase (
@@ -108,6 +109,7 @@ module zb_pilot_track
       .rec_im_i      (rec_im),
       .rec_hi_re_i   (rec_hi_re),
       .rec_hi_im_i   (rec_hi_im),
+      .rec_norm_i    (rec_norm),
       .rec_size_i    (rec_size),
       .diff_valid_i  (diff_valid_i),
       .diff_i        (diff_i),
@@ -117,51 +119,40 @@ module zb_pilot_track
       .delta_o       (delta),
       .slope_valid_o (slope_valid),
       .slope_o       (slope),
+      .coherent_o    (coherent),
       .size_o        (size)
   );
 
   // ===========================================================================
   // Loop filters
   // ===========================================================================
-  logic signed [  NcoW-1:0] carrier;
+  logic signed [NcoW-1:0] carrier;
   logic signed [RatioW-1:0] timing;
 
   // ===========================================================================
   // Loop gate
   // ===========================================================================
-  // The loops skip the errors of a symbol with a weak guard metric and of
-  // symbols whose pilots may have slipped. A loop error comes up to two
-  // symbols after the guard metric of its symbol, so the gate stays for two
-  // more symbols after the metric recovers, and for one more symbol after a
-  // slip has been removed, whose sum still pairs it with a slipped symbol.
-  // Judgements that come after the errors they concern restore checkpoints
-  // in the loop filters instead. A window judged alone comes before the
-  // errors of its symbol, so only a weak sum of windows restores.
-  localparam int WeakHoldSyms = 2;
-  localparam int WeakCountW = $clog2(WeakHoldSyms + 1);
-
-  logic                  slip_busy;
-  logic                  slip_moved;
-  logic                  slip_restore_q;
-  logic [WeakCountW-1:0] weak_left_q;
-  logic                  slip_left_q;
-  logic                  sym_gate_q;
-  logic                  slip_gate;
-  logic                  loop_gate;
+  // The loops skip the errors of a symbol whose own sum is not coherent,
+  // which holds noise or slipped pilots on either side, and of symbols whose
+  // pilots may have slipped. The symbol after a removed slip is gated too,
+  // because its sum still pairs it with a slipped symbol. The decision on a
+  // slip comes after the errors of a part-slipped symbol, so it restores a
+  // checkpoint in the loop filters.
+  logic slip_busy;
+  logic slip_moved;
+  logic slip_restore_q;
+  logic slip_left_q;
+  logic sym_gate_q;
+  logic slip_gate;
+  logic loop_gate;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      weak_left_q <= '0;
       slip_left_q <= 1'b0;
       sym_gate_q  <= 1'b0;
     end else if (rec_valid) begin
-      sym_gate_q  <= guard_weak_i || (weak_left_q != '0) || slip_busy || slip_left_q;
+      sym_gate_q  <= slip_busy || slip_left_q;
       slip_left_q <= slip_busy;
-      if (guard_weak_i) begin
-        weak_left_q <= WeakCountW'(WeakHoldSyms);
-      end else if (weak_left_q != '0) begin
-        weak_left_q <= weak_left_q - 1'b1;
-      end
     end
   end
 
@@ -175,7 +166,7 @@ module zb_pilot_track
   end
 
   assign slip_gate = slip_busy || slip_left_q;
-  assign loop_gate = sym_gate_q || guard_weak_i || slip_busy;
+  assign loop_gate = sym_gate_q || slip_busy || !coherent;
 
   zb_track_loops u_track_loops (
       .clk_i         (clk_i),
@@ -184,7 +175,6 @@ module zb_pilot_track
       .gate_i        (loop_gate),
       .acq_start_i   (acq_start_i),
       .record_i      (rec_valid),
-      .weak_restore_i(rec_valid && guard_weak_i && guard_summed_i),
       .slip_restore_i(slip_restore_q),
       .cfg_ratio_i   (cfg_i.ratio),
       .delta_valid_i (delta_valid),
@@ -199,25 +189,55 @@ module zb_pilot_track
   // ===========================================================================
   // Integer carrier check
   // ===========================================================================
-  logic                   slip_apply;
-  logic signed [NcoW-1:0] slip_step;
+  logic                       slip_apply;
+  logic signed [    NcoW-1:0] slip_step;
+  logic                       power_valid;
+  logic        [CpPowerW-1:0] power;
+  logic        [CpPowerW-1:0] power_pend_q;
+  logic                       power_pend_valid_q;
+  logic        [CpPowerW-1:0] power_ref_q;
+
+  // Reference power of the CP positions, from the newest checked symbol
+  // whose slope came from a coherent sum. A winner other than 0 needs half
+  // of it at the shifted positions, so that symbols of weak noise inside a
+  // fade, whose powers are only compared with each other, declare no slip.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_pend_q       <= '0;
+      power_pend_valid_q <= 1'b0;
+      power_ref_q        <= '0;
+    end else begin
+      if (power_valid) begin
+        power_pend_q       <= power;
+        power_pend_valid_q <= 1'b1;
+      end else if (slope_valid) begin
+        power_pend_valid_q <= 1'b0;
+      end
+      if (slope_valid && coherent && power_pend_valid_q) begin
+        power_ref_q <= power_pend_q;
+      end
+    end
+  end
 
   zb_int_check u_int_check (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .hold_i      (cfg_i.hold_loops),
-      .fd_valid_i  (fd_valid_i),
-      .fd_ready_i  (fd_ready_i),
-      .fd_i        (fd_i),
-      .tag_valid_i (tag_valid_i),
-      .tag_i       (tag_i),
-      .tick_valid_i(tick_valid_i),
-      .tick_seq_i  (tick_i.desc.seq),
-      .apply_o     (slip_apply),
-      .step_o      (slip_step),
-      .busy_o      (slip_busy),
-      .moved_o     (slip_moved),
-      .stat_o      (stat_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .hold_i       (cfg_i.hold_loops),
+      .fd_valid_i   (fd_valid_i),
+      .fd_ready_i   (fd_ready_i),
+      .fd_i         (fd_i),
+      .tag_valid_i  (tag_valid_i),
+      .tag_i        (tag_i),
+      .tick_valid_i (tick_valid_i),
+      .tick_seq_i   (tick_i.desc.seq),
+      .floor_i      (power_ref_q >> 1),
+      .power_valid_o(power_valid),
+      .power_o      (power),
+      .apply_o      (slip_apply),
+      .step_o       (slip_step),
+      .busy_o       (slip_busy),
+      .moved_o      (slip_moved),
+      .stat_o       (stat_o)
   );
 
   // ===========================================================================

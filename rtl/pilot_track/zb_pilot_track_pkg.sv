@@ -4,6 +4,9 @@
 
 package zb_pilot_track_pkg;
 
+  // CP power sums of the integer check, exact for 1024 pilots
+  localparam int CpPowerW = 2 * (zb_pkg::FdW + 1) - 8 + 10;
+
   // how the common phase of a symbol is formed
   typedef enum logic [1:0] {
     KIND_FIRST = 2'd0,  // no previous symbol, phase 0

@@ -12,7 +12,6 @@ module zb_track_loops
     // checkpoints at each record, restored by a late judgement
     input  logic                      acq_start_i,
     input  logic                      record_i,
-    input  logic                      weak_restore_i,
     input  logic                      slip_restore_i,
     input  logic         [RatioW-1:0] cfg_ratio_i,
     input  logic                      delta_valid_i,
@@ -43,30 +42,24 @@ module zb_track_loops
   // ===========================================================================
   // Checkpoints
   // ===========================================================================
-  // Entry 0 holds the loops as they were at the newest record. A weak record
-  // restores entry 7, the values before the updates of the eight symbols
-  // before it, and a first slipped symbol restores entry 1, the values
-  // before the update of the symbol before it. Every newer entry takes the
-  // restored values, so a later restore cannot bring a removed update back.
-  // A weak record reads entry 7 before the shift and then fills all eight,
-  // which is the shift with the restored values stored.
-  localparam int Checkpoints = 8;
-  localparam int SlipMark = 1;
+  // Entry 0 holds the loops as they were at the newest record and entry 1
+  // those at the record before. A first slipped symbol restores entry 1, the
+  // values before the update of the symbol before it, and entry 0 takes the
+  // same values, so a later restore cannot bring a removed update back.
+  localparam int Checkpoints = 2;
 
   logic signed [  NcoW-1:0] carrier_q;
   logic signed [RatioW-1:0] timing_q;
   logic signed [  NcoW-1:0] carrier_mark_q[Checkpoints];
   logic signed [RatioW-1:0] timing_mark_q [Checkpoints];
   logic                     restore;
-  logic        [       2:0] restore_depth;
   logic signed [  NcoW-1:0] carrier_back;
   logic signed [RatioW-1:0] timing_back;
 
-  // an acquisition start loads every entry, so the oldest one restores to it
-  assign restore       = !hold_i && !acq_start_i && (weak_restore_i || slip_restore_i);
-  assign restore_depth = weak_restore_i ? 3'(Checkpoints - 1) : 3'(SlipMark);
-  assign carrier_back  = carrier_mark_q[restore_depth];
-  assign timing_back   = timing_mark_q[restore_depth];
+  // an acquisition start loads both entries, so a restore returns to it
+  assign restore      = !hold_i && !acq_start_i && slip_restore_i;
+  assign carrier_back = carrier_mark_q[Checkpoints-1];
+  assign timing_back  = timing_mark_q[Checkpoints-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,12 +73,8 @@ module zb_track_loops
         timing_mark_q[k]  <= timing_q;
       end
     end else if (restore) begin
-      for (int k = 0; k < Checkpoints; k++) begin
-        if (3'(k) <= restore_depth) begin
-          carrier_mark_q[k] <= carrier_back;
-          timing_mark_q[k]  <= timing_back;
-        end
-      end
+      carrier_mark_q[0] <= carrier_back;
+      timing_mark_q[0]  <= timing_back;
     end else if (record_i) begin
       carrier_mark_q[0] <= carrier_q;
       timing_mark_q[0]  <= timing_q;
@@ -189,7 +178,6 @@ module zb_track_loops
   // Assertions
   // ===========================================================================
   `ZB_ASSERT_NEVER(hold_moves_carrier, $past(hold_i) && $past(rst_ni) && $changed(carrier_o))
-  `ZB_ASSERT_NEVER(restore_clash, weak_restore_i && slip_restore_i)
   `ZB_ASSERT_NEVER(update_after_restore,
                    restored_q && !restore && ((delta_valid_i && !update_hold) || product_valid_q))
 

@@ -257,8 +257,6 @@ module zb_ofdm_top
       .frac_en_i       (frac_en),
       .int_valid_i     (int_valid),
       .int_off_i       (int_off),
-      .guard_weak_i    (win_stat.guard_weak),
-      .guard_summed_i  (win_stat.guard_summed),
       .acq_start_i     (acq_start),
       .tick_valid_i    (tick_valid),
       .tick_i          (tick),

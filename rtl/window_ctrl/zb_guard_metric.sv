@@ -35,7 +35,11 @@ module zb_guard_metric
     input  logic          [StrideLogW-1:0] track_stride_log_i,
     input  logic          [           7:0] loss_syms_i,
     input  logic          [   MetricW-1:0] loss_thresh_i,
-    output zb_win_stat_t                   stat_o
+    output zb_win_stat_t                   stat_o,
+    // mean path delay of the published windows
+    input  logic                           prefix_clear_i,
+    output logic                           prefix_valid_o,
+    output logic signed   [     MoveW-1:0] prefix_mean_o
 );
 
   `include "zb_assert.svh"
@@ -431,6 +435,20 @@ module zb_guard_metric
       .loss_syms_i   (loss_syms_i),
       .loss_thresh_i (loss_thresh_i),
       .stat_o        (stat_o)
+  );
+
+  zb_guard_prefix u_prefix (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(prefix_clear_i),
+      .void_i (clear_i),
+      .busy_i (!track_idle),
+      .bin_i  (track_read_bin),
+      .re_i   (read_re[TrackBinSumW-1:0]),
+      .im_i   (read_im[TrackBinSumW-1:0]),
+      .glen_i (track_glen_i),
+      .valid_o(prefix_valid_o),
+      .mean_o (prefix_mean_o)
   );
 
   // ===========================================================================

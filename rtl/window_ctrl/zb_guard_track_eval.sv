@@ -56,7 +56,6 @@ module zb_guard_track_eval
   localparam int LossSumW = MoveSumW + 3;
   localparam int TermsW = 14;
   localparam int ScoreW = 2 * MetricW + TermsW;
-  localparam int GateTerms = 64;
 
   typedef enum logic [3:0] {
     TRACK_IDLE,
@@ -271,54 +270,32 @@ module zb_guard_track_eval
   // standard deviations above zero: 2 |M| / F * sqrt(windows * G / s) below
   // it. Noise alone gives the same spread at every guard, so one threshold
   // serves all. The loss test takes the last eight published windows summed
-  // coherently. The loop gate takes the newest window alone where it holds
-  // 64 terms or more, and otherwise the loss sum with the windows it holds.
-  logic                       publish;
-  zb_win_stat_t               stat_q;
-  logic         [        7:0] weak_count_q;
-  logic         [        7:0] weak_next;
-  logic                       score_sum;
-  logic         [MetricW-1:0] score_quot;
-  logic         [    HistW:0] score_windows;
-  logic         [ TermsW-1:0] terms;
-  logic         [ ScoreW-1:0] score;
-  logic         [ ScoreW-1:0] bar;
-  logic                       below_bar;
-  logic                       below_threshold;
-  logic                       window_weak_q;
-  logic                       gate_on_sum;
-  logic         [  JW+14-1:0] peak_pos;
-  logic signed  [  MoveW-1:0] fine_timing;
+  // coherently.
+  logic                      publish;
+  zb_win_stat_t              stat_q;
+  logic         [       7:0] weak_count_q;
+  logic         [       7:0] weak_next;
+  logic         [TermsW-1:0] terms;
+  logic         [ScoreW-1:0] score;
+  logic         [ScoreW-1:0] bar;
+  logic                      below_threshold;
+  logic         [ JW+14-1:0] peak_pos;
+  logic signed  [ MoveW-1:0] fine_timing;
 
   assign publish = (state_q == TRACK_PUBLISH) && !clear_i;
 
-  // one multiplier, the window alone while the sum is divided
-  assign score_sum = state_q == TRACK_PUBLISH;
-  assign score_quot = score_sum ? div_quot_q : metric_q;
-  assign score_windows = score_sum ? (HistW + 1)'(hist_n_q) + 1'b1 : (HistW + 1)'(1);
-  assign gate_on_sum = (glen_i >> stride_log_i) < GuardLenW'(GateTerms);
-  assign terms = (glen_i >> stride_log_i) * TermsW'(score_windows);
-  assign score = ScoreW'(score_quot) * ScoreW'(score_quot) * ScoreW'(terms);
-  assign bar = (ScoreW'(loss_thresh_i) * ScoreW'(loss_thresh_i)) << 8;
-  assign below_bar = score < bar;
   // a sum of fewer windows is never weak, so a new run cannot fire at once
-  assign below_threshold = below_bar && (hist_n_q == HistW'(LossWins - 1));
+  assign terms = (glen_i >> stride_log_i) * TermsW'(LossWins);
+  assign score = ScoreW'(div_quot_q) * ScoreW'(div_quot_q) * ScoreW'(terms);
+  assign bar = (ScoreW'(loss_thresh_i) * ScoreW'(loss_thresh_i)) << 8;
+  assign below_threshold = (score < bar) && (hist_n_q == HistW'(LossWins - 1));
   assign weak_next = (weak_count_q == '1) ? weak_count_q : weak_count_q + 1'b1;
   assign peak_pos = (JW + 14)'(best_j_q) * (JW + 14)'(glen_i);
   assign fine_timing = MoveW'(peak_pos >> 3) - MoveW'(glen_i >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_weak_q <= 1'b1;
-    end else if (state_q == TRACK_LOSS_WAIT) begin
-      window_weak_q <= below_bar;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      // loops closed until the first window
-      stat_q       <= '{guard_weak: 1'b1, default: '0};
+      stat_q       <= '0;
       weak_count_q <= '0;
       hist_n_q     <= '0;
       for (int k = 0; k < LossWins - 1; k++) begin
@@ -335,8 +312,6 @@ module zb_guard_track_eval
         stat_q.fine_timing  <= fine_timing;
         stat_q.frac_off     <= -best_phase_q;
         stat_q.guard_metric <= metric_q;
-        stat_q.guard_weak   <= gate_on_sum ? below_bar : window_weak_q;
-        stat_q.guard_summed <= gate_on_sum && (hist_n_q != '0);
         hist_re_q[0]        <= best_re_q;
         hist_im_q[0]        <= best_im_q;
         hist_e_q[0]         <= best_e_q;
@@ -368,7 +343,5 @@ module zb_guard_track_eval
   // Assertions
   // ===========================================================================
   `ZB_ASSERT_KNOWN(lost_known, stat_o.lost)
-  `ZB_ASSERT_KNOWN(guard_weak_known, stat_o.guard_weak)
-  `ZB_ASSERT_KNOWN(guard_summed_known, stat_o.guard_summed)
 
 endmodule
