@@ -30,6 +30,7 @@ rtl/window_ctrl/zb_guard_pkg.sv
 rtl/window_ctrl/zb_guard_cordic.sv
 rtl/window_ctrl/zb_guard_track_eval.sv
 rtl/window_ctrl/zb_guard_place.sv
+rtl/window_ctrl/zb_guard_prefix.sv
 rtl/window_ctrl/zb_guard_metric.sv
 rtl/window_ctrl/zb_guard_pipe.sv
 rtl/window_ctrl/zb_guard_cand.sv

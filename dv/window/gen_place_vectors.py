@@ -63,8 +63,10 @@ class Placer:
             return self.offset - self.advance + self.zone_advance
         return max(self.offset - self.last_guard, min(self.offset + self.last_guard, -self.earliest))
 
-    def job(self, values, size, guard, spacing_log2, grid_last, threshold, miso=False):
-        """One job on the grid values; returns (done, path_first, path_last).
+    def job(self, values, size, guard, spacing_log2, grid_last, threshold, prefix_mean,
+            miso=False):
+        """One job on the grid values and the prefix mean dm (samples from the
+        slot boundary); returns (done, path_first, path_last).
 
         A done job also sets self.earliest, the peak of its earliest path
         against the grid."""
@@ -91,24 +93,46 @@ class Placer:
 
         e = SIZE_CODES[size] - spacing_log2 - decim
         move = self.offset - self.reference
-        r = ((g_len >> 1) if self.placed else self.advance) - move
+        r = prefix_mean + self.advance + self.reference
         ref_bin = (3 * r * 64) >> (e + 6)
         limit = threshold * strongest
-        hits = [q for q in range(BINS) if (power[(ref_bin + q) % BINS] << 16) >= limit]
+        scan = [power[(ref_bin + q) % BINS] for q in range(BINS)]
+        hits = [q for q in range(BINS) if (scan[q] << 16) >= limit]
         cap = min(CAP_AXIS, (CAP_GUARD * g_len + CAP_LOBES) >> (e + 4))
-        fit = None
+
+        # hit sums of the second pass
+        total = sum(scan[q] for q in hits)
+        upto = []
+        running = 0
+        for q in range(BINS):
+            if q in hits:
+                running += scan[q]
+            upto.append(running)
+        moment = sum(upto)
+
+        # readings: inner gaps in scan order, then the outer gap
+        readings = []
         for before, after in zip(hits, hits[1:]):
             if BINS - (after - before) <= cap:
-                fit = (before, after)
-        if fit is not None:
-            first, last = fit[1] - BINS, fit[0]
-        elif hits[-1] - hits[0] <= cap:
-            first, last = hits[0], hits[-1]
-            if hits[0] + hits[-1] >= BINS:
+                readings.append((upto[before], after - BINS, before))
+        if hits[-1] - hits[0] <= cap:
+            readings.append((total, hits[0], hits[-1]))
+        if not readings:
+            return False, None, None
+        best = None
+        for under, first, last in readings:
+            cost = BINS * under - moment
+            if cost >= 512 * total:
+                cost -= BINS * total
                 first -= BINS
                 last -= BINS
-        else:
-            return False, None, None
+            elif cost < -512 * total:
+                cost += BINS * total
+                first += BINS
+                last += BINS
+            if best is None or abs(cost) < best[0]:
+                best = (abs(cost), first, last)
+        _, first, last = best
 
         # peak of the earliest path, from the first bin of the arc within
         # 9 dB of the strongest
@@ -212,6 +236,17 @@ CASES = [
     ("k32_gi19_path", 255, "32K", "19/128", 1, [(270, 1.0)], 0x0800),
     ("k32_gi19_echo", None, "32K", "19/128", 1, [(270, 1.0), (3270, 0.316j)], 0x0800),
     ("k32_gi19_early", None, "32K", "19/128", 1, [(-100, 1.0), (2900, 0.316j)], 0x0800),
+    # axis shorter than two guards: a 0 dB echo at 90 percent of the guard
+    # with the grid on the first path, and a pre-echo 6 dB down with the
+    # grid on the main path, each read again after its placement
+    ("k2_gi4_echo", 256, "2K", "1/4", 0, [(256, 1.0), (717, 1j)], 0x0800),
+    ("k2_gi4_again", None, "2K", "1/4", 0, [(256, 1.0), (717, 1j)], 0x0800),
+    ("k16_gi4_pre", 128, "16K", "1/4", 0, [(-3558, 0.5j), (128, 1.0)], 0x0800),
+    ("k16_gi4_again", None, "16K", "1/4", 0, [(-3558, 0.5j), (128, 1.0)], 0x0800),
+    # the same with the grid just before the first path and just after the
+    # main path, where a reading through the grid takes the alias
+    ("k2_gi4_late", 256, "2K", "1/4", 0, [(262, 1.0), (723, 1j)], 0x0800),
+    ("k16_gi4_early", 128, "16K", "1/4", 0, [(-3578, 0.5j), (108, 1.0)], 0x0800),
 ]
 
 # MISO cases: second transmitter paths of each
@@ -233,10 +268,39 @@ CASES += [
 ]
 
 
+def prefix_stream(paths, advance, rng, size="1K", guard="1/4", symbols=8, rms=1200.0):
+    """One period of a time-domain stream of random symbols with their
+    cyclic prefixes, through paths given as in CASES, so that the tracking
+    windows of a grid that starts at index 0 see them at delay - advance."""
+    n = 1024 << SIZE_CODES[size]
+    g_len = guard_len(size, guard)
+    parts = []
+    for _ in range(symbols):
+        cells = (rng.integers(0, 2, n) * 2 - 1) + 1j * (rng.integers(0, 2, n) * 2 - 1)
+        body = np.fft.ifft(cells) * np.sqrt(n) * rms / np.sqrt(2)
+        parts.append(np.concatenate([body[-g_len:], body]))
+    x = np.concatenate(parts)
+    y = np.zeros(len(x), dtype=complex)
+    for delay, gain in paths:
+        y += gain * np.roll(x, delay - advance)
+    y += 0.02 * rms * (rng.standard_normal(len(y)) + 1j * rng.standard_normal(len(y)))
+    re = np.clip(np.round(y.real), -8191, 8191).astype(int)
+    im = np.clip(np.round(y.imag), -8191, 8191).astype(int)
+    return re, im
+
+
+def prefix_mean(paths, advance):
+    """Power-weighted mean delay from the slot boundary, as the tracking
+    windows measure it (section 7.5)."""
+    weights = [abs(gain) ** 2 for _, gain in paths]
+    return int(round(sum(w * delay for w, (delay, _) in zip(weights, paths)) / sum(weights))) - advance
+
+
 def main(outdir):
     os.makedirs(outdir, exist_ok=True)
     rng = np.random.default_rng(29)
     placer = None
+    mean = 0
     with open(os.path.join(outdir, "place_cases.txt"), "w") as index:
         for seq, (name, advance, size, guard, sl, paths, threshold) in enumerate(CASES):
             if advance is not None:
@@ -254,15 +318,23 @@ def main(outdir):
             if name == "slip_grid":
                 _, wrong = grid_values(size, sl, [], rng, amplitude=1.0, noise=3000.0)
                 values = [wrong[g] if g % 4 == 0 else values[g] for g in range(len(values))]
-            done, first, last = placer.job(values, size, guard, sl, grid_last, threshold, miso)
+            if paths:
+                mean = prefix_mean(list(paths) + MISO_PATHS.get(name, []), placer.advance)
+            done, first, last = placer.job(values, size, guard, sl, grid_last, threshold, mean,
+                                           miso)
             with open(os.path.join(outdir, name + ".txt"), "w") as handle:
                 for re, im in values:
                     handle.write("%04x %04x\n" % (re & 0xFFFF, im & 0xFFFF))
-            index.write("%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+            index.write("%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                 name, 1 if advance is not None else 0, advance or 0, SIZE_CODES[size],
                 GUARD_CODES[guard], sl, grid_last, (seq % 16) * 8, threshold, int(done),
                 first if done else 0, last if done else 0, placer.offset, int(miso),
-                placer.miso_reference()))
+                placer.miso_reference(), mean))
+            if name == "q90_late":
+                re, im = prefix_stream(paths, advance, np.random.default_rng(31))
+                with open(os.path.join(outdir, "q90_late_td.txt"), "w") as handle:
+                    for sample_re, sample_im in zip(re, im):
+                        handle.write("%04x %04x\n" % (sample_re & 0x3FFF, sample_im & 0x3FFF))
             print("%-14s done %d paths %s..%s offset %d reference %d" % (
                 name, done, first, last, placer.offset, placer.miso_reference()))
 

@@ -24,6 +24,8 @@ module tb_win_place;
   logic                     relatch;
   logic         [ SeqW-1:0] next_seq;
   logic                     ref_pending;
+  logic                     prefix_valid;
+  logic signed  [MoveW-1:0] prefix_mean;
   logic         [     13:0] advance;
   logic         [     13:0] zone_advance;
   zb_aux_req_t              aux_req;
@@ -49,25 +51,26 @@ module tb_win_place;
   end
 
   zb_delay_profile u_profile (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg_i      (cfg),
-      .dp_valid_i (dp_valid),
-      .dp_i       (dp),
-      .run_i      (run),
-      .settled_i  (settled),
-      .last_i     (last),
-      .restart_i  (restart),
-      .relatch_i  (relatch),
-      .next_seq_i (next_seq),
-      .advance_i  (advance),
-      .move_i     (move),
-      .placed_i   (placed),
-      .aux_o      (aux_req),
-      .aux_i      (aux_rsp),
-      .res_valid_o(res_valid),
-      .res_o      (res),
-      .abort_o    (abort)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg),
+      .dp_valid_i    (dp_valid),
+      .dp_i          (dp),
+      .run_i         (run),
+      .settled_i     (settled),
+      .last_i        (last),
+      .restart_i     (restart),
+      .relatch_i     (relatch),
+      .next_seq_i    (next_seq),
+      .prefix_valid_i(prefix_valid),
+      .prefix_mean_i (prefix_mean),
+      .advance_i     (advance),
+      .ref_offset_i  (ref_offset),
+      .aux_o         (aux_req),
+      .aux_i         (aux_rsp),
+      .res_valid_o   (res_valid),
+      .res_o         (res),
+      .abort_o       (abort)
   );
 
   zb_win_place u_place (
@@ -244,19 +247,20 @@ module tb_win_place;
   // ===========================================================================
   int kept_offset;
   int kept_ref;
+  int kept_mean;
 
   task automatic run_vectors(input string dir);
     int index;
     string name;
     int restart_flag, adv, size, guard, sl, grid_last, seq, threshold, exp_done;
-    int exp_first, exp_last, exp_offset, miso, exp_ref;
+    int exp_first, exp_last, exp_offset, miso, exp_ref, exp_mean;
     int dones_before;
 
     index = $fopen({dir, "/place_cases.txt"}, "r");
     if (index == 0) $fatal(1, "no place_cases.txt in %s", dir);
     while ($fscanf(
         index,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         name,
         restart_flag,
         adv,
@@ -271,9 +275,11 @@ module tb_win_place;
         exp_last,
         exp_offset,
         miso,
-        exp_ref
-    ) == 15) begin
+        exp_ref,
+        exp_mean
+    ) == 16) begin
       load_values(dir, name, grid_last);
+      prefix_mean = MoveW'(exp_mean);
       if (restart_flag != 0) pulse_restart(adv);
       cfg.dp_threshold = 16'(threshold);
       last = symbol(size, guard, seq, 0);
@@ -313,6 +319,7 @@ module tb_win_place;
       if (name == "q90_late") begin
         kept_offset = exp_offset;
         kept_ref = exp_ref;
+        kept_mean = exp_mean;
       end
       $display("case %-14s paths %0d..%0d offset %0d reference %0d", name, path_first, path_last,
                offset, ref_next);
@@ -350,8 +357,9 @@ module tb_win_place;
     logic signed [MoveW-1:0] offset_before;
 
     load_values(dir, "q90_late", 284);
+    prefix_mean = MoveW'(kept_mean);
     cfg.dp_threshold = 16'h0800;
-    cfg.dp_interval  = 8'd8;
+    cfg.dp_interval = 8'd8;
     pulse_restart(128);
 
     // a P1 peak in mid-load, then in mid-transform
@@ -520,6 +528,7 @@ module tb_win_place;
     int dones_before;
 
     load_values(dir, "q90_late", 284);
+    prefix_mean = MoveW'(kept_mean);
     cfg.dp_threshold = 16'h0800;
     cfg.dp_interval = 8'd8;
     next_seq = '0;
@@ -590,6 +599,51 @@ module tb_win_place;
   endtask
 
   // ===========================================================================
+  // Reference held for the prefix mean
+  // ===========================================================================
+  // Without sixteen published prefix windows the job keeps its bins and the aux
+  // transform, and reads them once the prefix mean is valid.
+  task automatic run_prefix_wait(input string dir);
+    int dones_before;
+    logic signed [MoveW-1:0] first_before;
+    logic signed [MoveW-1:0] last_before;
+
+    first_before = path_first;
+    last_before  = path_last;
+    load_values(dir, "q90_late", 284);
+    prefix_mean = MoveW'(kept_mean);
+    cfg.dp_threshold = 16'h0800;
+    cfg.dp_interval = 8'd8;
+    next_seq = '0;
+    last = symbol(0, 6, 0, 0);
+    pulse_restart(128);
+    prefix_valid = 1'b0;
+    dones_before = dones;
+    send_symbol(0, 6, 0, 284, 0, -1);
+    repeat (20000) @(negedge clk_i);
+    checks++;
+    if (dones != dones_before || !aux_req.req || !lent_q) begin
+      fail($sformatf(
+           "job without a prefix mean: %0d profiles, request %0d, lent %0d",
+           dones - dones_before,
+           aux_req.req,
+           lent_q
+           ));
+    end
+    prefix_valid = 1'b1;
+    wait_idle();
+    checks++;
+    if (dones != dones_before + 1 || offset !== MoveW'(kept_offset)) begin
+      fail($sformatf(
+           "job after the prefix mean: %0d profiles, offset %0d, expected %0d",
+           dones - dones_before,
+           offset,
+           kept_offset
+           ));
+    end
+  endtask
+
+  // ===========================================================================
   // Jobs on a time-interpolated grid
   // ===========================================================================
   task automatic run_settle(input string dir);
@@ -597,6 +651,7 @@ module tb_win_place;
     int requests_before;
 
     load_values(dir, "q90_late", 284);
+    prefix_mean = MoveW'(kept_mean);
     cfg.dp_interval = 8'd8;
     next_seq = '0;
     last = symbol(0, 6, 0, 0);
@@ -669,6 +724,8 @@ module tb_win_place;
     next_seq = '0;
     advance = '0;
     zone_advance = '0;
+    prefix_valid = 1'b1;
+    prefix_mean = '0;
     grant_en = 1'b1;
     recall = 1'b0;
     rst_ni = 1'b0;
@@ -679,6 +736,7 @@ module tb_win_place;
     run_rules(dir);
     run_keep(dir);
     run_settle(dir);
+    run_prefix_wait(dir);
 
     $display("tb_win_place: %0d checks, %0d profiles, %0d aborts, %0d errors", checks, dones,
              aborts, errors);

@@ -702,9 +702,23 @@ module tb_window_ctrl;
   // ===========================================================================
   localparam int MaxGrid = 2048;
   localparam int ProfileTimeout = 400000;
+  localparam int StreamLen = 10240;
 
   logic [15:0] grid_re[MaxGrid];
   logic [15:0] grid_im[MaxGrid];
+
+  // The anchored grids carry the profiled channel in their prefixes, one
+  // period of symbols from the P1 end on, for the prefix mean of the reading.
+  logic [13:0] stream_re[StreamLen];
+  logic [13:0] stream_im[StreamLen];
+  logic [31:0] stream_base;
+
+  function automatic logic [27:0] stream_value();
+    int pos;
+    pos = int'(next_idx - stream_base) % StreamLen;
+    if (pos < 0) pos += StreamLen;
+    return {stream_im[pos], stream_re[pos]};
+  endfunction
 
   // A 1K guard 1/4 grid anchored lag samples after its P1 end, with P2
   // symbols 0 to 2 windowed and quiet P2 slots after them. lead is A + Dt.
@@ -715,8 +729,9 @@ module tb_window_ctrl;
     int guards_before;
 
     p1_end = next_idx + 32'd300;
+    stream_base = p1_end;
     while (last_sent != p1_end + 32'(lag)) begin
-      send_sample(28'(last_sent));
+      send_sample(stream_value());
     end
     guards_before = guards_seen;
     @(negedge clk);
@@ -761,7 +776,7 @@ module tb_window_ctrl;
     anchor_take   = 1'b1;
     exp_bound     = p1_end;
     while (plan_q.size() > quiet) begin
-      send_sample(28'(last_sent));
+      send_sample(stream_value());
     end
     repeat (10) @(negedge clk);
     checks++;
@@ -777,7 +792,8 @@ module tb_window_ctrl;
     $display("anchor keep %0d miso %0d: window lead %0d move %0d", keep, miso, lead, move);
   endtask
 
-  // grid values of the last windowed symbol, then the end of its job
+  // grid values of the last windowed symbol, then the end of its job, with
+  // the quiet slots running for the prefix windows that the job waits for
   task automatic feed_profile(input int sl, input int grid_last);
     zb_sym_desc_t desc;
     int profiles_before;
@@ -801,14 +817,17 @@ module tb_window_ctrl;
     end
     count = 0;
     while (profiles == profiles_before && count < ProfileTimeout) begin
-      @(negedge clk);
-      count++;
+      send_sample(stream_value());
+      count += 6;
     end
     repeat (20) @(negedge clk);
     checks++;
     if (profiles != profiles_before + 1) begin
       fail("no profile of the anchored grid");
     end
+    $display("anchored profile: paths %0d..%0d, offset %0d, prefix mean %0d", int'($signed
+             (stat.path_first)), int'($signed(stat.path_last)), int'($signed
+             (u_dut.u_win_place.offset_q)), int'($signed(u_dut.prefix_mean)));
   endtask
 
   // The profile of the generator's q90_late case places the window of an
@@ -820,7 +839,7 @@ module tb_window_ctrl;
     int fd;
     string name;
     int restart_flag, adv, size, guard_code, sl, grid_last, seq, threshold, exp_done;
-    int exp_first, exp_last, exp_offset, miso, exp_ref;
+    int exp_first, exp_last, exp_offset, miso, exp_ref, exp_mean;
     int   late_lag;
     logic found;
 
@@ -829,7 +848,7 @@ module tb_window_ctrl;
     if (fd == 0) $fatal(1, "no place_cases.txt in %s", dir);
     while (!found && $fscanf(
         fd,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         name,
         restart_flag,
         adv,
@@ -844,8 +863,9 @@ module tb_window_ctrl;
         exp_last,
         exp_offset,
         miso,
-        exp_ref
-    ) == 15) begin
+        exp_ref,
+        exp_mean
+    ) == 16) begin
       found = (name == "q90_late");
     end
     $fclose(fd);
@@ -858,13 +878,19 @@ module tb_window_ctrl;
       void'($fscanf(fd, "%h %h", grid_re[g], grid_im[g]));
     end
     $fclose(fd);
+    fd = $fopen({dir, "/q90_late_td.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open q90_late_td.txt");
+    for (int k = 0; k < StreamLen; k++) begin
+      void'($fscanf(fd, "%h %h", stream_re[k], stream_im[k]));
+    end
+    $fclose(fd);
 
     // the anchored advance is 128, half of the guard
     cfg.win_advance  = 8'd255;
     cfg.dp_threshold = 16'(threshold);
     cfg.dp_interval  = 8'd8;
 
-    anchor_grid(1'b0, 1'b0, adv, 0, 12, 70);
+    anchor_grid(1'b0, 1'b0, adv, 0, 24, 70);
     feed_profile(sl, grid_last);
     anchor_grid(1'b1, 1'b0, adv + exp_offset, 0, 2, 70);
     anchor_grid(1'b1, 1'b1, adv + exp_offset, exp_offset - exp_ref, 2, 70);
@@ -880,7 +906,7 @@ module tb_window_ctrl;
 
     anchor_grid(1'b1, 1'b0, 0, 0, 2, 70);
     anchor_grid(1'b0, 1'b0, adv, 0, 2, 70);
-    anchor_grid(1'b0, 1'b0, adv, 0, 12, 70);
+    anchor_grid(1'b0, 1'b0, adv, 0, 24, 70);
     feed_profile(sl, grid_last);
   endtask
 

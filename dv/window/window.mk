@@ -11,7 +11,7 @@ WINDOW_VFLAGS := --binary --timing --assert -O2 $(VL_OPT_FULL) $(VL_BUILD_FLAGS)
 
 WINDOW_GUARD_SRC := rtl/window_ctrl/zb_guard_pkg.sv rtl/window_ctrl/zb_guard_cordic.sv \
   rtl/window_ctrl/zb_guard_track_eval.sv rtl/window_ctrl/zb_guard_place.sv \
-  rtl/window_ctrl/zb_guard_metric.sv rtl/window_ctrl/zb_guard_pipe.sv \
+  rtl/window_ctrl/zb_guard_prefix.sv rtl/window_ctrl/zb_guard_metric.sv rtl/window_ctrl/zb_guard_pipe.sv \
   rtl/window_ctrl/zb_guard_cand.sv rtl/window_ctrl/zb_guard_track_win.sv \
   rtl/window_ctrl/zb_guard_corr.sv
 WINDOW_AUX_SRC := rtl/fft/zb_fft_pkg.sv rtl/common/zb_ram_2p.sv rtl/fft/zb_fft_addr.sv \
@@ -53,7 +53,8 @@ window-run-wcs: $(WINDOW_BUILD)/wcs/Vtb_window_ctrl $(WINDOW_VEC)_small/guard_ca
 	$< +vec=$(WINDOW_VEC)_small +place=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
 	  +verilator+seed+9
 
-window-run-pt: $(WINDOW_BUILD)/pt/Vtb_pilot_track $(WINDOW_VEC)/guard_cases.txt
+window-run-pt: $(WINDOW_BUILD)/pt/Vtb_pilot_track $(WINDOW_VEC)/guard_cases.txt \
+               $(WINDOW_BUILD)/track_vec/gt_cases.txt
 	$< +vec=$(WINDOW_VEC) +verilator+rand+reset+2 +verilator+seed+11
 
 window-run-wp: $(WINDOW_BUILD)/wp/Vtb_win_place $(WINDOW_BUILD)/place/place_cases.txt

@@ -24,10 +24,11 @@ module zb_delay_profile
     input  logic                     relatch_i,
     // window count of the next window
     input  logic         [ SeqW-1:0] next_seq_i,
-    // placement state that sets the scan reference
+    // scan reference: prefix mean, advance and phase reference
+    input  logic                     prefix_valid_i,
+    input  logic signed  [MoveW-1:0] prefix_mean_i,
     input  logic         [     13:0] advance_i,
-    input  logic signed  [MoveW-1:0] move_i,
-    input  logic                     placed_i,
+    input  logic signed  [MoveW-1:0] ref_offset_i,
     // aux transform of the P1 detector
     output zb_aux_req_t              aux_o,
     input  zb_aux_rsp_t              aux_i,
@@ -45,6 +46,8 @@ module zb_delay_profile
   localparam int GridW = CarW;
   localparam int PowerW = 32;
   localparam int SumW = PowerW + PosW;
+  localparam int MomentW = SumW + PosW;
+  localparam int CostW = MomentW + 1;
   localparam int LimitW = PowerW + MetricW;
   localparam int ArcW = PosW + 2;
   localparam int CapW = 20;
@@ -67,6 +70,8 @@ module zb_delay_profile
     DP_PASS1,
     DP_LIMIT,
     DP_PASS2,
+    DP_CHOOSE,
+    DP_OUTER,
     DP_ARC,
     DP_PEAK,
     DP_RESULT,
@@ -206,56 +211,70 @@ module zb_delay_profile
   // ===========================================================================
   // Bin passes
   // ===========================================================================
-  logic        [CountW-1:0] rd_cnt_q;
-  logic        [CountW-1:0] ret_cnt_q;
-  logic        [  PosW-1:0] scan_base_q;
-  logic                     rd_issue;
-  logic        [  PosW-1:0] q_pipe_q         [PipeDepth];
-  logic                     sq_valid_q;
-  logic        [  PosW-1:0] sq_pos_q;
-  logic        [PowerW-1:0] sq_re_q;
-  logic        [PowerW-1:0] sq_im_q;
-  logic                     pw_valid_q;
-  logic        [  PosW-1:0] pw_pos_q;
-  logic        [PowerW-1:0] pw_q;
-  logic        [PowerW-1:0] pmax_q;
-  logic        [  SumW-1:0] sum_q;
-  logic                     strong_q;
-  logic        [  CapW-1:0] cap_full;
-  logic        [    PosW:0] cap_q;
-  logic        [    PosW:0] need_q;
-  logic        [  SumW+3:0] floor_scaled;
-  logic        [LimitW-1:0] limit_q;
-  logic                     limit_ready_q;
-  logic signed [  RefW-1:0] ref_bin_q;
-  logic signed [      16:0] reference;
-  logic signed [  RefW-1:0] reference_scaled;
-  logic        [       4:0] ref_shift;
-  logic                     hit;
-  logic                     seen_q;
-  logic        [  PosW-1:0] first_q;
-  logic        [  PosW-1:0] prev_q;
-  logic        [    PosW:0] gap;
-  logic                     fit_q;
-  logic        [  PosW-1:0] fit_from_q;
-  logic        [  PosW-1:0] fit_to_q;
-  logic        [  PosW-1:0] spread_out;
-  logic                     outer_fit;
-  logic signed [  ArcW-1:0] arc_first;
-  logic signed [  ArcW-1:0] arc_last;
-  logic signed [  ArcW-1:0] arc_first_q;
-  logic signed [  ArcW-1:0] arc_last_q;
-  logic        [  PosW-1:0] peak_base_q;
-  logic                     climb_q;
-  logic                     climb_done_q;
-  logic        [  PosW-1:0] peak_off_q;
-  logic        [PowerW-1:0] peak_pw_q;
-  logic                     peak_level;
+  logic        [ CountW-1:0] rd_cnt_q;
+  logic        [ CountW-1:0] ret_cnt_q;
+  logic        [   PosW-1:0] scan_base_q;
+  logic                      rd_issue;
+  logic        [   PosW-1:0] q_pipe_q         [PipeDepth];
+  logic                      sq_valid_q;
+  logic        [   PosW-1:0] sq_pos_q;
+  logic        [ PowerW-1:0] sq_re_q;
+  logic        [ PowerW-1:0] sq_im_q;
+  logic                      pw_valid_q;
+  logic        [   PosW-1:0] pw_pos_q;
+  logic        [ PowerW-1:0] pw_q;
+  logic        [ PowerW-1:0] pmax_q;
+  logic        [   SumW-1:0] sum_q;
+  logic                      strong_q;
+  logic        [   CapW-1:0] cap_full;
+  logic        [     PosW:0] cap_q;
+  logic        [     PosW:0] need_q;
+  logic        [   SumW+3:0] floor_scaled;
+  logic        [ LimitW-1:0] limit_q;
+  logic                      limit_ready_q;
+  logic signed [   RefW-1:0] ref_bin_q;
+  logic                      ref_ready_q;
+  logic signed [       17:0] reference;
+  logic signed [   RefW-1:0] reference_scaled;
+  logic        [        4:0] ref_shift;
+  logic                      hit;
+  logic                      seen_q;
+  logic        [   PosW-1:0] first_q;
+  logic        [   PosW-1:0] prev_q;
+  logic        [     PosW:0] gap;
+  logic        [   PosW-1:0] last_q;
+  logic        [   PosW-1:0] spread_out;
+  logic                      outer_fit;
+  logic        [   SumW-1:0] hit_sum_q;
+  logic        [   SumW-1:0] total_q;
+  logic        [   SumW-1:0] hit_sum_next;
+  logic        [MomentW-1:0] moment_q;
+  logic                      cand_valid_q;
+  logic signed [  CostW-1:0] cand_cost_q;
+  logic signed [   ArcW-1:0] cand_first_q;
+  logic signed [   ArcW-1:0] cand_last_q;
+  logic signed [  CostW-1:0] half_axis;
+  logic signed [  CostW-1:0] cost;
+  logic signed [   ArcW-1:0] cost_shift;
+  logic        [  CostW-1:0] cost_mag;
+  logic                      best_valid_q;
+  logic        [  CostW-1:0] best_mag_q;
+  logic signed [   ArcW-1:0] best_first_q;
+  logic signed [   ArcW-1:0] best_last_q;
+  logic                      outer_wait_q;
+  logic signed [   ArcW-1:0] arc_first_q;
+  logic signed [   ArcW-1:0] arc_last_q;
+  logic        [   PosW-1:0] peak_base_q;
+  logic                      climb_q;
+  logic                      climb_done_q;
+  logic        [   PosW-1:0] peak_off_q;
+  logic        [ PowerW-1:0] peak_pw_q;
+  logic                      peak_level;
 
-  assign rd_issue = (state_q inside {DP_PASS1, DP_PASS2, DP_PEAK}) && !rd_cnt_q[PosW];
+  assign rd_issue = (state_q inside {DP_PASS1, DP_PASS2, DP_CHOOSE, DP_PEAK}) && !rd_cnt_q[PosW];
 
   // reference that the paths are expected to surround, in samples
-  assign reference = $signed({3'b0, placed_i ? (guard_q >> 1) : advance_i}) - 17'(move_i);
+  assign reference = 18'(prefix_mean_i) + $signed({4'b0, advance_i}) + 18'(ref_offset_i);
   assign reference_scaled = (RefW'(reference) <<< 7) + (RefW'(reference) <<< 6);
   assign ref_shift = {bin_log2_q[3], bin_log2_q} + 5'd6;
 
@@ -273,25 +292,26 @@ module zb_delay_profile
   // ===========================================================================
   // Reading of the circular axis
   // ===========================================================================
-  // A gap inside the scan leaves an arc through the reference. The last such
-  // gap whose arc fits the cap gives the reading with its first path nearest
-  // the reference, else the hits from first to last when they fit. A profile
-  // with no reading inside the cap places nothing.
-  assign spread_out = prev_q - first_q;
+  // Every gap of the hits leaves one reading. Its mean, from the hit sums of
+  // the second pass, is compared with the prefix mean at the reference,
+  // modulo the axis, because the profile cannot tell which paths lie a whole
+  // axis away.
+  assign spread_out = last_q - first_q;
   assign outer_fit = ({1'b0, spread_out} <= cap_q);
+  assign hit_sum_next = hit_sum_q + (hit ? SumW'(pw_q) : '0);
+  assign half_axis = $signed({2'b0, total_q, 9'b0});
 
   always_comb begin
-    if (fit_q) begin
-      arc_first = $signed({2'b0, fit_to_q}) - ArcW'(Bins);
-      arc_last  = $signed({2'b0, fit_from_q});
-    end else begin
-      arc_first = $signed({2'b0, first_q});
-      arc_last  = $signed({2'b0, prev_q});
-      if ({1'b0, first_q} + {1'b0, prev_q} >= 11'(Bins)) begin
-        arc_first = arc_first - ArcW'(Bins);
-        arc_last  = arc_last - ArcW'(Bins);
-      end
+    cost = cand_cost_q;
+    cost_shift = '0;
+    if (cand_cost_q >= half_axis) begin
+      cost = cand_cost_q - (half_axis <<< 1);
+      cost_shift = -ArcW'(Bins);
+    end else if (cand_cost_q < -half_axis) begin
+      cost = cand_cost_q + (half_axis <<< 1);
+      cost_shift = ArcW'(Bins);
     end
+    cost_mag = cost[CostW-1] ? -cost : cost;
   end
 
   // first bin of the arc within 9 dB of the strongest, climbed to its peak
@@ -330,9 +350,19 @@ module zb_delay_profile
       strong_q      <= 1'b0;
       cap_q         <= '0;
       need_q        <= '0;
-      fit_q         <= 1'b0;
-      fit_from_q    <= '0;
-      fit_to_q      <= '0;
+      last_q        <= '0;
+      hit_sum_q     <= '0;
+      total_q       <= '0;
+      moment_q      <= '0;
+      cand_valid_q  <= 1'b0;
+      cand_cost_q   <= '0;
+      cand_first_q  <= '0;
+      cand_last_q   <= '0;
+      best_valid_q  <= 1'b0;
+      best_mag_q    <= '0;
+      best_first_q  <= '0;
+      best_last_q   <= '0;
+      outer_wait_q  <= 1'b0;
       arc_first_q   <= '0;
       arc_last_q    <= '0;
       peak_base_q   <= '0;
@@ -343,6 +373,7 @@ module zb_delay_profile
       limit_q       <= '0;
       limit_ready_q <= 1'b0;
       ref_bin_q     <= '0;
+      ref_ready_q   <= 1'b0;
       seen_q        <= 1'b0;
       first_q       <= '0;
       prev_q        <= '0;
@@ -418,19 +449,45 @@ module zb_delay_profile
         sum_q <= sum_q + SumW'(pw_q);
       end
 
-      // path scan
-      if (state_q == DP_PASS2 && hit) begin
-        seen_q <= 1'b1;
-        prev_q <= pw_pos_q;
-        if (!seen_q) begin
-          first_q <= pw_pos_q;
-        end else begin
-          if (gap >= need_q) begin
-            fit_q      <= 1'b1;
-            fit_from_q <= prev_q;
-            fit_to_q   <= pw_pos_q;
+      // hit sums of the second pass
+      if (state_q == DP_PASS2 && pw_valid_q) begin
+        hit_sum_q <= hit_sum_next;
+        moment_q  <= moment_q + MomentW'(hit_sum_next);
+        if (hit) begin
+          seen_q <= 1'b1;
+          prev_q <= pw_pos_q;
+          if (!seen_q) begin
+            first_q <= pw_pos_q;
           end
         end
+      end
+
+      // readings of the third pass, valued one clock after their gap
+      cand_valid_q <= 1'b0;
+      if (state_q == DP_CHOOSE && pw_valid_q) begin
+        hit_sum_q <= hit_sum_next;
+        if (hit) begin
+          seen_q <= 1'b1;
+          prev_q <= pw_pos_q;
+          if (seen_q && gap >= need_q) begin
+            cand_valid_q <= 1'b1;
+            cand_cost_q  <= $signed({1'b0, hit_sum_q, 10'b0}) - $signed({1'b0, moment_q});
+            cand_first_q <= $signed({2'b0, pw_pos_q}) - ArcW'(Bins);
+            cand_last_q  <= $signed({2'b0, prev_q});
+          end
+        end
+      end
+      if (state_q == DP_OUTER && !outer_wait_q && outer_fit) begin
+        cand_valid_q <= 1'b1;
+        cand_cost_q  <= $signed({1'b0, total_q, 10'b0}) - $signed({1'b0, moment_q});
+        cand_first_q <= $signed({2'b0, first_q});
+        cand_last_q  <= $signed({2'b0, last_q});
+      end
+      if (cand_valid_q && (!best_valid_q || cost_mag < best_mag_q)) begin
+        best_valid_q <= 1'b1;
+        best_mag_q   <= cost_mag;
+        best_first_q <= cand_first_q + cost_shift;
+        best_last_q  <= cand_last_q + cost_shift;
       end
 
       // peak of the earliest path
@@ -483,13 +540,13 @@ module zb_delay_profile
           end
         end
         DP_PASS1: begin
+          ref_ready_q <= 1'b0;
           if (ret_cnt_q == CountW'(Bins - 1) && pw_valid_q) begin
             state_q <= DP_LIMIT;
           end
         end
         DP_LIMIT: begin
           limit_q       <= LimitW'(pmax_q) * LimitW'(cfg_i.dp_threshold);
-          ref_bin_q     <= reference_scaled >>> ref_shift;
           limit_ready_q <= 1'b1;
           strong_q      <= ({4'b0, pmax_q, 10'b0} >= floor_scaled);
           cap_q         <= (cap_full > CapW'(CapAxis)) ? CapAxis : (PosW + 1)'(cap_full);
@@ -497,29 +554,57 @@ module zb_delay_profile
           rd_cnt_q      <= '0;
           ret_cnt_q     <= '0;
           seen_q        <= 1'b0;
-          fit_q         <= 1'b0;
+          hit_sum_q     <= '0;
+          moment_q      <= '0;
+          best_valid_q  <= 1'b0;
           climb_q       <= 1'b0;
           climb_done_q  <= 1'b0;
           peak_off_q    <= '0;
           peak_pw_q     <= '0;
-          if (limit_ready_q) begin
+          // A profile of noise places nothing. Otherwise the scan waits for
+          // the prefix mean of sixteen windows, and its base and the reference of
+          // the conversion come from one registered value.
+          if (limit_ready_q && (pmax_q == '0 || !strong_q)) begin
+            state_q <= DP_CANCEL;
+          end else if (limit_ready_q && ref_ready_q) begin
             scan_base_q <= ref_bin_q[PosW-1:0];
-            // a profile of noise places nothing
-            state_q     <= (pmax_q == '0 || !strong_q) ? DP_CANCEL : DP_PASS2;
+            state_q     <= DP_PASS2;
+          end else begin
+            ref_bin_q   <= reference_scaled >>> ref_shift;
+            ref_ready_q <= prefix_valid_i;
           end
         end
         DP_PASS2: begin
           if (ret_cnt_q == CountW'(Bins - 1) && pw_valid_q) begin
+            state_q   <= DP_CHOOSE;
+            total_q   <= hit_sum_next;
+            last_q    <= hit ? pw_pos_q : prev_q;
+            hit_sum_q <= '0;
+            seen_q    <= 1'b0;
+            rd_cnt_q  <= '0;
+            ret_cnt_q <= '0;
+          end
+        end
+        DP_CHOOSE: begin
+          if (ret_cnt_q == CountW'(Bins - 1) && pw_valid_q) begin
+            state_q      <= DP_OUTER;
+            outer_wait_q <= 1'b0;
+          end
+        end
+        DP_OUTER: begin
+          // the last gap of the scan and the outer gap are valued in turn
+          outer_wait_q <= 1'b1;
+          if (outer_wait_q) begin
             state_q <= DP_ARC;
           end
         end
         DP_ARC: begin
-          arc_first_q <= arc_first;
-          arc_last_q  <= arc_last;
-          peak_base_q <= scan_base_q + arc_first[PosW-1:0];
+          arc_first_q <= best_first_q;
+          arc_last_q  <= best_last_q;
+          peak_base_q <= scan_base_q + best_first_q[PosW-1:0];
           rd_cnt_q    <= '0;
           ret_cnt_q   <= '0;
-          if (!fit_q && !outer_fit) begin
+          if (!best_valid_q) begin
             state_q <= DP_CANCEL;
           end else begin
             state_q <= miso_q ? DP_PEAK : DP_RESULT;
@@ -559,9 +644,9 @@ module zb_delay_profile
 
   always_comb begin
     case (state_q)
-      DP_PASS2: rd_bin = scan_base_q + rd_cnt_q[PosW-1:0];
-      DP_PEAK:  rd_bin = peak_base_q + rd_cnt_q[PosW-1:0];
-      default:  rd_bin = rd_cnt_q[PosW-1:0];
+      DP_PASS2, DP_CHOOSE: rd_bin = scan_base_q + rd_cnt_q[PosW-1:0];
+      DP_PEAK: rd_bin = peak_base_q + rd_cnt_q[PosW-1:0];
+      default: rd_bin = rd_cnt_q[PosW-1:0];
     endcase
   end
 
@@ -582,11 +667,11 @@ module zb_delay_profile
       pw_pos_q   <= '0;
       pw_q       <= '0;
     end else begin
-      sq_valid_q <= aux_i.rd_valid && (state_q inside {DP_PASS1, DP_PASS2, DP_PEAK});
+      sq_valid_q <= aux_i.rd_valid && (state_q inside {DP_PASS1, DP_PASS2, DP_CHOOSE, DP_PEAK});
       sq_pos_q   <= q_pipe_q[ReadLatency-1];
       sq_re_q    <= PowerW'($signed(aux_i.rd_re) * $signed(aux_i.rd_re));
       sq_im_q    <= PowerW'($signed(aux_i.rd_im) * $signed(aux_i.rd_im));
-      pw_valid_q <= sq_valid_q && (state_q inside {DP_PASS1, DP_PASS2, DP_PEAK});
+      pw_valid_q <= sq_valid_q && (state_q inside {DP_PASS1, DP_PASS2, DP_CHOOSE, DP_PEAK});
       pw_pos_q   <= sq_pos_q;
       pw_q       <= sq_re_q + sq_im_q;
     end
@@ -632,7 +717,8 @@ module zb_delay_profile
   `ZB_ASSERT(dp_fill_in_range, state_q == DP_FILL |-> pos_q < CountW'(Bins))
   `ZB_ASSERT(dp_bin_log2_range, state_q != DP_IDLE |-> bin_log2_q >= -4'sd4 && bin_log2_q <= 4'sd5)
   `ZB_ASSERT(dp_strongest_hits, state_q == DP_RESULT |-> seen_q)
-  `ZB_ASSERT(dp_arc_ordered, state_q == DP_ARC |-> arc_first <= arc_last)
+  `ZB_ASSERT(dp_arc_ordered, state_q == DP_ARC && best_valid_q |-> best_first_q <= best_last_q)
+  `ZB_ASSERT(dp_mean_in_axis, cand_valid_q |-> cost >= -half_axis && cost < half_axis)
   `ZB_ASSERT(dp_peak_found, state_q == DP_RESULT && miso_q |-> climb_q)
   `ZB_ASSERT(dp_peak_in_arc, state_q == DP_RESULT |-> res_o.arc_peak <= arc_last_q)
   `ZB_ASSERT(dp_abort_only_lent, aux_i.recall |-> state_q != DP_IDLE)

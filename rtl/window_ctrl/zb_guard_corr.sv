@@ -15,6 +15,8 @@ module zb_guard_corr
     input  zb_td_t                        td_i,
     input  logic                          start_i,
     input  logic                          abort_i,
+    // a stop that comes with an anchor continuing the grid
+    input  logic                          keep_i,
     // only end_idx and s2 of the P1 result are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  zb_p1_res_t                    p1_i,
@@ -32,7 +34,9 @@ module zb_guard_corr
     input  zb_tick_t                      tick_i,
     input  logic          [          7:0] loss_syms_i,
     input  logic          [  MetricW-1:0] loss_thresh_i,
-    output zb_win_stat_t                  stat_o
+    output zb_win_stat_t                  stat_o,
+    output logic                          prefix_valid_o,
+    output logic signed   [    MoveW-1:0] prefix_mean_o
 );
 
   `include "zb_assert.svh"
@@ -419,7 +423,10 @@ module zb_guard_corr
       .track_stride_log_i  (track_stride_log),
       .loss_syms_i         (loss_syms_i),
       .loss_thresh_i       (loss_thresh_i),
-      .stat_o              (stat_o)
+      .stat_o              (stat_o),
+      .prefix_clear_i      (start_i || (abort_i && !keep_i)),
+      .prefix_valid_o      (prefix_valid_o),
+      .prefix_mean_o       (prefix_mean_o)
   );
 
   assign decided = busy_q && metric_valid;

@@ -67,6 +67,8 @@ module zb_window_ctrl
   logic          [ SidxW-1:0] first_start;
   logic          [ SlotW-1:0] symbol_len;
   zb_win_stat_t               guard_stat;
+  logic                       prefix_valid;
+  logic signed   [ MoveW-1:0] prefix_mean;
   logic                       place_valid;
   logic          [GuardW-1:0] place_advance;
   logic          [GuardW-1:0] place_zone_advance;
@@ -82,6 +84,7 @@ module zb_window_ctrl
       .td_i                (td_i),
       .start_i             (search_start),
       .abort_i             (search_abort),
+      .keep_i              (anchor_valid_i && anchor_keep_i),
       .p1_i                (acq_p1_i),
       .done_o              (guard_done),
       .result_o            (guard_res),
@@ -94,7 +97,9 @@ module zb_window_ctrl
       .tick_i              (tick_o),
       .loss_syms_i         (cfg_i.loss_syms),
       .loss_thresh_i       (cfg_i.loss_threshold),
-      .stat_o              (guard_stat)
+      .stat_o              (guard_stat),
+      .prefix_valid_o      (prefix_valid),
+      .prefix_mean_o       (prefix_mean)
   );
 
   // ===========================================================================
@@ -238,8 +243,11 @@ module zb_window_ctrl
   logic                      keep_start;
   logic signed  [ MoveW-1:0] ref_offset;
   logic signed  [ MoveW-1:0] ref_next;
+  // move and placed serve the unit test of the placement alone
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed  [ MoveW-1:0] move;
   logic                      placed;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                      timer_run;
   zb_sym_desc_t              timer_last;
   logic                      relatch;
@@ -321,25 +329,26 @@ module zb_window_ctrl
   assign keep_place = anchor_keep || keep_start;
 
   zb_delay_profile u_delay_profile (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg_i      (cfg_i),
-      .dp_valid_i (dp_valid_i),
-      .dp_i       (dp_i),
-      .run_i      (timer_run),
-      .settled_i  (settled_i),
-      .last_i     (timer_last),
-      .restart_i  (restart),
-      .relatch_i  (relatch),
-      .next_seq_i (next_seq),
-      .advance_i  (advance),
-      .move_i     (move),
-      .placed_i   (placed),
-      .aux_o      (aux_o),
-      .aux_i      (aux_i),
-      .res_valid_o(res_valid),
-      .res_o      (res),
-      .abort_o    (profile_abort)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .dp_valid_i    (dp_valid_i),
+      .dp_i          (dp_i),
+      .run_i         (timer_run),
+      .settled_i     (settled_i),
+      .last_i        (timer_last),
+      .restart_i     (restart),
+      .relatch_i     (relatch),
+      .next_seq_i    (next_seq),
+      .prefix_valid_i(prefix_valid),
+      .prefix_mean_i (prefix_mean),
+      .advance_i     (advance),
+      .ref_offset_i  (ref_offset),
+      .aux_o         (aux_o),
+      .aux_i         (aux_i),
+      .res_valid_o   (res_valid),
+      .res_o         (res),
+      .abort_o       (profile_abort)
   );
 
   zb_win_place u_win_place (
