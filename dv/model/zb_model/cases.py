@@ -908,11 +908,16 @@ def float_window_offset(case, cfg):
 
 def miso_reference(case, cfg, grid):
     """MISO phase reference of the float model, from the delay profile of the
-    first P2 symbol of the frame."""
+    first P2 symbol of the frame, read about the power-weighted mean delay of
+    the paths."""
     if "float_window_offset" in case:
         return 0
     threshold = read_header()["ZB_DP_CFG_RESET"] >> 16
-    return window.miso_reference(cfg.n, cfg.guard, cfg.g, grid, float_window_offset(case, cfg), threshold)
+    ch = case.get("channel", {})
+    paths = [(float(d), abs(gain_of(g)) ** 2) for d, g in ch.get("paths", [[0, 1]]) + ch.get("paths2", [])]
+    mean = sum(d * p for d, p in paths) / max(sum(p for _, p in paths), 1e-30)
+    return window.miso_reference(cfg.n, cfg.guard, cfg.g, grid, float_window_offset(case, cfg), threshold,
+                                 mean)
 
 
 def float_loops(case, built):
@@ -921,15 +926,11 @@ def float_loops(case, built):
         return None
     # A stream cut by noise would steer the float loops away while the
     # design restarts them at its next acquisition, so such a case may hold them.
-    regs = read_header()
-    loss = case.get("host", {}).get("loss_cfg", {})
-    threshold = loss.get("thresh", (regs["ZB_LOSS_CFG_RESET"] & regs["ZB_LOSS_CFG_THRESH_MASK"])
-                         >> regs["ZB_LOSS_CFG_THRESH_SHIFT"])
-    syms = loss.get("syms", (regs["ZB_LOSS_CFG_RESET"] & regs["ZB_LOSS_CFG_SYMS_MASK"])
-                    >> regs["ZB_LOSS_CFG_SYMS_SHIFT"])
-    return dict(input=built["rx_input"], ratio=case.get("downconverter", {}).get("ratio", 1.4),
-                hold=case.get("float_hold_loops", False), threshold=threshold / 4096, loss_syms=syms,
-                depth=2048 if case.get("build") == "small" else 4096)
+    dc = case.get("downconverter", {})
+    scale = cell_amplitude(built["frames"][0], dc.get("level_dbfs", DEFAULT_LEVEL),
+                           built["tx"].power * channel_power(case))
+    return dict(input=built["rx_input"], ratio=dc.get("ratio", 1.4), hold=case.get("float_hold_loops", False),
+                floor=float_rx.PRODUCT_FLOOR / scale ** 2)
 
 
 def channel_gain(out, result):

@@ -194,7 +194,10 @@ class Checker:
 
     def align_frames(self, symbols):
         """TX frame of the first delivered frame, matched on content."""
-        first = symbols[0]
+        # A symbol whose channel estimate had no pilot occurrence leaves with
+        # every value 0 and matches any frame, so the first symbol with a
+        # value is matched.
+        first = next((s for s in symbols if any(beat[0] or beat[1] for beat in s)), symbols[0])
         user = first[0][2]
         best = None
         for frame in range(len(self.frames)):
@@ -799,6 +802,12 @@ def main(argv):
             check_track.extra(checker)
         except check_track.Miss as miss:
             problems.append(str(miss))
+        if "fade" in checker.check:
+            from . import check_fade
+            try:
+                check_fade.run(checker)
+            except check_fade.Miss as miss:
+                problems.append(str(miss))
         if problems:
             raise Miss("; ".join(problems))
     except Miss as miss:

@@ -849,7 +849,7 @@ def run(checker, cfg, failure):
              "throughput": [checker.run, lambda: latency(checker, checker.outdir, cfg)],
              "sink_stall": [lambda: sink_stall(checker, checker.outdir)],
              "loss": [lambda: check_track.loss_flow(checker)],
-             "track_status": [lambda: check_track.status_flow(checker)]}
+             "track_status": [checker.run, lambda: check_track.status_flow(checker)]}
     if flow not in steps:
         raise failure("check.flow %s unknown" % flow)
     for step in steps[flow]:

@@ -234,8 +234,9 @@ def expected_metric(offset, guard, paths, snr_db):
 
 
 def status_flow(checker):
-    """WIN_TIMING, WIN_METRIC and WIN_PATHS against the channel model."""
-    checker.run()
+    """WIN_TIMING, WIN_METRIC and WIN_PATHS against the channel model, after
+    the cell checks of the run, so that a run whose cells fail still reports
+    its registers."""
     case = checker.case
     case_dir = checker.outdir
     regs = read_header()
@@ -247,7 +248,7 @@ def status_flow(checker):
     paths = [(float(d), gain_of(g)) for d, g in ch.get("paths", [[0, 1]])]
     tau_min = min(d for d, _ in paths)
     tau_max = max(d for d, _ in paths)
-    tolerance = window.placement_tolerance(n, frame.get("guard", "1/4"), frame.get("dx", 3))
+    tolerance = window.path_tolerance(frame.get("size", "1K"), frame.get("guard", "1/4"), frame.get("dx", 3))
 
     ticks = grid_offsets(checker, case_dir)
     reads = read_values(case_dir)

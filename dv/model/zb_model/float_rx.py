@@ -254,35 +254,26 @@ def mer_db(received, reference):
 # measured one, which is where the design's FFT and tracking latency put them
 # at every FFT size.
 LOOP_DELAY = 2
-# reset values of LOSS_CFG, noise standard deviations and symbols
-LOSS_THRESHOLD = 0x2400 / 4096
-LOSS_SYMS = 2
-WEAK_HOLD_SYMS = 2
-# windows in the loss sum, and the terms from which a window is judged alone
-SUM_WINDOWS = 8
-GATE_TERMS = 64
-CHECKPOINTS = 8
+# gain of the vectoring CORDIC (14 iterations), whose magnitude the gate reads
+CORDIC_GAIN = float(np.prod(np.sqrt(1 + 2.0 ** (-2 * np.arange(14)))))
+# a sum is coherent at a magnitude of 1.25 / CORDIC_GAIN of its norm or more
+COHERENT_RATIO = 1.25 / CORDIC_GAIN
+# FFT output LSBs squared of the smallest pilot product that a norm counts
+PRODUCT_FLOOR = 4 << 11
 
 
-def prefix_sums(td, guard_start, n, g, stride=1):
-    """Correlation M of the guard with the end of the symbol and energy F,
-    over every stride-th sample of the guard."""
-    head = td[guard_start:guard_start + g:stride]
-    tail = td[guard_start + n:guard_start + n + g:stride]
-    return np.sum(tail * np.conj(head)), np.sum(np.abs(head) ** 2) + np.sum(np.abs(tail) ** 2)
+def amplitude(terms):
+    """Amplitude estimate max + min / 2 of each term of a sum."""
+    high = np.maximum(np.abs(terms.real), np.abs(terms.imag))
+    low = np.minimum(np.abs(terms.real), np.abs(terms.imag))
+    return high + 0.5 * low
 
 
-def window_terms(g, depth):
-    """Stride and terms of a tracking window in a buffer of depth samples."""
-    stride = next((s for s in window.STRIDES if 4 * g <= s * depth), window.STRIDES[-1])
-    return stride, len(range(0, g, stride))
-
-
-def guard_weak(correlation, energy, terms, threshold):
-    """A coherent sum of prefix correlations over the given terms lies less
-    than threshold noise standard deviations above zero."""
-    metric = 2 * abs(correlation) / max(energy, 1e-30)
-    return metric * np.sqrt(terms) < threshold
+def coherent(parts, terms, floors):
+    """The magnitudes of the parts of a sum reach COHERENT_RATIO of the norm
+    of its terms, each counted at its floor or more."""
+    norm = float(np.sum(np.maximum(amplitude(terms), floors)))
+    return norm > 0 and sum(abs(part) for part in parts) >= COHERENT_RATIO * norm
 
 
 class TrackedFrontEnd:
@@ -292,41 +283,24 @@ class TrackedFrontEnd:
     in floating point: C += delta / 4N cycles per sample, and
     R = clamp(R - e ratio / 4N, +-ratio / 2048), with delta and e in turns.
     A symbol updates the loops only when it is the next symbol of the same
-    frame as the previous one, while the common phase chains across frames.
+    frame as the previous one and its own sum is coherent (section 6.5),
+    while the common phase chains across frames. A CP sum is judged by its
+    two halves where both are nonzero. The model has no integer carrier
+    check, so it keeps no checkpoint.
 
-    The loop gate and its retraction follow Pilot Tracking section 6.5 and
-    Window Control section 10.4. Each symbol's own prefix is its tracking
-    window, with the terms and stride of a buffer of depth samples, except
-    the first symbol of a frame, whose window the design never publishes.
-    A window of 64 terms or more is judged alone, a shorter one by the loss
-    sum of up to eight windows, against threshold (LOSS_CFG.THRESH in noise
-    standard deviations). A weak judgement gates its own symbol and the two
-    after it. A weak judgement on a sum of two or more windows also restores
-    the loops to their values before the eighth symbol back, and every
-    checkpoint then takes those values. The loss sum restarts after
-    loss_syms weak sums of eight windows in a row. The model acquires once,
-    at its first symbol, so every checkpoint starts at the reset value of
-    the loops. It has no integer carrier check, so the restore at a slip
-    decision has no counterpart here.
+    floor is the product of two pilots, in carriers squared, that the norm
+    counts at least for every term, PRODUCT_FLOOR over the square of the
+    design's FFT output LSBs per carrier.
     """
 
-    def __init__(self, x, ratio, cfo, hold=False, threshold=LOSS_THRESHOLD, depth=4096, start=0.0,
-                 loss_syms=LOSS_SYMS):
+    def __init__(self, x, ratio, cfo, hold=False, start=0.0, floor=0.0):
         self.x = np.asarray(x, dtype=complex)
         self.ratio = float(ratio)
         self.cfo = float(cfo)
         self.hold = hold
-        self.threshold = threshold
-        self.depth = depth
-        self.loss_syms = loss_syms
-        self.weak = True
-        self.summed = False
-        self.weak_left = 0
-        self.loss_sum = []          # (M, F) of the windows in the loss sum
-        self.weak_count = 0
+        self.floor = float(floor)
         self.carrier = 0.0
         self.timing = 0.0
-        self.checkpoints = [(0.0, 0.0)] * CHECKPOINTS
         self.position = float(start)
         self.phase = 0.0
         self.td = np.zeros(0, complex)
@@ -334,27 +308,6 @@ class TrackedFrontEnd:
         self.previous = None        # (cfg, frame_idx, slot, sym_idx, y)
         self.cpe = 0.0
         self.history = []
-
-    def judge(self, guard_start, cfg):
-        """Gate judgement of one published window and the loss sum it joins."""
-        stride, terms = window_terms(cfg.g, self.depth)
-        correlation, energy = prefix_sums(self.td, guard_start, cfg.n, cfg.g, stride)
-        self.loss_sum = self.loss_sum[-(SUM_WINDOWS - 1):] + [(correlation, energy)]
-        total = sum(c for c, _ in self.loss_sum)
-        power = sum(e for _, e in self.loss_sum)
-        count = len(self.loss_sum)
-        self.summed = terms < GATE_TERMS and count > 1
-        if terms >= GATE_TERMS:
-            self.weak = guard_weak(correlation, energy, terms, self.threshold)
-        else:
-            self.weak = guard_weak(total, power, count * terms, self.threshold)
-
-        # a loss restarts the sum, which counts as weak only with every window
-        lost = count == SUM_WINDOWS and guard_weak(total, power, count * terms, self.threshold)
-        self.weak_count = self.weak_count + 1 if lost else 0
-        if self.loss_syms and self.weak_count >= self.loss_syms:
-            self.loss_sum = []
-            self.weak_count = 0
 
     def generate(self, stop):
         chunks = [self.td]
@@ -374,26 +327,9 @@ class TrackedFrontEnd:
             count = end
         self.td = np.concatenate(chunks)
 
-    def symbol(self, cfg, frame_idx, slot, sym_idx, first, boundary_ahead, guard_start=None):
+    def symbol(self, cfg, frame_idx, slot, sym_idx, first, boundary_ahead):
         """Carriers of one window, derotated by the common phase."""
-        end = first + cfg.n
-        if guard_start is not None:
-            end = max(end, guard_start + cfg.n + cfg.g)
-        self.generate(end)
-
-        # loop gate
-        if guard_start is not None and guard_start >= 0 and cfg.g and sym_idx > 0:
-            self.judge(guard_start, cfg)
-        weak = self.weak
-        gated = weak or self.weak_left > 0
-        self.weak_left = WEAK_HOLD_SYMS if weak else max(self.weak_left - 1, 0)
-
-        # checkpoint at the record, restored eight records back on a weak sum
-        if weak and self.summed and not self.hold:
-            self.carrier, self.timing = self.checkpoints[0]
-            self.checkpoints = [self.checkpoints[0]] * CHECKPOINTS
-        self.checkpoints = self.checkpoints[1:] + [(self.carrier, self.timing)]
-
+        self.generate(first + cfg.n)
         block = self.td[first:first + cfg.n]
         spectrum = np.fft.fft(block) * np.sqrt(cfg.k_total) / cfg.n
         y = spectrum[carrier_bin(np.arange(cfg.k_total), cfg.size, cfg.ext)]
@@ -401,12 +337,14 @@ class TrackedFrontEnd:
 
         delta, slope = None, None
         steer = False
+        judged = False
         if self.previous is not None:
             p_cfg, p_frame, p_slot, p_idx, p_y = self.previous
             steer = frame_idx == p_frame and sym_idx == p_idx + 1
             p_cls, p_values = pilot_values(p_cfg, p_slot, p_idx)
             size = min(len(y), len(p_y))
             terms = (y[:size] * values[:size]) * np.conj(p_y[:size] * p_values[:size])
+            floors = self.floor * np.abs(values[:size] * p_values[:size])
             if slot == "DATA" and p_slot == "DATA" and p_cfg is cfg:
                 used = (cls[:size] == CAR_CONT) & (p_cls[:size] == CAR_CONT)
                 upper = used & (np.arange(size) >= cfg.k_total >> 1)
@@ -416,9 +354,13 @@ class TrackedFrontEnd:
                 if high != 0 and low != 0:
                     slope = (np.angle(high) - np.angle(low)) / (2 * np.pi)
                     slope = (slope + 0.5) % 1.0 - 0.5
+                    judged = coherent((high, low), terms[used], floors[used])
+                else:
+                    judged = coherent((total,), terms[used], floors[used])
             else:
                 used = (values[:size] != 0) & (p_values[:size] != 0)
                 total = np.sum(terms[used])
+                judged = coherent((total,), terms[used], floors[used])
             if total != 0:
                 delta = np.angle(total) / (2 * np.pi)
                 self.cpe += delta
@@ -426,6 +368,7 @@ class TrackedFrontEnd:
             self.cpe = 0.0
 
         # loop filters
+        gated = not judged
         if not self.hold and steer and not gated:
             if delta is not None:
                 self.carrier += delta / (4 * cfg.n)
@@ -436,8 +379,8 @@ class TrackedFrontEnd:
         if not self.hold and boundary_ahead is not None:
             self.pending.append((boundary_ahead, self.carrier, self.timing))
             self.pending.sort(key=lambda item: item[0])
-        self.history.append(dict(cpe=self.cpe, delta=delta, slope=slope, steer=steer, weak=weak,
-                                 gated=gated, carrier=self.carrier, timing=self.timing))
+        self.history.append(dict(cpe=self.cpe, delta=delta, slope=slope, steer=steer, gated=gated,
+                                 carrier=self.carrier, timing=self.timing))
         self.previous = (cfg, frame_idx, slot, sym_idx, y)
         return y * np.exp(-2j * np.pi * self.cpe)
 
@@ -551,8 +494,7 @@ def frame_llrs(cfg, cells, csi):
 def tracked_spectra(tx_out, loops, cfo, offset_of):
     """Carriers of every symbol through the tracked front end, keyed by symbol."""
     front = TrackedFrontEnd(loops["input"], loops["ratio"], cfo, loops.get("hold", False),
-                            loops.get("threshold", LOSS_THRESHOLD), loops.get("depth", 4096),
-                            front_start(loops["ratio"]), loops.get("loss_syms", LOSS_SYMS))
+                            front_start(loops["ratio"]), loops.get("floor", 0.0))
     ordered = [(frame, sym) for frame in tx_out.frames for sym in frame.symbols]
     out = {}
     for index, (frame, sym) in enumerate(ordered):
@@ -561,7 +503,6 @@ def tracked_spectra(tx_out, loops, cfo, offset_of):
             later = ordered[index + LOOP_DELAY]
             ahead = later[1].useful - later[0].cfg.g
         out[(frame.frame_idx, sym.slot, sym.sym_idx)] = front.symbol(
-            frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful + offset_of(frame.cfg), ahead,
-            sym.useful - frame.cfg.g)
+            frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful + offset_of(frame.cfg), ahead)
     out["history"] = front.history
     return out

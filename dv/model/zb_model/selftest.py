@@ -10,7 +10,7 @@ import numpy as np
 import yaml
 
 from . import carriers, fft_n
-from . import cases, check, eq_demap, fft, float_rx, tables, tx
+from . import cases, check, eq_demap, fft, float_rx, tables, tx, window
 
 FAILURES = []
 
@@ -61,6 +61,97 @@ def test_tables():
 
 
 # =============================================================================
+# Delay profile reading
+# =============================================================================
+# size, guard, Dx, paths (delay, amplitude); the profile axis of each is
+# shorter than about two guards, so an alias reading also fits the cap
+READING_CHANNELS = (
+    ("1K", "1/4", 3, ((0.0, 1.0), (218.0, 0.316))),
+    ("2K", "1/4", 3, ((0.0, 1.0), (461.0, 1.0))),
+    ("2K", "1/4", 3, ((0.0, 1.0), (230.4, 1.0))),
+    ("4K", "1/16", 12, ((0.0, 1.0), (230.4, 1.0))),
+    ("8K", "19/128", 6, ((0.0, 1.0), (1094.4, 1.0))),
+    ("16K", "1/4", 3, ((0.0, 0.501), (3686.0, 1.0))),
+    ("16K", "19/256", 12, ((0.0, 1.0), (972.8, 0.316))),
+    ("32K", "1/4", 3, ((0.0, 1.0), (7372.8, 1.0))),
+)
+READING_ADVANCE = 128
+READING_STEPS = 12
+
+
+def profile_grid(n, k_total, spacing_log2, delays, gains):
+    step = 3 << spacing_log2
+    k = np.arange((k_total - 1) // step + 1) * step
+    return sum(g * np.exp(-2j * np.pi * k * d / n) for d, g in zip(delays, gains))
+
+
+def test_prefix_mean():
+    """The mean delay of integer tracking windows over a two-path channel
+    follows the noise-free bins."""
+    rng = np.random.default_rng(43)
+    n, g, stride = 1024, 256, 2
+    delays, gains = (0, 180), (1.0, 0.7)
+    symbols = []
+    for _ in range(window.PREFIX_WINDOWS + 2):
+        useful = rng.normal(size=n) + 1j * rng.normal(size=n)
+        symbols.append(np.concatenate([useful[-g:], useful]))
+    sent = np.concatenate(symbols)
+    received = sum(a * np.concatenate([np.zeros(d), sent[:len(sent) - d]]) for d, a in zip(delays, gains))
+    td = np.round(received * 500 * np.exp(0.7j))
+    boundary = 60
+    prefix = window.PrefixMean()
+    for index in range(1, window.PREFIX_WINDOWS + 1):
+        start = index * (n + g) + boundary
+        prefix.publish(*window.prefix_bins(td.real.astype(np.int64), td.imag.astype(np.int64), start, n, g,
+                                           stride))
+    ideal = window.PrefixMean()
+    bins = window.ideal_prefix_bins(g, [d - boundary for d in delays], [a * a for a in gains])
+    for _ in range(window.PREFIX_WINDOWS):
+        ideal.publish(*bins)
+    got, want = prefix.delay(g), ideal.delay(g)
+    expect(prefix.ready and abs(got - want) <= g / 16,
+           "prefix mean of 1K guard 1/4 windows over paths at -60 and +120: %d samples, noise-free %d" % (got, want))
+
+
+def test_profile_reading():
+    """The reading of section 7.5 finds the true paths wherever the P1 end
+    lies among them, with the prefix mean of noise-free tracking windows."""
+    threshold = cases.read_header()["ZB_DP_CFG_RESET"] >> 16
+    for size, guard, dx, paths in READING_CHANNELS:
+        n = fft_n(size)
+        g = window.guard_len(size, window.GUARD_NAMES.index(guard))
+        sl = int(dx // 3).bit_length() - 1
+        m = window.profile_decimation(guard, sl)
+        e = window.bin_exponent(n, sl, m)
+        advance = min(READING_ADVANCE, g >> 1)
+        tolerance = window.path_tolerance(size, guard, dx)
+        delays = [d for d, _ in paths]
+        powers = [a * a for _, a in paths]
+        worst = 0.0
+        misread = None
+        for boundary in np.linspace(min(delays), max(delays), READING_STEPS + 1):
+            prefix = window.PrefixMean()
+            bins = window.ideal_prefix_bins(g, [d - boundary for d in delays], powers)
+            for _ in range(window.PREFIX_WINDOWS):
+                prefix.publish(*bins)
+            shown = [d - boundary + advance for d in delays]
+            grid = profile_grid(n, carriers(size), sl, shown, [a for _, a in paths])
+            power = window.profile_power(grid, m)
+            count = min(window.AUX_N, (len(grid) + (1 << m) - 1) >> m)
+            br = window.reference_bin(window.scan_reference(prefix.delay(g), advance, 0), e)
+            read = window.scan_paths(power, br, threshold, e, g, count)
+            error = np.inf if read is None else max(abs(read[0] - min(shown)), abs(read[1] - max(shown)))
+            if error > worst:
+                worst = error
+                misread = (boundary, read)
+        expect(worst <= tolerance,
+               "%s %s Dx %d, paths at %s: every P1 end between them reads the true paths, worst %.1f "
+               "samples off (target %.1f)%s"
+               % (size, guard, dx, ", ".join("%.1f" % d for d in delays), worst, tolerance,
+                  "" if worst <= tolerance else ", P1 end at %.1f reads %s" % misread))
+
+
+# =============================================================================
 # Transmitter against the float receiver
 # =============================================================================
 
@@ -101,7 +192,7 @@ def test_loops():
     gap = cfg.n_p2 + 1
     taken = ordered[:gap] + ordered[gap + 1:]
     for frame, sym in taken:
-        front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, None, sym.useful - cfg.g)
+        front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, None)
 
     right = True
     for index in range(1, len(taken)):
@@ -111,7 +202,7 @@ def test_loops():
         moved = entry["carrier"] != before["carrier"] or entry["timing"] != before["timing"]
         right &= entry["delta"] is not None and entry["steer"] == steer and moved == (steer and not entry["gated"])
     first = len(ordered[0][0].symbols) - 1
-    opened = [entry["gated"] for entry in front.history] == [True] * 3 + [False] * (len(taken) - 3)
+    opened = not any(entry["gated"] for entry in front.history[1:])
     expect(right and opened and front.history[first]["cpe"] != 0,
            "loops skip a symbol after a gap or a frame start, the common phase chains on")
 
@@ -128,39 +219,30 @@ def test_loops():
                           * np.sqrt(power / 2))
     front = float_rx.TrackedFrontEnd(signal, 1.0, 0.0)
     for frame, sym in ordered:
-        front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, None,
-                     sym.useful - cfg.g)
-
-    # Every update of a noise symbol is removed again, so the loops that the
-    # signal finds after the noise held those values before the noise began.
+        front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, None)
     history = front.history
-    before = {(0.0, 0.0)} | {(entry["carrier"], entry["timing"]) for entry in history[:4]}
-    resumed = next(index for index in range(16, len(history)) if not history[index]["gated"])
-    held = (history[resumed - 1]["carrier"], history[resumed - 1]["timing"]) in before
-    expect(not history[3]["gated"] and any(entry["weak"] for entry in history[4:16]) and held
-           and not any(entry["gated"] for entry in history[resumed:]),
-           "loop updates of the noise symbols removed, gate open on the signal before and after")
+    noise = [entry["gated"] for entry in history[4:17]]
+    kept = all((entry["carrier"], entry["timing"]) == (history[3]["carrier"], history[3]["timing"])
+               for entry in history[4:17])
+    expect(all(noise) and kept and not any(entry["gated"] for entry in history[1:4] + history[17:]),
+           "noise symbols and the one after them gated, gate open on the signal before and after")
 
-    # a window of 128 terms judged alone keeps its noise out and restores nothing
-    cfg = tx.FrameConfig(size="1K", guard="1/8", l_data=12)
+    # a fade to the noise floor under a 0 dB echo, shortest 1K guard
+    cfg = tx.FrameConfig(size="1K", guard="1/128", dx=24, dy=4, l_data=12)
     out = tx.transmit([cfg], seed=13, lead=500, tail=3000)
     ordered = [(frame, sym) for frame in out.frames for sym in frame.symbols]
-    start = ordered[22][1].useful - cfg.g
-    stop = ordered[23][1].useful - cfg.g
-    signal = channel.carrier_offset(out.samples, 0.01 / 1024)
-    power = np.mean(np.abs(signal[start:stop]) ** 2)
-    signal[start:stop] = ((rng.standard_normal(stop - start) + 1j * rng.standard_normal(stop - start))
-                          * np.sqrt(power / 2))
+    signal = channel.multipath(out.samples, [(0.0, 1.0), (4.0, 1j)])
+    signal = channel.carrier_offset(signal, 0.01 / 1024)
+    start = ordered[21][1].useful - cfg.g
+    stop = ordered[25][1].useful - cfg.g
+    signal[start:stop] = 0
+    signal = channel.awgn(signal, 37.0, 2 * out.power, rng)
     front = float_rx.TrackedFrontEnd(signal, 1.0, 0.0)
     for frame, sym in ordered:
-        front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, None,
-                     sym.useful - cfg.g)
-    history = front.history
-    weak = [index for index, entry in enumerate(history) if entry["weak"]]
-    kept = all((history[index]["carrier"], history[index]["timing"])
-               == (history[index - 1]["carrier"], history[index - 1]["timing"]) for index in weak if index)
-    expect(weak[1:] == [22] and kept and history[21]["carrier"] != history[13]["carrier"],
-           "a weak window judged alone gates its symbol and restores no checkpoint")
+        front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, None)
+    gated = [index for index, entry in enumerate(front.history) if entry["gated"]]
+    expect(gated == [0] + list(range(21, 26)),
+           "a fade gates its symbols and the one after, whatever their power, and a 0 dB echo does not")
 
 
 # =============================================================================
@@ -424,6 +506,8 @@ def test_chain():
 
 def main():
     test_tables()
+    test_prefix_mean()
+    test_profile_reading()
     test_tx_float_rx()
     test_loops()
     test_fft()

@@ -12,7 +12,7 @@ window commands (6), and delay profile and placement (7).
 
 import numpy as np
 
-from . import cordic
+from . import carriers, cordic
 
 ANCHOR_ADVANCE_CAP = 128
 
@@ -357,6 +357,86 @@ def isi_free_zone(guard, delays):
 
 
 # =============================================================================
+# Prefix mean delay
+# =============================================================================
+PREFIX_BINS = 16
+PREFIX_LEAK = 4
+PREFIX_WINDOWS = 16
+PREFIX_K_MAX = 511
+
+
+def prefix_bins(td_re, td_im, boundary, n, guard, stride):
+    """R(i), exact sums of the terms a conj(b) of the tracking window that
+    starts G/2 before the boundary and holds the offsets o below 2G, in bins
+    i = floor(8 o / G)."""
+    offsets = np.arange(0, 2 * guard, stride)
+    index = boundary - (guard >> 1) + offsets
+    a_re = np.asarray(td_re[index], np.int64)
+    a_im = np.asarray(td_im[index], np.int64)
+    b_re = np.asarray(td_re[index + n], np.int64)
+    b_im = np.asarray(td_im[index + n], np.int64)
+    bins = (8 * offsets) // guard
+    r_re = [0] * PREFIX_BINS
+    r_im = [0] * PREFIX_BINS
+    for i, c_re, c_im in zip(bins, a_re * b_re + a_im * b_im, a_im * b_re - a_re * b_im):
+        r_re[i] += int(c_re)
+        r_im[i] += int(c_im)
+    return r_re, r_im
+
+
+class PrefixMean:
+    """Leaky sums W0 and W1 of the published tracking windows and the mean
+    delay dm of the paths from the slot boundary. They are cleared at a
+    guard search start and at a timer stop, except a stop with an anchor
+    that continues the grid, and a reading waits for sixteen windows."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.w0 = 0
+        self.w1 = 0
+        self.count = 0
+
+    def publish(self, r_re, r_im):
+        """Bins of one published window, projected on the signs of their sums."""
+        sum_re = sum(r_re)
+        sum_im = sum(r_im)
+        odd_re = sum((2 * i + 1) * v for i, v in enumerate(r_re))
+        odd_im = sum((2 * i + 1) * v for i, v in enumerate(r_im))
+        w0 = abs(sum_re) + abs(sum_im)
+        w1 = (-odd_re if sum_re < 0 else odd_re) + (-odd_im if sum_im < 0 else odd_im)
+        self.w0 = self.w0 - (self.w0 >> PREFIX_LEAK) + w0
+        self.w1 = self.w1 - (self.w1 >> PREFIX_LEAK) + w1
+        self.count = min(self.count + 1, PREFIX_WINDOWS)
+
+    @property
+    def ready(self):
+        return self.count >= PREFIX_WINDOWS
+
+    def delay(self, guard):
+        """dm in samples from the slot boundary, resolution G / 256."""
+        k = 0 if self.w1 <= 0 or self.w0 == 0 else min((16 * self.w1) // self.w0, PREFIX_K_MAX)
+        return ((k * guard) >> 8) - guard
+
+
+def ideal_prefix_bins(guard, delays, powers, scale=1 << 16):
+    """Noise-free bins of a tracking window for paths of the given delays
+    from the slot boundary, scaled to integers. A path adds its power over
+    its own prefix, the offsets d + G/2 to d + 3G/2 of the window, clipped
+    to the window."""
+    edges = np.arange(PREFIX_BINS + 1) * guard / 8.0
+    r_re = []
+    for low, high in zip(edges[:-1], edges[1:]):
+        total = 0.0
+        for delay, power in zip(delays, powers):
+            start = delay + guard / 2.0
+            total += power * max(0.0, min(high, start + guard) - max(low, start))
+        r_re.append(int(round(total * scale)))
+    return r_re, [0] * PREFIX_BINS
+
+
+# =============================================================================
 # Delay profile and placement
 # =============================================================================
 AUX_N = 1024
@@ -402,9 +482,9 @@ def bin_delay(v, e):
     return (v * 21846 * (1 << (e + 6)) + (1 << 21)) >> 22
 
 
-def scan_reference(guard, advance, move, placed):
-    """r, the point of the delay axis that the paths are expected to surround."""
-    return ((guard >> 1) if placed else advance) - move
+def scan_reference(mean_delay, advance, reference):
+    """r, the prefix mean delay dm as the profile shows it: dm + A + Dr."""
+    return mean_delay + advance + reference
 
 
 def arc_cap(guard, e):
@@ -426,12 +506,12 @@ def scan_arc(power, br, threshold, e, guard, count=AUX_N, miso=False):
     inside the cap.
 
     A reading of the circular axis is the arc left by one gap between
-    neighbouring hits. The readings that hold the reference come from the
-    gaps inside the scan, and of those within the cap the one with its
-    first path nearest the reference is taken. Otherwise the arc of the
-    hits from q0 to q1 is taken when it fits the cap. In a MISO profile the
-    peak of the earliest path is climbed to from the first bin of the arc
-    within 9 dB of the strongest.
+    neighbouring hits. Of the readings within the cap, the one whose
+    power-weighted mean of its hits, taken modulo the axis, lies nearest
+    the reference is taken, the first in scan order on equal values and the
+    gap from the last hit round to the first one last. In a MISO profile
+    the peak of the earliest path is climbed to from the first bin of the
+    arc within 9 dB of the strongest.
     """
     power = np.asarray(power)
     peak = power.max()
@@ -439,22 +519,35 @@ def scan_arc(power, br, threshold, e, guard, count=AUX_N, miso=False):
         return None
     order = (br + np.arange(AUX_N)) % AUX_N
     hit = power[order] * 65536 >= threshold * peak
-    hits = np.flatnonzero(hit)
-    q0, q1 = int(hits[0]), int(hits[-1])
+    hits = [int(q) for q in np.flatnonzero(hit)]
+    q0, q1 = hits[0], hits[-1]
     cap = arc_cap(guard, e)
-    fit = None
-    for before, after in zip(hits[:-1], hits[1:]):
-        if AUX_N - int(after - before) <= cap:
-            fit = (int(before), int(after))
 
-    if fit is not None:
-        first, last = fit[1] - AUX_N, fit[0]
-    elif q1 - q0 <= cap:
-        first, last = q0, q1
-        if q0 + q1 >= AUX_N:
-            first, last = first - AUX_N, last - AUX_N
-    else:
+    # hit sums of the second pass
+    weights = [power[order[q]].item() for q in hits]
+    total = sum(weights)
+    spread_sum = sum(w * (AUX_N - q) for w, q in zip(weights, hits))
+    readings = []
+    below = 0
+    for index in range(len(hits) - 1):
+        below += weights[index]
+        before, after = hits[index], hits[index + 1]
+        if AUX_N - (after - before) <= cap:
+            readings.append((AUX_N * below - spread_sum, after - AUX_N, before))
+    if q1 - q0 <= cap:
+        readings.append((AUX_N * total - spread_sum, q0, q1))
+    if not readings:
         return None
+
+    # mean of each reading modulo the axis, then the nearest to the reference
+    moved = []
+    for centre, first, last in readings:
+        if centre >= (AUX_N >> 1) * total:
+            centre, first, last = centre - AUX_N * total, first - AUX_N, last - AUX_N
+        elif centre < -(AUX_N >> 1) * total:
+            centre, first, last = centre + AUX_N * total, first + AUX_N, last + AUX_N
+        moved.append((centre, first, last))
+    _, first, last = min(moved, key=lambda reading: abs(reading[0]))
 
     top = first
     if miso:
@@ -502,24 +595,44 @@ def placement_tolerance(n, guard, dx, miso=False):
     return (2.0 ** e) / 3 + PROFILE_SIDE_LOBE + ISI_TOLERANCE
 
 
+PROFILE_LOBE_CELLS = 2.5
+
+
+def path_tolerance(size, guard, dx, miso=False):
+    """Samples a measured path may lie from the channel's: the side lobes
+    above dp_threshold reach up to 2.5 resolution cells of a P2 or data
+    profile (the axis over the values loaded), and never less than the
+    placement tolerance."""
+    n = 1 << FFT_LOG2[size]
+    widest = 0.0
+    for spacing_log2 in {0, max(0, int(dx // 3).bit_length() - 1)}:
+        m = profile_decimation(guard, spacing_log2, miso)
+        step = 3 << spacing_log2
+        loaded = min(AUX_N, (((carriers(size) - 1) // step) >> m) + 1)
+        widest = max(widest, n / (step << m) / loaded)
+    return max(PROFILE_LOBE_CELLS * widest + ISI_TOLERANCE, placement_tolerance(n, guard, dx, miso))
+
+
 # =============================================================================
 # Phase reference
 # =============================================================================
 
 
-def miso_reference(n, guard, guard_samples, grid, window_offset, threshold):
+def miso_reference(n, guard, guard_samples, grid, window_offset, threshold, mean_delay):
     """Start of the MISO phase reference window against the useful part.
 
     grid holds the P2 grid values of a window that starts window_offset
-    samples from the useful part. Their delay profile (sections 7.4 and 7.5,
-    even values only) gives the peak of the earliest path, measured from
-    that window, and the reference starts at it (section 7.6).
+    samples from the useful part, and mean_delay is the power-weighted mean
+    delay of the paths on the same scale, which the prefix mean gives. Their
+    delay profile (sections 7.4 and 7.5, even values only) gives the peak of
+    the earliest path, measured from that window, and the reference starts
+    at it (section 7.6).
     """
     m = profile_decimation(guard, 0, miso=True)
     e = bin_exponent(n, 0, m)
     power = profile_power(grid, m)
     count = min(AUX_N, (len(grid) + (1 << m) - 1) >> m)
-    br = reference_bin(scan_reference(guard_samples, 0, 0, True), e)
+    br = reference_bin(int(np.floor(mean_delay - window_offset)), e)
     arc = scan_arc(power, br, threshold, e, guard_samples, count, miso=True)
     if arc is None:
         return window_offset
