@@ -77,7 +77,7 @@ model-selftest:
 # selects rows by id, for example 43-60, and MUTANT_TIMEOUT is the wall-clock
 # limit of one row in seconds.
 MUTANT_IDS     ?=
-MUTANT_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 1800
 
 mutants:
 	+$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \

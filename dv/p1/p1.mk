@@ -5,6 +5,7 @@
 P1_DIR     := dv/p1
 P1_BUILD   := $(BUILD)/p1
 P1_CASES   := main noise echo false reset chain chain_loads prefix1k prefix32k
+P1_SWEEPS  := echo_decode
 P1_RTL     := rtl/common/zb_pkg.sv rtl/fft/zb_fft_pkg.sv rtl/common/zb_fifo.sv \
               rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_vec.sv rtl/common/zb_cordic_rot.sv \
               rtl/fft/zb_fft_addr.sv rtl/fft/zb_fft_twiddle_rom.sv rtl/fft/zb_fft_twiddle.sv \
@@ -40,13 +41,55 @@ $(addprefix p1-run-,$(P1_CASES)): p1-run-%: $(P1_BUILD)/Vtb_p1_detect
 	  echo PASS > $$d/result; \
 	else tail -5 $$d/sim.log; echo "$*: FAIL"; echo FAIL > $$d/result; fi
 
-test-p1: $(addprefix p1-run-,$(P1_CASES))
+# A sweep passes as KNOWN when every failed check is listed for it in the
+# known-failing list of the top-level runs, within its figure.
+test-p1: $(addprefix p1-run-,$(P1_CASES) $(P1_SWEEPS))
 	@fails=0; \
-	for c in $(P1_CASES); do \
-	  [ "$$(cat $(P1_BUILD)/$$c/result 2>/dev/null)" = PASS ] || fails=$$((fails + 1)); \
+	for c in $(P1_CASES) $(P1_SWEEPS); do \
+	  case "$$(cut -d' ' -f1 $(P1_BUILD)/$$c/result 2>/dev/null)" in \
+	    PASS | KNOWN) ;; \
+	    *) fails=$$((fails + 1)) ;; \
+	  esac; \
 	done; \
-	echo "test-p1: $$fails of $(words $(P1_CASES)) cases failed"; \
+	echo "test-p1: $$fails of $(words $(P1_CASES) $(P1_SWEEPS)) cases failed"; \
 	test $$fails -eq 0
+
+# =============================================================================
+# Decode under a 0 dB echo
+# =============================================================================
+# P1s under a 0 dB echo swept in delay and phase up to the 32K quarter guard,
+# at the reset thresholds, in eight runs of about 20 seconds. The runs take
+# the team's carrier map and three maps of runs and gaps of 1 to 6 carriers
+# in turn.
+P1_DECODE_CHUNKS := 0 1 2 3 4 5 6 7
+P1_DECODE_DIR    := $(P1_BUILD)/echo_decode
+
+.PHONY: p1-run-echo_decode $(addprefix p1-decode-chunk-,$(P1_DECODE_CHUNKS))
+
+$(addprefix p1-decode-chunk-,$(P1_DECODE_CHUNKS)): p1-decode-chunk-%: $(P1_BUILD)/Vtb_p1_detect
+	@d=$(P1_DECODE_DIR)/chunk$*; rm -rf $$d; \
+	$(PYTHON) $(P1_DIR)/p1_echo_decode.py gen $$d --chunk $* --chunks $(words $(P1_DECODE_CHUNKS)) && \
+	$(P1_BUILD)/Vtb_p1_detect +dir=$$d +verilator+rand+reset+2 > $$d/sim.log 2>&1 && \
+	! grep -q "assertion" $$d/sim.log && touch $$d/done || tail -5 $$d/sim.log
+
+p1-run-echo_decode: $(addprefix p1-decode-chunk-,$(P1_DECODE_CHUNKS))
+	@d=$(P1_DECODE_DIR); rm -f $$d/result; \
+	$(PYTHON) $(P1_DIR)/p1_echo_decode.py report $(addprefix $(P1_DECODE_DIR)/chunk,$(P1_DECODE_CHUNKS)) \
+	  > $$d/report.log 2>&1; \
+	cat $$d/report.log; \
+	verdict=$$(sed -n 's/^failed: //p' $$d/report.log | tr ';' '\n' | \
+	  $(PYTHON) $(TB_DIR)/known_failing.py $(TB_KNOWN) p1_echo_decode); \
+	status=$$(head -1 <<< "$$verdict"); \
+	[ -s $$d/report.log ] && tail -1 $$d/report.log | grep -q -E '^(passed|failed: )' || status=FAIL; \
+	[ "$$status" = STALE ] && status="PASS stale, listed as known failing"; \
+	echo "$$status" > $$d/result; \
+	echo "echo_decode: $$status $$(tail -n +2 <<< "$$verdict" | paste -sd ';')"
+
+# the same runs against the bit-true model, outside CI (about three minutes on two jobs)
+.PHONY: p1-echo-decode-model
+
+p1-echo-decode-model: $(addprefix p1-decode-chunk-,$(P1_DECODE_CHUNKS))
+	@$(PYTHON) $(P1_DIR)/p1_echo_decode.py model $(addprefix $(P1_DECODE_DIR)/chunk,$(P1_DECODE_CHUNKS))
 
 # correlator metrics of P1 and data-symbol prefixes, outside CI (about two minutes)
 .PHONY: p1-metric
