@@ -1196,9 +1196,11 @@ cases, each worked through the changed text.
        windows add little to a sum of eight, so the gate stays open, and
        every faded symbol updates the loops from a random phase step.
      - Medium
-     - Not fixed. A further gate on the energy of the newest window
-       against the mean of the sum is the likely mend.
-     - None yet (known issue).
+     - The gate judges each symbol by the coherence of its own pilot sum
+       against the norm of its terms, which noise lowers at any power, and
+       the window judgement with its eight checkpoints is removed (Pilot
+       Tracking, section 6.5).
+     - ``tb_pilot_track`` fade, noise burst and P2 noise parts, passes.
    * - R5-9
      - 8K, guard 1/128 (64 terms), use case 1. A window judged alone
        restored eight updates of symbols that carried signal, although its
@@ -1242,3 +1244,221 @@ cases, each worked through the changed text.
      - The earliest path is named Ep, and section 9.4 names the placement
        in force at the anchor.
      - Documents only.
+
+7 Sixth Review Findings
+=======================
+
+The loop gate, the reading of the delay profile and the peak decision of the
+P1 detector were changed again, and each changed specification was given to
+a reviewer who had no part in it, with the requirements and the
+architecture. R6-1 to R6-3 in the first table are the cases that started the
+work. The loop gate of R5-1 and R5-8 is replaced by the coherence of each
+symbol's own pilot sum, and of the eight checkpoints of R5-2 two are kept for
+the slip restore. The reviewer's cases on the loop gate and the reading are
+in the second table. The reviewer's cases on a changed peak decision (R6-14
+to R6-19) are in the third table. That rule was not taken, because together
+with the new reading it moved the windows of a 2K guard 1/4 echo case out of
+the zone and it broke ``guard_echo_1k_1_128_p90``, so the P1 detector keeps
+its rule of section 4.1 and its cases stay open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - R6-1
+     - 1K, guard 1/128, Dx 24, 37 dB, the signal gone for 4 or 5 symbol
+       periods in TRACK. The faded windows add almost no energy to the sum
+       of eight, the gate stays open, and each faded symbol updates both
+       loops, so later symbols lose up to 818 cells and the next P1 reads
+       FRAC up to 218.
+     - High
+     - The loops update from a symbol only when its own pilot sum is
+       coherent against the norm of its terms (Pilot Tracking, section
+       6.5), so a symbol of noise and the symbol paired with it are gated
+       at any power. The window judgement, its sum and the weak restore are
+       removed.
+     - ``fade_1k_gi128_*`` (five cases, fail on the earlier RTL), pass.
+   * - R6-2
+     - 2K, guard 1/4, Dx 3, a 0 dB echo at 461 samples, 35 dB. The delay
+       axis of 683 samples also fits the alias of spread 222, the first
+       profile took it through the reference at the P1 end, and every later
+       window lay about 230 samples outside the zone. 16K, guard 1/4, a
+       pre-echo 6 dB down 3,686 samples early read +1,779 on one seed.
+     - High
+     - Among the readings that fit the cap, the job takes the one whose
+       power-weighted mean delay lies nearest the mean delay of the cyclic
+       prefix, averaged over sixteen tracking windows (Window Control,
+       sections 7.5 and 7.9). The prefix correlation is not aliased.
+     - ``profile_alias_2k_1_4_p90`` (three phases) and
+       ``profile_alias_16k_1_4_pre`` read the true paths with every window
+       in the zone after the first profile, ``tb_win_place`` alias jobs,
+       pass. Each case still misses one cell check (known issues).
+   * - R6-3
+     - 1K, guard 1/4, a 0 dB echo at 188 samples. The correlation is flat
+       between the two P1 ends, the decision falls anywhere on that span,
+       part A is read misaligned with both paths, and 8 of 12 P1s fail
+       their decode threshold. Near 380 to 470 samples the frequency shift
+       of C and B turns the second path's products by 2 pi D / 1024 against
+       the first, which cancels them, and some P1s give no result.
+     - High
+     - Not mended. A peak decision on the earlier path's edge or on the
+       end of the top, and a threshold judged on two halves of the C-A
+       window, were tried and not taken (third table).
+     - ``p1_echo_1k_gi4_188`` and the ``echo_decode`` sweep of ``test-p1``
+       fail (known issues).
+
+The reviewer's cases on the loop gate and the reading are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - R6-4
+     - The issue's fade at -14 dBFS. Inside the fade the terms of a sum of
+       noise round to 0 or 1 LSB, and a sum of one term always passed the
+       coherence test, so 45 percent of noise sums passed.
+     - High
+     - Each term counts at least 4 in the norm of the continual pilot sum
+       and at least 32 in the norm of the differential sum.
+     - ``tb_pilot_track`` deep-fade part (fails with the floor removed),
+       ``fade_1k_gi128_*``, pass.
+   * - R6-5
+     - 16K, guard 1/4, 40 to 50 ppm at acquisition. The drift turns the
+       continual pilots by 0.43 turn inside each half of the sum, each half
+       reads below the bar, and neither loop ever updates.
+     - Medium
+     - Not mended. Pilot Tracking, section 6.5, states the pull-in limit
+       of about 0.7 / (N + G): 70 ppm at 8K guard 1/4, 35 ppm at 16K guard
+       1/4, 22 ppm at 32K guard 1/128. Judging smaller groups of the sum
+       would widen it.
+     - No case (known issue).
+   * - R6-6
+     - The interface specification still said that LOSS_CFG.THRESH stops
+       the loops.
+     - Medium
+     - The sentence is removed.
+     - Documents only.
+   * - R6-7
+     - Pilot Tracking, section 9, described removed ports and restores.
+     - Low
+     - The section gives the coherence parts of the bench.
+     - Documents only.
+   * - R6-8
+     - 1K, guard 1/128, a fade during which the integer check declared a
+       slip of -1 on noise and +1 back on the signal after it.
+     - High
+     - A winner other than 0 needs at least half the continual pilot power
+       of the last symbol whose sum was coherent (Pilot Tracking, section
+       7.3).
+     - ``fade_1k_gi128_s21_4p`` and ``_dy2_s21_4p``, pass.
+   * - R6-9
+     - The power floor of R6-8 is not cleared at an acquisition start. A
+       signal that returns 4 dB weaker and one data carrier off never
+       declares its slip.
+     - Medium
+     - Not mended.
+     - No case (known issue).
+   * - R6-10
+     - 2K, guard 1/4, a 0 dB echo at 461 samples with the P1 end about 150
+       samples before the first path, or a path 10 dB down at 461 samples
+       with the P1 end on the main path. The tracking window spans -G/2 to
+       3G/2 about the boundary and clips a path further than G/2 from it,
+       which pulls the prefix mean towards the boundary and near the
+       midpoint of the two readings. A model gave the alias in 4 of 100
+       first readings for the weaker echo.
+     - High
+     - Not mended. Comparing the prefix mean with the clipped mean that
+       each reading would give through the same window is the proposed
+       mend. The wait for sixteen windows lowers the noise of the mean.
+     - ``weak_echo_alias_1k`` (failed with a wait of four windows), passes.
+       No case of the clipped echo (known issue).
+   * - R6-11
+     - 8K, guard 19/128, Dx 6 (axis 1.12 guards), a 0 dB echo at 0.99 of
+       the guard. The cap of seven eighths of the axis lies below the
+       guard, so only the alias fits.
+     - Medium
+     - Not mended. Window Control, section 7.4, lists the spans below 1.25
+       guards and the largest spread each places.
+     - No case (known issue).
+   * - R6-12
+     - 8K MISO, guard 1/4, a P2 profile (axis 0.67 of the guard), an echo
+       at 0.9 of the guard. No reading holds the channel, and the window is
+       placed about 580 samples before the zone.
+     - High
+     - Not mended. Section 7.4 lists these spans.
+     - No case (known issue).
+   * - R6-13
+     - 32K, guard 1/8, one P2 and three data symbols, a FEF after every
+       frame. The reading waits for tracking windows that a short frame
+       does not publish, and the prefix sums were cleared at each anchor.
+     - Medium
+     - The prefix sums are kept across an anchor that continues the grid.
+       After any other timer start the first reading still waits for
+       sixteen windows.
+     - No case of the kept sums. The later first placement is a known
+       issue.
+   * - R6-14
+     - The widths of the prefix sums were not given.
+     - Low
+     - Section 7.5 gives them.
+     - Documents only.
+
+The reviewer's cases on the peak decision that was not taken are listed
+below, so that a later change starts from them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - R6-15
+     - 1K, a 0 dB echo at 188 or 218 samples. A bar that stays flat for 16
+       samples after each new best sample lets the decision creep 54 to 109
+       samples along the plateau.
+     - High
+     - Rule not taken.
+     - Model of the reviewer only.
+   * - R6-16
+     - Echoes of 380 to 620 samples. A rising bar stops the search on the
+       early hump of the cancelled correlation, 51 to 151 samples before
+       the first P1 end, and the sweep failed 161 decodes against 40.
+     - High
+     - Rule not taken.
+     - ``echo_decode`` sweep on that rule.
+   * - R6-17
+     - 2K, guard 1/4, an echo at 461 samples whose level moves by 1 dB. The
+       decisions spread over about 580 samples against the TRACK window of
+       G + 32 = 544, so lock is lost.
+     - Medium
+     - Rule not taken. Any rule that moves the P1 end must size the window
+       of interface section 9.3 to its spread.
+     - Model of the reviewer only.
+   * - R6-18
+     - A single path at 0 dB SNR. Deciding at the end of the top put the
+       decision up to 46 samples late, outside the window at 1K guard
+       1/128.
+     - High
+     - Rule not taken.
+     - Model of the reviewer only.
+   * - R6-19
+     - The P1 end on the earlier of two paths 7.2 samples apart at 1K
+       guard 1/128 put the ISI-free zone at the edge of the placement
+       windows, and every window of ``guard_echo_1k_1_128_p90`` lay 2 to
+       7 samples early.
+     - High
+     - Rule not taken.
+     - ``guard_echo_1k_1_128_p90`` passes on the rule of section 4.1.

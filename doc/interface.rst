@@ -808,10 +808,8 @@ window control datapath section. The fields are listed below.
      - 0x2400
      - Correlation of the last eight tracked prefixes in noise standard
        deviations, unsigned Q4.12, below which a symbol counts as weak
-       (window control datapath section 10.4). The same test on the
-       newest prefix, or on the sum where a prefix holds fewer than 64
-       terms, stops the carrier and timing loops (pilot tracking datapath
-       section 6.5). The reset value serves every guard
+       (window control datapath section 10.4). The reset value serves
+       every guard
 
 WIN_TIMING, WIN_METRIC and WIN_PATHS show the status that window control
 presents. They are copied in every clock while the datapath is out of reset,

@@ -665,6 +665,18 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - 1K, guard 1/128 (8 samples), every P1 after the first at 0 dB SNR, so
        the detected ends scatter past half a guard (R2-1). Grid kept, lock
        held, no missing P1, every frame whole
+   * - ``p1_echo_1k_gi4_188``
+     - Metric
+     - 1K, guard 1/4, a 0 dB echo at 188 samples and 4.49 rad over 12
+       frames. Every P1 of TRACK decoded at the reset thresholds, with
+       CNT_P1_LOW and CNT_P1_MISS 0 from their clear after the acquisition
+       P1, lock held and every frame delivered with its own index. P1
+       metric, end and CNT_P1_LOW are logged per frame
+   * - ``p1_echo_2k_gi4_461_small``
+     - Metric, Small
+     - 2K, guard 1/4, a 0 dB echo at 461 samples (90 percent of the guard).
+       The first P1 starts acquisition, so transmitted frame 0 is delivered
+       with index 0, and no P1 fails its decode or is missed
    * - ``weak_echo_alias_1k``
      - Metric
      - 1K, guard 1/4, a path 10 dB down at 218 samples. The delay profile
@@ -1105,7 +1117,7 @@ change of the failure is seen.
 
 The bench builds on both file lists and runs every case and directed test
 listed in section 5. The latest run of ``bash .ci/run`` in a clean clone of
-the tree as it stands gave 162 top-level runs, of which 140 passed and 22
+the tree as it stands gave 173 top-level runs, of which 148 passed and 25
 failed on exactly their listed checks at their listed figures
 (``dv/tb/known_failing.txt``). In the bit-true cases every beat matched
 ``expect.hex``. The failures group as listed below.
@@ -1124,8 +1136,6 @@ failed on exactly their listed checks at their listed figures
      - Regressions on an earlier merged tree, causes not isolated
    * - ``sfn_echo_32k``
      - The 32K echo case misses its MER after the first-window placement
-   * - ``sfn_late_lock_dx12``
-     - A Dx 12 profile reads the early path aliased (R3-3)
    * - ``llr_dx12_1k``, ``llr_dx24_2k``, ``cold_acq_2k_rot``
      - LLR signs agree with max-log on the block's own cells, but not with
        the float receiver (R3-13)
@@ -1142,11 +1152,19 @@ failed on exactly their listed checks at their listed figures
        about 14 dB (R3-19)
    * - ``p1_false_peaks_32k``
      - Frames shorter than the guard search (CR-17)
-   * - ``fef_echo_1k_19_256_p90``, ``fef_echo_cells_1k_19_256_p90``,
-       ``fef_echo_1k_19_128_p90``
-     - Windows of the acquisition frame outside the zone at guard 19/256,
-       and P2 cells at 19/128 and 19/256 that differ in sign from the float
-       receiver before and after the FEFs (R5-3)
+   * - ``fef_echo_1k_19_256_p90``, ``fef_echo_cells_1k_19_256_p90``
+     - Windows of frames 0 and 1 outside the zone at guard 19/256 before
+       the first placement, which waits for sixteen tracking windows (R5-3,
+       R6-13)
+   * - ``profile_alias_2k_1_4_p90`` (three phases),
+       ``profile_alias_16k_1_4_pre``
+     - True paths read and every window in the zone after the first
+       profile, but LLR signs of 0.98554 to 0.99746 against the float
+       receiver and one 16K symbol 6.3 dB low before any move, causes not
+       found (R6-2)
+   * - ``p1_echo_1k_gi4_188``
+     - P1s under a 0 dB echo at 188 samples decided between the two P1
+       ends fail their decode, and lock is lost once (R6-3)
 
 ``make test-sfn-echo-long`` and ``make test-track-200`` were run on the
 window control branch before the last merges (section R3-7 of the design

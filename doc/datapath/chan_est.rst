@@ -259,7 +259,16 @@ own descriptor), using the stored values c of s and v of p:
 
   im = sat32((sum(c.im v.re - c.re v.im) + 8) >>> 4)
 
-The sums are accumulated exactly and saturated once to the full 32-bit range.
+  norm = usat32((sum(max(a(t), 32)) + 8) >> 4)
+
+where t is the exact product term of one carrier, with the components of
+the two lines above, and ``a(t) = max(|t.re|, |t.im|) + (min(|t.re|,
+|t.im|) >> 1)``. The floor of 32 is the product of two stored values of
+about 6 LSB, the level at which the terms of pilot tracking reach their own
+floor. Pilot tracking judges from the norm whether the sum is
+coherent (Pilot Tracking, section 6.5). The sums are accumulated exactly and
+saturated once to the full 32-bit range, signed for re and im and unsigned
+for the norm.
 ``diff_valid_o`` pulses once with ``diff_o.seq`` = ``s.seq`` a few clocks
 after the last carrier of s is written, in symbol order and before the first
 carrier of the next symbol is written.

@@ -28,7 +28,7 @@ the band from one symbol to the next. It drives the timing loop. Both loops
 are integrators whose outputs reach input conditioning only at slot
 boundaries of the window timer, and ``cfg_i.hold_loops`` freezes both. Only
 a symbol that directly follows the previous one on air updates the loops
-(section 6.3).
+(section 6.3), and only when its own sum is coherent (section 6.5).
 
 The submodules are listed below.
 
@@ -103,14 +103,6 @@ have no backpressure. Data ports hold their last value between strobes.
      - in
      - 8 bits signed
      - Integer offset in P1 carriers
-   * - ``guard_weak_i``
-     - in
-     - logic
-     - The loop gate judgement of window control (section 6.5)
-   * - ``guard_summed_i``
-     - in
-     - logic
-     - ``guard_weak_i`` judges a sum of two or more windows (section 6.5)
    * - ``acq_start_i``
      - in
      - logic
@@ -204,6 +196,15 @@ S has 32 bits per component and starts from 0 in every symbol. It cannot
 overflow, because a term lies within plus and minus 2^20 and there are at
 most 1024 terms.
 
+The norm Q of the sum (32 bits unsigned, from 0 in every symbol) adds the
+amplitude of each term t added to S, but at least 4::
+
+   a(t) = max(|t.re|, |t.im|) + (min(|t.re|, |t.im|) >> 1)
+   Q   += max(a(t), 4)
+
+The floor keeps a sum of noise terms that round to a few LSB from reading
+as coherent (section 6.5).
+
 The upper sum U is formed in the same way from the terms of the CPs whose
 carrier is at least h = K >> 1, with K from ``fft_carriers`` of the
 descriptor's FFT size and carrier set. The lower sum is L = S - U, exact in
@@ -228,13 +229,18 @@ pilot signs from its own sums in the same way.
 The angle ``delta`` of a sum (S for kind CP, ``diff_i`` for kind differential)
 is 0 if both components are zero. Otherwise it is the ``out_phase`` result of
 ``zb_cordic_vec`` with Width 32 and Iter 14, whose arithmetic is given in
-Window Control, section 4.4. The result is in units of 2^-16 turn.
+Window Control, section 4.5. The result is in units of 2^-16 turn. The
+magnitude ``m`` of a sum is the ``out_mag`` result of the same run, about
+1.6468 times the magnitude of the sum.
 
 5.2 Differential Sums
 ---------------------
 
 A ``diff_i`` must hold ``sum X_n[k] conj(X_(n-1)[k])`` with the pilot signs
-removed, in two 32-bit signed components at any scale. The unit keeps the
+removed, in two 32-bit signed components at any scale, and in ``norm`` the
+sum of the amplitudes ``a(t)`` (4.2) of its terms at the same scale, each at
+least the floor that corresponds to 4 at the scale of 4.2, 32 bits unsigned
+(Channel Estimator, section 4.4). The unit keeps the
 latest ``diff_i`` that has arrived. A symbol of kind differential waits after
 its ``eos`` beat until the kept sum has its ``seq``, which may already be the
 case, and then uses it. A kept sum whose ``seq`` differs from the waiting
@@ -344,9 +350,10 @@ the clock after each of the events below:
 Both loops are integrators that reset to 0. Only adjacent symbols update
 them. A symbol is adjacent when it is chained (4.1) and its descriptor has
 the same ``frame_idx`` as the descriptor of the previous symbol and a
-``sym_idx`` exactly one more (modulo 2^12). Each update is made within two
-clocks of its error, and none is made while ``cfg_i.hold_loops`` is 1 or
-the gate of section 6.5 is set. While ``cfg_i.hold_loops`` is 1 the outputs
+``sym_idx`` exactly one more (modulo 2^12). Both updates of a symbol are
+made in one clock, once its errors and the judgement of its sum (6.5) are
+formed and before the next sum enters the CORDIC, and none is made while
+``cfg_i.hold_loops`` is 1 or the gate of section 6.5 is set. While ``cfg_i.hold_loops`` is 1 the outputs
 keep their values, and otherwise they change only by updates and by the
 restores of section 6.5. The errors and the updates are given in
 the table below, where n = log2 N of the measured symbol (10 for 1K to 15
@@ -423,92 +430,120 @@ shows no path, and a delay profile of it would move the window.
 
 A symbol that holds noise, or whose pilots have slipped, gives errors that
 steer both loops away, and the symbols after a recovery then start from a
-wrong carrier and ratio. The loops therefore make no update while the gate
-below is set, in the same way as for a symbol that is not adjacent. Both
-judgements can come after the errors of the symbols they concern, so the
-loops also keep checkpoints and remove the updates of those symbols when a
-judgement arrives late. The common phase and the integer check are
-unaffected.
+wrong carrier and ratio. The loops therefore make no update from a symbol
+whose own sum is not coherent, and none while the integer check holds a
+slip, in the same way as for a symbol that is not adjacent. The common
+phase and the integer check are unaffected.
 
-The record of a symbol is the clock 6 clocks after its ``eos`` beat, for
-every kind of symbol. Every symbol that passes the tap with an ``eos`` beat
-has one, whether or not it is adjacent. A symbol of kind CP or first enters
-the phase stage at its record. A symbol of kind differential enters it when
-its sum arrives (5.2), so its update can come after the record of the next
-symbol. The gate is evaluated at the record and again at each update, with
-the state at the newest record, and it is set when any of the following
-holds:
-
-- ``guard_weak_i`` is high. The top drives it from the ``guard_weak`` field
-  of window control (Window Control, section 10.4), which judges the newest
-  tracking window alone where it holds at least 64 terms, and otherwise the
-  coherent sum of up to eight windows that the loss test uses.
-- ``guard_weak_i`` was high at the record of one of the two previous
-  symbols, because the guard metric of a symbol is published up to two
-  symbols before its loop errors, and the symbol after a weak one pairs
-  with it.
-- The integer check holds a slip (section 7.4): its last checked symbol had
-  a winner other than 0, a step is pending, or its symbols are muted.
-- The integer check held a slip at the record of the previous symbol, whose
-  sums pair it with the last slipped symbol.
-
-The loops keep eight checkpoints of C and R, numbered 1 to 8 from the
-newest. Reset sets C, R and every checkpoint to 0. At each record the
-checkpoints move down by one place, checkpoint 8 is dropped, and checkpoint
-1 takes C and R as they are in the clock of the record, before an update in
-that clock. In the clock of ``acq_start_i`` every checkpoint takes the
-current C and R and no restore is made, so with fewer than eight records
-since the acquisition start the oldest checkpoints hold the values at the
-start. The events below restore a checkpoint, which removes every update
-made since it was stored.
+When both symbols of a sum see the same channel, every term carries the
+same phase step, so the magnitude of the sum is close to its norm (4.2, 5.2)
+whatever the channel, a static echo included. When either symbol holds
+noise, or its pilots sit off their positions, the terms take random angles
+and the magnitude falls to about the square root of the number of terms
+times their mean amplitude, whatever the power of that symbol against the
+symbols around it. A faded symbol therefore makes both its own sum and the
+sum of the symbol after it incoherent. The sum is coherent when the test of
+the table below holds, with ``m`` of 5.1.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 32 32
+   :widths: 40 60
 
-   * - Event
-     - Checkpoint restored
-     - Updates removed
-   * - Record with ``guard_weak_i`` and ``guard_summed_i`` high
-     - 8, read in the clock of the record before the checkpoints move
-     - Those made since the eighth record before, or since the acquisition
-       start if fewer than eight records followed it
-   * - Decision of the integer check on a checked symbol Y with a winner
-       other than 0 (section 7.3)
-     - 2, in the clock after the decision
-     - Those made since the record of the symbol before Y
+   * - Sum
+     - Coherent when
+   * - Kind CP, U and L both nonzero
+     - ``m(U) + m(L) >= Q + (Q >> 2)``
+   * - Kind CP, U or L zero
+     - ``m(S) >= Q + (Q >> 2)``
+   * - Kind differential
+     - ``m(diff_i) >= diff_i.norm + (diff_i.norm >> 2)``
 
-A restore sets C and R to the checkpoint read, and every newer checkpoint
-takes the same values. At a record that restores, checkpoint 1 of that
-record therefore holds the restored values, as do all the others, so a
+The tests read a magnitude against the norm at 1.25 / 1.6468, about 0.76.
+The amplitude a(t) lies between 1 and 1.118 times the magnitude of a term,
+so a sum of terms at one angle reads 0.89 to 1. The halves of a CP sum are
+judged apart because a sampling drift turns the carriers by a slope across
+the band, of which a half sees only half. A drift of 50 ppm at 8K turns the
+last CP by about 0.4 turn per symbol against the first, which the whole sum
+of 14 CPs would read as about 0.64 and the halves read as about 0.85. The
+table below gives the test on noise alone against pilots of one amplitude,
+over 100,000 symbols, and the largest drift tried that still passes
+(``dv/window/gen_track_vectors.py --coherence-spread``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - CPs
+     - Noise passes
+     - Drift passes, of 0.2, 0.42 and 0.6 turn
+   * - 8
+     - 2.1 %
+     - 0.42
+   * - 14
+     - 0.03 %
+     - 0.42
+   * - 20
+     - 0.001 %
+     - 0.6
+   * - 30
+     - none
+     - 0.6
+
+The drift that the halves accept limits the sampling offset that the loops
+pull in. With the last CP turned by at most about 0.6 turn against the
+first, and the CPs spread over 0.83 N, a symbol of N + G samples allows
+about 0.7 / (N + G) of offset: 70 ppm at 8K guard 1/4, 35 ppm at 16K guard
+1/4 and 22 ppm at 32K guard 1/128. Beyond it every symbol is gated and the
+loops hold their values.
+
+Inside a fade both symbols of a sum can hold noise whose products round to
+0 or a few LSB, and a sum of one such term would read 1. The floor of 4 on
+each term keeps such a sum well below the bar for 8 CPs or more, also with
+the bias of up to 14 LSB that the CORDIC gives on small inputs. The
+same floor stops the loops on a clean signal whose CPs lie below about 80
+LSB at the FFT output (about 30 dB below a CP of 2,686 LSB, the level of a
+-14 dBFS input), where a term would round to less than 3.
+
+The record of a symbol is the clock 6 clocks after its ``eos`` beat, for
+every kind of symbol. Every symbol that passes the tap with an ``eos`` beat
+has one, whether or not it is adjacent. The gate of an update is set when
+any of the following holds:
+
+- The sum of the symbol is not coherent.
+- The integer check holds a slip at the newest record or at the update
+  (section 7.4): its last checked symbol had a winner other than 0, a step
+  is pending, or its symbols are muted.
+- The integer check held a slip at the record before the newest one, so
+  the symbol after the last slipped one, whose sum pairs it with that
+  symbol, is also gated.
+
+The judgement is formed from the same sum as the errors it gates, so no
+update of a faded symbol reaches the loops and nothing needs to be removed
+later. Only the decision of the integer check can come after the update it
+concerns, and for it the loops keep two checkpoints of C and R, numbered 1
+and 2 from the newest. Reset sets C, R and both checkpoints to 0. At each
+record checkpoint 2 takes checkpoint 1, and checkpoint 1 takes C and R as
+they are in the clock of the record, before an update in that clock. In
+the clock of ``acq_start_i`` both checkpoints take the current C and R and
+no restore is made.
+
+A decision of the integer check on a checked symbol Y with a winner other
+than 0 (section 7.3) restores checkpoint 2 in the clock after the decision,
+which removes every update made since the record of the symbol before Y.
+A restore sets C, R and checkpoint 1 to the values of checkpoint 2, so a
 later restore cannot bring a removed update back. An update in the clock of
 a restore is dropped. R is limited to plus or minus m after a restore as
 after an update (6.3). Nothing is removed while ``cfg_i.hold_loops`` is 1,
 and the checkpoints then take the held values. The restored values reach
 the NCO and the resampler at the next tick, as any change of C and R does
-(6.1, 6.2). Repeated events restore the same values, because a gated symbol
-makes no update.
-
-Both events also set the gate until the next record at least, so no update
-is made between a restore and the next record. A late update of a
-differential symbol is therefore dropped when the record of the next
-symbol, or the decision made at it, restores a checkpoint.
-
-A judgement on one window comes before the errors of its own symbol, so the
-gate alone keeps them out and nothing is restored. This holds for every
-window of 64 terms or more and for the first window of a sum.
-``guard_summed_i`` is high only while ``guard_weak_i`` judges a sum of two
-or more windows (Window Control, section 10.4). Such a sum turns weak some
-windows after the first window of noise, and the newest of its windows
-belongs to the symbol of the record or to one of the two after it. Eight
-records back therefore reach the oldest window of the sum, also across a P1
-slot, after which the first P2 symbol has a record but no window. Where the
-sum of a signal falls below the threshold, the restore also removes the
-updates of up to eight symbols that carried signal.
+(6.1, 6.2). The decision that restores also sets the gate, because the
+integer check then holds a slip, so a late update of a differential symbol
+is dropped when the decision made at the record of the next symbol restores
+a checkpoint.
 
 A slip in the middle of a symbol moves its pilots for part of it, so its
-integer check still reads winner 0 and the gate stays open, while its phase
-step and slope are already wrong. The next symbol is the first to read the
+integer check still reads winner 0 and its sum can still pass the coherence
+test, while its phase step and slope are already wrong. The next symbol is the first to read the
 slip, and its decision comes in the clock of its record, before its own
 errors. The restore at that decision removes the update of the part-slipped
 symbol. Until then the update steers the NCO and the resampler from the
@@ -566,7 +601,16 @@ A symbol with at least one ``cont`` tag is checked unless it is muted
 (7.4). Its decision w is found by one comparator in five steps, in the
 order ``s = 0, -1, +1, -2, +2``. w starts at 0, and a later shift replaces
 w when its sum is strictly larger than ``A(w)``. A winner other than 0 must
-then also pass the margin ``A(w) > A(0) + (A(0) >> 2)``, otherwise w is 0.
+then also pass the margin ``A(w) > A(0) + (A(0) >> 2)`` and the floor
+``A(w) >= P >> 1``, otherwise w is 0. P is ``A(0)`` of the newest checked
+symbol whose slope (5.4) came from a coherent sum (6.5), and 0 after reset.
+
+The floor keeps symbols of noise from declaring a slip. Inside a fade the
+five sums of a symbol hold noise alone and compare only with each other,
+so the margin alone passed a winner other than 0 in many noise symbols,
+and two in a row with the same winner stepped the NCO by whole carriers.
+A symbol that has really slipped keeps its pilot power at the shifted
+positions, about P.
 
 A slip is declared when a checked symbol with ``w != 0`` is adjacent (6.3)
 to the previous symbol, and that symbol was checked with the same w. The
@@ -662,10 +706,12 @@ the next frame, each followed by adjacent data or P2 symbols. The carrier
 and sampling offsets advance over the missing slots. A symbol that is not
 adjacent must report no error, and the word and ratio at the next tick must
 equal those at its own tick. Each adjacent symbol must report its phase step
-and, for kind CP, its slope within the 5.4 tolerance. The reference keeps
-the checkpoints of section 6.5, loads them at the acquisition start that the
-test gives, and restores them from the symbols that the test marks weak on a
-sum or moves by whole carriers. The results of
+and, for kind CP, its slope within the 5.4 tolerance. The reference judges
+every sum it builds by the table of section 6.5 in real numbers, with the
+CORDIC magnitude taken as its gain times the magnitude, and a sum within 1
+percent of the bar fails the test. It sends the norm of each differential
+sum, keeps the two checkpoints of section 6.5 and restores them from the
+symbols that the test moves by whole carriers. The results of
 ``make test-window`` are given in the table below.
 
 .. list-table::
@@ -685,26 +731,29 @@ sum or moves by whole carriers. The results of
        are not adjacent
      - No update from the four, words unchanged at the next tick, every
        adjacent symbol updated, slopes within the tolerance
-   * - Carrier word offset 45,000 and -150 ppm, ``guard_weak_i`` and
-       ``guard_summed_i`` high at three symbols
-     - No update from those symbols and the two after them. At the tick
-       after the first weak record the word returns from 0xF670 to 0x168C0
-       and the ratio from 0x100FADAA to 0x100F7DC7, the words of the tick
-       before the eighth symbol ahead of it
-   * - Carrier word offset 38,000 and +120 ppm, ``guard_weak_i`` high at one
-       symbol with ``guard_summed_i`` low
-     - No update from it and the two after it. The words at the tick after
-       it stay at 0x11B30 and 0x100FA954, those of the tick before it
-   * - Carrier word offset 52,000 and -90 ppm, ``acq_start_i`` after three
-       symbols, then a weak sum at the fourth symbol after it
-     - At the tick after the weak record the word returns from 0xD410 to
-       0xE660 and the ratio from 0x100FBB17 to 0x100FC4F5, the words at the
-       acquisition start
+   * - Carrier word offset 45,000 and -150 ppm, the CPs of four symbols
+       replaced by noise 48 dB below them, whose products round to a few
+       LSB
+     - The four and the symbol after them are incoherent and make no
+       update. The words stay at 0xF670 and 0x100FADAA from the tick before
+       the first to the tick after the fifth
+   * - The same offsets, the CPs of one symbol replaced by noise 6 dB above
+       them
+     - It and the symbol after it make no update, and the words stay at
+       0xAFE0 and 0x100F8E32
+   * - The same offsets, every carrier of eight symbols replaced by noise
+       48 dB below the pilots
+     - The eight and the symbol after them make no update, none has a
+       winner other than 0, and the words stay at 0xAB00 and 0x100F7EBF
+   * - Carrier word offset 41,000 and +80 ppm, a P2 symbol of noise 26 dB
+       below the pilots between P2 symbols, judged on differential sums
+     - It and the P2 symbol after it make no update, and the words stay at
+       0xD150 and 0x100F792F
    * - Carrier word offset 45,000 and -150 ppm, a symbol whose pilots turn by
        0.2 turn and 0.3 samples on their positions, then two symbols moved
        by one carrier
-     - The first symbol moves the word from 0xA150 to 0x40500 and the ratio
-       from 0x100F93F9 to 0x100FAD6A. The words at the tick after the first
+     - The first symbol moves the word from 0xC1F0 to 0x42360 and the ratio
+       from 0x100F6E30 to 0x100F8B83. The words at the tick after the first
        moved symbol equal those before it, one slip of +1 is declared, and
        the next tick raises the word by exactly 2^22
    * - Loops held again, carrier offset 90,000
@@ -729,6 +778,9 @@ gives.
 
 The last part was also run once by hand against the RTL without the
 adjacency rule, and it failed at each of the three chained symbols that are
-not adjacent. The loops were not run at the top level with a carrier or
-sampling offset that needs them, so the signs of 6.3 are checked only
-against the conventions of this testbench.
+not adjacent. With the coherence term taken out of the gate by hand, the
+fade part failed at the tick after the first noise symbol and at every
+later one, and with the floor of 4.2 taken out it failed at the third
+noise symbol, whose sum of noise against noise read as coherent. With the
+floor of 7.3 tied to 0 by hand, the fade on every carrier failed, because a
+noise symbol took a winner other than 0 and restored a checkpoint.

@@ -49,7 +49,7 @@ The submodules are listed below.
    * - ``zb_guard_pipe``
      - Segment buffer as one FIFO, correlation terms
    * - ``zb_guard_metric``
-     - Window sums, balance angles and guard decision
+     - Window sums, balance angles, guard decision and prefix mean
    * - ``zb_guard_place``
      - Quiet span of the placement bins and the first window advance
    * - ``zb_guard_track_eval``
@@ -62,7 +62,7 @@ The submodules are listed below.
      - TD stream of the FFT, 256 samples late
    * - ``zb_delay_profile``
      - Profile jobs: tap selection, aux transform loading, bin powers,
-       quality tests, path arc and earliest peak
+       quality tests, reading of the paths and earliest peak
    * - ``zb_win_place``
      - Delays in samples, placement rule and window offsets
 
@@ -784,7 +784,8 @@ otherwise the symbol is not profiled:
 Condition 5 is the no-job zone around an expected P1. The next P1 of a frame
 with a matching bank starts no earlier than two whole symbols after the
 boundary of t, and a job lasts less than two symbols of every mode unless the
-channel estimator is held by backpressure (7.7). Without a matching bank the
+channel estimator is held by backpressure or the job waits for the tracking
+windows after a timer start (7.7). Without a matching bank the
 P1 position is not known, and only P2 symbols that are followed by at least
 two more P2 symbols start a job. A symbol that is not profiled leaves the job
 due, so the next symbol that meets the conditions is tried.
@@ -830,6 +831,37 @@ guards where the grid allows it:
 
   m = max(0, m0 - sl),   m0 = 3 for guard 1/128, 1 for 1/32, 0 otherwise.
 
+Where the grid does not allow it, the span is shorter. With the guard a
+fraction g of N, the span is ``1 / (g s 2^m)`` guards, whatever N, and the
+table below gives the pairings of grid and guard whose span is less than
+the 2 C of section 7.5 (C the cap, 2 G + G/8 + 8 samples at most). A MISO
+grid takes m of at least 1, so it has half the span of a SISO grid of the
+same spacing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Span
+     - SISO grid (s = 3 for P2 and Dx 3)
+     - MISO grid
+   * - 4/3 G
+     - s = 3 at 1/4, Dx 6 at 1/8, Dx 12 at 1/16, Dx 24 at 1/32
+     - s = 3 at 1/8, Dx 6 at 1/16, Dx 12 at 1/32
+   * - 1.12 G
+     - Dx 6 at 19/128, Dx 12 at 19/256
+     - s = 3 at 19/128, Dx 6 at 19/256
+   * - below G
+     - Dx 6 at 1/4, Dx 12 at 1/8 and more, Dx 24 at 1/16 and more
+     - s = 3 at 1/4, Dx 6 at 1/8 and more, Dx 12 at 1/16 and more,
+       Dx 24 at 1/32 and more
+
+On a span of 4/3 G a channel within the guard can fit more than one
+reading, and section 7.5 chooses among them. On a span of 1.12 G the cap
+is seven eighths of the span, below the guard, and on a span below G a
+spread beyond the span folds onto itself (7.9). The pairings of the table
+that the pilot patterns of the standard leave out can still be loaded.
+
 In a MISO symbol m is at least 1. Its grid values hold H1 + (-1)^g H2
 (channel estimator document, section 10.1), so the second transmitter would
 appear half the delay axis away from its paths, while the even values hold
@@ -859,8 +891,8 @@ where N is the FFT length of the profiled symbol. The exponent e lies between
 7.5 Bin Power and Paths
 -----------------------
 
-The job reads the bins twice, and a third time in a MISO symbol. The first
-pass reads b = 0..1023 and forms
+The job reads the bins three times, and a fourth time in a MISO symbol. The
+first pass reads b = 0..1023 and forms
 
   P(b) = Y(b).re^2 + Y(b).im^2   (32 bits unsigned, exact),
 
@@ -878,66 +910,134 @@ about 7 at L = 1024 and 4 at L = 18. With a floating-point transform and
 20,000 trials of complex Gaussian noise per length, the ratio reached 16 at
 L = 1024 and 285 once in 10,000 and never at 143 or less, and reached 12 at
 L = 72 six times and at L = 36 once in 10,000. The second test is that the
-hits fit a reading within one guard (rule 3 below). A job that fails either
+hits fit a reading within one guard (see below). A job that fails either
 test, or has Pmax = 0, ends without a placement and leaves the job due
 (7.2).
 
-The second pass reads the bins in scan order from a reference bin br: scan
-position q = 0..1023 reads bin ``(br + q) mod 1024``. The reference is the
-point of the delay axis that the paths are expected to surround, r samples
-after the phase reference:
+The delay axis holds every path only modulo its length. Where it is shorter
+than about two guards, a channel of spread d within the guard also fits the
+reading of spread ``axis - d`` that moves some of its paths by the axis, and
+the profile alone cannot tell the two apart. The reading is therefore chosen
+by the mean delay of the paths as the tracking windows of section 10
+measure it, which is not aliased. A path of delay d from the slot boundary
+adds a step of its power over the offsets ``d + G/2`` to ``d + 3G/2`` of a
+tracking window, so the power-weighted centre of the bins lies G after the
+power-weighted mean delay of the paths.
 
-  r  = (placed ? (G >> 1) : A) - Mv,
+At every published tracking window (10.1), with the bins R(i) of section
+10.2 (36 bits signed per component), the unit forms the exact sums below.
+The widths hold every value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Value
+     - Bits
+     - Form
+   * - ``Ar = sum R(i).re``, ``Ai = sum R(i).im`` (i = 0..15)
+     - 40
+     - signed
+   * - ``Br = sum (2i + 1) R(i).re``, ``Bi = sum (2i + 1) R(i).im``
+     - 45
+     - signed
+   * - ``w0 = |Ar| + |Ai|``
+     - 41
+     - unsigned
+   * - ``w1 = sr * Br + si * Bi``, with ``sr = -1`` if ``Ar < 0``, else 1,
+       and ``si = -1`` if ``Ai < 0``, else 1
+     - 46
+     - signed
+   * - ``W0 = W0 - (W0 >> 4) + w0``
+     - 45
+     - unsigned
+   * - ``W1 = W1 - (W1 >>> 4) + w1``
+     - 50
+     - signed
+
+Every path correlates with the carrier phase of the window, so the signs
+project each bin onto that phase, and bins that hold noise alone add nothing
+on average. W0, W1 and the count n of windows published since they were
+cleared (saturating at 16) are cleared at a guard search start and at a
+timer stop, except a stop that comes with an anchor with ``anchor_keep_i``
+high, which continues the same grid (6.4). A window voided before it is
+published adds nothing. In the clocks after each published window the
+prefix mean is formed from the sums and the guard G of that window:
+
+  k  = floor(16 * W1 / W0), 511 when 16 * W1 >= 512 * W0, 0 when W1 <= 0 or W0 = 0,
+  dm = ((k * G) >> 8) - G    (samples, signed),
+
+by a restoring division of 9 steps. dm is the power-weighted mean delay of
+the paths from the slot boundary, with a resolution of G / 256. A path more
+than G/2 from the boundary lies partly outside the window, which pulls its
+part of dm towards the boundary. dm therefore lies between the paths when
+the boundary does, but the margin between the readings shrinks, and it
+shrinks most for a weak path beyond G/2 from the boundary and for a
+boundary outside the paths (7.9).
+
+The second pass starts once n is 16, so the first job after a clear can
+wait for the sixteenth published window with its bins kept in the aux
+transform. It reads the bins in scan order from a reference bin br: scan
+position q = 0..1023 reads bin ``(br + q) mod 1024``, where
+
+  r  = dm + A + Dr,
   br = (3 * r * 64) >>> (e + 6)        (floor, signed),
 
-where ``placed`` is set once a job has completed since the placement was
-last cleared (6.4), A
-is the advance of section 6.3, G the guard and Mv = Dt - Dr the current move
-(7.6). Before the first placement the reference therefore lies at the P1
-end, and afterwards in the middle of the window. The bin at scan position q
-is a hit when
+with the advance A of section 6.3 and the phase reference Dr of section 7.6
+in force. r is the prefix mean as the profile shows it (7.4). The bin at
+scan position q is a hit when
 
   P(b) * 2^16 >= cfg_i.dp_threshold * Pmax   (48 bits unsigned).
 
 The strongest bin is always a hit. The delay axis is circular, so a set of
 hits has one reading for each gap between neighbouring hits: the paths fill
-the arc that the gap leaves. A gap between two hits of the scan (ga before
-it, gb after it) leaves the arc from gb - 1024 to ga, which holds the
-reference. The gap from the last hit q1 round to the first hit q0 leaves the
-arc from q0 to q1, which does not. The spread of a reading is the length of
-its arc, and the cap C limits the spread of a channel that has an
-ISI-free zone, with the widening of the side lobes:
+the arc that the gap leaves. A gap inside the scan, between a hit qa and the
+next hit qb, leaves the arc from ``qb - 1024`` to qa. The gap from the last
+hit q1 round to the first hit q0 leaves the arc from q0 to q1. The spread
+of a reading is the length of its arc, and the cap C limits the spread of a
+channel that has an ISI-free zone, with the widening of the side lobes:
 
   C = min(896, (51 * G + 192) >> (e + 4))   (bins),
 
 that is G + G/16 + 4 samples, and never more than seven eighths of the
-axis. The reading is taken by the first rule that applies:
+axis. A reading fits when its spread is at most C.
 
-1. Of the gaps inside the scan whose reading has a spread of at most C, the
-   last one in scan order: ``xf = gb - 1024``, ``xl = ga``.
-2. The hits from q0 to q1, when ``q1 - q0 <= C``: ``xf = q0``, ``xl = q1``,
-   both reduced by 1024 when ``q0 + q1 >= 1024``, which puts the arc on the
-   side of the reference that it is nearer to.
-3. Otherwise no reading fits, and the job ends without a placement, as for
-   a profile below the quality factor.
+The second pass forms, over the hits, T0 (the sum of P) and
 
-Rule 1 keeps the paths around the reference, and of several such readings
-takes the one whose first path lies nearest before the reference. Before the
-first placement the P1 end lies on the strongest path or between paths, and
-an echo that the axis cannot place is read as following the path at the
-reference. A 1K profile at guard 1/4 has an axis of 341 samples, on which a
-path 10 dB down at 218 samples reads either at +218 or at -123, and the rule
-takes +218. After a placement the reference lies in the middle of the paths,
-and only the true reading holds it. Where the axis is shorter than 5/4 of a
-guard (8K 19/128 and 32K 19/128 at Dx 6, 16K 19/256 at Dx 12), a single path
-beside the reference leaves a reading through the reference of nearly the
-whole axis, which the cap excludes, so rule 2 reads the path where it is.
-Rule 3 is the second quality test. Hits spread round the whole axis fit no
-reading. Noise above ``dp_threshold`` gives such hits, and so does a grid
-interpolated in part from displaced pilots, as around a carrier slip until
-pilot tracking removes it, which passes the quality factor. A profile of noise or of displaced pilots therefore
-never moves the window. A channel whose spread exceeds the cap has no
-ISI-free zone, and its window stays where it is. The path delays, in samples from the phase
+  V = sum over q = 0..1023 of U(q)   (52 bits unsigned, exact),
+
+where U(q) is the sum of P over the hits at scan positions up to q. Each
+fitting reading gets the value
+
+  c = 1024 * Ua - V,
+
+with Ua = U(qa) for a gap inside the scan and Ua = T0 for the gap from q1
+to q0, so that c / T0 is the power-weighted mean of its hits in bins from
+the reference. The mean is taken modulo the axis: when ``c >= 512 * T0`` it
+is lowered by ``1024 * T0`` and the arc is moved by -1024, and when
+``c < -512 * T0`` it is raised by ``1024 * T0`` and the arc is moved by
++1024. The third pass reads the bins again in the same order and takes the
+fitting reading with the smallest ``|c|``, the first in scan order on equal
+values, with the gap from q1 to q0 last. Its arc, after the move, runs from
+xf to xl. When no reading fits, the job ends without a placement, as for a
+profile below the quality factor.
+
+The true reading has the mean that the prefix measures, and a reading that
+moves paths holding a share f of the power by the axis has a mean f times
+the axis away. Under a 0 dB echo at 461 samples at 2K guard 1/4 with Dx 3
+(axis 683 samples) the two readings lie 341 samples apart, and under a
+pre-echo 6 dB down 3,686 samples early at 16K guard 1/4 (axis 5,461) they
+lie 1,092 samples apart. A path 10 dB down at 218 samples on the 341-sample
+axis of 1K guard 1/4 moves the mean by 31 samples. Where the axis holds
+more than twice the cap, only one reading fits, and the prefix mean sets
+only its position within the axis. The choice depends neither on where the
+P1 end lies among the paths nor on the placement in force. Hits spread round
+the whole axis fit no reading. Noise above ``dp_threshold`` gives such hits,
+and so does a grid interpolated in part from displaced pilots, as around a
+carrier slip until pilot tracking removes it, which passes the quality
+factor. A profile of noise or of displaced pilots therefore never moves the
+window. A channel whose spread exceeds the cap has no ISI-free zone, and its
+window stays where it is. The path delays, in samples from the phase
 reference, are
 
   pf = cv(br + xf),   pl = cv(br + xl),
@@ -950,10 +1050,10 @@ spread by about 2 samples on each side, which keeps the placement symmetric
 and adds a margin of that size.
 
 The MISO phase reference must lie on the earliest path itself (7.6), so a
-MISO job reads the bins a third time, in scan order from ``xf``. It finds the
-first hit at or above ``Pmax / 8`` (within 9 dB of the strongest, above the
--13 dB side lobes) and climbs from it while P does not fall. The last bin of
-the climb is the peak xp of the earliest path, and
+MISO job reads the bins a fourth time, in scan order from ``xf``. It finds
+the first hit at or above ``Pmax / 8`` (within 9 dB of the strongest, above
+the -13 dB side lobes) and climbs from it while P does not fall. The last
+bin of the climb is the peak xp of the earliest path, and
 
   pe = cv(br + xp).
 
@@ -1032,9 +1132,9 @@ symbol before it with one after it, and the next frame seeds its pilot store
 from its own P2 symbols. The kept Dt therefore needs no phase ramp across
 the FEF, and the channel estimator finds the paths at the same delays in its
 interpolation taps as in the frame before the FEF. The first job of the new
-frame is due at once (7.2) and is read against the kept reference (7.5), so
-a channel that changed across the FEF is placed again from the first
-profiled symbol on.
+frame is due at once (7.2) and reads its paths from the prefix mean of the
+windows after the anchor (7.5), so a channel that changed across the FEF is
+placed again from the first job on.
 
 A window with ``move = Mv`` is rotated by the FFT (FFT document, section 4.7)
 so that its carriers equal those of a window at offset Dr, which need not be
@@ -1119,18 +1219,23 @@ section 6), so loading the 285 values of a 1K P2 takes about 3,400 clocks.
      - 1,325
    * - First bin pass
      - 1,027
-   * - Second bin pass
+   * - Second bin pass, sums of the hits
      - 1,027
-   * - Third bin pass, MISO only
+   * - Third bin pass, choice of the reading
+     - 1,032
+   * - Fourth bin pass, MISO only
      - 1,027
    * - Arc, conversion of xf, xl, their sum and xp, and placement
      - 11
 
-A job therefore ends at most about 3,900 clocks after its last value, and a
-MISO job about 4,950 clocks, less than 1,000 samples at 5 clocks per
-sample. A job whose symbol is held in the
-channel estimator by output backpressure can run into the next P1, and the
-abort rule of 7.3 then frees the aux transform.
+A job therefore ends at most about 4,950 clocks after its last value, and a
+MISO job about 6,000 clocks, 1,200 samples at 5 clocks per sample. At 1K
+guard 1/128, the shortest symbol, the 285 values of a P2 grid and a MISO
+job take about 1,900 samples of the 2,064 of two symbols. The first jobs after a
+timer start can also wait before the second pass for the sixteenth tracking
+window (7.5), and a job whose symbol is held in the channel estimator by
+output backpressure can run into the next P1. The abort rule of 7.3 then
+frees the aux transform.
 
 7.8 Status
 ----------
@@ -1158,6 +1263,30 @@ value.
 
 ``lost``, ``fine_timing``, ``frac_off`` and ``guard_metric`` are driven 0
 until the guard correlator provides them.
+
+7.9 Limits of the Reading
+-------------------------
+
+The reading of 7.5 finds the true paths when three conditions hold, and
+the placement is only as good as the reading.
+
+1. The spread of the channel with its side lobes fits the cap C. On the
+   spans of 1.12 G of the table of 7.4, a spread between the cap and the
+   guard fits only alias readings, and one of them is taken. A 0 dB echo
+   at 1,204 samples at 8K guard 19/128 with Dx 6 (span 1,365, cap 1,194)
+   is read with a spread of about 160 samples.
+2. The span holds the spread. On the spans below G of the table of 7.4, a
+   spread above the span folds onto itself and no reading is true.
+3. The prefix mean lies nearer the mean of the true reading than of any
+   alias. The clipping of 7.5 and the noise of the sums decide this where
+   a path lies more than G/2 from the slot boundary. Under a 0 dB echo at
+   461 samples at 2K guard 1/4 with the boundary 149 samples before the
+   first path (paths at +149 and +610), the clipped mean is about 216
+   samples against 380 for the true reading and 38 for the alias, whose
+   midpoint is 209, so either reading can be taken. With the boundary on
+   either path the margin is about 74 samples. A path 10 dB down at 218
+   samples at 1K guard 1/4 with the boundary on the first path gives a
+   clipped mean of 10.5 samples against 19.8 and -11.2.
 
 8 Restart and Stop
 ==================
@@ -1396,8 +1525,8 @@ The fields change together in one clock, at most 200 clocks after the term
 at offset ``2G - s`` is formed, and hold their values until the next
 published window.
 
-10.4 Loss of Signal and Loop Gate
----------------------------------
+10.4 Loss of Signal
+-------------------
 
 The loss test sums the peak moving sums ``M(j*)`` and their ``F(j*)`` of the
 window and of up to seven published windows before it, coherently, so the
@@ -1471,31 +1600,6 @@ reported at most ``7 + cfg_i.loss_syms`` windows after the last window of
 signal.
 The frame controller decides what a loss does to the frame state.
 
-``guard_weak`` is the loop gate of pilot tracking (Pilot Tracking, section
-6.5). It is the weak test above, applied to a sum that holds at least 64
-terms where the mode allows it, and published with the other fields. It
-plays no part in the loss count.
-
-- With ``n >= 64`` it is the test with ``w = 1`` on ``guard_metric``, the
-  window alone.
-- With ``n < 64`` it is the test on the loss sum ``mw`` of the same window,
-  with w the windows that sum holds (1 to 8). A sum of fewer than eight
-  windows is judged as it stands.
-
-``guard_summed`` is published with it and is high when ``n < 64`` and the
-sum holds two or more windows. Pilot tracking restores loop checkpoints only
-on such a judgement, because a sum reacts to noise up to seven windows late,
-while a window judged alone comes before the loop errors of its symbol.
-
-A sum of ``w n`` terms scores about ``2|M|/F * sqrt(w n)`` for a signal. At
-64 terms a 0 dB echo at 90 percent of the guard (``2|M|/F`` about 0.55)
-scores about 4.4. A window of 8 terms (1K, guard 1/128) would need
-``2|M|/F`` above 0.8 to pass alone. On noise alone a judged sum passes the
-reset threshold more often than a window alone, as the table above shows,
-and so the gate on a sum opens on noise now and then. The loop updates
-that it then lets through are removed when the sum turns weak again within
-eight records.
-
 10.5 Status Fields
 ------------------
 
@@ -1516,13 +1620,8 @@ below. The other fields come from the delay profile.
      - Section 10.3, 2^-16 carrier, signed 16 bits
    * - ``guard_metric``
      - Section 10.3, Q0.16
-   * - ``guard_weak``
-     - Section 10.4
-   * - ``guard_summed``
-     - Section 10.4
 
-``guard_weak`` resets to 1, so the loops wait for the first window, and the
-other five reset to 0.
+The four fields reset to 0.
 
 10.6 Assertions
 ---------------
@@ -1553,8 +1652,6 @@ The tracking measurement adds the properties below.
        in one clock
    * - ``lost_known``
      - ``lost`` is never unknown
-   * - ``guard_weak_known``
-     - ``guard_weak`` is never unknown
 
 10.7 Unit Test
 --------------
@@ -1564,13 +1661,7 @@ correlator alone with ticks that the testbench places. The stimulus and the
 expected fields come from ``dv/window/gen_track_vectors.py``, which computes
 every window of section 10 with NumPy and the model CORDIC, and which also
 checks each measured signal window against the timing error and carrier
-offset the case was built with. The generator also requires
-``guard_weak`` to be set in no signal window judged on 64 terms or more.
-Once the judged windows hold noise alone, ``guard_weak`` must not be clear
-in two windows in a row where the window is judged alone, nor in three
-where a sum is judged, because a sum of noise changes by one window at a
-time. The cases are listed below, at
-25 dB SNR. Every field of every published window must equal the expected
+offset the case was built with. The cases are listed below, at 25 dB SNR. Every field of every published window must equal the expected
 value, the number of published windows and of losses must match, and no
 other window may be published.
 
@@ -1586,8 +1677,7 @@ other window may be published.
        symbol, then ten symbols of noise alone (``loss_syms`` 2,
        ``loss_threshold`` 0x2400, the reset values)
      - 16 windows, none at the P1 slot, metrics 0.91 to 0.99 with signal and
-       0.11 to 0.31 with noise, one loss, ``guard_weak`` in 9 of the 10 noise
-       windows
+       0.11 to 0.31 with noise, one loss
    * - 1K, guard 1/128
      - Ticks 2 samples late, -0.21 carriers
      - 5 windows, fine timing -2 or 0
@@ -1604,32 +1694,25 @@ other window may be published.
    * - 1K, guard 1/16, reset
      - Datapath reset 300 samples into the third symbol, while a window is
        read, with a sample in the first clock after it, then noise alone
-     - Fields 0 in reset (``guard_weak`` 1), the open windows voided, a new
+     - Fields 0 in reset, the open windows voided, a new
        run from the next tick, losses counted from the reset
    * - 1K, guard 1/32, abort
      - ``abort_i`` (the stop of window control) inside the last term span of a
        window, during fourteen symbols of noise alone
      - That window voided, the weak count and the loss sums kept across the
-       abort, one loss (none in Small). ``guard_weak`` judges the sum and is
-       set in the last 5 windows (Small 2 of the last 5)
+       abort, one loss (none in Small)
    * - 1K, guard 1/128, noise
      - Ticks 2 samples late, 0.18 carriers, four symbols, then twelve of
        noise alone
-     - 15 windows, one loss, ``guard_weak`` in no signal window and in the
-       last 7 of the 12 noise windows. The sums of the first five noise
-       windows still hold signal windows
+     - 15 windows, one loss
    * - 1K, guard 1/128, echo
      - A 0 dB echo at 7 samples, 34 dB, ticks 1 sample late, 0.11 carriers,
        fourteen symbols, then twelve of noise alone
-     - 25 windows, one loss. ``guard_weak`` in the first two windows (8 and
-       16 terms), in none of the other 11 signal windows and in the last 6
-       of the 12 noise windows. The window alone would be weak in 9 of the
-       13 signal windows
+     - 25 windows, one loss
    * - 4K, guard 1/4, noise
      - Ticks 20 samples early, -0.09 carriers, three symbols, then eleven of
        noise alone (stride 1, Small 2)
-     - 13 windows, ``guard_weak`` in 10 of the 11 noise windows (the other
-       reads 2.41, Small 2.27) and in no signal window, one loss
+     - 13 windows, one loss
 
 All cases pass in both builds. The tracking measurement was not checked
 against a delay profile, and no top-level case checks its fields. Printed
@@ -1648,7 +1731,8 @@ bench. It drives ``zb_delay_profile`` and ``zb_win_place`` with the
 fields, the placement offset and the MISO phase reference that a frame start
 would take after each job with an independent calculation of section 7 in
 ``dv/window/gen_place_vectors.py``, which uses the bit-true transform of the
-model. The 31 jobs cover 1K to 32K, P2 and data grids with Dx 3 to 12, guards
+model. The bench drives the prefix mean of 7.5 as the power-weighted mean
+delay of each case's paths. The 39 jobs cover 1K to 32K, P2 and data grids with Dx 3 to 12, guards
 1/128 to 1/4, echoes inside and outside the ISI-free zone, the readings of
 7.5, the clamp of Dt, kept windows on later jobs, an all-zero profile, two
 profiles of noise alone, a spread beyond the guard and a grid whose every
@@ -1657,7 +1741,12 @@ placement. Among them are a path 10 dB down at
 218 samples on the 341-sample axis of 1K guard 1/4, read after the path at
 the reference, and a single path beside the reference followed by a 10 dB
 echo inside the guard at 8K 19/128 Dx 6, 16K 19/256 Dx 12 and 32K 19/128
-Dx 6, where the axis is shorter than 5/4 of the guard. A MISO Dx 12 profile
+Dx 6, where the axis is shorter than 5/4 of the guard. Six jobs have an
+axis shorter than two guards: 2K guard 1/4 under a 0 dB echo at 461
+samples and 16K guard 1/4 under a pre-echo 6 dB down 3,686 samples early,
+each with the grid on a path, read again after the placement, and with
+the grid 6 or 20 samples beside the path, where a reading through the grid
+takes the alias (paths -217 to 7 and -27 to 1,755 samples). A MISO Dx 12 profile
 at 1K guard 1/32 puts the reference on the earliest path, 2 samples after
 pf. The bench also checks the start rules of section 7.2 (interval,
 frame end, other frame, held window, refused grant) and the abort of a job
@@ -1665,13 +1754,20 @@ by a P1 peak during the load and during the transform, and by a frame start.
 A restart with ``keep_i`` after the placement of the 1K guard 1/4 profile
 ``q90_late`` leaves Dt, ``placed`` and the path fields unchanged, a MISO
 frame start then takes the reference of the generator, and a plain restart
-clears them. All jobs and rules pass in the Large and the Small build.
+clears them. A job whose prefix mean is not yet valid keeps the aux
+transform without a result for 20,000 clocks and places the window as the
+generator does once the mean is valid. All jobs and rules pass in the Large
+and the Small build.
 
 ``tb_window_ctrl`` runs the same ``q90_late`` profile through the whole unit,
 with the aux transform lent, on a 1K guard 1/4 grid anchored with
-``win_advance`` 255 (A = 128). The generator's Dt of -58 samples moves no
-window of that run, because P2 symbols 0 to 2 are windowed before the job
-and the later slots are not delivered. The bench then checks P2 symbols 0 to
+``win_advance`` 255 (A = 128). The samples of the anchored grids carry the
+channel of ``q90_late`` (paths at -57 and +173 samples from the P1 end) in
+random symbols with their prefixes, so the job reads against the prefix
+mean that the unit measures (33 samples in the Large build, against 58
+unclipped). The generator's Dt of -58 samples moves no window of that run,
+because P2 symbols 0 to 2 are windowed before the job and the later slots
+are not delivered. The bench then checks P2 symbols 0 to
 2 of the grids that follow, against the lead A + Dt and the move computed
 from the generator's values:
 
@@ -1710,7 +1806,10 @@ build (``acq_8k_gi19`` and ``acq_16k_dx12`` are rows of
      - Result
    * - ``weak_echo_alias_1k``
      - The path 10 dB down at 218 samples is read after the first path, and
-       the window is placed at -19.5 samples against a target of -19.0
+       the window of frame 1 symbol 7 is placed at -19.6 samples against a
+       target of -19.0. With the first reading after four windows instead
+       of sixteen, the first job of frame 0 took the alias and moved the
+       window to -189.5 samples
    * - ``int_slip_1k``
      - The profile of data symbol 17 of frame 1, interpolated in part from
        displaced pilots, fits no reading, and no window moves

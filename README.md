@@ -52,10 +52,12 @@ What the block does today, each item exercised by the tests named below:
 - Window placement from the delay profile: the interpolated pilot grid of the
   channel estimator goes through the P1 detector's aux transform, lent
   between P1s, and the window is moved into the middle of the ISI-free zone
-  when the paths come near its edges. A P1 takes the transform back. One
-  reading rule serves the circular profile at every axis length, and a
-  profile whose strongest path does not stand above the bin floor, or whose
-  paths fit no reading, places nothing. Grids of data symbols are profiled
+  when the paths come near its edges. A P1 takes the transform back. Where
+  the profile's delay axis is too short to tell a channel from its alias,
+  the reading whose paths give the mean delay nearest the one that the
+  cyclic-prefix correlation of the tracking windows measures is taken, and
+  a profile whose strongest path does not stand above the bin floor, or
+  whose paths fit no reading, places nothing. Grids of data symbols are profiled
   only once pilot tracking reports the timing loop settled. In MISO frames
   the phase reference sits on the earliest profiled path, and in an
   acquisition frame on the end of the ISI-free zone measured from the
@@ -73,14 +75,14 @@ What the block does today, each item exercised by the tests named below:
   over shared pilots for P2 and frame-closing symbols. Sampling offset from
   the phase slope across carriers, and carrier and timing loops that steer
   the NCO and the resampler at symbol boundaries, updated only from adjacent
-  symbols, skipped after a tracking window whose prefix correlation lies
-  below the loss threshold (on a sum of up to eight windows where a window
-  holds fewer than 64 terms) and while a carrier slip is held, and held by
-  CTRL.HOLD_LOOPS. A weak sum of several windows and the first slipped
-  symbol come after the errors they concern, so they also remove the
-  updates of the symbols they cover, never reaching back past an
-  acquisition start. A residual integer carrier offset is found from the
-  pilot powers and corrected at a symbol boundary.
+  symbols whose own pilot sum is coherent (its magnitude against the sum of
+  its term amplitudes, so a symbol of noise at any power and the symbol
+  after it are skipped), skipped while a carrier slip is held, and held by
+  CTRL.HOLD_LOOPS. The first slipped symbol comes after the error of a
+  part-slipped one, so it also removes that update. A residual integer
+  carrier offset is found from the pilot powers and corrected at a symbol
+  boundary, where the shifted pilots keep at least half the power of the
+  last coherent symbol.
 - Channel estimation at every size and pilot geometry (Dx 3 to 24, Dy 2, 4
   and 16): one carrier classifier whose tag also serves pilot tracking,
   four-slot cell store, reader-side time interpolation with a pilot store,
@@ -196,11 +198,13 @@ run again on the tree as it stands.
 | P1 decode after the P1 end | at most 5,000 clocks | every result 4,102 clocks after its peak decision, at most 4,462 clocks after the P1 end | `make test-p1` |
 | P1 peak decisions against the model | same position and count | 9 of 9 runs | `make test-p1` |
 | P1_LAST FRAC under a 0 dB echo, on the P1 bench with the echo swept from 1 to 8,192 samples in four or eight phases amid the data and P2 symbols of every FFT size, 30 dB SNR (9,104 P1s), and read in TRACK (`frac_echo_1k_gi4` at 190 samples, `frac_echo_2k_gi4` at 230.4, `frac_echo_8k_gi4` at 1,843.2) | within 1,000 LSB up to 256 samples and 4,000 LSB beyond, none within one sample of 1,024 (Interface section 6.5) | bench 790 LSB up to 256 samples, 2,996 from 257 to 1,023 and 1,917 from 1,025 to 8,192, and up to 31,429 within one sample of 1,024; TRACK 223, 290 and 517 LSB | `make p1-frac-echo` |
+| P1 detection and decode under a 0 dB echo, on the P1 bench with the echo swept from 2 to 8,192 samples in four to seventeen phases amid the data and P2 symbols of every FFT size, 35 dB SNR, reset thresholds, the team carrier map and three maps of runs and gaps of 1 to 6 carriers (1,326 P1s) | every P1 gives a result, every result decoded with the sent S1 and S2 | 10 P1s without a result (380 to 430 samples) and 74 failed results, none up to 128 samples, missed (known issue) | `make test-p1` |
 | Highest P1 correlator metric of a data or P2 prefix, every size and guard | below the reset threshold 0.45 | 0.323 (1K, guard 1/4), earlier tree | `make p1-metric` |
 | Guard found under a 0 dB echo at 10, 50 and 90 percent of every guard of the S2 group, 1K, 8K and 32K, 25 dB SNR | every case | 60 of 60 with the share test, before the last merges | `make test-window-sweep` |
 | Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16, MISO at Dx 3, 6 and 12, delay centring | every cell, H1 and H2 | every run (32 runs, with delay centring at moves of -180 to +243 samples) | `make test-chan_est` |
 | Demapper against the model, every constellation, rotated, joined and MISO pairs | every beat | 39 of 39 runs | `make test-eq_demap` |
-| Delay-profile placement against an independent calculation, 1K to 32K, both builds | every job | 31 of 31 jobs, 114 checks | `make test-window` |
+| Delay-profile placement against an independent calculation, 1K to 32K, both builds | every job | 43 profiles, 145 checks, every one passing | `make test-window` |
+| 0 dB echo at 90 percent of a quarter guard on a profile axis shorter than two guards, 2K Small (`profile_alias_2k_1_4_p90`, three phases), and a pre-echo 6 dB down 3,686 samples early at 16K guard 1/4 (`profile_alias_16k_1_4_pre`) | true paths read, every window in the ISI-free zone after the first profile, cells within the float model | true paths read and every window in the zone after the first profile in all four; LLR signs 0.98554 to 0.99746 against 0.999 and one 16K symbol 6.3 dB low, missed (known issues) | `make test` |
 | Top level, bit-true cases (`p1_to_llr_1k_ideal`, `p2_segments_1k`, `advance_clamp_1k`, `cfo_boundary_1k_ideal`, `fc_backpressure_1k`) | every beat | every beat equal | `make test` |
 | Top level, 1K AWGN 20 dB (`awgn_1k`), equalized MER | within 0.5 dB of the float model | 19.07 dB against 19.07 dB | `make test` |
 | Use case 3, LLR signs against an exhaustive float max-log demapper on the block's own cells (`llr_quality_1k`) | at least 99.9 percent per constellation | 100 percent for every constellation, rotated and not | `make test` |
@@ -213,6 +217,7 @@ run again on the tree as it stands.
 | 0 dB echo at 10, 50 and 90 percent of every guard, 1K (`guard_echo_1k_*`) | MER within 0.5 dB of the float model, every window ISI-free from the first delivered symbol | 21 of 21 pass, every window in the zone from the first delivered symbol | `make test` |
 | Tracking under a 0 dB echo at guard 1/128 with +50 ppm and a carrier ramp, 1K echo at 4 samples (`track_echo_1k_gi128`) and 2K at 90 percent of the guard (`track_echo_2k_gi128_p90`) | lock kept, every symbol delivered, every window ISI-free, P1 FRAC within 256 LSB | both pass, FRAC at most 76 and 86 LSB | `make test` |
 | Carrier step of one carrier part-way through a data symbol in TRACK (`int_slip_in_symbol_1k`, `int_slip_in_symbol_late_1k`) | LLR signs of the next frames at least 99.9 percent, next P1s within 64 LSB | 99.982 and 99.993 percent, FRAC at most 5 LSB | `make test` |
+| Fade of 4 or 5 symbol periods to the noise floor in TRACK, 1K guard 1/128 (`fade_1k_gi128_*`, five cases) | at most 8 cells per symbol off the float model where the estimate reads no faded pilot, next P1 within 64 LSB | at most 4 cells, FRAC -3 to +12 LSB | `make test` |
 | Timed FEFs under a 0 dB echo at 90 percent of the guard, 1K (`fef_echo_1k_*`, `fef_echo_cells_1k_*`) | every window ISI-free, P2 cells after each FEF as before it | guards 1/8 and 1/16 pass, 19/128 and 19/256 fail on frames before the first FEF (known issues) | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
 | Top level, cases and bench tests run, some cases also on the Small build | every run | 140 of 162 pass, 22 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`) | `make test` |
@@ -220,12 +225,12 @@ run again on the tree as it stands.
 | Line and branch coverage, top-level bench, short set of 35 cases and 6 bench tests | 90 percent | 96.8 percent of lines and 95.8 percent of branches, 90 of 138 covergroup bins, earlier tree | `make coverage COV_SET=short` |
 | Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | -1.466 ns slow (a CORDIC stage of the guard metric), 7.614 ns fast, 591,232 cells, on the tree before the frame sequencing and timing fixes of this round (known issue) | `make -C syn flat FLAT=large` |
 | Soft reset paths through the clear arcs into hard-reset registers, flat Large top | no negative setup or hold slack | setup -2.479 ns slow and 7.843 ns fast, hold 1.384 and 0.445 ns, before every report of a soft-reset datapath was blocked by the hard-reset copy of CTRL.SOFT_RST (known issue) | `make -C syn flat FLAT=large` |
-| Timing at 64 MHz, units changed since | no negative setup slack | window control 0.530 ns slow, pilot tracking 5.694 ns, frame controller 3.587 ns (soft reset paths 0.270 ns), equalizer 0.827 ns | `make synth` unit targets |
-| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 123,403 and window control 94,812 miss; channel estimator 79,636, FFT 68,597, input conditioning 31,102, pilot tracking 32,741, frame controller 26,706 | `make synth` unit targets |
+| Timing at 64 MHz, units changed since | no negative setup slack | window control 0.756 ns slow, pilot tracking 5.971 ns, channel estimator 4.793 ns, frame controller 3.587 ns (soft reset paths 0.270 ns), equalizer 0.827 ns | `make synth` unit targets |
+| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 123,403, window control 102,727 (94,812 before the prefix mean of the reading) and channel estimator 81,729 (79,636 before the norm of its differential sum) miss; FFT 68,597, input conditioning 31,102, pilot tracking 33,584, frame controller 26,706 | `make synth` unit targets |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small, before the tap copy of the channel estimator (one 256 x 64 two-port macro) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the frame controller reached global routing (setup -0.015 ns slow after clock tree), the FFT was stopped in global placement of its second attempt (known issues) | `make pnr DESIGN=<unit>` |
-| Mutants, 54 one-line faults over the eight units | every one killed, at most two waived | 47 killed, 2 waived as equivalent, 5 survivors that each need a test (known issues) | `make mutants` |
-| `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 20 minutes for lint, test and elab, 35 minutes for the whole `.ci/run` with mutants (missed, known issue) | `bash .ci/run` |
+| Mutants, 55 one-line faults over the eight units | every one killed, at most two waived | 2 waived as equivalent, 6 survivors that each need a test (known issues); rows 26, 40, 47, 53 and 68 of the changed units killed, the other rows killed on the tree before | `make mutants` |
+| `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 32 minutes for lint, test and elab while the machine also ran mutant copies, about 20 minutes on an idle machine on the tree before (missed, known issue) | `bash .ci/run` |
 
 ## Known issues
 
@@ -257,9 +262,36 @@ yet built. The failing top-level runs are listed with their reasons in
   a 0 dB recovery symbol in `signal_loss_1k_gi128` (the recovered frame is
   acquired at data symbol 21 of 24).
 - Window control maps to more cells than the unit budget of 80,000.
-- `sfn_late_lock_dx12` and `sfn_late_lock_32k` (`make test-sfn-late-32k`):
-  delay centring is built, but a Dx 12 profile reads the early path aliased
-  and moves the window out of the zone for part of a frame.
+- `sfn_late_lock_32k` (`make test-sfn-late-32k`) was not run again since the
+  delay profile is read through the prefix mean; `sfn_late_lock_dx12`, which
+  failed on the same aliased reading, now passes.
+- The reading of a short delay profile compares the mean path delay of
+  each reading with the prefix mean of the tracking windows (Window Control,
+  sections 7.5 and 7.9). The tracking window clips a path more than half a
+  guard from the slot boundary, which pulls that mean towards the boundary.
+  With the P1 end about 100 samples or more before the first path, as the
+  P1 detector gives under some 0 dB echoes of 390 to 470 samples, the clipped
+  mean of a 0 dB echo at 461 samples at 2K guard 1/4 lies near the midpoint
+  of the two readings, and a path 10 dB down at 461 samples with the P1 end
+  on the main path leaves a margin of about 7 samples. Comparing the prefix
+  mean with the clipped mean that each reading would give is the mend, not
+  built. Spans of 1.12 guards and below the guard (Window Control, section
+  7.4) cannot hold every spread that fits the guard.
+- A timer run waits for sixteen tracking windows before its first reading,
+  so the first placement comes later than the first P2 profile: in
+  `fef_echo_1k_19_256_p90` and `fef_echo_cells_1k_19_256_p90` 18 windows of
+  frames 0 and 1 lie outside the zone (3 with a wait of four windows, MER
+  17.24 dB against 35.04 dB), and at 16K the first placement of
+  `profile_alias_16k_1_4_pre` falls in frame 3. Where the axis holds more
+  than twice the cap, only one reading can fit and the wait is not needed,
+  which is the likely mend.
+- `profile_alias_2k_1_4_p90` (three phases): with every window in the zone
+  and the paths read right, 0.3 to 1.4 percent of LLR signs differ from the
+  float receiver (0.98554 to 0.99746), and in the first phase frame 1 is
+  windowed at -45.8 samples before the first placement. The same check at
+  guard 1/8 gives 0.99845. `profile_alias_16k_1_4_pre`: frame 2 symbol 2,
+  before any move, reads 20.18 dB against 26.51 dB, also on the earlier
+  reading rule. Causes not found.
 - MISO: the error power leaves MISO cells out (not built, the equalizer is
   over its budget), so MISO frames measure no noise variance or MER
   (`miso_8k`, `miso_window_move_1k`). MISO frames still take a new phase
@@ -303,17 +335,26 @@ yet built. The failing top-level runs are listed with their reasons in
   review R5-5). Where the kept window of P2 symbol 0 has already passed
   the FFT (guards of 3,209 samples or more with a short FEF), the frame is
   windowed without a placement until its first job (R5-12).
-- Where a tracking window holds fewer than 64 terms (1K guard 1/128), a
-  fade or noise burst shorter than the sum of eight windows barely lowers
-  the sum, so the gate stays open and each faded symbol updates the loops
-  from a random phase step, with no restore (R5-8). A gate on the energy of
-  the newest window against the mean of the sum is the likely mend.
-- `fef_echo_1k_19_256_p90` and `fef_echo_cells_1k_19_256_p90`: three
-  windows of the acquisition frame, before any FEF and before the first
-  profile, lie at -36.5 samples against the zone of -7.6 to 0.0 (the
-  searched placement), and 12 P2 cells after the first FEF differ in sign
-  from the float receiver (0.99868). `fef_echo_1k_19_128_p90`: 10 P2 cells
-  of frame 1, before any FEF, differ in sign (0.99890), cause not found.
+- The loop gate judges a symbol by the coherence of its own pilot sum. On
+  noise alone a symbol with 14 continual pilots passes in about 0.03
+  percent of symbols and one with 8 in about 2 percent, so a fade in a
+  mode with few continual pilots lets an update through now and then
+  (Pilot Tracking, section 6.5).
+- The channel estimator grew past the 80,000-cell target with the norm of
+  its differential sum, and window control grew by 7,915 cells with the
+  prefix mean of the reading.
+- The loop gate judges the halves of the continual pilot sum, and a
+  sampling drift turns the carriers inside each half, so the loops pull in
+  a sampling offset only up to about 0.7 / (N + G): 70 ppm at 8K guard 1/4,
+  35 ppm at 16K guard 1/4 and 22 ppm at 32K guard 1/128, less than the slope
+  itself measures (Pilot Tracking, section 6.5). Judging quarters of the
+  sum from 2K up would widen it.
+- `fef_echo_1k_19_256_p90` and `fef_echo_cells_1k_19_256_p90`: the
+  windows of the acquisition frame from symbol 14 and of frame 1 up to
+  symbol 10, before any FEF and before the first placement, lie at -36.5
+  samples against the zone of -7.6 to 0.0 (the searched placement), so 412
+  P2 cells of frame 1 differ in sign from the float receiver. The first
+  reading waits for sixteen tracking windows (see above).
 - In `track_echo_1k_gi128` and `track_echo_2k_gi128_p90` the float
   model's windows do not follow the 50 ppm drift, so its MER lies 3 to 4.6
   dB below the design's and the MER clause of these cases is loose.
@@ -324,10 +365,6 @@ yet built. The failing top-level runs are listed with their reasons in
   of two tried (3811) had the guard search pick 1/128, in both the design
   and the float model, because the 1/128 candidate passes the share test
   on that channel. The timed-FEF cases use another seed.
-- A 2K guard 1/4 probe with a 0 dB echo at 460.8 samples (90 percent of
-  the guard) moved the window to 212 samples at frame 1 symbol 2 against a
-  placement target of -25.6, and the MER fell to about 0 dB (not a case
-  of the suite).
 - With the FFT sample delay every trial windows P2 symbol 0 itself, which
   clears the candidate of the learned frame length, so no frame length is
   learned in practice and a missing P1 without a bank is neither counted
@@ -337,7 +374,7 @@ yet built. The failing top-level runs are listed with their reasons in
 - Coverage was measured on the short set and before the last merges. No
   case uses extended carriers, and 48 of 138 covergroup bins are unhit
   (reasons in the verification plan, section 10.3).
-- Mutants 45, 46, 50, 64 and 65 survive and each needs a test
+- Mutants 45, 46, 50, 64, 65 and 69 survive and each needs a test
   (`dv/mutants/known_survivors.tsv`).
 - Layout: no unit was routed. The FFT was stopped in global placement of
   its second attempt, and the frame controller reached routing with -0.015
@@ -353,13 +390,17 @@ yet built. The failing top-level runs are listed with their reasons in
   not run.
 - The equalizer maps to 151,290 cells against its budget of 60,000 and the
   P1 detector to 123,403 against 80,000, after two attempts each.
-- A P1 under a 0 dB echo of opposite phase at 200 samples (1K, guard 1/4)
-  failed its decode threshold on three of five frames in TRACK in a probe,
-  and the frames were flywheeled. The decode of S1 and S2 under long strong
-  echoes is not characterised.
-- Under a 0 dB echo of about 380 to 470 samples the P1 correlation stays
-  below the reset threshold for some echo phases, and the P1 gives no
-  result (3 of the 9,104 P1s of `make p1-frac-echo`).
+- P1 under a 0 dB echo inside the guard (`p1_echo_1k_gi4_188` and the
+  `echo_decode` sweep of `make test-p1`): the correlation is flat between
+  the two P1 ends, the peak decision falls anywhere on that span, and part A
+  is then read misaligned with both paths, so P1s fail their decode
+  threshold (7 of 11 TRACK P1s of `p1_echo_1k_gi4_188` are missing and lock
+  is lost once). Near 380 to 470 samples the frequency shift of C and B
+  turns the products of the second path by 2 pi D / 1024 against those of
+  the first, they cancel, and some P1s give no result. A decision on the
+  earlier path's edge and a threshold judged on two halves of the C-A
+  window were tried and left out, because the moved P1 end broke window
+  placement cases (design review, section 7).
 - `frac_echo_2k_gi4` and `frac_echo_8k_gi4`: under a 0 dB echo at 2K
   (230.4 samples) and 8K (1,843.2 samples) with Dx 3 and Dy 4 the MER is
   10 and 11 dB below the float model, with every window in the ISI-free
@@ -383,5 +424,5 @@ yet built. The failing top-level runs are listed with their reasons in
   ratio 1.001.
 - One hold bit (CTRL.HOLD_LOOPS) serves both loops.
 - The Small-build runs of the 0.9-guard echo cases were not made.
-- The CI run takes about 20 minutes for lint, test and elab in a clean
-  clone on 8 cores (aim ten), and `make mutants` follows.
+- The CI run takes about 20 to 32 minutes for lint, test and elab in a
+  clean clone on 8 cores (aim ten), and `make mutants` follows.
