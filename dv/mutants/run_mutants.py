@@ -7,10 +7,13 @@
 Each row is applied to its own copy of rtl/, dv/, sw/ and the Makefile, and
 the row's make target runs there. A failing test kills the mutant. A build
 error, a line that no longer matches and a wall-clock time-out are reported
-as such and never count as a kill. The exit code is non-zero when a selected
-mutant survives or cannot be decided, unless its row is waived as equivalent
-(waivers.tsv, at most two) or listed in known_survivors.tsv with the test it
-still needs. A listed row is printed with its reason on every run.
+as such and never count as a kill. A survivor listed in proofs.tsv is then
+checked by eqy against the unmutated tree and counts as proved only when eqy
+proves the two equivalent within the proof time limit. The exit code is
+non-zero when a selected mutant survives or cannot be decided, unless its
+row is waived as equivalent (waivers.tsv, at most two) or listed in
+known_survivors.tsv with the test it still needs. A listed row is printed
+with its reason on every run.
 """
 
 import argparse
@@ -22,8 +25,31 @@ import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor, as_completed
 
+PROOF_TIMEOUT = 300
+PROOF_PASS = "Successfully proved designs equivalent"
 
-def run_one(root, build, row, timeout):
+
+def prove(root, copy, config):
+    # the config reads the unmutated tree at @GOLD@ and the mutated copy at @GATE@
+    if shutil.which("eqy") is None:
+        return "no-eqy"
+    source = root / config
+    if not source.exists():
+        return "no-proof-config"
+    text = source.read_text().replace("@GOLD@", str(root)).replace("@GATE@", str(copy))
+    (copy / "proof.eqy").write_text(text)
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", "2", "-d", "proof", "proof.eqy"], cwd=copy,
+                                capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "proof-timeout"
+    (copy / "proof.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and PROOF_PASS in result.stdout:
+        return "proved"
+    return "not-proved"
+
+
+def run_one(root, build, row, timeout, proofs):
     copy = build / f"m{int(row['id']):03d}"
     if copy.exists():
         shutil.rmtree(copy)
@@ -56,6 +82,8 @@ def run_one(root, build, row, timeout):
     log = result.stdout + result.stderr
     (copy / "mutant.log").write_text(log)
     if result.returncode == 0:
+        if row["id"] in proofs:
+            return row, prove(root, copy, proofs[row["id"]]), ""
         return row, "survived", ""
     if "No rule to make target" in log:
         return row, "no-test", ""
@@ -107,14 +135,30 @@ def main():
         with known_file.open() as handle:
             known = {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
 
+    proofs = {}
+    proof_file = table.with_name("proofs.tsv")
+    if proof_file.exists():
+        with proof_file.open() as handle:
+            proofs = {row["id"]: row["config"] for row in csv.DictReader(handle, delimiter="\t")}
+    listed_ids = set(waivers) | set(known) | set(proofs)
+    with table.open() as handle:
+        table_ids = {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
+    if listed_ids - table_ids:
+        print(f"listed rows not in the table: {', '.join(sorted(listed_ids - table_ids, key=int))}")
+        return 1
+    if set(waivers) & set(proofs):
+        print("a row is both waived and proved")
+        return 1
+
     # each result is printed as it comes, so a stopped run keeps its lines
     build = (root / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     killed = 0
+    proved = 0
     waived = 0
     listed = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, root, build, row, args.timeout) for row in rows]
+        futures = [pool.submit(run_one, root, build, row, args.timeout, proofs) for row in rows]
         for future in as_completed(futures):
             row, status, _ = future.result()
             note = ""
@@ -129,9 +173,11 @@ def main():
             print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<14} {status}{note}",
                   flush=True)
             killed += status == "killed"
-    print(f"{killed} killed, {waived} waived, {listed} known survivors, "
-          f"{len(rows) - killed - waived - listed} not killed")
-    return 0 if killed + waived + listed == len(rows) else 1
+            proved += status == "proved"
+    decided = killed + proved + waived + listed
+    print(f"{len(rows)} rows: {killed} killed, {proved} proved equivalent, {waived} waived, "
+          f"{listed} known survivors, {len(rows) - decided} not killed")
+    return 0 if decided == len(rows) else 1
 
 
 if __name__ == "__main__":
