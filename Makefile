@@ -71,7 +71,7 @@ model-selftest:
 	$(PYTHON) -m zb_model.selftest
 
 # =============================================================================
-# Outside CI
+# Mutants
 # =============================================================================
 # One mutant per core, each copy's make in the slots of this one. MUTANT_IDS
 # selects rows by id, for example 43-60, and MUTANT_TIMEOUT is the wall-clock
