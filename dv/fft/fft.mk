@@ -14,7 +14,8 @@ FFT_VFLAGS       := --binary --timing --assert \
                     --x-initial unique --x-assign unique --timescale 1ns/100fs \
                     $(VL_OPT_FULL) $(VL_BUILD_FLAGS) +incdir+rtl/common
 FFT_PARTS        := rtl/common/zb_pkg.sv rtl/fft/zb_fft_pkg.sv rtl/fft/zb_fft_twiddle_rom.sv \
-                    rtl/fft/zb_fft_twiddle.sv rtl/fft/zb_fft_addr.sv $(FFT_TB_DIR)/zb_fft_parts_tb.sv
+                    rtl/fft/zb_fft_twiddle.sv rtl/fft/zb_fft_addr.sv rtl/fft/zb_fft_bfly.sv \
+                    $(FFT_TB_DIR)/zb_fft_parts_tb.sv
 FFT_CASES        := sizes b2b b2b_max hold_drop overflow reset random
 FFT_BUILDS       := large small
 FFT_LOG2_large   := 15

@@ -1,5 +1,5 @@
 // =============================================================================
-// zb_fft_parts_tb.sv : sweep of the shared FFT modules at 1K
+// zb_fft_parts_tb.sv : sweep and limits of the shared FFT modules
 // =============================================================================
 
 module zb_fft_parts_tb;
@@ -9,18 +9,31 @@ module zb_fft_parts_tb;
   localparam int Log2N = 10;
   localparam int ClkHalf = 5;
 
-  logic                    clk_i;
-  logic                    rst_ni;
-  logic        [Log2N-1:0] tw_idx;
-  logic signed [  TwW-1:0] tw_re;
-  logic signed [  TwW-1:0] tw_im;
-  logic                    addr_valid;
-  logic        [PassW-1:0] pass;
-  logic        [Log2N-3:0] bfly;
-  logic                    out_valid;
-  logic        [Log2N-1:0] idx        [4];
-  logic        [Log2N-1:0] out_tw_idx [3];
-  logic                    radix2;
+  logic                     clk_i;
+  logic                     rst_ni;
+  logic        [ Log2N-1:0] tw_idx;
+  logic signed [   TwW-1:0] tw_re;
+  logic signed [   TwW-1:0] tw_im;
+  logic                     addr_valid;
+  logic        [ PassW-1:0] pass;
+  logic        [ Log2N-3:0] bfly;
+  logic                     out_valid;
+  logic        [ Log2N-1:0] idx            [4];
+  logic        [ Log2N-1:0] out_tw_idx     [3];
+  logic                     radix2;
+
+  logic                     bfly_in_valid;
+  logic                     bfly_radix2;
+  logic        [ShiftW-1:0] bfly_shift;
+  logic signed [  SmpW-1:0] x_re           [4];
+  logic signed [  SmpW-1:0] x_im           [4];
+  logic signed [   TwW-1:0] w_re           [3];
+  logic signed [   TwW-1:0] w_im           [3];
+  logic                     bfly_out_valid;
+  logic signed [  SmpW-1:0] y_re           [4];
+  logic signed [  SmpW-1:0] y_im           [4];
+  logic                     bfly_sat;
+  int                       out_fd;
 
   initial begin
     clk_i = 1'b0;
@@ -53,14 +66,66 @@ module zb_fft_parts_tb;
       .radix2_o   (radix2)
   );
 
+  zb_fft_bfly u_bfly (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (bfly_in_valid),
+      .radix2_i   (bfly_radix2),
+      .shift_i    (bfly_shift),
+      .x_re_i     (x_re),
+      .x_im_i     (x_im),
+      .tw_re_i    (w_re),
+      .tw_im_i    (w_im),
+      .out_valid_o(bfly_out_valid),
+      .y_re_o     (y_re),
+      .y_im_o     (y_im),
+      .sat_o      (bfly_sat)
+  );
+
+  // butterfly results in issue order
+  always @(posedge clk_i) begin
+    if (bfly_out_valid) begin
+      $fwrite(out_fd, "O %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", y_re[0], y_im[0], y_re[1],
+              y_im[1], y_re[2], y_im[2], y_re[3], y_im[3], bfly_sat);
+    end else if (bfly_sat) begin
+      $fatal(1, "butterfly saturation without output valid");
+    end
+  end
+
   task automatic tick();
     @(posedge clk_i);
     #1;
   endtask
 
+  // one butterfly per clock, inputs logged as issued
+  task automatic butterfly(input logic radix2_mode, input int shift, input int xr[4],
+                           input int xi[4], input int wr[3], input int wi[3]);
+    bfly_in_valid = 1'b1;
+    bfly_radix2 = radix2_mode;
+    bfly_shift = ShiftW'(shift);
+    for (int m = 0; m < 4; m++) begin
+      x_re[m] = SmpW'(xr[m]);
+      x_im[m] = SmpW'(xi[m]);
+    end
+    for (int k = 0; k < 3; k++) begin
+      w_re[k] = TwW'(wr[k]);
+      w_im[k] = TwW'(wi[k]);
+    end
+    $fwrite(out_fd, "B %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+            radix2_mode, shift, x_re[0], x_im[0], x_re[1], x_im[1], x_re[2], x_im[2], x_re[3],
+            x_im[3], w_re[0], w_im[0], w_re[1], w_im[1], w_re[2], w_im[2]);
+    tick();
+    bfly_in_valid = 1'b0;
+  endtask
+
   initial begin
     string dir;
-    int out_fd;
+    int unit_re[3];
+    int unit_im[3];
+    int random_x_re[4];
+    int random_x_im[4];
+    int random_w_re[3];
+    int random_w_im[3];
 
     if (!$value$plusargs("case=%s", dir)) begin
       $fatal(1, "missing +case=<directory>");
@@ -74,6 +139,7 @@ module zb_fft_parts_tb;
     tw_idx = '0;
     pass = '0;
     bfly = '0;
+    bfly_in_valid = 1'b0;
     #1 rst_ni = 1'b0;
     repeat (2) tick();
     rst_ni = 1'b1;
@@ -102,6 +168,37 @@ module zb_fft_parts_tb;
                 idx[2], idx[3], out_tw_idx[0], out_tw_idx[1], out_tw_idx[2], radix2);
       end
     end
+
+    // butterfly results exactly at the sample limits and one step beyond
+    unit_re = '{32768, 32768, 32768};
+    unit_im = '{0, 0, 0};
+    butterfly(1'b0, 0, '{32767, 0, 0, 0}, '{0, 0, 0, 0}, unit_re, unit_im);
+    butterfly(1'b0, 0, '{32767, 0, 0, 0}, '{32767, 0, 0, 0}, unit_re, unit_im);
+    butterfly(1'b0, 0, '{-32768, 0, 0, 0}, '{-32768, 0, 0, 0}, unit_re, unit_im);
+    butterfly(1'b0, 0, '{32767, 0, 1, 0}, '{0, 0, 0, 0}, unit_re, unit_im);
+    butterfly(1'b0, 0, '{-32768, 0, -1, 0}, '{0, 0, 0, 0}, unit_re, unit_im);
+    butterfly(1'b0, 1, '{32767, 0, -32767, 0}, '{0, 0, 0, 0}, unit_re, unit_im);
+    butterfly(1'b0, 1, '{32767, 0, -32768, 0}, '{0, 0, 0, 0}, unit_re, unit_im);
+    butterfly(1'b1, 0, '{16383, -16384, 0, 0}, '{0, 0, 16383, -16384}, unit_re, unit_im);
+    butterfly(1'b1, 0, '{16384, -16384, 0, 0}, '{0, 0, 0, 0}, unit_re, unit_im);
+    butterfly(1'b1, 1, '{32767, 32767, 0, 0}, '{0, 0, 32767, 32767}, unit_re, unit_im);
+    butterfly(1'b1, 1, '{32767, -32768, 0, 0}, '{0, 0, 0, 0}, unit_re, unit_im);
+
+    // random butterflies over the whole input range
+    for (int v = 0; v < 512; v++) begin
+      for (int m = 0; m < 4; m++) begin
+        random_x_re[m] = int'($signed(16'($urandom())));
+        random_x_im[m] = int'($signed(16'($urandom())));
+      end
+      for (int k = 0; k < 3; k++) begin
+        random_w_re[k] = int'($urandom_range(65536)) - 32768;
+        random_w_im[k] = int'($urandom_range(65536)) - 32768;
+      end
+      butterfly(1'($urandom()), int'($urandom_range(3)), random_x_re, random_x_im, random_w_re,
+                random_w_im);
+    end
+    repeat (6) tick();
+
     $fclose(out_fd);
     $display("SUMMARY parts done");
     $finish;
