@@ -116,11 +116,13 @@ def applies(root, row):
     path = root / row["file"]
     if not path.exists():
         return False
-    lines = [text.strip() for text in path.read_text().splitlines()]
+    # runs of blanks compare as one, as in the runner
+    lines = [" ".join(text.split()) for text in path.read_text().splitlines()]
+    old = " ".join(row["old"].split())
     number = int(row["line"])
-    if number <= len(lines) and lines[number - 1] == row["old"]:
+    if number <= len(lines) and lines[number - 1] == old:
         return True
-    return lines.count(row["old"]) == 1
+    return lines.count(old) == 1
 
 
 def main():

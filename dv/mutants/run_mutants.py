@@ -29,6 +29,11 @@ PROOF_TIMEOUT = 300
 PROOF_PASS = "Successfully proved designs equivalent"
 
 
+def squeeze(text):
+    # column alignment changes with the formatter, so runs of blanks compare as one
+    return " ".join(text.split())
+
+
 def prove(root, copy, config):
     # the config reads the unmutated tree at @GOLD@ and the mutated copy at @GATE@
     if shutil.which("eqy") is None:
@@ -64,9 +69,10 @@ def run_one(root, build, row, timeout, proofs):
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    old = squeeze(row["old"])
+    if number > len(lines) or squeeze(lines[number - 1]) != old:
         # a line that moved keeps its row when its text is still unique
-        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        matches = [index + 1 for index, text in enumerate(lines) if squeeze(text) == old]
         if len(matches) != 1:
             return row, "line-gone", ""
         number = matches[0]
