@@ -12,8 +12,9 @@ checked by eqy against the unmutated tree and counts as proved only when eqy
 proves the two equivalent within the proof time limit. The exit code is
 non-zero when a selected mutant survives or cannot be decided, unless its
 row is waived as equivalent (waivers.tsv, at most two) or listed in
-known_survivors.tsv with the test it still needs. A listed row is printed
-with its reason on every run.
+known_survivors.tsv with the test it still needs. Both lists excuse a
+survivor only, never a build error, a lost line or a time-out. A listed row
+is printed with its reason on every run.
 """
 
 import argparse
@@ -172,7 +173,7 @@ def main():
                 status = "survived, waived"
                 note = f" ({waivers[row['id']]})"
                 waived += 1
-            elif status != "killed" and row["id"] in known:
+            elif status == "survived" and row["id"] in known:
                 status = f"{status}, known"
                 note = f" ({known[row['id']]})"
                 listed += 1
