@@ -143,6 +143,7 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
     after the sample that lies offset samples after that symbol's tick.
     echo adds a copy of the stream delayed by that many samples at 0 dB,
     and the fine timing and metric of its windows are then not checked.
+    An snr_db of None adds no noise, so every prefix repeats exactly.
     """
     n = 1 << log2n
     g_len = guard_len(log2n, guard)
@@ -171,8 +172,9 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
     if echo is not None:
         sig = (sig + np.concatenate([np.zeros(echo, complex), sig[:-echo]])) / np.sqrt(2)
     sig = sig * np.exp(2j * np.pi * carrier * idx / n)
-    noise = (rng.standard_normal(sig.size) + 1j * rng.standard_normal(sig.size)) / np.sqrt(2)
-    sig = sig + noise * 1200.0 * 10 ** (-snr_db / 20)
+    if snr_db is not None:
+        noise = (rng.standard_normal(sig.size) + 1j * rng.standard_normal(sig.size)) / np.sqrt(2)
+        sig = sig + noise * 1200.0 * 10 ** (-snr_db / 20)
     x = np.stack([np.round(sig.real), np.round(sig.imag)], axis=1)
     x = np.clip(x, -8192, 8191).astype(np.int64)
 
@@ -256,7 +258,7 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
         if abs(turn) > (0.02 if g_len >= 64 else 0.06):
             raise SystemExit("%s: carrier phase %d for %.3f carriers" % (name, frac, carrier))
         if metric < (0xE000 if g_len >= 64 else 0xA000):
-            raise SystemExit("%s: metric %d at %d dB" % (name, metric, snr_db))
+            raise SystemExit("%s: metric %d at %s dB" % (name, metric, snr_db))
 
     with open(outdir / ("gt_%s.txt" % name), "w") as f:
         f.write("%d %d %d %d %d %d %d %d %d %d\n" % (
@@ -525,6 +527,11 @@ def main():
     # a 0 dB echo at 90 percent of a guard of 8 terms, on the loss sum
     names.append(write_guard_case(outdir, "1k_128_echo", noise_rng, 10, 0,
                                   [True] * 14 + [False] * 12, 1, 0.11, 34.0, depth, echo=7))
+    # an ideal channel on the grid, where every signal window and the loss
+    # sums over them saturate, then noise alone
+    ideal_rng = np.random.default_rng(20261225)
+    names.append(write_guard_case(outdir, "1k_16_ideal", ideal_rng, 10, 2,
+                                  [True] * 10 + [False] * 10, 0, 0.0, None, depth))
     with open(outdir / "gt_cases.txt", "w") as f:
         f.write("\n".join(names) + "\n")
 
