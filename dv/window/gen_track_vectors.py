@@ -527,8 +527,8 @@ def main():
     # a 0 dB echo at 90 percent of a guard of 8 terms, on the loss sum
     names.append(write_guard_case(outdir, "1k_128_echo", noise_rng, 10, 0,
                                   [True] * 14 + [False] * 12, 1, 0.11, 34.0, depth, echo=7))
-    # an ideal channel on the grid, where every signal window and the loss
-    # sums over them saturate, then noise alone
+    # an ideal channel on the grid, where the first windows and their loss
+    # sums saturate the metric, then noise alone
     ideal_rng = np.random.default_rng(20261225)
     names.append(write_guard_case(outdir, "1k_16_ideal", ideal_rng, 10, 2,
                                   [True] * 10 + [False] * 10, 0, 0.0, None, depth))
