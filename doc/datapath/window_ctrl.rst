@@ -1661,7 +1661,8 @@ correlator alone with ticks that the testbench places. The stimulus and the
 expected fields come from ``dv/window/gen_track_vectors.py``, which computes
 every window of section 10 with NumPy and the model CORDIC, and which also
 checks each measured signal window against the timing error and carrier
-offset the case was built with. The cases are listed below, at 25 dB SNR. Every field of every published window must equal the expected
+offset the case was built with. The cases are listed below, at 25 dB SNR
+unless a case says otherwise. Every field of every published window must equal the expected
 value, the number of published windows and of losses must match, and no
 other window may be published.
 
@@ -1681,6 +1682,12 @@ other window may be published.
    * - 1K, guard 1/128
      - Ticks 2 samples late, -0.21 carriers
      - 5 windows, fine timing -2 or 0
+   * - 1K, guard 1/16, ideal
+     - No noise, ticks on the grid, no carrier offset, ten symbols, then ten
+       of noise alone
+     - 19 windows, metric 65535 in eight of the first nine (63050 in the
+       fifth), one loss. The first windows and their loss sums saturate
+       together, so both divisions end in one clock
    * - 8K, guard 1/4
      - Ticks 300 samples early, -0.31 carriers (stride 2, Small 4)
      - 4 windows, fine timing 256, carrier phase within 0.001 carrier
