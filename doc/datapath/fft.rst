@@ -626,7 +626,12 @@ largest size limited to 16K, in the Small build.
 A second bench (``zb_fft_parts_tb``) sweeps ``zb_fft_twiddle`` over every
 index and ``zb_fft_addr`` over every butterfly of every pass at 1K, as the
 aux transform uses them, and compares them with the model twiddles and the
-index rules of section 4.2.
+index rules of section 4.2. It also drives ``zb_fft_bfly`` with one
+butterfly a clock: eleven directed butterflies whose radix-4 and radix-2
+results land exactly on +32767 and -32768 or one step beyond, then 512
+random butterflies over the whole input, twiddle and shift range. Every
+output and the saturation flag are compared with the butterfly rules of
+section 4.3.
 
 Every case passes in both builds, and the sweep passes. The measured compute times and unload
 times are listed below (unload from the first to the last beat of a symbol,
@@ -649,5 +654,7 @@ sink ready 70%).
      - 65,601
      - about 39,800
 
-Coverage, formal proofs and the mutation runs have not been made on the
-unit yet.
+The set ownership and the unload order are proved by ``make formal``
+(section 9 of the verification plan), and the FFT rows of the mutant table
+run against ``make test-fft``. No coverage is measured on the unit
+benches.
