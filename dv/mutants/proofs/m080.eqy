@@ -2,8 +2,8 @@
 # m080.eqy : positive limit of the time interpolation blend
 # =============================================================================
 
-# The cell store, the pilot store, the grid FIFO and the rotator are the same
-# in both designs, so they are read as black boxes whose ports are compared.
+# The pilot store, the grid FIFO and the rotator are the same in both
+# designs, so they are read as black boxes whose ports are compared.
 [gold]
 read_slang -DSYNTHESIS -I @GOLD@/rtl/common --top zb_ce_time_interp --blackboxed-module zb_ram_2p --blackboxed-module zb_fifo --blackboxed-module zb_cordic_rot @GOLD@/rtl/common/zb_pkg.sv @GOLD@/rtl/chan_est/zb_ce_pkg.sv @GOLD@/rtl/common/zb_fifo.sv @GOLD@/rtl/common/zb_ram_2p.sv @GOLD@/rtl/common/zb_cordic_rot.sv @GOLD@/rtl/chan_est/zb_ce_time_interp.sv
 prep -top zb_ce_time_interp
