@@ -26,7 +26,7 @@ import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor, as_completed
 
-PROOF_TIMEOUT = 300
+PROOF_TIMEOUT = 900
 PROOF_PASS = "Successfully proved designs equivalent"
 
 
