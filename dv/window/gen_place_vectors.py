@@ -57,6 +57,11 @@ class Placer:
         self.earliest = 0
         self.last_guard = 0
 
+    def relatch(self, miso):
+        """Dr taken at the first P2 window of a frame (section 7.6)."""
+        self.reference = self.miso_reference() if miso else self.offset
+        self.pending = False
+
     def miso_reference(self):
         """Dr that a MISO frame start would take now (section 7.6)."""
         if not self.placed:
@@ -265,7 +270,27 @@ CASES += [
     # on one of 2.7 guards
     ("miso_dx24", 16, "1K", "1/32", 3, [(16, 1.0), (17.4, 0.3)], 0x0800),
     ("miso_dx24_g128", 4, "1K", "1/128", 3, [(4, 1.0), (5.4, 0.3)], 0x0800),
+    # the window kept by a move against a reference on the earliest path
+    ("miso_ref_first", 64, "1K", "1/8", 0, [(30, 1.0), (44, 0.5j)], 0x0800),
+    ("miso_ref_moved", None, "1K", "1/8", 0, [(30, 1.0), (44, 0.5j)], 0x0800),
 ]
+MISO_PATHS["miso_ref_first"] = MISO_PATHS["miso_late"]
+MISO_PATHS["miso_ref_moved"] = MISO_PATHS["miso_late"]
+
+# cases that follow a MISO frame start, which moves the reference first
+RELATCH_CASES = {"miso_ref_moved"}
+
+# Ten equal paths stand out of the mean bin power by about 13.8, between the
+# quality factors of a short and a long grid, so a grid of exactly the
+# quality count of values places nothing and one value fewer places.
+TEN_PATHS = [(25 * i, np.exp(0.7j * i)) for i in range(10)]
+CASES += [
+    ("count_128", 128, "1K", "1/4", 0, TEN_PATHS, 0x0800),
+    ("count_127", 128, "1K", "1/4", 0, TEN_PATHS, 0x0800),
+]
+
+# grids cut short to a given last index
+GRID_LAST = {"count_128": QUALITY_COUNT - 1, "count_127": QUALITY_COUNT - 2}
 
 
 def prefix_stream(paths, advance, rng, size="1K", guard="1/4", symbols=8, rms=1200.0):
@@ -305,6 +330,8 @@ def main(outdir):
         for seq, (name, advance, size, guard, sl, paths, threshold) in enumerate(CASES):
             if advance is not None:
                 placer = Placer(advance)
+            if name in RELATCH_CASES:
+                placer.relatch(miso=True)
             # delays are given for a reference at the starting advance, so a
             # moved phase reference shows the same channel later by its offset
             noise_only = paths is None
@@ -318,6 +345,9 @@ def main(outdir):
             if name == "slip_grid":
                 _, wrong = grid_values(size, sl, [], rng, amplitude=1.0, noise=3000.0)
                 values = [wrong[g] if g % 4 == 0 else values[g] for g in range(len(values))]
+            if name in GRID_LAST:
+                grid_last = GRID_LAST[name]
+                values = values[:grid_last + 1]
             if paths:
                 mean = prefix_mean(list(paths) + MISO_PATHS.get(name, []), placer.advance)
             done, first, last = placer.job(values, size, guard, sl, grid_last, threshold, mean,
@@ -326,7 +356,7 @@ def main(outdir):
                 for re, im in values:
                     handle.write("%04x %04x\n" % (re & 0xFFFF, im & 0xFFFF))
             index.write("%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
-                name, 1 if advance is not None else 0, advance or 0, SIZE_CODES[size],
+                name, 2 if name in RELATCH_CASES else int(advance is not None), advance or 0, SIZE_CODES[size],
                 GUARD_CODES[guard], sl, grid_last, (seq % 16) * 8, threshold, int(done),
                 first if done else 0, last if done else 0, placer.offset, int(miso),
                 placer.miso_reference(), mean))

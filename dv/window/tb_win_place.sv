@@ -280,7 +280,9 @@ module tb_win_place;
     ) == 16) begin
       load_values(dir, name, grid_last);
       prefix_mean = MoveW'(exp_mean);
-      if (restart_flag != 0) pulse_restart(adv);
+      // 1 starts the timer, 2 moves the reference as a MISO frame start
+      if (restart_flag == 1) pulse_restart(adv);
+      if (restart_flag == 2) pulse_relatch(1'b1);
       cfg.dp_threshold = 16'(threshold);
       last = symbol(size, guard, seq, 0);
       miso_sym = (miso != 0);
@@ -599,6 +601,76 @@ module tb_win_place;
   endtask
 
   // ===========================================================================
+  // Timer start and frame start during the conversion
+  // ===========================================================================
+  // The result leaves the profile a few clocks before the placement. A timer
+  // start or a frame start in those clocks ends the job without a placement.
+  task automatic run_conv_stop(input string dir);
+    int dones_before;
+    logic signed [MoveW-1:0] first_before;
+    logic signed [MoveW-1:0] last_before;
+
+    load_values(dir, "q90_late", 284);
+    prefix_mean = MoveW'(kept_mean);
+    cfg.dp_threshold = 16'h0800;
+    cfg.dp_interval = 8'd8;
+    next_seq = '0;
+    last = symbol(0, 6, 0, 0);
+    pulse_restart(128);
+    first_before = path_first;
+    last_before  = path_last;
+    dones_before = dones;
+
+    // frame start in the first clock of the conversion
+    send_symbol(0, 6, 0, 284, 0, -1);
+    wait (res_valid);
+    @(negedge clk_i);
+    pulse_relatch(1'b0);
+    wait_idle();
+    checks++;
+    if (dones != dones_before || offset !== '0 || placed || ref_offset !== '0 ||
+        path_first !== first_before || path_last !== last_before) begin
+      fail($sformatf(
+           "frame start in the conversion: %0d profiles, offset %0d placed %0d reference %0d",
+           dones - dones_before,
+           offset,
+           placed,
+           ref_offset
+           ));
+    end
+
+    // timer start in the last clock of the conversion
+    send_symbol(0, 6, 0, 284, 8, -1);
+    wait (res_valid);
+    repeat (5) @(negedge clk_i);
+    pulse_restart(128);
+    wait_idle();
+    checks++;
+    if (dones != dones_before || offset !== '0 || placed ||
+        path_first !== first_before || path_last !== last_before) begin
+      fail($sformatf(
+           "timer start in the conversion: %0d profiles, offset %0d placed %0d",
+           dones - dones_before,
+           offset,
+           placed
+           ));
+    end
+
+    // the next job places as without the stops
+    send_symbol(0, 6, 0, 284, 16, -1);
+    wait_idle();
+    checks++;
+    if (dones != dones_before + 1 || offset !== MoveW'(kept_offset)) begin
+      fail($sformatf(
+           "job after the stopped conversions: %0d profiles, offset %0d, expected %0d",
+           dones - dones_before,
+           offset,
+           kept_offset
+           ));
+    end
+  endtask
+
+  // ===========================================================================
   // Reference held for the prefix mean
   // ===========================================================================
   // Without sixteen published prefix windows the job keeps its bins and the aux
@@ -736,6 +808,7 @@ module tb_win_place;
     run_rules(dir);
     run_keep(dir);
     run_settle(dir);
+    run_conv_stop(dir);
     run_prefix_wait(dir);
 
     $display("tb_win_place: %0d checks, %0d profiles, %0d aborts, %0d errors", checks, dones,
