@@ -270,7 +270,8 @@ CASES += [
     # on one of 2.7 guards
     ("miso_dx24", 16, "1K", "1/32", 3, [(16, 1.0), (17.4, 0.3)], 0x0800),
     ("miso_dx24_g128", 4, "1K", "1/128", 3, [(4, 1.0), (5.4, 0.3)], 0x0800),
-    # the window kept by a move against a reference on the earliest path
+    # a frame start puts the reference on the earliest path, and the next job
+    # keeps the window, whose move Dt - Dr holds the paths inside the zone
     ("miso_ref_first", 64, "1K", "1/8", 0, [(30, 1.0), (44, 0.5j)], 0x0800),
     ("miso_ref_moved", None, "1K", "1/8", 0, [(30, 1.0), (44, 0.5j)], 0x0800),
 ]
@@ -355,8 +356,9 @@ def main(outdir):
             with open(os.path.join(outdir, name + ".txt"), "w") as handle:
                 for re, im in values:
                     handle.write("%04x %04x\n" % (re & 0xFFFF, im & 0xFFFF))
+            start = 2 if name in RELATCH_CASES else int(advance is not None)
             index.write("%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
-                name, 2 if name in RELATCH_CASES else int(advance is not None), advance or 0, SIZE_CODES[size],
+                name, start, advance or 0, SIZE_CODES[size],
                 GUARD_CODES[guard], sl, grid_last, (seq % 16) * 8, threshold, int(done),
                 first if done else 0, last if done else 0, placer.offset, int(miso),
                 placer.miso_reference(), mean))
