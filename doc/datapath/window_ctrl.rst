@@ -1739,7 +1739,7 @@ fields, the placement offset and the MISO phase reference that a frame start
 would take after each job with an independent calculation of section 7 in
 ``dv/window/gen_place_vectors.py``, which uses the bit-true transform of the
 model. The bench drives the prefix mean of 7.5 as the power-weighted mean
-delay of each case's paths. The 39 jobs cover 1K to 32K, P2 and data grids with Dx 3 to 12, guards
+delay of each case's paths. The 43 jobs cover 1K to 32K, P2 and data grids with Dx 3 to 12, guards
 1/128 to 1/4, echoes inside and outside the ISI-free zone, the readings of
 7.5, the clamp of Dt, kept windows on later jobs, an all-zero profile, two
 profiles of noise alone, a spread beyond the guard and a grid whose every
@@ -1755,9 +1755,17 @@ each with the grid on a path, read again after the placement, and with
 the grid 6 or 20 samples beside the path, where a reading through the grid
 takes the alias (paths -217 to 7 and -27 to 1,755 samples). A MISO Dx 12 profile
 at 1K guard 1/32 puts the reference on the earliest path, 2 samples after
-pf. The bench also checks the start rules of section 7.2 (interval,
+pf. Two 1K guard 1/4 grids of ten equal paths, cut to 128 and to
+127 values, stand out of the mean bin power by about 14, so the quality
+factor of 7.5 places nothing at exactly 128 values and places the window at
+127. After a MISO frame start has put the reference on the earliest path
+of a 1K guard 1/8 profile, the next job keeps the window, because its move
+Dt - Dr holds the paths inside the zone. The bench also checks the start rules of section 7.2 (interval,
 frame end, other frame, held window, refused grant) and the abort of a job
 by a P1 peak during the load and during the transform, and by a frame start.
+A frame start in the first clock and a timer start in the last clock of
+the conversion of 7.7 end the job without a placement, and the next job
+places the window as without them.
 A restart with ``keep_i`` after the placement of the 1K guard 1/4 profile
 ``q90_late`` leaves Dt, ``placed`` and the path fields unchanged, a MISO
 frame start then takes the reference of the generator, and a plain restart
