@@ -1523,8 +1523,23 @@ copy of ``rtl/``, ``dv/``, ``sw/`` and the Makefile and runs the row's unit
 target there. A failing target kills the mutant. A build error, a line that
 no longer matches and a run past the time limit are reported as such and
 never count as a kill. ``MUTANT_IDS`` selects rows by id (for example
-``MUTANT_IDS=43-61``). A survivor needs a new test or a written equivalence
-in ``dv/mutants/waivers.tsv``, which holds at most two rows.
+``MUTANT_IDS=70-81``). A row finds its line by its number, or by its text
+where that text occurs once in the file. Runs of blanks compare as one, so
+a line that the formatter only realigned keeps its row, and a row whose
+text occurs more than once must carry the exact line number.
+
+A surviving row listed in ``dv/mutants/proofs.tsv`` is then checked by eqy.
+Its config reads the unmutated sources as gold and the mutated copy as
+gate, and the row counts as proved only when eqy proves every partition
+equivalent within 900 s. The registers whose reset value or update differs
+are kept out of the match points, so they are proved together with the
+logic that reads them. Asynchronous resets are modelled as synchronous
+(``async2sync``), and the proof shows that every gate output equals the
+gold output wherever the gold output is defined, which is from its first
+reset on. A row can also be waived with a written argument in
+``dv/mutants/waivers.tsv`` (at most two rows), or listed with the test it
+still needs in ``dv/mutants/known_survivors.tsv``. Both lists excuse a
+survivor only, never a build error, a lost line or a time-out.
 
 ``dv/mutants/draw_mutants.py --total 50`` brings the table to 50 rows shared
 among the eight units in proportion to their size, counted in lines of
@@ -1533,18 +1548,116 @@ the table whose line still applies count towards their unit's share, and
 half of each share is control logic. The lines of each unit and kind are
 drawn with ``shuf`` from a seeded random source, and each line gets the
 first operator of the fixed list that applies to it. A row leaves the table
-only when it does not build or its line is gone, and a later draw only adds
-rows.
+only when it does not build, and a later draw only adds rows.
 
-Rows 43 to 60 were drawn (seed ``zabrze-50``) on the tree after the
-equalizer, input conditioning, pilot tracking and window control changes
-were merged, where every earlier row still applied. The channel estimator
-and the guard correlator were then split, which removed the lines of rows
-41, 44 and 55, so those rows left the table, and rows 61 to 65 were drawn
-for the grown shares. Registering the anchor path of window control removed
-the line of row 36, and rows 66 and 67 were drawn with the same seed for
-that unit's grown share. The shares on the tree as it stands are listed
-below.
+11.1 Rows That Left and Came Back
+---------------------------------
+
+Fifteen rows left the table on earlier trees, twelve of them because the
+runner no longer found their line and three because they did not build.
+None of them had been shown to survive. The twelve came back as rows 70 to
+81, each with its old fault on the line that does the same job on the tree
+as it stands, and they are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 56 8
+
+   * - Old row
+     - Unit
+     - Line and why it was lost
+     - New row
+   * - 3
+     - ``frame_ctrl``
+     - Reset of the APB ready register. The line moved and its text is not
+       unique
+     - 70
+   * - 6
+     - ``fft``
+     - Claim of a free collect set. The speculative window path changed the
+       line, and its removal restored the old text
+     - 71
+   * - 7
+     - ``eq_demap``
+     - Slot of the output beat. Only the column alignment changed
+     - 72
+   * - 10
+     - ``window_ctrl``
+     - Reset of the sample register block of the guard correlator. The line
+       moved and its text is not unique
+     - 73
+   * - 13
+     - ``frame_ctrl``
+     - FFT drop set by a FEF. The drop lines of each action became one drop
+       expression that is registered in ``fft_drop_q``, so the new row
+       forces that register to 0 and removes every drop cause, not the FEF
+       one alone
+     - 74
+   * - 23
+     - ``chan_est``
+     - Sum of the tap products of frequency interpolation, now a sum of
+       three registered products (the first addition is made a subtraction)
+     - 75
+   * - 28
+     - ``frame_ctrl``
+     - Clear of the FEF flag at an acquisition or retime. The line moved and
+       its text is not unique
+     - 76
+   * - 36
+     - ``window_ctrl``
+     - Lead of the anchored window. The anchor path was registered, and
+       ``anchor_gap_q`` now takes the difference
+     - 77
+   * - 41
+     - ``window_ctrl``
+     - Imaginary part of the conjugate product, moved to ``zb_guard_pipe``
+       when the guard correlator was split
+     - 78
+   * - 44
+     - ``window_ctrl``
+     - End of the peak-bin search, moved to ``zb_guard_track_eval`` when the
+       guard correlator was split
+     - 79
+   * - 55
+     - ``chan_est``
+     - Positive limit of the time interpolation blend. The line moved when
+       the channel estimator was split and its text is not unique
+     - 80
+   * - 63
+     - ``window_ctrl``
+     - Second-pass read address of the delay profile, which now serves the
+       choice state as well
+     - 81
+
+Rows 17 (``eq_demap``, rounding width of the LLR product), 35
+(``chan_est``, width of the linear weight) and the first row 43
+(``frame_ctrl``, S2 mode field) were applied again on the tree as it
+stands, and each still stops the build on Verilator width warnings, so they
+stay out. The id 43 was given later to an input conditioning row, so it
+names two faults in the history of the table.
+
+Each row that left was followed by a draw for its unit's share: row 31 for
+row 28, row 32 for row 17, rows 33 to 37 for row 7 and grown shares, rows
+38 to 41 for rows 3, 13 and 23, rows 42 and 43 (a new seed) for row 6, rows
+61 and 62 for row 55, rows 63 to 65 for rows 41 and 44, rows 66 and 67 for
+row 36 and rows 68 and 69 for row 63. Rows 43 to 60 were drawn (seed
+``zabrze-50``) to bring every unit to its share of 50. The returned rows
+are kept beside these draws, so several units now hold more rows than
+their share.
+
+Three rows were rewritten on a changed line before this table was checked
+again: row 1 when its state test became the ``track`` signal (the same
+dropped negation of ``active_valid``), row 25 when the decode deadline
+comparison moved from ``miss_due`` in ``zb_frame_fsm`` to ``anchor_due_o``
+in ``zb_frame_p1_check``, and row 36 when ``td_idx_q`` was renamed
+``fft_idx_q``. Rows 11, 29 and 33 moved to ``zb_frame_plan.sv`` with their
+text unchanged. Every other row only followed its line, and every line
+number in the table is that of the tree as it stands.
+
+11.2 Shares
+-----------
+
+The shares on the tree as it stands are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1566,47 +1679,50 @@ below.
      - 8
      - 5, 3
    * - ``window_ctrl``
-     - 3,436
-     - 10
-     - 10
-     - 6, 4
+     - 3,798
+     - 11
+     - 16
+     - 9, 7
    * - ``fft``
      - 1,576
-     - 5
-     - 5
-     - 2, 3
+     - 4
+     - 6
+     - 3, 3
    * - ``pilot_track``
-     - 1,429
+     - 1,510
      - 4
      - 4
      - 2, 2
    * - ``chan_est``
-     - 2,893
+     - 2,956
      - 8
-     - 9
-     - 5, 4
+     - 11
+     - 5, 6
    * - ``eq_demap``
      - 2,901
      - 8
-     - 9
-     - 5, 4
+     - 10
+     - 6, 4
    * - ``frame_ctrl``
-     - 2,776
+     - 2,770
      - 8
-     - 8
-     - 5, 3
+     - 11
+     - 7, 4
 
-The table holds 54 rows, 29 of them in control logic. The P1 detector, the
-channel estimator and the equalizer hold rows above their share from
-earlier draws.
+The table holds 67 rows, 37 of them in control logic.
 
-11.1 Results
+11.3 Results
 ------------
 
-A clean-clone run of ``make mutants`` on the tree as it stands killed 47
-rows. Rows 12 and 34 are waived as equivalent, and the five rows below
-survive. Each is listed in ``dv/mutants/known_survivors.tsv`` with the test
-it needs, and the runner reports them without failing.
+A clean-clone ``bash .ci/run`` on the tree as it stands ran all 67 rows in
+``make mutants``: 63 killed and 4 proved equivalent by eqy (rows 12, 34,
+69 and 80), with none waived, none listed as a known survivor and none
+undecided. The mutant part took about 45 minutes on eight cores. The twelve
+returned rows (70 to 81) are all decided: rows 70 to 79 and 81 are killed
+by tests that existed before, and row 80 is proved.
+
+The rows that survived on the tree before and how each is now decided are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1614,27 +1730,55 @@ it needs, and the runner reports them without failing.
 
    * - Row
      - Unit
-     - Why no test catches it
+     - Decided by
+   * - 12
+     - ``chan_est``
+     - Proved by ``m012.eqy`` on ``zb_ce_freq_interp``, SAT induction of
+       depth 4, about 2 minutes alone. ``read_last_q`` is read only ANDed
+       with ``read_valid_q``, which resets to 0. The config fails on the
+       reset value of ``op_last_q`` and on a changed step compare
+   * - 34
+     - ``frame_ctrl``
+     - Proved by ``m034.eqy`` on ``zb_frame_mer``, induction of depth 4,
+       under one minute alone. ``err_zero4_q`` is read only while
+       ``valid4_q`` is high. The config fails on the reset values of
+       ``valid4_q`` and ``valid5_q``
    * - 45
      - ``window_ctrl``
-     - ``floor_scaled`` in ``zb_delay_profile`` takes the 12-times floor at
-       exactly ``QualityCount`` hits, and no job has that count with a
-       quality between 12 and 16 times the mean
+     - Killed by the placement jobs ``count_128`` and ``count_127``: ten equal
+       paths cut to exactly the quality count of 128 values place nothing,
+       and at 127 values the window is placed
    * - 46
      - ``window_ctrl``
-     - ``conv_stop`` in ``zb_win_place`` needs both a restart and a relatch
-       to stop a conversion, and no test restarts or relatches during a
-       conversion
+     - Killed by ``run_conv_stop``: a frame start alone and a timer start
+       alone during the sample conversion each end the job without a
+       placement
    * - 50
      - ``fft``
-     - The butterfly saturates at exactly ``OutMax`` with the same value and
-       the flag set, and no vector gives an output of exactly full scale
+     - Killed by the butterfly checks of ``zb_fft_parts_tb``: a rounded
+       result of exactly +32767 is not a clip
    * - 64
      - ``window_ctrl``
-     - The order of the loss feed and the publish step in
-       ``zb_guard_track_eval`` is not seen by the tracking bench
+     - Killed by the guard tracking case ``1k_16_ideal``, whose first windows
+       and loss sums saturate together, so the loss step and the publish
+       step end in one clock
    * - 65
      - ``window_ctrl``
-     - The sign of the phase reference in the move of ``zb_win_place`` is
-       not seen, because no placement job runs with a nonzero reference
+     - Killed by ``miso_ref_moved``: after a MISO frame start has set the
+       reference, the move of the next job is Dt - Dr
+   * - 69
+     - ``window_ctrl``
+     - Proved by ``m069.eqy`` on ``zb_delay_profile``, induction of depth 2
+       and PDR (unbounded) on the partitions that hold the flag, under one
+       minute alone. The ready flag is read only in the limit state after a
+       clock that loads it from ``prefix_valid_i``. The config fails when
+       the limit state loads a constant instead
+   * - 80
+     - ``chan_est``
+     - Proved by ``m080.eqy`` on ``zb_ce_time_interp``, bitwuzla induction
+       of depth 2 on the blend partition and SAT induction of depth 4 on
+       the rest, about 160 s alone. Every blend weight is below one, so the
+       blend never reaches its positive limit. The config fails with the
+       fault on the LS limit
 
+No row is waived and none is listed as a known survivor.

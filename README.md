@@ -137,14 +137,15 @@ about half the SRAM).
 | `dv/tb/` | Top-level testbench with APB, source and sink bus-functional models |
 | `dv/<unit>/` | Unit testbenches of the hardest units |
 | `dv/tests/cases/` | Top-level case definitions written by the project |
-| `dv/mutants/` | Mutant table and the scripts that draw and run it |
+| `dv/mutants/` | Mutant table, the eqy proofs of its equivalent rows, and the scripts that draw and run it |
 | `dv/formal/` | SymbiYosys harnesses and task files |
 | `syn/` | Synthesis and timing scripts |
 
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, GNU make and
-Python 3 with NumPy, SciPy and PyYAML. The test command is
+Python 3 with NumPy, SciPy and PyYAML. `make mutants` also needs eqy with
+SymbiYosys, Yices and Bitwuzla. The test command is
 
 ```
 make lint test elab
@@ -229,15 +230,15 @@ run again on the tree as it stands.
 | Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 123,403, window control 102,727 (94,812 before the prefix mean of the reading) and channel estimator 81,729 (79,636 before the norm of its differential sum) miss; FFT 68,597, input conditioning 31,102, pilot tracking 33,584, frame controller 26,706 | `make synth` unit targets |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small, before the tap copy of the channel estimator (one 256 x 64 two-port macro) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the frame controller reached global routing (setup -0.015 ns slow after clock tree), the FFT was stopped in global placement of its second attempt (known issues) | `make pnr DESIGN=<unit>` |
-| Mutants, 55 one-line faults over the eight units | every one killed, at most two waived | 2 waived as equivalent, 6 survivors that each need a test (known issues); rows 26, 40, 47, 53 and 68 of the changed units killed, the other rows killed on the tree before | `make mutants` |
-| `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 32 minutes for lint, test and elab while the machine also ran mutant copies, about 20 minutes on an idle machine on the tree before (missed, known issue) | `bash .ci/run` |
+| Mutants, 67 one-line faults over the eight units | every one killed, at most two waived | 63 killed, 4 proved equivalent by eqy (rows 12, 34, 69 and 80), none waived, no survivor | `make mutants` |
+| `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 27 minutes for lint, test and elab on an otherwise idle machine, then about 45 minutes for `make mutants` (missed, known issue) | `bash .ci/run` |
 
 ## Known issues
 
 Each line is a failing test, a missed target, a weakness or a feature not
 yet built. The failing top-level runs are listed with their reasons in
-`dv/tb/known_failing.txt`, and mutants that still need a test in
-`dv/mutants/known_survivors.tsv`.
+`dv/tb/known_failing.txt`. A mutant that still needs a test would be listed
+in `dv/mutants/known_survivors.tsv`, which holds no row.
 
 - Regressions of the first-window placement: `cfo_both_integer_2k`,
   `cfo_data_half_2k` and `cfo_data_integer_2k` (about 13 dB against 24 dB)
@@ -374,8 +375,6 @@ yet built. The failing top-level runs are listed with their reasons in
 - Coverage was measured on the short set and before the last merges. No
   case uses extended carriers, and 48 of 138 covergroup bins are unhit
   (reasons in the verification plan, section 10.3).
-- Mutants 45, 46, 50, 64, 65 and 69 survive and each needs a test
-  (`dv/mutants/known_survivors.tsv`).
 - Layout: no unit was routed. The FFT was stopped in global placement of
   its second attempt, and the frame controller reached routing with -0.015
   ns of setup slack at the slow corner after clock tree synthesis. The full
@@ -424,5 +423,6 @@ yet built. The failing top-level runs are listed with their reasons in
   ratio 1.001.
 - One hold bit (CTRL.HOLD_LOOPS) serves both loops.
 - The Small-build runs of the 0.9-guard echo cases were not made.
-- The CI run takes about 20 to 32 minutes for lint, test and elab in a
-  clean clone on 8 cores (aim ten), and `make mutants` follows.
+- The CI run takes about 27 minutes for lint, test and elab in a clean
+  clone on 8 cores (aim ten), and `make mutants` follows with about 45
+  minutes for its 67 rows and four eqy proofs.
