@@ -423,6 +423,10 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   ratio 1.001.
 - One hold bit (CTRL.HOLD_LOOPS) serves both loops.
 - The Small-build runs of the 0.9-guard echo cases were not made.
+- Window Control section 7.2 does not say whether a delay-profile job whose
+  sample conversion is ended by a frame start counts as completed. The
+  design counts it, so the next job waits DP_CFG.INTERVAL symbols, and no
+  test depends on either reading.
 - The CI run takes about 27 minutes for lint, test and elab in a clean
   clone on 8 cores (aim ten), and `make mutants` follows with about 45
   minutes for its 67 rows and four eqy proofs.
