@@ -86,6 +86,9 @@ def run_one(root, build, row, timeout, proofs):
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
+    finally:
+        # a row's build takes up to about a gigabyte; its log is all that is kept
+        shutil.rmtree(copy / "build", ignore_errors=True)
     log = result.stdout + result.stderr
     (copy / "mutant.log").write_text(log)
     if result.returncode == 0:
