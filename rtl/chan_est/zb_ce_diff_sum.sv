@@ -280,12 +280,9 @@ module zb_ce_diff_sum
   logic signed [ProdW:0] prod_im_q;
   logic signed [AccW-1:0] acc_re_q;
   logic signed [AccW-1:0] acc_im_q;
-  logic signed [ProdW:0] prod_low_re_q;
-  logic signed [ProdW:0] prod_low_im_q;
-  logic signed [ProdW:0] prod_high_re_q;
-  logic signed [ProdW:0] prod_high_im_q;
-  logic prod_use_low_q;
-  logic prod_use_high_q;
+  logic signed [ProdW:0] prod_term_re_q;
+  logic signed [ProdW:0] prod_term_im_q;
+  logic prod_used_q;
   logic amp_valid_q;
   logic [ProdW+1:0] amp_q;
   logic [AccW-1:0] acc_norm_q;
@@ -296,14 +293,11 @@ module zb_ce_diff_sum
   zb_ce_cell_t prev_high;
   zb_ce_cell_t prev_neighbour;
   zb_ce_cell_t prev_mean;
-  zb_ce_cell_t ref_low;
-  zb_ce_cell_t ref_high;
+  zb_ce_cell_t read_op;
+  zb_ce_cell_t ref_op;
+  logic read_used;
   logic signed [ProdW:0] term_re;
   logic signed [ProdW:0] term_im;
-  logic signed [ProdW:0] low_re;
-  logic signed [ProdW:0] low_im;
-  logic signed [ProdW:0] high_re;
-  logic signed [ProdW:0] high_im;
   logic word_shared;
   logic high_shared;
   zb_ce_cell_t op_low;
@@ -391,8 +385,11 @@ module zb_ce_diff_sum
 
   assign prev_mean.re = half_sum(neighbour_q.re, prev_neighbour.re);
   assign prev_mean.im = half_sum(neighbour_q.im, prev_neighbour.im);
-  assign ref_low = read_second_q ? prev_mean : prev_low;
-  assign ref_high = read_second_q ? prev_mean : prev_high;
+  // Shared pilots lie at least three carriers apart, so a word holds at
+  // most one, and one set of products serves both halves of the word.
+  assign read_used = read_use_low_q || read_use_high_q;
+  assign read_op = read_use_high_q ? read_high_q : read_low_q;
+  assign ref_op = read_second_q ? prev_mean : (read_use_high_q ? prev_high : prev_low);
 
   function automatic logic signed [ProdW:0] dot_term(input zb_ce_cell_t a, input zb_ce_cell_t b);
     return (ProdW + 1)'(a.re) * (ProdW + 1)'(b.re) + (ProdW + 1)'(a.im) * (ProdW + 1)'(b.im);
@@ -430,12 +427,8 @@ module zb_ce_diff_sum
     return (amp < NormFloor) ? NormFloor : amp;
   endfunction
 
-  assign low_re = read_use_low_q ? dot_term(read_low_q, ref_low) : '0;
-  assign low_im = read_use_low_q ? cross_term(read_low_q, ref_low) : '0;
-  assign high_re = read_use_high_q ? dot_term(read_high_q, ref_high) : '0;
-  assign high_im = read_use_high_q ? cross_term(read_high_q, ref_high) : '0;
-  assign term_re = prod_low_re_q + prod_high_re_q;
-  assign term_im = prod_low_im_q + prod_high_im_q;
+  assign term_re = read_used ? dot_term(read_op, ref_op) : '0;
+  assign term_im = read_used ? cross_term(read_op, ref_op) : '0;
 
   // The second read of a pair goes out two clocks after the first, in the
   // next read turn, so the writer keeps off the store until it is granted.
@@ -494,12 +487,9 @@ module zb_ce_diff_sum
       prod_valid_q    <= 1'b0;
       prod_re_q       <= '0;
       prod_im_q       <= '0;
-      prod_low_re_q   <= '0;
-      prod_low_im_q   <= '0;
-      prod_high_re_q  <= '0;
-      prod_high_im_q  <= '0;
-      prod_use_low_q  <= 1'b0;
-      prod_use_high_q <= 1'b0;
+      prod_term_re_q  <= '0;
+      prod_term_im_q  <= '0;
+      prod_used_q     <= 1'b0;
       amp_valid_q     <= 1'b0;
       amp_q           <= '0;
       acc_re_q        <= '0;
@@ -538,25 +528,18 @@ module zb_ce_diff_sum
       end
       pair_gap_q   <= diff_gnt_i && pair_first_q;
 
-      // products, their word sum and amplitudes, then the sums
+      // products, their amplitude, then the sums
       prod_valid_q <= read_valid_q && !read_first_q;
       if (read_valid_q) begin
-        prod_use_low_q  <= read_use_low_q;
-        prod_use_high_q <= read_use_high_q;
-        prod_low_re_q   <= low_re;
-        prod_low_im_q   <= low_im;
-        prod_high_re_q  <= high_re;
-        prod_high_im_q  <= high_im;
+        prod_used_q    <= read_used;
+        prod_term_re_q <= term_re;
+        prod_term_im_q <= term_im;
       end
       amp_valid_q <= prod_valid_q;
       if (prod_valid_q) begin
-        prod_re_q <= term_re;
-        prod_im_q <= term_im;
-        amp_q <= (ProdW + 2)'(carrier_norm(
-            prod_use_low_q, prod_low_re_q, prod_low_im_q
-        )) + (ProdW + 2)'(carrier_norm(
-            prod_use_high_q, prod_high_re_q, prod_high_im_q
-        ));
+        prod_re_q <= prod_term_re_q;
+        prod_im_q <= prod_term_im_q;
+        amp_q <= (ProdW + 2)'(carrier_norm(prod_used_q, prod_term_re_q, prod_term_im_q));
       end
 
       if (sym_begin_i) begin
@@ -633,6 +616,7 @@ module zb_ce_diff_sum
   `ZB_ASSERT(wr_mean_alone, issue && word_mean |-> !(low_shared_q && high_shared))
   `ZB_ASSERT(wr_pair_in_order, pair_gap_q |-> !issue)
   `ZB_ASSERT(wr_fire_alone, fire |-> !word_shared)
+  `ZB_ASSERT_NEVER(wr_word_one_pilot, read_valid_q && read_use_low_q && read_use_high_q)
   `ZB_ASSERT(wr_fire_odd, carrier_go_i && defer_pending_q && (head_i.car_class == CAR_P2) |-> fire)
   `ZB_ASSERT_KNOWN(wr_diff_valid_known, diff_valid_o)
 
