@@ -551,6 +551,29 @@ module tb_pilot_track;
     ref_coherent = mag * cordic_gain() >= bar;
   endtask
 
+  // Group rule of a CP sum (section 6.5), exact in integers
+  localparam int GroupLog2 = 9;
+
+  task automatic group_add(inout longint group_re[longint], inout longint group_im[longint],
+                           input int k, input longint t_re, input longint t_im);
+    longint g;
+    g = longint'(k) >>> GroupLog2;
+    if (!group_re.exists(g)) begin
+      group_re[g] = 0;
+      group_im[g] = 0;
+    end
+    group_re[g] += t_re;
+    group_im[g] += t_im;
+  endtask
+
+  function automatic bit group_rule(input longint group_re[longint],
+                                    input longint group_im[longint], input longint norm);
+    longint total;
+    total = 0;
+    foreach (group_re[g]) total += amplitude(group_re[g], group_im[g]);
+    return total >= norm - (norm >>> 2);
+  endfunction
+
   function automatic int turn_units(input real turns);
     real wrapped;
     wrapped = turns - $floor(turns + 0.5);
@@ -566,6 +589,7 @@ module tb_pilot_track;
   // slope of the symbol just built, from the rule of the datasheet in reals
   task automatic slope_reference(input int flip, input string where);
     longint hi_re, hi_im, lo_re, lo_im, norm;
+    longint group_re[longint], group_im[longint];
     real angle_hi, angle_lo;
     hi_re = 0;
     hi_im = 0;
@@ -580,6 +604,7 @@ module tb_pilot_track;
         t_re = (p_re + 1024) >>> 11;
         t_im = (p_im + 1024) >>> 11;
         norm += term_norm(t_re, t_im);
+        group_add(group_re, group_im, k, t_re, t_im);
         if (k >= LoopCars / 2) begin
           hi_re += t_re;
           hi_im += t_im;
@@ -599,11 +624,7 @@ module tb_pilot_track;
     angle_lo = $atan2(real'(lo_im), real'(lo_re)) / (2.0 * 3.14159265358979);
     ref_slope = turn_units(angle_hi - angle_lo);
     ref_slope_valid = 1'b1;
-    if ((hi_re != 0 || hi_im != 0) && (lo_re != 0 || lo_im != 0)) begin
-      coherence_rule(magnitude(hi_re, hi_im) + magnitude(lo_re, lo_im), norm, where);
-    end else begin
-      coherence_rule(magnitude(hi_re + lo_re, hi_im + lo_im), norm, where);
-    end
+    ref_coherent = group_rule(group_re, group_im, norm);
   endtask
 
   // sum of a symbol without continual pilots, pilot signs removed
@@ -1288,6 +1309,224 @@ module tb_pilot_track;
   endtask
 
   // ===========================================================================
+  // Sampling drift at 16K and 32K
+  // ===========================================================================
+  // Data symbols of guard 1/4 with about one CP in 66 carriers, whose pilots
+  // turn by the drift of a sampling offset across the band. The test judges
+  // every sum by the group rule in integers, and the unit must decide the
+  // same. A sum of two signal symbols must be coherent, and a sum with a
+  // symbol of noise in it must not.
+  localparam int DriftMaxCars = 27265;
+  localparam int DriftStratum = 66;
+  localparam int DriftAmp = 6000;
+  // the rounding of 14 CORDIC steps in each of the two angles
+  localparam int DriftSlopeTol = 8;
+
+  int    drift_prev_re    [DriftMaxCars];
+  int    drift_prev_im    [DriftMaxCars];
+  int    drift_cur_re     [DriftMaxCars];
+  int    drift_cur_im     [DriftMaxCars];
+  bit    drift_phase;
+  int    drift_updates;
+  bit    drift_coherent;
+  bit    drift_gate;
+  int    drift_slope;
+  int    drift_slopes;
+
+  always @(posedge clk) begin
+    if (rst_n && drift_phase && u_dut.delta_valid) begin
+      drift_updates++;
+      drift_coherent = u_dut.coherent;
+      drift_gate = u_dut.loop_gate;
+    end
+    if (rst_n && drift_phase && u_dut.slope_valid) begin
+      drift_slope = int'(u_dut.slope);
+      drift_slopes++;
+    end
+  end
+
+  // Symbols 6 and 7 hold noise 48 dB below the pilots and symbol 10 noise
+  // 6 dB above them, where with_noise is set.
+  task automatic run_drift(input zb_fft_size_e size, input int log2n, input int cars,
+                           input real ppm, input bit hold, input int symbols, input bit with_noise,
+                           input string where);
+    real true_ratio, true_carrier, delay, carrier_turn, first_residual, residual;
+    int ns, sign_now, updates_before, slopes_before, opened;
+    bit noise_now, noise_prev, expect_coherent, ref_coh;
+    zb_fd_beat_t beat;
+
+    ns = (1 << log2n) + (1 << (log2n - 2));
+    cfg.hold_loops = hold;
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    for (int k = 0; k < (1 << CarW); k++) begin
+      cp_flag[1][k] = 1'b0;
+    end
+    for (int low = 1; low + DriftStratum < cars; low += DriftStratum) begin
+      int k;
+      do begin
+        k = low + $urandom_range(0, DriftStratum - 1);
+      end while (k % 3 == 0);
+      cp_flag[1][k] = 1'b1;
+    end
+    for (int w = 0; w < 128; w++) begin
+      sym_words[1][w] = $urandom;
+    end
+
+    true_ratio = real'(cfg.ratio) * (1.0 + ppm * 1.0e-6);
+    true_carrier = 20000.0;
+    first_residual = true_ratio - real'(cfg.ratio);
+    delay = 0.0;
+    carrier_turn = 0.0;
+    noise_prev = 1'b0;
+    opened = 0;
+    for (int k = 0; k < cars; k++) begin
+      drift_cur_re[k] = 0;
+      drift_cur_im[k] = 0;
+    end
+
+    for (int n = 0; n < symbols; n++) begin
+      real noise_rms;
+      longint hi_re, hi_im, lo_re, lo_im, norm;
+      longint group_re[longint], group_im[longint];
+      int ref_drift_slope;
+
+      noise_rms = 0.0;
+      if (with_noise && (n == 6 || n == 7)) noise_rms = 25.0;
+      if (with_noise && n == 10) noise_rms = 12000.0;
+      noise_now = noise_rms > 0.0;
+
+      // one tick at the boundary, then the symbol sees the loaded words
+      @(negedge clk);
+      tick_valid <= 1'b1;
+      tick.desc.seq <= SeqW'(n);
+      @(negedge clk);
+      tick_valid <= 1'b0;
+      repeat (3) @(negedge clk);
+
+      delay += real'(ns) * (true_ratio - real'(ratio)) / true_ratio;
+      carrier_turn += (true_carrier - real'(nco_freq - cfg.nco_freq)) * real'(ns) / 4294967296.0;
+      sign_now = sym_words[1][n/32][n%32] ? -1 : 1;
+      for (int k = 0; k < cars; k++) begin
+        drift_prev_re[k] = drift_cur_re[k];
+        drift_prev_im[k] = drift_cur_im[k];
+        drift_cur_re[k]  = 0;
+        drift_cur_im[k]  = 0;
+        if (cp_flag[1][k]) begin
+          real turns;
+          turns = carrier_turn - (real'(k) - real'(cars - 1) / 2.0) * delay / real'(1 << log2n);
+          if (noise_now) begin
+            drift_cur_re[k] = clip_sample(noise_rms * gauss());
+            drift_cur_im[k] = clip_sample(noise_rms * gauss());
+          end else begin
+            drift_cur_re[k] = sign_now *
+                $rtoi($floor(DriftAmp * $cos(2.0 * 3.14159265358979 * turns) + 0.5));
+            drift_cur_im[k] = sign_now *
+                $rtoi($floor(DriftAmp * $sin(2.0 * 3.14159265358979 * turns) + 0.5));
+          end
+        end
+      end
+
+      // judgement and slope of the sum in the test
+      hi_re = 0;
+      hi_im = 0;
+      lo_re = 0;
+      lo_im = 0;
+      norm  = 0;
+      for (int k = 0; k < cars; k++) begin
+        if (cp_flag[1][k]) begin
+          longint t_re, t_im;
+          t_re = (longint'(drift_cur_re[k]) * drift_prev_re[k] +
+                  longint'(drift_cur_im[k]) * drift_prev_im[k] + 1024) >>> 11;
+          t_im = (longint'(drift_cur_im[k]) * drift_prev_re[k] -
+                  longint'(drift_cur_re[k]) * drift_prev_im[k] + 1024) >>> 11;
+          norm += term_norm(t_re, t_im);
+          group_add(group_re, group_im, k, t_re, t_im);
+          if (k >= cars / 2) begin
+            hi_re += t_re;
+            hi_im += t_im;
+          end else begin
+            lo_re += t_re;
+            lo_im += t_im;
+          end
+        end
+      end
+      ref_coh = group_rule(group_re, group_im, norm);
+      ref_drift_slope = turn_units(($atan2(real'(hi_im), real'(hi_re)) -
+                                    $atan2(real'(lo_im), real'(lo_re))) /
+                                   (2.0 * 3.14159265358979));
+      expect_coherent = !noise_now && !noise_prev;
+
+      updates_before = drift_updates;
+      slopes_before = drift_slopes;
+      for (int k = 0; k < cars; k++) begin
+        beat = '0;
+        beat.re = FdW'(drift_cur_re[k]);
+        beat.im = FdW'(drift_cur_im[k]);
+        beat.car = CarW'(k);
+        beat.sos = (k == 0);
+        beat.eos = (k == cars - 1);
+        beat.mark = MARK_NONE;
+        if (k == 0) begin
+          beat.desc.seq = SeqW'(n);
+          beat.desc.slot = SLOT_DATA;
+          beat.desc.bank = 1'b1;
+          beat.desc.sym_idx = SymW'(n);
+          beat.desc.fft_size = size;
+        end
+        offer_beat(beat);
+      end
+      @(negedge clk);
+      fd_valid <= 1'b0;
+      repeat (80) @(negedge clk);
+
+      if (n > 0) begin
+        checks++;
+        if (ref_coh != expect_coherent) begin
+          fail($sformatf("%s: symbol %0d reads coherent %0d in the reference", where, n, ref_coh));
+        end
+        if (drift_updates != updates_before + 1 || drift_slopes != slopes_before + 1) begin
+          fail($sformatf("%s: symbol %0d gave %0d phase steps and %0d slopes", where, n,
+                         drift_updates - updates_before, drift_slopes - slopes_before));
+        end else begin
+          if (drift_coherent != ref_coh) begin
+            fail($sformatf("%s: symbol %0d coherent %0d, rule gives %0d", where, n,
+                           drift_coherent, ref_coh));
+          end
+          if (drift_gate != !expect_coherent) begin
+            fail($sformatf("%s: symbol %0d gate %0d", where, n, drift_gate));
+          end
+          if (expect_coherent && (wrap16(drift_slope - ref_drift_slope) > DriftSlopeTol ||
+                                  wrap16(ref_drift_slope - drift_slope) > DriftSlopeTol)) begin
+            fail($sformatf("%s: symbol %0d slope %0d, rule gives %0d", where, n, drift_slope,
+                           ref_drift_slope));
+          end
+        end
+        if (!drift_gate) opened++;
+      end
+      residual = true_ratio - real'(ratio);
+      $display("%s: symbol %0d, noise %0d, coherent %0d (rule %0d), gate %0d, slope %0d, ratio residual %0.0f",
+               where, n, noise_now, drift_coherent, ref_coh, drift_gate, drift_slope, residual);
+      noise_prev = noise_now;
+    end
+
+    // released loops pull the ratio in
+    if (!hold) begin
+      checks++;
+      if (residual > 0.05 * first_residual || residual < -0.05 * first_residual) begin
+        fail($sformatf("%s: ratio residual %0.0f of %0.0f after %0d symbols", where, residual,
+                       first_residual, symbols));
+      end
+    end
+    $display("%s: gate open on %0d of %0d sums", where, opened, symbols - 1);
+    cfg.hold_loops = 1'b1;
+  endtask
+
+  // ===========================================================================
   // Stimulus files
   // ===========================================================================
   task automatic load_files(input string dir);
@@ -1412,6 +1651,9 @@ module tb_pilot_track;
     tick_valid = 1'b0;
     acq_start = 1'b0;
     loop_gated = 1'b0;
+    drift_phase = 1'b0;
+    drift_updates = 0;
+    drift_slopes = 0;
     tick = '0;
     cfg = '0;
     // the loops are held until their own part of the test
@@ -1472,6 +1714,18 @@ module tb_pilot_track;
       fail($sformatf("%0d integer slips before the integer part, expected 1", slips_seen));
     end
     run_int_check(dir);
+
+    loop_phase  = 1'b1;
+    int_phase   = 1'b1;
+    drift_phase = 1'b1;
+    run_drift(FFT_16K, 14, 13633, 50.0, 1'b1, 14, 1'b1, "16K +50 ppm");
+    run_drift(FFT_16K, 14, 13633, -50.0, 1'b1, 14, 1'b1, "16K -50 ppm");
+    run_drift(FFT_32K, 15, 27265, 50.0, 1'b1, 14, 1'b1, "32K +50 ppm");
+    run_drift(FFT_32K, 15, 27265, -50.0, 1'b1, 14, 1'b1, "32K -50 ppm");
+    run_drift(FFT_16K, 14, 13633, 50.0, 1'b0, 40, 1'b0, "16K +50 ppm released");
+    drift_phase = 1'b0;
+    int_phase   = 1'b0;
+    loop_phase  = 1'b0;
 
     $display(
         "tb_pilot_track: %0d checks, %0d steering checks, %0d phases, %0d NCO loads, %0d errors",

@@ -27,6 +27,7 @@ module zb_cp_sum
     output logic signed  [SumW-1:0] rec_hi_re_o,
     output logic signed  [SumW-1:0] rec_hi_im_o,
     output logic         [SumW-1:0] rec_norm_o,
+    output logic         [SumW-1:0] rec_coh_o,
     output zb_fft_size_e            rec_size_o
 );
 
@@ -41,6 +42,8 @@ module zb_cp_sum
   localparam int ProdW = 2 * FdW + 1;
   localparam int ProdShift = 11;
   localparam int TermW = ProdW - ProdShift;
+  localparam int GroupLog2 = 9;
+  localparam int GroupW = CarW - GroupLog2;
 
   // ===========================================================================
   // Tap register
@@ -200,6 +203,7 @@ module zb_cp_sum
   logic         [  SeqW-1:0] t2_seq_q;
   logic                      t2_ref_q;
   logic                      t2_hi_q;
+  logic         [GroupW-1:0] t2_group_q;
   zb_fft_size_e              t2_size_q;
   logic                      store_rd      [2];
   logic                      store_wr      [2];
@@ -233,6 +237,7 @@ module zb_cp_sum
       t2_seq_q <= seq;
       t2_ref_q <= tag_i.sym_ref;
       t2_hi_q <= t1_car_q >= half;
+      t2_group_q <= t1_car_q[CarW-1:GroupLog2];
       t2_size_q <= size;
     end
   end
@@ -291,6 +296,7 @@ module zb_cp_sum
   logic         [  SeqW-1:0] t2b_seq_q;
   logic                      t2b_flip_q;
   logic                      t2b_hi_q;
+  logic         [GroupW-1:0] t2b_group_q;
   zb_fft_size_e              t2b_size_q;
   logic         [StoreW-1:0] t2b_prev_q;
 
@@ -315,6 +321,7 @@ module zb_cp_sum
       t2b_seq_q      <= t2_seq_q;
       t2b_flip_q     <= flip;
       t2b_hi_q       <= t2_hi_q;
+      t2b_group_q    <= t2_group_q;
       t2b_size_q     <= t2_size_q;
       t2b_prev_q     <= store_rdata[t2_odd_q];
     end
@@ -330,6 +337,7 @@ module zb_cp_sum
   logic         [  SeqW-1:0] t3_seq_q;
   logic                      t3_flip_q;
   logic                      t3_hi_q;
+  logic         [GroupW-1:0] t3_group_q;
   zb_fft_size_e              t3_size_q;
   logic signed  [ ProdW-1:0] t3_re_q;
   logic signed  [ ProdW-1:0] t3_im_q;
@@ -362,6 +370,7 @@ module zb_cp_sum
       t3_seq_q <= t2b_seq_q;
       t3_flip_q <= t2b_flip_q;
       t3_hi_q <= t2b_hi_q;
+      t3_group_q <= t2b_group_q;
       t3_size_q <= t2b_size_q;
       t3_re_q <= x_re * y_re + x_im * y_im;
       t3_im_q <= x_im * y_re - x_re * y_im;
@@ -464,6 +473,71 @@ module zb_cp_sum
   end
 
   // ===========================================================================
+  // Group coherence
+  // ===========================================================================
+  // The terms of each band of 2^GroupLog2 carriers are summed apart, and the
+  // amplitudes of these group sums are added up. A sampling drift turns the
+  // carriers of a band by a small fraction of the turn across the whole
+  // band, so the total stays close to the norm whatever the drift.
+  logic                     group_open_q;
+  logic        [GroupW-1:0] group_q;
+  logic signed [  SumW-1:0] group_re_q;
+  logic signed [  SumW-1:0] group_im_q;
+  logic                     group_close;
+  logic                     group_done;
+  logic        [  SumW-1:0] group_mag_re;
+  logic        [  SumW-1:0] group_mag_im;
+  logic        [  SumW-1:0] group_amp;
+  logic                     group_amp_valid_q;
+  logic        [  SumW-1:0] group_amp_q;
+  logic        [  SumW-1:0] coh_q;
+  logic                     coh_last_q;
+  logic        [  SumW-1:0] coh_total;
+
+  // The eos of a symbol closes its last group, and a term taken in that
+  // clock already belongs to the next symbol and opens a group of its own.
+  assign group_close = t3_term_q && group_open_q && (t3_group_q != group_q) && !t4_eos_q;
+  assign group_done = group_close || (t4_eos_q && group_open_q);
+
+  assign group_mag_re = group_re_q[SumW-1] ? unsigned'(-group_re_q) : unsigned'(group_re_q);
+  assign group_mag_im = group_im_q[SumW-1] ? unsigned'(-group_im_q) : unsigned'(group_im_q);
+  assign group_amp = (group_mag_re >= group_mag_im) ? group_mag_re + (group_mag_im >> 1) :
+      group_mag_im + (group_mag_re >> 1);
+  assign coh_total = coh_q + (group_amp_valid_q ? group_amp_q : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_open_q      <= 1'b0;
+      group_q           <= '0;
+      group_re_q        <= '0;
+      group_im_q        <= '0;
+      group_amp_valid_q <= 1'b0;
+      group_amp_q       <= '0;
+      coh_q             <= '0;
+      coh_last_q        <= 1'b0;
+    end else begin
+      if (group_close || t4_eos_q) begin
+        group_open_q <= t3_term_q;
+        group_re_q   <= t3_term_q ? SumW'(term_re) : '0;
+        group_im_q   <= t3_term_q ? SumW'(term_im) : '0;
+      end else if (t3_term_q) begin
+        group_open_q <= 1'b1;
+        group_re_q   <= group_re_q + SumW'(term_re);
+        group_im_q   <= group_im_q + SumW'(term_im);
+      end
+      if (t3_term_q) begin
+        group_q <= t3_group_q;
+      end
+      group_amp_valid_q <= group_done;
+      if (group_done) begin
+        group_amp_q <= group_amp;
+      end
+      coh_last_q <= t4_eos_q;
+      coh_q      <= coh_last_q ? '0 : coh_total;
+    end
+  end
+
+  // ===========================================================================
   // Symbol record
   // ===========================================================================
   logic                    rec_valid_q;
@@ -476,6 +550,16 @@ module zb_cp_sum
   logic signed  [SumW-1:0] rec_hi_im_q;
   logic         [SumW-1:0] rec_norm_q;
   zb_fft_size_e            rec_size_q;
+  logic         [SumW-1:0] rec_coh_q;
+
+  // the group total is complete one clock after the record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_coh_q <= '0;
+    end else if (coh_last_q) begin
+      rec_coh_q <= coh_total;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -514,6 +598,7 @@ module zb_cp_sum
   assign rec_hi_re_o = rec_hi_re_q;
   assign rec_hi_im_o = rec_hi_im_q;
   assign rec_norm_o  = rec_norm_q;
+  assign rec_coh_o   = rec_coh_q;
   assign rec_size_o  = rec_size_q;
 
   // ===========================================================================

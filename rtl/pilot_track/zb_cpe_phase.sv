@@ -19,6 +19,7 @@ module zb_cpe_phase
     input  logic signed  [  SumW-1:0] rec_hi_re_i,
     input  logic signed  [  SumW-1:0] rec_hi_im_i,
     input  logic         [  SumW-1:0] rec_norm_i,
+    input  logic         [  SumW-1:0] rec_coh_i,
     input  zb_fft_size_e              rec_size_i,
     input  logic                      diff_valid_i,
     input  zb_diff_t                  diff_i,
@@ -93,6 +94,9 @@ module zb_cpe_phase
   logic                      side_adjacent_q;
   logic                      side_slope_q;
   logic         [  SumW+1:0] side_bar_q;
+  logic                      side_group_q;
+  logic                      coh_take_q;
+  logic         [  SumW-1:0] side_coh_q;
   logic         [  SumW-1:0] norm;
   logic                      main_valid;
   logic                      inflight_q;
@@ -182,7 +186,8 @@ module zb_cpe_phase
     end
   end
 
-  // coherence bar, 1.25 times the norm
+  // The group total of a CP sum is read against 0.75 times its norm, and the
+  // CORDIC magnitude of a differential sum against 1.25 times its norm.
   assign norm = diff_go ? diff_q.norm : rec_norm_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,6 +199,7 @@ module zb_cpe_phase
       side_adjacent_q <= 1'b0;
       side_slope_q <= 1'b0;
       side_bar_q <= '0;
+      side_group_q <= 1'b0;
     end else if (go) begin
       side_first_q <= !diff_go && (rec_kind_i == KIND_FIRST);
       side_zero_q <= (in_re == '0) && (in_im == '0);
@@ -201,7 +207,25 @@ module zb_cpe_phase
       side_size_q <= diff_go ? wait_size_q : rec_size_i;
       side_adjacent_q <= diff_go ? wait_adjacent_q : rec_adjacent_i;
       side_slope_q <= slope_start;
-      side_bar_q <= (SumW + 2)'(norm) + (SumW + 2)'(norm >> 2);
+      side_group_q <= !diff_go && (rec_kind_i == KIND_CP);
+      if (!diff_go && (rec_kind_i == KIND_CP)) begin
+        side_bar_q <= (SumW + 2)'(norm) - (SumW + 2)'(norm >> 2);
+      end else begin
+        side_bar_q <= (SumW + 2)'(norm) + (SumW + 2)'(norm >> 2);
+      end
+    end
+  end
+
+  // the group total follows its record by one clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coh_take_q <= 1'b0;
+      side_coh_q <= '0;
+    end else begin
+      coh_take_q <= rec_valid_i && (rec_kind_i == KIND_CP);
+      if (coh_take_q) begin
+        side_coh_q <= rec_coh_i;
+      end
     end
   end
 
@@ -260,21 +284,18 @@ module zb_cpe_phase
   logic                      slope_valid_q;
   logic signed  [PhaseW-1:0] slope_q;
   logic         [PhaseW-1:0] angle_hi_q;
-  logic         [    SumW:0] mag_hi_q;
   logic                      coherent_q;
   logic                      delta_wait_q;
   logic                      delta_due;
   logic                      hi_result;
   logic                      lo_result;
-  logic         [  SumW+1:0] halves_mag;
   zb_fft_size_e              size_q;
 
-  // The phase step of a symbol with a slope waits for the halves, because
-  // both errors are judged by the magnitudes of the halves.
+  // The phase step of a symbol with a slope waits for the slope, so that
+  // both loops take the updates of one symbol in one clock.
   assign delta_due  = main_valid && !side_first_q && !side_zero_q && side_adjacent_q;
   assign hi_result  = cordic_valid && !inflight_q && (slope_due_q == 2'd2);
   assign lo_result  = cordic_valid && !inflight_q && (slope_due_q == 2'd1);
-  assign halves_mag = (SumW + 2)'(mag_hi_q) + (SumW + 2)'(cordic_mag);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -293,7 +314,6 @@ module zb_cpe_phase
       slope_valid_q <= 1'b0;
       slope_q       <= '0;
       angle_hi_q    <= '0;
-      mag_hi_q      <= '0;
       coherent_q    <= 1'b0;
       delta_wait_q  <= 1'b0;
       size_q        <= FFT_1K;
@@ -304,14 +324,13 @@ module zb_cpe_phase
         delta_q      <= delta;
         size_q       <= side_size_q;
         delta_wait_q <= delta_due && side_slope_q;
-        coherent_q   <= (SumW + 2)'(cordic_mag) >= side_bar_q;
+        coherent_q   <= side_group_q ? (SumW + 2)'(side_coh_q) >= side_bar_q :
+            (SumW + 2)'(cordic_mag) >= side_bar_q;
       end else if (lo_result) begin
         delta_wait_q <= 1'b0;
-        coherent_q   <= halves_mag >= side_bar_q;
       end
       if (hi_result) begin
         angle_hi_q <= cordic_phase;
-        mag_hi_q   <= cordic_mag;
       end
       if (lo_result) begin
         slope_q <= angle_hi_q - cordic_phase;

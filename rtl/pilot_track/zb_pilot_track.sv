@@ -66,6 +66,7 @@ module zb_pilot_track
   logic signed  [PowW-1:0] rec_hi_re;
   logic signed  [PowW-1:0] rec_hi_im;
   logic         [PowW-1:0] rec_norm;
+  logic         [PowW-1:0] rec_coh;
   zb_fft_size_e            rec_size;
 
   zb_cp_sum u_cp_sum (
@@ -85,6 +86,7 @@ module zb_pilot_track
       .rec_hi_re_o   (rec_hi_re),
       .rec_hi_im_o   (rec_hi_im),
       .rec_norm_o    (rec_norm),
+      .rec_coh_o     (rec_coh),
       .rec_size_o    (rec_size)
   );
 
@@ -110,6 +112,7 @@ module zb_pilot_track
       .rec_hi_re_i   (rec_hi_re),
       .rec_hi_im_i   (rec_hi_im),
       .rec_norm_i    (rec_norm),
+      .rec_coh_i     (rec_coh),
       .rec_size_i    (rec_size),
       .diff_valid_i  (diff_valid_i),
       .diff_i        (diff_i),

@@ -258,6 +258,10 @@ LOOP_DELAY = 2
 CORDIC_GAIN = float(np.prod(np.sqrt(1 + 2.0 ** (-2 * np.arange(14)))))
 # a sum is coherent at a magnitude of 1.25 / CORDIC_GAIN of its norm or more
 COHERENT_RATIO = 1.25 / CORDIC_GAIN
+# a CP sum is coherent where the amplitudes of its group sums reach 0.75 of
+# its norm, the groups holding the carriers of one band of 512
+GROUP_RATIO = 0.75
+GROUP_LOG2 = 9
 # FFT output LSBs squared of the smallest pilot product that a norm counts
 PRODUCT_FLOOR = 4 << 11
 
@@ -276,6 +280,16 @@ def coherent(parts, terms, floors):
     return norm > 0 and sum(abs(part) for part in parts) >= COHERENT_RATIO * norm
 
 
+def coherent_groups(carriers, terms, floors):
+    """The amplitudes of the group sums of a CP sum reach GROUP_RATIO of
+    the norm of its terms."""
+    norm = float(np.sum(np.maximum(amplitude(terms), floors)))
+    groups = np.asarray(carriers) >> GROUP_LOG2
+    sums = np.zeros(int(groups.max()) + 1 if len(groups) else 0, complex)
+    np.add.at(sums, groups, terms)
+    return norm > 0 and float(np.sum(amplitude(sums))) >= GROUP_RATIO * norm
+
+
 class TrackedFrontEnd:
     """Resampler and NCO steered by the loops of the Pilot Tracking document.
 
@@ -284,8 +298,8 @@ class TrackedFrontEnd:
     R = clamp(R - e ratio / 4N, +-ratio / 2048), with delta and e in turns.
     A symbol updates the loops only when it is the next symbol of the same
     frame as the previous one and its own sum is coherent (section 6.5),
-    while the common phase chains across frames. A CP sum is judged by its
-    two halves where both are nonzero. The model has no integer carrier
+    while the common phase chains across frames. A CP sum is judged by the
+    sums of its bands of 512 carriers. The model has no integer carrier
     check, so it keeps no checkpoint.
 
     floor is the product of two pilots, in carriers squared, that the norm
@@ -354,9 +368,7 @@ class TrackedFrontEnd:
                 if high != 0 and low != 0:
                     slope = (np.angle(high) - np.angle(low)) / (2 * np.pi)
                     slope = (slope + 0.5) % 1.0 - 0.5
-                    judged = coherent((high, low), terms[used], floors[used])
-                else:
-                    judged = coherent((total,), terms[used], floors[used])
+                judged = coherent_groups(np.flatnonzero(used), terms[used], floors[used])
             else:
                 used = (values[:size] != 0) & (p_values[:size] != 0)
                 total = np.sum(terms[used])
