@@ -6,6 +6,8 @@ LONG_CASE_YAML  := $(sort $(wildcard dv/tests/cases/long/*.yaml))
 LONG_CASE_NAMES := $(basename $(notdir $(LONG_CASE_YAML)))
 ACQ_SWEEP_YAML  := dv/tests/cases/sweep/acq_sweep.yaml
 LONG_SIM        := $(BUILD)/tb_large/Vzb_tb_top
+LONG_SMALL      := $(basename $(notdir $(shell grep -l -E '^build:[[:space:]]*small' \
+                     $(LONG_CASE_YAML) /dev/null)))
 LONG_CASES      := $(BUILD)/cases/long
 
 .PHONY: test-long test-sfn-echo-long test-track-200 test-acq-sweep test-sfn-late-32k \
@@ -15,10 +17,13 @@ LONG_CASES      := $(BUILD)/cases/long
 # Long cases
 # =============================================================================
 # Each runs like a CI case, from its own folder of case YAMLs, on the Large
-# build. This file is read before tb.mk, so it names the bench itself.
+# build, or on the Small build where its YAML holds "build: small". This file
+# is read before tb.mk, so it names the benches itself.
+long_sim = $(if $(filter $(1),$(LONG_SMALL)),$(BUILD)/tb_small/Vzb_tb_top,$(LONG_SIM))
+
 define LONG_CASE_RULE
 .PHONY: tb-run-$(1)
-tb-run-$(1): $(LONG_SIM) $(LONG_CASES)/$(1)/generated
+tb-run-$(1): $(call long_sim,$(1)) $(LONG_CASES)/$(1)/generated
 	@dv/tb/run_case.sh $(1) $$< $(LONG_CASES)/$(1) $(LONG_CASES)/$(1)
 endef
 

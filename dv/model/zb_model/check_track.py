@@ -460,11 +460,66 @@ def p1_frac(checker):
         raise Miss("; ".join(misses))
 
 
+# =============================================================================
+# Resampler ratio
+# =============================================================================
+
+
+def ratio_pull(checker):
+    """Resampler ratio over a span of transmitted symbols against the
+    sampling offset of the channel.
+
+    The slot ticks give the TD index of every boundary and the input sample
+    behind it, so a straight-line fit of input samples against TD index over
+    the ticks of the span is the mean ratio that the resampler used there.
+    The span names transmitted frames and symbols, from and to inclusive.
+    """
+    spec = checker.check["ratio_pull"]
+    case = checker.case
+    dc = case.get("downconverter", {})
+    host_ratio = dc.get("ratio", 1.4)
+    spacing = int(case.get("tb", {}).get("spacing", 5))
+    ticks, _ = read_log(os.path.join(checker.outdir, "windows.txt"))
+    if len(ticks) < 3:
+        raise Miss("too few slot ticks in windows.txt")
+    index = unwrap([t["start"] for t in ticks])
+    position = [window.input_sample(t["cycle"], t["strobes"], t["strobe_cycle"], spacing) for t in ticks]
+    position = window.late_ticks(index, position, host_ratio)
+    rate = host_ratio * (1 + dc.get("ppm", 0.0) * 1e-6)
+    starts = checker.model["useful"] - checker.model["guard_len"]
+    low = (spec["from"]["frame"], spec["from"].get("symbol", 0))
+    high = (spec["to"]["frame"], spec["to"].get("symbol", 1 << 30))
+    chosen = []
+    for order, tick in enumerate(ticks):
+        if tick["slot"] not in SYMBOL_SLOTS:
+            continue
+        row = int(np.argmin(np.abs(starts - position[order] / rate)))
+        key = (int(checker.table[row, 0]), int(checker.table[row, 2]))
+        if low <= key <= high:
+            chosen.append(order)
+    if len(chosen) < 4:
+        raise Miss("%d slot ticks from frame %d symbol %d to frame %d symbol %d, too few to measure the ratio"
+                   % ((len(chosen),) + low + (spec["to"]["frame"], spec["to"].get("symbol", 0))))
+    span = np.array([index[o] for o in chosen], dtype=float)
+    inputs = np.array([position[o] for o in chosen], dtype=float)
+    slope = float(np.polyfit(span - span[0], inputs - inputs[0], 1)[0])
+    got = (slope / host_ratio - 1) * 1e6
+    want = spec.get("ppm", dc.get("ppm", 0.0))
+    limit = spec.get("limit", 10.0)
+    verdict = "ok" if abs(got - want) <= limit else "MISS"
+    checker.report.append("resampler ratio %.7f over %d slot ticks of frames %d to %d, %+.1f ppm from RATIO "
+                          "%.4f, channel %+.1f ppm, target within %.1f ppm: %s"
+                          % (slope, len(chosen), low[0], high[0], got, host_ratio, want, limit, verdict))
+    if verdict != "ok":
+        raise Miss("resampler ratio %+.1f ppm from RATIO over frames %d to %d against a channel offset of "
+                   "%+.1f ppm" % (got, low[0], high[0], want))
+
+
 def extra(checker):
     """Checks of this file named in the case's check section, outside any flow."""
     problems = []
     for key, step in (("status_change", status_change), ("mer_register", mer_register),
-                      ("p1_frac", p1_frac), ("mer_history", mer_history)):
+                      ("p1_frac", p1_frac), ("mer_history", mer_history), ("ratio_pull", ratio_pull)):
         if key in checker.check:
             try:
                 step(checker)
