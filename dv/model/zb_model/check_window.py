@@ -273,6 +273,11 @@ def run(case_dir, report):
         check_placement(case, results, ticks, tick_index, schedule, report, continued)
     except Miss as miss:
         misses.append(str(miss))
+    if "searched_middle" in case.get("check", {}):
+        try:
+            check_searched_middle(case, results, ticks, tick_index, schedule, report, continued)
+        except Miss as miss:
+            misses.append(str(miss))
     if case.get("check", {}).get("fef_keeps_window", False):
         try:
             check_kept(results, continued, report)
@@ -361,6 +366,39 @@ def check_kept(results, continued, report):
     if changed:
         raise Miss("window of frame %d symbol %d has lead %d, the last window before the FEF (frame %d "
                    "symbol %d) had %d" % changed[0])
+
+
+def check_searched_middle(case, results, ticks, tick_index, schedule, report, continued=None):
+    """The first window of every grid from a guard search lies in the middle
+    of the ISI-free zone.
+
+    A timer run whose first lead is not the anchored advance
+    min(WIN_ADVANCE, G >> 1, 128) was started by a guard search, and its
+    windows are placed in the middle of the zone of the paths (Interface,
+    section 6.5). The limit is given in guards, and its default is G / 16,
+    one bin of the prefix difference.
+    """
+    spec = case.get("check", {}).get("searched_middle") or {}
+    share = spec.get("guards", 1.0 / 16)
+    advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
+    fresh, started, _ = timer_starts(results, ticks, tick_index, advance, continued)
+    firsts = []
+    for index, result in enumerate(results):
+        if not fresh[index] or started[index]:
+            continue
+        g = result[6]
+        middle = window.placement_target(schedule[result[8]], g)
+        firsts.append((result[0], result[1], result[2], middle, share * g))
+    if not firsts:
+        raise Miss("no window of a grid from a guard search delivered")
+    worst = max(firsts, key=lambda f: abs(f[2] - f[3]) - f[4])
+    off = [f for f in firsts if abs(f[2] - f[3]) > f[4]]
+    verdict = "ok" if not off else "MISS"
+    report.append("%d grids from a guard search, worst first window frame %d symbol %d at %.1f against the "
+                  "middle of the zone %.1f, target within %.1f: %s" % ((len(firsts),) + worst + (verdict,)))
+    if off:
+        raise Miss("%d of %d grids from a guard search start off the middle of the zone, first frame %d symbol %d "
+                   "at %.1f against %.1f (limit %.1f)" % ((len(off), len(firsts)) + off[0]))
 
 
 def timer_starts(results, ticks, tick_index, advance, continued=None):
