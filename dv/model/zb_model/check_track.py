@@ -515,11 +515,65 @@ def ratio_pull(checker):
                    "%+.1f ppm" % (got, low[0], high[0], want))
 
 
+def mer_floor(checker):
+    """MER of every equalized symbol of a span against the transmitted
+    points, with no reference to the float model.
+
+    A loop fault that the float model shares leaves both receivers equally
+    wrong, so the comparison with the model passes. The floor in dB holds
+    for each symbol with equalized cells from the first named symbol to the
+    last, inclusive.
+    """
+    from .check import cell_beats, group_symbols, read_beats
+    from .float_rx import mer_db
+    spec = checker.check["mer_floor"]
+    low = (spec["from"]["frame"], spec["from"].get("symbol", 0))
+    high = (spec["to"]["frame"], spec["to"].get("symbol", 1 << 30))
+    symbols = group_symbols(read_beats(os.path.join(checker.outdir, "out.hex")), checker.open_end)
+    if not symbols:
+        raise Miss("no symbol delivered for the MER floor")
+    shift = checker.align_frames(symbols)
+    rows = []
+    for symbol in symbols:
+        user = symbol[0][2]
+        key = (user["frame_idx"] + shift, user["sym_idx"])
+        if not low <= key <= high:
+            continue
+        expected = checker.expected_symbol(*key)
+        if expected is None:
+            continue
+        row = expected[0]
+        sent = checker.model["tx%d" % key[0]][row[3]:row[3] + row[4]]
+        got = []
+        points = []
+        for index, cell in enumerate(cell_beats(symbol)):
+            tag = cell[0][2]
+            if tag["cell_form"] and not tag["erased"] and index < len(sent):
+                got.append((cell[0][0] + 1j * cell[0][1]) / 4096.0)
+                points.append(sent[index])
+        if got:
+            rows.append((mer_db(np.array(got), np.array(points)), key, len(got)))
+    if not rows:
+        raise Miss("no equalized cell delivered from frame %d symbol %d for the MER floor" % low)
+    worst = min(rows)
+    floor = spec["db"]
+    below = [r for r in rows if r[0] < floor]
+    verdict = "ok" if not below else "MISS"
+    checker.report.append("MER against the transmitted points: %d equalized symbols from frame %d symbol %d, "
+                          "worst frame %d symbol %d at %.2f dB, median %.2f dB, target %.2f dB or more: %s"
+                          % ((len(rows),) + rows[0][1] + worst[1] + (worst[0], float(np.median([r[0] for r in rows])),
+                                                                    floor, verdict)))
+    if below:
+        raise Miss("%d of %d equalized symbols below the MER floor of %.2f dB, worst frame %d symbol %d at %.2f dB"
+                   % ((len(below), len(rows), floor) + worst[1] + (worst[0],)))
+
+
 def extra(checker):
     """Checks of this file named in the case's check section, outside any flow."""
     problems = []
     for key, step in (("status_change", status_change), ("mer_register", mer_register),
-                      ("p1_frac", p1_frac), ("mer_history", mer_history), ("ratio_pull", ratio_pull)):
+                      ("p1_frac", p1_frac), ("mer_history", mer_history), ("ratio_pull", ratio_pull),
+                      ("mer_floor", mer_floor)):
         if key in checker.check:
             try:
                 step(checker)
