@@ -268,7 +268,8 @@ about 6 LSB, the level at which the terms of pilot tracking reach their own
 floor. Pilot tracking judges from the norm whether the sum is
 coherent (Pilot Tracking, section 6.5). The sums are accumulated exactly and
 saturated once to the full 32-bit range, signed for re and im and unsigned
-for the norm.
+for the norm. Shared pilots lie at least three carriers apart, so a word of
+the cell store holds at most one, and one set of products serves each word.
 ``diff_valid_o`` pulses once with ``diff_o.seq`` = ``s.seq`` a few clocks
 after the last carrier of s is written, in symbol order and before the first
 carrier of the next symbol is written.

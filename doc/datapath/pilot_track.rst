@@ -385,6 +385,14 @@ loop corrects about a tenth per symbol. The clamp keeps the ratio within
 about 490 ppm of the host value, so the resampler never interpolates while
 the host ratio is at least 1.001.
 
+The slope e is the angle between two sums and wraps at half a turn. The
+timing loop therefore pulls in a drift of at most about 1.2 samples per
+symbol, where the halves turn by half a turn against each other. That is
+117 ppm at 8K guard 1/4, 59 ppm at 16K guard 1/4, 36 ppm at 32K guard 1/128
+and 29 ppm at 32K guard 1/4. Beyond it the slope reads with the wrong sign,
+and the loop moves the ratio away from the offset until the halves turn by
+a whole turn against each other (about 2.4 samples per symbol).
+
 A positive delta means the carrier turns forward from symbol to symbol and
 raises the NCO word, with the sign convention of the P1 fraction. A negative
 slope means that symbols arrive later and later, so the resampler takes more
@@ -442,8 +450,23 @@ noise, or its pilots sit off their positions, the terms take random angles
 and the magnitude falls to about the square root of the number of terms
 times their mean amplitude, whatever the power of that symbol against the
 symbols around it. A faded symbol therefore makes both its own sum and the
-sum of the symbol after it incoherent. The sum is coherent when the test of
-the table below holds, with ``m`` of 5.1.
+sum of the symbol after it incoherent.
+
+A sampling drift of t samples per symbol also turns carrier k by -k t / N
+turns (5.4), so it spreads the terms of a CP sum over about 0.83 t turns,
+some 1.7 turns at 32K guard 1/4 and 50 ppm. A CP sum is therefore judged
+over groups of carriers. Group g holds the terms (4.2) of the CPs whose
+carrier index lies from 512 g to 512 g + 511, and its sum G(g) is formed as
+S is, exact in 32 bits. The group total T adds up the amplitudes of the
+group sums, 32 bits unsigned::
+
+   T = sum over g of a(G(g))      a() of 4.2
+
+A group is 512 carriers wide in every mode, so the number of groups grows
+with N (2 at 1K, 54 at 32K) and the carriers of one group turn against each
+other by at most 512 t / N turns, about 0.03 turn at 50 ppm and guard 1/4 in
+every mode. The sum is coherent when the test of the table below holds,
+with ``m`` of 5.1.
 
 .. list-table::
    :header-rows: 1
@@ -451,56 +474,83 @@ the table below holds, with ``m`` of 5.1.
 
    * - Sum
      - Coherent when
-   * - Kind CP, U and L both nonzero
-     - ``m(U) + m(L) >= Q + (Q >> 2)``
-   * - Kind CP, U or L zero
-     - ``m(S) >= Q + (Q >> 2)``
+   * - Kind CP
+     - ``T >= Q - (Q >> 3)``
    * - Kind differential
      - ``m(diff_i) >= diff_i.norm + (diff_i.norm >> 2)``
 
-The tests read a magnitude against the norm at 1.25 / 1.6468, about 0.76.
-The amplitude a(t) lies between 1 and 1.118 times the magnitude of a term,
-so a sum of terms at one angle reads 0.89 to 1. The halves of a CP sum are
-judged apart because a sampling drift turns the carriers by a slope across
-the band, of which a half sees only half. A drift of 50 ppm at 8K turns the
-last CP by about 0.4 turn per symbol against the first, which the whole sum
-of 14 CPs would read as about 0.64 and the halves read as about 0.85. The
-table below gives the test on noise alone against pilots of one amplitude,
-over 100,000 symbols, and the largest drift tried that still passes
-(``dv/window/gen_track_vectors.py --coherence-spread``).
+The amplitude a() is a norm, so T never exceeds Q, and terms at one angle
+give T = Q exactly. The differential test reads the CORDIC magnitude against
+the norm at 1.25 / 1.6468, about 0.76. A sum of terms at one angle reads
+0.89 to 1 there, because a(t) lies between 1 and 1.118 times the magnitude
+of a term. A differential sum runs over the pilots of the whole band, so a
+drift of more than about 0.3 turn across the band (19 ppm at 16K guard 1/4)
+gates the P2, first data and frame-closing symbols. The CP symbols of the
+frame still steer both loops, and once the timing loop has pulled the
+offset in, the differential sums pass again.
+
+On noise alone each group sum reads about one over the root of its CP count
+against its norm. The table below gives, for the CP lists of the tests
+(about one CP in 67 carriers), the share of sums of noise alone that pass
+the test, over 100,000 sums up to 8K and 20,000 above, and the largest
+sampling offset at guard 1/4, in steps of 10 ppm, at which pilots of one
+amplitude still pass.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 12 12 12 18 20 26
 
-   * - CPs
+   * - FFT
+     - CPs
+     - Groups
+     - CPs per group
      - Noise passes
-     - Drift passes, of 0.2, 0.42 and 0.6 turn
-   * - 8
-     - 2.1 %
-     - 0.42
-   * - 14
-     - 0.03 %
-     - 0.42
-   * - 20
-     - 0.001 %
-     - 0.6
-   * - 30
+     - Offset passes, guard 1/4
+   * - 1K
+     - 13
+     - 2
+     - 5 to 8
+     - 0.011 %
+     - 480 ppm
+   * - 2K
+     - 26
+     - 4
+     - 2 to 9
      - none
-     - 0.6
+     - 450 ppm
+   * - 4K
+     - 51
+     - 7
+     - 5 to 8
+     - none
+     - 460 ppm
+   * - 8K
+     - 102
+     - 14
+     - 2 to 8
+     - none
+     - 450 ppm
+   * - 16K
+     - 204
+     - 27
+     - 5 to 9
+     - none
+     - 440 ppm
+   * - 32K
+     - 409
+     - 54
+     - 1 to 9
+     - none
+     - 440 ppm
 
-The drift that the halves accept limits the sampling offset that the loops
-pull in. With the last CP turned by at most about 0.6 turn against the
-first, and the CPs spread over 0.83 N, a symbol of N + G samples allows
-about 0.7 / (N + G) of offset: 70 ppm at 8K guard 1/4, 35 ppm at 16K guard
-1/4 and 22 ppm at 32K guard 1/128. Beyond it every symbol is gated and the
-loops hold their values.
+A shorter guard allows a larger offset in proportion, so the gate passes a
+signal up to about the clamp of the timing loop (6.3) in every mode.
 
 Inside a fade both symbols of a sum can hold noise whose products round to
 0 or a few LSB, and a sum of one such term would read 1. The floor of 4 on
-each term keeps such a sum well below the bar for 8 CPs or more, also with
-the bias of up to 14 LSB that the CORDIC gives on small inputs. The
-same floor stops the loops on a clean signal whose CPs lie below about 80
+each term keeps such a sum well below the bar, also with the bias of up to
+14 LSB that the CORDIC gives a differential sum on small inputs. The same
+floor stops the loops on a clean signal whose CPs lie below about 80
 LSB at the FFT output (about 30 dB below a CP of 2,686 LSB, the level of a
 -14 dBFS input), where a term would round to less than 3.
 
@@ -707,10 +757,11 @@ and sampling offsets advance over the missing slots. A symbol that is not
 adjacent must report no error, and the word and ratio at the next tick must
 equal those at its own tick. Each adjacent symbol must report its phase step
 and, for kind CP, its slope within the 5.4 tolerance. The reference judges
-every sum it builds by the table of section 6.5 in real numbers, with the
-CORDIC magnitude taken as its gain times the magnitude, and a sum within 1
-percent of the bar fails the test. It sends the norm of each differential
-sum, keeps the two checkpoints of section 6.5 and restores them from the
+every CP sum it builds by the group test of section 6.5 in integers, as the
+unit forms it. It judges a differential sum in real numbers, with the
+CORDIC magnitude taken as its gain times the magnitude, and a differential
+sum within 1 percent of the bar fails the test. It sends the norm of each
+differential sum, keeps the two checkpoints of section 6.5 and restores them from the
 symbols that the test moves by whole carriers. The results of
 ``make test-window`` are given in the table below.
 
@@ -756,8 +807,46 @@ symbols that the test moves by whole carriers. The results of
        from 0x100F6E30 to 0x100F8B83. The words at the tick after the first
        moved symbol equal those before it, one slip of +1 is declared, and
        the next tick raises the word by exactly 2^22
+   * - The same offsets after the slip, the CPs of four symbols replaced by
+       noise 52 dB below the pilots, so that nearly every product of two
+       noise symbols rounds to 0
+     - The four and the symbol after them make no update, and the words stay
+       at 0x40BC00 and 0x100F66AD
    * - Loops held again, carrier offset 90,000
      - Word and ratio unchanged
+
+The drift part sends data symbols of guard 1/4 at 16K (13,633 carriers)
+and 32K (27,265 carriers) with one CP in each stratum of 66 carriers and
+random pilot signs. Their CPs turn by a carrier residual of word 20,000 and
+by the drift of a sampling offset across the band, and both follow the words
+loaded at each tick. Four runs of 14 symbols are made with the loops held,
+at +50 and -50 ppm in each size, in which the CPs of symbols 6 and 7 are
+replaced by noise 48 dB below the pilots and those of symbol 10 by noise 6
+dB above them. The test judges every sum by the group test in integers, and
+the unit must report the same judgement, a gate open exactly on the sums of
+two signal symbols, and a slope within 8 units of the rule of 5.4 on those
+sums (the rounding of 14 CORDIC steps in each of two angles). A fifth run
+sends 40 symbols at 16K and +50 ppm with the loops released. Its results
+are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - 16K and 32K, +50 and -50 ppm, loops held
+     - In each run the gate opens on the 8 sums of two signal symbols of 13,
+       and the noise symbols and the symbol after each run of them are
+       gated. The slopes read -27,866 and +27,856 at 16K, and +9,774 and
+       -9,706 at 32K, where the halves turn by about 0.85 turn and the
+       slope wraps (6.3)
+   * - 16K, +50 ppm, loops released
+     - The gate opens on 39 sums of 39, and the ratio residual falls from
+       13,474 to 68 in 40 symbols (limit 5 percent)
+
+With the halves test of the CP sum in place of the group test, the gate
+opens on none of the sums of these runs.
 
 The integer part sends 22 1K data symbols with 14 CPs at 1.5 times the
 data amplitude, built by ``dv/window/gen_track_vectors.py``, where the
@@ -780,7 +869,8 @@ The last part was also run once by hand against the RTL without the
 adjacency rule, and it failed at each of the three chained symbols that are
 not adjacent. With the coherence term taken out of the gate by hand, the
 fade part failed at the tick after the first noise symbol and at every
-later one, and with the floor of 4.2 taken out it failed at the third
-noise symbol, whose sum of noise against noise read as coherent. With the
+later one, and with the floor of 4.2 taken out the faint fade failed at
+the tick after its second noise symbol, whose sum of noise against noise
+held one nonzero term in a group and read as coherent. With the
 floor of 7.3 tied to 0 by hand, the fade on every carrier failed, because a
 noise symbol took a winner other than 0 and restored a checkpoint.

@@ -571,7 +571,7 @@ module tb_pilot_track;
     longint total;
     total = 0;
     foreach (group_re[g]) total += amplitude(group_re[g], group_im[g]);
-    return total >= norm - (norm >>> 2);
+    return total >= norm - (norm >>> 3);
   endfunction
 
   function automatic int turn_units(input real turns);
@@ -872,7 +872,7 @@ module tb_pilot_track;
                           input bit noise_everywhere = 1'b0);
     real true_carrier, true_ratio;
     int first_tick, gated_before;
-    true_carrier = 45000.0;
+    true_carrier = 45000.0 + real'(m_slip_word);
     true_ratio   = real'(cfg.ratio) * (1.0 - 150.0e-6);
     gated_before = coherent_gated;
     for (int n = 0; n < last + 4; n++) begin
@@ -1155,6 +1155,9 @@ module tb_pilot_track;
     run_fade(25.0, 2, 9, "fade on every carrier", 1'b1);
     run_p2_noise();
     run_slip();
+    // noise so faint that nearly every term rounds to 0, so that only the
+    // floor of the norm keeps a group with one nonzero term from reading 1
+    run_fade(15.0, 2, 5, "faint fade");
 
     // held again: nothing moves
     cfg.hold_loops = 1'b1;

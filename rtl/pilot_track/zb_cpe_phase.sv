@@ -186,7 +186,7 @@ module zb_cpe_phase
     end
   end
 
-  // The group total of a CP sum is read against 0.75 times its norm, and the
+  // The group total of a CP sum is read against 0.875 times its norm, and the
   // CORDIC magnitude of a differential sum against 1.25 times its norm.
   assign norm = diff_go ? diff_q.norm : rec_norm_i;
 
@@ -209,7 +209,7 @@ module zb_cpe_phase
       side_slope_q <= slope_start;
       side_group_q <= !diff_go && (rec_kind_i == KIND_CP);
       if (!diff_go && (rec_kind_i == KIND_CP)) begin
-        side_bar_q <= (SumW + 2)'(norm) - (SumW + 2)'(norm >> 2);
+        side_bar_q <= (SumW + 2)'(norm) - (SumW + 2)'(norm >> 3);
       end else begin
         side_bar_q <= (SumW + 2)'(norm) + (SumW + 2)'(norm >> 2);
       end

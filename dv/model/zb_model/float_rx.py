@@ -258,9 +258,9 @@ LOOP_DELAY = 2
 CORDIC_GAIN = float(np.prod(np.sqrt(1 + 2.0 ** (-2 * np.arange(14)))))
 # a sum is coherent at a magnitude of 1.25 / CORDIC_GAIN of its norm or more
 COHERENT_RATIO = 1.25 / CORDIC_GAIN
-# a CP sum is coherent where the amplitudes of its group sums reach 0.75 of
+# a CP sum is coherent where the amplitudes of its group sums reach 0.875 of
 # its norm, the groups holding the carriers of one band of 512
-GROUP_RATIO = 0.75
+GROUP_RATIO = 0.875
 GROUP_LOG2 = 9
 # FFT output LSBs squared of the smallest pilot product that a norm counts
 PRODUCT_FLOOR = 4 << 11
