@@ -713,6 +713,8 @@ The unit checks the properties below with concurrent assertions.
      - No symbol ends while an earlier one still waits for its sum
    * - ``cp_store_port0``, ``cp_store_port1``
      - The CP store never sees a read and a write to one bank in one clock
+   * - ``group_order``
+     - The CPs of a symbol reach the group sums in ascending groups
    * - ``slope_feed_clash``
      - No sum enters the CORDIC while the halves of a CP sum are fed
    * - ``hold_moves_carrier``

@@ -608,6 +608,7 @@ module zb_cp_sum
   `ZB_ASSERT(tag_aligned, tag_valid_i == t1_valid_q)
   `ZB_ASSERT_NEVER(cp_store_port0, store_rd[0] && store_wr[0])
   `ZB_ASSERT_NEVER(cp_store_port1, store_rd[1] && store_wr[1])
+  `ZB_ASSERT_NEVER(group_order, t3_term_q && group_open_q && !t4_eos_q && (t3_group_q < group_q))
   `ZB_ASSERT_KNOWN(rec_valid_known, rec_valid_o)
 
 endmodule
