@@ -492,7 +492,7 @@ offset in, the differential sums pass again.
 On noise alone each group sum reads about one over the root of its CP count
 against its norm. The table below gives, for the CP lists of the tests
 (about one CP in 67 carriers), the share of sums of noise alone that pass
-the test, over 100,000 sums up to 8K and 20,000 above, and the largest
+the test, over 100,000 sums up to 4K and 20,000 from 8K, and the largest
 sampling offset at guard 1/4, in steps of 10 ppm, at which pilots of one
 amplitude still pass.
 
