@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
 # =============================================================================
-# gen_track_vectors.py : guard tracking and integer check stimulus
+# gen_track_vectors.py : guard tracking stimulus
 # =============================================================================
 """Write the stimulus and expected values of the tracking unit tests.
 
 The expected values follow the Window Control datasheet, section 10, and the
-Pilot Tracking datasheet, section 7, computed here with NumPy and the model
+Pilot Tracking datasheet, section 6.5, computed here with NumPy and the model
 CORDIC. Each case is also checked against the offsets it was built with.
 
 Usage: gen_track_vectors.py OUTDIR [--small]
@@ -277,129 +277,6 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
 
 
 # =============================================================================
-# Integer check model
-# =============================================================================
-K_1K = 853
-
-
-def amplitude(re, im):
-    a_re = np.abs(re)
-    a_im = np.abs(im)
-    return np.maximum(a_re, a_im) + (np.minimum(a_re, a_im) >> 1)
-
-
-def shift_sums(re, im, cp):
-    amp = amplitude(re, im)
-    amp = (amp * amp) >> 8
-    sums = []
-    for s in (-2, -1, 0, 1, 2):
-        total = 0
-        for k in cp:
-            if 0 <= k + s < len(amp):
-                total += int(amp[k + s])
-        sums.append(total)
-    return sums
-
-
-def decide(sums):
-    order = [2, 1, 3, 0, 4]
-    best = 2
-    for i in order[1:]:
-        if sums[i] > sums[best]:
-            best = i
-    if best != 2 and not sums[best] > sums[2] + (sums[2] >> 2):
-        best = 2
-    return best - 2
-
-
-def write_int_case(outdir, rng):
-    cp = np.sort(rng.choice(np.arange(1, K_1K - 1), 14, replace=False))
-    amp_data = 6000.0
-    boost = 1.5
-    # (shift on air, hold loops, symbol index step) per symbol
-    plan = [(0, 0, 1), (0, 0, 1), (1, 0, 1), (1, 0, 1), (1, 0, 1), (1, 0, 1), (0, 0, 1),
-            (-1, 0, 1), (0, 0, 1), (-2, 1, 1), (-2, 1, 1), (-2, 1, 1), (-2, 1, 1),
-            (0, 0, 1), (1, 0, 1), (1, 0, 3), (1, 0, 1)]
-    # A slip of -2 where every CP has a boosted scattered pilot two carriers
-    # above it, which then lands on the CP position. Amplitude sums put that
-    # pilot within the margin of the CP and miss the slip, power sums do not.
-    pilot_above = len(plan) + 2
-    plan += [(0, 0, 1), (0, 0, 1), (-2, 0, 1), (-2, 0, 1), (-2, 0, 1)]
-    # the tick before symbol 4 applies the step; its window is two symbols on
-    tick_ahead = 2
-
-    rows = []
-    hist = None
-    prev = None
-    pend = False
-    wait = False
-    wait_seq = 0
-    step_total = 0
-    applied_after = {}
-    sym = 0
-    for i, (shift, hold, sym_step) in enumerate(plan):
-        seq = i
-        sym = sym + sym_step if i else 0
-        tick_seq = (seq + tick_ahead) & 0xFF
-
-        # the tick before this symbol
-        if pend:
-            pend = False
-            wait = True
-            wait_seq = tick_seq
-            step_total += applied_after.pop("step")
-
-        cells = (rng.choice([-1, 1], K_1K) + 1j * rng.choice([-1, 1], K_1K)) / np.sqrt(2)
-        cells *= np.where(rng.random(K_1K) < 0.5, 1.0, 1.0 / 3.0) * 1.5
-        cells[cp] = boost * np.exp(2j * np.pi * rng.random(cp.size))
-        if i >= pilot_above:
-            above = cp[cp + 2 < K_1K] + 2
-            cells[above] = 4.0 / 3.0 * rng.choice([-1, 1], above.size)
-        air = np.zeros(K_1K, complex)
-        if shift >= 0:
-            air[shift:] = cells[:K_1K - shift]
-        else:
-            air[:shift] = cells[-shift:]
-        air = air * amp_data + (rng.standard_normal(K_1K) + 1j * rng.standard_normal(K_1K)) * 300
-        re = np.clip(np.round(air.real), -32768, 32767).astype(np.int64)
-        im = np.clip(np.round(air.imag), -32768, 32767).astype(np.int64)
-
-        sums = shift_sums(re, im, cp)
-        w = decide(sums)
-        adjacent = prev is not None and sym == prev + 1
-        muted = pend or (wait and ((seq - wait_seq) & 0xFF) >= 128)
-        checked = not muted
-        slip = checked and hist is not None and adjacent and w != 0 and w == hist
-        if not checked or slip:
-            hist = None
-        else:
-            hist = w
-        if wait and not muted:
-            wait = False
-        if slip and not hold:
-            pend = True
-            applied_after["step"] = w << 22
-        rows.append((seq, sym, hold, tick_seq, sums, w, int(slip), re, im))
-        prev = sym
-        print("int symbol %d: shift %d sums %s decision %d slip %d" % (seq, shift, sums, w,
-                                                                       int(slip)))
-
-    # the testbench ends with one more tick
-    if pend:
-        step_total += applied_after.pop("step")
-    if sum(r[6] for r in rows) != 5:
-        raise SystemExit("integer case: expected five slips")
-    with open(outdir / "int_check.txt", "w") as f:
-        f.write("%d %d %d\n" % (len(cp), len(rows), step_total & 0xFFFFFFFF))
-        f.write(" ".join(str(int(k)) for k in cp) + "\n")
-        for seq, sym, hold, tick_seq, sums, w, slip, re, im in rows:
-            f.write("%d %d %d %d %s %d %d\n" % (seq, sym, hold, tick_seq,
-                                                " ".join(str(v) for v in sums), w, slip))
-            for r, q in zip(re, im):
-                f.write("%d %d\n" % (r, q))
-
-
-# =============================================================================
 # Main
 # =============================================================================
 def noise_spread(count):
@@ -535,7 +412,6 @@ def main():
     with open(outdir / "gt_cases.txt", "w") as f:
         f.write("\n".join(names) + "\n")
 
-    write_int_case(outdir, np.random.default_rng(20261223))
 
 
 if __name__ == "__main__":

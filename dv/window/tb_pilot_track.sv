@@ -1154,63 +1154,58 @@ module tb_pilot_track;
   // ===========================================================================
   // Integer carrier check
   // ===========================================================================
-  // 1K data symbols from the generator, some with every carrier moved by one
-  // or two places. Sums, decisions and slips come from its NumPy model, and
-  // the NCO integer term must move by the applied steps only.
+  // Runs of 1K data symbols from the generator, each with its own CP list
+  // and channel, some with every carrier moved by one or two places. The
+  // winner and slip of every symbol come from its NumPy model, and the NCO
+  // integer term must move by the applied steps only.
   localparam int IntCars = 853;
-  localparam int IntMaxCp = 64;
+
+  int int_moved;
 
   always @(posedge clk) begin
     if (rst_n && stat.int_slip) begin
       slips_seen++;
       slip_off_seen = int'(stat.int_off);
     end
+    if (rst_n && int_phase && u_dut.slip_moved) begin
+      int_moved++;
+    end
   end
 
   task automatic run_int_check(input string dir);
     int fd_in;
-    int num_cp, num_syms, step_total, car;
-    int seq, sym, hold, tick_seq, w, slip, re, im;
-    int sums[5];
+    int num_syms, step_total, car, num_cp;
+    int seq, sym, hold, tick_seq, moved, w, slip, re, im;
     int slips_before;
+    int moved_before;
     int slips_total;
     logic [NcoW-1:0] int_start;
     zb_fd_beat_t beat;
 
-    fd_in = $fopen({dir, "/../track_vec/int_check.txt"}, "r");
+    fd_in = $fopen({dir, "/../int_vec/int_check.txt"}, "r");
     if (fd_in == 0) begin
       $fatal(1, "no integer check vectors next to %s", dir);
     end
-    void'($fscanf(fd_in, "%d %d %d", num_cp, num_syms, step_total));
-    for (int k = 0; k < (1 << CarW); k++) begin
-      cp_flag[1][k] = 1'b0;
-    end
-    for (int j = 0; j < num_cp; j++) begin
-      void'($fscanf(fd_in, "%d", car));
-      cp_flag[1][car] = 1'b1;
-    end
+    void'($fscanf(fd_in, "%d %d", num_syms, step_total));
 
     loop_phase  = 1'b1;
     int_phase   = 1'b1;
     slips_total = 0;
+    int_moved   = 0;
     int_start   = u_dut.u_loop_steer.int_acc_q;
     for (int s = 0; s < num_syms; s++) begin
-      void'($fscanf(
-          fd_in,
-          "%d %d %d %d %d %d %d %d %d %d %d",
-          seq,
-          sym,
-          hold,
-          tick_seq,
-          sums[0],
-          sums[1],
-          sums[2],
-          sums[3],
-          sums[4],
-          w,
-          slip
-      ));
+      void'($fscanf(fd_in, "%d %d %d %d %d %d %d %d", seq, sym, hold, tick_seq, num_cp, moved, w,
+                    slip));
       cfg.hold_loops = hold[0];
+      if (num_cp > 0) begin
+        for (int k = 0; k < (1 << CarW); k++) begin
+          cp_flag[1][k] = 1'b0;
+        end
+        for (int j = 0; j < num_cp; j++) begin
+          void'($fscanf(fd_in, "%d", car));
+          cp_flag[1][car] = 1'b1;
+        end
+      end
 
       // the tick of the slot whose window is tick_seq
       @(negedge clk);
@@ -1221,6 +1216,7 @@ module tb_pilot_track;
       repeat (3) @(negedge clk);
 
       slips_before = slips_seen;
+      moved_before = int_moved;
       for (int k = 0; k < IntCars; k++) begin
         void'($fscanf(fd_in, "%d %d", re, im));
         beat = '0;
@@ -1241,17 +1237,10 @@ module tb_pilot_track;
       fd_valid <= 1'b0;
       repeat (40) @(negedge clk);
 
-      for (int i = 0; i < 5; i++) begin
-        checks++;
-        if (int'(u_dut.u_int_check.final_q[i]) != sums[i]) begin
-          fail($sformatf(
-               "int symbol %0d: shift %0d sum %0d, model %0d",
-               seq,
-               i - 2,
-               u_dut.u_int_check.final_q[i],
-               sums[i]
-               ));
-        end
+      checks++;
+      if (int_moved - moved_before != moved) begin
+        fail($sformatf("int symbol %0d: winner other than 0 %0d, model %0d (winner %0d)", seq,
+                       int_moved - moved_before, moved, w));
       end
       checks++;
       if (slips_seen - slips_before != slip) begin
@@ -1261,8 +1250,10 @@ module tb_pilot_track;
         fail($sformatf("int symbol %0d: slip of %0d carriers, model %0d", seq, slip_off_seen, w));
       end
       slips_total += slip;
-      $display("int symbol %0d: sums %0d %0d %0d %0d %0d, slip %0d (%0d)", seq, sums[0], sums[1],
-               sums[2], sums[3], sums[4], slips_seen - slips_before, slip);
+      if (slip != 0 || moved != 0) begin
+        $display("int symbol %0d: winner %0d, slip %0d (%0d)", seq, w, slips_seen - slips_before,
+                 slip);
+      end
     end
     $fclose(fd_in);
 
@@ -1280,8 +1271,8 @@ module tb_pilot_track;
            NcoW'(step_total)
            ));
     end
-    $display("integer check: %0d slips, integer term moved by %h", slips_total,
-             u_dut.u_loop_steer.int_acc_q - int_start);
+    $display("integer check: %0d symbols, %0d slips, integer term moved by %h", num_syms,
+             slips_total, u_dut.u_loop_steer.int_acc_q - int_start);
     int_phase = 1'b0;
     loop_phase = 1'b0;
     cfg.hold_loops = 1'b1;

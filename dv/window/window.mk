@@ -54,7 +54,7 @@ window-run-wcs: $(WINDOW_BUILD)/wcs/Vtb_window_ctrl $(WINDOW_VEC)_small/guard_ca
 	  +verilator+seed+9
 
 window-run-pt: $(WINDOW_BUILD)/pt/Vtb_pilot_track $(WINDOW_VEC)/guard_cases.txt \
-               $(WINDOW_BUILD)/track_vec/gt_cases.txt
+               $(WINDOW_BUILD)/int_vec/int_check.txt
 	$< +vec=$(WINDOW_VEC) +verilator+rand+reset+2 +verilator+seed+11
 
 window-run-wp: $(WINDOW_BUILD)/wp/Vtb_win_place $(WINDOW_BUILD)/place/place_cases.txt
@@ -138,6 +138,10 @@ $(WINDOW_BUILD)/gts/Vtb_guard_track: $(WINDOW_GT_SRC) rtl/common/zb_assert.svh
 	$(VERILATOR) $(WINDOW_VFLAGS) +define+ZB_SMALL --top-module tb_guard_track \
 	  --Mdir $(WINDOW_BUILD)/gts $(WINDOW_GT_SRC) > $(WINDOW_BUILD)/gts.log 2>&1 \
 	  || (cat $(WINDOW_BUILD)/gts.log; false)
+
+$(WINDOW_BUILD)/int_vec/int_check.txt: dv/window/gen_int_vectors.py dv/model/zb_model/pilot_track.py
+	@mkdir -p $(WINDOW_BUILD)/int_vec
+	$(PYTHON) dv/window/gen_int_vectors.py $(WINDOW_BUILD)/int_vec > $(WINDOW_BUILD)/int_vec/gen.log
 
 $(WINDOW_BUILD)/place/place_cases.txt: dv/window/gen_place_vectors.py dv/model/zb_model/fft.py
 	$(PYTHON) dv/window/gen_place_vectors.py $(WINDOW_BUILD)/place > /dev/null

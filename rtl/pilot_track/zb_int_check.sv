@@ -22,10 +22,11 @@ module zb_int_check
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          tick_valid_i,
     input  logic           [    SeqW-1:0] tick_seq_i,
-    // a slip needs at least this power at the shifted positions
-    input  logic           [CpPowerW-1:0] floor_i,
-    output logic                          power_valid_o,
-    output logic           [CpPowerW-1:0] power_o,
+    // a slip needs at least this level at the shifted positions
+    input  logic           [CpLevelW-1:0] floor_i,
+    output logic                          decided_o,
+    output logic                          level_valid_o,
+    output logic           [CpLevelW-1:0] level_o,
     output logic                          apply_o,
     output logic signed    [    NcoW-1:0] step_o,
     output logic                          busy_o,
@@ -35,40 +36,67 @@ module zb_int_check
 
   `include "zb_assert.svh"
 
-  localparam int AmpW = FdW + 1;
-  localparam int PowShift = 8;
-  localparam int CpPowW = 2 * AmpW - PowShift;
-  localparam int SumW = CpPowerW;
-  localparam int NumShifts = 5;
+  localparam int CpMax = 1024;
+  localparam int CpIdxW = $clog2(CpMax);
+  localparam int AmpW = FdW;
+  localparam int TermW = FdW + 2;
+  localparam int SumW = TermW + CpIdxW;
+  localparam int MagW = SumW;
+  localparam int NormW = CpLevelW;
+  localparam int Span = 5;
+  localparam int WordW = 2 * Span;
+  localparam int NumCand = 9;
   localparam int OffW = 8;
 
+  typedef struct packed {
+    logic signed [TermW-1:0] re;
+    logic signed [TermW-1:0] im;
+  } term_t;
+
+  typedef struct packed {
+    logic signed [SumW-1:0] re;
+    logic signed [SumW-1:0] im;
+  } sum_t;
+
+  // Beat times the conjugate of the quadrant of a stored beat, whose sign
+  // bits are {im, re}
+  function automatic term_t sign_term(input logic signed [FdW-1:0] re,
+                                      input logic signed [FdW-1:0] im, input logic [1:0] quad);
+    logic signed [TermW-1:0] x_re;
+    logic signed [TermW-1:0] x_im;
+    term_t                   t;
+    x_re = TermW'(re);
+    x_im = TermW'(im);
+    t.re = (quad[0] ? -x_re : x_re) + (quad[1] ? -x_im : x_im);
+    t.im = (quad[0] ? -x_im : x_im) + (quad[1] ? x_re : -x_re);
+    return t;
+  endfunction
+
+  function automatic logic [AmpW-1:0] amplitude(input logic signed [FdW-1:0] re,
+                                                input logic signed [FdW-1:0] im);
+    logic [FdW-1:0] abs_re;
+    logic [FdW-1:0] abs_im;
+    abs_re = re[FdW-1] ? unsigned'(-re) : unsigned'(re);
+    abs_im = im[FdW-1] ? unsigned'(-im) : unsigned'(im);
+    return (abs_re >= abs_im) ? abs_re + (abs_im >> 1) : abs_im + (abs_re >> 1);
+  endfunction
+
   // ===========================================================================
-  // Tap and amplitude
+  // Tap register
   // ===========================================================================
-  logic            tap;
-  logic [ FdW-1:0] abs_re;
-  logic [ FdW-1:0] abs_im;
-  logic [ FdW-1:0] amp_max;
-  logic [ FdW-1:0] amp_min;
-  logic [AmpW-1:0] amp;
-
-  assign tap = fd_valid_i && fd_ready_i && (fd_i.mark == MARK_NONE);
-
-  // the most negative component keeps its magnitude as an unsigned value
-  assign abs_re = fd_i.re[FdW-1] ? unsigned'(-fd_i.re) : unsigned'(fd_i.re);
-  assign abs_im = fd_i.im[FdW-1] ? unsigned'(-fd_i.im) : unsigned'(fd_i.im);
-  assign amp_max = (abs_re >= abs_im) ? abs_re : abs_im;
-  assign amp_min = (abs_re >= abs_im) ? abs_im : abs_re;
-  assign amp = AmpW'(amp_max) + AmpW'(amp_min >> 1);
-
+  logic                    tap;
   logic                    t1_valid_q;
   logic                    t1_sos_q;
   logic                    t1_eos_q;
-  logic         [AmpW-1:0] t1_amp_q;
+  logic signed  [ FdW-1:0] t1_re_q;
+  logic signed  [ FdW-1:0] t1_im_q;
   logic         [SeqW-1:0] t1_seq_q;
   logic         [SymW-1:0] t1_sym_q;
   logic         [FrmW-1:0] t1_frame_q;
+  logic                    t1_bank_q;
   zb_fft_size_e            t1_size_q;
+
+  assign tap = fd_valid_i && fd_ready_i && (fd_i.mark == MARK_NONE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,10 +110,12 @@ module zb_int_check
     if (tap) begin
       t1_sos_q   <= fd_i.sos;
       t1_eos_q   <= fd_i.eos;
-      t1_amp_q   <= amp;
+      t1_re_q    <= fd_i.re;
+      t1_im_q    <= fd_i.im;
       t1_seq_q   <= fd_i.desc.seq;
       t1_sym_q   <= fd_i.desc.sym_idx;
       t1_frame_q <= fd_i.desc.frame_idx;
+      t1_bank_q  <= fd_i.desc.bank;
       t1_size_q  <= fd_i.desc.fft_size;
     end
   end
@@ -93,189 +123,450 @@ module zb_int_check
   // ===========================================================================
   // Symbol bookkeeping
   // ===========================================================================
+  // A symbol is paired when the symbol before it on the tap ended, carried
+  // CPs of the same bank and has the previous seq, so the store holds its
+  // beats around the same CP list.
   logic                    sos;
-  logic                    eos;
   logic                    prev_valid_q;
+  logic                    prev_done_q;
+  logic                    prev_cp_q;
+  logic                    prev_bank_q;
   logic         [SeqW-1:0] prev_seq_q;
   logic         [SymW-1:0] prev_sym_q;
   logic         [FrmW-1:0] prev_frame_q;
   logic                    cur_adjacent_q;
+  logic                    cur_paired_q;
+  logic                    cur_cp_q;
   logic         [SeqW-1:0] cur_seq_q;
   zb_fft_size_e            cur_size_q;
-  logic                    cur_cp_q;
+  logic                    chained;
   logic                    adjacent;
+  logic                    paired;
+  logic                    sym_cp;
 
   assign sos = t1_valid_q && t1_sos_q;
-  assign eos = t1_valid_q && t1_eos_q;
-  assign adjacent = prev_valid_q && (t1_seq_q == prev_seq_q + 1'b1) &&
-      (t1_frame_q == prev_frame_q) && (t1_sym_q == prev_sym_q + 1'b1);
+  assign chained = prev_valid_q && (t1_seq_q == prev_seq_q + 1'b1);
+  assign adjacent = chained && (t1_frame_q == prev_frame_q) && (t1_sym_q == prev_sym_q + 1'b1);
+  assign paired = chained && prev_done_q && prev_cp_q && (t1_bank_q == prev_bank_q);
+  assign sym_cp = (!sos && cur_cp_q) || tag_i.cont;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_valid_q   <= 1'b0;
+      prev_done_q    <= 1'b0;
+      prev_cp_q      <= 1'b0;
+      prev_bank_q    <= 1'b0;
       prev_seq_q     <= '0;
       prev_sym_q     <= '0;
       prev_frame_q   <= '0;
       cur_adjacent_q <= 1'b0;
+      cur_paired_q   <= 1'b0;
+      cur_cp_q       <= 1'b0;
       cur_seq_q      <= '0;
       cur_size_q     <= FFT_1K;
-      cur_cp_q       <= 1'b0;
-    end else begin
+    end else if (t1_valid_q) begin
+      cur_cp_q <= sym_cp;
       if (sos) begin
         prev_valid_q   <= 1'b1;
+        prev_bank_q    <= t1_bank_q;
         prev_seq_q     <= t1_seq_q;
         prev_sym_q     <= t1_sym_q;
         prev_frame_q   <= t1_frame_q;
         cur_adjacent_q <= adjacent;
+        cur_paired_q   <= paired;
         cur_seq_q      <= t1_seq_q;
         cur_size_q     <= t1_size_q;
       end
-      if (t1_valid_q) begin
-        cur_cp_q <= (sos ? 1'b0 : cur_cp_q) || tag_i.cont;
+      prev_done_q <= t1_eos_q || (prev_done_q && !sos);
+      if (t1_eos_q) begin
+        prev_cp_q <= sym_cp;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Store read
+  // ===========================================================================
+  // Word j of the store holds the quadrants of the beats from two before to
+  // two after CP j of the latest symbol. It is read when the tag of CP j
+  // arrives and written once its last beat has passed.
+  logic [CpIdxW-1:0] idx_q;
+  logic [CpIdxW-1:0] idx;
+  logic              store_rd;
+  logic              store_wr;
+  logic [CpIdxW-1:0] store_waddr;
+  logic [ WordW-1:0] store_wdata;
+  logic [ WordW-1:0] store_rdata;
+
+  assign idx = sos ? '0 : idx_q;
+  assign store_rd = t1_valid_q && tag_i.cont;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idx_q <= '0;
+    end else if (store_rd) begin
+      idx_q <= idx + 1'b1;
+    end else if (sos) begin
+      idx_q <= '0;
+    end
+  end
+
+  zb_ram_2p #(
+      .Depth(CpMax),
+      .Width(WordW)
+  ) u_store (
+      .clk_i    (clk_i),
+      .wr_en_i  (store_wr),
+      .wr_addr_i(store_waddr),
+      .wr_data_i(store_wdata),
+      .rd_en_i  (store_rd),
+      .rd_addr_i(idx),
+      .rd_data_o(store_rdata)
+  );
+
+  // ===========================================================================
+  // Beat history
+  // ===========================================================================
+  logic                      t2_valid_q;
+  logic                      t2_sos_q;
+  logic                      t2_eos_q;
+  logic                      t2_cp_q;
+  logic         [CpIdxW-1:0] t2_idx_q;
+  logic signed  [   FdW-1:0] t2_re_q;
+  logic signed  [   FdW-1:0] t2_im_q;
+  logic                      t2_paired_q;
+  logic                      t2_adjacent_q;
+  logic                      t2_sym_cp_q;
+  logic         [  SeqW-1:0] t2_seq_q;
+  zb_fft_size_e              t2_size_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t2_valid_q <= 1'b0;
+    end else begin
+      t2_valid_q <= t1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t1_valid_q) begin
+      t2_sos_q      <= t1_sos_q;
+      t2_eos_q      <= t1_eos_q;
+      t2_cp_q       <= tag_i.cont;
+      t2_idx_q      <= idx;
+      t2_re_q       <= t1_re_q;
+      t2_im_q       <= t1_im_q;
+      t2_paired_q   <= sos ? paired : cur_paired_q;
+      t2_adjacent_q <= sos ? adjacent : cur_adjacent_q;
+      t2_sym_cp_q   <= sym_cp;
+      t2_seq_q      <= sos ? t1_seq_q : cur_seq_q;
+      t2_size_q     <= sos ? t1_size_q : cur_size_q;
+    end
+  end
+
+  // Entry 1 is the beat before the current one and entry 2 the beat before
+  // that. A new symbol clears them, so shifts before its first beat add 0.
+  logic signed [   FdW-1:0] x_re       [       3];
+  logic signed [   FdW-1:0] x_im       [       3];
+  logic        [  AmpW-1:0] x_amp      [       3];
+  logic                     x_cp       [       3];
+  logic        [CpIdxW-1:0] x_idx      [       3];
+  logic        [ WordW-1:0] x_word     [       3];
+  logic        [       1:0] quad       [    Span];
+  logic signed [   FdW-1:0] hist_re_q  [     1:2];
+  logic signed [   FdW-1:0] hist_im_q  [     1:2];
+  logic        [  AmpW-1:0] hist_amp_q [     1:2];
+  logic                     hist_cp_q  [     1:2];
+  logic        [CpIdxW-1:0] hist_idx_q [     1:2];
+  logic        [ WordW-1:0] hist_word_q[     1:2];
+  logic        [       1:0] quad_q     [1:Span-1];
+
+  assign x_re[0]   = t2_re_q;
+  assign x_im[0]   = t2_im_q;
+  assign x_amp[0]  = amplitude(t2_re_q, t2_im_q);
+  assign x_cp[0]   = t2_cp_q;
+  assign x_idx[0]  = t2_idx_q;
+  assign x_word[0] = store_rdata;
+  assign quad[0]   = {t2_im_q[FdW-1], t2_re_q[FdW-1]};
+
+  for (genvar h = 1; h <= 2; h++) begin : g_hist
+    assign x_re[h]   = t2_sos_q ? '0 : hist_re_q[h];
+    assign x_im[h]   = t2_sos_q ? '0 : hist_im_q[h];
+    assign x_amp[h]  = t2_sos_q ? '0 : hist_amp_q[h];
+    assign x_cp[h]   = !t2_sos_q && hist_cp_q[h];
+    assign x_idx[h]  = hist_idx_q[h];
+    assign x_word[h] = hist_word_q[h];
+  end
+
+  for (genvar h = 1; h < Span; h++) begin : g_quad
+    assign quad[h] = t2_sos_q ? '0 : quad_q[h];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int h = 1; h <= 2; h++) begin
+        hist_re_q[h]   <= '0;
+        hist_im_q[h]   <= '0;
+        hist_amp_q[h]  <= '0;
+        hist_cp_q[h]   <= 1'b0;
+        hist_idx_q[h]  <= '0;
+        hist_word_q[h] <= '0;
+      end
+      for (int h = 1; h < Span; h++) begin
+        quad_q[h] <= '0;
+      end
+    end else if (t2_valid_q) begin
+      for (int h = 1; h <= 2; h++) begin
+        hist_re_q[h]   <= x_re[h-1];
+        hist_im_q[h]   <= x_im[h-1];
+        hist_amp_q[h]  <= x_amp[h-1];
+        hist_cp_q[h]   <= x_cp[h-1];
+        hist_idx_q[h]  <= x_idx[h-1];
+        hist_word_q[h] <= x_word[h-1];
+      end
+      for (int h = 1; h < Span; h++) begin
+        quad_q[h] <= quad[h-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Store write
+  // ===========================================================================
+  // The word of a CP two beats back is complete with the current beat. At
+  // the end of a symbol the words of CPs on its last two beats are written
+  // in the two clocks after, before any word of the next symbol is complete.
+  logic [ WordW-1:0] word_done;
+  logic [ WordW-1:0] flush_word_q[2];
+  logic [CpIdxW-1:0] flush_idx_q [2];
+  logic              flush_q     [2];
+
+  assign word_done = {quad[4], quad[3], quad[2], quad[1], quad[0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int f = 0; f < 2; f++) begin
+        flush_word_q[f] <= '0;
+        flush_idx_q[f]  <= '0;
+        flush_q[f]      <= 1'b0;
+      end
+    end else if (t2_valid_q && t2_eos_q) begin
+      flush_word_q[0] <= {quad[3], quad[2], quad[1], quad[0], 2'b00};
+      flush_idx_q[0]  <= x_idx[1];
+      flush_q[0]      <= x_cp[1];
+      flush_word_q[1] <= {quad[2], quad[1], quad[0], 4'b0000};
+      flush_idx_q[1]  <= x_idx[0];
+      flush_q[1]      <= x_cp[0];
+    end else begin
+      flush_word_q[0] <= flush_word_q[1];
+      flush_idx_q[0]  <= flush_idx_q[1];
+      flush_q[0]      <= flush_q[1];
+      flush_q[1]      <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (t2_valid_q && x_cp[2]) begin
+      store_wr    = 1'b1;
+      store_waddr = x_idx[2];
+      store_wdata = word_done;
+    end else begin
+      store_wr    = flush_q[0];
+      store_waddr = flush_idx_q[0];
+      store_wdata = flush_word_q[0];
     end
   end
 
   // ===========================================================================
   // Shift sums
   // ===========================================================================
-  // Sum index 0 to 4 stands for shifts -2 to +2. Beat c adds its own
-  // power to the shifts whose CP is at c, c-1 or c-2, and the powers of c-1
-  // and c-2 to the negative shifts of a CP at c, so no sum waits for a later
-  // beat and nothing drains at the end of a symbol. Powers rather than
-  // amplitudes are summed, because a boosted scattered pilot next to a CP
-  // otherwise comes close to the CP's own amplitude with few CPs.
-  // the low bits of the square are below the noise of every sum
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [2*AmpW-1:0] t1_square;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CpPowW-1:0] t1_pow;
-  logic [CpPowW-1:0] amp1_q;
-  logic [CpPowW-1:0] amp2_q;
-  logic              cont1_q;
-  logic              cont2_q;
-  logic [CpPowW-1:0] near1;
-  logic [CpPowW-1:0] near2;
-  logic              cp_back1;
-  logic              cp_back2;
-  logic [  SumW-1:0] sum_q     [NumShifts];
-  logic [  SumW-1:0] final_q   [NumShifts];
-  logic [  SumW-1:0] sum_next  [NumShifts];
-  logic [CpPowW-1:0] addend    [NumShifts];
+  // Candidate 0 is the CP sum. Candidates 1 to 8 pair shifts -1, +1, -2, +2
+  // each with the cross sum against the CP itself (the previous symbol
+  // unshifted) and the sum against the same shift. Level l of shift k is
+  // the amplitude sum of the current beats at the shifted positions.
+  localparam int NumLevels = 5;
 
-  assign t1_square = t1_amp_q * t1_amp_q;
-  assign t1_pow = t1_square[2*AmpW-1:PowShift];
-  assign near1 = sos ? '0 : amp1_q;
-  assign near2 = sos ? '0 : amp2_q;
-  assign cp_back1 = !sos && cont1_q;
-  assign cp_back2 = !sos && cont2_q;
+  term_t             term     [  NumCand];
+  logic              term_en  [  NumCand];
+  logic  [ AmpW-1:0] level_add[NumLevels];
+  logic              level_en [NumLevels];
+  sum_t              sum_q    [  NumCand];
+  sum_t              final_q  [  NumCand];
+  logic  [NormW-1:0] level_q  [NumLevels];
+  logic  [NormW-1:0] lfinal_q [NumLevels];
 
-  assign addend[0] = tag_i.cont ? near2 : '0;
-  assign addend[1] = tag_i.cont ? near1 : '0;
-  assign addend[2] = tag_i.cont ? t1_pow : '0;
-  assign addend[3] = cp_back1 ? t1_pow : '0;
-  assign addend[4] = cp_back2 ? t1_pow : '0;
+  // quadrant at offset m of a word, m = shift + 2
+  function automatic logic [1:0] word_quad(input logic [WordW-1:0] word, input int m);
+    return word[2*(Span-1-m)+:2];
+  endfunction
 
-  for (genvar s = 0; s < NumShifts; s++) begin : g_sum
-    assign sum_next[s] = (sos ? '0 : sum_q[s]) + SumW'(addend[s]);
+  assign term[0] = sign_term(x_re[0], x_im[0], word_quad(x_word[0], 2));
+  assign term[1] = sign_term(x_re[1], x_im[1], word_quad(x_word[0], 2));
+  assign term[2] = sign_term(x_re[1], x_im[1], word_quad(x_word[0], 1));
+  assign term[3] = sign_term(x_re[0], x_im[0], word_quad(x_word[1], 2));
+  assign term[4] = sign_term(x_re[0], x_im[0], word_quad(x_word[1], 3));
+  assign term[5] = sign_term(x_re[2], x_im[2], word_quad(x_word[0], 2));
+  assign term[6] = sign_term(x_re[2], x_im[2], word_quad(x_word[0], 0));
+  assign term[7] = sign_term(x_re[0], x_im[0], word_quad(x_word[2], 2));
+  assign term[8] = sign_term(x_re[0], x_im[0], word_quad(x_word[2], 4));
+
+  assign term_en[0] = x_cp[0];
+  assign term_en[1] = x_cp[0];
+  assign term_en[2] = x_cp[0];
+  assign term_en[3] = x_cp[1];
+  assign term_en[4] = x_cp[1];
+  assign term_en[5] = x_cp[0];
+  assign term_en[6] = x_cp[0];
+  assign term_en[7] = x_cp[2];
+  assign term_en[8] = x_cp[2];
+
+  // levels in the order -2, -1, 0, +1, +2
+  assign level_add[0] = x_amp[2];
+  assign level_add[1] = x_amp[1];
+  assign level_add[2] = x_amp[0];
+  assign level_add[3] = x_amp[0];
+  assign level_add[4] = x_amp[0];
+  assign level_en[0] = x_cp[0];
+  assign level_en[1] = x_cp[0];
+  assign level_en[2] = x_cp[0];
+  assign level_en[3] = x_cp[1];
+  assign level_en[4] = x_cp[2];
+
+  for (genvar c = 0; c < NumCand; c++) begin : g_sum
+    sum_t base;
+    sum_t next;
+
+    assign base    = t2_sos_q ? '0 : sum_q[c];
+    assign next.re = base.re + (term_en[c] ? SumW'(term[c].re) : '0);
+    assign next.im = base.im + (term_en[c] ? SumW'(term[c].im) : '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        sum_q[s]   <= '0;
-        final_q[s] <= '0;
-      end else if (t1_valid_q) begin
-        sum_q[s] <= sum_next[s];
-        if (t1_eos_q) begin
-          final_q[s] <= sum_next[s];
+        sum_q[c]   <= '0;
+        final_q[c] <= '0;
+      end else if (t2_valid_q) begin
+        sum_q[c] <= next;
+        if (t2_eos_q) begin
+          final_q[c] <= next;
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      amp1_q  <= '0;
-      amp2_q  <= '0;
-      cont1_q <= 1'b0;
-      cont2_q <= 1'b0;
-    end else if (t1_valid_q) begin
-      amp1_q  <= t1_pow;
-      amp2_q  <= near1;
-      cont1_q <= tag_i.cont;
-      cont2_q <= cp_back1;
+  for (genvar l = 0; l < NumLevels; l++) begin : g_level
+    logic [NormW-1:0] next;
+
+    assign next = (t2_sos_q ? '0 : level_q[l]) + (level_en[l] ? NormW'(level_add[l]) : '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        level_q[l]  <= '0;
+        lfinal_q[l] <= '0;
+      end else if (t2_valid_q) begin
+        level_q[l] <= next;
+        if (t2_eos_q) begin
+          lfinal_q[l] <= next;
+        end
+      end
     end
   end
 
   // ===========================================================================
   // Decision
   // ===========================================================================
-  // One comparator walks the shifts in the order 0, -1, +1, -2, +2 and then
-  // checks the margin of the winner against shift 0.
-  localparam int StepW = 3;
-  localparam int StepMargin = NumShifts;
+  // Step s registers the amplitude of candidate s - 1 and compares the one
+  // registered in the step before. Step 1 only reads the CP sum, step 2
+  // judges it, steps 3 to 10 keep the largest shift sum, and step 11 judges
+  // the winner against the level of its shift and the floor.
+  localparam int StepW = 4;
+  localparam int LastStep = NumCand + 2;
 
   logic                     dec_q;
   logic         [StepW-1:0] step_q;
   logic                     dec_cp_q;
+  logic                     dec_paired_q;
   logic                     dec_adjacent_q;
   logic         [ SeqW-1:0] dec_seq_q;
   zb_fft_size_e             dec_size_q;
+  logic         [ MagW-1:0] mag_q;
+  logic         [ MagW-1:0] best_mag_q;
   logic         [      2:0] best_q;
-  logic         [      2:0] cand;
-  logic         [ SumW-1:0] cmp_a;
-  logic         [ SumW-1:0] cmp_b;
-  logic                     greater;
-  logic                     above_floor;
+  logic         [ MagW-1:0] cp_mag_q;
+  logic                     cp_coherent_q;
+  logic                     cp_holds;
+  sum_t                     cand;
+  logic         [ SumW-1:0] cand_re_abs;
+  logic         [ SumW-1:0] cand_im_abs;
+  logic         [ MagW-1:0] cand_mag;
+  logic         [      2:0] step_level;
+  logic         [      2:0] best_level;
+  logic         [NormW-1:0] best_norm;
   logic                     dec_last;
+  logic                     win;
 
+  assign cand = (step_q <= StepW'(NumCand)) ? final_q[step_q-1'b1] : final_q[0];
+  assign cand_re_abs = cand.re[SumW-1] ? unsigned'(-cand.re) : unsigned'(cand.re);
+  assign cand_im_abs = cand.im[SumW-1] ? unsigned'(-cand.im) : unsigned'(cand.im);
+  assign cand_mag = (cand_re_abs >= cand_im_abs) ? cand_re_abs + (cand_im_abs >> 1) :
+      cand_im_abs + (cand_re_abs >> 1);
+
+  // level index of the candidate registered in the step before
   always_comb begin
     case (step_q)
-      3'd1:    cand = 3'd1;
-      3'd2:    cand = 3'd3;
-      3'd3:    cand = 3'd0;
-      default: cand = 3'd4;
+      4'd3, 4'd4: step_level = 3'd1;
+      4'd5, 4'd6: step_level = 3'd3;
+      4'd7, 4'd8: step_level = 3'd0;
+      default:    step_level = 3'd4;
     endcase
   end
 
-  always_comb begin
-    if (step_q == StepW'(StepMargin)) begin
-      cmp_a = final_q[best_q];
-      cmp_b = final_q[2] + (final_q[2] >> 2);
-    end else begin
-      cmp_a = final_q[cand];
-      cmp_b = final_q[best_q];
-    end
-  end
-
-  assign greater = cmp_a > cmp_b;
-  assign above_floor = final_q[best_q] >= floor_i;
-  assign dec_last = dec_q && (step_q == StepW'(StepMargin));
+  assign best_level = best_q;
+  assign best_norm = lfinal_q[best_level];
+  assign dec_last = dec_q && (step_q == StepW'(LastStep));
+  // A coherent CP sum keeps the pilots on their positions unless a shift
+  // sum is more than four times larger. Neighbouring CPs give a moved
+  // symbol a few coherent terms at the CP positions.
+  assign cp_holds = cp_coherent_q && ((MagW + 2)'(cp_mag_q) << 2 >= (MagW + 2)'(best_mag_q));
+  assign win = !cp_holds && (best_mag_q >= MagW'(best_norm)) && (best_norm >= floor_i) &&
+      (best_norm != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec_q          <= 1'b0;
       step_q         <= '0;
-      best_q         <= 3'd2;
       dec_cp_q       <= 1'b0;
+      dec_paired_q   <= 1'b0;
       dec_adjacent_q <= 1'b0;
       dec_seq_q      <= '0;
       dec_size_q     <= FFT_1K;
-    end else if (eos) begin
-      dec_q          <= 1'b1;
-      step_q         <= 3'd1;
+      mag_q          <= '0;
+      best_mag_q     <= '0;
       best_q         <= 3'd2;
-      dec_cp_q       <= (!sos && cur_cp_q) || tag_i.cont;
-      dec_adjacent_q <= sos ? adjacent : cur_adjacent_q;
-      dec_seq_q      <= sos ? t1_seq_q : cur_seq_q;
-      dec_size_q     <= sos ? t1_size_q : cur_size_q;
+      cp_mag_q       <= '0;
+      cp_coherent_q  <= 1'b0;
+    end else if (t2_valid_q && t2_eos_q) begin
+      dec_q          <= 1'b1;
+      step_q         <= 4'd1;
+      dec_cp_q       <= t2_sym_cp_q;
+      dec_paired_q   <= t2_paired_q;
+      dec_adjacent_q <= t2_adjacent_q;
+      dec_seq_q      <= t2_seq_q;
+      dec_size_q     <= t2_size_q;
     end else if (dec_q) begin
+      mag_q <= cand_mag;
+      if (step_q == 4'd2) begin
+        cp_mag_q      <= mag_q;
+        cp_coherent_q <= (mag_q >= MagW'(lfinal_q[2])) && (lfinal_q[2] != '0);
+      end
+      if (step_q == 4'd3 || (step_q > 4'd3 && step_q < StepW'(LastStep) && mag_q > best_mag_q))
+          begin
+        best_mag_q <= mag_q;
+        best_q     <= step_level;
+      end
       if (dec_last) begin
         dec_q <= 1'b0;
       end else begin
         step_q <= step_q + 1'b1;
-        if (greater) begin
-          best_q <= cand;
-        end
       end
     end
   end
@@ -284,7 +575,7 @@ module zb_int_check
   // Slip history, muting and correction
   // ===========================================================================
   logic                      hist_valid_q;
-  logic           [     2:0] hist_q;
+  logic           [     2:0] slip_hist_q;
   logic                      pend_q;
   logic                      wait_q;
   logic           [SeqW-1:0] wait_seq_q;
@@ -299,20 +590,20 @@ module zb_int_check
   logic                      apply;
   logic           [     4:0] word_shift;
 
-  assign winner = (best_q != 3'd2 && greater && above_floor) ? best_q : 3'd2;
+  assign winner = win ? best_q : 3'd2;
   assign winner_off = OffW'(signed'({1'b0, winner}) - 4'sd2);
   assign seq_after = dec_seq_q - wait_seq_q;
   assign muted = pend_q || (wait_q && seq_after[SeqW-1]);
-  assign checked = dec_cp_q && !muted;
-  assign slip = dec_last && checked && hist_valid_q && dec_adjacent_q && (winner != 3'd2)
-      && (winner == hist_q);
+  assign checked = dec_cp_q && dec_paired_q && !muted;
+  assign slip = dec_last && checked && hist_valid_q && dec_adjacent_q && (winner != 3'd2) &&
+      (winner == slip_hist_q);
   assign apply = tick_valid_i && pend_q && !stat_q.int_slip;
   assign word_shift = 5'(32 - fft_log2(dec_size_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hist_valid_q <= 1'b0;
-      hist_q       <= 3'd2;
+      slip_hist_q  <= 3'd2;
       pend_q       <= 1'b0;
       wait_q       <= 1'b0;
       wait_seq_q   <= '0;
@@ -326,7 +617,7 @@ module zb_int_check
           hist_valid_q <= 1'b0;
         end else begin
           hist_valid_q <= 1'b1;
-          hist_q       <= winner;
+          slip_hist_q  <= winner;
         end
         if (wait_q && !muted) begin
           wait_q <= 1'b0;
@@ -350,10 +641,11 @@ module zb_int_check
 
   // A symbol whose pilots may sit off their positions, from the first
   // nonzero winner until the corrected symbols arrive
-  assign busy_o = pend_q || wait_q || (hist_valid_q && (hist_q != 3'd2));
+  assign busy_o = pend_q || wait_q || (hist_valid_q && (slip_hist_q != 3'd2));
+  assign decided_o = dec_last;
   assign moved_o = dec_last && checked && (winner != 3'd2);
-  assign power_valid_o = dec_last && checked;
-  assign power_o = final_q[2];
+  assign level_valid_o = dec_last && checked;
+  assign level_o = lfinal_q[2];
   assign apply_o = apply;
   assign step_o = step_word_q;
   assign stat_o = stat_q;
@@ -363,7 +655,9 @@ module zb_int_check
   // ===========================================================================
   `ZB_ASSERT(tag_aligned_check, tag_valid_i == t1_valid_q)
   `ZB_ASSERT_NEVER(slip_pending_muted, slip && pend_q)
-  `ZB_ASSERT_NEVER(eos_during_decision, eos && dec_q)
+  `ZB_ASSERT_NEVER(eos_during_decision, t2_valid_q && t2_eos_q && dec_q)
+  `ZB_ASSERT_NEVER(store_same_word, store_rd && store_wr && (idx == store_waddr))
+  `ZB_ASSERT_NEVER(flush_clash, t2_valid_q && x_cp[2] && flush_q[0])
   `ZB_ASSERT_KNOWN(slip_known, stat_o.int_slip)
 
 endmodule

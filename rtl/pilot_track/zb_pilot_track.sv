@@ -139,20 +139,34 @@ module zb_pilot_track
   // slip comes after the errors of a part-slipped symbol, so it restores a
   // checkpoint in the loop filters.
   logic slip_busy;
+  logic slip_decided;
   logic slip_moved;
   logic slip_restore_q;
   logic slip_left_q;
   logic sym_gate_q;
   logic slip_gate;
   logic loop_gate;
+  logic slip_recorded_q;
 
+  // taken at the decision of each symbol, which falls after its record
+  // and before its loop update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slip_left_q <= 1'b0;
       sym_gate_q  <= 1'b0;
-    end else if (rec_valid) begin
+    end else if (slip_decided) begin
       sym_gate_q  <= slip_busy || slip_left_q;
       slip_left_q <= slip_busy;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slip_recorded_q <= 1'b0;
+    end else if (rec_valid) begin
+      slip_recorded_q <= 1'b1;
+    end else if (slip_decided) begin
+      slip_recorded_q <= 1'b0;
     end
   end
 
@@ -191,30 +205,31 @@ module zb_pilot_track
   // ===========================================================================
   logic                       slip_apply;
   logic signed [    NcoW-1:0] slip_step;
-  logic                       power_valid;
-  logic        [CpPowerW-1:0] power;
-  logic        [CpPowerW-1:0] power_pend_q;
-  logic                       power_pend_valid_q;
-  logic        [CpPowerW-1:0] power_ref_q;
+  logic                       level_valid;
+  logic        [CpLevelW-1:0] level;
+  logic        [CpLevelW-1:0] level_pend_q;
+  logic                       level_pend_valid_q;
+  logic        [CpLevelW-1:0] level_ref_q;
 
-  // Reference power of the CP positions, from the newest checked symbol
-  // whose slope came from a coherent sum. A winner other than 0 needs half
-  // of it at the shifted positions, so that symbols of weak noise inside a
-  // fade, whose powers are only compared with each other, declare no slip.
+  // Reference level of the CP positions, from the newest checked symbol
+  // whose slope came from a coherent sum while no slip was held. A winner
+  // other than 0 needs half of it at the shifted positions, so that symbols
+  // of weak noise inside a fade declare no slip. Neighbouring CPs can make
+  // the sum of a moved symbol coherent at a low level, hence the slip term.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      power_pend_q       <= '0;
-      power_pend_valid_q <= 1'b0;
-      power_ref_q        <= '0;
+      level_pend_q       <= '0;
+      level_pend_valid_q <= 1'b0;
+      level_ref_q        <= '0;
     end else begin
-      if (power_valid) begin
-        power_pend_q       <= power;
-        power_pend_valid_q <= 1'b1;
+      if (level_valid) begin
+        level_pend_q       <= level;
+        level_pend_valid_q <= 1'b1;
       end else if (slope_valid) begin
-        power_pend_valid_q <= 1'b0;
+        level_pend_valid_q <= 1'b0;
       end
-      if (slope_valid && coherent && power_pend_valid_q) begin
-        power_ref_q <= power_pend_q;
+      if (slope_valid && coherent && level_pend_valid_q && !slip_busy) begin
+        level_ref_q <= level_pend_q;
       end
     end
   end
@@ -230,9 +245,10 @@ module zb_pilot_track
       .tag_i        (tag_i),
       .tick_valid_i (tick_valid_i),
       .tick_seq_i   (tick_i.desc.seq),
-      .floor_i      (power_ref_q >> 1),
-      .power_valid_o(power_valid),
-      .power_o      (power),
+      .floor_i      (level_ref_q >> 1),
+      .decided_o    (slip_decided),
+      .level_valid_o(level_valid),
+      .level_o      (level),
       .apply_o      (slip_apply),
       .step_o       (slip_step),
       .busy_o       (slip_busy),
@@ -311,6 +327,6 @@ module zb_pilot_track
   `ZB_ASSERT_KNOWN(loop_gate_known, loop_gate)
   `ZB_ASSERT_KNOWN(nco_load_known, nco_load_o)
   `ZB_ASSERT_NEVER(settle_count_range, settle_count_q > SettleSyms)
-  `ZB_ASSERT(retract_at_record, slip_moved |-> rec_valid)
+  `ZB_ASSERT(retract_after_record, slip_decided |-> slip_recorded_q)
 
 endmodule

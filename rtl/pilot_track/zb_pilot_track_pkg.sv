@@ -4,8 +4,8 @@
 
 package zb_pilot_track_pkg;
 
-  // CP power sums of the integer check, exact for 1024 pilots
-  localparam int CpPowerW = 2 * (zb_pkg::FdW + 1) - 8 + 10;
+  // CP amplitude sums of the integer check, exact for 1024 pilots
+  localparam int CpLevelW = zb_pkg::FdW + 10;
 
   // how the common phase of a symbol is formed
   typedef enum logic [1:0] {

@@ -78,3 +78,126 @@ def nco_word(host_freq, frac_events, int_events):
     for int_off in int_events:
         word += int_off << 22
     return word & 0xFFFFFFFF
+
+
+# =============================================================================
+# Integer carrier check, section 7
+# =============================================================================
+SHIFTS = (-2, -1, 1, 2)
+# shift and sum of each step of the decision after the CP sum
+ORDER = ((-1, "e"), (-1, "d"), (1, "e"), (1, "d"), (-2, "e"), (-2, "d"), (2, "e"), (2, "d"))
+
+
+def amplitude(re, im):
+    a_re = abs(int(re))
+    a_im = abs(int(im))
+    return max(a_re, a_im) + (min(a_re, a_im) >> 1)
+
+
+def sign_term(x_re, x_im, y_re, y_im):
+    """x times the conjugate of the quadrant of y, section 7.2."""
+    a = -1 if y_re < 0 else 1
+    b = -1 if y_im < 0 else 1
+    return a * x_re + b * x_im, a * x_im - b * x_re
+
+
+def int_sums(re, im, prev_re, prev_im, cp):
+    """CP sum, shift sums against the previous symbol and levels (7.2).
+
+    re, im are the beats of a symbol, prev_re, prev_im those of the symbol
+    before it, cp the CP positions in beats. Returns s, d, e and n, where d
+    and e are keyed by shift and n by shift including 0.
+    """
+    size = len(re)
+    s = [0, 0]
+    d = {k: [0, 0] for k in SHIFTS}
+    e = {k: [0, 0] for k in SHIFTS}
+    n = {k: 0 for k in (-2, -1, 0, 1, 2)}
+    for c in cp:
+        c = int(c)
+        if c >= size:
+            continue
+        y0 = (int(prev_re[c]), int(prev_im[c]))
+        for k in (-2, -1, 0, 1, 2):
+            b = c + k
+            if b < 0 or b >= size:
+                continue
+            x_re, x_im = int(re[b]), int(im[b])
+            n[k] += amplitude(x_re, x_im)
+            t = sign_term(x_re, x_im, int(prev_re[b]), int(prev_im[b]))
+            if k == 0:
+                s[0] += t[0]
+                s[1] += t[1]
+                continue
+            d[k][0] += t[0]
+            d[k][1] += t[1]
+            t = sign_term(x_re, x_im, *y0)
+            e[k][0] += t[0]
+            e[k][1] += t[1]
+    return s, d, e, n
+
+
+def int_decide(sums, floor):
+    """Winner of a checked symbol, section 7.3."""
+    s, d, e, n = sums
+    cp_amp = amplitude(*s)
+    best = None
+    best_amp = -1
+    for k, kind in ORDER:
+        value = amplitude(*(e[k] if kind == "e" else d[k]))
+        if value > best_amp:
+            best, best_amp = k, value
+    if cp_amp >= n[0] and n[0] != 0 and 4 * cp_amp >= best_amp:
+        return 0
+    if best_amp >= n[best] and n[best] >= floor and n[best] != 0:
+        return best
+    return 0
+
+
+class IntCheck:
+    """Pairing, slip history, muting and correction of section 7.
+
+    Symbols are given as beats with their descriptor fields. floor is the
+    level a winner needs (7.3); the reference of the floor is kept by the
+    caller.
+    """
+
+    def __init__(self):
+        self.prev = None          # (seq, sym, frame, bank, re, im, had_cp)
+        self.hist = None
+        self.pend = None
+        self.wait_seq = None
+        self.word = 0
+
+    def tick(self, seq):
+        """A slot boundary whose window carries seq; returns a step applied."""
+        step = self.pend
+        if step is not None:
+            self.word = (self.word + step) & 0xFFFFFFFF
+            self.pend = None
+            self.wait_seq = seq & 0xFF
+        return step
+
+    def symbol(self, seq, sym, frame, bank, re, im, cp, log2n, hold, floor):
+        """Decision of one symbol: (sums or None, winner, moved, slip)."""
+        prev = self.prev
+        chained = prev is not None and seq == (prev[0] + 1) % 256
+        adjacent = chained and frame == prev[2] and sym == (prev[1] + 1) % 4096
+        paired = chained and prev[6] and bank == prev[3]
+        has_cp = len(cp) > 0
+        self.prev = (seq, sym, frame, bank, re, im, has_cp)
+        muted = self.pend is not None or (
+            self.wait_seq is not None and ((seq - self.wait_seq) & 0xFF) >= 128)
+        checked = has_cp and paired and not muted
+        if self.wait_seq is not None and not muted:
+            self.wait_seq = None
+        if not checked:
+            self.hist = None
+            return None, 0, False, False
+        sums = int_sums(re, im, prev[4], prev[5], cp)
+        w = int_decide(sums, floor)
+        slip = self.hist is not None and adjacent and w != 0 and w == self.hist
+        self.hist = None if slip else w
+        if slip and not hold:
+            self.pend = (w << (32 - log2n)) & 0xFFFFFFFF
+        return sums, w, w != 0, slip
