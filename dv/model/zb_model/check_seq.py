@@ -151,6 +151,154 @@ def p1_timing(checker, outdir, report):
 
 
 # =============================================================================
+# P1 decode against the transmitted signalling
+# =============================================================================
+
+
+def p1_decode(checker, outdir, report):
+    """Logged P1_LAST0 reads (label p1_word) and P1_LAST1 reads (label
+    p1_flags) against the S1 and S2 of the transmitted frames.
+
+    Every read must hold a valid result that passed both thresholds, with the
+    S1 and S2 that were sent and a metric at or above the decode threshold.
+    """
+    from .cases import read_header
+    regs = read_header()
+    spec = checker.check["p1_decode"]
+    words = logged(outdir, "p1_word")
+    flags = logged(outdir, "p1_flags")
+    if not words:
+        raise Miss("no P1_LAST0 value (p1_word) in tb.log")
+    if spec.get("flags", True) and not flags:
+        raise Miss("no P1_LAST1 value (p1_flags) in tb.log")
+    sent = {(cfg.s1, cfg.s2) for cfg in checker.frames if not cfg.fef}
+    if len(sent) != 1:
+        raise Miss("the transmitted T2 frames carry more than one S1, S2 pair: %s" % sorted(sent))
+    s1_sent, s2_sent = sent.pop()
+    threshold = spec.get("metric", (regs["ZB_P1_THRESH_RESET"] >> 16) / 65536.0)
+    misses = []
+    shown = []
+    for number, word in enumerate(words):
+        s1 = (word & regs["ZB_P1_LAST0_S1_MASK"]) >> regs["ZB_P1_LAST0_S1_SHIFT"]
+        s2 = (word & regs["ZB_P1_LAST0_S2_MASK"]) >> regs["ZB_P1_LAST0_S2_SHIFT"]
+        metric = ((word & regs["ZB_P1_LAST0_METRIC_MASK"]) >> regs["ZB_P1_LAST0_METRIC_SHIFT"]) / 65536.0
+        shown.append("S1 %d S2 %d metric %.3f" % (s1, s2, metric))
+        if (s1, s2) != (s1_sent, s2_sent):
+            misses.append("P1_LAST0 read %d gives S1 %d S2 %d, sent S1 %d S2 %d (metric %.3f)"
+                          % (number + 1, s1, s2, s1_sent, s2_sent, metric))
+        elif metric < threshold:
+            misses.append("P1_LAST0 read %d gives metric %.3f below the decode threshold %.3f"
+                          % (number + 1, metric, threshold))
+    for number, word in enumerate(flags):
+        if not word & regs["ZB_P1_LAST1_VALID"] or not word & regs["ZB_P1_LAST1_OK"]:
+            misses.append("P1_LAST1 read %d (%08x) holds no passed result" % (number + 1, word))
+    report.append("P1 decodes: %s over %d reads, %d of %d P1_LAST1 reads with OK, target S1 %d S2 %d, "
+                  "metric %.3f or more and OK on every read: %s"
+                  % ("; ".join(shown), len(words),
+                     sum(1 for w in flags if w & regs["ZB_P1_LAST1_OK"] and w & regs["ZB_P1_LAST1_VALID"]),
+                     len(flags), s1_sent, s2_sent, threshold, "ok" if not misses else "MISS"))
+    if misses:
+        raise Miss("; ".join(misses))
+
+
+# =============================================================================
+# First frame after acquisition against a later frame
+# =============================================================================
+
+
+def llr_signs(checker, frame, sym_idx, cells, margin=1.0):
+    """(cells compared, cells with a wrong sure LLR sign) against the float model."""
+    row = checker.expected_symbol(frame, sym_idx)[0]
+    llr_ref = checker.model["llr%d" % frame][row[3]:row[3] + row[4]]
+    compared = wrong = 0
+    for index, cell in enumerate(cells[:len(llr_ref)]):
+        if cell[0][2]["cell_form"] or cell[0][2]["erased"]:
+            continue
+        values = []
+        for beat in cell:
+            values += [beat[0], beat[1]]
+        ref = llr_ref[index]
+        ref = ref[~np.isnan(ref)]
+        got = np.array(values[:len(ref)], dtype=float)
+        sure = np.abs(ref) >= margin
+        if np.any(sure):
+            compared += 1
+            wrong += int(not np.all(np.sign(got[sure]) == np.sign(ref[sure])))
+    return compared, wrong
+
+
+def history_entries(checker, shift, found):
+    """MER history entries logged by the host, by (frame, symbol), in dB."""
+    from .cases import read_header
+    from .check_track import read_values
+    regs = read_header()
+    depth = regs["ZB_MER_HIST_DEPTH"]
+    history = range(regs["ZB_REG_MER_HIST0"], regs["ZB_REG_MER_HIST0"] + 4 * depth, 4)
+    entries = {}
+    for addr, word, _ in read_values(checker.outdir):
+        if addr not in history:
+            continue
+        sym = (word & regs["ZB_MER_SYM_MASK"]) >> regs["ZB_MER_SYM_SHIFT"]
+        low_bits = (word & regs["ZB_MER_FRAME_MASK"]) >> regs["ZB_MER_FRAME_SHIFT"]
+        frames = [f for f in range(len(checker.frames)) if (f - shift) & 15 == low_bits and (f, sym) in found]
+        if len(frames) == 1:
+            entries[(frames[0], sym)] = (word & regs["ZB_MER_VALUE_MASK"]) / 256.0
+    return entries
+
+
+def first_frame(checker, outdir, report):
+    """Symbols of the first frame after acquisition against the same symbols
+    of a later frame, in LLR signs and in the MER history.
+
+    Each named symbol of the first frame must leave no more cells with a
+    wrong LLR sign (against the float model) than the same symbol of the
+    later frame plus a slack share of its cells, and its MER entry must lie
+    within a margin of the entry of the later frame.
+    """
+    from .check_acq import delivered
+    spec = checker.check["first_frame"]
+    first = spec.get("frame", 1)
+    later = spec.get("later", first + 1)
+    slack = spec.get("slack", 0.005)
+    margin = spec.get("mer_margin", 1.0)
+    found, shift = delivered(checker, outdir)
+    symbols = spec.get("symbols")
+    if symbols is None:
+        symbols = [int(r[2]) for r in checker.table[checker.table[:, 0] == first]]
+    entries = history_entries(checker, shift, found) if spec.get("mer", True) else {}
+    misses = []
+    rows = []
+    for sym in symbols:
+        for frame in (first, later):
+            if (frame, sym) not in found:
+                misses.append("frame %d symbol %d not delivered" % (frame, sym))
+        if (first, sym) not in found or (later, sym) not in found:
+            continue
+        count, wrong = llr_signs(checker, first, sym, found[(first, sym)])
+        _, wrong_later = llr_signs(checker, later, sym, found[(later, sym)])
+        line = "symbol %d: %d of %d cells wrong against %d" % (sym, wrong, count, wrong_later)
+        if count and wrong > wrong_later + slack * count:
+            misses.append("frame %d symbol %d leaves %d of %d cells with a wrong LLR sign, frame %d %d"
+                          % (first, sym, wrong, count, later, wrong_later))
+        if spec.get("mer", True):
+            got = entries.get((first, sym))
+            want = entries.get((later, sym))
+            if got is None or want is None:
+                misses.append("no MER history entry of frame %d or %d symbol %d logged" % (first, later, sym))
+            else:
+                line += ", MER %.2f dB against %.2f dB" % (got, want)
+                if got < want - margin:
+                    misses.append("frame %d symbol %d MER %.2f dB is more than %.2f dB below frame %d (%.2f dB)"
+                                  % (first, sym, got, margin, later, want))
+        rows.append(line)
+    report.append("frame %d against frame %d, %s, target at most %.3f of the cells more with a wrong sign and "
+                  "MER within %.2f dB: %s"
+                  % (first, later, "; ".join(rows), slack, margin, "ok" if not misses else "MISS"))
+    if misses:
+        raise Miss("%d misses, first %s" % (len(misses), "; ".join(misses[:3])))
+
+
+# =============================================================================
 # Entry
 # =============================================================================
 
@@ -162,6 +310,10 @@ def run(checker, outdir, failure):
         steps.append(frame_index)
     if "p1_timing" in checker.check:
         steps.append(p1_timing)
+    if "p1_decode" in checker.check:
+        steps.append(p1_decode)
+    if "first_frame" in checker.check:
+        steps.append(first_frame)
     for step in steps:
         try:
             step(checker, outdir, checker.report)
