@@ -198,7 +198,7 @@ def p1_decode(checker, outdir, report):
                      sum(1 for w in flags if w & regs["ZB_P1_LAST1_OK"] and w & regs["ZB_P1_LAST1_VALID"]),
                      len(flags), s1_sent, s2_sent, threshold, "ok" if not misses else "MISS"))
     if misses:
-        raise Miss("; ".join(misses))
+        raise Miss("P1 decode: %d of %d reads wrong, first %s" % (len(misses), len(words) + len(flags), misses[0]))
 
 
 # =============================================================================
@@ -295,7 +295,9 @@ def first_frame(checker, outdir, report):
                   "MER within %.2f dB: %s"
                   % (first, later, "; ".join(rows), slack, margin, "ok" if not misses else "MISS"))
     if misses:
-        raise Miss("%d misses, first %s" % (len(misses), "; ".join(misses[:3])))
+        worse = len({miss.split(" leaves")[0].split(" MER")[0] for miss in misses})
+        raise Miss("first frame: %d of %d symbols of frame %d below frame %d, first %s"
+                   % (worse, len(symbols), first, later, misses[0]))
 
 
 # =============================================================================
