@@ -306,18 +306,30 @@ def first_frame(checker, outdir, report):
 
 
 def run(checker, outdir, failure):
-    """Checks of this file named in the case's check section."""
+    """Checks of this file named in the case's check section.
+
+    The frame index and P1 timing checks stop at the first miss. The P1
+    decode and first-frame checks run after them whatever they gave, so that
+    a run also shows which P1 failed and how its cells came out.
+    """
     steps = []
     if "frame_index" in checker.check:
         steps.append(frame_index)
     if "p1_timing" in checker.check:
         steps.append(p1_timing)
-    if "p1_decode" in checker.check:
-        steps.append(p1_decode)
-    if "first_frame" in checker.check:
-        steps.append(first_frame)
-    for step in steps:
-        try:
+    misses = []
+    try:
+        for step in steps:
             step(checker, outdir, checker.report)
-        except Miss as miss:
-            raise failure(str(miss))
+    except Miss as miss:
+        misses.append(str(miss))
+    for key, step in (("p1_decode", p1_decode), ("first_frame", first_frame)):
+        if key in checker.check:
+            try:
+                step(checker, outdir, checker.report)
+            except Exception as miss:
+                if type(miss).__name__ != "Miss":
+                    raise
+                misses.append(str(miss))
+    if misses:
+        raise failure("; ".join(misses))
