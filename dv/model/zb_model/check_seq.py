@@ -83,7 +83,8 @@ def frame_index(checker, outdir, report):
         if indices != {want[frame]}:
             raise Miss("cells of transmitted frame %d carry frame index %s, expected %d"
                        % (frame, sorted(indices), want[frame]))
-    missing = sorted(set(want) - set(seen))
+    # A frame listed under frame_index_optional may go without a matched symbol.
+    missing = sorted(set(want) - set(seen) - set(checker.check.get("frame_index_optional", [])))
     if missing:
         raise Miss("no delivered symbol of transmitted frame %d" % missing[0])
     report.append("frame index of delivered cells: transmitted frames %s carry %s as the frame "
