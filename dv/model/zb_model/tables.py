@@ -149,19 +149,36 @@ def sym_ref(length=4096):
     return prbs(length, (9, 5), 0x1A5)
 
 
-@_frozen
+# Continual pilot draw of the run, 0 for the team table
+CP_DRAW = 0
+
+
+def select_cp_draw(draw):
+    """Make every later CP table of the process the one of this draw."""
+    global CP_DRAW
+    CP_DRAW = int(draw)
+
+
 def cp_positions(size, ext=False, dx=None, dy=None):
+    return _cp_positions(size, ext, dx, dy, CP_DRAW)
+
+
+@_frozen
+def _cp_positions(size, ext, dx, dy, draw):
     """Continual pilot carriers, ascending.
 
     The base set has one position per stratum, off multiples of 3, so it
     never meets a scattered, edge or P2 pilot. For a pilot geometry a few
     positions are added on scattered carriers so that every data symbol has
     the same number of data cells, whatever its phase in the Dy period. The
-    bank cell counts hold one value per data symbol, which needs this.
+    bank cell counts hold one value per data symbol, which needs this. A
+    draw other than 0 places the same number of pilots by the same rule from
+    another seed.
     """
     k_total = carriers(size, ext)
     count = int(round(0.015 * k_total))
-    rng = np.random.default_rng(SEED + 16 + 2 * fft_n(size).bit_length() + int(ext))
+    seed = SEED + 16 + 2 * fft_n(size).bit_length() + int(ext)
+    rng = np.random.default_rng([seed, draw] if draw else seed)
     bounds = np.linspace(1, k_total - 1, count + 1).astype(int)
     positions = set()
     for low, high in zip(bounds[:-1], bounds[1:]):
