@@ -469,6 +469,7 @@ def status_step(host, step):
 
 def frame_configs(case):
     tables.select_cp_draw(case.get("tables", {}).get("cp_draw", 0))
+    tables.select_p1_map(case.get("tables", {}).get("p1_map", 0))
     base = dict(case.get("frame", {}))
     count = case.get("frames", 1)
     configs = []

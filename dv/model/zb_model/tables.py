@@ -79,9 +79,31 @@ def _walsh(order):
 # -----------------------------------------------------------------------------
 
 
-@_frozen
+# P1 carrier map of the run, 0 for the team table
+P1_MAP = 0
+P1_RUN = (1, 6)
+P1_GAP = (1, 6)
+
+
+def select_p1_map(draw):
+    """Make every later P1 table of the process the one of this draw."""
+    global P1_MAP
+    P1_MAP = int(draw)
+
+
 def p1_cds():
     """Active flag per P1 carrier k = 0..852, 384 set."""
+    return _p1_cds(P1_MAP)
+
+
+def p1_mss():
+    return _p1_mss(P1_MAP)
+
+
+@_frozen
+def _p1_cds(draw):
+    if draw:
+        return _p1_runs(draw)
     rng = np.random.default_rng(SEED + 1)
     active = np.zeros(P1_CARRIERS, dtype=np.uint8)
 
@@ -92,8 +114,33 @@ def p1_cds():
     return active
 
 
+def _p1_runs(draw):
+    """Active carriers in runs of P1_RUN adjacent carriers with gaps of P1_GAP,
+    the whole pattern placed at random in the band."""
+    rng = np.random.default_rng(draw)
+    while True:
+        runs = []
+        while sum(runs) < P1_ACTIVE:
+            runs.append(int(rng.integers(P1_RUN[0], P1_RUN[1] + 1)))
+        runs[-1] -= sum(runs) - P1_ACTIVE
+        if runs[-1] < P1_RUN[0]:
+            continue
+        gaps = rng.integers(P1_GAP[0], P1_GAP[1] + 1, len(runs) - 1)
+        span = P1_ACTIVE + int(gaps.sum())
+        if span <= P1_CARRIERS:
+            break
+    active = np.zeros(P1_CARRIERS, dtype=np.uint8)
+    k = int(rng.integers(0, P1_CARRIERS - span + 1))
+    for run, gap in zip(runs, list(gaps) + [0]):
+        active[k:k + run] = 1
+        k += run + int(gap)
+    return active
+
+
 @_frozen
-def p1_mss():
+def _p1_mss(draw):
+    if draw:
+        return np.random.default_rng(draw + 1000).integers(0, 2, P1_ACTIVE).astype(np.uint8)
     rng = np.random.default_rng(SEED + 2)
     return rng.integers(0, 2, P1_ACTIVE, dtype=np.uint8)
 
