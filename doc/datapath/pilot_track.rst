@@ -510,10 +510,10 @@ has one, whether or not it is adjacent. The gate of an update is set when
 any of the following holds:
 
 - The sum of the symbol is not coherent.
-- The integer check holds a slip at the newest record or at the update
+- The integer check holds a slip at the newest decision or at the update
   (section 7.4): its last checked symbol had a winner other than 0, a step
   is pending, or its symbols are muted.
-- The integer check held a slip at the record before the newest one, so
+- The integer check held a slip at the decision before the newest one, so
   the symbol after the last slipped one, whose sum pairs it with that
   symbol, is also gated.
 
@@ -538,13 +538,12 @@ and the checkpoints then take the held values. The restored values reach
 the NCO and the resampler at the next tick, as any change of C and R does
 (6.1, 6.2). The decision that restores also sets the gate, because the
 integer check then holds a slip, so a late update of a differential symbol
-is dropped when the decision made at the record of the next symbol restores
-a checkpoint.
+is dropped when the decision of the next symbol restores a checkpoint.
 
 A slip in the middle of a symbol moves its pilots for part of it, so its
-integer check still reads winner 0 and its sum can still pass the coherence
+integer check can still read winner 0 and its sum can still pass the coherence
 test, while its phase step and slope are already wrong. The next symbol is the first to read the
-slip, and its decision comes in the clock of its record, before its own
+slip, and its decision comes after its record and before its own
 errors. The restore at that decision removes the update of the part-slipped
 symbol. Until then the update steers the NCO and the resampler from the
 tick after it to the tick after the decision, which is one slot without
@@ -564,63 +563,153 @@ already removed.
 A carrier offset of a whole data carrier, left over from a P1 integer search
 on a carrier boundary or from a large drift, moves every pilot by one or more
 carriers. The common phase cannot see it, because the CP sum then compares
-data cells. The check compares the amplitude at the CP positions of each
-data symbol with the amplitude one and two carriers to either side, where the
-boosted CPs land after such a slip, and corrects the NCO when a shift other
-than 0 wins in two adjacent symbols.
+data cells. The check pairs each data symbol with the symbol before it and
+forms differential sums over the CP list, in which the beats at each CP
+position and at one and two carriers to either side are multiplied by the
+conjugate of stored beats of the previous symbol. At the shift where the
+pilots sit, the pilot terms add with the common phase step whatever the
+channel gain at each CP, while data terms add with random phases. An offset
+that has lasted since the previous symbol shows as a coherent sum against
+the same shift of the previous symbol, and a slip between the two symbols as
+a coherent sum against the CP positions of the previous symbol. The check
+corrects the NCO when a shift other than 0 wins in two adjacent symbols.
 
-7.2 Amplitude Sums
-------------------
+Because the decision rests on the phase agreement of the terms and not on
+the power at each position, the nulls of a channel whose echoes lie inside
+the guard cannot make a shift other than 0 win while the pilots stay on their
+list positions.
 
-For every tapped beat the amplitude below is formed once (17 bits unsigned,
-``|-32768| = 32768``), and its power ``p = (a a) >> 8`` (26 bits unsigned)
-is shared by the five sums:
+7.2 Shift Sums
+--------------
 
-``a = max(|re|, |im|) + (min(|re|, |im|) >> 1)``
+Let beat ``k`` be the ``k``-th beat of a symbol (from 0) and ``k_j`` the
+j-th beat whose tag has ``cont`` set (CP j). The check works on every beat
+with its 4 LSBs dropped (``re >>> 4``, ``im >>> 4``, 12 bits signed). The carrier stream holds
+every active carrier in ascending order, so beat positions are carrier
+indices. A symbol is paired when the symbol that passed the tap before it
+ended with an ``eos`` beat, had at least one ``cont`` tag, uses the same
+``bank`` and has a ``seq`` one less (modulo 256).
 
-Powers are summed rather than amplitudes because a CP can have a boosted
-scattered pilot (4/3 against the CP's 3/2) two carriers away, which a slip
-of that size moves onto the CP position. With 13 to 15 CPs in a 1K symbol
-and 64QAM data, amplitude sums then miss a slip in one to four symbols of
-a hundred at the 1.25 margin of section 7.3, and power sums widen the
-ratio of the CP to such a pilot from 1.13 to 1.27.
+The store keeps, for every CP j of the latest symbol, the quadrant of the
+beats ``k_j - 2`` to ``k_j + 2`` in one word of 10 bits (1,024 words). The
+quadrant of a beat Y is the pair of sign bits ``(Y.re < 0, Y.im < 0)``, and
+a position outside the symbol stores an arbitrary pair that is never used.
+Word j is read when the tag of CP j arrives and written when beat
+``k_j + 2`` has been taken. The words of CPs on the last two beats of a
+symbol are written in the two clocks after its ``eos`` beat. A CP list must
+hold at least three entries, so that no word is read in the clock in which
+it is written.
 
-Let beat ``k`` be the ``k``-th beat of a symbol (from 0). For every beat
-``k`` whose tag has ``cont`` set, and for ``s = -2 .. 2``, the power of
-beat ``k + s`` of the same symbol is added to ``A(s)``. A position before
-the first beat or after the ``eos`` beat of the symbol adds nothing. The
-carrier stream holds every active carrier in ascending order, so beat
-positions are carrier indices. The five sums are exact in 36 bits unsigned
-and start from 0 in every symbol. A CP may be a neighbour of another CP, and
-its power then enters both sums.
+The term of a beat X against a stored quadrant ``(qr, qi)``, with
+``u = 1 - 2 qr`` and ``v = 1 - 2 qi``, is exact in 14 bits signed::
+
+   t.re = u X.re + v X.im
+   t.im = u X.im - v X.re
+
+It is X times the conjugate of the corner ``u + j v``. For a paired symbol,
+X the beats of the symbol and Y those of the previous symbol, the sums below
+are formed for every CP j, with s from -2 to +2 and ``k = k_j + s`` inside
+the symbol:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Sum
+     - Term added for CP j
+     - Shift
+   * - S
+     - ``t(X[k_j], quadrant of Y[k_j])``
+     - 0 (the CP sum)
+   * - D(s)
+     - ``t(X[k], quadrant of Y[k])``
+     - s other than 0, an offset held in both symbols
+   * - E(s)
+     - ``t(X[k], quadrant of Y[k_j])``
+     - s other than 0, a slip between the two symbols
+   * - L(s)
+     - ``a(X[k])`` with a() of 4.2
+     - level of shift s, s from -2 to +2
+
+S, D(s) and E(s) are exact in 24 bits signed per component, and L(s) in 22
+bits unsigned. All start from 0 in every symbol, and a position before the
+first beat or after the ``eos`` beat adds nothing. A CP may be a neighbour of
+another CP, and a beat then enters the sums of both. The pilot sign product
+of section 4.3 is common to every term and the decision uses magnitudes
+only, so no sum is negated. The magnitude of a sum z is
+``m(z) = max(|z.re|, |z.im|) + (min(|z.re|, |z.im|) >> 1)``.
 
 7.3 Decision
 ------------
 
-A symbol with at least one ``cont`` tag is checked unless it is muted
-(7.4). Its decision w is found by one comparator in five steps, in the
-order ``s = 0, -1, +1, -2, +2``. w starts at 0, and a later shift replaces
-w when its sum is strictly larger than ``A(w)``. A winner other than 0 must
-then also pass the margin ``A(w) > A(0) + (A(0) >> 2)`` and the floor
-``A(w) >= P >> 1``, otherwise w is 0. P is ``A(0)`` of the newest checked
-symbol whose slope (5.4) came from a coherent sum (6.5), and 0 after reset.
+A paired symbol with at least one ``cont`` tag is checked unless it is muted
+(7.4). One comparator reads the sums in the order S, E(-1), D(-1), E(+1),
+D(+1), E(-2), D(-2), E(+2), D(+2), one per clock. Of the eight shift sums
+the first is kept, and a later one replaces it when its magnitude is
+strictly larger. With w the shift of the sum kept and M its magnitude, w
+stands when all of the following hold, and otherwise w is 0:
 
-The floor keeps symbols of noise from declaring a slip. Inside a fade the
-five sums of a symbol hold noise alone and compare only with each other,
-so the margin alone passed a winner other than 0 in many noise symbols,
-and two in a row with the same winner stepped the NCO by whole carriers.
-A symbol that has really slipped keeps its pilot power at the shifted
-positions, about P.
+- the sum is coherent, ``M >= L(w)`` with ``L(w) != 0``,
+- the level passes the floor, ``L(w) >= P >> 1``,
+- the CP sum does not hold the pilots in place. It holds them when
+  ``m(S) >= L(0)``, ``L(0) != 0`` and ``4 m(S) >= M``.
+
+P is L(0) of the newest checked symbol whose slope (5.4) came from a
+coherent sum (6.5) while the check held no slip (6.5), and 0 after reset.
+
+A term has the amplitude of X times the square root of 2, so a sum of terms
+at one angle reads 1.26 to 1.58 times its level. The quadrant of a stored
+beat lies up to 45 degrees from its angle, which lowers a pilot sum to about
+0.9 of that when the channel phase differs from CP to CP, and at the worst
+alignment to 0.89 of its level. A sum of J data terms at random phases reads
+about the square root of 1/J of its level. The CP sum of a symbol whose
+pilots sit on their positions is therefore coherent under any channel, and a
+shift sum of data passes its own test rarely. The factor of four lets a
+moved symbol win when neighbouring CPs give its CP sum a few coherent terms
+at a low level.
+
+The floor keeps symbols of noise from declaring a slip. Inside a fade every
+sum of a symbol holds noise alone, and a symbol that has really slipped
+keeps its pilot level at the shifted positions, about P. The reference is
+not taken while a slip is held, because neighbouring CPs can make the CP sum
+of a moved symbol coherent at a low level.
 
 A slip is declared when a checked symbol with ``w != 0`` is adjacent (6.3)
 to the previous symbol, and that symbol was checked with the same w. The
 check then starts again, so a third symbol with the same w needs a fourth
 one. A symbol that is not checked, or not adjacent, starts the history
-afresh.
+afresh. A slip between symbols n - 1 and n wins at n through E(w) and at
+n + 1 through D(w), so it is declared at the second symbol that holds the
+moved pilots. An offset present from the first paired symbol on is declared
+at the second checked symbol.
 
-On a slip ``stat_o.int_slip`` is high for one clock, at most 16 clocks after
-the ``eos`` beat of the second symbol, and ``stat_o.int_off`` takes w (data
+On a slip ``stat_o.int_slip`` is high for one clock, 14 clocks after the
+``eos`` beat of the second symbol, and ``stat_o.int_off`` takes w (data
 carriers, signed 8 bits) in the same clock and holds it. Both reset to 0.
+The decision of a symbol falls after its record (6.5) and before its loop
+update.
+
+The model of the check was run on 7,500 runs of 1K symbols, each with 8,
+14 or 25 CPs at random positions, pilots at 4/3, QPSK or 64QAM data and 15,
+25 or 35 dB SNR. The channel holds a 0 dB echo at 0 to 256 samples and, in
+half of the runs, a third path of up to 0 dB in the same span. Each run holds
+ten unmoved symbols and then two symbols moved by +1, -1, +2 or -2 carriers.
+The results are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Result
+     - Count
+   * - Unmoved pairs with w other than 0
+     - 1 of 67,500
+   * - Slips declared on unmoved symbols
+     - 0
+   * - Moved symbols with the right w
+     - 14,785 of 15,000
+   * - Slips declared at the second moved symbol
+     - 7,292 of 7,500
 
 7.4 Correction and Muting
 -------------------------
@@ -635,10 +724,12 @@ From the pulse on, every symbol is muted until the step has been applied and
 a symbol arrives whose ``seq`` minus the ``seq`` of the descriptor of the
 applying tick, read as signed 8 bits, is 0 or more. That symbol and all
 later ones are derotated with the corrected word, because the window of a
-slot starts after the tick that applies the step. Whether a symbol is muted
-is decided in the clock after its ``eos`` beat. A symbol cut short by a
-marker has no ``eos`` beat and no decision, and the next ``sos`` beat
-starts new sums.
+slot starts after the tick that applies the step. The first of them is
+paired with a symbol whose pilots are still moved, so its sums compare
+moved pilots with unmoved ones and pass their tests as rarely as sums of
+data. Whether a symbol is muted is decided at its decision. A symbol cut short by a marker has no
+``eos`` beat and no decision, the next symbol is not paired, and its
+``sos`` beat starts new sums.
 
 While ``cfg_i.hold_loops`` is 1, a slip is still declared and reported, but
 no step becomes pending and nothing is muted, so the NCO word stays bit-true
@@ -667,8 +758,8 @@ The unit checks the properties below with concurrent assertions.
      - No sum enters the CORDIC while the halves of a CP sum are fed
    * - ``hold_moves_carrier``
      - C does not change in the clock after ``cfg_i.hold_loops`` is 1
-   * - ``retract_at_record``
-     - A decision with a winner other than 0 falls in the clock of a record
+   * - ``retract_after_record``
+     - The decision of a symbol of the integer check follows its record
    * - ``update_after_restore``
      - No loop update is made after a restore until the next record
    * - ``cordic_overlap``
@@ -681,6 +772,10 @@ The unit checks the properties below with concurrent assertions.
      - No symbol ends while the decision of the previous one runs
    * - ``slip_at_tick``
      - A slip step is added to the NCO word only in the clock of a tick
+   * - ``store_same_word``
+     - The shift store is never read and written at one word in one clock
+   * - ``flush_clash``
+     - The words of the last CPs of a symbol never meet another store write
 
 9 Unit Test
 ===========
@@ -759,22 +854,24 @@ symbols that the test moves by whole carriers. The results of
    * - Loops held again, carrier offset 90,000
      - Word and ratio unchanged
 
-The integer part sends 22 1K data symbols with 14 CPs at 1.5 times the
-data amplitude, built by ``dv/window/gen_track_vectors.py``, where the
-whole symbol is moved by 0, +1, -1 or -2 carriers. The five sums of every
-symbol, each slip and its offset are compared with the NumPy model of
-section 7, and so is the movement of the integer term of the NCO word. The
-model moves two symbols after the first slip by one carrier, as the FFT
-still holds them, and these symbols are muted. A slip of -2 is declared
-with ``cfg_i.hold_loops`` set and must leave the word alone, and a pair of
-shifted symbols with a gap in ``sym_idx`` must not slip. The last five
-symbols put a scattered pilot at 4/3 two carriers above every CP and then
-slip by -2, so that the pilot lands on the CP position. With amplitude sums
-that pilot stays within the margin of the CP and the slip is missed, and
-with the power sums of section 7.2 it is declared at the second slipped
-symbol. The run declares the five slips of the model, and the integer term
-takes the three applied steps of +1, +1 and -2 times 2^22, as the model
-gives.
+The integer part sends runs of 1K data symbols built by
+``dv/window/gen_int_vectors.py``, 600 symbols in all, each run with its own
+list of 14 CPs, pilots at 4/3 and 16QAM data. The winner other than 0 and
+the slip of every symbol, the offset of each slip and the movement of the
+integer term of the NCO word are compared with the NumPy model of section
+7. The first run has a flat channel at 25 dB and CPs on the first and last
+two carriers. It slips by +1 and, after the correction, by -1, both declared
+at the second moved symbol and removed at the next tick. Two symbols still
+moved after each slip are muted. A slip of -2 follows with
+``cfg_i.hold_loops`` set, which is declared twice and leaves the word alone,
+and a pair of shifted symbols with a gap in ``sym_idx`` must not slip. The
+other 41 runs have a 0 dB echo at 188 samples with a new echo phase at 35
+dB, eight unmoved symbols and then a slip of +1, -1, +2 or -2 in turn, which
+must be declared at the second moved symbol and removed. The generator
+fails if the model declares a slip on an unmoved symbol or misses one of
+the slips. On the power sums that the check used before, the same vectors
+gave winners on unmoved symbols under the echo and slips that the model does
+not declare.
 
 The last part was also run once by hand against the RTL without the
 adjacency rule, and it failed at each of the three chained symbols that are
@@ -782,5 +879,5 @@ not adjacent. With the coherence term taken out of the gate by hand, the
 fade part failed at the tick after the first noise symbol and at every
 later one, and with the floor of 4.2 taken out it failed at the third
 noise symbol, whose sum of noise against noise read as coherent. With the
-floor of 7.3 tied to 0 by hand, the fade on every carrier failed, because a
-noise symbol took a winner other than 0 and restored a checkpoint.
+floor of 7.3 tied to 0 by hand, the loop part failed 154 checks, among
+them every tick of the fade on every carrier.

@@ -38,9 +38,10 @@ module zb_int_check
 
   localparam int CpMax = 1024;
   localparam int CpIdxW = $clog2(CpMax);
-  localparam int AmpW = FdW;
-  localparam int TermW = FdW + 2;
-  localparam int SumW = TermW + CpIdxW;
+  localparam int BeatW = FdW - CpBeatDrop;
+  localparam int AmpW = BeatW;
+  localparam int PairW = BeatW + 1;
+  localparam int SumW = PairW + CpIdxW + 1;
   localparam int MagW = SumW;
   localparam int NormW = CpLevelW;
   localparam int Span = 5;
@@ -49,35 +50,16 @@ module zb_int_check
   localparam int OffW = 8;
 
   typedef struct packed {
-    logic signed [TermW-1:0] re;
-    logic signed [TermW-1:0] im;
-  } term_t;
-
-  typedef struct packed {
     logic signed [SumW-1:0] re;
     logic signed [SumW-1:0] im;
   } sum_t;
 
-  // Beat times the conjugate of the quadrant of a stored beat, whose sign
-  // bits are {im, re}
-  function automatic term_t sign_term(input logic signed [FdW-1:0] re,
-                                      input logic signed [FdW-1:0] im, input logic [1:0] quad);
-    logic signed [TermW-1:0] x_re;
-    logic signed [TermW-1:0] x_im;
-    term_t                   t;
-    x_re = TermW'(re);
-    x_im = TermW'(im);
-    t.re = (quad[0] ? -x_re : x_re) + (quad[1] ? -x_im : x_im);
-    t.im = (quad[0] ? -x_im : x_im) + (quad[1] ? x_re : -x_re);
-    return t;
-  endfunction
-
-  function automatic logic [AmpW-1:0] amplitude(input logic signed [FdW-1:0] re,
-                                                input logic signed [FdW-1:0] im);
-    logic [FdW-1:0] abs_re;
-    logic [FdW-1:0] abs_im;
-    abs_re = re[FdW-1] ? unsigned'(-re) : unsigned'(re);
-    abs_im = im[FdW-1] ? unsigned'(-im) : unsigned'(im);
+  function automatic logic [AmpW-1:0] amplitude(input logic signed [BeatW-1:0] re,
+                                                input logic signed [BeatW-1:0] im);
+    logic [BeatW-1:0] abs_re;
+    logic [BeatW-1:0] abs_im;
+    abs_re = re[BeatW-1] ? unsigned'(-re) : unsigned'(re);
+    abs_im = im[BeatW-1] ? unsigned'(-im) : unsigned'(im);
     return (abs_re >= abs_im) ? abs_re + (abs_im >> 1) : abs_im + (abs_re >> 1);
   endfunction
 
@@ -232,8 +214,8 @@ module zb_int_check
   logic                      t2_eos_q;
   logic                      t2_cp_q;
   logic         [CpIdxW-1:0] t2_idx_q;
-  logic signed  [   FdW-1:0] t2_re_q;
-  logic signed  [   FdW-1:0] t2_im_q;
+  logic signed  [ BeatW-1:0] t2_re_q;
+  logic signed  [ BeatW-1:0] t2_im_q;
   logic                      t2_paired_q;
   logic                      t2_adjacent_q;
   logic                      t2_sym_cp_q;
@@ -254,8 +236,8 @@ module zb_int_check
       t2_eos_q      <= t1_eos_q;
       t2_cp_q       <= tag_i.cont;
       t2_idx_q      <= idx;
-      t2_re_q       <= t1_re_q;
-      t2_im_q       <= t1_im_q;
+      t2_re_q       <= BeatW'(t1_re_q >>> CpBeatDrop);
+      t2_im_q       <= BeatW'(t1_im_q >>> CpBeatDrop);
       t2_paired_q   <= sos ? paired : cur_paired_q;
       t2_adjacent_q <= sos ? adjacent : cur_adjacent_q;
       t2_sym_cp_q   <= sym_cp;
@@ -266,15 +248,15 @@ module zb_int_check
 
   // Entry 1 is the beat before the current one and entry 2 the beat before
   // that. A new symbol clears them, so shifts before its first beat add 0.
-  logic signed [   FdW-1:0] x_re       [       3];
-  logic signed [   FdW-1:0] x_im       [       3];
+  logic signed [ BeatW-1:0] x_re       [       3];
+  logic signed [ BeatW-1:0] x_im       [       3];
   logic        [  AmpW-1:0] x_amp      [       3];
   logic                     x_cp       [       3];
   logic        [CpIdxW-1:0] x_idx      [       3];
   logic        [ WordW-1:0] x_word     [       3];
   logic        [       1:0] quad       [    Span];
-  logic signed [   FdW-1:0] hist_re_q  [     1:2];
-  logic signed [   FdW-1:0] hist_im_q  [     1:2];
+  logic signed [ BeatW-1:0] hist_re_q  [     1:2];
+  logic signed [ BeatW-1:0] hist_im_q  [     1:2];
   logic        [  AmpW-1:0] hist_amp_q [     1:2];
   logic                     hist_cp_q  [     1:2];
   logic        [CpIdxW-1:0] hist_idx_q [     1:2];
@@ -287,7 +269,7 @@ module zb_int_check
   assign x_cp[0]   = t2_cp_q;
   assign x_idx[0]  = t2_idx_q;
   assign x_word[0] = store_rdata;
-  assign quad[0]   = {t2_im_q[FdW-1], t2_re_q[FdW-1]};
+  assign quad[0]   = {t2_im_q[BeatW-1], t2_re_q[BeatW-1]};
 
   for (genvar h = 1; h <= 2; h++) begin : g_hist
     assign x_re[h]   = t2_sos_q ? '0 : hist_re_q[h];
@@ -386,39 +368,63 @@ module zb_int_check
   // the amplitude sum of the current beats at the shifted positions.
   localparam int NumLevels = 5;
 
-  term_t             term     [  NumCand];
-  logic              term_en  [  NumCand];
-  logic  [ AmpW-1:0] level_add[NumLevels];
-  logic              level_en [NumLevels];
-  sum_t              sum_q    [  NumCand];
-  sum_t              final_q  [  NumCand];
-  logic  [NormW-1:0] level_q  [NumLevels];
-  logic  [NormW-1:0] lfinal_q [NumLevels];
+  logic signed [PairW-1:0] pair_sum [        3];
+  logic signed [PairW-1:0] pair_diff[        3];
+  logic        [      1:0] term_beat[  NumCand];
+  logic        [      1:0] term_quad[  NumCand];
+  logic                    term_en  [  NumCand];
+  logic        [ AmpW-1:0] level_add[NumLevels];
+  logic                    level_en [NumLevels];
+  sum_t                    sum_q    [  NumCand];
+  sum_t                    final_q  [  NumCand];
+  logic        [NormW-1:0] level_q  [NumLevels];
+  logic        [NormW-1:0] lfinal_q [NumLevels];
+  logic                    restart;
+  logic                    close;
 
   // quadrant at offset m of a word, m = shift + 2
   function automatic logic [1:0] word_quad(input logic [WordW-1:0] word, input int m);
     return word[2*(Span-1-m)+:2];
   endfunction
 
-  assign term[0] = sign_term(x_re[0], x_im[0], word_quad(x_word[0], 2));
-  assign term[1] = sign_term(x_re[1], x_im[1], word_quad(x_word[0], 2));
-  assign term[2] = sign_term(x_re[1], x_im[1], word_quad(x_word[0], 1));
-  assign term[3] = sign_term(x_re[0], x_im[0], word_quad(x_word[1], 2));
-  assign term[4] = sign_term(x_re[0], x_im[0], word_quad(x_word[1], 3));
-  assign term[5] = sign_term(x_re[2], x_im[2], word_quad(x_word[0], 2));
-  assign term[6] = sign_term(x_re[2], x_im[2], word_quad(x_word[0], 0));
-  assign term[7] = sign_term(x_re[0], x_im[0], word_quad(x_word[2], 2));
-  assign term[8] = sign_term(x_re[0], x_im[0], word_quad(x_word[2], 4));
+  assign restart = t2_valid_q && t2_sos_q;
+  assign close   = t2_valid_q && t2_eos_q;
 
-  assign term_en[0] = x_cp[0];
-  assign term_en[1] = x_cp[0];
-  assign term_en[2] = x_cp[0];
-  assign term_en[3] = x_cp[1];
-  assign term_en[4] = x_cp[1];
-  assign term_en[5] = x_cp[0];
-  assign term_en[6] = x_cp[0];
-  assign term_en[7] = x_cp[2];
-  assign term_en[8] = x_cp[2];
+  // A term is the beat times the conjugate of the quadrant corner u + jv,
+  // which takes re + im or re - im, negated, for either component.
+  for (genvar h = 0; h < 3; h++) begin : g_pair
+    assign pair_sum[h]  = PairW'(x_re[h]) + PairW'(x_im[h]);
+    assign pair_diff[h] = PairW'(x_re[h]) - PairW'(x_im[h]);
+  end
+
+  assign term_beat[0] = 2'd0;
+  assign term_quad[0] = word_quad(x_word[0], 2);
+  assign term_beat[1] = 2'd1;
+  assign term_quad[1] = word_quad(x_word[0], 2);
+  assign term_beat[2] = 2'd1;
+  assign term_quad[2] = word_quad(x_word[0], 1);
+  assign term_beat[3] = 2'd0;
+  assign term_quad[3] = word_quad(x_word[1], 2);
+  assign term_beat[4] = 2'd0;
+  assign term_quad[4] = word_quad(x_word[1], 3);
+  assign term_beat[5] = 2'd2;
+  assign term_quad[5] = word_quad(x_word[0], 2);
+  assign term_beat[6] = 2'd2;
+  assign term_quad[6] = word_quad(x_word[0], 0);
+  assign term_beat[7] = 2'd0;
+  assign term_quad[7] = word_quad(x_word[2], 2);
+  assign term_beat[8] = 2'd0;
+  assign term_quad[8] = word_quad(x_word[2], 4);
+
+  assign term_en[0]   = t2_valid_q && x_cp[0];
+  assign term_en[1]   = t2_valid_q && x_cp[0];
+  assign term_en[2]   = t2_valid_q && x_cp[0];
+  assign term_en[3]   = t2_valid_q && x_cp[1];
+  assign term_en[4]   = t2_valid_q && x_cp[1];
+  assign term_en[5]   = t2_valid_q && x_cp[0];
+  assign term_en[6]   = t2_valid_q && x_cp[0];
+  assign term_en[7]   = t2_valid_q && x_cp[2];
+  assign term_en[8]   = t2_valid_q && x_cp[2];
 
   // levels in the order -2, -1, 0, +1, +2
   assign level_add[0] = x_amp[2];
@@ -426,27 +432,41 @@ module zb_int_check
   assign level_add[2] = x_amp[0];
   assign level_add[3] = x_amp[0];
   assign level_add[4] = x_amp[0];
-  assign level_en[0] = x_cp[0];
-  assign level_en[1] = x_cp[0];
-  assign level_en[2] = x_cp[0];
-  assign level_en[3] = x_cp[1];
-  assign level_en[4] = x_cp[2];
+  assign level_en[0]  = t2_valid_q && x_cp[0];
+  assign level_en[1]  = t2_valid_q && x_cp[0];
+  assign level_en[2]  = t2_valid_q && x_cp[0];
+  assign level_en[3]  = t2_valid_q && x_cp[1];
+  assign level_en[4]  = t2_valid_q && x_cp[2];
 
+  // The sums take every clock, adding 0 while no term is enabled, so they
+  // need no hold multiplexer.
   for (genvar c = 0; c < NumCand; c++) begin : g_sum
-    sum_t base;
-    sum_t next;
+    logic                   same;
+    logic                   neg_re;
+    logic                   neg_im;
+    logic signed [SumW-1:0] val_re;
+    logic signed [SumW-1:0] val_im;
+    sum_t                   base;
+    sum_t                   next;
 
-    assign base    = t2_sos_q ? '0 : sum_q[c];
-    assign next.re = base.re + (term_en[c] ? SumW'(term[c].re) : '0);
-    assign next.im = base.im + (term_en[c] ? SumW'(term[c].im) : '0);
+    assign same = term_quad[c][0] == term_quad[c][1];
+    assign neg_re = term_en[c] && term_quad[c][0];
+    assign neg_im = term_en[c] && (term_quad[c][0] ^ same);
+    assign val_re = !term_en[c] ? '0 :
+        SumW'(same ? pair_sum[term_beat[c]] : pair_diff[term_beat[c]]);
+    assign val_im = !term_en[c] ? '0 :
+        SumW'(same ? pair_diff[term_beat[c]] : pair_sum[term_beat[c]]);
+    assign base = restart ? '0 : sum_q[c];
+    assign next.re = base.re + (val_re ^ {SumW{neg_re}}) + SumW'(neg_re);
+    assign next.im = base.im + (val_im ^ {SumW{neg_im}}) + SumW'(neg_im);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         sum_q[c]   <= '0;
         final_q[c] <= '0;
-      end else if (t2_valid_q) begin
+      end else begin
         sum_q[c] <= next;
-        if (t2_eos_q) begin
+        if (close) begin
           final_q[c] <= next;
         end
       end
@@ -456,15 +476,15 @@ module zb_int_check
   for (genvar l = 0; l < NumLevels; l++) begin : g_level
     logic [NormW-1:0] next;
 
-    assign next = (t2_sos_q ? '0 : level_q[l]) + (level_en[l] ? NormW'(level_add[l]) : '0);
+    assign next = (restart ? '0 : level_q[l]) + (level_en[l] ? NormW'(level_add[l]) : '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         level_q[l]  <= '0;
         lfinal_q[l] <= '0;
-      end else if (t2_valid_q) begin
+      end else begin
         level_q[l] <= next;
-        if (t2_eos_q) begin
+        if (close) begin
           lfinal_q[l] <= next;
         end
       end

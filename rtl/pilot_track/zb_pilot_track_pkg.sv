@@ -4,8 +4,10 @@
 
 package zb_pilot_track_pkg;
 
-  // CP amplitude sums of the integer check, exact for 1024 pilots
-  localparam int CpLevelW = zb_pkg::FdW + 10;
+  // beats of the integer check drop 4 LSBs, its amplitude sums are exact
+  // for 1024 pilots
+  localparam int CpBeatDrop = 4;
+  localparam int CpLevelW = zb_pkg::FdW - CpBeatDrop + 10;
 
   // how the common phase of a symbol is formed
   typedef enum logic [1:0] {

@@ -84,6 +84,7 @@ def nco_word(host_freq, frac_events, int_events):
 # Integer carrier check, section 7
 # =============================================================================
 SHIFTS = (-2, -1, 1, 2)
+BEAT_DROP = 4
 # shift and sum of each step of the decision after the CP sum
 ORDER = ((-1, "e"), (-1, "d"), (1, "e"), (1, "d"), (-2, "e"), (-2, "d"), (2, "e"), (2, "d"))
 
@@ -105,9 +106,14 @@ def int_sums(re, im, prev_re, prev_im, cp):
     """CP sum, shift sums against the previous symbol and levels (7.2).
 
     re, im are the beats of a symbol, prev_re, prev_im those of the symbol
-    before it, cp the CP positions in beats. Returns s, d, e and n, where d
-    and e are keyed by shift and n by shift including 0.
+    before it, cp the CP positions in beats. Every beat drops its 4 LSBs.
+    Returns s, d, e and n, where d and e are keyed by shift and n by shift
+    including 0.
     """
+    re = np.asarray(re, np.int64) >> BEAT_DROP
+    im = np.asarray(im, np.int64) >> BEAT_DROP
+    prev_re = np.asarray(prev_re, np.int64) >> BEAT_DROP
+    prev_im = np.asarray(prev_im, np.int64) >> BEAT_DROP
     size = len(re)
     s = [0, 0]
     d = {k: [0, 0] for k in SHIFTS}
