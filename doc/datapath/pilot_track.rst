@@ -542,9 +542,9 @@ is dropped when the decision of the next symbol restores a checkpoint.
 
 A slip in the middle of a symbol moves its pilots for part of it, so its
 integer check can still read winner 0 and its sum can still pass the coherence
-test, while its phase step and slope are already wrong. The next symbol is the first to read the
-slip, and its decision comes after its record and before its own
-errors. The restore at that decision removes the update of the part-slipped
+test, while its phase step and slope are already wrong. The next symbol is
+the first to read the slip, and its decision comes after its record and
+before its own errors. The restore at that decision removes the update of the part-slipped
 symbol. Until then the update steers the NCO and the resampler from the
 tick after it to the tick after the decision, which is one slot without
 sink backpressure and can be longer where backpressure delays the ``eos``
@@ -583,10 +583,10 @@ list positions.
 --------------
 
 Let beat ``k`` be the ``k``-th beat of a symbol (from 0) and ``k_j`` the
-j-th beat whose tag has ``cont`` set (CP j). The check works on every beat
-with its 4 LSBs dropped (``re >>> 4``, ``im >>> 4``, 12 bits signed). The carrier stream holds
-every active carrier in ascending order, so beat positions are carrier
-indices. A symbol is paired when the symbol that passed the tap before it
+j-th beat whose tag has ``cont`` set (CP j). The carrier stream holds every
+active carrier in ascending order, so beat positions are carrier indices.
+The check works on every beat with its 4 LSBs dropped (``re >>> 4`` and
+``im >>> 4``, 12 bits signed). A symbol is paired when the symbol that passed the tap before it
 ended with an ``eos`` beat, had at least one ``cont`` tag, uses the same
 ``bank`` and has a ``seq`` one less (modulo 256).
 
@@ -660,11 +660,12 @@ coherent sum (6.5) while the check held no slip (6.5), and 0 after reset.
 A term has the amplitude of X times the square root of 2, so a sum of terms
 at one angle reads 1.26 to 1.58 times its level. The quadrant of a stored
 beat lies up to 45 degrees from its angle, which lowers a pilot sum to about
-0.9 of that when the channel phase differs from CP to CP, and at the worst
-alignment to 0.89 of its level. A sum of J data terms at random phases reads
-about the square root of 1/J of its level. The CP sum of a symbol whose
-pilots sit on their positions is therefore coherent under any channel, and a
-shift sum of data passes its own test rarely. The factor of four lets a
+0.9 of that when the channel phase differs from CP to CP. At the worst, with
+the pilot angles split across a quadrant boundary, it reads 0.89 to 1.12 of
+its level. A sum of J data terms at random phases reads about the square
+root of 1/J of its level. The CP sum of a symbol whose pilots sit on their
+positions therefore reads as coherent in nearly every symbol under any
+channel, and a shift sum of data passes its own test rarely. The factor of four lets a
 moved symbol win when neighbouring CPs give its CP sum a few coherent terms
 at a low level.
 
@@ -727,9 +728,9 @@ later ones are derotated with the corrected word, because the window of a
 slot starts after the tick that applies the step. The first of them is
 paired with a symbol whose pilots are still moved, so its sums compare
 moved pilots with unmoved ones and pass their tests as rarely as sums of
-data. Whether a symbol is muted is decided at its decision. A symbol cut short by a marker has no
-``eos`` beat and no decision, the next symbol is not paired, and its
-``sos`` beat starts new sums.
+data. Whether a symbol is muted is decided at its decision. A symbol cut
+short by a marker has no ``eos`` beat and no decision, the next symbol is
+not paired, and its ``sos`` beat starts new sums.
 
 While ``cfg_i.hold_loops`` is 1, a slip is still declared and reported, but
 no step becomes pending and nothing is muted, so the NCO word stays bit-true
