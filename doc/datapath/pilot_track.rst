@@ -712,6 +712,11 @@ The results are given in the table below.
    * - Slips declared at the second moved symbol
      - 7,292 of 7,500
 
+The same runs at 8K with 88 CPs (150 runs) and at 32K with 250 CPs (40
+runs), with 64QAM at 25 dB and a 0 dB echo anywhere in a guard of 1/4, gave
+no winner other than 0 on an unmoved pair, and every slip was declared at
+the second moved symbol.
+
 7.4 Correction and Muting
 -------------------------
 
