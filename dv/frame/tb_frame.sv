@@ -227,6 +227,8 @@ module tb_frame;
   int n_eof = 0;
   int n_int = 0;
   int n_anchor = 0;
+  int n_frac = 0;
+  int n_frac_stray = 0;
   logic [31:0] last_anchor_end;
   logic last_anchor_keep;
   zb_fft_size_e last_anchor_fft;
@@ -255,6 +257,8 @@ module tb_frame;
       last_int_off = int_off;
     end
     if (tbl_wr_valid) tbl_seen.push_back(tbl_wr);
+    if (frac_en && p1_valid) n_frac++;
+    if (frac_en && !p1_valid) n_frac_stray++;
   end
 
   // ===========================================================================
@@ -1356,6 +1360,7 @@ module tb_frame;
     int eof_before;
     int drop_before;
     int acq_before;
+    int frac_before;
     logic [31:0] last_end;
     bank_prog_t b;
     zb_sym_desc_t d;
@@ -1368,12 +1373,12 @@ module tb_frame;
     clocks(4);
     expect_state(int'(FS_SEARCH), "run");
     check(search_en, "search_en low in SEARCH");
-    check(frac_en, "P1 fraction not taken in SEARCH");
     for (int i = 0; i < 5; i++) p1_send(3'($urandom_range(0, 7)), 4'($urandom), 1'b0, $urandom);
     p1_send(3'd2, S2_8K, 1'b1, 32'd1000);
     p1_send(3'd3, S2_8K, 1'b1, 32'd2000);
     p1_send(3'd7, S2_8K, 1'b1, 32'd3000);
     check(n_acq == 0, "noise or FEF started acquisition");
+    check(n_frac == 0, "P1 fraction taken from a result that started no acquisition");
     expect_state(int'(FS_SEARCH), "after noise and FEF");
     expect_cnt("P1_LOW", 5);
     host.rd_chk(reg_addr("ZB_REG_P1_LAST0"), 32'h0000_0027 | 32'hABCD_0000, '1, "last P1 result");
@@ -1384,6 +1389,7 @@ module tb_frame;
     stop_before = n_stop;
     p1_send(3'd0, S2_8K, 1'b1, 32'd4000);
     check(n_acq == 1, "T2 P1 did not start acquisition");
+    check(n_frac == 1, "P1 fraction of the acquisition not taken once");
     rd_status(status);
     check(tb_header::field(status, "ZB_STATUS_FFT") == 32'(FFT_8K), "STATUS FFT");
     guard_send(1'b0, GI_1_32, 0, 0);
@@ -1400,6 +1406,7 @@ module tb_frame;
       expect_state(int'(FS_SEARCH), "after unsupported P1s");
       expect_cnt("UNSUPPORTED", 2);
       check(n_acq == 1, "unsupported P1 started acquisition");
+      check(n_frac == 1, "P1 fraction taken from an unsupported P1");
     end
 
     tb_log::section = "parameters needed";
@@ -1435,9 +1442,11 @@ module tb_frame;
     acq_before = n_acq;
     tick_one(d, start);
     check(fft_hold, "FFT not held after the P1 slot");
+    frac_before = n_frac;
     p1_send(3'd0, S2_8K, 1'b1, p1_start + 32'd2048 + 32'd5);
     check(!fft_hold, "FFT still held after the P1 decode");
     check(n_acq == acq_before && n_eof == eof_before, "confirmed P1 restarted acquisition");
+    check(n_frac == frac_before, "P1 fraction taken in TRACK");
     expect_state(int'(FS_TRACK), "after a confirmed P1");
 
     tb_log::section = "shadow busy";
@@ -2549,6 +2558,7 @@ module tb_frame;
     int stop_before;
     int drop_before;
     int eof_before;
+    int frac_before;
 
     tb_log::section = "loss in TRACK";
     host.wr(reg_addr("ZB_REG_CTRL"), tb_header::get("ZB_CTRL_SOFT_RST"));
@@ -2584,15 +2594,17 @@ module tb_frame;
                 "ZB_IRQ_LOCK_LOST") | tb_header::get("ZB_IRQ_P1_MISS"), "loss interrupts");
     expect_cnt("LOSS", 1);
     expect_cnt("P1_MISS", 0);
-    check(search_en && frac_en, "no P1 search after a loss");
+    check(search_en, "no P1 search after a loss");
 
     tb_log::section = "loss outside TRACK";
     stop_before = n_stop;
     win_pulse(1'b1, 1'b0, 1'b0);
     expect_state(int'(FS_SEARCH), "after a loss in SEARCH");
     expect_cnt("LOSS", 2);
+    frac_before = n_frac;
     p1_send(3'd0, S2_8K, 1'b1, 32'(m_samp));
     expect_state(int'(FS_GUARD), "after a T2 P1");
+    check(n_frac == frac_before + 1, "P1 fraction after a loss not taken");
     win_pulse(1'b1, 1'b0, 1'b0);
     expect_state(int'(FS_GUARD), "after a loss in GUARD");
     check(n_stop == stop_before, "loss outside TRACK stopped the timer");
@@ -2939,6 +2951,7 @@ module tb_frame;
     test_hard_reset();
 
     tb_log::section = "end";
+    check(n_frac_stray == 0, "frac_en without a P1 result");
     $display("%s build: %0d plan descriptors checked", BuildLarge ? "Large" : "Small", plan_count);
     if (tb_log::errors == 0) begin
       $display("TB RESULT: PASS frame");

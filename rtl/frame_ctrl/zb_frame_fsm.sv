@@ -252,6 +252,13 @@ module zb_frame_fsm
   // ===========================================================================
   // P1 result
   // ===========================================================================
+  function automatic logic p1_acquires(logic ok, logic [2:0] s1, logic [2:0] s2_mode);
+    zb_s1_kind_e kind;
+    kind = s1_kind(s1);
+    return ok && (kind == S1_T2_SISO || kind == S1_T2_MISO) &&
+        (BuildLarge || (kind != S1_T2_MISO && s2_fft(s2_mode) != FFT_32K));
+  endfunction
+
   zb_s1_kind_e  p1_kind;
   zb_fft_size_e p1_fft;
   logic         p1_miso;
@@ -269,7 +276,7 @@ module zb_frame_fsm
   assign p1_fef = p1.ok && (p1_kind == S1_FEF);
   assign p1_supported = BuildLarge || (!p1_miso && p1_fft != FFT_32K);
   assign p1_same_mode = (p1.s2[3:1] == s2_mode_q) && (p1_miso == miso_q);
-  assign p1_pass = p1.ok && p1_t2 && p1_supported;
+  assign p1_pass = p1_acquires(p1.ok, p1.s1, p1.s2[3:1]);
   // results of abandoned decodes never reach the trial
   assign trial_result = anchor_wait_q && p1_valid && (p1.end_idx == trial_peak);
 
@@ -551,8 +558,11 @@ module zb_frame_fsm
   assign search_en_o = (state_q == FS_SEARCH) || anchor_wait_q || restore_q || fef_anchor_q ||
       (track && (!active_valid || fef_q || p1_window));
 
-  // a P1 fraction steers the NCO only in SEARCH, later ones would move it in mid-symbol
-  assign frac_en_o = (state_q == FS_SEARCH);
+  // Only the P1 that starts acquisition steers the NCO, so no fraction lands
+  // inside a P1 that a later result measures again. It is taken from the
+  // detector result, a clock ahead of the registered copy.
+  assign frac_en_o = run_i && (state_q == FS_SEARCH) && p1_valid_i &&
+      p1_acquires(p1_i.ok, p1_i.s1, p1_i.s2[3:1]);
 
   assign acq_start_o = acq_start_q;
   assign acq_p1_o = acq_p1_q;

@@ -17,7 +17,7 @@ module zb_p1_detect
     input  zb_td_t                   td_i,
     // correlator armed by the frame controller
     input  logic                     search_en_i,
-    // fractional offset at the correlation peak
+    // fractional offset of the result
     output logic                     frac_valid_o,
     output logic signed [PhaseW-1:0] frac_o,
     // P1 end at the peak decision, ahead of the decode
@@ -459,8 +459,8 @@ module zb_p1_detect
     end
   end
 
-  assign frac_valid_o = decide;
-  assign frac_o       = peak_frac;
+  assign frac_valid_o = p1_valid_q;
+  assign frac_o       = p1_q.frac_off;
   assign p1_valid_o   = p1_valid_q;
   assign p1_o         = p1_q;
 

@@ -9,16 +9,16 @@ backpressure effects on content. The frame plan follows the Interface
 Specification, section 9 (symbols from first_sym of the guard search in the
 acquisition frame, then every symbol, P1 slots between frames).
 
-Every P1 decision reports its fraction (P1 Detector, 4.2), and pilot tracking
-adds the ones that come while the frame controller searches to the NCO word
-(Pilot Tracking, 6.1). Those are the decisions up to the acquisition P1.
-The input strobe at which a load takes effect follows from the latencies of
-the documents: the TD sample leaves input conditioning 23 clocks after its
-strobe (Input Conditioning, 6), reaches the peak search 38 clocks later (P1
-Detector, 4.1), the decision loads the NCO one clock after that (Pilot
-Tracking, 6.1), and the new word is used from the first strobe on a later
-clock (Input Conditioning, 5). The integer offset is loaded at the
-first tick, two clocks after the boundary sample (Window Control, 6.2).
+Pilot tracking adds to the NCO word only the fraction of the P1 result that
+starts acquisition (Interface Specification, 9.1). The input strobe at which
+that load takes effect follows from the latencies of the documents: the TD
+sample leaves input conditioning 23 clocks after its strobe (Input
+Conditioning, 6), reaches the peak search 38 clocks later (P1 Detector, 4.1),
+the result leaves RESULT_CLOCKS after the decision (P1 Detector, 4.1), the
+NCO is loaded one clock after that (Pilot Tracking, 6.1), and the new word is
+used from the first strobe on a later clock (Input Conditioning, 5). The
+integer offset is loaded at the first tick, two clocks after the boundary
+sample (Window Control, 6.2).
 """
 
 import numpy as np
@@ -30,6 +30,7 @@ from .tx import data_cells_per_symbol
 
 TD_LATENCY = 23
 SEARCH_LATENCY = 38
+RESULT_CLOCKS = p1.WINDOW_CLOCKS + 1
 TICK_LATENCY = 2
 FIRST_FRAME_INDEX = 0
 RESULT_MARGIN = 1000
@@ -71,7 +72,7 @@ def search_mask(count, acq_end, plan_slots, size, guard_code, advance, first_sym
 
 def acquire(in_re, in_im, ratio, host_freq, spacing, p1_threshold, s_threshold, p1_range,
             frames, advance, max_rounds=12):
-    """TD stream after every P1 fraction load, with the P1 results."""
+    """TD stream after the NCO loads of acquisition, with the P1 results."""
     tables = p1.team_tables()
     cfg = frames[0]
     guard_code = GUARD_CODE[cfg.guard]
@@ -97,17 +98,12 @@ def acquire(in_re, in_im, ratio, host_freq, spacing, p1_threshold, s_threshold, 
             results = [p1.decode(corr, pk, tables, p1_range, s_threshold)
                        for pk, abandoned in decided if not abandoned]
 
-        # NCO word after each decision, abandoned decodes included
-        word = host_freq
+        # fraction of the acquisition result
         new_loads = {}
-        for pk, _ in decided:
-            if acq is not None and pk > acq["end_idx"] - 1:
-                break
-            word = (word + (p1.frac_offset(corr, pk) << 6)) & 0xFFFFFFFF
-            if pk + p1.HOLD >= len(source):
-                continue
-            strobe = later_strobe(source, pk + p1.HOLD, TD_LATENCY + SEARCH_LATENCY + 1, spacing)
-            new_loads[strobe] = word
+        if acq is not None and acq["end_idx"] - 1 + p1.HOLD < len(source):
+            word = (host_freq + (acq["frac_off"] << 6)) & 0xFFFFFFFF
+            clocks = TD_LATENCY + SEARCH_LATENCY + RESULT_CLOCKS + 1
+            new_loads[later_strobe(source, acq["end_idx"] - 1 + p1.HOLD, clocks, spacing)] = word
         if acq is not None and acq["int_off"]:
             n = 1 << FFT_LOG2[cfg.size]
             first_boundary = acq["end_idx"] + first_sym * (n + window.guard_len(cfg.size, guard_code))
