@@ -702,10 +702,10 @@ path then reads within 64 LSB of 0, and under a 0 dB echo inside the guard
 within 1,000 LSB for an echo delay of up to 256 samples and within 4,000 LSB
 for a longer one, except for a delay within one sample of 1,024 (the lag of
 the P1 correlator), where FRAC follows the phase of the echo and can take any
-value. The same bounds hold in SEARCH once the offset is cancelled,
-by NCO_FREQ or by an earlier P1. The total correction is NCO_FREQ
-plus the corrections applied since the datapath reset (section 9.1). The
-fields are listed below.
+value. The same bounds hold in SEARCH once the offset is cancelled, by
+NCO_FREQ or by the P1 of an earlier acquisition. The total correction is
+NCO_FREQ plus the corrections applied since the datapath reset (section 9.1).
+The fields are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1283,10 +1283,10 @@ The frame state machine has the states below. STATUS.STATE shows it.
    * - IDLE
      - CTRL.RUN is 0. Nothing is searched or sequenced.
    * - SEARCH
-     - The P1 detector correlates continuously, and the fractional offset
-       of every peak it decides is added to the NCO at once. A P1 result
-       with both decodes above threshold, a T2 S1 and a mode that the build
-       supports starts acquisition and moves to GUARD.
+     - The P1 detector correlates continuously. A P1 result with both
+       decodes above threshold, a T2 S1 and a mode that the build supports
+       starts acquisition and moves to GUARD, and its fractional offset is
+       added to the NCO.
    * - GUARD
      - Window control tests the guard lengths that S2 allows on the symbols
        that follow the P1. When a guard is found the integer carrier
@@ -1304,6 +1304,20 @@ thresholds with S1 = 0 or 1 and a mode that the build does not support (FFT
 32K or MISO in the Small build) raises UNSUPPORTED and counts in
 CNT_UNSUPPORTED. Such a result never starts acquisition, confirms a frame or
 keeps a trial grid. The Large build supports every mode.
+
+The fractional offset of the P1 that starts acquisition from SEARCH is the
+only one that changes the NCO. It is added in the clock of the P1 result,
+which leaves 4,102 clocks after the last peak decision of the P1 (P1 Detector,
+section 4.1). The new word takes effect from the input strobe that makes TD
+sample ``end_idx + 897`` at 5 clocks per sample, and from an earlier sample at
+a higher RATIO, so the correction always lands inside the first symbol after
+the P1. The guard search and the placement read no sample of that symbol. No
+correction is made between the first sample of a P1 and its result, so every
+peak decision of the P1 is measured on samples that carry the same
+corrections, and FRAC of the P1 that starts acquisition is the correction
+added. Results that fail a threshold, carry an S1 of 2 to 7 or a mode that the
+build does not support, and every P1 in GUARD and TRACK leave the NCO
+unchanged.
 
 The guard search compares the symbols up to first_sym after the P1 (window
 control datapath, section 5), which is 7 at 32K, 7 or 8 at 8K and 11 to 13 at
@@ -1734,9 +1748,9 @@ detector, pilot tracking and the FFT. Every pulse lasts one clock.
        parameters-needed state, in a FEF interval, while a trial waits for its
        decode, and from the last symbol of a frame until its P1 is resolved.
    * - frac_en
-     - Pilot tracking adds the fractional offset of a P1 peak to the NCO.
-       High in SEARCH only, so a P1 found while tracking never changes the
-       carrier in the middle of a symbol.
+     - Pilot tracking adds the fractional offset of the P1 result in the
+       same clock to the NCO. High only in the clock of the P1 result that
+       starts acquisition from SEARCH (section 9.1).
    * - acq_start, acq_p1
      - Window control drops every queued descriptor, starts the guard search
        from the P1 in acq_p1 and answers with one guard result.

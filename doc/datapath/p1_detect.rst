@@ -19,8 +19,7 @@ loaded patterns.
 The correlator and the peak search never stop. A peak stronger than the one
 being decoded abandons that decode and starts a new one on the stronger peak,
 whose part A is still in the history. The history keeps the samples as they
-arrived, before the fractional correction that pilot tracking applies to the
-NCO after the peak.
+arrived, and no fractional correction reaches them before the result.
 
 The submodules are listed below in data order.
 
@@ -90,7 +89,7 @@ reset and keep their contents through it.
    * - ``frac_valid_o``, ``frac_o``
      - out
      - signed ``[15:0]``
-     - Fractional offset, one-cycle strobe at the peak decision
+     - Fractional offset of the result, one-cycle strobe with ``p1_valid_o``
    * - ``peak_valid_o``, ``peak_end_o``
      - out
      - logic ``[31:0]``
@@ -453,7 +452,9 @@ starts 32 clocks after the decision if a decode or a loan is still running,
 once their pipelines have drained, and reads part A of the new peak. Its
 part A is then about 1,600 samples old, inside the history. Only the last
 decision of a run of decisions gives a result, and it gives it within the
-bound of section 11 counted from its own P1 end.
+bound of section 11 counted from its own P1 end. Its fraction leaves with
+the result, so the fraction of an abandoned decision never reaches the
+NCO.
 
 4.2 Outputs of the decision
 ---------------------------
@@ -469,8 +470,8 @@ fractional offset comes from the angles of the best sample. With
 
 ``frac`` is the angle that the carrier offset turns over 1024 samples, so
 the NCO word that corrects it is ``frac << 6`` sign-extended. Its range is
-half a P1 carrier on either side. ``frac_valid_o`` pulses with ``frac_o``
-in the clock of the decision.
+half a P1 carrier on either side. It is kept with the decode and leaves on
+``frac_o``, with a ``frac_valid_o`` pulse, in the clock of the result.
 
 ``peak_valid_o`` pulses in the same clock with ``peak_end_o = pk + 1``, so
 the frame controller can restart the symbol grid before the decode ends.

@@ -94,11 +94,12 @@ have no backpressure. Data ports hold their last value between strobes.
    * - ``frac_valid_i``, ``frac_i``
      - in
      - 16 bits signed
-     - Fractional offset from the P1 correlator
+     - Fractional offset of a P1 result
    * - ``frac_en_i``
      - in
      - logic
-     - The frame controller is in SEARCH, so ``frac_valid_i`` counts
+     - The P1 result in this clock starts acquisition, so ``frac_valid_i``
+       counts
    * - ``int_valid_i``, ``int_off_i``
      - in
      - 8 bits signed
@@ -301,13 +302,14 @@ The NCO frequency word is::
 
    nco_freq_o = cfg_i.nco_freq + F + I + C      (modulo 2^32)
 
-F is the fractional correction. Every ``frac_valid_i`` adds the
-sign-extended ``frac_i << 6`` to F at once. A strobe counts only while
-``frac_en_i`` is high, which the frame controller drives in SEARCH. The P1
-detector also decides peaks while the receiver tracks, and a correction
-there would change the carrier in the middle of a symbol. The P1 detector
-measures the fraction on samples that the NCO has already corrected, so
-each counted measurement is a residual on top of the earlier correction.
+F is the fractional correction. A ``frac_valid_i`` strobe with
+``frac_en_i`` high adds the sign-extended ``frac_i << 6`` to F at once. The
+P1 detector gives one strobe with every P1 result, and the frame controller
+raises ``frac_en_i`` only with the result that starts acquisition from
+SEARCH (Interface Specification, section 9.1). No correction is therefore
+made inside a P1 that a later result measures, and the P1 detector measures
+every counted fraction on samples that carry all earlier corrections, so it
+is a residual on top of them.
 
 I is the integer correction. ``int_valid_i`` keeps ``int_off_i`` pending (a
 later value replaces one still pending), and the first ``tick_valid_i`` in a
