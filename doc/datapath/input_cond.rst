@@ -263,6 +263,11 @@ section 4.1. A new ratio changes the interval from the next TD sample to the
 one after it, because it is added to ``t`` when that sample is made. The
 ratio must be at least 1.0 when it is loaded (asserted).
 
+At acquisition pilot tracking loads the NCO with the fractional offset of
+the P1 that starts it, in the clock after that P1 result, so the new word
+takes effect inside the first symbol after the P1 (Interface Specification,
+section 9.1).
+
 While the receiver tracks, pilot tracking loads the loop outputs only in the
 clock after a slot boundary of the window timer (Pilot Tracking, section 6).
 The boundary sample has then already left this unit, so a loop update takes
