@@ -460,7 +460,7 @@ module zb_p1_detect
   end
 
   assign frac_valid_o = p1_valid_q;
-  assign frac_o       = p1_q.frac_off;
+  assign frac_o       = dec_frac_q;
   assign p1_valid_o   = p1_valid_q;
   assign p1_o         = p1_q;
 
