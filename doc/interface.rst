@@ -1307,16 +1307,16 @@ keeps a trial grid. The Large build supports every mode.
 
 The fractional offset of the P1 that starts acquisition from SEARCH is the
 only one that changes the NCO. It is added in the clock of the P1 result,
-which leaves 4,102 clocks after the last peak decision of the P1 (P1 Detector,
-section 4.1). The new word takes effect from the input strobe that makes TD
-sample ``end_idx + 897`` at 5 clocks per sample, and from an earlier sample at
-a higher RATIO, so the correction always lands inside the first symbol after
-the P1. The guard search and the placement read no sample of that symbol. No
-correction is made between the first sample of a P1 and its result, so every
-peak decision of the P1 is measured on samples that carry the same
+which leaves a fixed time after the last peak decision of the P1 (P1 Detector,
+section 4.1). The new word takes effect from the input strobe that makes the
+TD sample END + 897 (P1_LAST2) at 5 clocks per TD sample, and from an earlier
+sample at a higher RATIO, so the correction always lands inside the first
+symbol after the P1. The guard search and the placement read no sample of that
+symbol. No correction is made between the first sample of a P1 and its result,
+so every peak decision of the P1 is measured on samples that carry the same
 corrections, and FRAC of the P1 that starts acquisition is the correction
 added. Results that fail a threshold, carry an S1 of 2 to 7 or a mode that the
-build does not support, and every P1 in GUARD and TRACK leave the NCO
+build does not support, and every P1 in GUARD and TRACK, leave the NCO
 unchanged.
 
 The guard search compares the symbols up to first_sym after the P1 (window
