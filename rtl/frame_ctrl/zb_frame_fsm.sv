@@ -604,6 +604,7 @@ module zb_frame_fsm
   `ZB_ASSERT(anchor_with_stop, anchor_valid_o |-> timer_stop_o && state_q == FS_GUARD)
   `ZB_ASSERT(anchor_wait_no_window, anchor_wait_q |-> !p1_hold)
   `ZB_ASSERT(restore_only_after_trial, action == ACT_RESTORE |-> anchor_wait_q)
+  `ZB_ASSERT(frac_then_acquire, frac_en_o |=> action == ACT_ACQUIRE || !run_i)
   `ZB_ASSERT(fef_trial_in_trial, fef_trial_q |-> anchor_wait_q)
   `ZB_ASSERT_NEVER(restore_without_grid, action == ACT_RESTORE && fef_trial_q)
   `ZB_ASSERT_NEVER(fef_anchor_and_trial, fef_anchor_q && (anchor_wait_q || restore_q))
