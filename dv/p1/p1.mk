@@ -91,6 +91,13 @@ p1-run-echo_decode: $(addprefix p1-decode-chunk-,$(P1_DECODE_CHUNKS))
 p1-echo-decode-model: $(addprefix p1-decode-chunk-,$(P1_DECODE_CHUNKS))
 	@$(PYTHON) $(P1_DIR)/p1_echo_decode.py model $(addprefix $(P1_DECODE_DIR)/chunk,$(P1_DECODE_CHUNKS))
 
+# floating-point part A alignment rules under a 0 dB echo, outside CI (about
+# four minutes)
+.PHONY: p1-echo-float
+
+p1-echo-float:
+	$(PYTHON) $(P1_DIR)/p1_echo_float.py
+
 # correlator metrics of P1 and data-symbol prefixes, outside CI (about two minutes)
 .PHONY: p1-metric
 

@@ -378,15 +378,8 @@ def read_tables(path):
 
 def model_metrics(outdir, ends):
     """Decode metric of the bit-true model at every given P1 end."""
-    from zb_model import p1 as model
-
-    words = np.array([int(line, 16) for line in (outdir / "stimulus.hex").read_text().split()])
-    td_re = ((words & 0x3fff) ^ 0x2000) - 0x2000
-    td_im = (((words >> 14) & 0x3fff) ^ 0x2000) - 0x2000
-    corr = model.correlate(td_re, td_im)
     tables = read_tables(outdir / "tables.hex")
-    return {end: model.decode(corr, end - 1, tables, P1_RANGE, S_THRESHOLD)["metric"]
-            for end in ends}
+    return {end: metric for end, _, metric in model_decisions(outdir, tables) if end in ends}
 
 
 def read_config(outdir):
@@ -397,8 +390,9 @@ def read_config(outdir):
     return spacing, threshold, cond_mode, reset_in, search_off
 
 
-def model_decisions(outdir):
-    """Peak decisions of the bit-true model as (P1 end, abandoned), in order.
+def model_decisions(outdir, tables=None):
+    """Peak decisions of the bit-true model as (P1 end, abandoned), in order,
+    with the decode metric of each added when tables are given.
 
     The TD samples are those the detector saw: the stimulus itself, cut at a
     reset where the TD index restarts, or the output of input conditioning.
@@ -436,7 +430,11 @@ def model_decisions(outdir):
         for pk, abandoned in model.decisions(corr, threshold, search_en, strobes):
             decided = min(pk + model.HOLD, len(re_part) - 1)
             lost = cut and strobes[decided] + model.WINDOW_CLOCKS >= strobes[-1]
-            found.append((pk + 1, abandoned or lost))
+            if tables is None:
+                found.append((pk + 1, abandoned or lost))
+            else:
+                metric = model.decode(corr, pk, tables, P1_RANGE, S_THRESHOLD)["metric"]
+                found.append((pk + 1, abandoned or lost, metric))
     return found
 
 

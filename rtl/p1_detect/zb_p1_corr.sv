@@ -25,7 +25,8 @@ module zb_p1_corr
     output logic        [MetricSumW-1:0] out_metric_o,
     output logic                         out_above_o,
     output logic        [    PhaseW-1:0] out_angle1_o,
-    output logic        [    PhaseW-1:0] out_angle2_o
+    output logic        [    PhaseW-1:0] out_angle2_o,
+    output logic        [      MagW-1:0] out_early_o
 );
 
   `include "zb_assert.svh"
@@ -40,6 +41,7 @@ module zb_p1_corr
   localparam int QW = 27;
   localparam int Lag = 1024;
   localparam int SpanB = 482;
+  localparam int SpanEarly = 128;
   localparam int PeriodLog2 = 10;
   localparam int Q1Depth = 1024;
   localparam int Q2Depth = 512;
@@ -67,10 +69,12 @@ module zb_p1_corr
   localparam int StRot2 = 3;
   localparam int StRead1 = StRot1 + RotLatency - 2;
   localparam int StRead2 = StRead1 + 1;
+  localparam int StRead3 = StRead2 + 1;
   localparam int StQ1 = StRot1 + RotLatency;
   localparam int StQ2 = StRot2 + RotLatency;
   localparam int StVec1 = StQ1 + 1;
   localparam int StVec2 = StQ2 + 1;
+  localparam int StVec3 = StVec2 + 1;
   localparam int StOut1 = StVec1 + VecLatency;
   localparam int StOut2 = StVec2 + VecLatency;
 
@@ -190,14 +194,24 @@ module zb_p1_corr
   logic [2*PsW-1:0] q1_old_q;
   logic [2*PsW-1:0] q2_old_q;
   logic live_span_q;
+  logic live_early_q;
   logic live_lag_q;
   logic q1_write;
   logic q2_write;
 
-  assign q1_write   = stage_q[StQ1-1];
-  assign q2_write   = stage_q[StQ2-1];
-  assign q1_rd_en   = stage_q[StRead1-1] || stage_q[StRead2-1];
-  assign q1_rd_addr = stage_q[StRead1-1] ? q1_ptr_q : q1_ptr_q - Q1AddrW'(SpanB);
+  assign q1_write = stage_q[StQ1-1];
+  assign q2_write = stage_q[StQ2-1];
+  assign q1_rd_en = stage_q[StRead1-1] || stage_q[StRead2-1] || stage_q[StRead3-1];
+
+  always_comb begin
+    if (stage_q[StRead1-1]) begin
+      q1_rd_addr = q1_ptr_q;
+    end else if (stage_q[StRead2-1]) begin
+      q1_rd_addr = q1_ptr_q - Q1AddrW'(SpanB);
+    end else begin
+      q1_rd_addr = q1_ptr_q - Q1AddrW'(Lag - SpanEarly);
+    end
+  end
 
   zb_ram_2p #(
       .Depth(Q1Depth),
@@ -233,6 +247,8 @@ module zb_p1_corr
   logic signed [QW-1:0] sum1_im_q;
   logic signed [QW-1:0] sum2_re_q;
   logic signed [QW-1:0] sum2_im_q;
+  logic signed [QW-1:0] early_re_q;
+  logic signed [QW-1:0] early_im_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_q[StRead1]) begin
@@ -244,19 +260,23 @@ module zb_p1_corr
   // the fill count is taken before the sample's own write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      q1_ptr_q    <= '0;
-      q2_ptr_q    <= '0;
-      fill_q      <= '0;
-      live_span_q <= 1'b0;
-      live_lag_q  <= 1'b0;
-      sum1_re_q   <= '0;
-      sum1_im_q   <= '0;
-      sum2_re_q   <= '0;
-      sum2_im_q   <= '0;
+      q1_ptr_q     <= '0;
+      q2_ptr_q     <= '0;
+      fill_q       <= '0;
+      live_span_q  <= 1'b0;
+      live_early_q <= 1'b0;
+      live_lag_q   <= 1'b0;
+      sum1_re_q    <= '0;
+      sum1_im_q    <= '0;
+      sum2_re_q    <= '0;
+      sum2_im_q    <= '0;
+      early_re_q   <= '0;
+      early_im_q   <= '0;
     end else begin
       if (stage_q[StRead1-1]) begin
-        live_span_q <= (fill_q >= FillW'(SpanB));
-        live_lag_q  <= (fill_q == FillW'(Lag));
+        live_span_q  <= (fill_q >= FillW'(SpanB));
+        live_early_q <= (fill_q >= FillW'(Lag - SpanEarly));
+        live_lag_q   <= (fill_q == FillW'(Lag));
       end
       if (q1_write) begin
         q1_ptr_q <= q1_ptr_q + 1'b1;
@@ -273,6 +293,19 @@ module zb_p1_corr
         if (fill_q != FillW'(Lag)) begin
           fill_q <= fill_q + 1'b1;
         end
+      end
+      // the early read returns in the clock after the write
+      if (stage_q[StRead3]) begin
+        early_re_q <= early_re_q + live_part(
+            q1_rd_data[PsW-1:0], live_early_q
+        ) - live_part(
+            q1_old_q[PsW-1:0], live_lag_q
+        );
+        early_im_q <= early_im_q + live_part(
+            q1_rd_data[2*PsW-1:PsW], live_early_q
+        ) - live_part(
+            q1_old_q[2*PsW-1:PsW], live_lag_q
+        );
       end
       if (q2_write) begin
         q2_ptr_q  <= q2_ptr_q + 1'b1;
@@ -292,9 +325,20 @@ module zb_p1_corr
   logic [QW:0] vec_mag;
   logic [PhaseW-1:0] vec_phase;
 
-  assign vec_in_valid = stage_q[StVec1-1] || stage_q[StVec2-1];
-  assign vec_in_re    = stage_q[StVec1-1] ? sum1_re_q : sum2_re_q;
-  assign vec_in_im    = stage_q[StVec1-1] ? sum1_im_q : sum2_im_q;
+  assign vec_in_valid = stage_q[StVec1-1] || stage_q[StVec2-1] || stage_q[StVec3-1];
+
+  always_comb begin
+    if (stage_q[StVec1-1]) begin
+      vec_in_re = sum1_re_q;
+      vec_in_im = sum1_im_q;
+    end else if (stage_q[StVec2-1]) begin
+      vec_in_re = sum2_re_q;
+      vec_in_im = sum2_im_q;
+    end else begin
+      vec_in_re = early_re_q;
+      vec_in_im = early_im_q;
+    end
+  end
 
   zb_cordic_vec #(
       .Width(QW),
@@ -358,6 +402,7 @@ module zb_p1_corr
   logic [PhaseW-1:0] angle1_3q;
   logic [PhaseW-1:0] angle2_2q;
   logic [SidxW-1:0] out_idx_2q;
+  logic [MagW-1:0] early_mag_q;
 
   assign energy_gain = (EnergyW + GainW)'(fifo_out[FifoW-1-:EnergyW]) * (EnergyW + GainW)'(VecGain);
 
@@ -380,6 +425,7 @@ module zb_p1_corr
       angle1_3q <= angle1_2q;
       angle2_2q <= angle2_q;
       out_idx_2q <= out_idx_q;
+      early_mag_q <= vec_mag;
     end
   end
 
@@ -403,6 +449,7 @@ module zb_p1_corr
   assign out_above_o  = above_q;
   assign out_angle1_o = angle1_3q;
   assign out_angle2_o = angle2_2q;
+  assign out_early_o  = early_mag_q;
 
   // ===========================================================================
   // Assertions
@@ -413,6 +460,7 @@ module zb_p1_corr
   `ZB_ASSERT(q1_rotated_in_step, q1_write |-> rot_valid)
   `ZB_ASSERT(q2_rotated_in_step, q2_write |-> rot_valid)
   `ZB_ASSERT(vec_first_in_step, stage_q[StOut1-1] |-> vec_valid)
+  `ZB_ASSERT(vec_early_in_step, stage_q[StOut2] |-> vec_valid)
   `ZB_ASSERT_KNOWN(out_valid_known, out_valid_o)
 
 endmodule

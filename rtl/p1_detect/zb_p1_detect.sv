@@ -159,8 +159,10 @@ module zb_p1_detect
   logic corr_above;
   logic [PhaseW-1:0] corr_angle1;
   logic [PhaseW-1:0] corr_angle2;
+  logic [MetricSumW-2:0] corr_early;
   logic decide;
   logic [SidxW-1:0] peak_idx;
+  logic [HistoryIdxW-1:0] peak_align;
   logic signed [PhaseW-1:0] peak_frac;
   logic decode_done;
   logic decode_busy;
@@ -180,7 +182,8 @@ module zb_p1_detect
       .out_metric_o(corr_metric),
       .out_above_o (corr_above),
       .out_angle1_o(corr_angle1),
-      .out_angle2_o(corr_angle2)
+      .out_angle2_o(corr_angle2),
+      .out_early_o (corr_early)
   );
 
   zb_p1_peak u_peak (
@@ -193,9 +196,11 @@ module zb_p1_detect
       .in_above_i   (corr_above),
       .in_angle1_i  (corr_angle1),
       .in_angle2_i  (corr_angle2),
+      .in_early_i   (corr_early),
       .decode_busy_i(decode_busy),
       .decide_o     (decide),
       .peak_idx_o   (peak_idx),
+      .align_idx_o  (peak_align),
       .frac_o       (peak_frac)
   );
 
@@ -205,6 +210,7 @@ module zb_p1_detect
   p1_state_e state_q;
   logic [FlushW-1:0] flush_q;
   logic [SidxW-1:0] dec_idx_q;
+  logic [HistoryIdxW-1:0] dec_align_q;
   logic signed [PhaseW-1:0] dec_frac_q;
   logic aux_start;
   logic aux_done;
@@ -233,17 +239,19 @@ module zb_p1_detect
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= P1_IDLE;
-      flush_q    <= '0;
-      int_off_q  <= '0;
-      dec_idx_q  <= '0;
-      dec_frac_q <= '0;
+      state_q     <= P1_IDLE;
+      flush_q     <= '0;
+      int_off_q   <= '0;
+      dec_idx_q   <= '0;
+      dec_align_q <= '0;
+      dec_frac_q  <= '0;
     end else if (decide) begin
-      state_q    <= P1_FLUSH;
+      state_q     <= P1_FLUSH;
       // butterflies of a loan may still be in flight
-      flush_q    <= (decode_run || lent_q || lend_drain_q != '0) ? FlushW'(FlushClocks) : '0;
-      dec_idx_q  <= peak_idx;
-      dec_frac_q <= peak_frac;
+      flush_q     <= (decode_run || lent_q || lend_drain_q != '0) ? FlushW'(FlushClocks) : '0;
+      dec_idx_q   <= peak_idx;
+      dec_align_q <= peak_align;
+      dec_frac_q  <= peak_frac;
     end else begin
       case (state_q)
         P1_IDLE: begin
@@ -280,7 +288,7 @@ module zb_p1_detect
     end
   end
 
-  assign load_first = dec_idx_q[HistoryIdxW-1:0] - HistoryIdxW'(PartABack);
+  assign load_first = dec_align_q - HistoryIdxW'(PartABack);
   assign load_frac  = dec_frac_q;
 
   // ===========================================================================

@@ -5,7 +5,9 @@
 module zb_p1_peak
   import zb_pkg::*;
 #(
-    localparam int MetricSumW = 29
+    localparam int MetricSumW = 29,
+    localparam int EarlyW     = MetricSumW - 1,
+    localparam int EdgeW      = 11
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -17,11 +19,13 @@ module zb_p1_peak
     input  logic                         in_above_i,
     input  logic        [    PhaseW-1:0] in_angle1_i,
     input  logic        [    PhaseW-1:0] in_angle2_i,
+    input  logic        [    EarlyW-1:0] in_early_i,
     // a decode is running
     input  logic                         decode_busy_i,
     // decision
     output logic                         decide_o,
     output logic        [     SidxW-1:0] peak_idx_o,
+    output logic        [     EdgeW-1:0] align_idx_o,
     output logic signed [    PhaseW-1:0] frac_o
 );
 
@@ -30,6 +34,12 @@ module zb_p1_peak
   localparam int Hold = 64;
   localparam int HoldW = $clog2(Hold);
   localparam int PeriodLog2 = 10;
+  localparam int TopW = $clog2(EarlyW);
+  localparam int LevelW = TopW + 2;
+  localparam int EdgeSteps = 4;
+  localparam int EdgeOffset = 48;
+  localparam int EdgeReach = 200;
+  localparam int ShiftFracW = 7;
 
   typedef enum logic [1:0] {
     PEAK_IDLE,
@@ -48,6 +58,7 @@ module zb_p1_peak
   logic [MetricSumW-1:0] floor_q;
   logic stronger;
   logic take_best;
+  logic run_start;
   logic decide;
 
   // While a decode runs only a peak above the decided one may start a search,
@@ -61,12 +72,14 @@ module zb_p1_peak
     state_d   = state_q;
     hold_d    = hold_q;
     take_best = 1'b0;
+    run_start = 1'b0;
     decide    = 1'b0;
     case (state_q)
       PEAK_IDLE: begin
         if (in_valid_i && in_above_i && search_en_i && (!decode_busy_i || stronger)) begin
           state_d   = PEAK_TRACK;
           take_best = 1'b1;
+          run_start = 1'b1;
           hold_d    = '0;
         end
       end
@@ -89,6 +102,7 @@ module zb_p1_peak
         if (in_valid_i && in_above_i && search_en_i && stronger) begin
           state_d   = PEAK_TRACK;
           take_best = 1'b1;
+          run_start = 1'b1;
           hold_d    = '0;
         end else if (in_valid_i && !in_above_i) begin
           state_d = PEAK_IDLE;
@@ -121,6 +135,58 @@ module zb_p1_peak
   end
 
   // ===========================================================================
+  // Edge of the run
+  // ===========================================================================
+  // Level of the early metric, about 1/4 octave per step. Entry k holds the
+  // first sample of the run that reached the top level less k.
+  function automatic logic [LevelW-1:0] level_of(input logic [EarlyW-1:0] value);
+    logic [TopW-1:0] top;
+    top = '0;
+    for (int b = 1; b < EarlyW; b++) begin
+      if (value[b]) begin
+        top = TopW'(b);
+      end
+    end
+    return {top, 2'({value, 2'b00} >> top)};
+  endfunction
+
+  logic [LevelW-1:0] level;
+  logic [LevelW-1:0] top_q;
+  logic [LevelW-1:0] top_d;
+  logic [ EdgeW-1:0] edge_q[EdgeSteps+1];
+  logic [ EdgeW-1:0] edge_d[EdgeSteps+1];
+  logic [LevelW-1:0] rise;
+
+  assign level = level_of(in_early_i);
+  assign rise  = level - top_q;
+
+  always_comb begin
+    top_d  = top_q;
+    edge_d = edge_q;
+    if (run_start) begin
+      top_d = level;
+      for (int k = 0; k <= EdgeSteps; k++) begin
+        edge_d[k] = in_idx_i[EdgeW-1:0];
+      end
+    end else if (state_q == PEAK_TRACK && in_valid_i && level > top_q) begin
+      top_d = level;
+      for (int k = 0; k <= EdgeSteps; k++) begin
+        edge_d[k] = in_idx_i[EdgeW-1:0];
+        for (int j = 1; j <= k; j++) begin
+          if (rise == LevelW'(j)) begin
+            edge_d[k] = edge_q[k-j];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    top_q  <= top_d;
+    edge_q <= edge_d;
+  end
+
+  // ===========================================================================
   // Fractional offset
   // ===========================================================================
   // The C-A angle carries +2*pi*P/1024 and the B-A angle the opposite, with
@@ -137,27 +203,40 @@ module zb_p1_peak
   assign angle_diff  = $signed(angle_ba - angle_ca);
   assign frac        = angle_ca + $unsigned(angle_diff >>> 1);
 
+  // Part A is read from the rising edge when that lies at most EdgeReach
+  // before the peak, otherwise from the P1 end that the angles give.
+  logic [EdgeW-1:0] edge_lead;
+  logic [EdgeW-1:0] align_idx;
+
+  assign edge_lead = best_idx_q[EdgeW-1:0] - edge_d[EdgeSteps] - EdgeW'(EdgeOffset);
+  assign align_idx = (edge_lead <= EdgeW'(EdgeReach)) ? best_idx_q[EdgeW-1:0] - edge_lead :
+      best_idx_q[EdgeW-1:0] - EdgeW'(angle_diff >>> ShiftFracW);
+
   logic decide_q;
   logic [SidxW-1:0] peak_idx_q;
+  logic [EdgeW-1:0] align_idx_q;
   logic signed [PhaseW-1:0] frac_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      decide_q   <= 1'b0;
-      peak_idx_q <= '0;
-      frac_q     <= '0;
+      decide_q    <= 1'b0;
+      peak_idx_q  <= '0;
+      align_idx_q <= '0;
+      frac_q      <= '0;
     end else begin
       decide_q <= decide;
       if (decide) begin
-        peak_idx_q <= best_idx_q;
-        frac_q     <= $signed(frac);
+        peak_idx_q  <= best_idx_q;
+        align_idx_q <= align_idx;
+        frac_q      <= $signed(frac);
       end
     end
   end
 
-  assign decide_o   = decide_q;
-  assign peak_idx_o = peak_idx_q;
-  assign frac_o     = frac_q;
+  assign decide_o    = decide_q;
+  assign peak_idx_o  = peak_idx_q;
+  assign align_idx_o = align_idx_q;
+  assign frac_o      = frac_q;
 
   // ===========================================================================
   // Assertions

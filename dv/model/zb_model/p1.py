@@ -17,6 +17,10 @@ from . import cordic, fft
 HOLD = 64
 WINDOW_CLOCKS = 4102  # decision to result, section 4.1
 GAIN_Q14 = 26981
+EDGE_SPAN = 128  # section 3.2
+EDGE_STEPS = 4  # section 4.2
+EDGE_OFFSET = 48
+EDGE_REACH = 200
 
 
 def rnd(value, shift):
@@ -66,7 +70,12 @@ def correlate(td_re, td_im):
     m2, a2 = cordic.vector_array(big_q2_re, big_q2_im, 27, 14)
     metric = m1 + m2
     scaled = (energy * GAIN_Q14 + (1 << 13)) >> 14
-    return dict(r_re=r_re, r_im=r_im, c=metric, eg=scaled, a1=a1, a2=a2)
+
+    # early part of the C-A window
+    first = 1024 - EDGE_SPAN
+    early, _ = cordic.vector_array(window_sum(q1_re, 1023, first), window_sum(q1_im, 1023, first),
+                                   27, 14)
+    return dict(r_re=r_re, r_im=r_im, c=metric, eg=scaled, a1=a1, a2=a2, early=early, align={})
 
 
 # =============================================================================
@@ -78,6 +87,33 @@ def above_threshold(corr, threshold):
     c = corr["c"]
     above = c.astype(object) * 65536 >= int(threshold) * corr["eg"].astype(object)
     return np.asarray(above, dtype=bool) & (c != 0) & (np.arange(len(c)) >= 2047)
+
+
+def level(value):
+    """Leading one position and the two bits after it."""
+    value = int(value)
+    top = value.bit_length() - 1 if value else 0
+    return top * 4 + (((value << 2) >> top) & 3)
+
+
+def timing_shift(corr, pk):
+    """Samples by which the angles of pk place the P1 end before pk + 1."""
+    phi = ((pk + 1) % 1024) * 64
+    a = (int(corr["a1"][pk]) - phi) & 0xFFFF
+    b = (int(corr["a2"][pk]) + phi) & 0xFFFF
+    d = ((b - a + 32768) & 0xFFFF) - 32768
+    return d >> 7
+
+
+def edge_index(corr, first, last, pk):
+    """Part A alignment of the run from first to last that peaked at pk."""
+    levels = [level(v) for v in corr["early"][first:last + 1]]
+    top = max(levels)
+    edge = first + next(n for n, v in enumerate(levels) if v >= top - EDGE_STEPS)
+    lead = (pk - edge - EDGE_OFFSET) % 2048
+    if lead <= EDGE_REACH:
+        return pk - lead
+    return pk - timing_shift(corr, pk)
 
 
 def decisions(corr, threshold, search_en=None, strobes=None):
@@ -130,6 +166,7 @@ def decisions(corr, threshold, search_en=None, strobes=None):
             continue
         if found and busy(j - 1):
             found[-1] = (found[-1][0], True)
+        corr["align"][best] = edge_index(corr, i, j - 1, best)
         found.append((best, False))
         last_c = c[best]
         below_seen = False
@@ -159,11 +196,13 @@ def frac_offset(corr, pk):
 
 
 def decode(corr, pk, tables, p1_range=8, s_threshold=0x8000):
-    """Result of one decision; tables holds cds, mss, s1 and s2 bit arrays."""
+    """Result of one decision; tables holds cds, mss, s1 and s2 bit arrays.
+    Part A is read at the alignment of the decision that found pk."""
     frac = frac_offset(corr, pk)
     k = np.arange(1024)
-    a_re = corr["r_re"][pk - 1505 + k]
-    a_im = corr["r_im"][pk - 1505 + k]
+    align = corr["align"].get(pk, pk)
+    a_re = corr["r_re"][align - 1505 + k]
+    a_im = corr["r_im"][align - 1505 + k]
     step = (frac << 6) & 0xFFFFFFFF
     ph = (k * step) & 0xFFFFFFFF
     x_re, x_im = cordic.rotate(8 * a_re, 8 * a_im, (-(ph >> 16)) & 0xFFFF)
