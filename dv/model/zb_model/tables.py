@@ -79,9 +79,31 @@ def _walsh(order):
 # -----------------------------------------------------------------------------
 
 
-@_frozen
+# P1 carrier map of the run, 0 for the team table
+P1_MAP = 0
+P1_RUN = (1, 6)
+P1_GAP = (1, 6)
+
+
+def select_p1_map(draw):
+    """Make every later P1 table of the process the one of this draw."""
+    global P1_MAP
+    P1_MAP = int(draw)
+
+
 def p1_cds():
     """Active flag per P1 carrier k = 0..852, 384 set."""
+    return _p1_cds(P1_MAP)
+
+
+def p1_mss():
+    return _p1_mss(P1_MAP)
+
+
+@_frozen
+def _p1_cds(draw):
+    if draw:
+        return _p1_runs(draw)
     rng = np.random.default_rng(SEED + 1)
     active = np.zeros(P1_CARRIERS, dtype=np.uint8)
 
@@ -92,8 +114,33 @@ def p1_cds():
     return active
 
 
+def _p1_runs(draw):
+    """Active carriers in runs of P1_RUN adjacent carriers with gaps of P1_GAP,
+    the whole pattern placed at random in the band."""
+    rng = np.random.default_rng(draw)
+    while True:
+        runs = []
+        while sum(runs) < P1_ACTIVE:
+            runs.append(int(rng.integers(P1_RUN[0], P1_RUN[1] + 1)))
+        runs[-1] -= sum(runs) - P1_ACTIVE
+        if runs[-1] < P1_RUN[0]:
+            continue
+        gaps = rng.integers(P1_GAP[0], P1_GAP[1] + 1, len(runs) - 1)
+        span = P1_ACTIVE + int(gaps.sum())
+        if span <= P1_CARRIERS:
+            break
+    active = np.zeros(P1_CARRIERS, dtype=np.uint8)
+    k = int(rng.integers(0, P1_CARRIERS - span + 1))
+    for run, gap in zip(runs, list(gaps) + [0]):
+        active[k:k + run] = 1
+        k += run + int(gap)
+    return active
+
+
 @_frozen
-def p1_mss():
+def _p1_mss(draw):
+    if draw:
+        return np.random.default_rng(draw + 1000).integers(0, 2, P1_ACTIVE).astype(np.uint8)
     rng = np.random.default_rng(SEED + 2)
     return rng.integers(0, 2, P1_ACTIVE, dtype=np.uint8)
 
@@ -149,19 +196,36 @@ def sym_ref(length=4096):
     return prbs(length, (9, 5), 0x1A5)
 
 
-@_frozen
+# Continual pilot draw of the run, 0 for the team table
+CP_DRAW = 0
+
+
+def select_cp_draw(draw):
+    """Make every later CP table of the process the one of this draw."""
+    global CP_DRAW
+    CP_DRAW = int(draw)
+
+
 def cp_positions(size, ext=False, dx=None, dy=None):
+    return _cp_positions(size, ext, dx, dy, CP_DRAW)
+
+
+@_frozen
+def _cp_positions(size, ext, dx, dy, draw):
     """Continual pilot carriers, ascending.
 
     The base set has one position per stratum, off multiples of 3, so it
     never meets a scattered, edge or P2 pilot. For a pilot geometry a few
     positions are added on scattered carriers so that every data symbol has
     the same number of data cells, whatever its phase in the Dy period. The
-    bank cell counts hold one value per data symbol, which needs this.
+    bank cell counts hold one value per data symbol, which needs this. A
+    draw other than 0 places the same number of pilots by the same rule from
+    another seed.
     """
     k_total = carriers(size, ext)
     count = int(round(0.015 * k_total))
-    rng = np.random.default_rng(SEED + 16 + 2 * fft_n(size).bit_length() + int(ext))
+    seed = SEED + 16 + 2 * fft_n(size).bit_length() + int(ext)
+    rng = np.random.default_rng([seed, draw] if draw else seed)
     bounds = np.linspace(1, k_total - 1, count + 1).astype(int)
     positions = set()
     for low, high in zip(bounds[:-1], bounds[1:]):
