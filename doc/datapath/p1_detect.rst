@@ -11,8 +11,8 @@ decodes its S1 and S2 fields. A delay correlator matched to the C-A-B
 structure runs on every TD sample. When its normalised output crosses the
 threshold, a peak search follows the correlation to its maximum and gives
 the P1 end and the fractional offset. Part A is then read back from a
-2K-sample history, derotated by the fractional offset and transformed by a
-1K aux transform. The integer carrier offset is found from the bin powers,
+2K-sample history at a path end of the correlation (section 4.3),
+derotated by the fractional offset and transformed by a 1K aux transform. The integer carrier offset is found from the bin powers,
 and S1 and S2 are decoded by DBPSK demodulation and correlation against the
 loaded patterns.
 
@@ -139,23 +139,28 @@ component, and this value is stored in the history. The correlator forms::
    q1(i) = rot(ps(i), +rho)
    q2(i) = rot(ps(i), -rho)
 
-and three moving sums::
+and four moving sums::
 
    Q1(i) = sum of q1(n) for n = i-1023 .. i-482      27 bits
    Q2(i) = sum of q2(n) for n = i-481 .. i           27 bits
+   Qe(i) = sum of q1(n) for n = i-1023 .. i-896      27 bits
    E(i)  = sum of w(n)  for n = i-1023 .. i          unsigned 26 bits
 
 ``rho`` removes the 1/1024 frequency shift of C and B. For a P1 whose last
 sample is ``pk``, ``Q1`` covers the C-A products and ``Q2`` the B-A products
-at ``i = pk``, so both peak at the last sample of B. ``E`` is the power of
-the 1024 later samples of those products. The sums are kept exactly, by
-adding each new term and subtracting the one that leaves the window.
+at ``i = pk``, so both peak at the last sample of B. ``Qe`` holds the
+first 128 products of the C-A window, so it rises to its full value over
+the 128 samples that end at ``pk`` and stays there while the window holds
+C-A products of that P1. ``E`` is the power of the 1024 later samples of
+those products. The sums are kept exactly, by adding each new term and
+subtracting the one that leaves the window.
 
 3.3 Magnitude, phase and threshold
 ----------------------------------
 
-``vec(Q1(i))`` gives ``m1`` and ``a1``, and ``vec(Q2(i))`` gives ``m2`` and
-``a2``. The correlation metric and the scaled power are::
+``vec(Q1(i))`` gives ``m1`` and ``a1``, ``vec(Q2(i))`` gives ``m2`` and
+``a2``, and the magnitude of ``vec(Qe(i))`` is the early metric ``e(i)``
+(28 bits). The correlation metric and the scaled power are::
 
    c(i)  = m1 + m2                                   29 bits
    Eg(i) = (E(i) * 26981 + 2^13) >> 14
@@ -451,7 +456,7 @@ A decision inside the window of the previous one abandons that decode,
 which gives no result, even when it has already ended. The new decode
 starts 32 clocks after the decision if a decode or a loan is still running,
 once their pipelines have drained, and reads part A of the new peak. Its
-part A is then about 1,600 samples old, inside the history. Only the last
+part A is then at most about 1,860 samples old, inside the history. Only the last
 decision of a run of decisions gives a result, and it gives it within the
 bound of section 11 counted from its own P1 end.
 
@@ -479,6 +484,39 @@ decision falls 70 samples after the P1 end in the unit test, because the
 search holds the peak for 64 correlator outputs and the correlator output
 lags its input by a few samples.
 
+4.3 Part A Alignment
+--------------------
+
+Under two equal paths less than about 480 samples apart, ``c`` is flat
+between the two P1 ends, and near 380 to 470 samples it also has flat
+shoulders some 50 to 100 samples outside them, where the products of the
+second path cancel those of the first. The best sample ``pk`` can lie
+anywhere on those spans. Part A read between the two paths fails the
+decode, because the differential products of section 8 then turn against
+each other for some carrier spacings, while part A read at either P1 end
+decodes. Part A is therefore read at an alignment ``pa`` chosen from the
+early metric and the angles of the best sample.
+
+The level of a value ``v`` is ``lvl(v) = 4 t + f``, where ``t`` is the
+position of its leading one (0 for ``v`` of 0 or 1) and ``f`` the two bits
+below it, about a quarter octave per step. Over the samples of a search,
+from the sample that started it to the sample that decided it, both
+included, ``L`` is the highest ``lvl(e(i))`` and ``s`` is the first sample
+with ``lvl(e(s)) >= L - 4``, the first sample that reached about half the
+highest early metric. With ``d`` of section 4.2::
+
+   lead = (pk - s - 48) mod 2048
+   pa   = pk - lead          when lead <= 200
+   pa   = pk - (d >>> 7)     otherwise
+
+The rising edge of ``e`` ends at the P1 end of the earliest path whatever
+the later paths add, so the first rule reads part A at that path when the
+edge lies up to 200 samples before the peak. Otherwise ``pk`` lies on a
+shoulder or on a peak of its own, and ``d`` places the P1 end that
+dominates the angles ``d / 128`` samples before ``pk + 1``. ``pa`` only
+moves the read-back of section 5. The P1 end, the fractional offset and
+the timing of the decision are those of sections 4.1 and 4.2.
+
 5 History and Part A
 ====================
 
@@ -488,17 +526,18 @@ The history is a two-port RAM of 1024 words of 48 bits. Word ``(i >> 1) mod
 sample arrives. The correlator reads ``r(i-1024)`` in the clock of each TD
 strobe, and the read-back of part A uses the clocks between strobes.
 
-Part A is ``A(k) = r(pk - 1505 + k)`` for ``k = 0 .. 1023``. It is read two
-samples per clock, starting at the decision, and derotated by the
-fractional offset::
+Part A is ``A(k) = r(pa - 1505 + k)`` for ``k = 0 .. 1023``, with ``pa`` of
+section 4.3. It is read two samples per clock, starting at the decision,
+and derotated by the fractional offset::
 
    F      = sign-extended frac * 64          32 bits
    ph(k)  = k * F                            mod 2^32
    a(k)   = rot(8 * A(k), -ph(k)[31:16])
 
 ``a(k)`` is 2x16 bits and is written to position ``k`` of the aux transform.
-At the decision the oldest sample of part A is at most about 1,600 samples
-old, well inside the 2,048 that the history holds.
+``pa`` lies at most 256 samples before ``pk``, so at the decision the
+oldest sample of part A is at most about 1,850 samples old, inside the
+2,048 that the history holds.
 
 6 Aux Transform
 ===============
@@ -566,9 +605,12 @@ The metric is 65535 when every used carrier agrees with the pattern. The
 quotient comes from a shift-and-subtract sequence of 17 steps.
 
 The differential decode needs the channel phase to change little from one
-active carrier to the next. A carrier map whose active carriers come in runs
-of adjacent carriers keeps the metric near 0.7 with a 0 dB echo of 230
-samples, while a map of isolated carriers loses S1 under the same echo.
+active carrier to the next. Under a 0 dB echo this holds only when part A
+is aligned with one of the paths (section 4.3). A carrier map whose active
+carriers come in runs of 1 to 6 adjacent carriers then keeps the metric at
+0.8 to 0.98 in the floating-point model (``make p1-echo-float``), and part
+A read halfway between two paths 250 samples apart falls to 0.1 or less. A
+map of isolated carriers loses S1 under the same echo.
 
 9 Result
 ========
