@@ -63,6 +63,8 @@ module zb_p1_corr
   localparam int GainFracW = 14;
   localparam int ScaledW = EnergyW + 1;
   localparam int CompareW = MetricSumW + MetricW + 1;
+  localparam int EarlyShift = 3;
+  localparam int WideW = CompareW + EarlyShift;
 
   // pipeline steps, in clocks after r_valid_i
   localparam int StRot1 = 2;
@@ -406,6 +408,18 @@ module zb_p1_corr
 
   assign energy_gain = (EnergyW + GainW)'(fifo_out[FifoW-1-:EnergyW]) * (EnergyW + GainW)'(VecGain);
 
+  // A P1 also passes when the early metric, scaled to the whole window, is
+  // above the threshold and the whole metric above 7/8 of it. The early part
+  // holds only the first path where a later one cancels the whole metric.
+  logic [CompareW-1:0] level;
+  logic whole_above;
+  logic early_above;
+
+  assign level = CompareW'(threshold_i) * CompareW'(scaled_q);
+  assign whole_above = (CompareW'(metric_q) << MetricW) >= level;
+  assign early_above = ((WideW'(vec_mag) << (MetricW + EarlyShift)) >= WideW'(level)) &&
+      ((WideW'(metric_q) << (MetricW + EarlyShift)) >= (WideW'(level) << EarlyShift) - WideW'(level));
+
   always_ff @(posedge clk_i) begin
     if (stage_q[StOut1-1]) begin
       mag1_q   <= vec_mag;
@@ -419,8 +433,7 @@ module zb_p1_corr
       out_idx_q <= fifo_out[SidxW-1:0];
     end
     if (stage_q[StOut2]) begin
-      above_q <= warm && (metric_q != '0) &&
-          ((CompareW'(metric_q) << MetricW) >= CompareW'(threshold_i) * CompareW'(scaled_q));
+      above_q <= warm && (metric_q != '0) && (whole_above || early_above);
       metric_2q <= metric_q;
       angle1_3q <= angle1_2q;
       angle2_2q <= angle2_q;

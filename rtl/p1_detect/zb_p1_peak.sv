@@ -39,6 +39,7 @@ module zb_p1_peak
   localparam int EdgeSteps = 4;
   localparam int EdgeOffset = 48;
   localparam int EdgeReach = 200;
+  localparam int EdgeLate = 16;
   localparam int ShiftFracW = 7;
 
   typedef enum logic [1:0] {
@@ -102,7 +103,6 @@ module zb_p1_peak
         if (in_valid_i && in_above_i && search_en_i && stronger) begin
           state_d   = PEAK_TRACK;
           take_best = 1'b1;
-          run_start = 1'b1;
           hold_d    = '0;
         end else if (in_valid_i && !in_above_i) begin
           state_d = PEAK_IDLE;
@@ -138,7 +138,9 @@ module zb_p1_peak
   // Edge of the run
   // ===========================================================================
   // Level of the early metric, about 1/4 octave per step. Entry k holds the
-  // first sample of the run that reached the top level less k.
+  // first sample of the run that reached the top level less k. A search that
+  // starts from PEAK_HELD continues the run of the decision before it, so a
+  // restart on a flat top keeps the edge of the first path.
   function automatic logic [LevelW-1:0] level_of(input logic [EarlyW-1:0] value);
     logic [TopW-1:0] top;
     top = '0;
@@ -168,7 +170,7 @@ module zb_p1_peak
       for (int k = 0; k <= EdgeSteps; k++) begin
         edge_d[k] = in_idx_i[EdgeW-1:0];
       end
-    end else if (state_q == PEAK_TRACK && in_valid_i && level > top_q) begin
+    end else if (state_q != PEAK_IDLE && in_valid_i && level > top_q) begin
       top_d = level;
       for (int k = 0; k <= EdgeSteps; k++) begin
         edge_d[k] = in_idx_i[EdgeW-1:0];
@@ -204,13 +206,22 @@ module zb_p1_peak
   assign frac        = angle_ca + $unsigned(angle_diff >>> 1);
 
   // Part A is read from the rising edge when that lies at most EdgeReach
-  // before the peak, otherwise from the P1 end that the angles give.
+  // before the peak, from the peak when the edge lies just after it, and
+  // otherwise from the P1 end that the angles give.
   logic [EdgeW-1:0] edge_lead;
   logic [EdgeW-1:0] align_idx;
 
   assign edge_lead = best_idx_q[EdgeW-1:0] - edge_d[EdgeSteps] - EdgeW'(EdgeOffset);
-  assign align_idx = (edge_lead <= EdgeW'(EdgeReach)) ? best_idx_q[EdgeW-1:0] - edge_lead :
-      best_idx_q[EdgeW-1:0] - EdgeW'(angle_diff >>> ShiftFracW);
+
+  always_comb begin
+    if (edge_lead <= EdgeW'(EdgeReach)) begin
+      align_idx = best_idx_q[EdgeW-1:0] - edge_lead;
+    end else if (edge_lead >= EdgeW'((1 << EdgeW) - EdgeLate)) begin
+      align_idx = best_idx_q[EdgeW-1:0];
+    end else begin
+      align_idx = best_idx_q[EdgeW-1:0] - EdgeW'(angle_diff >>> ShiftFracW);
+    end
+  end
 
   logic decide_q;
   logic [SidxW-1:0] peak_idx_q;

@@ -21,6 +21,7 @@ EDGE_SPAN = 128  # section 3.2
 EDGE_STEPS = 4  # section 4.2
 EDGE_OFFSET = 48
 EDGE_REACH = 200
+EDGE_LATE = 16
 
 
 def rnd(value, shift):
@@ -84,9 +85,13 @@ def correlate(td_re, td_im):
 
 
 def above_threshold(corr, threshold):
-    c = corr["c"]
-    above = c.astype(object) * 65536 >= int(threshold) * corr["eg"].astype(object)
-    return np.asarray(above, dtype=bool) & (c != 0) & (np.arange(len(c)) >= 2047)
+    """Section 3.3: the whole metric above the threshold, or the early metric
+    above it with the whole metric above 7/8 of it."""
+    c = corr["c"].astype(object)
+    level = int(threshold) * corr["eg"].astype(object)
+    early = corr["early"].astype(object)
+    above = (c * 65536 >= level) | ((early * 524288 >= level) & (c * 524288 >= 7 * level))
+    return np.asarray(above, dtype=bool) & (corr["c"] != 0) & (np.arange(len(c)) >= 2047)
 
 
 def level(value):
@@ -106,13 +111,16 @@ def timing_shift(corr, pk):
 
 
 def edge_index(corr, first, last, pk):
-    """Part A alignment of the run from first to last that peaked at pk."""
+    """Part A alignment of the search that peaked at pk, over the samples
+    from first to last."""
     levels = [level(v) for v in corr["early"][first:last + 1]]
     top = max(levels)
     edge = first + next(n for n, v in enumerate(levels) if v >= top - EDGE_STEPS)
     lead = (pk - edge - EDGE_OFFSET) % 2048
     if lead <= EDGE_REACH:
         return pk - lead
+    if lead >= 2048 - EDGE_LATE:
+        return pk
     return pk - timing_shift(corr, pk)
 
 
@@ -132,6 +140,7 @@ def decisions(corr, threshold, search_en=None, strobes=None):
     found = []
     last_c = None
     below_seen = True
+    held = False
     window_end = None
 
     def busy(k):
@@ -141,6 +150,7 @@ def decisions(corr, threshold, search_en=None, strobes=None):
     while i < count:
         if not above[i]:
             below_seen = True
+            held = False
             i += 1
             continue
         enabled = search_en is None or search_en[i]
@@ -148,6 +158,10 @@ def decisions(corr, threshold, search_en=None, strobes=None):
         if not enabled or not (last_c is None or free or c[i] > last_c):
             i += 1
             continue
+        # a search that starts before a sample below the threshold continues
+        # the edge of the decided one before it
+        if not held:
+            first = i
         best = i
         hold = 0
         j = i + 1
@@ -162,14 +176,16 @@ def decisions(corr, threshold, search_en=None, strobes=None):
                 hold += 1
             j += 1
         if best is None or hold < HOLD:
+            held = False
             i = j
             continue
         if found and busy(j - 1):
             found[-1] = (found[-1][0], True)
-        corr["align"][best] = edge_index(corr, i, j - 1, best)
+        corr["align"][best] = edge_index(corr, first, j - 1, best)
         found.append((best, False))
         last_c = c[best]
         below_seen = False
+        held = True
         window_end = strobes[j - 1] + WINDOW_CLOCKS
         i = j
     return found
