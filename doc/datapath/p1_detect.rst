@@ -166,11 +166,18 @@ subtracting the one that leaves the window.
    Eg(i) = (E(i) * 26981 + 2^13) >> 14
 
 where 26981 stands for the CORDIC gain 1.64676 at 2^14. Sample ``i`` is
-above the threshold when all of the following hold:
+above the threshold when ``c(i)`` is not zero, at least 2,048 TD samples
+have arrived since reset, counting sample ``i``, and one of the following
+holds:
 
 - ``c(i) * 2^16 >= p1_threshold * Eg(i)``,
-- ``c(i)`` is not zero,
-- at least 2,048 TD samples have arrived since reset, counting sample ``i``.
+- ``e(i) * 2^19 >= p1_threshold * Eg(i)`` and
+  ``c(i) * 2^19 >= 7 * p1_threshold * Eg(i)``.
+
+The second test covers a 0 dB echo of about 380 to 470 samples. There the
+products of the second path cancel part of those of the first in both
+windows, and ``c / Eg`` stays near 0.45 although each path alone carries
+0.5, while the early part of the C-A window holds the first path alone.
 
 ``p1_threshold`` is the normalised correlation in Q0.16. A clean P1 gives
 ``c / Eg`` of 1.0 at its peak and noise alone about 0.04. The same P1 also
@@ -413,7 +420,9 @@ sample whose correlation window holds no P1 sample.
 The largest data-symbol metric is 0.323 (1K, guard 1/4) and the lowest P1
 peak at 3 dB SNR is 0.632. The reset value of ``p1_threshold`` is 0.45
 (``0x7333``), which keeps 0.127 above every data-symbol metric and the
-P1 side lobes and 0.18 below a P1 at 3 dB SNR. A threshold at or below
+P1 side lobes and 0.18 below a P1 at 3 dB SNR. The second test of section
+3.3 needs ``c / Eg`` of 7/8 of the threshold, 0.394 at reset, still 0.07
+above every data-symbol metric. A threshold at or below
 0.33 lets 1K symbols with a quarter guard start decodes, and the peak
 search then relies on the rule of section 4.1 to keep the P1.
 
@@ -503,17 +512,24 @@ below it, about a quarter octave per step. Over the samples of a search,
 from the sample that started it to the sample that decided it, both
 included, ``L`` is the highest ``lvl(e(i))`` and ``s`` is the first sample
 with ``lvl(e(s)) >= L - 4``, the first sample that reached about half the
-highest early metric. With ``d`` of section 4.2::
+highest early metric. A search that starts after a decision and before
+any sample below the threshold (a stronger sample of section 4.1) lies on
+the same P1, so its samples count from the first sample of the search
+before it, and the samples between the two searches count as well. With
+``d`` of section 4.2::
 
    lead = (pk - s - 48) mod 2048
    pa   = pk - lead          when lead <= 200
+   pa   = pk                 when lead >= 2032
    pa   = pk - (d >>> 7)     otherwise
 
 The rising edge of ``e`` ends at the P1 end of the earliest path whatever
 the later paths add, so the first rule reads part A at that path when the
-edge lies up to 200 samples before the peak. Otherwise ``pk`` lies on a
-shoulder or on a peak of its own, and ``d`` places the P1 end that
-dominates the angles ``d / 128`` samples before ``pk + 1``. ``pa`` only
+edge lies up to 200 samples before the peak. An edge up to 16 samples
+after the peak means that the peak itself sits at the end of the first
+path. Otherwise ``pk`` lies on a shoulder or on a peak of its own, and
+``d`` places the P1 end that dominates the angles ``d / 128`` samples
+before ``pk + 1``. ``pa`` only
 moves the read-back of section 5. The P1 end, the fractional offset and
 the timing of the decision are those of sections 4.1 and 4.2.
 
