@@ -520,18 +520,20 @@ before it, and the samples between the two searches count as well. With
 
    lead = (pk - s - 48) mod 2048
    pa   = pk - lead          when lead <= 200
-   pa   = pk                 when lead >= 2032
+   pa   = pk                 when lead >= 2032 in a first search
    pa   = pk - (d >>> 7)     otherwise
 
 The rising edge of ``e`` ends at the P1 end of the earliest path whatever
 the later paths add, so the first rule reads part A at that path when the
-edge lies up to 200 samples before the peak. An edge up to 16 samples
-after the peak means that the peak itself sits at the end of the first
-path. Otherwise ``pk`` lies on a shoulder or on a peak of its own, and
-``d`` places the P1 end that dominates the angles ``d / 128`` samples
-before ``pk + 1``. ``pa`` only
-moves the read-back of section 5. The P1 end, the fractional offset and
-the timing of the decision are those of sections 4.1 and 4.2.
+edge lies up to 200 samples before the peak. In a first search, one
+that starts while no decode window is open and not from a held decision,
+an edge up to 16 samples after the peak means that the peak itself sits at
+the end of the first path. A later search lies past the peak of the decode
+that it abandons, so it takes the angle position instead. Otherwise
+``pk`` lies on a shoulder or on a peak of its own, and ``d`` places the P1
+end that dominates the angles ``d / 128`` samples before ``pk + 1``.
+``pa`` only moves the read-back of section 5. The P1 end, the fractional
+offset and the timing of the decision are those of sections 4.1 and 4.2.
 
 5 History and Part A
 ====================

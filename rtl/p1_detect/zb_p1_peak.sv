@@ -188,6 +188,17 @@ module zb_p1_peak
     edge_q <= edge_d;
   end
 
+  // a search that will abandon a decode lies past the peak of that decode
+  logic restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+    end else if (take_best && state_q != PEAK_TRACK) begin
+      restart_q <= (state_q == PEAK_HELD) || decode_busy_i;
+    end
+  end
+
   // ===========================================================================
   // Fractional offset
   // ===========================================================================
@@ -206,8 +217,8 @@ module zb_p1_peak
   assign frac        = angle_ca + $unsigned(angle_diff >>> 1);
 
   // Part A is read from the rising edge when that lies at most EdgeReach
-  // before the peak, from the peak when the edge lies just after it, and
-  // otherwise from the P1 end that the angles give.
+  // before the peak, from the peak when the edge lies just after it in a
+  // first search, and otherwise from the P1 end that the angles give.
   logic [EdgeW-1:0] edge_lead;
   logic [EdgeW-1:0] align_idx;
 
@@ -216,7 +227,7 @@ module zb_p1_peak
   always_comb begin
     if (edge_lead <= EdgeW'(EdgeReach)) begin
       align_idx = best_idx_q[EdgeW-1:0] - edge_lead;
-    end else if (edge_lead >= EdgeW'((1 << EdgeW) - EdgeLate)) begin
+    end else if (edge_lead >= EdgeW'((1 << EdgeW) - EdgeLate) && !restart_q) begin
       align_idx = best_idx_q[EdgeW-1:0];
     end else begin
       align_idx = best_idx_q[EdgeW-1:0] - EdgeW'(angle_diff >>> ShiftFracW);

@@ -110,7 +110,7 @@ def timing_shift(corr, pk):
     return d >> 7
 
 
-def edge_index(corr, first, last, pk):
+def edge_index(corr, first, last, pk, restart=False):
     """Part A alignment of the search that peaked at pk, over the samples
     from first to last."""
     levels = [level(v) for v in corr["early"][first:last + 1]]
@@ -119,7 +119,7 @@ def edge_index(corr, first, last, pk):
     lead = (pk - edge - EDGE_OFFSET) % 2048
     if lead <= EDGE_REACH:
         return pk - lead
-    if lead >= 2048 - EDGE_LATE:
+    if lead >= 2048 - EDGE_LATE and not restart:
         return pk
     return pk - timing_shift(corr, pk)
 
@@ -160,6 +160,7 @@ def decisions(corr, threshold, search_en=None, strobes=None):
             continue
         # a search that starts before a sample below the threshold continues
         # the edge of the decided one before it
+        restart = held or busy(i)
         if not held:
             first = i
         best = i
@@ -181,7 +182,7 @@ def decisions(corr, threshold, search_en=None, strobes=None):
             continue
         if found and busy(j - 1):
             found[-1] = (found[-1][0], True)
-        corr["align"][best] = edge_index(corr, first, j - 1, best)
+        corr["align"][best] = edge_index(corr, first, j - 1, best, restart)
         found.append((best, False))
         last_c = c[best]
         below_seen = False
