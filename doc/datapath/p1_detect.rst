@@ -624,11 +624,12 @@ quotient comes from a shift-and-subtract sequence of 17 steps.
 
 The differential decode needs the channel phase to change little from one
 active carrier to the next. Under a 0 dB echo this holds only when part A
-is aligned with one of the paths (section 4.3). A carrier map whose active
-carriers come in runs of 1 to 6 adjacent carriers then keeps the metric at
-0.8 to 0.98 in the floating-point model (``make p1-echo-float``), and part
-A read halfway between two paths 250 samples apart falls to 0.1 or less. A
-map of isolated carriers loses S1 under the same echo.
+is aligned with one of the paths (section 4.3). For a carrier map whose
+active carriers come in runs of 1 to 6 adjacent carriers, the
+floating-point model (``make p1-echo-float``) gives a metric of 0.80 to
+0.98 with part A at either P1 end and 0.12 to 0.53 with part A halfway
+between them, for echoes of 188 to 461 samples at 35 dB SNR. A map of
+isolated carriers loses S1 under the same echo.
 
 9 Result
 ========

@@ -28,6 +28,7 @@ LEAD = 2500
 TAIL = 3000
 DELAYS = tuple(range(2, 256, 12)) + tuple(range(260, 480, 10)) + tuple(range(480, 1010, 48))
 PHASES = tuple(range(0, 360, 45))
+ALIGN_DELAYS = (60, 188, 250, 461)
 
 
 # =============================================================================
@@ -145,12 +146,30 @@ def stream(table, s1, s2, delay, phase, snr, rng):
 # =============================================================================
 # Sweep
 # =============================================================================
+def alignment_table(snr, rng):
+    """Decode metric with part A at the first path end, halfway and at the
+    second path end, lowest and highest over the phases."""
+    table = table_set(MAP_SEEDS[1])
+    print(f"Decode metric against the part A alignment, 0 dB echo, {snr:g} dB SNR")
+    print(f"  {'echo delay':>10} {'first end':>12} {'halfway':>12} {'second end':>12}")
+    for delay in ALIGN_DELAYS:
+        metrics = []
+        for phase in PHASES:
+            x, end = stream(table, 3, 5, delay, phase, snr, rng)
+            corr = correlate(x)
+            metrics.append([decode(x, corr, end, end + shift, table)[2]
+                            for shift in (0, delay // 2, delay)])
+        low, high = np.min(metrics, axis=0), np.max(metrics, axis=0)
+        print(f"  {delay:>10} " + " ".join(f"{a:.2f} to {b:.2f}" for a, b in zip(low, high)))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--snr", type=float, default=35.0)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    alignment_table(args.snr, rng)
     counts = {name: {label: 0 for label, _ in RANGES} for name in RULES}
     totals = {label: 0 for label, _ in RANGES}
     for map_seed in MAP_SEEDS:
