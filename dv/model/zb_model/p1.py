@@ -17,6 +17,11 @@ from . import cordic, fft
 HOLD = 64
 WINDOW_CLOCKS = 4102  # decision to result, section 4.1
 GAIN_Q14 = 26981
+EDGE_SPAN = 128  # section 3.2
+EDGE_STEPS = 4  # section 4.2
+EDGE_OFFSET = 48
+EDGE_REACH = 200
+EDGE_LATE = 16
 
 
 def rnd(value, shift):
@@ -66,7 +71,12 @@ def correlate(td_re, td_im):
     m2, a2 = cordic.vector_array(big_q2_re, big_q2_im, 27, 14)
     metric = m1 + m2
     scaled = (energy * GAIN_Q14 + (1 << 13)) >> 14
-    return dict(r_re=r_re, r_im=r_im, c=metric, eg=scaled, a1=a1, a2=a2)
+
+    # early part of the C-A window
+    first = 1024 - EDGE_SPAN
+    early, _ = cordic.vector_array(window_sum(q1_re, 1023, first), window_sum(q1_im, 1023, first),
+                                   27, 14)
+    return dict(r_re=r_re, r_im=r_im, c=metric, eg=scaled, a1=a1, a2=a2, early=early, align={})
 
 
 # =============================================================================
@@ -75,9 +85,43 @@ def correlate(td_re, td_im):
 
 
 def above_threshold(corr, threshold):
-    c = corr["c"]
-    above = c.astype(object) * 65536 >= int(threshold) * corr["eg"].astype(object)
-    return np.asarray(above, dtype=bool) & (c != 0) & (np.arange(len(c)) >= 2047)
+    """Section 3.3: the whole metric above the threshold, or the early metric
+    above it with the whole metric above 7/8 of it."""
+    c = corr["c"].astype(object)
+    level = int(threshold) * corr["eg"].astype(object)
+    early = corr["early"].astype(object)
+    above = (c * 65536 >= level) | ((early * 524288 >= level) & (c * 524288 >= 7 * level))
+    return np.asarray(above, dtype=bool) & (corr["c"] != 0) & (np.arange(len(c)) >= 2047)
+
+
+def level(value):
+    """Leading one position and the two bits after it."""
+    value = int(value)
+    top = value.bit_length() - 1 if value else 0
+    return top * 4 + (((value << 2) >> top) & 3)
+
+
+def timing_shift(corr, pk):
+    """Samples by which the angles of pk place the P1 end before pk + 1."""
+    phi = ((pk + 1) % 1024) * 64
+    a = (int(corr["a1"][pk]) - phi) & 0xFFFF
+    b = (int(corr["a2"][pk]) + phi) & 0xFFFF
+    d = ((b - a + 32768) & 0xFFFF) - 32768
+    return d >> 7
+
+
+def edge_index(corr, first, last, pk, restart=False):
+    """Part A alignment of the search that peaked at pk, over the samples
+    from first to last."""
+    levels = [level(v) for v in corr["early"][first:last + 1]]
+    top = max(levels)
+    edge = first + next(n for n, v in enumerate(levels) if v >= top - EDGE_STEPS)
+    lead = (pk - edge - EDGE_OFFSET) % 2048
+    if lead <= EDGE_REACH:
+        return pk - lead
+    if lead >= 2048 - EDGE_LATE and not restart:
+        return pk
+    return pk - timing_shift(corr, pk)
 
 
 def decisions(corr, threshold, search_en=None, strobes=None):
@@ -96,6 +140,7 @@ def decisions(corr, threshold, search_en=None, strobes=None):
     found = []
     last_c = None
     below_seen = True
+    held = False
     window_end = None
 
     def busy(k):
@@ -105,6 +150,7 @@ def decisions(corr, threshold, search_en=None, strobes=None):
     while i < count:
         if not above[i]:
             below_seen = True
+            held = False
             i += 1
             continue
         enabled = search_en is None or search_en[i]
@@ -112,6 +158,11 @@ def decisions(corr, threshold, search_en=None, strobes=None):
         if not enabled or not (last_c is None or free or c[i] > last_c):
             i += 1
             continue
+        # a search that starts before a sample below the threshold continues
+        # the edge of the decided one before it
+        restart = held or busy(i)
+        if not held:
+            first = i
         best = i
         hold = 0
         j = i + 1
@@ -126,13 +177,16 @@ def decisions(corr, threshold, search_en=None, strobes=None):
                 hold += 1
             j += 1
         if best is None or hold < HOLD:
+            held = False
             i = j
             continue
         if found and busy(j - 1):
             found[-1] = (found[-1][0], True)
+        corr["align"][best] = edge_index(corr, first, j - 1, best, restart)
         found.append((best, False))
         last_c = c[best]
         below_seen = False
+        held = True
         window_end = strobes[j - 1] + WINDOW_CLOCKS
         i = j
     return found
@@ -159,11 +213,13 @@ def frac_offset(corr, pk):
 
 
 def decode(corr, pk, tables, p1_range=8, s_threshold=0x8000):
-    """Result of one decision; tables holds cds, mss, s1 and s2 bit arrays."""
+    """Result of one decision; tables holds cds, mss, s1 and s2 bit arrays.
+    Part A is read at the alignment of the decision that found pk."""
     frac = frac_offset(corr, pk)
     k = np.arange(1024)
-    a_re = corr["r_re"][pk - 1505 + k]
-    a_im = corr["r_im"][pk - 1505 + k]
+    align = corr["align"].get(pk, pk)
+    a_re = corr["r_re"][align - 1505 + k]
+    a_im = corr["r_im"][align - 1505 + k]
     step = (frac << 6) & 0xFFFFFFFF
     ph = (k * step) & 0xFFFFFFFF
     x_re, x_im = cordic.rotate(8 * a_re, 8 * a_im, (-(ph >> 16)) & 0xFFFF)
