@@ -249,17 +249,18 @@ def history_entries(checker, shift, found):
 
 def first_frame(checker, outdir, report):
     """Symbols of the first frame after acquisition against the same symbols
-    of a later frame, in LLR signs and in the MER history.
+    of later frames, in LLR signs and in the MER history.
 
     Each named symbol of the first frame must leave no more cells with a
-    wrong LLR sign (against the float model) than the same symbol of the
-    later frame plus a slack share of its cells, and its MER entry must lie
-    within a margin of the entry of the later frame.
+    wrong LLR sign (against the float model) than the worst later frame at
+    the same symbol plus a slack share of its cells, and its MER entry must
+    lie within a margin of the lowest entry of the later frames.
     """
     from .check_acq import delivered
     spec = checker.check["first_frame"]
     first = spec.get("frame", 1)
-    later = spec.get("later", first + 1)
+    later = spec.get("later", [first + 1])
+    later = [later] if isinstance(later, int) else list(later)
     slack = spec.get("slack", 0.005)
     margin = spec.get("mer_margin", 1.0)
     found, shift = delivered(checker, outdir)
@@ -267,38 +268,38 @@ def first_frame(checker, outdir, report):
     if symbols is None:
         symbols = [int(r[2]) for r in checker.table[checker.table[:, 0] == first]]
     entries = history_entries(checker, shift, found) if spec.get("mer", True) else {}
+    names = " and ".join("%d" % frame for frame in later)
     misses = []
     rows = []
     for sym in symbols:
-        for frame in (first, later):
-            if (frame, sym) not in found:
-                misses.append("frame %d symbol %d not delivered" % (frame, sym))
-        if (first, sym) not in found or (later, sym) not in found:
+        absent = [frame for frame in [first] + later if (frame, sym) not in found]
+        if absent:
+            misses.append("frame %d symbol %d not delivered" % (absent[0], sym))
             continue
         count, wrong = llr_signs(checker, first, sym, found[(first, sym)])
-        _, wrong_later = llr_signs(checker, later, sym, found[(later, sym)])
+        wrong_later = max(llr_signs(checker, frame, sym, found[(frame, sym)])[1] for frame in later)
         line = "symbol %d: %d of %d cells wrong against %d" % (sym, wrong, count, wrong_later)
         if count and wrong > wrong_later + slack * count:
-            misses.append("frame %d symbol %d leaves %d of %d cells with a wrong LLR sign, frame %d %d"
-                          % (first, sym, wrong, count, later, wrong_later))
+            misses.append("frame %d symbol %d leaves %d of %d cells with a wrong LLR sign, frames %s at most %d"
+                          % (first, sym, wrong, count, names, wrong_later))
         if spec.get("mer", True):
             got = entries.get((first, sym))
-            want = entries.get((later, sym))
-            if got is None or want is None:
-                misses.append("no MER history entry of frame %d or %d symbol %d logged" % (first, later, sym))
+            want = [entries.get((frame, sym)) for frame in later]
+            if got is None or None in want:
+                misses.append("no MER history entry of frame %d or %s symbol %d logged" % (first, names, sym))
             else:
-                line += ", MER %.2f dB against %.2f dB" % (got, want)
-                if got < want - margin:
-                    misses.append("frame %d symbol %d MER %.2f dB is more than %.2f dB below frame %d (%.2f dB)"
-                                  % (first, sym, got, margin, later, want))
+                line += ", MER %.2f dB against %.2f dB" % (got, min(want))
+                if got < min(want) - margin:
+                    misses.append("frame %d symbol %d MER %.2f dB is more than %.2f dB below frames %s (%.2f dB)"
+                                  % (first, sym, got, margin, names, min(want)))
         rows.append(line)
-    report.append("frame %d against frame %d, %s, target at most %.3f of the cells more with a wrong sign and "
+    report.append("frame %d against frames %s, %s, target at most %.3f of the cells more with a wrong sign and "
                   "MER within %.2f dB: %s"
-                  % (first, later, "; ".join(rows), slack, margin, "ok" if not misses else "MISS"))
+                  % (first, names, "; ".join(rows), slack, margin, "ok" if not misses else "MISS"))
     if misses:
-        worse = len({miss.split(" leaves")[0].split(" MER")[0] for miss in misses})
-        raise Miss("first frame: %d of %d symbols of frame %d below frame %d, first %s"
-                   % (worse, len(symbols), first, later, misses[0]))
+        worse = len({miss.split(" leaves")[0].split(" MER")[0].split(" not")[0] for miss in misses})
+        raise Miss("first frame: %d of %d symbols of frame %d below frames %s, first %s"
+                   % (worse, len(symbols), first, names, misses[0]))
 
 
 # =============================================================================
