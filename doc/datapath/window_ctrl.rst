@@ -1528,24 +1528,47 @@ published window.
 10.4 Loss of Signal
 -------------------
 
-The loss test sums the peak moving sums ``M(j*)`` and their ``F(j*)`` of the
-window and of up to seven published windows before it, coherently, so the
-common phase of the prefixes adds up while that of noise does not. With w
-the number of windows in the sum and ``n = G / s`` the terms of one moving
-sum:
+The loss test sums one moving sum of the window and of up to seven
+published windows before it, coherently, so the common phase of the
+prefixes adds up while that of noise does not. Each window adds its moving
+sum ``M(r)`` and ``F(r)`` at the loss position r, which is fixed before the
+window is measured. The unit keeps a recursive average ``A(j)`` (32 bits
+unsigned) of the magnitudes ``m(j)`` of section 10.3 at each of the nine
+positions, and every published window updates it as below after its own
+sums are taken:
 
-- ``mw = 2 |sum M| / sum F`` in Q0.16, formed as ``guard_metric`` is, with
-  the CORDIC on the sum and the same restoring divider,
+- ``A(j) = A(j) - (A(j) >> 3) + (m(j) >> 10)`` for ``j = 0 .. 8``,
+- r of the next window is the smallest j with the largest ``A(j)``.
+
+Reset, ``acq_start_i`` and a loss set every ``A(j)`` to 0 and r to 4.
+A window voided before its last term leaves the averages and r unchanged.
+An abort during the evaluation of a window voids it after the averages of
+the positions already evaluated have taken its magnitudes.
+
+The peak ``j*`` of the window itself is not used. Under a 0 dB echo the
+moving sums are nearly flat over the echo delay, so the peak can fall at a
+position where only a short overlap holds the prefix, picked by the noise of
+the window. Such a sum takes its phase from that noise and cancels the sums
+of the other windows. The average settles on the positions that hold the
+prefix in most windows, and a position that does not depend on the window's
+own noise adds noise with a random phase and no bias.
+
+With w the number of windows in the sum and ``n = G / s`` the terms of one
+moving sum:
+
+- ``mw = 2 |sum M(r)| / sum F(r)`` in Q0.16, formed as ``guard_metric`` is,
+  with the CORDIC on the sum and the same restoring divider,
 - the window is weak when ``mw**2 * w * n < (cfg_i.loss_threshold**2) << 8``.
 
 The test reads ``cfg_i.loss_threshold`` as Q4.12. ``mw * sqrt(w n)`` is the
-correlation in standard deviations of noise alone. The score of one window
-is the largest of its nine moving sums (10.3), while a sum of windows adds
-their chosen moving sums with random phases and is no maximum, so its
-spread is wider than that of one window. Sums of consecutive windows share
-all but one window, so their passes on noise come in runs. The table below
-gives the spread on noise alone at 1K with guard 1/128, over 10,000 windows
-(``dv/window/gen_track_vectors.py --noise-spread``).
+correlation in standard deviations of noise alone. Because the position of
+a window's term does not depend on its own noise, the spread on noise
+hardly changes with w. Sums of consecutive windows
+share all but one window, so their passes on noise come in runs. The table
+below gives the spread on noise alone at 1K with guard 1/128, over 10,000
+windows (``dv/window/gen_track_vectors.py --noise-spread``). The
+``guard_metric`` of one window, a maximum over nine positions, gives 1.28
+at the median on the same scale.
 
 .. list-table::
    :header-rows: 1
@@ -1557,48 +1580,47 @@ gives the spread on noise alone at 1K with guard 1/128, over 10,000 windows
      - At or above 2.25
      - Three in a row at or above 2.25
    * - 1
-     - 1.28
-     - 2.11
-     - 0.2 %
+     - 0.84
+     - 1.92
+     - 0.1 %
      - 0.00 %
    * - 2
-     - 1.25
-     - 2.42
-     - 2.8 %
-     - 0.02 %
+     - 0.85
+     - 2.01
+     - 0.3 %
+     - 0.00 %
    * - 4
-     - 1.17
-     - 2.67
-     - 5.5 %
-     - 0.66 %
+     - 0.85
+     - 2.06
+     - 0.4 %
+     - 0.01 %
    * - 8
-     - 1.15
-     - 2.83
-     - 6.1 %
-     - 1.78 %
+     - 0.84
+     - 2.13
+     - 0.5 %
+     - 0.04 %
 
-At 1K with guard 1/128 (8 terms), the hardest case, a sum of four windows gave about
-3.6 at the median for a 0 dB echo at 90 percent of the guard at 25 dB, too
-close to noise, so eight windows are summed. In ``guard_echo_1k_1_128_p90``
-the sum of eight still fell to 2.6 in some windows, because a window whose
-eight terms are dominated by the self-noise of the echo adds with a random
-phase. The reset value 0x2400 (2.25) therefore lies below that and above
-the median of noise, and two weak windows in a row are needed.
+At 1K with guard 1/128 (8 terms), the hardest case, one window reaches
+at most ``sqrt(8)`` (2.83), so eight windows are summed. Under a 0 dB echo
+at half the guard at 34 dB, sampled 50 ppm fast so that the prefix drifts
+from 3 to 5 samples late, the sum of eight stayed at 3.45 or more on every
+window of signal in the six echo phases of the unit test (10.7). The reset
+value 0x2400 (2.25) lies between that and the spread of noise, and two weak
+windows in a row are needed.
 
 A counter of weak symbols counts the weak published windows. A window that
 is not weak clears it. When the count reaches ``cfg_i.loss_syms``, ``lost``
 is high for one clock, in the clock in which the fields of that window
-change, and the counter and the sums restart from 0. A sum of fewer than
-eight windows never counts as weak here, so neither a new acquisition nor
-the windows after a loss can report a loss before eight windows are
-measured. A
-``cfg_i.loss_syms``
-of 0 turns the detection off. Reset and ``acq_start_i`` clear the counter
-and the sums, and voided windows leave both unchanged. After the signal
-ends, the sum holds windows of signal for seven more windows, so a loss is
+change, and the counter, the sums and the averages restart. A sum of fewer
+than eight windows never counts as weak here, so neither a new acquisition
+nor the windows after a loss can report a loss before eight windows are
+measured. A ``cfg_i.loss_syms`` of 0 turns the detection off. Reset and
+``acq_start_i`` clear the counter and the sums, and voided windows leave
+both unchanged. After the signal ends,
+the sum holds windows of signal for seven more windows, so a loss is
 reported at most ``7 + cfg_i.loss_syms`` windows after the last window of
-signal.
-The frame controller decides what a loss does to the frame state.
+signal once the windows of noise are weak. The frame controller decides
+what a loss does to the frame state.
 
 10.5 Status Fields
 ------------------
@@ -1661,7 +1683,9 @@ correlator alone with ticks that the testbench places. The stimulus and the
 expected fields come from ``dv/window/gen_track_vectors.py``, which computes
 every window of section 10 with NumPy and the model CORDIC, and which also
 checks each measured signal window against the timing error and carrier
-offset the case was built with. The cases are listed below, at 25 dB SNR
+offset the case was built with. It also checks that no loss falls on a
+window of signal and that a loss follows the end of the signal within
+``7 + loss_syms`` windows. The cases are listed below, at 25 dB SNR
 unless a case says otherwise. Every field of every published window must equal the expected
 value, the number of published windows and of losses must match, and no
 other window may be published.
@@ -1707,7 +1731,7 @@ other window may be published.
      - ``abort_i`` (the stop of window control) inside the last term span of a
        window, during fourteen symbols of noise alone
      - That window voided, the weak count and the loss sums kept across the
-       abort, one loss (none in Small)
+       abort, one loss
    * - 1K, guard 1/128, noise
      - Ticks 2 samples late, 0.18 carriers, four symbols, then twelve of
        noise alone
@@ -1720,6 +1744,11 @@ other window may be published.
      - Ticks 20 samples early, -0.09 carriers, three symbols, then eleven of
        noise alone (stride 1, Small 2)
      - 13 windows, one loss
+   * - 1K, guard 1/128, echo and 50 ppm
+     - A 0 dB echo at 4 samples in six phases (20 to 335 degrees), 34 dB,
+       sampled 50 ppm fast, ticks 3 samples early, 0.07 carriers, forty
+       symbols, then twelve of noise alone
+     - 51 windows each, no loss on a window of signal, one loss after it
 
 All cases pass in both builds. The tracking measurement was not checked
 against a delay profile, and no top-level case checks its fields. Printed

@@ -27,6 +27,10 @@ SLOT_DATA = 2
 LOSS_SYMS = 2
 LOSS_THRESHOLD = 0x2400
 LOSS_WINDOWS = 8
+# recursive average of the moving-sum magnitudes that picks the loss position
+AVG_DROP = 10
+AVG_SHIFT = 3
+REF_START = 4
 
 
 def guard_len(log2n, guard):
@@ -66,11 +70,13 @@ def measure(x, first_idx, bound, log2n, g_len, depth):
         r_im[i] = int(c_im[sel].sum())
         r_e[i] = int(e[sel].sum())
     best = None
+    moving = []
     for j in range(9):
         m_re = int(r_re[j:j + 8].sum())
         m_im = int(r_im[j:j + 8].sum())
         f = int(r_e[j:j + 8].sum())
         mag, phase = cordic.vector(m_re, m_im, 46, 12)
+        moving.append((m_re, m_im, f, mag))
         if best is None or mag > best[0]:
             best = (mag, phase, f, j)
     mag, phase, f, j = best
@@ -80,8 +86,7 @@ def measure(x, first_idx, bound, log2n, g_len, depth):
     if frac >= 32768:
         frac -= 65536
     done_idx = start + 2 * g_len - s + n
-    peak = (int(r_re[j:j + 8].sum()), int(r_im[j:j + 8].sum()), f)
-    return fine, frac, metric, done_idx, peak
+    return fine, frac, metric, done_idx, moving
 
 
 def ratio(mag, f):
@@ -110,6 +115,30 @@ def sum_below(history, g_len, depth):
     return below_threshold(ratio(mag, f), len(history), g_len, depth)
 
 
+class LossPosition:
+    """Position of the moving sum that enters the loss sum. It is the one
+    with the largest recursive average of the magnitudes of the windows
+    before, so the noise of a window never picks its own position."""
+
+    def __init__(self):
+        self.restart()
+
+    def restart(self):
+        self.avg = [0] * 9
+        self.ref = REF_START
+
+    def take(self, moving):
+        """The loss term of a published window, then the averages move on."""
+        term = moving[self.ref][:3]
+        best = None
+        for j, (_, _, _, mag) in enumerate(moving):
+            self.avg[j] = self.avg[j] - (self.avg[j] >> AVG_SHIFT) + (mag >> AVG_DROP)
+            if best is None or self.avg[j] > self.avg[best]:
+                best = j
+        self.ref = best
+        return term
+
+
 def weak(history, g_len, depth):
     """Loss test of the newest window over the coherent sum of the history,
     which counts only once the sum holds LOSS_WINDOWS windows."""
@@ -132,8 +161,21 @@ def ofdm_stream(rng, log2n, g_len, symbols, signal, rms=1200.0):
     return np.concatenate(parts) * rms
 
 
+def resample(sig, ppm, taps=16):
+    """The stream as sampled ppm fast, by a Hann-windowed sinc."""
+    t = np.arange(sig.size) / (1.0 + ppm * 1e-6)
+    base = np.floor(t).astype(np.int64)
+    frac = t - base
+    out = np.zeros(sig.size, complex)
+    for d in range(1 - taps, taps + 1):
+        x = frac - d
+        weight = np.sinc(x) * (0.5 + 0.5 * np.cos(np.pi * x / taps))
+        out += sig[np.clip(base + d, 0, sig.size - 1)] * weight
+    return out
+
+
 def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier, snr_db,
-                     depth, p1_after=None, cut=None, echo=None):
+                     depth, p1_after=None, cut=None, echo=None, echo_turn=0.0, ppm=0.0):
     """One run of symbols, optionally split by a P1 slot, then checked.
 
     signal holds one flag per symbol (True for an OFDM symbol, False for
@@ -142,7 +184,9 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
     (symbol, offset, kind): a reset (kind 1) or an abort (kind 2) right
     after the sample that lies offset samples after that symbol's tick.
     echo adds a copy of the stream delayed by that many samples at 0 dB,
-    and the fine timing and metric of its windows are then not checked.
+    turned by echo_turn, and the fine timing and metric of its windows are
+    then not checked. A ppm other than 0 samples the stream that much fast,
+    so the prefixes drift late against the ticks.
     An snr_db of None adds no noise, so every prefix repeats exactly.
     """
     n = 1 << log2n
@@ -170,7 +214,10 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
     sig = np.concatenate(pieces)
     idx = first_idx + np.arange(sig.size)
     if echo is not None:
-        sig = (sig + np.concatenate([np.zeros(echo, complex), sig[:-echo]])) / np.sqrt(2)
+        late = np.concatenate([np.zeros(echo, complex), sig[:-echo]])
+        sig = (sig + late * np.exp(2j * np.pi * echo_turn)) / np.sqrt(2)
+    if ppm:
+        sig = resample(sig, ppm)
     sig = sig * np.exp(2j * np.pi * carrier * idx / n)
     if snr_db is not None:
         noise = (rng.standard_normal(sig.size) + 1j * rng.standard_normal(sig.size)) / np.sqrt(2)
@@ -218,38 +265,45 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
                 if w["done"] > start and not w["keep"]:
                     w["void"] = True
         bound = start + period
-        fine, frac, metric, done, peak = measure(x, first_idx, bound, log2n, g_len, depth) \
-            if bound + n + 2 * g_len < stream_end else (0, 0, 0, stream_end, (0, 0, 0))
+        fine, frac, metric, done, moving = measure(x, first_idx, bound, log2n, g_len, depth) \
+            if bound + n + 2 * g_len < stream_end else (0, 0, 0, stream_end, None)
         windows.append({"bound": bound, "fine": fine, "frac": frac, "metric": metric,
-                        "done": done, "keep": False, "void": False, "peak": peak})
+                        "done": done, "keep": False, "void": False, "moving": moving})
         run_bound = bound
     expect = []
     count = 0
     history = []
+    position = LossPosition()
     for w in windows:
         if cut_kind == 1 and w["done"] > cut_idx:
             count = 0
             history = []
+            position.restart()
             cut_kind = -1
         if w["keep"] and not w["void"] and w["done"] < stream_end:
             lost = 0
-            history = (history + [w["peak"]])[-LOSS_WINDOWS:]
+            history = (history + [position.take(w["moving"])])[-LOSS_WINDOWS:]
             if weak(history, g_len, depth):
                 count += 1
                 if count >= LOSS_SYMS:
                     lost = 1
                     count = 0
                     history = []
+                    position.restart()
             else:
                 count = 0
             expect.append((w["fine"], w["frac"], w["metric"], lost, w["bound"]))
 
     # checks against the offsets the case was built with
     step = max(g_len // 8, g_len // 4 if g_len < 64 else 0)
+    live = []
     for fine, frac, metric, lost, bound in expect:
         k = next((k for k in range(nsym) if starts[k] + grid_err == bound), None)
+        live.append(k is not None and signal[k])
         if k is None or not signal[k]:
             continue
+        if lost:
+            raise SystemExit("%s: loss on a window of signal" % name)
         if echo is not None:
             continue
         if abs(fine + grid_err) > step:
@@ -259,6 +313,13 @@ def write_guard_case(outdir, name, rng, log2n, guard, signal, grid_err, carrier,
             raise SystemExit("%s: carrier phase %d for %.3f carriers" % (name, frac, carrier))
         if metric < (0xE000 if g_len >= 64 else 0xA000):
             raise SystemExit("%s: metric %d at %s dB" % (name, metric, snr_db))
+
+    # a loss within seven windows and LOSS_SYMS of the last one of signal
+    if cut is None and True in live and not live[-1]:
+        last = len(live) - 1 - live[::-1].index(True)
+        late = [e[3] for e in expect[last + 1:last + LOSS_WINDOWS + LOSS_SYMS]]
+        if len(late) == LOSS_WINDOWS + LOSS_SYMS - 1 and not any(late):
+            raise SystemExit("%s: no loss within %d windows of the signal" % (name, len(late)))
 
     with open(outdir / ("gt_%s.txt" % name), "w") as f:
         f.write("%d %d %d %d %d %d %d %d %d %d\n" % (
@@ -403,8 +464,8 @@ def write_int_case(outdir, rng):
 # Main
 # =============================================================================
 def noise_spread(count):
-    """Scores of the loss test on noise alone at 1K, guard 1/128, for the
-    window alone and for sums of two to eight windows in a row."""
+    """Scores of the loss test on noise alone at 1K, guard 1/128, for sums
+    of one to eight windows in a row, and of the guard metric alone."""
     rng = np.random.default_rng(20261226)
     log2n, g_len, depth = 10, 8, 4096
     n = 1 << log2n
@@ -413,24 +474,25 @@ def noise_spread(count):
     size = (count + 2) * period
     x = rng.standard_normal((size, 2)) * (1200.0 / np.sqrt(2))
     x = np.clip(np.round(x), -8192, 8191).astype(np.int64)
-    peaks = []
+    terms_of = []
     alone = []
+    position = LossPosition()
     for k in range(count):
-        _, _, metric, _, peak = measure(x, first_idx, g_len + k * period, log2n, g_len, depth)
-        peaks.append(peak)
+        _, _, metric, _, moving = measure(x, first_idx, g_len + k * period, log2n, g_len, depth)
+        terms_of.append(position.take(moving))
         alone.append(metric)
     terms = g_len // stride(g_len, depth)
     bar = LOSS_THRESHOLD / 4096.0
     print("noise alone, 1K guard 1/128, %d windows, threshold %.2f" % (count, bar))
+    print("guard metric of one window: median %.2f, 99th percentile %.2f" % (
+        np.median(alone) / 65536.0 * np.sqrt(terms),
+        np.percentile(alone, 99) / 65536.0 * np.sqrt(terms)))
     for w in range(1, LOSS_WINDOWS + 1):
         scores = []
-        for k in range(w - 1, count):
-            if w == 1:
-                metric = alone[k]
-            else:
-                part = peaks[k - w + 1:k + 1]
-                mag, _ = cordic.vector(sum(h[0] for h in part), sum(h[1] for h in part), 46, 12)
-                metric = ratio(mag, sum(h[2] for h in part))
+        for k in range(max(w - 1, LOSS_WINDOWS), count):
+            part = terms_of[k - w + 1:k + 1]
+            mag, _ = cordic.vector(sum(h[0] for h in part), sum(h[1] for h in part), 46, 12)
+            metric = ratio(mag, sum(h[2] for h in part))
             scores.append(metric / 65536.0 * np.sqrt(w * terms))
         scores = np.array(scores)
         passing = scores >= bar
@@ -527,6 +589,13 @@ def main():
     # a 0 dB echo at 90 percent of a guard of 8 terms, on the loss sum
     names.append(write_guard_case(outdir, "1k_128_echo", noise_rng, 10, 0,
                                   [True] * 14 + [False] * 12, 1, 0.11, 34.0, depth, echo=7))
+    # a 0 dB echo at half a guard of 8 terms, sampled 50 ppm fast, with the
+    # prefix drifting from 3 to 5 samples late, over six echo phases
+    for turn in (20, 95, 160, 215, 290, 335):
+        names.append(write_guard_case(outdir, "1k_128_echo4_%03d" % turn,
+                                      np.random.default_rng(13000 + turn), 10, 0,
+                                      [True] * 40 + [False] * 12, -3, 0.07, 34.0, depth,
+                                      echo=4, echo_turn=turn / 360.0, ppm=50.0))
     # an ideal channel on the grid, where the first windows and their loss
     # sums saturate the metric, then noise alone
     ideal_rng = np.random.default_rng(20261225)

@@ -56,6 +56,12 @@ module zb_guard_track_eval
   localparam int LossSumW = MoveSumW + 3;
   localparam int TermsW = 14;
   localparam int ScoreW = 2 * MetricW + TermsW;
+  // A magnitude stays below 2**39 (1,024 terms of 2**27.5 and the CORDIC
+  // gain), so the average of its top 29 bits weighted 1/8 fits 32 bits.
+  localparam int AvgDrop = 10;
+  localparam int AvgShift = 3;
+  localparam int AvgW = 32;
+  localparam int RefStart = PeakBins / 2;
 
   typedef enum logic [3:0] {
     TRACK_IDLE,
@@ -85,8 +91,15 @@ module zb_guard_track_eval
   logic         [             TrackMagW-1:0] best_mag_q;
   logic         [                PhaseW-1:0] best_phase_q;
   logic         [              MoveSumW-1:0] best_e_q;
-  logic signed  [              MoveSumW-1:0] best_re_q;
-  logic signed  [              MoveSumW-1:0] best_im_q;
+  logic signed  [              MoveSumW-1:0] ref_re_q;
+  logic signed  [              MoveSumW-1:0] ref_im_q;
+  logic         [              MoveSumW-1:0] ref_e_q;
+  logic         [                    JW-1:0] ref_j_q;
+  logic         [                    JW-1:0] next_ref_q;
+  logic         [                  AvgW-1:0] next_avg_q;
+  logic         [                  AvgW-1:0] avg_q            [PeakBins+1];
+  logic         [                  AvgW-1:0] avg_next;
+  logic                                      avg_take;
   logic signed  [              MoveSumW-1:0] hist_re_q        [LossWins-1];
   logic signed  [              MoveSumW-1:0] hist_im_q        [LossWins-1];
   logic         [              MoveSumW-1:0] hist_e_q         [LossWins-1];
@@ -126,11 +139,15 @@ module zb_guard_track_eval
   assign loss_den_product = (LossSumW+HalfGainShift)'(loss_e_q) *
       (LossSumW+HalfGainShift)'(HalfGainNum);
 
+  // average of the magnitudes at each position
+  assign avg_take = (state_q == TRACK_WAIT) && cordic_valid_i && !clear_i;
+  assign avg_next = avg_q[j_q] - (avg_q[j_q] >> AvgShift) + AvgW'(cordic_mag_i >> AvgDrop);
+
   // the window and up to seven before it, all of one acquisition
   always_comb begin
-    loss_re = LossSumW'(best_re_q);
-    loss_im = LossSumW'(best_im_q);
-    loss_e  = LossSumW'(best_e_q);
+    loss_re = LossSumW'(ref_re_q);
+    loss_im = LossSumW'(ref_im_q);
+    loss_e  = LossSumW'(ref_e_q);
     for (int k = 0; k < LossWins - 1; k++) begin
       if (HistW'(k) < hist_n_q) begin
         loss_re = loss_re + LossSumW'(hist_re_q[k]);
@@ -152,8 +169,11 @@ module zb_guard_track_eval
       best_mag_q   <= '0;
       best_phase_q <= '0;
       best_e_q     <= '0;
-      best_re_q    <= '0;
-      best_im_q    <= '0;
+      ref_re_q     <= '0;
+      ref_im_q     <= '0;
+      ref_e_q      <= '0;
+      next_ref_q   <= '0;
+      next_avg_q   <= '0;
       metric_q     <= '0;
       best_j_q     <= '0;
       div_den_q    <= '0;
@@ -194,13 +214,21 @@ module zb_guard_track_eval
               best_mag_q   <= TrackMagW'(cordic_mag_i);
               best_phase_q <= cordic_phase_i;
               best_e_q     <= move_e_q;
-              best_re_q    <= move_re_q;
-              best_im_q    <= move_im_q;
               best_j_q     <= j_q;
+            end
+            if (j_q == ref_j_q) begin
+              ref_re_q <= move_re_q;
+              ref_im_q <= move_im_q;
+              ref_e_q  <= move_e_q;
             end
           end
         end
         TRACK_NEXT: begin
+          // the average was updated in the clock before
+          if (j_q == '0 || avg_q[j_q] > next_avg_q) begin
+            next_avg_q <= avg_q[j_q];
+            next_ref_q <= j_q;
+          end
           if (j_q == JW'(PeakBins)) begin
             state_q    <= TRACK_DIV;
             div_den_q  <= DivW'(den_product >> HalfGainShift);
@@ -268,9 +296,10 @@ module zb_guard_track_eval
   // ===========================================================================
   // A correlation is weak when it lies less than LOSS_CFG.THRESH (Q4.12) noise
   // standard deviations above zero: 2 |M| / F * sqrt(windows * G / s) below
-  // it. Noise alone gives the same spread at every guard, so one threshold
-  // serves all. The loss test takes the last eight published windows summed
-  // coherently.
+  // it. The loss test sums the last eight published windows coherently, each
+  // at the position whose average magnitude was largest before it. A window
+  // never picks its own position, because a sum picked by its own noise
+  // takes a random phase and cancels the others.
   logic                      publish;
   zb_win_stat_t              stat_q;
   logic         [       7:0] weak_count_q;
@@ -298,6 +327,10 @@ module zb_guard_track_eval
       stat_q       <= '0;
       weak_count_q <= '0;
       hist_n_q     <= '0;
+      ref_j_q      <= JW'(RefStart);
+      for (int k = 0; k <= PeakBins; k++) begin
+        avg_q[k] <= '0;
+      end
       for (int k = 0; k < LossWins - 1; k++) begin
         hist_re_q[k] <= '0;
         hist_im_q[k] <= '0;
@@ -308,13 +341,20 @@ module zb_guard_track_eval
       if (loss_clear_i) begin
         weak_count_q <= '0;
         hist_n_q     <= '0;
+        ref_j_q      <= JW'(RefStart);
+        for (int k = 0; k <= PeakBins; k++) begin
+          avg_q[k] <= '0;
+        end
+      end else if (avg_take) begin
+        avg_q[j_q] <= avg_next;
       end else if (publish) begin
         stat_q.fine_timing  <= fine_timing;
         stat_q.frac_off     <= -best_phase_q;
         stat_q.guard_metric <= metric_q;
-        hist_re_q[0]        <= best_re_q;
-        hist_im_q[0]        <= best_im_q;
-        hist_e_q[0]         <= best_e_q;
+        hist_re_q[0]        <= ref_re_q;
+        hist_im_q[0]        <= ref_im_q;
+        hist_e_q[0]         <= ref_e_q;
+        ref_j_q             <= next_ref_q;
         for (int k = 1; k < LossWins - 1; k++) begin
           hist_re_q[k] <= hist_re_q[k-1];
           hist_im_q[k] <= hist_im_q[k-1];
@@ -326,10 +366,14 @@ module zb_guard_track_eval
         if (!below_threshold) begin
           weak_count_q <= '0;
         end else if (loss_syms_i != '0 && weak_next >= loss_syms_i) begin
-          // a loss starts the sums afresh
+          // a loss starts the sums and the averages afresh
           stat_q.lost  <= 1'b1;
           weak_count_q <= '0;
           hist_n_q     <= '0;
+          ref_j_q      <= JW'(RefStart);
+          for (int k = 0; k <= PeakBins; k++) begin
+            avg_q[k] <= '0;
+          end
         end else begin
           weak_count_q <= weak_next;
         end
