@@ -104,6 +104,10 @@ module zb_guard_track_eval
   logic signed  [              MoveSumW-1:0] hist_im_q        [LossWins-1];
   logic         [              MoveSumW-1:0] hist_e_q         [LossWins-1];
   logic         [                 HistW-1:0] hist_n_q;
+  logic signed  [              LossSumW-1:0] run_re_q;
+  logic signed  [              LossSumW-1:0] run_im_q;
+  logic         [              LossSumW-1:0] run_e_q;
+  logic                                      hist_full;
   logic         [               MetricW-1:0] metric_q;
   logic         [LossSumW+HalfGainShift-1:0] loss_den_product;
   logic         [              LossSumW-1:0] loss_e_q;
@@ -144,18 +148,10 @@ module zb_guard_track_eval
   assign avg_next = avg_q[j_q] - (avg_q[j_q] >> AvgShift) + AvgW'(cordic_mag_i >> AvgDrop);
 
   // the window and up to seven before it, all of one acquisition
-  always_comb begin
-    loss_re = LossSumW'(ref_re_q);
-    loss_im = LossSumW'(ref_im_q);
-    loss_e  = LossSumW'(ref_e_q);
-    for (int k = 0; k < LossWins - 1; k++) begin
-      if (HistW'(k) < hist_n_q) begin
-        loss_re = loss_re + LossSumW'(hist_re_q[k]);
-        loss_im = loss_im + LossSumW'(hist_im_q[k]);
-        loss_e  = loss_e + LossSumW'(hist_e_q[k]);
-      end
-    end
-  end
+  assign hist_full = hist_n_q == HistW'(LossWins - 1);
+  assign loss_re = LossSumW'(ref_re_q) + run_re_q;
+  assign loss_im = LossSumW'(ref_im_q) + run_im_q;
+  assign loss_e = LossSumW'(ref_e_q) + run_e_q;
   assign div_shift = div_rem_q << 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,7 +313,7 @@ module zb_guard_track_eval
   assign terms = (glen_i >> stride_log_i) * TermsW'(LossWins);
   assign score = ScoreW'(div_quot_q) * ScoreW'(div_quot_q) * ScoreW'(terms);
   assign bar = (ScoreW'(loss_thresh_i) * ScoreW'(loss_thresh_i)) << 8;
-  assign below_threshold = (score < bar) && (hist_n_q == HistW'(LossWins - 1));
+  assign below_threshold = (score < bar) && hist_full;
   assign weak_next = (weak_count_q == '1) ? weak_count_q : weak_count_q + 1'b1;
   assign peak_pos = (JW + 14)'(best_j_q) * (JW + 14)'(glen_i);
   assign fine_timing = MoveW'(peak_pos >> 3) - MoveW'(glen_i >> 1);
@@ -327,6 +323,9 @@ module zb_guard_track_eval
       stat_q       <= '0;
       weak_count_q <= '0;
       hist_n_q     <= '0;
+      run_re_q     <= '0;
+      run_im_q     <= '0;
+      run_e_q      <= '0;
       ref_j_q      <= JW'(RefStart);
       for (int k = 0; k <= PeakBins; k++) begin
         avg_q[k] <= '0;
@@ -341,6 +340,9 @@ module zb_guard_track_eval
       if (loss_clear_i) begin
         weak_count_q <= '0;
         hist_n_q     <= '0;
+        run_re_q     <= '0;
+        run_im_q     <= '0;
+        run_e_q      <= '0;
         ref_j_q      <= JW'(RefStart);
         for (int k = 0; k <= PeakBins; k++) begin
           avg_q[k] <= '0;
@@ -360,8 +362,16 @@ module zb_guard_track_eval
           hist_im_q[k] <= hist_im_q[k-1];
           hist_e_q[k]  <= hist_e_q[k-1];
         end
-        if (hist_n_q != HistW'(LossWins - 1)) begin
+        // running sum of the history, the oldest leaving once it is full
+        if (hist_full) begin
+          run_re_q <= run_re_q + LossSumW'(ref_re_q) - LossSumW'(hist_re_q[LossWins-2]);
+          run_im_q <= run_im_q + LossSumW'(ref_im_q) - LossSumW'(hist_im_q[LossWins-2]);
+          run_e_q  <= run_e_q + LossSumW'(ref_e_q) - LossSumW'(hist_e_q[LossWins-2]);
+        end else begin
           hist_n_q <= hist_n_q + 1'b1;
+          run_re_q <= run_re_q + LossSumW'(ref_re_q);
+          run_im_q <= run_im_q + LossSumW'(ref_im_q);
+          run_e_q  <= run_e_q + LossSumW'(ref_e_q);
         end
         if (!below_threshold) begin
           weak_count_q <= '0;
@@ -370,6 +380,9 @@ module zb_guard_track_eval
           stat_q.lost  <= 1'b1;
           weak_count_q <= '0;
           hist_n_q     <= '0;
+          run_re_q     <= '0;
+          run_im_q     <= '0;
+          run_e_q      <= '0;
           ref_j_q      <= JW'(RefStart);
           for (int k = 0; k <= PeakBins; k++) begin
             avg_q[k] <= '0;
