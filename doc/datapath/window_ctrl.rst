@@ -1563,12 +1563,12 @@ moving sum:
 The test reads ``cfg_i.loss_threshold`` as Q4.12. ``mw * sqrt(w n)`` is the
 correlation in standard deviations of noise alone. Because the position of
 a window's term does not depend on its own noise, the spread on noise
-hardly changes with w. Sums of consecutive windows
-share all but one window, so their passes on noise come in runs. The table
-below gives the spread on noise alone at 1K with guard 1/128, over 10,000
-windows (``dv/window/gen_track_vectors.py --noise-spread``). The
-``guard_metric`` of one window, a maximum over nine positions, gives 1.28
-at the median on the same scale.
+hardly changes with w. Sums of consecutive windows share all but one
+window, so their passes on noise come in runs. The table below gives the
+spread on noise alone at 1K with guard 1/128, over 10,000 windows
+(``dv/window/gen_track_vectors.py --noise-spread``). On the same scale,
+``guard_metric * sqrt(n)`` of one window, a maximum over nine positions,
+gives 1.28 at the median.
 
 .. list-table::
    :header-rows: 1
@@ -1616,11 +1616,10 @@ than eight windows never counts as weak here, so neither a new acquisition
 nor the windows after a loss can report a loss before eight windows are
 measured. A ``cfg_i.loss_syms`` of 0 turns the detection off. Reset and
 ``acq_start_i`` clear the counter and the sums, and voided windows leave
-both unchanged. After the signal ends,
-the sum holds windows of signal for seven more windows, so a loss is
-reported at most ``7 + cfg_i.loss_syms`` windows after the last window of
-signal once the windows of noise are weak. The frame controller decides
-what a loss does to the frame state.
+both unchanged. After the signal ends, the sum holds windows of signal for
+seven more windows, so a loss is reported at most ``7 + cfg_i.loss_syms``
+windows after the last window of signal once the windows of noise are weak.
+The frame controller decides what a loss does to the frame state.
 
 10.5 Status Fields
 ------------------
