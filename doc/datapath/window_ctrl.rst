@@ -1531,44 +1531,48 @@ published window.
 The loss test sums one moving sum of the window and of up to seven
 published windows before it, coherently, so the common phase of the
 prefixes adds up while that of noise does not. Each window adds its moving
-sum ``M(r)`` and ``F(r)`` at the loss position r, which is fixed before the
-window is measured. The unit keeps a recursive average ``A(j)`` (32 bits
-unsigned) of the magnitudes ``m(j)`` of section 10.3 at each of the nine
-positions, and every published window updates it as below after its own
-sums are taken:
+sum ``M(c)`` and ``F(c)`` at its loss position c. The unit keeps a
+recursive average ``A(j)`` (32 bits unsigned) of the magnitudes ``m(j)`` of
+section 10.3 at each of the nine positions, and a floor L, both from the
+windows before. With ``A(j)`` and L as they stand before the window:
 
-- ``A(j) = A(j) - (A(j) >> 3) + (m(j) >> 10)`` for ``j = 0 .. 8``,
-- r of the next window is the smallest j with the largest ``A(j)``.
+- c is the smallest j with the largest ``m(j)`` among the positions with
+  ``A(j) >= L``,
+- then ``A(j) = A(j) - (A(j) >> 3) + (m(j) >> 10)`` for ``j = 0 .. 8``,
+- and ``L = Amax - (Amax >> 2)`` with Amax the largest new ``A(j)``.
 
-Reset, ``acq_start_i`` and a loss set every ``A(j)`` to 0 and r to 4.
-A window voided before its last term leaves the averages and r unchanged.
-An abort during the evaluation of a window voids it after the averages of
-the positions already evaluated have taken its magnitudes.
+Reset, ``acq_start_i`` and a loss set every ``A(j)`` and L to 0, so the
+first window after them takes its peak ``j*``. A window voided before its
+last term leaves the averages and L unchanged. An abort during the
+evaluation of a window voids it after the averages of the positions already
+evaluated have taken its magnitudes. The position of the largest average
+always reaches L, so every window has a loss position.
 
-The peak ``j*`` of the window itself is not used. Under a 0 dB echo the
-moving sums are nearly flat over the echo delay, so the peak can fall at a
-position where only a short overlap holds the prefix, picked by the noise of
-the window. Such a sum takes its phase from that noise and cancels the sums
-of the other windows. The average settles on the positions that hold the
-prefix in most windows, and a position that does not depend on the window's
-own noise adds noise with a random phase and no bias.
+Under a 0 dB echo the moving sums are nearly flat over the echo delay, so
+the peak ``j*`` of a window can fall at a position where only a short
+overlap holds the prefix, picked by the noise of the window. Such a sum
+takes its phase from that noise and cancels the sums of the other windows.
+The floor keeps the choice on the positions that hold the prefix in most
+windows, where every sum has the phase of its prefix, and still lets a
+window take the stronger of two prefix peaks, such as those of a direct
+path and an echo late in the guard.
 
 With w the number of windows in the sum and ``n = G / s`` the terms of one
 moving sum:
 
-- ``mw = 2 |sum M(r)| / sum F(r)`` in Q0.16, formed as ``guard_metric`` is,
+- ``mw = 2 |sum M(c)| / sum F(c)`` in Q0.16, formed as ``guard_metric`` is,
   with the CORDIC on the sum and the same restoring divider,
 - the window is weak when ``mw**2 * w * n < (cfg_i.loss_threshold**2) << 8``.
 
 The test reads ``cfg_i.loss_threshold`` as Q4.12. ``mw * sqrt(w n)`` is the
-correlation in standard deviations of noise alone. Because the position of
-a window's term does not depend on its own noise, the spread on noise
-hardly changes with w. Sums of consecutive windows share all but one
-window, so their passes on noise come in runs. The table below gives the
-spread on noise alone at 1K with guard 1/128, over 10,000 windows
-(``dv/window/gen_track_vectors.py --noise-spread``). On the same scale,
-``guard_metric * sqrt(n)`` of one window, a maximum over nine positions,
-gives 1.28 at the median.
+correlation in standard deviations of noise alone. The score of one window
+is a maximum over the positions that reach the floor, while a sum of
+windows adds their chosen moving sums with random phases and is no
+maximum, so its spread is wider than that of one window. Sums of
+consecutive windows share all but one window, so their passes on noise
+come in runs. The table below gives the spread on noise alone at 1K with
+guard 1/128, over 10,000 windows
+(``dv/window/gen_track_vectors.py --noise-spread``).
 
 .. list-table::
    :header-rows: 1
@@ -1580,33 +1584,34 @@ gives 1.28 at the median.
      - At or above 2.25
      - Three in a row at or above 2.25
    * - 1
-     - 0.84
-     - 1.92
-     - 0.1 %
+     - 1.25
+     - 2.11
+     - 0.2 %
      - 0.00 %
    * - 2
-     - 0.85
-     - 2.01
-     - 0.3 %
-     - 0.00 %
-   * - 4
-     - 0.85
-     - 2.06
-     - 0.4 %
+     - 1.23
+     - 2.40
+     - 2.4 %
      - 0.01 %
+   * - 4
+     - 1.16
+     - 2.63
+     - 5.0 %
+     - 0.57 %
    * - 8
-     - 0.84
-     - 2.13
-     - 0.5 %
-     - 0.04 %
+     - 1.14
+     - 2.79
+     - 5.7 %
+     - 1.54 %
 
-At 1K with guard 1/128 (8 terms), the hardest case, one window reaches
-at most ``sqrt(8)`` (2.83), so eight windows are summed. Under a 0 dB echo
-at half the guard at 34 dB, sampled 50 ppm fast so that the prefix drifts
-from 3 to 5 samples late, the sum of eight stayed at 3.45 or more on every
-window of signal in the six echo phases of the unit test (10.7). The reset
-value 0x2400 (2.25) lies between that and the spread of noise, and two weak
-windows in a row are needed.
+At 1K with guard 1/128 (8 terms), the hardest case, one window reaches at
+most ``sqrt(8)`` (2.83), so eight windows are summed. Under a 0 dB echo at
+half the guard at 34 dB, sampled 50 ppm fast so that the prefix drifts from
+3 to 5 samples late, the sum of eight stayed at 2.67 or more on every
+window of signal in the six echo phases of the unit test (10.7), where the
+peaks ``j*`` of the windows gave sums down to 1.47. The reset value 0x2400
+(2.25) lies between that and the median of noise, and two weak windows in
+a row are needed.
 
 A counter of weak symbols counts the weak published windows. A window that
 is not weak clears it. When the count reaches ``cfg_i.loss_syms``, ``lost``
@@ -1730,7 +1735,7 @@ other window may be published.
      - ``abort_i`` (the stop of window control) inside the last term span of a
        window, during fourteen symbols of noise alone
      - That window voided, the weak count and the loss sums kept across the
-       abort, one loss
+       abort, one loss (none in Small)
    * - 1K, guard 1/128, noise
      - Ticks 2 samples late, 0.18 carriers, four symbols, then twelve of
        noise alone

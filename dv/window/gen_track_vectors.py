@@ -27,10 +27,9 @@ SLOT_DATA = 2
 LOSS_SYMS = 2
 LOSS_THRESHOLD = 0x2400
 LOSS_WINDOWS = 8
-# recursive average of the moving-sum magnitudes that picks the loss position
+# recursive average of the moving-sum magnitudes that bounds the loss choice
 AVG_DROP = 10
 AVG_SHIFT = 3
-REF_START = 4
 
 
 def guard_len(log2n, guard):
@@ -116,27 +115,29 @@ def sum_below(history, g_len, depth):
 
 
 class LossPosition:
-    """Position of the moving sum that enters the loss sum. It is the one
-    with the largest recursive average of the magnitudes of the windows
-    before, so the noise of a window never picks its own position."""
+    """Choice of the moving sum that enters the loss sum: the largest of the
+    window among the positions whose recursive average of the magnitudes of
+    the windows before reaches 3/4 of the largest average."""
 
     def __init__(self):
         self.restart()
 
     def restart(self):
         self.avg = [0] * 9
-        self.ref = REF_START
+        self.floor = 0
 
     def take(self, moving):
         """The loss term of a published window, then the averages move on."""
-        term = moving[self.ref][:3]
-        best = None
+        pick = None
+        for j, (_, _, _, mag) in enumerate(moving):
+            if self.avg[j] >= self.floor and (pick is None or mag > moving[pick][3]):
+                pick = j
+        top = 0
         for j, (_, _, _, mag) in enumerate(moving):
             self.avg[j] = self.avg[j] - (self.avg[j] >> AVG_SHIFT) + (mag >> AVG_DROP)
-            if best is None or self.avg[j] > self.avg[best]:
-                best = j
-        self.ref = best
-        return term
+            top = max(top, self.avg[j])
+        self.floor = top - (top >> 2)
+        return moving[pick][:3]
 
 
 def weak(history, g_len, depth):

@@ -61,7 +61,6 @@ module zb_guard_track_eval
   localparam int AvgDrop = 10;
   localparam int AvgShift = 3;
   localparam int AvgW = 32;
-  localparam int RefStart = PeakBins / 2;
 
   typedef enum logic [3:0] {
     TRACK_IDLE,
@@ -94,9 +93,11 @@ module zb_guard_track_eval
   logic signed  [              MoveSumW-1:0] ref_re_q;
   logic signed  [              MoveSumW-1:0] ref_im_q;
   logic         [              MoveSumW-1:0] ref_e_q;
-  logic         [                    JW-1:0] ref_j_q;
-  logic         [                    JW-1:0] next_ref_q;
+  logic         [             TrackMagW-1:0] ref_mag_q;
+  logic                                      ref_valid_q;
+  logic                                      take_ref;
   logic         [                  AvgW-1:0] next_avg_q;
+  logic         [                  AvgW-1:0] floor_q;
   logic         [                  AvgW-1:0] avg_q            [PeakBins+1];
   logic         [                  AvgW-1:0] avg_next;
   logic                                      avg_take;
@@ -143,6 +144,10 @@ module zb_guard_track_eval
   assign loss_den_product = (LossSumW+HalfGainShift)'(loss_e_q) *
       (LossSumW+HalfGainShift)'(HalfGainNum);
 
+  // largest sum among the positions whose average reaches the floor
+  assign take_ref = (avg_q[j_q] >= floor_q) &&
+      (!ref_valid_q || (cordic_mag_i > (CordicW + 1)'(ref_mag_q)));
+
   // average of the magnitudes at each position
   assign avg_take = (state_q == TRACK_WAIT) && cordic_valid_i && !clear_i;
   assign avg_next = avg_q[j_q] - (avg_q[j_q] >> AvgShift) + AvgW'(cordic_mag_i >> AvgDrop);
@@ -168,7 +173,8 @@ module zb_guard_track_eval
       ref_re_q     <= '0;
       ref_im_q     <= '0;
       ref_e_q      <= '0;
-      next_ref_q   <= '0;
+      ref_mag_q    <= '0;
+      ref_valid_q  <= 1'b0;
       next_avg_q   <= '0;
       metric_q     <= '0;
       best_j_q     <= '0;
@@ -183,12 +189,13 @@ module zb_guard_track_eval
       case (state_q)
         TRACK_IDLE: begin
           if (start_i) begin
-            state_q   <= TRACK_SUM;
-            count_q   <= '0;
-            j_q       <= '0;
-            move_re_q <= '0;
-            move_im_q <= '0;
-            move_e_q  <= '0;
+            state_q     <= TRACK_SUM;
+            ref_valid_q <= 1'b0;
+            count_q     <= '0;
+            j_q         <= '0;
+            move_re_q   <= '0;
+            move_im_q   <= '0;
+            move_e_q    <= '0;
           end
         end
         TRACK_SUM: begin
@@ -212,10 +219,12 @@ module zb_guard_track_eval
               best_e_q     <= move_e_q;
               best_j_q     <= j_q;
             end
-            if (j_q == ref_j_q) begin
-              ref_re_q <= move_re_q;
-              ref_im_q <= move_im_q;
-              ref_e_q  <= move_e_q;
+            if (take_ref) begin
+              ref_re_q    <= move_re_q;
+              ref_im_q    <= move_im_q;
+              ref_e_q     <= move_e_q;
+              ref_mag_q   <= TrackMagW'(cordic_mag_i);
+              ref_valid_q <= 1'b1;
             end
           end
         end
@@ -223,7 +232,6 @@ module zb_guard_track_eval
           // the average was updated in the clock before
           if (j_q == '0 || avg_q[j_q] > next_avg_q) begin
             next_avg_q <= avg_q[j_q];
-            next_ref_q <= j_q;
           end
           if (j_q == JW'(PeakBins)) begin
             state_q    <= TRACK_DIV;
@@ -292,10 +300,10 @@ module zb_guard_track_eval
   // ===========================================================================
   // A correlation is weak when it lies less than LOSS_CFG.THRESH (Q4.12) noise
   // standard deviations above zero: 2 |M| / F * sqrt(windows * G / s) below
-  // it. The loss test sums the last eight published windows coherently, each
-  // at the position whose average magnitude was largest before it. A window
-  // never picks its own position, because a sum picked by its own noise
-  // takes a random phase and cancels the others.
+  // it. The loss test sums the last eight published windows coherently. A
+  // window picks its largest sum only among the positions whose average
+  // reaches 3/4 of the largest, because a sum picked by its own noise where
+  // the prefix seldom is takes a random phase and cancels the others.
   logic                      publish;
   zb_win_stat_t              stat_q;
   logic         [       7:0] weak_count_q;
@@ -326,7 +334,7 @@ module zb_guard_track_eval
       run_re_q     <= '0;
       run_im_q     <= '0;
       run_e_q      <= '0;
-      ref_j_q      <= JW'(RefStart);
+      floor_q      <= '0;
       for (int k = 0; k <= PeakBins; k++) begin
         avg_q[k] <= '0;
       end
@@ -343,7 +351,7 @@ module zb_guard_track_eval
         run_re_q     <= '0;
         run_im_q     <= '0;
         run_e_q      <= '0;
-        ref_j_q      <= JW'(RefStart);
+        floor_q      <= '0;
         for (int k = 0; k <= PeakBins; k++) begin
           avg_q[k] <= '0;
         end
@@ -356,7 +364,7 @@ module zb_guard_track_eval
         hist_re_q[0]        <= ref_re_q;
         hist_im_q[0]        <= ref_im_q;
         hist_e_q[0]         <= ref_e_q;
-        ref_j_q             <= next_ref_q;
+        floor_q             <= next_avg_q - (next_avg_q >> 2);
         for (int k = 1; k < LossWins - 1; k++) begin
           hist_re_q[k] <= hist_re_q[k-1];
           hist_im_q[k] <= hist_im_q[k-1];
@@ -383,7 +391,7 @@ module zb_guard_track_eval
           run_re_q     <= '0;
           run_im_q     <= '0;
           run_e_q      <= '0;
-          ref_j_q      <= JW'(RefStart);
+          floor_q      <= '0;
           for (int k = 0; k <= PeakBins; k++) begin
             avg_q[k] <= '0;
           end
