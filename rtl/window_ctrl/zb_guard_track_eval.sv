@@ -98,19 +98,20 @@ module zb_guard_track_eval
   logic                                      take_ref;
   logic         [                  AvgW-1:0] next_avg_q;
   logic         [                  AvgW-1:0] floor_q;
-  logic         [                  AvgW-1:0] avg_q            [PeakBins+1];
+  logic         [                  AvgW-1:0] avg_q        [PeakBins+1];
   logic         [                  AvgW-1:0] avg_next;
   logic                                      avg_take;
-  logic signed  [              MoveSumW-1:0] hist_re_q        [LossWins-1];
-  logic signed  [              MoveSumW-1:0] hist_im_q        [LossWins-1];
-  logic         [              MoveSumW-1:0] hist_e_q         [LossWins-1];
+  logic signed  [              MoveSumW-1:0] hist_re_q    [LossWins-1];
+  logic signed  [              MoveSumW-1:0] hist_im_q    [LossWins-1];
+  logic         [              MoveSumW-1:0] hist_e_q     [LossWins-1];
   logic         [                 HistW-1:0] hist_n_q;
   logic signed  [              LossSumW-1:0] run_re_q;
   logic signed  [              LossSumW-1:0] run_im_q;
   logic         [              LossSumW-1:0] run_e_q;
   logic                                      hist_full;
   logic         [               MetricW-1:0] metric_q;
-  logic         [LossSumW+HalfGainShift-1:0] loss_den_product;
+  logic         [              LossSumW-1:0] gain_in;
+  logic         [LossSumW+HalfGainShift-1:0] gain_product;
   logic         [              LossSumW-1:0] loss_e_q;
   logic         [                    JW-1:0] best_j_q;
   logic         [                  DivW-1:0] div_den_q;
@@ -118,7 +119,6 @@ module zb_guard_track_eval
   logic         [               MetricW-1:0] div_quot_q;
   logic         [                       4:0] div_step_q;
   logic         [                  DivW-1:0] div_shift;
-  logic         [MoveSumW+HalfGainShift-1:0] den_product;
   logic                                      take_peak;
 
   assign idle_o = state_q == TRACK_IDLE;
@@ -140,9 +140,9 @@ module zb_guard_track_eval
   end
 
   assign take_peak = (j_q == '0) || (cordic_mag_i > (CordicW + 1)'(best_mag_q));
-  assign den_product = (MoveSumW+HalfGainShift)'(best_e_q) * (MoveSumW+HalfGainShift)'(HalfGainNum);
-  assign loss_den_product = (LossSumW+HalfGainShift)'(loss_e_q) *
-      (LossSumW+HalfGainShift)'(HalfGainNum);
+  // one gain multiply for the window divisor and the loss divisor
+  assign gain_in = (state_q == TRACK_LOSS_WAIT) ? loss_e_q : LossSumW'(best_e_q);
+  assign gain_product = (LossSumW+HalfGainShift)'(gain_in) * (LossSumW+HalfGainShift)'(HalfGainNum);
 
   // largest sum among the positions whose average reaches the floor
   assign take_ref = (avg_q[j_q] >= floor_q) &&
@@ -235,7 +235,7 @@ module zb_guard_track_eval
           end
           if (j_q == JW'(PeakBins)) begin
             state_q    <= TRACK_DIV;
-            div_den_q  <= DivW'(den_product >> HalfGainShift);
+            div_den_q  <= DivW'(gain_product >> HalfGainShift);
             div_rem_q  <= best_mag_q;
             div_quot_q <= '0;
             div_step_q <= '0;
@@ -282,7 +282,7 @@ module zb_guard_track_eval
         TRACK_LOSS_WAIT: begin
           if (cordic_valid_i) begin
             state_q    <= TRACK_LOSS_DIV;
-            div_den_q  <= DivW'(loss_den_product >> HalfGainShift);
+            div_den_q  <= DivW'(gain_product >> HalfGainShift);
             div_rem_q  <= DivW'(cordic_mag_i);
             div_quot_q <= '0;
             div_step_q <= '0;
