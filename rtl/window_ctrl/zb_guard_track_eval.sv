@@ -56,6 +56,11 @@ module zb_guard_track_eval
   localparam int LossSumW = MoveSumW + 3;
   localparam int TermsW = 14;
   localparam int ScoreW = 2 * MetricW + TermsW;
+  // A magnitude stays below 2**39 (1,024 terms of 2**27.5 and the CORDIC
+  // gain), so the average of its top 29 bits weighted 1/8 fits 32 bits.
+  localparam int AvgDrop = 10;
+  localparam int AvgShift = 3;
+  localparam int AvgW = 32;
 
   typedef enum logic [3:0] {
     TRACK_IDLE,
@@ -85,14 +90,28 @@ module zb_guard_track_eval
   logic         [             TrackMagW-1:0] best_mag_q;
   logic         [                PhaseW-1:0] best_phase_q;
   logic         [              MoveSumW-1:0] best_e_q;
-  logic signed  [              MoveSumW-1:0] best_re_q;
-  logic signed  [              MoveSumW-1:0] best_im_q;
-  logic signed  [              MoveSumW-1:0] hist_re_q        [LossWins-1];
-  logic signed  [              MoveSumW-1:0] hist_im_q        [LossWins-1];
-  logic         [              MoveSumW-1:0] hist_e_q         [LossWins-1];
+  logic signed  [              MoveSumW-1:0] ref_re_q;
+  logic signed  [              MoveSumW-1:0] ref_im_q;
+  logic         [              MoveSumW-1:0] ref_e_q;
+  logic         [             TrackMagW-1:0] ref_mag_q;
+  logic                                      ref_valid_q;
+  logic                                      take_ref;
+  logic         [                  AvgW-1:0] next_avg_q;
+  logic         [                  AvgW-1:0] floor_q;
+  logic         [                  AvgW-1:0] avg_q        [PeakBins+1];
+  logic         [                  AvgW-1:0] avg_next;
+  logic                                      avg_take;
+  logic signed  [              MoveSumW-1:0] hist_re_q    [LossWins-1];
+  logic signed  [              MoveSumW-1:0] hist_im_q    [LossWins-1];
+  logic         [              MoveSumW-1:0] hist_e_q     [LossWins-1];
   logic         [                 HistW-1:0] hist_n_q;
+  logic signed  [              LossSumW-1:0] run_re_q;
+  logic signed  [              LossSumW-1:0] run_im_q;
+  logic         [              LossSumW-1:0] run_e_q;
+  logic                                      hist_full;
   logic         [               MetricW-1:0] metric_q;
-  logic         [LossSumW+HalfGainShift-1:0] loss_den_product;
+  logic         [              LossSumW-1:0] gain_in;
+  logic         [LossSumW+HalfGainShift-1:0] gain_product;
   logic         [              LossSumW-1:0] loss_e_q;
   logic         [                    JW-1:0] best_j_q;
   logic         [                  DivW-1:0] div_den_q;
@@ -100,7 +119,6 @@ module zb_guard_track_eval
   logic         [               MetricW-1:0] div_quot_q;
   logic         [                       4:0] div_step_q;
   logic         [                  DivW-1:0] div_shift;
-  logic         [MoveSumW+HalfGainShift-1:0] den_product;
   logic                                      take_peak;
 
   assign idle_o = state_q == TRACK_IDLE;
@@ -122,23 +140,23 @@ module zb_guard_track_eval
   end
 
   assign take_peak = (j_q == '0) || (cordic_mag_i > (CordicW + 1)'(best_mag_q));
-  assign den_product = (MoveSumW+HalfGainShift)'(best_e_q) * (MoveSumW+HalfGainShift)'(HalfGainNum);
-  assign loss_den_product = (LossSumW+HalfGainShift)'(loss_e_q) *
-      (LossSumW+HalfGainShift)'(HalfGainNum);
+  // one gain multiply for the window divisor and the loss divisor
+  assign gain_in = (state_q == TRACK_LOSS_WAIT) ? loss_e_q : LossSumW'(best_e_q);
+  assign gain_product = (LossSumW+HalfGainShift)'(gain_in) * (LossSumW+HalfGainShift)'(HalfGainNum);
+
+  // largest sum among the positions whose average reaches the floor
+  assign take_ref = (avg_q[j_q] >= floor_q) &&
+      (!ref_valid_q || (cordic_mag_i > (CordicW + 1)'(ref_mag_q)));
+
+  // average of the magnitudes at each position
+  assign avg_take = (state_q == TRACK_WAIT) && cordic_valid_i && !clear_i;
+  assign avg_next = avg_q[j_q] - (avg_q[j_q] >> AvgShift) + AvgW'(cordic_mag_i >> AvgDrop);
 
   // the window and up to seven before it, all of one acquisition
-  always_comb begin
-    loss_re = LossSumW'(best_re_q);
-    loss_im = LossSumW'(best_im_q);
-    loss_e  = LossSumW'(best_e_q);
-    for (int k = 0; k < LossWins - 1; k++) begin
-      if (HistW'(k) < hist_n_q) begin
-        loss_re = loss_re + LossSumW'(hist_re_q[k]);
-        loss_im = loss_im + LossSumW'(hist_im_q[k]);
-        loss_e  = loss_e + LossSumW'(hist_e_q[k]);
-      end
-    end
-  end
+  assign hist_full = hist_n_q == HistW'(LossWins - 1);
+  assign loss_re = LossSumW'(ref_re_q) + run_re_q;
+  assign loss_im = LossSumW'(ref_im_q) + run_im_q;
+  assign loss_e = LossSumW'(ref_e_q) + run_e_q;
   assign div_shift = div_rem_q << 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -152,8 +170,12 @@ module zb_guard_track_eval
       best_mag_q   <= '0;
       best_phase_q <= '0;
       best_e_q     <= '0;
-      best_re_q    <= '0;
-      best_im_q    <= '0;
+      ref_re_q     <= '0;
+      ref_im_q     <= '0;
+      ref_e_q      <= '0;
+      ref_mag_q    <= '0;
+      ref_valid_q  <= 1'b0;
+      next_avg_q   <= '0;
       metric_q     <= '0;
       best_j_q     <= '0;
       div_den_q    <= '0;
@@ -167,12 +189,13 @@ module zb_guard_track_eval
       case (state_q)
         TRACK_IDLE: begin
           if (start_i) begin
-            state_q   <= TRACK_SUM;
-            count_q   <= '0;
-            j_q       <= '0;
-            move_re_q <= '0;
-            move_im_q <= '0;
-            move_e_q  <= '0;
+            state_q     <= TRACK_SUM;
+            ref_valid_q <= 1'b0;
+            count_q     <= '0;
+            j_q         <= '0;
+            move_re_q   <= '0;
+            move_im_q   <= '0;
+            move_e_q    <= '0;
           end
         end
         TRACK_SUM: begin
@@ -194,16 +217,25 @@ module zb_guard_track_eval
               best_mag_q   <= TrackMagW'(cordic_mag_i);
               best_phase_q <= cordic_phase_i;
               best_e_q     <= move_e_q;
-              best_re_q    <= move_re_q;
-              best_im_q    <= move_im_q;
               best_j_q     <= j_q;
+            end
+            if (take_ref) begin
+              ref_re_q    <= move_re_q;
+              ref_im_q    <= move_im_q;
+              ref_e_q     <= move_e_q;
+              ref_mag_q   <= TrackMagW'(cordic_mag_i);
+              ref_valid_q <= 1'b1;
             end
           end
         end
         TRACK_NEXT: begin
+          // the average was updated in the clock before
+          if (j_q == '0 || avg_q[j_q] > next_avg_q) begin
+            next_avg_q <= avg_q[j_q];
+          end
           if (j_q == JW'(PeakBins)) begin
             state_q    <= TRACK_DIV;
-            div_den_q  <= DivW'(den_product >> HalfGainShift);
+            div_den_q  <= DivW'(gain_product >> HalfGainShift);
             div_rem_q  <= best_mag_q;
             div_quot_q <= '0;
             div_step_q <= '0;
@@ -250,7 +282,7 @@ module zb_guard_track_eval
         TRACK_LOSS_WAIT: begin
           if (cordic_valid_i) begin
             state_q    <= TRACK_LOSS_DIV;
-            div_den_q  <= DivW'(loss_den_product >> HalfGainShift);
+            div_den_q  <= DivW'(gain_product >> HalfGainShift);
             div_rem_q  <= DivW'(cordic_mag_i);
             div_quot_q <= '0;
             div_step_q <= '0;
@@ -268,9 +300,10 @@ module zb_guard_track_eval
   // ===========================================================================
   // A correlation is weak when it lies less than LOSS_CFG.THRESH (Q4.12) noise
   // standard deviations above zero: 2 |M| / F * sqrt(windows * G / s) below
-  // it. Noise alone gives the same spread at every guard, so one threshold
-  // serves all. The loss test takes the last eight published windows summed
-  // coherently.
+  // it. The loss test sums the last eight published windows coherently. A
+  // window picks its largest sum only among the positions whose average
+  // reaches 3/4 of the largest, because a sum picked by its own noise where
+  // the prefix seldom is takes a random phase and cancels the others.
   logic                      publish;
   zb_win_stat_t              stat_q;
   logic         [       7:0] weak_count_q;
@@ -288,7 +321,7 @@ module zb_guard_track_eval
   assign terms = (glen_i >> stride_log_i) * TermsW'(LossWins);
   assign score = ScoreW'(div_quot_q) * ScoreW'(div_quot_q) * ScoreW'(terms);
   assign bar = (ScoreW'(loss_thresh_i) * ScoreW'(loss_thresh_i)) << 8;
-  assign below_threshold = (score < bar) && (hist_n_q == HistW'(LossWins - 1));
+  assign below_threshold = (score < bar) && hist_full;
   assign weak_next = (weak_count_q == '1) ? weak_count_q : weak_count_q + 1'b1;
   assign peak_pos = (JW + 14)'(best_j_q) * (JW + 14)'(glen_i);
   assign fine_timing = MoveW'(peak_pos >> 3) - MoveW'(glen_i >> 1);
@@ -298,6 +331,13 @@ module zb_guard_track_eval
       stat_q       <= '0;
       weak_count_q <= '0;
       hist_n_q     <= '0;
+      run_re_q     <= '0;
+      run_im_q     <= '0;
+      run_e_q      <= '0;
+      floor_q      <= '0;
+      for (int k = 0; k <= PeakBins; k++) begin
+        avg_q[k] <= '0;
+      end
       for (int k = 0; k < LossWins - 1; k++) begin
         hist_re_q[k] <= '0;
         hist_im_q[k] <= '0;
@@ -308,28 +348,53 @@ module zb_guard_track_eval
       if (loss_clear_i) begin
         weak_count_q <= '0;
         hist_n_q     <= '0;
+        run_re_q     <= '0;
+        run_im_q     <= '0;
+        run_e_q      <= '0;
+        floor_q      <= '0;
+        for (int k = 0; k <= PeakBins; k++) begin
+          avg_q[k] <= '0;
+        end
+      end else if (avg_take) begin
+        avg_q[j_q] <= avg_next;
       end else if (publish) begin
         stat_q.fine_timing  <= fine_timing;
         stat_q.frac_off     <= -best_phase_q;
         stat_q.guard_metric <= metric_q;
-        hist_re_q[0]        <= best_re_q;
-        hist_im_q[0]        <= best_im_q;
-        hist_e_q[0]         <= best_e_q;
+        hist_re_q[0]        <= ref_re_q;
+        hist_im_q[0]        <= ref_im_q;
+        hist_e_q[0]         <= ref_e_q;
+        floor_q             <= next_avg_q - (next_avg_q >> 2);
         for (int k = 1; k < LossWins - 1; k++) begin
           hist_re_q[k] <= hist_re_q[k-1];
           hist_im_q[k] <= hist_im_q[k-1];
           hist_e_q[k]  <= hist_e_q[k-1];
         end
-        if (hist_n_q != HistW'(LossWins - 1)) begin
+        // running sum of the history, the oldest leaving once it is full
+        if (hist_full) begin
+          run_re_q <= run_re_q + LossSumW'(ref_re_q) - LossSumW'(hist_re_q[LossWins-2]);
+          run_im_q <= run_im_q + LossSumW'(ref_im_q) - LossSumW'(hist_im_q[LossWins-2]);
+          run_e_q  <= run_e_q + LossSumW'(ref_e_q) - LossSumW'(hist_e_q[LossWins-2]);
+        end else begin
           hist_n_q <= hist_n_q + 1'b1;
+          run_re_q <= run_re_q + LossSumW'(ref_re_q);
+          run_im_q <= run_im_q + LossSumW'(ref_im_q);
+          run_e_q  <= run_e_q + LossSumW'(ref_e_q);
         end
         if (!below_threshold) begin
           weak_count_q <= '0;
         end else if (loss_syms_i != '0 && weak_next >= loss_syms_i) begin
-          // a loss starts the sums afresh
+          // a loss starts the sums and the averages afresh
           stat_q.lost  <= 1'b1;
           weak_count_q <= '0;
           hist_n_q     <= '0;
+          run_re_q     <= '0;
+          run_im_q     <= '0;
+          run_e_q      <= '0;
+          floor_q      <= '0;
+          for (int k = 0; k <= PeakBins; k++) begin
+            avg_q[k] <= '0;
+          end
         end else begin
           weak_count_q <= weak_next;
         end
