@@ -252,7 +252,13 @@ CASES = [
     # main path, where a reading through the grid takes the alias
     ("k2_gi4_late", 256, "2K", "1/4", 0, [(262, 1.0), (723, 1j)], 0x0800),
     ("k16_gi4_early", 128, "16K", "1/4", 0, [(-3578, 0.5j), (108, 1.0)], 0x0800),
+    # first jobs without a prefix mean, on axes with room for one reading
+    ("lone_k8", 512, "8K", "1/8", 0, [(212, 1.0), (912, 1.0)], 0x0800),
+    ("lone_1k", 32, "1K", "1/16", 0, [(-10, 1.0), (40, 0.5j)], 0x0800),
 ]
+
+# cases read before the tracking windows give a prefix mean
+NO_PREFIX_CASES = {"lone_k8", "lone_1k"}
 
 # MISO cases: second transmitter paths of each
 MISO_PATHS = {
@@ -351,17 +357,19 @@ def main(outdir):
                 values = values[:grid_last + 1]
             if paths:
                 mean = prefix_mean(list(paths) + MISO_PATHS.get(name, []), placer.advance)
+            if name in NO_PREFIX_CASES:
+                mean = 0
             done, first, last = placer.job(values, size, guard, sl, grid_last, threshold, mean,
                                            miso)
             with open(os.path.join(outdir, name + ".txt"), "w") as handle:
                 for re, im in values:
                     handle.write("%04x %04x\n" % (re & 0xFFFF, im & 0xFFFF))
             start = 2 if name in RELATCH_CASES else int(advance is not None)
-            index.write("%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+            index.write("%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                 name, start, advance or 0, SIZE_CODES[size],
                 GUARD_CODES[guard], sl, grid_last, (seq % 16) * 8, threshold, int(done),
                 first if done else 0, last if done else 0, placer.offset, int(miso),
-                placer.miso_reference(), mean))
+                placer.miso_reference(), mean, int(name not in NO_PREFIX_CASES)))
             if name == "q90_late":
                 re, im = prefix_stream(paths, advance, np.random.default_rng(31))
                 with open(os.path.join(outdir, "q90_late_td.txt"), "w") as handle:

@@ -148,15 +148,25 @@ def placement(samples, end, log2n, mode, depth, guard):
     bins = [0] * count
     windows = 2 if g_len >= 32 * stride else 8
     for k in range(first, first + windows):
+        # per bin of the window: energy less twice the estimated |sum of a conj(b)|
+        sums = [[0, 0, 0] for _ in range(count)]
         for pos in range(0, 2 * g_len, stride):
             a = samples[end + k * period - g_len + pos]
             b = samples[end + k * period - g_len + pos + n]
-            bins[pos * count // (2 * g_len)] += int((a[0] - b[0]) ** 2 + (a[1] - b[1]) ** 2)
+            part = sums[pos * count // (2 * g_len)]
+            part[0] += int(a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
+            part[1] += int(a[0] * b[0] + a[1] * b[1])
+            part[2] += int(a[1] * b[0] - a[0] * b[1])
+        for i, (energy, c_re, c_im) in enumerate(sums):
+            big, small = max(abs(c_re), abs(c_im)), min(abs(c_re), abs(c_im))
+            mag = max(big, big - big // 8 + small // 2)
+            bins[i] += max(0, energy - 2 * mag)
     low, high = min(bins), max(bins)
     lowest = bins.index(low)
-    # bins below a sixteenth of the range that run on from the lowest one,
-    # then weights below half the range over that run and one bin on each side
-    below = [v < low + ((high - low) >> 4) for v in bins]
+    # bins below twice the lowest plus a sixteenth of the range that run on
+    # from the lowest one, then weights below half the range over that run
+    # and one bin on each side
+    below = [v < 2 * low + ((high - low) >> 4) for v in bins]
     inside = [all(below[min(i, lowest):max(i, lowest) + 1]) for i in range(count)]
     near = [inside[i] or (i > 0 and inside[i - 1]) or (i + 1 < count and inside[i + 1])
             for i in range(count)]
@@ -268,6 +278,93 @@ def write_guard_cases(outdir, rng, depth, small):
                     f.write(f"{re & 0x3FFF:04x} {im & 0x3FFF:04x}\n")
             index.write(f"{name} {len(samples)} {end} {mode} {log2n} {guard} {delay} "
                         f"{found} {model_guard} {first} {max(echo, 0)} {advance} {ready} {zone}\n")
+
+
+# =============================================================================
+# Placement against the ISI-free zone
+# =============================================================================
+# (mode, log2 N, guard, paths as (delay from the P1 end, gain), ppm, carrier
+# offset in carriers, seed). Sampling offsets of 50 ppm, and 0 dB echoes close
+# to the guard length with a carrier offset or a sampling offset.
+ZONE_CASES = ((1, 13, 6, ((0.0, 1.0),), 50, 0.05, 2),
+              (1, 13, 6, ((0.0, 1.0),), -50, 0.05, 5),
+              (4, 14, 6, ((0.0, 1.0),), 50, 0.05, 1),
+              (2, 12, 1, ((0.0, 1.0),), 50, 0.3, 9),
+              (0, 11, 6, ((-43.0, 1.0), (418.0, 1j)), 0, -0.27, 103),
+              (0, 11, 6, ((-198.0, 1.0), (263.0, -0.6 + 0.8j)), 0, 0.37, 107),
+              (1, 13, 6, ((0.0, 1.0), (1843.0, 1j)), 50, 0.05, 300))
+
+
+def zone_samples(log2n, mode, guard, paths, seed, ppm, offset, snr_db=35.0, lead=3000,
+                 rms=1200.0):
+    """P1 and symbols through a multipath channel with a sampling and a
+    carrier offset, as 14-bit TD samples, and the P1 end."""
+    from zb_model import channel, tx
+
+    n = 1 << log2n
+    g_len = guard_len(log2n, guard)
+    gmax = guard_len(log2n, [g for g in range(7) if guard_mask(mode) >> g & 1][-1])
+    compare = 7 if guard_mask(mode) == 0b1111111 else 3
+    nsym = -(-((4 + compare) * (n + gmax) + 64) // (n + g_len)) + \
+        extra_symbols(log2n, mode, 4096, guard)
+    n_p2 = {10: 16, 11: 8, 12: 4, 13: 2, 14: 1, 15: 1}[log2n]
+    cfg = tx.FrameConfig(size=f"{n >> 10}K", guard=GUARD_NAME[guard],
+                         l_data=max(1, nsym - n_p2), dx=3, dy=4, segments=[tx.Segment(0, "QPSK")])
+    out = tx.transmit([cfg], seed=seed, lead=lead, tail=0)
+    power = out.power * sum(abs(gain) ** 2 for _, gain in paths)
+    rx = channel.multipath(out.samples, list(paths))
+    end = lead + 2048
+    if ppm:
+        # a slow receiver clock: sample m at elementary time end + (m - end)(1 + ppm)
+        times = end + (np.arange(len(rx)) - end) * (1 + ppm * 1e-6)
+        rx = channel.interpolate(rx, times[times < len(rx) - 40])
+    rx = channel.carrier_offset(rx, offset / n)
+    rx = channel.awgn(rx, snr_db, power, np.random.default_rng(seed + 1))
+    rx *= rms / np.sqrt(power)
+    td = np.stack([np.round(rx.real), np.round(rx.imag)], axis=1)
+    return np.clip(td, -8192, 8191).astype(np.int64), end
+
+
+def zone_band(log2n, mode, depth, guard, delays, ppm):
+    """Advances that put the window start in the middle half of the zone of
+    the placement symbols. The zone of window starts runs from G + max(d) to
+    2G + min(d) after the start of the placement window, moved by the drift
+    up to the middle of the placement symbols and by half the drift of b."""
+    n = 1 << log2n
+    g_len = guard_len(log2n, guard)
+    lens = [guard_len(log2n, g) for g in range(7) if guard_mask(mode) >> g & 1]
+    compare = 7 if guard_mask(mode) == 0b1111111 else 3
+    period = n + g_len
+    freeze = (3 + compare) * (n + max(lens)) + 64
+    first = 3 + compare
+    while (first + 1) * period - 2 * g_len < freeze:
+        first += 1
+    windows = 2 if g_len >= 32 * search_stride(log2n, mode, depth) else 8
+    drift = ppm * 1e-6 * ((first + (windows - 1) / 2) * period + n / 2)
+    low = g_len + max(delays) - drift
+    high = 2 * g_len + min(delays) - drift
+    middle, quarter = (low + high) / 2, (high - low) / 4
+    return int(np.ceil(2 * g_len - middle - quarter)), int(np.floor(2 * g_len - middle + quarter))
+
+
+def write_zone_cases(outdir, depth, small):
+    with open(outdir / "zone_cases.txt", "w") as index:
+        for num, (mode, log2n, guard, paths, ppm, offset, seed) in enumerate(ZONE_CASES):
+            samples, end = zone_samples(log2n, mode, guard, paths, seed, ppm, offset)
+            delay = 300 + 50 * num
+            found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
+            advance, zone, ready = (placement(samples, end, log2n, mode, depth, model_guard)
+                                    if found else (0, 0, 0))
+            low, high = zone_band(log2n, mode, depth, guard, [d for d, _ in paths], ppm)
+            name = f"zone_{num:02d}.txt"
+            with open(outdir / name, "w") as f:
+                for re, im in samples:
+                    f.write(f"{re & 0x3FFF:04x} {im & 0x3FFF:04x}\n")
+            index.write(f"{name} {len(samples)} {end} {mode} {log2n} {guard} {delay} "
+                        f"{found} {model_guard} {first} 0 {advance} {ready} {zone} "
+                        f"{low} {high}\n")
+            print(f"zone case {name}: N {1 << log2n} guard {GUARD_NAME[guard]} {ppm:+d} ppm: "
+                  f"advance {advance}, middle half of the zone {low} to {high}")
 
 
 # =============================================================================
@@ -486,6 +583,7 @@ def main():
     depth = 2048 if small else 4096
     write_guard_cases(outdir, np.random.default_rng(20261220), depth, small)
     write_echo_cases(outdir, depth, small, sweep)
+    write_zone_cases(outdir, depth, small)
     write_cpe_case(outdir, np.random.default_rng(20261221))
 
 

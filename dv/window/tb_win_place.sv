@@ -253,14 +253,14 @@ module tb_win_place;
     int index;
     string name;
     int restart_flag, adv, size, guard, sl, grid_last, seq, threshold, exp_done;
-    int exp_first, exp_last, exp_offset, miso, exp_ref, exp_mean;
+    int exp_first, exp_last, exp_offset, miso, exp_ref, exp_mean, prefix;
     int dones_before;
 
     index = $fopen({dir, "/place_cases.txt"}, "r");
     if (index == 0) $fatal(1, "no place_cases.txt in %s", dir);
     while ($fscanf(
         index,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         name,
         restart_flag,
         adv,
@@ -276,10 +276,12 @@ module tb_win_place;
         exp_offset,
         miso,
         exp_ref,
-        exp_mean
-    ) == 16) begin
+        exp_mean,
+        prefix
+    ) == 17) begin
       load_values(dir, name, grid_last);
-      prefix_mean = MoveW'(exp_mean);
+      prefix_mean  = MoveW'(exp_mean);
+      prefix_valid = (prefix != 0);
       // 1 starts the timer, 2 moves the reference as a MISO frame start
       if (restart_flag == 1) pulse_restart(adv);
       if (restart_flag == 2) pulse_relatch(1'b1);

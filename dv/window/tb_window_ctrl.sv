@@ -220,8 +220,11 @@ module tb_window_ctrl;
   // ===========================================================================
   int zone_checks;
 
+  int rtl_adv;
+
   always @(posedge clk) begin
     if (rst_n && u_dut.place_valid && !u_dut.anchor_done) begin
+      rtl_adv = int'(u_dut.place_advance);
       zone_checks++;
       if (int'(u_dut.place_zone_advance) != place_zone) begin
         fail($sformatf("zone advance %0d, expected %0d", u_dut.place_zone_advance, place_zone));
@@ -839,7 +842,7 @@ module tb_window_ctrl;
     int fd;
     string name;
     int restart_flag, adv, size, guard_code, sl, grid_last, seq, threshold, exp_done;
-    int exp_first, exp_last, exp_offset, miso, exp_ref, exp_mean;
+    int exp_first, exp_last, exp_offset, miso, exp_ref, exp_mean, prefix;
     int   late_lag;
     logic found;
 
@@ -848,7 +851,7 @@ module tb_window_ctrl;
     if (fd == 0) $fatal(1, "no place_cases.txt in %s", dir);
     while (!found && $fscanf(
         fd,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         name,
         restart_flag,
         adv,
@@ -864,8 +867,9 @@ module tb_window_ctrl;
         exp_offset,
         miso,
         exp_ref,
-        exp_mean
-    ) == 16) begin
+        exp_mean,
+        prefix
+    ) == 17) begin
       found = (name == "q90_late");
     end
     $fclose(fd);
@@ -919,6 +923,7 @@ module tb_window_ctrl;
     string name;
     int count, end_off, mode, log2n, true_guard, delay, model_found, model_guard, model_first;
     int echo, model_adv, model_ready, model_zone;
+    int band_low, band_high;
     string index_names[2];
     string place_dir;
     logic  handover;
@@ -1001,6 +1006,49 @@ module tb_window_ctrl;
       end
       $fclose(index);
     end
+
+    // placed advance against the middle half of the zone of the channel
+    index = $fopen({dir, "/zone_cases.txt"}, "r");
+    if (index == 0) begin
+      $fatal(1, "no case index zone_cases.txt in %s", dir);
+    end
+    while ($fscanf(
+        index,
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        name,
+        count,
+        end_off,
+        mode,
+        log2n,
+        true_guard,
+        delay,
+        model_found,
+        model_guard,
+        model_first,
+        echo,
+        model_adv,
+        model_ready,
+        model_zone,
+        band_low,
+        band_high
+    ) == 16) begin
+      rtl_adv = -1;
+      run_case(dir, name, count, end_off, mode, log2n, true_guard, delay, model_found, model_guard,
+               model_first, echo, model_adv, model_ready, model_zone);
+      checks++;
+      $display("zone case %s: advance %0d, middle half of the zone %0d to %0d", name, rtl_adv,
+               band_low, band_high);
+      if (rtl_adv < band_low || rtl_adv > band_high) begin
+        fail($sformatf(
+             "%s: advance %0d outside the middle half of the zone, %0d to %0d",
+             name,
+             rtl_adv,
+             band_low,
+             band_high
+             ));
+      end
+    end
+    $fclose(index);
 
     // anchors on both sides of the late limit
     run_anchor(10, GI_1_8, 70, 8'd0);

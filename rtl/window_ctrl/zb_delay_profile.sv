@@ -234,6 +234,7 @@ module zb_delay_profile
   logic                      limit_ready_q;
   logic signed [   RefW-1:0] ref_bin_q;
   logic                      ref_ready_q;
+  logic                      lone;
   logic signed [       17:0] reference;
   logic signed [   RefW-1:0] reference_scaled;
   logic        [        4:0] ref_shift;
@@ -274,7 +275,13 @@ module zb_delay_profile
   assign rd_issue = (state_q inside {DP_PASS1, DP_PASS2, DP_CHOOSE, DP_PEAK}) && !rd_cnt_q[PosW];
 
   // reference that the paths are expected to surround, in samples
-  assign reference = 18'(prefix_mean_i) + $signed({4'b0, advance_i}) + 18'(ref_offset_i);
+  // Without the prefix mean the slot boundary stands for it. That is only
+  // taken where the cap leaves room for one reading on the axis, whose
+  // position it sets within half an axis of more than a guard.
+  assign lone = limit_ready_q && (cap_q < (PosW + 1)'(Bins / 2));
+  assign reference = (prefix_valid_i ? 18'(prefix_mean_i) : '0) + $signed(
+      {4'b0, advance_i}
+  ) + 18'(ref_offset_i);
   assign reference_scaled = (RefW'(reference) <<< 7) + (RefW'(reference) <<< 6);
   assign ref_shift = {bin_log2_q[3], bin_log2_q} + 5'd6;
 
@@ -562,8 +569,9 @@ module zb_delay_profile
           peak_off_q    <= '0;
           peak_pw_q     <= '0;
           // A profile of noise places nothing. Otherwise the scan waits for
-          // the prefix mean of sixteen windows, and its base and the reference of
-          // the conversion come from one registered value.
+          // the prefix mean of sixteen windows where two readings can fit, and
+          // its base and the reference of the conversion come from one
+          // registered value.
           if (limit_ready_q && (pmax_q == '0 || !strong_q)) begin
             state_q <= DP_CANCEL;
           end else if (limit_ready_q && ref_ready_q) begin
@@ -571,7 +579,7 @@ module zb_delay_profile
             state_q     <= DP_PASS2;
           end else begin
             ref_bin_q   <= reference_scaled >>> ref_shift;
-            ref_ready_q <= prefix_valid_i;
+            ref_ready_q <= prefix_valid_i || lone;
           end
         end
         DP_PASS2: begin

@@ -254,8 +254,8 @@ module zb_guard_corr
   // ===========================================================================
   // Candidate and placement windows
   // ===========================================================================
-  logic [    SidxW-1:0] start_base [NumGuards];
-  logic [    SidxW-1:0] start_grid [NumGuards];
+  logic [    SidxW-1:0] start_base  [NumGuards];
+  logic [    SidxW-1:0] start_grid  [NumGuards];
   logic                 win_wr;
   logic                 win_rd;
   logic [NumGuards-1:0] cand_add;
@@ -265,6 +265,7 @@ module zb_guard_corr
   logic                 place;
   logic                 place_load;
   logic                 place_last;
+  logic                 place_flush;
   logic [PlaceBinW-1:0] place_bin;
   logic [    SidxW-1:0] pick_grid;
   logic [     SymW-1:0] pick_sym;
@@ -303,6 +304,7 @@ module zb_guard_corr
       .place_o       (place),
       .place_load_o  (place_load),
       .place_last_o  (place_last),
+      .place_flush_o (place_flush),
       .place_bin_o   (place_bin),
       .pick_grid_o   (pick_grid),
       .pick_sym_o    (pick_sym)
@@ -356,7 +358,6 @@ module zb_guard_corr
   logic signed   [TermW-1:0] term_re;
   logic signed   [TermW-1:0] term_im;
   logic          [TermW-1:0] term_energy;
-  logic          [  TermW:0] term_mismatch;
 
   assign flush = start_i || abort_i;
 
@@ -374,26 +375,26 @@ module zb_guard_corr
     tag.place       = active && place;
     tag.place_load  = place_load;
     tag.place_last  = place_last;
+    tag.place_flush = place_flush;
     tag.place_bin   = place_bin;
   end
 
   zb_guard_pipe u_pipe (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
-      .ptr_reset_i    (track_ptr_reset),
-      .s2_valid_i     (s2_valid_q || track_valid),
-      .wr_i           (win_wr || track_wr),
-      .rd_i           (win_rd || track_rd),
-      .s2_re_i        (s2_re_q),
-      .s2_im_i        (s2_im_q),
-      .tag_i          (tag),
-      .term_valid_o   (term_valid),
-      .term_tag_o     (term_tag),
-      .term_re_o      (term_re),
-      .term_im_o      (term_im),
-      .term_energy_o  (term_energy),
-      .term_mismatch_o(term_mismatch)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .ptr_reset_i  (track_ptr_reset),
+      .s2_valid_i   (s2_valid_q || track_valid),
+      .wr_i         (win_wr || track_wr),
+      .rd_i         (win_rd || track_rd),
+      .s2_re_i      (s2_re_q),
+      .s2_im_i      (s2_im_q),
+      .tag_i        (tag),
+      .term_valid_o (term_valid),
+      .term_tag_o   (term_tag),
+      .term_re_o    (term_re),
+      .term_im_o    (term_im),
+      .term_energy_o(term_energy)
   );
 
   // ===========================================================================
@@ -409,7 +410,6 @@ module zb_guard_corr
       .term_re_i           (term_re),
       .term_im_i           (term_im),
       .term_energy_i       (term_energy),
-      .term_mismatch_i     (term_mismatch),
       .result_valid_o      (metric_valid),
       .result_found_o      (metric_found),
       .result_guard_o      (metric_guard),

@@ -18,7 +18,6 @@ module zb_guard_metric
     input  logic signed   [     TermW-1:0] term_re_i,
     input  logic signed   [     TermW-1:0] term_im_i,
     input  logic          [     TermW-1:0] term_energy_i,
-    input  logic          [       TermW:0] term_mismatch_i,
     // decision after the last term of the search
     output logic                           result_valid_o,
     output logic                           result_found_o,
@@ -60,8 +59,8 @@ module zb_guard_metric
   // marked guard, so one complex adder per guard is enough.
   //
   // The sums are idle once the guard is decided, so they also hold the
-  // placement and tracking bins. Placement bin i keeps its |a - b|**2 in sum
-  // (i / 2) % 4 of guard i / 8. Tracking bin i keeps its c in sum i % 4 of
+  // placement and tracking bins. Placement bin i keeps its prefix mismatch in
+  // sum (i / 2) % 4 of guard i / 8. Tracking bin i keeps its c in sum i % 4 of
   // guard i / 4, and its e in sum (i / 2) % 4 of guard 4 + i / 8. A real
   // value sits in the real part for an even i and in the imaginary part for
   // an odd i.
@@ -93,6 +92,93 @@ module zb_guard_metric
   assign track_new_bin = term_tag_i.track_first || (term_tag_i.track_bin != open_bin_q);
   assign place_term = term_valid_i && term_tag_i.place;
 
+  // ===========================================================================
+  // Placement bin mismatch
+  // ===========================================================================
+  // Each window adds e - 2 |c| of its terms to a bin, with e and c summed over
+  // the terms of the bin in that window. The measure ignores the carrier phase
+  // between a and b, which would otherwise lift the bins where the prefix
+  // repeats. |c| is max(h, h - h/8 + l/2) of the larger and smaller parts, at
+  // most 3 percent off, and a negative result counts as 0. The bin sum is
+  // written two clocks after the last term of the bin, while no other term
+  // reaches the sums.
+  localparam int PlaceAccW = TermW + 7;
+
+  logic                        fresh_q;
+  logic        [PlaceAccW-1:0] place_e_q;
+  logic signed [PlaceAccW-1:0] place_re_q;
+  logic signed [PlaceAccW-1:0] place_im_q;
+  logic                        place_load_q;
+  logic                        close_q;
+  logic        [PlaceBinW-1:0] close_bin_q;
+  logic                        close_last_q;
+  logic        [PlaceAccW-1:0] close_re;
+  logic        [PlaceAccW-1:0] close_im;
+  logic        [PlaceAccW-1:0] close_high;
+  logic        [PlaceAccW-1:0] close_low;
+  logic        [  PlaceAccW:0] close_blend;
+  logic        [  PlaceAccW:0] close_mag;
+  logic        [PlaceAccW+1:0] close_twice;
+  logic                        write_q;
+  logic        [PlaceAccW-1:0] write_value_q;
+  logic        [PlaceBinW-1:0] write_bin_q;
+  logic                        write_load_q;
+  logic                        write_last_q;
+  logic                        place_write;
+
+  assign close_re = place_re_q[PlaceAccW-1] ? -place_re_q : place_re_q;
+  assign close_im = place_im_q[PlaceAccW-1] ? -place_im_q : place_im_q;
+  assign close_high = (close_re > close_im) ? close_re : close_im;
+  assign close_low = (close_re > close_im) ? close_im : close_re;
+  assign close_blend = (PlaceAccW + 1)'(close_high) - (PlaceAccW + 1)'(close_high >> 3)
+      + (PlaceAccW + 1)'(close_low >> 1);
+  assign close_mag = (close_blend > (PlaceAccW + 1)'(close_high)) ? close_blend
+      : (PlaceAccW + 1)'(close_high);
+  assign close_twice = (PlaceAccW + 2)'(close_mag) << 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q       <= 1'b1;
+      place_e_q     <= '0;
+      place_re_q    <= '0;
+      place_im_q    <= '0;
+      place_load_q  <= 1'b0;
+      close_q       <= 1'b0;
+      close_bin_q   <= '0;
+      close_last_q  <= 1'b0;
+      write_q       <= 1'b0;
+      write_value_q <= '0;
+      write_bin_q   <= '0;
+      write_load_q  <= 1'b0;
+      write_last_q  <= 1'b0;
+    end else if (clear_i) begin
+      fresh_q <= 1'b1;
+      close_q <= 1'b0;
+      write_q <= 1'b0;
+    end else begin
+      close_q <= place_term && term_tag_i.place_flush;
+      if (place_term) begin
+        fresh_q      <= term_tag_i.place_flush;
+        place_e_q    <= (fresh_q ? '0 : place_e_q) + PlaceAccW'(term_energy_i);
+        place_re_q   <= (fresh_q ? '0 : place_re_q) + PlaceAccW'(term_re_i);
+        place_im_q   <= (fresh_q ? '0 : place_im_q) + PlaceAccW'(term_im_i);
+        place_load_q <= (!fresh_q && place_load_q) || term_tag_i.place_load;
+        close_bin_q  <= term_tag_i.place_bin;
+        close_last_q <= term_tag_i.place_last;
+      end
+      write_q <= close_q;
+      if (close_q) begin
+        write_value_q <= ((PlaceAccW + 2)'(place_e_q) > close_twice)
+            ? PlaceAccW'((PlaceAccW + 2)'(place_e_q) - close_twice) : '0;
+        write_bin_q <= close_bin_q;
+        write_load_q <= place_load_q;
+        write_last_q <= close_last_q;
+      end
+    end
+  end
+
+  assign place_write = write_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_bin_q <= '0;
@@ -111,12 +197,14 @@ module zb_guard_metric
       addend_re[g] = SumW'(term_re_i);
       addend_im[g] = SumW'(term_im_i);
       if (place_term) begin
-        sum_en[g]    = (g < CorrGuards) && (term_tag_i.place_bin[4:3] == 2'(g));
-        sum_sel[g]   = term_tag_i.place_bin[2:1];
-        keep_re[g]   = !(term_tag_i.place_load && !term_tag_i.place_bin[0]);
-        keep_im[g]   = !(term_tag_i.place_load && term_tag_i.place_bin[0]);
-        addend_re[g] = term_tag_i.place_bin[0] ? '0 : SumW'(term_mismatch_i);
-        addend_im[g] = term_tag_i.place_bin[0] ? SumW'(term_mismatch_i) : '0;
+        sum_en[g] = 1'b0;
+      end else if (place_write) begin
+        sum_en[g]    = (g < CorrGuards) && (write_bin_q[4:3] == 2'(g));
+        sum_sel[g]   = write_bin_q[2:1];
+        keep_re[g]   = !(write_load_q && !write_bin_q[0]);
+        keep_im[g]   = !(write_load_q && write_bin_q[0]);
+        addend_re[g] = write_bin_q[0] ? '0 : SumW'(write_value_q);
+        addend_im[g] = write_bin_q[0] ? SumW'(write_value_q) : '0;
       end else if (track_term) begin
         if (g < CorrGuards) begin
           sum_en[g]  = term_tag_i.track_bin[3:2] == 2'(g);
@@ -155,7 +243,7 @@ module zb_guard_metric
       end else if (sum_en[g]) begin
         sum_re_q[g][sum_sel[g]] <= base_re[g] + addend_re[g];
         sum_im_q[g][sum_sel[g]] <= base_im[g] + addend_im[g];
-        if (!track_term && !place_term && sum_sel[g] == 2'd3) begin
+        if (!track_term && !place_term && !place_write && sum_sel[g] == 2'd3) begin
           phi_q[g] <= phi_q[g] + SumW'(term_energy_i);
         end
       end
@@ -458,7 +546,7 @@ module zb_guard_metric
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
-      .start_i       (place_term && term_tag_i.place_last),
+      .start_i       (write_q && write_last_q),
       .fine_i        (place_fine_i),
       .glen_i        (place_glen_i),
       .idle_o        (place_idle),
@@ -512,6 +600,9 @@ module zb_guard_metric
   `ZB_ASSERT_NEVER(track_feed_clash, track_feed && seq_q)
   `ZB_ASSERT_NEVER(pick_in_measure, seq_q && pick_q)
   `ZB_ASSERT_NEVER(place_term_busy, place_term && !place_idle)
+  `ZB_ASSERT_NEVER(
+      place_write_clash,
+      place_write && term_valid_i && (|term_tag_i.add || term_tag_i.track || term_tag_i.place))
   `ZB_ASSERT_NEVER(place_read_clash, !place_idle && (seq_q || pick_q || !track_idle))
 
 endmodule

@@ -26,8 +26,7 @@ module zb_guard_pipe
     output zb_guard_tag_t             term_tag_o,
     output logic signed   [TermW-1:0] term_re_o,
     output logic signed   [TermW-1:0] term_im_o,
-    output logic          [TermW-1:0] term_energy_o,
-    output logic          [  TermW:0] term_mismatch_o
+    output logic          [TermW-1:0] term_energy_o
 );
 
   `include "zb_assert.svh"
@@ -158,7 +157,6 @@ module zb_guard_pipe
   logic signed   [TermW-1:0] s7_corr_re_q;
   logic signed   [TermW-1:0] s7_corr_im_q;
   logic          [TermW-1:0] s7_energy_q;
-  logic          [  TermW:0] s7_mismatch_q;
   logic signed   [TermW-1:0] a_re;
   logic signed   [TermW-1:0] a_im;
   logic signed   [TermW-1:0] b_re;
@@ -166,7 +164,6 @@ module zb_guard_pipe
   logic signed   [TermW-1:0] corr_re;
   logic signed   [TermW-1:0] corr_im;
   logic          [TermW-1:0] energy;
-  logic signed   [TermW+1:0] mismatch;
 
   assign a_re = TermW'(signed'(buf_rdata_q[TdW-1:0]));
   assign a_im = TermW'(signed'(buf_rdata_q[SampleW-1:TdW]));
@@ -176,8 +173,6 @@ module zb_guard_pipe
   assign corr_im = a_im * b_re - a_re * b_im;
   // the sum reaches 2**28 for full-scale negative samples, so it is unsigned
   assign energy = a_re * a_re + a_im * a_im + b_re * b_re + b_im * b_im;
-  // |a - b|**2, never negative and at most 2**29
-  assign mismatch = signed'((TermW + 2)'(energy)) - ((TermW + 2)'(corr_re) <<< 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,26 +184,23 @@ module zb_guard_pipe
 
   always_ff @(posedge clk_i) begin
     if (s6_valid_q) begin
-      s7_tag_q      <= s6_tag_q;
-      s7_corr_re_q  <= corr_re;
-      s7_corr_im_q  <= corr_im;
-      s7_energy_q   <= energy;
-      s7_mismatch_q <= mismatch[TermW:0];
+      s7_tag_q     <= s6_tag_q;
+      s7_corr_re_q <= corr_re;
+      s7_corr_im_q <= corr_im;
+      s7_energy_q  <= energy;
     end
   end
 
-  assign term_valid_o    = s7_valid_q;
-  assign term_tag_o      = s7_tag_q;
-  assign term_re_o       = s7_corr_re_q;
-  assign term_im_o       = s7_corr_im_q;
-  assign term_energy_o   = s7_energy_q;
-  assign term_mismatch_o = s7_mismatch_q;
+  assign term_valid_o  = s7_valid_q;
+  assign term_tag_o    = s7_tag_q;
+  assign term_re_o     = s7_corr_re_q;
+  assign term_im_o     = s7_corr_im_q;
+  assign term_energy_o = s7_energy_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `ZB_ASSERT_NEVER(buf_port_clash, s3_wr_q && s4_rd_q)
   `ZB_ASSERT_NEVER(fifo_overrun, wr_i && !ptr_reset_i && (fifo_wr_ptr_q + 1'b1 == fifo_rd_ptr_q))
-  `ZB_ASSERT_NEVER(mismatch_negative, s6_valid_q && mismatch[TermW+1])
 
 endmodule

@@ -52,11 +52,14 @@ module zb_guard_place
   // ===========================================================================
   // Quiet span
   // ===========================================================================
-  // The bins hold |a - b|**2 over two prefix windows. Bins in the span where
-  // every path repeats its own prefix hold noise alone, the others hold the
-  // power of at least one path. The run of bins below a sixteenth of the
-  // range, around the lowest bin, marks the span, so a single low bin of a
-  // path region, which a few terms allow, is not taken. The run and one bin
+  // The bins hold the prefix mismatch of the placement windows. Bins in the
+  // span where every path repeats its own prefix hold noise and the drift of
+  // a sampling offset alone, the others hold the power of at least one path.
+  // The run of bins below twice the lowest bin plus a sixteenth of the range,
+  // around the lowest bin, marks the span. The doubled floor keeps a span
+  // lifted by the drift in one piece, whose bins scatter with their few
+  // terms, and the run keeps a single low bin of a path region, which a few
+  // terms allow, from being taken. The run and one bin
   // on each side then weigh in by their distance below half of the
   // range, which lets the bins at the edges of the span count by the part of
   // them it covers. The weighted centre is the middle of the span. The last
@@ -70,7 +73,7 @@ module zb_guard_place
   logic         [     BinW-1:0] low_q;
   logic         [PlaceBinW-1:0] low_bin_q;
   logic         [     BinW-1:0] high_q;
-  logic         [     BinW-1:0] run_level_q;
+  logic         [       BinW:0] run_level_q;
   logic         [     BinW-1:0] weight_level_q;
   logic         [PlaceBinW-1:0] run_lo_q;
   logic         [PlaceBinW-1:0] run_hi_q;
@@ -98,7 +101,7 @@ module zb_guard_place
 
   assign last_bin = fine_i ? PlaceBinW'(31) : PlaceBinW'(15);
   assign read_bin_o = index_q;
-  assign in_run = read_value_i < run_level_q;
+  assign in_run = (BinW + 1)'(read_value_i) < run_level_q;
   assign in_span = ((PlaceBinW + 1)'(index_q) + 1'b1 >= (PlaceBinW + 1)'(run_lo_q))
       && ((PlaceBinW + 1)'(index_q) <= (PlaceBinW + 1)'(run_hi_q) + 1'b1);
   assign quiet = (in_span && weight_level_q > read_value_i) ? weight_level_q - read_value_i : '0;
@@ -174,7 +177,7 @@ module zb_guard_place
           end
         end
         PLACE_LEVEL: begin
-          run_level_q    <= low_q + ((high_q - low_q) >> 4);
+          run_level_q    <= ((BinW + 1)'(low_q) << 1) + (BinW + 1)'((high_q - low_q) >> 4);
           weight_level_q <= low_q + ((high_q - low_q) >> 1);
           run_lo_q       <= low_bin_q;
           run_hi_q       <= low_bin_q;

@@ -166,6 +166,13 @@ def placement_symbol(n, length, freeze):
     return -(-(freeze + 2 * length) // period) - 1
 
 
+def corr_magnitude(re, im):
+    """|c| as max(h, h - h/8 + l/2) of the larger and smaller part."""
+    high = np.maximum(np.abs(re), np.abs(im))
+    low = np.minimum(np.abs(re), np.abs(im))
+    return np.maximum(high, high - (high >> 3) + (low >> 1))
+
+
 def zone_end(bins, top, low, high, length, log_bins):
     """End of the quiet span in samples from the window start: the start of
     the useful part of the earliest path. The part of the bin above the run
@@ -211,12 +218,18 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096):
         a_im = np.asarray(td_im[end + offsets], np.int64)
         b_re = np.asarray(td_re[end + offsets + n], np.int64)
         b_im = np.asarray(td_im[end + offsets + n], np.int64)
-        diff = (a_re - b_re) ** 2 + (a_im - b_im) ** 2
         pos = offsets - (k * period - length)
-        np.add.at(bins, (pos << log_bins) // length, diff)
+        index = (pos << log_bins) // length
+        energy = np.zeros(count, np.int64)
+        corr_re = np.zeros(count, np.int64)
+        corr_im = np.zeros(count, np.int64)
+        np.add.at(energy, index, a_re ** 2 + a_im ** 2 + b_re ** 2 + b_im ** 2)
+        np.add.at(corr_re, index, a_re * b_re + a_im * b_im)
+        np.add.at(corr_im, index, a_im * b_re - a_re * b_im)
+        bins += np.maximum(0, energy - 2 * corr_magnitude(corr_re, corr_im))
     low = int(bins.min())
     high = int(bins.max())
-    run_level = low + ((high - low) >> 4)
+    run_level = 2 * low + ((high - low) >> 4)
     weight_level = low + ((high - low) >> 1)
     # the run below run_level around the first lowest bin, one bin each side
     top = bottom = int(np.argmin(bins))
