@@ -382,9 +382,11 @@ def check_searched_middle(case, results, ticks, tick_index, schedule, report, co
     share = spec.get("guards", 1.0 / 16)
     advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
     fresh, started, _ = timer_starts(results, ticks, tick_index, advance, continued)
+    # An anchor that keeps the grid keeps the lead, so only a changed lead
+    # after a possible timer start is a new grid.
     firsts = []
     for index, result in enumerate(results):
-        if not fresh[index] or started[index]:
+        if not fresh[index] or started[index] or (index and result[5] == results[index - 1][5]):
             continue
         g = result[6]
         middle = window.placement_target(schedule[result[8]], g)
