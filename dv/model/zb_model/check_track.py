@@ -460,11 +460,120 @@ def p1_frac(checker):
         raise Miss("; ".join(misses))
 
 
+# =============================================================================
+# Resampler ratio
+# =============================================================================
+
+
+def ratio_pull(checker):
+    """Resampler ratio over a span of transmitted symbols against the
+    sampling offset of the channel.
+
+    The slot ticks give the TD index of every boundary and the input sample
+    behind it, so a straight-line fit of input samples against TD index over
+    the ticks of the span is the mean ratio that the resampler used there.
+    The span names transmitted frames and symbols, from and to inclusive.
+    """
+    spec = checker.check["ratio_pull"]
+    case = checker.case
+    dc = case.get("downconverter", {})
+    host_ratio = dc.get("ratio", 1.4)
+    spacing = int(case.get("tb", {}).get("spacing", 5))
+    ticks, _ = read_log(os.path.join(checker.outdir, "windows.txt"))
+    if len(ticks) < 3:
+        raise Miss("too few slot ticks in windows.txt")
+    index = unwrap([t["start"] for t in ticks])
+    position = [window.input_sample(t["cycle"], t["strobes"], t["strobe_cycle"], spacing) for t in ticks]
+    position = window.late_ticks(index, position, host_ratio)
+    rate = host_ratio * (1 + dc.get("ppm", 0.0) * 1e-6)
+    starts = checker.model["useful"] - checker.model["guard_len"]
+    low = (spec["from"]["frame"], spec["from"].get("symbol", 0))
+    high = (spec["to"]["frame"], spec["to"].get("symbol", 1 << 30))
+    chosen = []
+    for order, tick in enumerate(ticks):
+        if tick["slot"] not in SYMBOL_SLOTS:
+            continue
+        row = int(np.argmin(np.abs(starts - position[order] / rate)))
+        key = (int(checker.table[row, 0]), int(checker.table[row, 2]))
+        if low <= key <= high:
+            chosen.append(order)
+    if len(chosen) < 4:
+        raise Miss("%d slot ticks from frame %d symbol %d to frame %d symbol %d, too few to measure the ratio"
+                   % ((len(chosen),) + low + (spec["to"]["frame"], spec["to"].get("symbol", 0))))
+    span = np.array([index[o] for o in chosen], dtype=float)
+    inputs = np.array([position[o] for o in chosen], dtype=float)
+    slope = float(np.polyfit(span - span[0], inputs - inputs[0], 1)[0])
+    got = (slope / host_ratio - 1) * 1e6
+    want = spec.get("ppm", dc.get("ppm", 0.0))
+    limit = spec.get("limit", 10.0)
+    verdict = "ok" if abs(got - want) <= limit else "MISS"
+    checker.report.append("resampler ratio %.7f over %d slot ticks of frames %d to %d, %+.1f ppm from RATIO "
+                          "%.4f, channel %+.1f ppm, target within %.1f ppm: %s"
+                          % (slope, len(chosen), low[0], high[0], got, host_ratio, want, limit, verdict))
+    if verdict != "ok":
+        raise Miss("resampler ratio %+.1f ppm from RATIO over frames %d to %d against a channel offset of "
+                   "%+.1f ppm" % (got, low[0], high[0], want))
+
+
+def mer_floor(checker):
+    """MER of every equalized symbol of a span against the transmitted
+    points, with no reference to the float model.
+
+    A loop fault that the float model shares leaves both receivers equally
+    wrong, so the comparison with the model passes. The floor in dB holds
+    for each symbol with equalized cells from the first named symbol to the
+    last, inclusive.
+    """
+    from .check import cell_beats, group_symbols, read_beats
+    from .float_rx import mer_db
+    spec = checker.check["mer_floor"]
+    low = (spec["from"]["frame"], spec["from"].get("symbol", 0))
+    high = (spec["to"]["frame"], spec["to"].get("symbol", 1 << 30))
+    symbols = group_symbols(read_beats(os.path.join(checker.outdir, "out.hex")), checker.open_end)
+    if not symbols:
+        raise Miss("no symbol delivered for the MER floor")
+    shift = checker.align_frames(symbols)
+    rows = []
+    for symbol in symbols:
+        user = symbol[0][2]
+        key = (user["frame_idx"] + shift, user["sym_idx"])
+        if not low <= key <= high:
+            continue
+        expected = checker.expected_symbol(*key)
+        if expected is None:
+            continue
+        row = expected[0]
+        sent = checker.model["tx%d" % key[0]][row[3]:row[3] + row[4]]
+        got = []
+        points = []
+        for index, cell in enumerate(cell_beats(symbol)):
+            tag = cell[0][2]
+            if tag["cell_form"] and not tag["erased"] and index < len(sent):
+                got.append((cell[0][0] + 1j * cell[0][1]) / 4096.0)
+                points.append(sent[index])
+        if got:
+            rows.append((mer_db(np.array(got), np.array(points)), key, len(got)))
+    if not rows:
+        raise Miss("no equalized cell delivered from frame %d symbol %d for the MER floor" % low)
+    worst = min(rows)
+    floor = spec["db"]
+    below = [r for r in rows if r[0] < floor]
+    verdict = "ok" if not below else "MISS"
+    checker.report.append("MER against the transmitted points: %d equalized symbols from frame %d symbol %d, "
+                          "worst frame %d symbol %d at %.2f dB, median %.2f dB, target %.2f dB or more: %s"
+                          % ((len(rows),) + rows[0][1] + worst[1] + (worst[0], float(np.median([r[0] for r in rows])),
+                                                                    floor, verdict)))
+    if below:
+        raise Miss("%d of %d equalized symbols below the MER floor of %.2f dB, worst frame %d symbol %d at %.2f dB"
+                   % ((len(below), len(rows), floor) + worst[1] + (worst[0],)))
+
+
 def extra(checker):
     """Checks of this file named in the case's check section, outside any flow."""
     problems = []
     for key, step in (("status_change", status_change), ("mer_register", mer_register),
-                      ("p1_frac", p1_frac), ("mer_history", mer_history)):
+                      ("p1_frac", p1_frac), ("mer_history", mer_history), ("ratio_pull", ratio_pull),
+                      ("mer_floor", mer_floor)):
         if key in checker.check:
             try:
                 step(checker)
