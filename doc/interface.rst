@@ -761,15 +761,17 @@ symbol of an anchored grid into its guard before the delay profile places
 it. With G the guard length, the window starts at slot start + G -
 min(WIN_ADVANCE, G/2, 128), rounded down. A grid from a guard search does not
 use WIN_ADVANCE: its windows are placed in the middle of the ISI-free zone
-measured from the cyclic prefixes of the two symbols after the guard
-decision, and no window is sent before that placement (window control
-datapath section 5.3), so the first delivered symbol of an acquisition lies
+measured from the cyclic prefixes of the placement symbols after the guard
+decision, within a quarter of the zone width under one path or a 0 dB echo
+at carrier offsets up to 0.4 carrier and sampling offsets up to 50 ppm
+(window control datapath section 5.3 gives the limits). No window is sent
+before that placement, so the first delivered symbol of an acquisition lies
 K or K + 1 symbols after first_sym, where K is the number of placement
-symbols (2 or 3 symbols where K = 2, and 8 or 9 where K = 8). A constant advance
-only adds a phase slope across the carriers, which the channel estimate
-absorbs. The value is taken when the symbol timer starts. The grid after a
-timed FEF interval does not use WIN_ADVANCE either, because it keeps the
-window position of the grid before the FEF (section 9.4), unless window
+symbols (2 or 3 symbols where K = 2, and 8 or 9 where K = 8). A constant
+advance only adds a phase slope across the carriers, which the channel
+estimate absorbs. The value is taken when the symbol timer starts. The grid
+after a timed FEF interval does not use WIN_ADVANCE either, because it keeps
+the window position of the grid before the FEF (section 9.4), unless window
 control has to start it without the placement. The delay profile then moves
 the window as the window control datapath section specifies.
 
@@ -1156,7 +1158,10 @@ number of words that each accepts.
      - FI_TAPS
      - 256
      - Word 8p + t is tap t of interpolation phase p, {im 31:16, re 15:0},
-       signed Q1.14
+       signed Q1.14. The taps must pass path delays of 0 to G samples after
+       the start of the placed window, G the guard of the mode, because a
+       window is kept anywhere in the ISI-free zone with a margin of G/16
+       (window control datapath, sections 5.3 and 7.6)
    * - 10
      - MISO_REF
      - 871 (Large), 427 (Small)

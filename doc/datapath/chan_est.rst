@@ -525,7 +525,11 @@ A window move of D samples (``move``, window control document, section 7.6)
 is undone by the FFT with the ramp exp(+j 2 pi k D / N), so the carriers of
 the whole frame stay in the phase reference of its first window and time
 interpolation can combine them. The paths then lie D samples earlier than in
-the window that was placed, which is centred on them. When the reference
+the window that was placed, which holds every path of a channel within the
+guard between 0 and G samples after its start, and from the first delay
+profile on between G/16 and G - G/16 where the spread allows (window control
+document, sections 5.3 and 7.6). The taps must pass that band of delays
+(interface specification, section 7, FI_TAPS). When the reference
 window was far from the paths, as before the first profile of a frame, they
 can lie outside the delay band of the taps, and the grid aliases them into
 it. The interpolator therefore sees the channel of the placed window. Before

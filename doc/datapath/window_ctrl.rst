@@ -469,14 +469,28 @@ their partners arrive after the decision. Every candidate continues its own
 windows at its own kp with its own K, and only the terms of the chosen guard
 are used.
 
-For each term the unit forms ``m = e - 2 c.re``, which is ``|a - b|**2``
-exactly (30 bits unsigned). The window position ``pos = j s`` goes to bin
+The window position ``pos = j s`` of a term goes to bin
 ``i = floor(2**b pos / G)``, with b = 4 where ``16 s <= G`` and b = 3
 otherwise, so there are ``2**(b+1)`` bins of G / 2**b samples over the
-window. The bins hold exact sums ``D(i)`` of m over the K windows (40 bits),
-in the window sums of section 4.2: bin i in sum ``(i / 2) mod 4`` of guard
-``i / 8``, in the real part for an even i and in the imaginary part for an
-odd i. Each bin is loaded by its first term in the first window.
+window. Each term adds
+
+  m = max(0, Ms e - 2 (c.re Sn.re + c.im Sn.im)) >> 12   (30 bits unsigned)
+
+to its bin. Sn is the sum of c over the main windows of the compared symbols
+of the chosen guard (sum 3 of section 4.2), shifted right by the fewest bits
+that leave both parts below 2**11 in magnitude, and Ms is
+``max(h, h - (h >> 3) + (l >> 1))`` of the larger and the smaller of
+``|Sn.re|`` and ``|Sn.im|``, which lies between 0.97 and 1.008 times
+``|Sn|``. Both are taken in the two clocks after the guard result. The term
+is ``|Sn| |a - b e**(-j phi)|**2 / 4096`` to within that factor, with phi
+the angle of Sn, so b is turned back by the carrier phase that the search
+measured. Where every path repeats its prefix, m holds noise alone whatever
+the carrier offset, while ``|a - b|**2`` would rise to twice the level of
+the loud bins at half a carrier. The bins hold exact sums ``D(i)`` of m over
+the K windows (40 bits), in the window sums of section 4.2: bin i in sum
+``(i / 2) mod 4`` of guard ``i / 8``, in the real part for an even i and in
+the imaginary part for an odd i. A term is added in the clock after it
+arrives, and each bin is loaded by its first term in the first window.
 
 5.3 Quiet Span and Advance
 --------------------------
@@ -487,10 +501,17 @@ b differ by noise alone, and elsewhere m holds the power of at least one
 path. The quiet span of low bins is therefore the ISI-free zone of window
 starts, measured on the grid, whatever the P1 end and the path powers.
 
-After the last placement term:
+A sampling offset of r moves b by N r samples against a, so the zone bins
+rise to a share of the loud bins that grows with N. Under 50 ppm it is
+a few percent at 4K, a fifth at 8K, 0.6 at 16K and close to 1 at 32K. Each bin
+sums few terms, so the zone bins then scatter about that floor by up to
+half of it. The run level L below therefore holds twice the lowest bin.
+
+After the last placement term is added to its bin:
 
 1. ``Dlo`` and ``Dhi`` are the smallest and the largest ``D(i)``, imin is
-   the smallest i with ``D(i) = Dlo``, and ``L = Dlo + ((Dhi - Dlo) >> 4)``.
+   the smallest i with ``D(i) = Dlo``, and
+   ``L = 2 Dlo + ((Dhi - Dlo) >> 4)`` (41 bits).
 2. The run is the longest span of consecutive bins that holds imin and in
    which every ``D(i)`` is below L. With ``H = Dlo + ((Dhi - Dlo) >> 1)``,
    each bin of the run and the one bin on each side of it (where it exists)
@@ -515,10 +536,36 @@ After the last placement term:
 The window of a slot then starts x samples after ``B - G``, in the middle of
 the zone. The resolution is a sixteenth of a bin, which is below one sample
 only at guards of 16 samples or less. Outside the zone a bin of a path
-region holds as few as 4 terms, whose sum of squares can fall well below its
-mean, so only the run around the lowest bin is taken. A path
-weaker than about a sixteenth of the strongest, or noise at low SNR, still
-leaves bins beside the zone below L and moves the centre towards them.
+region holds as few as 4 terms, whose sum can fall well below its mean, so
+only the run around the lowest bin is taken.
+
+The window start lies within a quarter of the zone width of the middle of
+the zone, or within half a bin (G/32 or G/16) of it where the zone is
+narrower than two bins, at carrier offsets up to 0.4 carrier, for the
+channels of the table below. The unit test of window control
+(``make test-window``) holds the placement to the quarter of the zone width
+on the cases of the table, in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Channel
+     - Cases
+   * - One path, every FFT size, sampling offsets up to 50 ppm
+     - 8K guard 1/4 at +50 and -50 ppm, 16K guard 1/4 and 4K guard 1/32 at
+       +50 ppm
+   * - 0 dB echo anywhere inside the guard, with or without a sampling
+       offset of 50 ppm
+     - 2K guard 1/4 with the echo at 461 samples and carrier offsets of
+       -0.27 and 0.37 carrier, 8K guard 1/4 with the echo at 1,843 samples
+       at +50 ppm
+
+A path weaker than about a sixteenth of the strongest, noise at low SNR,
+or a path less than twice the drift floor above it under a sampling offset
+still leaves bins beside the zone below L, and moves the centre towards
+them. A 10 dB echo at 461 samples at 2K guard 1/4 puts the window start
+about 20 samples from the middle of the 51-sample zone.
 
 The end of the zone, y samples after ``B - G``, is the start of the useful
 part of the earliest path, and Az is the advance of a window that starts
@@ -975,10 +1022,13 @@ the boundary does, but the margin between the readings shrinks, and it
 shrinks most for a weak path beyond G/2 from the boundary and for a
 boundary outside the paths (7.9).
 
-The second pass starts once n is 16, so the first job after a clear can
-wait for the sixteenth published window with its bins kept in the aux
-transform. It reads the bins in scan order from a reference bin br: scan
-position q = 0..1023 reads bin ``(br + q) mod 1024``, where
+The second pass starts once n is 16, or at once where the cap C below is
+less than 512 bins. The axis then holds more than twice the cap, so only one
+reading can fit, and dm is taken as 0 (the slot boundary) while n is below
+16. Elsewhere the first job after a clear can wait for the sixteenth
+published window with its bins kept in the aux transform. The pass reads
+the bins in scan order from a reference bin br: scan position q = 0..1023
+reads bin ``(br + q) mod 1024``, where
 
   r  = dm + A + Dr,
   br = (3 * r * 64) >>> (e + 6)        (floor, signed),
@@ -1030,7 +1080,9 @@ pre-echo 6 dB down 3,686 samples early at 16K guard 1/4 (axis 5,461) they
 lie 1,092 samples apart. A path 10 dB down at 218 samples on the 341-sample
 axis of 1K guard 1/4 moves the mean by 31 samples. Where the axis holds
 more than twice the cap, only one reading fits, and the prefix mean sets
-only its position within the axis. The choice depends neither on where the
+only its position within the axis. Half of that axis is more than a guard,
+so the slot boundary stands in for the prefix mean there until it is
+formed. The choice depends neither on where the
 P1 end lies among the paths nor on the placement in force. Hits spread round
 the whole axis fit no reading. Noise above ``dp_threshold`` gives such hits,
 and so does a grid interpolated in part from displaced pilots, as around a
@@ -1156,7 +1208,10 @@ paths at pf + Mv and pl + Mv. The window stays where it is if
 
 The margin of a sixteenth of the guard keeps the window off the edges of the
 zone, where the spread of the resampler and the side lobes of 7.5 would let
-a little of the next symbol in.
+a little of the next symbol in. A kept window is not moved back to the
+middle, so its paths can lie anywhere from G/16 to G - G/16 samples after
+its start, and the frequency-interpolation taps must pass the delays of 0
+to G of the whole zone (interface specification, section 7, FI_TAPS).
 
 Otherwise the window is moved to the middle of the ISI-free zone:
 
@@ -1231,10 +1286,11 @@ section 6), so loading the 285 values of a 1K P2 takes about 3,400 clocks.
 A job therefore ends at most about 4,950 clocks after its last value, and a
 MISO job about 6,000 clocks, 1,200 samples at 5 clocks per sample. At 1K
 guard 1/128, the shortest symbol, the 285 values of a P2 grid and a MISO
-job take about 1,900 samples of the 2,064 of two symbols. The first jobs after a
-timer start can also wait before the second pass for the sixteenth tracking
-window (7.5), and a job whose symbol is held in the channel estimator by
-output backpressure can run into the next P1. The abort rule of 7.3 then
+job take about 1,900 samples of the 2,064 of two symbols. Where two
+readings can fit the axis, the first jobs after a timer start can also wait
+before the second pass for the sixteenth tracking window (7.5), and a job
+whose symbol is held in the channel estimator by output backpressure can
+run into the next P1. The abort rule of 7.3 then
 frees the aux transform.
 
 7.8 Status

@@ -147,20 +147,29 @@ def placement(samples, end, log2n, mode, depth, guard):
     count = 32 if 16 * stride <= g_len else 16
     bins = [0] * count
     windows = 2 if g_len >= 32 * stride else 8
+    # the compared main sum of the search, cut to 12 bits, turns b back by
+    # the carrier phase
+    s_re = s_im = 0
+    for k in range(3, 3 + compare):
+        for pos in range(0, 2 * g_len, stride):
+            if pos < g_len:
+                continue
+            a = samples[end + k * period - g_len + pos]
+            b = samples[end + k * period - g_len + pos + n]
+            s_re += int(a[0] * b[0] + a[1] * b[1])
+            s_im += int(a[1] * b[0] - a[0] * b[1])
+    shift = max(0, max(abs(s_re), abs(s_im)).bit_length() - 11)
+    s_re >>= shift
+    s_im >>= shift
+    big, small = max(abs(s_re), abs(s_im)), min(abs(s_re), abs(s_im))
+    scale = max(big, big - big // 8 + small // 2)
     for k in range(first, first + windows):
-        # per bin of the window: energy less twice the estimated |sum of a conj(b)|
-        sums = [[0, 0, 0] for _ in range(count)]
         for pos in range(0, 2 * g_len, stride):
             a = samples[end + k * period - g_len + pos]
             b = samples[end + k * period - g_len + pos + n]
-            part = sums[pos * count // (2 * g_len)]
-            part[0] += int(a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
-            part[1] += int(a[0] * b[0] + a[1] * b[1])
-            part[2] += int(a[1] * b[0] - a[0] * b[1])
-        for i, (energy, c_re, c_im) in enumerate(sums):
-            big, small = max(abs(c_re), abs(c_im)), min(abs(c_re), abs(c_im))
-            mag = max(big, big - big // 8 + small // 2)
-            bins[i] += max(0, energy - 2 * mag)
+            energy = int(a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
+            corr = int(a[0] * b[0] + a[1] * b[1]) * s_re + int(a[1] * b[0] - a[0] * b[1]) * s_im
+            bins[pos * count // (2 * g_len)] += max(0, scale * energy - 2 * corr) >> 12
     low, high = min(bins), max(bins)
     lowest = bins.index(low)
     # bins below twice the lowest plus a sixteenth of the range that run on

@@ -40,7 +40,6 @@ module zb_guard_cand
     output logic                 place_o,
     output logic                 place_load_o,
     output logic                 place_last_o,
-    output logic                 place_flush_o,
     output logic [PlaceBinW-1:0] place_bin_o,
     // next boundary of the chosen guard after the freeze
     output logic [    SidxW-1:0] pick_grid_o,
@@ -206,8 +205,6 @@ module zb_guard_cand
   // each bin is loaded by its first term of the first window
   assign place_load_o = (rd_prof_q[chosen_i] == '0) && (place_first || place_stepped_q);
   assign place_last_o = rd_end[chosen_i] && (rd_prof_q[chosen_i] == wins[chosen_i] - 1'b1);
-  // the last term of a bin in its window closes the bin
-  assign place_flush_o = (place_acc_next >= chosen_len) || rd_end[chosen_i];
   assign place_bin_o = place_bin;
 
   // ===========================================================================

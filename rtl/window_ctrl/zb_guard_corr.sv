@@ -254,8 +254,8 @@ module zb_guard_corr
   // ===========================================================================
   // Candidate and placement windows
   // ===========================================================================
-  logic [    SidxW-1:0] start_base  [NumGuards];
-  logic [    SidxW-1:0] start_grid  [NumGuards];
+  logic [    SidxW-1:0] start_base [NumGuards];
+  logic [    SidxW-1:0] start_grid [NumGuards];
   logic                 win_wr;
   logic                 win_rd;
   logic [NumGuards-1:0] cand_add;
@@ -265,7 +265,6 @@ module zb_guard_corr
   logic                 place;
   logic                 place_load;
   logic                 place_last;
-  logic                 place_flush;
   logic [PlaceBinW-1:0] place_bin;
   logic [    SidxW-1:0] pick_grid;
   logic [     SymW-1:0] pick_sym;
@@ -304,7 +303,6 @@ module zb_guard_corr
       .place_o       (place),
       .place_load_o  (place_load),
       .place_last_o  (place_last),
-      .place_flush_o (place_flush),
       .place_bin_o   (place_bin),
       .pick_grid_o   (pick_grid),
       .pick_sym_o    (pick_sym)
@@ -375,7 +373,6 @@ module zb_guard_corr
     tag.place       = active && place;
     tag.place_load  = place_load;
     tag.place_last  = place_last;
-    tag.place_flush = place_flush;
     tag.place_bin   = place_bin;
   end
 

@@ -93,89 +93,68 @@ module zb_guard_metric
   assign place_term = term_valid_i && term_tag_i.place;
 
   // ===========================================================================
-  // Placement bin mismatch
+  // Placement mismatch
   // ===========================================================================
-  // Each window adds e - 2 |c| of its terms to a bin, with e and c summed over
-  // the terms of the bin in that window. The measure ignores the carrier phase
-  // between a and b, which would otherwise lift the bins where the prefix
-  // repeats. |c| is max(h, h - h/8 + l/2) of the larger and smaller parts, at
-  // most 3 percent off, and a negative result counts as 0. The bin sum is
-  // written two clocks after the last term of the bin, while no other term
-  // reaches the sums.
-  localparam int PlaceAccW = TermW + 7;
+  // Each term adds max(0, Ms e - 2 Re(c conj(Sn))) >> 12 to its bin, where Sn
+  // is the compared main sum of the chosen guard cut to 12 bits and Ms its
+  // magnitude estimate. That is |Sn| |a - b'|**2, with b' the partner turned
+  // back by the carrier phase of the search, so the carrier offset does not
+  // lift the bins where the prefix repeats. Ms = max(h, h - h/8 + l/2) of the
+  // larger and smaller part lies at most 0.8 percent above |Sn|. The bin sum is
+  // written in the clock after the term, when no other term reaches the sums.
+  localparam int PhaseSumW = 12;
+  localparam int ShiftW = 6;
+  localparam int ScaleW = PhaseSumW + 1;
+  localparam int WeighW = TermW + ScaleW + 3;
 
-  logic                        fresh_q;
-  logic        [PlaceAccW-1:0] place_e_q;
-  logic signed [PlaceAccW-1:0] place_re_q;
-  logic signed [PlaceAccW-1:0] place_im_q;
-  logic                        place_load_q;
-  logic                        close_q;
-  logic        [PlaceBinW-1:0] close_bin_q;
-  logic                        close_last_q;
-  logic        [PlaceAccW-1:0] close_re;
-  logic        [PlaceAccW-1:0] close_im;
-  logic        [PlaceAccW-1:0] close_high;
-  logic        [PlaceAccW-1:0] close_low;
-  logic        [  PlaceAccW:0] close_blend;
-  logic        [  PlaceAccW:0] close_mag;
-  logic        [PlaceAccW+1:0] close_twice;
+  logic                        phase_take_q;
+  logic signed [     SumW-1:0] phase_re_q;
+  logic signed [     SumW-1:0] phase_im_q;
+  logic        [     SumW-1:0] phase_re_abs;
+  logic        [     SumW-1:0] phase_im_abs;
+  logic        [     SumW-1:0] phase_top;
+  logic        [   ShiftW-1:0] phase_shift;
+  logic signed [PhaseSumW-1:0] norm_re_q;
+  logic signed [PhaseSumW-1:0] norm_im_q;
+  logic        [PhaseSumW-1:0] norm_re_abs;
+  logic        [PhaseSumW-1:0] norm_im_abs;
+  logic        [PhaseSumW-1:0] norm_high;
+  logic        [PhaseSumW-1:0] norm_low;
+  logic        [   ScaleW-1:0] norm_blend;
+  logic        [   ScaleW-1:0] scale_q;
+  logic signed [   WeighW-1:0] weigh_energy;
+  logic signed [   WeighW-1:0] weigh_corr;
+  logic signed [   WeighW-1:0] weigh;
   logic                        write_q;
-  logic        [PlaceAccW-1:0] write_value_q;
+  logic        [      TermW:0] write_value_q;
   logic        [PlaceBinW-1:0] write_bin_q;
   logic                        write_load_q;
   logic                        write_last_q;
   logic                        place_write;
 
-  assign close_re = place_re_q[PlaceAccW-1] ? -place_re_q : place_re_q;
-  assign close_im = place_im_q[PlaceAccW-1] ? -place_im_q : place_im_q;
-  assign close_high = (close_re > close_im) ? close_re : close_im;
-  assign close_low = (close_re > close_im) ? close_im : close_re;
-  assign close_blend = (PlaceAccW + 1)'(close_high) - (PlaceAccW + 1)'(close_high >> 3)
-      + (PlaceAccW + 1)'(close_low >> 1);
-  assign close_mag = (close_blend > (PlaceAccW + 1)'(close_high)) ? close_blend
-      : (PlaceAccW + 1)'(close_high);
-  assign close_twice = (PlaceAccW + 2)'(close_mag) << 1;
+  // shift that leaves the larger part of the sum below 2**(PhaseSumW - 1)
+  assign phase_re_abs = phase_re_q[SumW-1] ? -phase_re_q : phase_re_q;
+  assign phase_im_abs = phase_im_q[SumW-1] ? -phase_im_q : phase_im_q;
+  assign phase_top = (phase_re_abs | phase_im_abs) >> (PhaseSumW - 1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fresh_q       <= 1'b1;
-      place_e_q     <= '0;
-      place_re_q    <= '0;
-      place_im_q    <= '0;
-      place_load_q  <= 1'b0;
-      close_q       <= 1'b0;
-      close_bin_q   <= '0;
-      close_last_q  <= 1'b0;
-      write_q       <= 1'b0;
-      write_value_q <= '0;
-      write_bin_q   <= '0;
-      write_load_q  <= 1'b0;
-      write_last_q  <= 1'b0;
-    end else if (clear_i) begin
-      fresh_q <= 1'b1;
-      close_q <= 1'b0;
-      write_q <= 1'b0;
-    end else begin
-      close_q <= place_term && term_tag_i.place_flush;
-      if (place_term) begin
-        fresh_q      <= term_tag_i.place_flush;
-        place_e_q    <= (fresh_q ? '0 : place_e_q) + PlaceAccW'(term_energy_i);
-        place_re_q   <= (fresh_q ? '0 : place_re_q) + PlaceAccW'(term_re_i);
-        place_im_q   <= (fresh_q ? '0 : place_im_q) + PlaceAccW'(term_im_i);
-        place_load_q <= (!fresh_q && place_load_q) || term_tag_i.place_load;
-        close_bin_q  <= term_tag_i.place_bin;
-        close_last_q <= term_tag_i.place_last;
-      end
-      write_q <= close_q;
-      if (close_q) begin
-        write_value_q <= ((PlaceAccW + 2)'(place_e_q) > close_twice)
-            ? PlaceAccW'((PlaceAccW + 2)'(place_e_q) - close_twice) : '0;
-        write_bin_q <= close_bin_q;
-        write_load_q <= place_load_q;
-        write_last_q <= close_last_q;
+  always_comb begin
+    phase_shift = '0;
+    for (int k = 0; k < SumW - PhaseSumW + 1; k++) begin
+      if (phase_top[k]) begin
+        phase_shift = ShiftW'(k + 1);
       end
     end
   end
+
+  assign norm_re_abs = norm_re_q[PhaseSumW-1] ? -norm_re_q : norm_re_q;
+  assign norm_im_abs = norm_im_q[PhaseSumW-1] ? -norm_im_q : norm_im_q;
+  assign norm_high = (norm_re_abs > norm_im_abs) ? norm_re_abs : norm_im_abs;
+  assign norm_low = (norm_re_abs > norm_im_abs) ? norm_im_abs : norm_re_abs;
+  assign norm_blend = ScaleW'(norm_high) - ScaleW'(norm_high >> 3) + ScaleW'(norm_low >> 1);
+
+  assign weigh_energy = WeighW'(signed'({1'b0, term_energy_i})) * WeighW'(signed'({1'b0, scale_q}));
+  assign weigh_corr = WeighW'(term_re_i) * WeighW'(norm_re_q) + WeighW'(term_im_i) * WeighW'(norm_im_q);
+  assign weigh = weigh_energy - (weigh_corr <<< 1);
 
   assign place_write = write_q;
 
@@ -259,6 +238,8 @@ module zb_guard_metric
   logic                           place_idle;
   logic signed [        SumW-1:0] read_re;
   logic signed [        SumW-1:0] read_im;
+  logic                           result_valid_q;
+  logic        [             2:0] result_guard_q;
   logic        [TrackBinSumW-1:0] read_energy;
   logic        [PlaceBinSumW-1:0] read_mismatch;
   logic                           seq_q;
@@ -274,6 +255,9 @@ module zb_guard_metric
     if (seq_q || pick_q) begin
       read_guard = cand_q;
       read_sel   = pick_q ? 2'(RecordSum) : feed_sum;
+    end else if (result_valid_q) begin
+      read_guard = result_guard_q;
+      read_sel   = 2'd3;
     end else if (!place_idle) begin
       read_guard = {1'b0, place_read_bin[4:3]};
       read_sel   = place_read_bin[2:1];
@@ -560,10 +544,8 @@ module zb_guard_metric
   // ===========================================================================
   // Result
   // ===========================================================================
-  logic       result_valid_q;
-  logic       result_found_q;
-  logic [2:0] result_guard_q;
-  logic       pick_end;
+  logic result_found_q;
+  logic pick_end;
 
   assign pick_end = pick_q && cand_last;
 
@@ -577,6 +559,46 @@ module zb_guard_metric
       if (pick_end) begin
         result_found_q <= best_valid_q || take;
         result_guard_q <= take ? cand_q : best_guard_q;
+      end
+    end
+  end
+
+  // placement phase and bin writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_take_q  <= 1'b0;
+      phase_re_q    <= '0;
+      phase_im_q    <= '0;
+      norm_re_q     <= '0;
+      norm_im_q     <= '0;
+      scale_q       <= '0;
+      write_q       <= 1'b0;
+      write_value_q <= '0;
+      write_bin_q   <= '0;
+      write_load_q  <= 1'b0;
+      write_last_q  <= 1'b0;
+    end else if (clear_i) begin
+      phase_take_q <= 1'b0;
+      write_q      <= 1'b0;
+    end else begin
+      // sum 3 of the chosen guard in the clock of the result, then cut
+      phase_take_q <= result_valid_q;
+      if (result_valid_q) begin
+        phase_re_q <= read_re;
+        phase_im_q <= read_im;
+      end
+      if (phase_take_q) begin
+        norm_re_q <= PhaseSumW'(phase_re_q >>> phase_shift);
+        norm_im_q <= PhaseSumW'(phase_im_q >>> phase_shift);
+      end
+      scale_q <= (norm_blend > ScaleW'(norm_high)) ? norm_blend : ScaleW'(norm_high);
+
+      write_q <= place_term;
+      if (place_term) begin
+        write_value_q <= weigh[WeighW-1] ? '0 : (TermW + 1)'(weigh >>> PhaseSumW);
+        write_bin_q   <= term_tag_i.place_bin;
+        write_load_q  <= term_tag_i.place_load;
+        write_last_q  <= term_tag_i.place_last;
       end
     end
   end

@@ -34,7 +34,6 @@ package zb_guard_pkg;
     logic                 place;
     logic                 place_load;
     logic                 place_last;
-    logic                 place_flush;
     logic [PlaceBinW-1:0] place_bin;
   } zb_guard_tag_t;
 

@@ -166,6 +166,9 @@ def placement_symbol(n, length, freeze):
     return -(-(freeze + 2 * length) // period) - 1
 
 
+PHASE_BITS = 12
+
+
 def corr_magnitude(re, im):
     """|c| as max(h, h - h/8 + l/2) of the larger and smaller part."""
     high = np.maximum(np.abs(re), np.abs(im))
@@ -212,21 +215,26 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096):
     count = 2 << log_bins
     bins = np.zeros(count, dtype=np.int64)
     windows = placement_windows(length, stride)
+    # compared main sum of the chosen guard, cut to 12 bits, and its magnitude
+    phase = 0j
+    for k in range(3, 3 + compared):
+        phase += window_sums(td_re, td_im, end, n, period, length, stride, k)[1]
+    phase_re, phase_im = int(phase.real), int(phase.imag)
+    shift = max(0, max(abs(phase_re), abs(phase_im)).bit_length() - (PHASE_BITS - 1))
+    phase_re >>= shift
+    phase_im >>= shift
+    scale = int(corr_magnitude(np.int64(phase_re), np.int64(phase_im)))
     for k in range(first, first + windows):
         offsets = np.arange(k * period - length, k * period + length, stride)
         a_re = np.asarray(td_re[end + offsets], np.int64)
         a_im = np.asarray(td_im[end + offsets], np.int64)
         b_re = np.asarray(td_re[end + offsets + n], np.int64)
         b_im = np.asarray(td_im[end + offsets + n], np.int64)
+        energy = a_re ** 2 + a_im ** 2 + b_re ** 2 + b_im ** 2
+        corr = (a_re * b_re + a_im * b_im) * phase_re + (a_im * b_re - a_re * b_im) * phase_im
+        weigh = energy * scale - 2 * corr
         pos = offsets - (k * period - length)
-        index = (pos << log_bins) // length
-        energy = np.zeros(count, np.int64)
-        corr_re = np.zeros(count, np.int64)
-        corr_im = np.zeros(count, np.int64)
-        np.add.at(energy, index, a_re ** 2 + a_im ** 2 + b_re ** 2 + b_im ** 2)
-        np.add.at(corr_re, index, a_re * b_re + a_im * b_im)
-        np.add.at(corr_im, index, a_im * b_re - a_re * b_im)
-        bins += np.maximum(0, energy - 2 * corr_magnitude(corr_re, corr_im))
+        np.add.at(bins, (pos << log_bins) // length, np.where(weigh < 0, 0, weigh >> PHASE_BITS))
     low = int(bins.min())
     high = int(bins.max())
     run_level = 2 * low + ((high - low) >> 4)
