@@ -474,15 +474,15 @@ The window position ``pos = j s`` of a term goes to bin
 otherwise, so there are ``2**(b+1)`` bins of G / 2**b samples over the
 window. Each term adds
 
-  m = max(0, Ms e - 2 (c.re Sn.re + c.im Sn.im)) >> 12   (30 bits unsigned)
+  m = max(0, Ms e - 2 (c.re Sn.re + c.im Sn.im)) >> 8   (30 bits unsigned)
 
 to its bin. Sn is the sum of c over the main windows of the compared symbols
 of the chosen guard (sum 3 of section 4.2), shifted right by the fewest bits
-that leave both parts below 2**11 in magnitude, and Ms is
+that leave both parts below 2**7 in magnitude, and Ms is
 ``max(h, h - (h >> 3) + (l >> 1))`` of the larger and the smaller of
 ``|Sn.re|`` and ``|Sn.im|``, which lies between 0.97 and 1.008 times
 ``|Sn|``. Both are taken in the two clocks after the guard result. The term
-is ``|Sn| |a - b e**(-j phi)|**2 / 4096`` to within that factor, with phi
+is ``|Sn| |a - b e**(-j phi)|**2 / 256`` to within that factor, with phi
 the angle of Sn, so b is turned back by the carrier phase that the search
 measured. Where every path repeats its prefix, m holds noise alone whatever
 the carrier offset, while ``|a - b|**2`` would rise to twice the level of

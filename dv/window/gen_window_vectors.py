@@ -147,7 +147,7 @@ def placement(samples, end, log2n, mode, depth, guard):
     count = 32 if 16 * stride <= g_len else 16
     bins = [0] * count
     windows = 2 if g_len >= 32 * stride else 8
-    # the compared main sum of the search, cut to 12 bits, turns b back by
+    # the compared main sum of the search, cut to 8 bits, turns b back by
     # the carrier phase
     s_re = s_im = 0
     for k in range(3, 3 + compare):
@@ -158,7 +158,7 @@ def placement(samples, end, log2n, mode, depth, guard):
             b = samples[end + k * period - g_len + pos + n]
             s_re += int(a[0] * b[0] + a[1] * b[1])
             s_im += int(a[1] * b[0] - a[0] * b[1])
-    shift = max(0, max(abs(s_re), abs(s_im)).bit_length() - 11)
+    shift = max(0, max(abs(s_re), abs(s_im)).bit_length() - 7)
     s_re >>= shift
     s_im >>= shift
     big, small = max(abs(s_re), abs(s_im)), min(abs(s_re), abs(s_im))
@@ -169,7 +169,7 @@ def placement(samples, end, log2n, mode, depth, guard):
             b = samples[end + k * period - g_len + pos + n]
             energy = int(a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
             corr = int(a[0] * b[0] + a[1] * b[1]) * s_re + int(a[1] * b[0] - a[0] * b[1]) * s_im
-            bins[pos * count // (2 * g_len)] += max(0, scale * energy - 2 * corr) >> 12
+            bins[pos * count // (2 * g_len)] += max(0, scale * energy - 2 * corr) >> 8
     low, high = min(bins), max(bins)
     lowest = bins.index(low)
     # bins below twice the lowest plus a sixteenth of the range that run on

@@ -95,17 +95,18 @@ module zb_guard_metric
   // ===========================================================================
   // Placement mismatch
   // ===========================================================================
-  // Each term adds max(0, Ms e - 2 Re(c conj(Sn))) >> 12 to its bin, where Sn
-  // is the compared main sum of the chosen guard cut to 12 bits and Ms its
+  // Each term adds max(0, Ms e - 2 Re(c conj(Sn))) >> 8 to its bin, where Sn
+  // is the compared main sum of the chosen guard cut to 8 bits and Ms its
   // magnitude estimate. That is |Sn| |a - b'|**2, with b' the partner turned
   // back by the carrier phase of the search, so the carrier offset does not
   // lift the bins where the prefix repeats. Ms = max(h, h - h/8 + l/2) of the
   // larger and smaller part lies at most 0.8 percent above |Sn|. The bin sum is
   // written in the clock after the term, when no other term reaches the sums.
-  localparam int PhaseSumW = 12;
+  localparam int PhaseSumW = 8;
   localparam int ShiftW = 6;
   localparam int ScaleW = PhaseSumW + 1;
-  localparam int WeighW = TermW + ScaleW + 3;
+  localparam int ProductW = TermW + ScaleW;
+  localparam int WeighW = ProductW + 3;
 
   logic                        phase_take_q;
   logic signed [     SumW-1:0] phase_re_q;
@@ -122,6 +123,9 @@ module zb_guard_metric
   logic        [PhaseSumW-1:0] norm_low;
   logic        [   ScaleW-1:0] norm_blend;
   logic        [   ScaleW-1:0] scale_q;
+  logic        [ ProductW-1:0] energy_scaled;
+  logic signed [ ProductW-1:0] corr_re_scaled;
+  logic signed [ ProductW-1:0] corr_im_scaled;
   logic signed [   WeighW-1:0] weigh_energy;
   logic signed [   WeighW-1:0] weigh_corr;
   logic signed [   WeighW-1:0] weigh;
@@ -152,8 +156,11 @@ module zb_guard_metric
   assign norm_low = (norm_re_abs > norm_im_abs) ? norm_im_abs : norm_re_abs;
   assign norm_blend = ScaleW'(norm_high) - ScaleW'(norm_high >> 3) + ScaleW'(norm_low >> 1);
 
-  assign weigh_energy = WeighW'(signed'({1'b0, term_energy_i})) * WeighW'(signed'({1'b0, scale_q}));
-  assign weigh_corr = WeighW'(term_re_i) * WeighW'(norm_re_q) + WeighW'(term_im_i) * WeighW'(norm_im_q);
+  assign energy_scaled = term_energy_i * scale_q;
+  assign corr_re_scaled = term_re_i * norm_re_q;
+  assign corr_im_scaled = term_im_i * norm_im_q;
+  assign weigh_energy = signed'({3'b0, energy_scaled});
+  assign weigh_corr = WeighW'(corr_re_scaled) + WeighW'(corr_im_scaled);
   assign weigh = weigh_energy - (weigh_corr <<< 1);
 
   assign place_write = write_q;

@@ -166,7 +166,7 @@ def placement_symbol(n, length, freeze):
     return -(-(freeze + 2 * length) // period) - 1
 
 
-PHASE_BITS = 12
+PHASE_BITS = 8
 
 
 def corr_magnitude(re, im):
@@ -215,7 +215,7 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096):
     count = 2 << log_bins
     bins = np.zeros(count, dtype=np.int64)
     windows = placement_windows(length, stride)
-    # compared main sum of the chosen guard, cut to 12 bits, and its magnitude
+    # compared main sum of the chosen guard, cut to 8 bits, and its magnitude
     phase = 0j
     for k in range(3, 3 + compared):
         phase += window_sums(td_re, td_im, end, n, period, length, stride, k)[1]
