@@ -476,12 +476,13 @@ window. Each term adds
 
   m = max(0, Ms e - 2 (c.re Sn.re + c.im Sn.im)) >> 8   (30 bits unsigned)
 
-to its bin. Sn is the sum of c over the main windows of the compared symbols
-of the chosen guard (sum 3 of section 4.2), shifted right by the fewest bits
-that leave both parts below 2**7 in magnitude, and Ms is
+to its bin. Sn is ``Qm(g)`` of the chosen guard g (section 4.2), shifted
+right arithmetically, one bit a clock, until both parts lie in -128 to 127,
+and Ms is
 ``max(h, h - (h >> 3) + (l >> 1))`` of the larger and the smaller of
 ``|Sn.re|`` and ``|Sn.im|``, which lies between 0.97 and 1.008 times
-``|Sn|``. Both are taken in the two clocks after the guard result. The term
+``|Sn|``. Both are ready at most 40 clocks after the guard result, before
+the first placement term, which follows the freeze offset. The term
 is ``|Sn| |a - b e**(-j phi)|**2 / 256`` to within that factor, with phi
 the angle of Sn, so b is turned back by the carrier phase that the search
 measured. Where every path repeats its prefix, m holds noise alone whatever

@@ -147,7 +147,7 @@ def placement(samples, end, log2n, mode, depth, guard):
     count = 32 if 16 * stride <= g_len else 16
     bins = [0] * count
     windows = 2 if g_len >= 32 * stride else 8
-    # the compared main sum of the search, cut to 8 bits, turns b back by
+    # the compared main sum of the search, halved to 8 bits, turns b back by
     # the carrier phase
     s_re = s_im = 0
     for k in range(3, 3 + compare):
@@ -158,9 +158,9 @@ def placement(samples, end, log2n, mode, depth, guard):
             b = samples[end + k * period - g_len + pos + n]
             s_re += int(a[0] * b[0] + a[1] * b[1])
             s_im += int(a[1] * b[0] - a[0] * b[1])
-    shift = max(0, max(abs(s_re), abs(s_im)).bit_length() - 7)
-    s_re >>= shift
-    s_im >>= shift
+    while not (-128 <= s_re < 128 and -128 <= s_im < 128):
+        s_re >>= 1
+        s_im >>= 1
     big, small = max(abs(s_re), abs(s_im)), min(abs(s_re), abs(s_im))
     scale = max(big, big - big // 8 + small // 2)
     for k in range(first, first + windows):

@@ -96,27 +96,23 @@ module zb_guard_metric
   // Placement mismatch
   // ===========================================================================
   // Each term adds max(0, Ms e - 2 Re(c conj(Sn))) >> 8 to its bin, where Sn
-  // is the compared main sum of the chosen guard cut to 8 bits and Ms its
+  // is the compared main sum of the chosen guard halved to 8 bits and Ms its
   // magnitude estimate. That is |Sn| |a - b'|**2, with b' the partner turned
   // back by the carrier phase of the search, so the carrier offset does not
   // lift the bins where the prefix repeats. Ms = max(h, h - h/8 + l/2) of the
   // larger and smaller part lies at most 0.8 percent above |Sn|. The bin sum is
   // written in the clock after the term, when no other term reaches the sums.
   localparam int PhaseSumW = 8;
-  localparam int ShiftW = 6;
   localparam int ScaleW = PhaseSumW + 1;
   localparam int ProductW = TermW + ScaleW;
   localparam int WeighW = ProductW + 3;
 
-  logic                        phase_take_q;
+  logic                        phase_busy_q;
   logic signed [     SumW-1:0] phase_re_q;
   logic signed [     SumW-1:0] phase_im_q;
-  logic        [     SumW-1:0] phase_re_abs;
-  logic        [     SumW-1:0] phase_im_abs;
-  logic        [     SumW-1:0] phase_top;
-  logic        [   ShiftW-1:0] phase_shift;
-  logic signed [PhaseSumW-1:0] norm_re_q;
-  logic signed [PhaseSumW-1:0] norm_im_q;
+  logic                        phase_fit;
+  logic signed [PhaseSumW-1:0] norm_re;
+  logic signed [PhaseSumW-1:0] norm_im;
   logic        [PhaseSumW-1:0] norm_re_abs;
   logic        [PhaseSumW-1:0] norm_im_abs;
   logic        [PhaseSumW-1:0] norm_high;
@@ -136,29 +132,21 @@ module zb_guard_metric
   logic                        write_last_q;
   logic                        place_write;
 
-  // shift that leaves the larger part of the sum below 2**(PhaseSumW - 1)
-  assign phase_re_abs = phase_re_q[SumW-1] ? -phase_re_q : phase_re_q;
-  assign phase_im_abs = phase_im_q[SumW-1] ? -phase_im_q : phase_im_q;
-  assign phase_top = (phase_re_abs | phase_im_abs) >> (PhaseSumW - 1);
+  // the sum is halved until both parts fit the cut width
+  assign phase_fit = (phase_re_q[SumW-1:PhaseSumW-1] == '0 || phase_re_q[SumW-1:PhaseSumW-1] == '1)
+      && (phase_im_q[SumW-1:PhaseSumW-1] == '0 || phase_im_q[SumW-1:PhaseSumW-1] == '1);
+  assign norm_re = phase_re_q[PhaseSumW-1:0];
+  assign norm_im = phase_im_q[PhaseSumW-1:0];
 
-  always_comb begin
-    phase_shift = '0;
-    for (int k = 0; k < SumW - PhaseSumW + 1; k++) begin
-      if (phase_top[k]) begin
-        phase_shift = ShiftW'(k + 1);
-      end
-    end
-  end
-
-  assign norm_re_abs = norm_re_q[PhaseSumW-1] ? -norm_re_q : norm_re_q;
-  assign norm_im_abs = norm_im_q[PhaseSumW-1] ? -norm_im_q : norm_im_q;
+  assign norm_re_abs = norm_re[PhaseSumW-1] ? -norm_re : norm_re;
+  assign norm_im_abs = norm_im[PhaseSumW-1] ? -norm_im : norm_im;
   assign norm_high = (norm_re_abs > norm_im_abs) ? norm_re_abs : norm_im_abs;
   assign norm_low = (norm_re_abs > norm_im_abs) ? norm_im_abs : norm_re_abs;
   assign norm_blend = ScaleW'(norm_high) - ScaleW'(norm_high >> 3) + ScaleW'(norm_low >> 1);
 
   assign energy_scaled = term_energy_i * scale_q;
-  assign corr_re_scaled = term_re_i * norm_re_q;
-  assign corr_im_scaled = term_im_i * norm_im_q;
+  assign corr_re_scaled = term_re_i * norm_re;
+  assign corr_im_scaled = term_im_i * norm_im;
   assign weigh_energy = signed'({3'b0, energy_scaled});
   assign weigh_corr = WeighW'(corr_re_scaled) + WeighW'(corr_im_scaled);
   assign weigh = weigh_energy - (weigh_corr <<< 1);
@@ -573,11 +561,9 @@ module zb_guard_metric
   // placement phase and bin writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_take_q  <= 1'b0;
+      phase_busy_q  <= 1'b0;
       phase_re_q    <= '0;
       phase_im_q    <= '0;
-      norm_re_q     <= '0;
-      norm_im_q     <= '0;
       scale_q       <= '0;
       write_q       <= 1'b0;
       write_value_q <= '0;
@@ -585,18 +571,19 @@ module zb_guard_metric
       write_load_q  <= 1'b0;
       write_last_q  <= 1'b0;
     end else if (clear_i) begin
-      phase_take_q <= 1'b0;
+      phase_busy_q <= 1'b0;
       write_q      <= 1'b0;
     end else begin
-      // sum 3 of the chosen guard in the clock of the result, then cut
-      phase_take_q <= result_valid_q;
+      // sum 3 of the chosen guard in the clock of the result, then halved
       if (result_valid_q) begin
-        phase_re_q <= read_re;
-        phase_im_q <= read_im;
-      end
-      if (phase_take_q) begin
-        norm_re_q <= PhaseSumW'(phase_re_q >>> phase_shift);
-        norm_im_q <= PhaseSumW'(phase_im_q >>> phase_shift);
+        phase_busy_q <= 1'b1;
+        phase_re_q   <= read_re;
+        phase_im_q   <= read_im;
+      end else if (phase_busy_q && !phase_fit) begin
+        phase_re_q <= phase_re_q >>> 1;
+        phase_im_q <= phase_im_q >>> 1;
+      end else begin
+        phase_busy_q <= 1'b0;
       end
       scale_q <= (norm_blend > ScaleW'(norm_high)) ? norm_blend : ScaleW'(norm_high);
 

@@ -215,14 +215,15 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096):
     count = 2 << log_bins
     bins = np.zeros(count, dtype=np.int64)
     windows = placement_windows(length, stride)
-    # compared main sum of the chosen guard, cut to 8 bits, and its magnitude
+    # compared main sum of the chosen guard, halved to 8 bits, and its magnitude
     phase = 0j
     for k in range(3, 3 + compared):
         phase += window_sums(td_re, td_im, end, n, period, length, stride, k)[1]
     phase_re, phase_im = int(phase.real), int(phase.imag)
-    shift = max(0, max(abs(phase_re), abs(phase_im)).bit_length() - (PHASE_BITS - 1))
-    phase_re >>= shift
-    phase_im >>= shift
+    limit = 1 << (PHASE_BITS - 1)
+    while not (-limit <= phase_re < limit and -limit <= phase_im < limit):
+        phase_re >>= 1
+        phase_im >>= 1
     scale = int(corr_magnitude(np.int64(phase_re), np.int64(phase_im)))
     for k in range(first, first + windows):
         offsets = np.arange(k * period - length, k * period + length, stride)
