@@ -101,11 +101,11 @@ module zb_guard_metric
   // back by the carrier phase of the search, so the carrier offset does not
   // lift the bins where the prefix repeats. Ms = max(h, h - h/8 + l/2) of the
   // larger and smaller part lies at most 0.8 percent above |Sn|. The bin sum is
-  // written in the clock after the term, when no other term reaches the sums.
+  // written four clocks after the term, when no other term reaches the sums.
   localparam int PhaseSumW = 8;
   localparam int ScaleW = PhaseSumW + 1;
   localparam int ProductW = TermW + ScaleW;
-  localparam int WeighW = ProductW + 3;
+  localparam int WeighW = ProductW + 4;
 
   logic                        phase_busy_q;
   logic signed [     SumW-1:0] phase_re_q;
@@ -119,11 +119,14 @@ module zb_guard_metric
   logic        [PhaseSumW-1:0] norm_low;
   logic        [   ScaleW-1:0] norm_blend;
   logic        [   ScaleW-1:0] scale_q;
-  logic        [ ProductW-1:0] energy_scaled;
-  logic signed [ ProductW-1:0] corr_re_scaled;
-  logic signed [ ProductW-1:0] corr_im_scaled;
-  logic signed [   WeighW-1:0] weigh_energy;
-  logic signed [   WeighW-1:0] weigh_corr;
+  logic        [    TermW-1:0] hold_energy_q;
+  logic signed [    TermW-1:0] hold_re_q;
+  logic signed [    TermW-1:0] hold_im_q;
+  logic        [          1:0] weigh_step_q;
+  logic signed [      TermW:0] factor_a;
+  logic signed [     ScaleW:0] factor_b;
+  logic signed [ ProductW+1:0] product;
+  logic signed [   WeighW-1:0] weigh_q;
   logic signed [   WeighW-1:0] weigh;
   logic                        write_q;
   logic        [      TermW:0] write_value_q;
@@ -144,12 +147,22 @@ module zb_guard_metric
   assign norm_low = (norm_re_abs > norm_im_abs) ? norm_im_abs : norm_re_abs;
   assign norm_blend = ScaleW'(norm_high) - ScaleW'(norm_high >> 3) + ScaleW'(norm_low >> 1);
 
-  assign energy_scaled = term_energy_i * scale_q;
-  assign corr_re_scaled = term_re_i * norm_re;
-  assign corr_im_scaled = term_im_i * norm_im;
-  assign weigh_energy = signed'({3'b0, energy_scaled});
-  assign weigh_corr = WeighW'(corr_re_scaled) + WeighW'(corr_im_scaled);
-  assign weigh = weigh_energy - (weigh_corr <<< 1);
+  // one multiplier over the three clocks after a term, e Ms then c.re Sn.re
+  // and c.im Sn.im, because terms of the chosen guard are a sample apart
+  always_comb begin
+    factor_a = signed'({1'b0, hold_energy_q});
+    factor_b = signed'({1'b0, scale_q});
+    if (weigh_step_q == 2'd2) begin
+      factor_a = (TermW + 1)'(hold_re_q);
+      factor_b = (ScaleW + 1)'(norm_re);
+    end else if (weigh_step_q == 2'd3) begin
+      factor_a = (TermW + 1)'(hold_im_q);
+      factor_b = (ScaleW + 1)'(norm_im);
+    end
+  end
+
+  assign product = factor_a * factor_b;
+  assign weigh = weigh_q - (WeighW'(product) <<< 1);
 
   assign place_write = write_q;
 
@@ -565,6 +578,11 @@ module zb_guard_metric
       phase_re_q    <= '0;
       phase_im_q    <= '0;
       scale_q       <= '0;
+      weigh_step_q  <= '0;
+      hold_energy_q <= '0;
+      hold_re_q     <= '0;
+      hold_im_q     <= '0;
+      weigh_q       <= '0;
       write_q       <= 1'b0;
       write_value_q <= '0;
       write_bin_q   <= '0;
@@ -572,6 +590,7 @@ module zb_guard_metric
       write_last_q  <= 1'b0;
     end else if (clear_i) begin
       phase_busy_q <= 1'b0;
+      weigh_step_q <= '0;
       write_q      <= 1'b0;
     end else begin
       // sum 3 of the chosen guard in the clock of the result, then halved
@@ -587,12 +606,21 @@ module zb_guard_metric
       end
       scale_q <= (norm_blend > ScaleW'(norm_high)) ? norm_blend : ScaleW'(norm_high);
 
-      write_q <= place_term;
       if (place_term) begin
-        write_value_q <= weigh[WeighW-1] ? '0 : (TermW + 1)'(weigh >>> PhaseSumW);
+        weigh_step_q  <= 2'd1;
+        hold_energy_q <= term_energy_i;
+        hold_re_q     <= term_re_i;
+        hold_im_q     <= term_im_i;
         write_bin_q   <= term_tag_i.place_bin;
         write_load_q  <= term_tag_i.place_load;
         write_last_q  <= term_tag_i.place_last;
+      end else if (weigh_step_q != '0) begin
+        weigh_step_q <= (weigh_step_q == 2'd3) ? '0 : weigh_step_q + 1'b1;
+      end
+      weigh_q <= (weigh_step_q == 2'd1) ? WeighW'(product) : weigh;
+      write_q <= weigh_step_q == 2'd3;
+      if (weigh_step_q == 2'd3) begin
+        write_value_q <= weigh[WeighW-1] ? '0 : (TermW + 1)'(weigh >>> PhaseSumW);
       end
     end
   end
