@@ -490,7 +490,7 @@ the carrier offset, while ``|a - b|**2`` would rise to twice the level of
 the loud bins at half a carrier. The bins hold exact sums ``D(i)`` of m over
 the K windows (40 bits), in the window sums of section 4.2: bin i in sum
 ``(i / 2) mod 4`` of guard ``i / 8``, in the real part for an even i and in
-the imaginary part for an odd i. A term is added in the clock after it
+the imaginary part for an odd i. A term is added four clocks after it
 arrives, and each bin is loaded by its first term in the first window.
 
 5.3 Quiet Span and Advance
