@@ -356,7 +356,6 @@ module zb_guard_corr
   logic signed   [TermW-1:0] term_re;
   logic signed   [TermW-1:0] term_im;
   logic          [TermW-1:0] term_energy;
-  logic          [  TermW:0] term_mismatch;
 
   assign flush = start_i || abort_i;
 
@@ -378,22 +377,21 @@ module zb_guard_corr
   end
 
   zb_guard_pipe u_pipe (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
-      .ptr_reset_i    (track_ptr_reset),
-      .s2_valid_i     (s2_valid_q || track_valid),
-      .wr_i           (win_wr || track_wr),
-      .rd_i           (win_rd || track_rd),
-      .s2_re_i        (s2_re_q),
-      .s2_im_i        (s2_im_q),
-      .tag_i          (tag),
-      .term_valid_o   (term_valid),
-      .term_tag_o     (term_tag),
-      .term_re_o      (term_re),
-      .term_im_o      (term_im),
-      .term_energy_o  (term_energy),
-      .term_mismatch_o(term_mismatch)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .ptr_reset_i  (track_ptr_reset),
+      .s2_valid_i   (s2_valid_q || track_valid),
+      .wr_i         (win_wr || track_wr),
+      .rd_i         (win_rd || track_rd),
+      .s2_re_i      (s2_re_q),
+      .s2_im_i      (s2_im_q),
+      .tag_i        (tag),
+      .term_valid_o (term_valid),
+      .term_tag_o   (term_tag),
+      .term_re_o    (term_re),
+      .term_im_o    (term_im),
+      .term_energy_o(term_energy)
   );
 
   // ===========================================================================
@@ -409,7 +407,6 @@ module zb_guard_corr
       .term_re_i           (term_re),
       .term_im_i           (term_im),
       .term_energy_i       (term_energy),
-      .term_mismatch_i     (term_mismatch),
       .result_valid_o      (metric_valid),
       .result_found_o      (metric_found),
       .result_guard_o      (metric_guard),

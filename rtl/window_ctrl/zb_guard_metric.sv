@@ -18,7 +18,6 @@ module zb_guard_metric
     input  logic signed   [     TermW-1:0] term_re_i,
     input  logic signed   [     TermW-1:0] term_im_i,
     input  logic          [     TermW-1:0] term_energy_i,
-    input  logic          [       TermW:0] term_mismatch_i,
     // decision after the last term of the search
     output logic                           result_valid_o,
     output logic                           result_found_o,
@@ -60,8 +59,8 @@ module zb_guard_metric
   // marked guard, so one complex adder per guard is enough.
   //
   // The sums are idle once the guard is decided, so they also hold the
-  // placement and tracking bins. Placement bin i keeps its |a - b|**2 in sum
-  // (i / 2) % 4 of guard i / 8. Tracking bin i keeps its c in sum i % 4 of
+  // placement and tracking bins. Placement bin i keeps its prefix mismatch in
+  // sum (i / 2) % 4 of guard i / 8. Tracking bin i keeps its c in sum i % 4 of
   // guard i / 4, and its e in sum (i / 2) % 4 of guard 4 + i / 8. A real
   // value sits in the real part for an even i and in the imaginary part for
   // an odd i.
@@ -93,6 +92,80 @@ module zb_guard_metric
   assign track_new_bin = term_tag_i.track_first || (term_tag_i.track_bin != open_bin_q);
   assign place_term = term_valid_i && term_tag_i.place;
 
+  // ===========================================================================
+  // Placement mismatch
+  // ===========================================================================
+  // Each term adds max(0, Ms e - 2 Re(c conj(Sn))) >> 8 to its bin, where Sn
+  // is the compared main sum of the chosen guard halved to 8 bits and Ms its
+  // magnitude estimate. That is |Sn| |a - b'|**2, with b' the partner turned
+  // back by the carrier phase of the search, so the carrier offset does not
+  // lift the bins where the prefix repeats. Ms = max(h, h - h/8 + l/2) of the
+  // larger and smaller part lies at most 0.8 percent above |Sn|. The bin sum is
+  // written four clocks after the term, when no other term reaches the sums.
+  localparam int PhaseSumW = 8;
+  localparam int ScaleW = PhaseSumW + 1;
+  localparam int ProductW = TermW + ScaleW;
+  localparam int WeighW = ProductW + 4;
+
+  logic                        phase_busy_q;
+  logic signed [     SumW-1:0] phase_re_q;
+  logic signed [     SumW-1:0] phase_im_q;
+  logic                        phase_fit;
+  logic signed [PhaseSumW-1:0] norm_re;
+  logic signed [PhaseSumW-1:0] norm_im;
+  logic        [PhaseSumW-1:0] norm_re_abs;
+  logic        [PhaseSumW-1:0] norm_im_abs;
+  logic        [PhaseSumW-1:0] norm_high;
+  logic        [PhaseSumW-1:0] norm_low;
+  logic        [   ScaleW-1:0] norm_blend;
+  logic        [   ScaleW-1:0] scale_q;
+  logic        [    TermW-1:0] hold_energy_q;
+  logic signed [    TermW-1:0] hold_re_q;
+  logic signed [    TermW-1:0] hold_im_q;
+  logic        [          1:0] weigh_step_q;
+  logic signed [      TermW:0] factor_a;
+  logic signed [     ScaleW:0] factor_b;
+  logic signed [ ProductW+1:0] product;
+  logic signed [   WeighW-1:0] weigh_q;
+  logic signed [   WeighW-1:0] weigh;
+  logic                        write_q;
+  logic        [      TermW:0] write_value_q;
+  logic        [PlaceBinW-1:0] write_bin_q;
+  logic                        write_load_q;
+  logic                        write_last_q;
+  logic                        place_write;
+
+  // the sum is halved until both parts fit the cut width
+  assign phase_fit = (phase_re_q[SumW-1:PhaseSumW-1] == '0 || phase_re_q[SumW-1:PhaseSumW-1] == '1)
+      && (phase_im_q[SumW-1:PhaseSumW-1] == '0 || phase_im_q[SumW-1:PhaseSumW-1] == '1);
+  assign norm_re = phase_re_q[PhaseSumW-1:0];
+  assign norm_im = phase_im_q[PhaseSumW-1:0];
+
+  assign norm_re_abs = norm_re[PhaseSumW-1] ? -norm_re : norm_re;
+  assign norm_im_abs = norm_im[PhaseSumW-1] ? -norm_im : norm_im;
+  assign norm_high = (norm_re_abs > norm_im_abs) ? norm_re_abs : norm_im_abs;
+  assign norm_low = (norm_re_abs > norm_im_abs) ? norm_im_abs : norm_re_abs;
+  assign norm_blend = ScaleW'(norm_high) - ScaleW'(norm_high >> 3) + ScaleW'(norm_low >> 1);
+
+  // one multiplier over the three clocks after a term, e Ms then c.re Sn.re
+  // and c.im Sn.im, because terms of the chosen guard are a sample apart
+  always_comb begin
+    factor_a = signed'({1'b0, hold_energy_q});
+    factor_b = signed'({1'b0, scale_q});
+    if (weigh_step_q == 2'd2) begin
+      factor_a = (TermW + 1)'(hold_re_q);
+      factor_b = (ScaleW + 1)'(norm_re);
+    end else if (weigh_step_q == 2'd3) begin
+      factor_a = (TermW + 1)'(hold_im_q);
+      factor_b = (ScaleW + 1)'(norm_im);
+    end
+  end
+
+  assign product = factor_a * factor_b;
+  assign weigh = weigh_q - (WeighW'(product) <<< 1);
+
+  assign place_write = write_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_bin_q <= '0;
@@ -111,12 +184,14 @@ module zb_guard_metric
       addend_re[g] = SumW'(term_re_i);
       addend_im[g] = SumW'(term_im_i);
       if (place_term) begin
-        sum_en[g]    = (g < CorrGuards) && (term_tag_i.place_bin[4:3] == 2'(g));
-        sum_sel[g]   = term_tag_i.place_bin[2:1];
-        keep_re[g]   = !(term_tag_i.place_load && !term_tag_i.place_bin[0]);
-        keep_im[g]   = !(term_tag_i.place_load && term_tag_i.place_bin[0]);
-        addend_re[g] = term_tag_i.place_bin[0] ? '0 : SumW'(term_mismatch_i);
-        addend_im[g] = term_tag_i.place_bin[0] ? SumW'(term_mismatch_i) : '0;
+        sum_en[g] = 1'b0;
+      end else if (place_write) begin
+        sum_en[g]    = (g < CorrGuards) && (write_bin_q[4:3] == 2'(g));
+        sum_sel[g]   = write_bin_q[2:1];
+        keep_re[g]   = !(write_load_q && !write_bin_q[0]);
+        keep_im[g]   = !(write_load_q && write_bin_q[0]);
+        addend_re[g] = write_bin_q[0] ? '0 : SumW'(write_value_q);
+        addend_im[g] = write_bin_q[0] ? SumW'(write_value_q) : '0;
       end else if (track_term) begin
         if (g < CorrGuards) begin
           sum_en[g]  = term_tag_i.track_bin[3:2] == 2'(g);
@@ -155,7 +230,7 @@ module zb_guard_metric
       end else if (sum_en[g]) begin
         sum_re_q[g][sum_sel[g]] <= base_re[g] + addend_re[g];
         sum_im_q[g][sum_sel[g]] <= base_im[g] + addend_im[g];
-        if (!track_term && !place_term && sum_sel[g] == 2'd3) begin
+        if (!track_term && !place_term && !place_write && sum_sel[g] == 2'd3) begin
           phi_q[g] <= phi_q[g] + SumW'(term_energy_i);
         end
       end
@@ -171,6 +246,8 @@ module zb_guard_metric
   logic                           place_idle;
   logic signed [        SumW-1:0] read_re;
   logic signed [        SumW-1:0] read_im;
+  logic                           result_valid_q;
+  logic        [             2:0] result_guard_q;
   logic        [TrackBinSumW-1:0] read_energy;
   logic        [PlaceBinSumW-1:0] read_mismatch;
   logic                           seq_q;
@@ -186,6 +263,9 @@ module zb_guard_metric
     if (seq_q || pick_q) begin
       read_guard = cand_q;
       read_sel   = pick_q ? 2'(RecordSum) : feed_sum;
+    end else if (result_valid_q) begin
+      read_guard = result_guard_q;
+      read_sel   = 2'd3;
     end else if (!place_idle) begin
       read_guard = {1'b0, place_read_bin[4:3]};
       read_sel   = place_read_bin[2:1];
@@ -458,7 +538,7 @@ module zb_guard_metric
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
-      .start_i       (place_term && term_tag_i.place_last),
+      .start_i       (write_q && write_last_q),
       .fine_i        (place_fine_i),
       .glen_i        (place_glen_i),
       .idle_o        (place_idle),
@@ -472,10 +552,8 @@ module zb_guard_metric
   // ===========================================================================
   // Result
   // ===========================================================================
-  logic       result_valid_q;
-  logic       result_found_q;
-  logic [2:0] result_guard_q;
-  logic       pick_end;
+  logic result_found_q;
+  logic pick_end;
 
   assign pick_end = pick_q && cand_last;
 
@@ -489,6 +567,60 @@ module zb_guard_metric
       if (pick_end) begin
         result_found_q <= best_valid_q || take;
         result_guard_q <= take ? cand_q : best_guard_q;
+      end
+    end
+  end
+
+  // placement phase and bin writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_busy_q  <= 1'b0;
+      phase_re_q    <= '0;
+      phase_im_q    <= '0;
+      scale_q       <= '0;
+      weigh_step_q  <= '0;
+      hold_energy_q <= '0;
+      hold_re_q     <= '0;
+      hold_im_q     <= '0;
+      weigh_q       <= '0;
+      write_q       <= 1'b0;
+      write_value_q <= '0;
+      write_bin_q   <= '0;
+      write_load_q  <= 1'b0;
+      write_last_q  <= 1'b0;
+    end else if (clear_i) begin
+      phase_busy_q <= 1'b0;
+      weigh_step_q <= '0;
+      write_q      <= 1'b0;
+    end else begin
+      // sum 3 of the chosen guard in the clock of the result, then halved
+      if (result_valid_q) begin
+        phase_busy_q <= 1'b1;
+        phase_re_q   <= read_re;
+        phase_im_q   <= read_im;
+      end else if (phase_busy_q && !phase_fit) begin
+        phase_re_q <= phase_re_q >>> 1;
+        phase_im_q <= phase_im_q >>> 1;
+      end else begin
+        phase_busy_q <= 1'b0;
+      end
+      scale_q <= (norm_blend > ScaleW'(norm_high)) ? norm_blend : ScaleW'(norm_high);
+
+      if (place_term) begin
+        weigh_step_q  <= 2'd1;
+        hold_energy_q <= term_energy_i;
+        hold_re_q     <= term_re_i;
+        hold_im_q     <= term_im_i;
+        write_bin_q   <= term_tag_i.place_bin;
+        write_load_q  <= term_tag_i.place_load;
+        write_last_q  <= term_tag_i.place_last;
+      end else if (weigh_step_q != '0) begin
+        weigh_step_q <= (weigh_step_q == 2'd3) ? '0 : weigh_step_q + 1'b1;
+      end
+      weigh_q <= (weigh_step_q == 2'd1) ? WeighW'(product) : weigh;
+      write_q <= weigh_step_q == 2'd3;
+      if (weigh_step_q == 2'd3) begin
+        write_value_q <= weigh[WeighW-1] ? '0 : (TermW + 1)'(weigh >>> PhaseSumW);
       end
     end
   end
@@ -512,6 +644,9 @@ module zb_guard_metric
   `ZB_ASSERT_NEVER(track_feed_clash, track_feed && seq_q)
   `ZB_ASSERT_NEVER(pick_in_measure, seq_q && pick_q)
   `ZB_ASSERT_NEVER(place_term_busy, place_term && !place_idle)
+  `ZB_ASSERT_NEVER(
+      place_write_clash,
+      place_write && term_valid_i && (|term_tag_i.add || term_tag_i.track || term_tag_i.place))
   `ZB_ASSERT_NEVER(place_read_clash, !place_idle && (seq_q || pick_q || !track_idle))
 
 endmodule

@@ -166,6 +166,16 @@ def placement_symbol(n, length, freeze):
     return -(-(freeze + 2 * length) // period) - 1
 
 
+PHASE_BITS = 8
+
+
+def corr_magnitude(re, im):
+    """|c| as max(h, h - h/8 + l/2) of the larger and smaller part."""
+    high = np.maximum(np.abs(re), np.abs(im))
+    low = np.minimum(np.abs(re), np.abs(im))
+    return np.maximum(high, high - (high >> 3) + (low >> 1))
+
+
 def zone_end(bins, top, low, high, length, log_bins):
     """End of the quiet span in samples from the window start: the start of
     the useful part of the earliest path. The part of the bin above the run
@@ -205,18 +215,30 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096):
     count = 2 << log_bins
     bins = np.zeros(count, dtype=np.int64)
     windows = placement_windows(length, stride)
+    # compared main sum of the chosen guard, halved to 8 bits, and its magnitude
+    phase = 0j
+    for k in range(3, 3 + compared):
+        phase += window_sums(td_re, td_im, end, n, period, length, stride, k)[1]
+    phase_re, phase_im = int(phase.real), int(phase.imag)
+    limit = 1 << (PHASE_BITS - 1)
+    while not (-limit <= phase_re < limit and -limit <= phase_im < limit):
+        phase_re >>= 1
+        phase_im >>= 1
+    scale = int(corr_magnitude(np.int64(phase_re), np.int64(phase_im)))
     for k in range(first, first + windows):
         offsets = np.arange(k * period - length, k * period + length, stride)
         a_re = np.asarray(td_re[end + offsets], np.int64)
         a_im = np.asarray(td_im[end + offsets], np.int64)
         b_re = np.asarray(td_re[end + offsets + n], np.int64)
         b_im = np.asarray(td_im[end + offsets + n], np.int64)
-        diff = (a_re - b_re) ** 2 + (a_im - b_im) ** 2
+        energy = a_re ** 2 + a_im ** 2 + b_re ** 2 + b_im ** 2
+        corr = (a_re * b_re + a_im * b_im) * phase_re + (a_im * b_re - a_re * b_im) * phase_im
+        weigh = energy * scale - 2 * corr
         pos = offsets - (k * period - length)
-        np.add.at(bins, (pos << log_bins) // length, diff)
+        np.add.at(bins, (pos << log_bins) // length, np.where(weigh < 0, 0, weigh >> PHASE_BITS))
     low = int(bins.min())
     high = int(bins.max())
-    run_level = low + ((high - low) >> 4)
+    run_level = 2 * low + ((high - low) >> 4)
     weight_level = low + ((high - low) >> 1)
     # the run below run_level around the first lowest bin, one bin each side
     top = bottom = int(np.argmin(bins))
