@@ -564,7 +564,7 @@ def mer_floor(checker):
                           % ((len(rows),) + rows[0][1] + worst[1] + (worst[0], float(np.median([r[0] for r in rows])),
                                                                     floor, verdict)))
     if below:
-        raise Miss("%d of %d equalized symbols below the MER floor of %.2f dB, worst frame %d symbol %d at %.2f dB"
+        raise Miss("MER floor: %d of %d equalized symbols below %.2f dB, worst frame %d symbol %d at %.2f dB"
                    % ((len(below), len(rows), floor) + worst[1] + (worst[0],)))
 
 

@@ -399,8 +399,8 @@ def check_searched_middle(case, results, ticks, tick_index, schedule, report, co
     report.append("%d grids from a guard search, worst first window frame %d symbol %d at %.1f against the "
                   "middle of the zone %.1f, target within %.1f: %s" % ((len(firsts),) + worst + (verdict,)))
     if off:
-        raise Miss("%d of %d grids from a guard search start off the middle of the zone, first frame %d symbol %d "
-                   "at %.1f against %.1f (limit %.1f)" % ((len(off), len(firsts)) + off[0]))
+        raise Miss("searched grids: %d of %d start off the middle of the zone, first frame %d symbol %d at %.1f "
+                   "against %.1f (limit %.1f)" % ((len(off), len(firsts)) + off[0]))
 
 
 def timer_starts(results, ticks, tick_index, advance, continued=None):
