@@ -375,11 +375,11 @@ def check_searched_middle(case, results, ticks, tick_index, schedule, report, co
     A timer run whose first lead is not the anchored advance
     min(WIN_ADVANCE, G >> 1, 128) was started by a guard search, and its
     windows are placed in the middle of the zone of the paths (Interface,
-    section 6.5). The limit is given in guards, and its default is G / 16,
-    one bin of the prefix difference.
+    section 6.5). The limit is a share of the zone width, a quarter unless
+    the case gives another.
     """
     spec = case.get("check", {}).get("searched_middle") or {}
-    share = spec.get("guards", 1.0 / 16)
+    share = spec.get("zone", 0.25)
     advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
     fresh, started, _ = timer_starts(results, ticks, tick_index, advance, continued)
     # An anchor that keeps the grid keeps the lead, so only a changed lead
@@ -388,9 +388,8 @@ def check_searched_middle(case, results, ticks, tick_index, schedule, report, co
     for index, result in enumerate(results):
         if not fresh[index] or started[index] or (index and result[5] == results[index - 1][5]):
             continue
-        g = result[6]
-        middle = window.placement_target(schedule[result[8]], g)
-        firsts.append((result[0], result[1], result[2], middle, share * g))
+        middle = window.placement_target(schedule[result[8]], result[6])
+        firsts.append((result[0], result[1], result[2], middle, share * (result[4] - result[3])))
     if not firsts:
         raise Miss("no window of a grid from a guard search delivered")
     worst = max(firsts, key=lambda f: abs(f[2] - f[3]) - f[4])
