@@ -375,11 +375,11 @@ def check_searched_middle(case, results, ticks, tick_index, schedule, report, co
     A timer run whose first lead is not the anchored advance
     min(WIN_ADVANCE, G >> 1, 128) was started by a guard search, and its
     windows are placed in the middle of the zone of the paths (Interface,
-    section 6.5). The limit is given in guards, and its default is G / 16,
-    one bin of the prefix difference.
+    section 6.5). The limit is a share of the zone width, a quarter unless
+    the case gives another.
     """
     spec = case.get("check", {}).get("searched_middle") or {}
-    share = spec.get("guards", 1.0 / 16)
+    share = spec.get("zone", 0.25)
     advance = case.get("host", {}).get("win_advance", read_header()["ZB_WIN_ADVANCE_RESET"])
     fresh, started, _ = timer_starts(results, ticks, tick_index, advance, continued)
     # An anchor that keeps the grid keeps the lead, so only a changed lead
@@ -388,9 +388,8 @@ def check_searched_middle(case, results, ticks, tick_index, schedule, report, co
     for index, result in enumerate(results):
         if not fresh[index] or started[index] or (index and result[5] == results[index - 1][5]):
             continue
-        g = result[6]
-        middle = window.placement_target(schedule[result[8]], g)
-        firsts.append((result[0], result[1], result[2], middle, share * g))
+        middle = window.placement_target(schedule[result[8]], result[6])
+        firsts.append((result[0], result[1], result[2], middle, share * (result[4] - result[3])))
     if not firsts:
         raise Miss("no window of a grid from a guard search delivered")
     worst = max(firsts, key=lambda f: abs(f[2] - f[3]) - f[4])
@@ -399,8 +398,8 @@ def check_searched_middle(case, results, ticks, tick_index, schedule, report, co
     report.append("%d grids from a guard search, worst first window frame %d symbol %d at %.1f against the "
                   "middle of the zone %.1f, target within %.1f: %s" % ((len(firsts),) + worst + (verdict,)))
     if off:
-        raise Miss("%d of %d grids from a guard search start off the middle of the zone, first frame %d symbol %d "
-                   "at %.1f against %.1f (limit %.1f)" % ((len(off), len(firsts)) + off[0]))
+        raise Miss("searched grids: %d of %d start off the middle of the zone, first frame %d symbol %d at %.1f "
+                   "against %.1f (limit %.1f)" % ((len(off), len(firsts)) + off[0]))
 
 
 def timer_starts(results, ticks, tick_index, advance, continued=None):
