@@ -1306,11 +1306,13 @@ its rule of section 4.1 and its cases stay open.
        of C and B turns the second path's products by 2 pi D / 1024 against
        the first, which cancels them, and some P1s give no result.
      - High
-     - Not mended. A peak decision on the earlier path's edge or on the
-       end of the top, and a threshold judged on two halves of the C-A
-       window, were tried and not taken (third table).
-     - ``p1_echo_1k_gi4_188`` and the ``echo_decode`` sweep of ``test-p1``
-       fail (known issues).
+     - Part mended. The peak decision and the reported P1 end keep the
+       rule of section 4.1, part A is read at a path end found from the
+       rising edge of an early part of the C-A sum, and that early part
+       passes its own threshold test (P1 Detector, sections 4.3 and 3.3).
+     - ``p1_echo_1k_gi4_188`` and ``p1_decode_1k_gi4_188`` pass. The
+       ``echo_decode`` sweep of ``test-p1`` gives a result for every P1 and
+       still fails 22 decodes (known issue).
 
 The reviewer's cases on the loop gate and the reading are listed below.
 
@@ -1337,11 +1339,12 @@ The reviewer's cases on the loop gate and the reading are listed below.
        continual pilots by 0.43 turn inside each half of the sum, each half
        reads below the bar, and neither loop ever updates.
      - Medium
-     - Not mended. Pilot Tracking, section 6.5, states the pull-in limit
-       of about 0.7 / (N + G): 70 ppm at 8K guard 1/4, 35 ppm at 16K guard
-       1/4, 22 ppm at 32K guard 1/128. Judging smaller groups of the sum
-       would widen it.
-     - No case (known issue).
+     - The gate judges the sums of the CPs over bands of 512 carriers
+       against the sum of their term amplitudes (Pilot Tracking, section
+       6.5), so the drift inside a band stays small at every size.
+     - ``tb_pilot_track`` drift part (fails on the halves test) and the
+       long ``track_gate_16k_*`` cases, where the ratio is pulled in. The
+       slope still wraps beyond about 1.2 samples per symbol (R7-2).
    * - R6-6
      - The interface specification still said that LOSS_CFG.THRESH stops
        the loops.
@@ -1462,3 +1465,79 @@ below, so that a later change starts from them.
      - High
      - Rule not taken.
      - ``guard_echo_1k_1_128_p90`` passes on the rule of section 4.1.
+
+8 Seventh Review Findings
+=========================
+
+The loop gate, the integer carrier check, the first-window placement, the
+reading of a short delay profile, the loss test and the P1 part A alignment
+were changed, and the changed sections were given to a reviewer who had no
+part in them, with the requirements and the architecture. The reviewer
+worked the cases by hand and did not run the models. The findings below are
+not mended except R7-5, and each stands in the known-issues list of the
+README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - R7-1
+     - 32K guard 1/4 at 50 ppm with a P1 that leaves +1 data carrier. The
+       shift sums of the integer check run over the whole band, where the
+       drift spreads their terms over about 1.7 turns, so no shift reaches
+       the level of Pilot Tracking 7.3 and the offset is never declared.
+       The CP sums then compare data cells and every loop update is gated.
+     - High
+     - Proposed: form the shift sums per band of 512 carriers and compare
+       the sum of their magnitudes with the level, as the gate does.
+     - No case. 16K and 32K at 50 ppm with the loops released and a +1
+       offset from the first symbol would show it.
+   * - R7-2
+     - 32K guard 1/4 at 40 ppm (1.6 samples per symbol), loops released.
+       The gate now passes the symbols, but the slope of the halves wraps
+       beyond 1.2 samples per symbol, and the loop can settle where the
+       wrapped error is zero, at about 2.4 samples per symbol.
+     - Medium
+     - Proposed: take the slope from the products of adjacent band sums,
+       which wrap only at N/1024 samples per symbol.
+     - No case.
+   * - R7-3
+     - 32K with one path at +50 ppm: b slips by 1.64 samples against a, the
+       zone bins reach about 0.79 of the loud bins, the run level of Window
+       Control 5.3 exceeds the largest bin, and the run covers every bin.
+       2K guard 1/4 at 10 dB SNR with an echo 7 dB down at 461 samples: the
+       doubled floor lets bins where only the echo fails to repeat join the
+       run about half the time, moving the start by 16 samples or more
+       against a half-zone of 25.
+     - Medium
+     - Proposed: refuse the placement where twice the floor reaches the
+       largest bin and wait for a delay profile, and bound the doubled
+       floor by the drift that the prefix sums predict.
+     - No case. The unit placement cases of ``make test-window`` cover 4K
+       to 16K at 50 ppm only.
+   * - R7-4
+     - Part A alignment of P1 Detector 4.3. On a clean single path the
+       early metric crosses its level at 0.40 to 0.50 of its peak, so part
+       A is read 16 to 29 samples early. Under a 0 dB echo at 470 samples
+       with the peak 250 samples after the first path end, the lead exceeds
+       the reach of the edge rule and the angle rule places part A about
+       169 samples before the second path end, between the paths.
+     - Medium
+     - Proposed: take the edge at half of the first plateau of the early
+       metric, set the offset so that a single path gives no lead, and use
+       the angle rule only where one path clearly dominates.
+     - The ``echo_decode`` sweep fails 13 decodes between 414 and 528
+       samples (known issue).
+   * - R7-5
+     - The FI_TAPS row asked for taps that pass delays of 0 to G, but the
+       windows of an anchored grid start up to min(WIN_ADVANCE, G/2, 128)
+       early before the first profile, which puts paths up to that much
+       beyond G.
+     - Low
+     - The row now states the band as 0 to G + min(WIN_ADVANCE, G/2, 128).
+     - Documents only.

@@ -1158,10 +1158,12 @@ number of words that each accepts.
      - FI_TAPS
      - 256
      - Word 8p + t is tap t of interpolation phase p, {im 31:16, re 15:0},
-       signed Q1.14. The taps must pass path delays of 0 to G samples after
-       the start of the placed window, G the guard of the mode, because a
-       window is kept anywhere in the ISI-free zone with a margin of G/16
-       (window control datapath, sections 5.3 and 7.6)
+       signed Q1.14. The taps must pass path delays of 0 to G +
+       min(WIN_ADVANCE, G/2, 128) samples after the start of the window, G
+       the guard of the mode, because a placed window is kept anywhere in
+       the ISI-free zone with a margin of G/16 (window control datapath,
+       sections 5.3 and 7.6) and the windows of an anchored grid start that
+       advance early until the first delay profile (section 6.5)
    * - 10
      - MISO_REF
      - 871 (Large), 427 (Small)

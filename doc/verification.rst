@@ -878,6 +878,48 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        samples apart, 38 dB, four frames. MER of every symbol with
        equalized cells within 1 dB of the float model, the acquisition
        frame included, and LLR signs on at least 0.9999 of the cells
+   * - ``p1_decode_1k_gi4_188``
+     - Metric
+     - 1K, guard 1/4, Dx 3, Dy 4, a 0 dB echo 188 samples late, 35 dB, 12
+       frames. Every P1_LAST read decoded with the sent S1 and S2 at a
+       metric of at least 0.5, CNT_P1_LOW and CNT_P1_MISS 0, and lock from
+       the first P1 (CNT_FRAMES equal to the frames sent)
+   * - ``p1_decode_2k_gi4_461_*`` (six draws, two on the Small build)
+     - Metric
+     - 2K, guard 1/4, a 0 dB echo at 461 samples in several phases, with
+       and without a carrier offset of up to 0.4 carriers, on P1 carrier
+       maps in runs and gaps of 1 to 6 carriers (``tables.p1_map``), with
+       the checks of ``p1_decode_1k_gi4_188`` and every window in the zone
+   * - ``p1_frac_echo_2k_gi4_461``, ``p1_frac_echo_2k_gi4_461_neg_small``
+     - Metric
+     - 2K, guard 1/4, a 0 dB echo at 461 samples, carrier offset +0.35 and
+       -0.353 carriers, NCO_FREQ 0. FRAC of the first P1 of TRACK within
+       4,000 LSB (Interface section 6.5), and every symbol of the first
+       frame after acquisition within 0.5 percent of the cells and 1 dB of
+       MER of the same symbol in frames 2 and 3 (``first_frame``)
+   * - ``int_echo_1k_gi4_188_*`` (five draws)
+     - Metric
+     - 1K, guard 1/4, a 0 dB echo at 188 samples, carrier offset -0.272
+       carriers, on the team continual pilot table and on four tables drawn
+       by its rule (``tables.cp_draw``) where the powers of the earlier
+       check meet a false slip. CNT_INT_SLIP and INT_SLIP 0, lock kept, and
+       LLR signs on at least 0.99 of the cells against the float model
+   * - ``loss_echo_1k_gi128_d1`` to ``_d6``
+     - Metric
+     - 1K, guard 1/128, Dx 24, a 0 dB echo 4 samples late in six phases, 34
+       dB, +50 ppm and a carrier ramp. No LOSS or LOCK_LOST, CNT_LOSS 0,
+       every symbol delivered and MER within 0.5 dB of the float model
+   * - ``window_echo_2k_1_4_d1`` to ``_d4``, ``window_echo_small_2k_1_4_d1``
+       to ``_d4``
+     - Metric
+     - 2K, guard 1/4, a 0 dB echo at 461 samples in four phases, both
+       builds. Every window in the zone from the first, the first window of
+       every searched grid within a quarter of the zone width of its middle
+       (``searched_middle``), MER and LLR signs from frame 1
+   * - ``window_weak_small_2k_1_4_d1`` to ``_d3``
+     - Metric
+     - Small, 2K, guard 1/4, the echo at 461 samples 10 dB down, five
+       frames of readings, with the checks of ``window_echo_2k_1_4_d1``
    * - ``<case>_small``
      - As the case
      - Fourteen Large cases run again on the Small build (``TB_ALSO_SMALL``
@@ -911,6 +953,17 @@ The long runs below sit outside ``make test`` (``dv/tb/long.mk``).
      - Use case 2: cold acquisition over FFT size, guard, pilot geometry,
        constellation and ratio, with the share of cases within two frames
        and every miss printed
+   * - ``make tb-run-<case>``
+     - Long draws of the cases above: ``p1_decode_2k_gi4_461_draw01`` to
+       ``_draw12``, ``int_echo_1k_gi4_188_*`` (17 draws of echo phase and
+       continual pilot table), ``track_gate_16k_p50``, ``_m50`` and
+       ``track_gate_small_16k_p50``, ``_m50`` (16K, guard 1/4, +-50 ppm over
+       four frames: the resampler ratio fitted from the slot ticks within
+       10 ppm of the offset (``ratio_pull``), MER against the sent points
+       (``mer_floor``) and LLR signs of frames 2 and 3), and
+       ``window_ppm_8k_1_4_p50``, ``_p50_d2`` and ``_m50`` (8K, guard 1/4,
+       256QAM, +-50 ppm and a ramp over 200 symbols, with
+       ``searched_middle`` and the cell checks)
    * - ``make test-long``
      - All of the above
    * - ``make p1-frac-echo``

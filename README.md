@@ -41,21 +41,28 @@ What the block does today, each item exercised by the tests named below:
   at one radix-4 butterfly per clock), S1 and S2 decode against the loaded
   tables within 5,000 clocks of the P1 end. Every P1 result leaves a fixed
   time after its peak decision, and in TRACK the search stays open over the
-  whole acceptance range of a late P1. The P1 tables sit in a RAM.
+  whole acceptance range of a late P1. Part A is read at a path end, found
+  from the rising edge of an early part of the C-A correlation, and that
+  early part also passes a P1 whose two paths cancel in the whole sum. Only
+  the fraction of the P1 result that starts acquisition reaches the NCO, at
+  that result. The P1 tables sit in a RAM.
 - Guard detection by symbol period over the guards allowed by S2, which
   holds under a 0 dB echo anywhere inside the guard and passes only
   candidates whose share of the compared prefix energy is near the best, symbol timer carried
   across P1, FFT window commands. The first windows of a searched grid are
-  placed from the prefix correlation after the guard decision, in the middle
-  of the span where every path repeats its own prefix, and no window is sent
-  before that placement.
+  placed from a prefix mismatch after the guard decision that the carrier
+  phase of the search turns back, so a carrier offset and a sampling drift
+  leave it in the middle of the span where every path repeats its own
+  prefix, and no window is sent before that placement.
 - Window placement from the delay profile: the interpolated pilot grid of the
   channel estimator goes through the P1 detector's aux transform, lent
   between P1s, and the window is moved into the middle of the ISI-free zone
   when the paths come near its edges. A P1 takes the transform back. Where
   the profile's delay axis is too short to tell a channel from its alias,
   the reading whose paths give the mean delay nearest the one that the
-  cyclic-prefix correlation of the tracking windows measures is taken, and
+  cyclic-prefix correlation of the tracking windows measures is taken.
+  Where the axis leaves room for one reading only, the slot boundary stands
+  in for that mean, so the first reading waits for no tracking window, and
   a profile whose strongest path does not stand above the bin floor, or
   whose paths fit no reading, places nothing. Grids of data symbols are profiled
   only once pilot tracking reports the timing loop settled. In MISO frames
@@ -67,7 +74,9 @@ What the block does today, each item exercised by the tests named below:
   phase reference again. Every other new grid starts without a placement.
 - Guard tracking of every symbol (fine timing, cyclic-prefix phase, guard
   metric) with loss of signal from a coherent sum of eight tracking windows,
-  normalised so that the reset threshold serves every guard.
+  each adding its largest moving sum among the positions that hold the
+  prefix on average, normalised so that the reset threshold serves every
+  guard.
 - Memory-based FFT from 1K to 32K: two sets of four single-port banks used
   ping-pong, one radix-4 butterfly per clock, block floating point, unload in
   carrier order with a phase ramp for window moves.
@@ -75,14 +84,15 @@ What the block does today, each item exercised by the tests named below:
   over shared pilots for P2 and frame-closing symbols. Sampling offset from
   the phase slope across carriers, and carrier and timing loops that steer
   the NCO and the resampler at symbol boundaries, updated only from adjacent
-  symbols whose own pilot sum is coherent (its magnitude against the sum of
-  its term amplitudes, so a symbol of noise at any power and the symbol
+  symbols whose own pilot sum is coherent (the magnitudes of its sums over
+  bands of 512 carriers against the sum of its term amplitudes, so a
+  sampling drift passes and a symbol of noise at any power and the symbol
   after it are skipped), skipped while a carrier slip is held, and held by
   CTRL.HOLD_LOOPS. The first slipped symbol comes after the error of a
   part-slipped one, so it also removes that update. A residual integer
-  carrier offset is found from the pilot powers and corrected at a symbol
-  boundary, where the shifted pilots keep at least half the power of the
-  last coherent symbol.
+  carrier offset is found from coherent shift sums of the continual pilots
+  against the previous symbol, which the nulls of an echo inside the guard
+  do not move, and corrected at a symbol boundary.
 - Channel estimation at every size and pilot geometry (Dx 3 to 24, Dy 2, 4
   and 16): one carrier classifier whose tag also serves pilot tracking,
   four-slot cell store, reader-side time interpolation with a pilot store,
@@ -199,7 +209,7 @@ run again on the tree as it stands.
 | P1 decode after the P1 end | at most 5,000 clocks | every result 4,102 clocks after its peak decision, at most 4,462 clocks after the P1 end | `make test-p1` |
 | P1 peak decisions against the model | same position and count | 9 of 9 runs | `make test-p1` |
 | P1_LAST FRAC under a 0 dB echo, on the P1 bench with the echo swept from 1 to 8,192 samples in four or eight phases amid the data and P2 symbols of every FFT size, 30 dB SNR (9,104 P1s), and read in TRACK (`frac_echo_1k_gi4` at 190 samples, `frac_echo_2k_gi4` at 230.4, `frac_echo_8k_gi4` at 1,843.2) | within 1,000 LSB up to 256 samples and 4,000 LSB beyond, none within one sample of 1,024 (Interface section 6.5) | bench 790 LSB up to 256 samples, 2,996 from 257 to 1,023 and 1,917 from 1,025 to 8,192, and up to 31,429 within one sample of 1,024; TRACK 223, 290 and 517 LSB | `make p1-frac-echo` |
-| P1 detection and decode under a 0 dB echo, on the P1 bench with the echo swept from 2 to 8,192 samples in four to seventeen phases amid the data and P2 symbols of every FFT size, 35 dB SNR, reset thresholds, the team carrier map and three maps of runs and gaps of 1 to 6 carriers (1,326 P1s) | every P1 gives a result, every result decoded with the sent S1 and S2 | 10 P1s without a result (380 to 430 samples) and 74 failed results, none up to 128 samples, missed (known issue) | `make test-p1` |
+| P1 detection and decode under a 0 dB echo, on the P1 bench with the echo swept from 2 to 8,192 samples in four to seventeen phases amid the data and P2 symbols of every FFT size, 35 dB SNR, reset thresholds, the team carrier map and three maps of runs and gaps of 1 to 6 carriers (1,326 P1s) | every P1 gives a result, every result decoded with the sent S1 and S2 | every P1 gives a result and no result has a wrong S1 or S2, but 22 results fail their decode threshold (414 to 528 samples, 864 to 2,048 and 1,024), missed (known issue) | `make test-p1` |
 | Highest P1 correlator metric of a data or P2 prefix, every size and guard | below the reset threshold 0.45 | 0.323 (1K, guard 1/4), earlier tree | `make p1-metric` |
 | Guard found under a 0 dB echo at 10, 50 and 90 percent of every guard of the S2 group, 1K, 8K and 32K, 25 dB SNR | every case | 60 of 60 with the share test, before the last merges | `make test-window-sweep` |
 | Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16, MISO at Dx 3, 6 and 12, delay centring | every cell, H1 and H2 | every run (32 runs, with delay centring at moves of -180 to +243 samples) | `make test-chan_est` |
@@ -226,8 +236,8 @@ run again on the tree as it stands.
 | Line and branch coverage, top-level bench, short set of 35 cases and 6 bench tests | 90 percent | 96.8 percent of lines and 95.8 percent of branches, 90 of 138 covergroup bins, earlier tree | `make coverage COV_SET=short` |
 | Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | -1.466 ns slow (a CORDIC stage of the guard metric), 7.614 ns fast, 591,232 cells, on the tree before the frame sequencing and timing fixes of this round (known issue) | `make -C syn flat FLAT=large` |
 | Soft reset paths through the clear arcs into hard-reset registers, flat Large top | no negative setup or hold slack | setup -2.479 ns slow and 7.843 ns fast, hold 1.384 and 0.445 ns, before every report of a soft-reset datapath was blocked by the hard-reset copy of CTRL.SOFT_RST (known issue) | `make -C syn flat FLAT=large` |
-| Timing at 64 MHz, units changed since | no negative setup slack | window control 0.756 ns slow, pilot tracking 5.971 ns, channel estimator 4.793 ns, frame controller 3.587 ns (soft reset paths 0.270 ns), equalizer 0.827 ns | `make synth` unit targets |
-| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 123,403, window control 102,727 (94,812 before the prefix mean of the reading) and channel estimator 81,729 (79,636 before the norm of its differential sum) miss; FFT 68,597, input conditioning 31,102, pilot tracking 33,584, frame controller 26,706 | `make synth` unit targets |
+| Timing at 64 MHz, units changed since | no negative setup slack | window control 1.444 ns slow, pilot tracking 2.374 ns, channel estimator 4.84 ns, P1 detector 0.617 ns, frame controller 3.587 ns (soft reset paths 0.270 ns, before its P1 fraction gate), equalizer 0.827 ns | `make synth` unit targets |
+| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 123,741 and window control 104,526 (94,812 before the prefix mean of the reading) miss; channel estimator 76,731, FFT 68,597, input conditioning 31,102, pilot tracking 38,509, frame controller 26,706 (before its P1 fraction gate) | `make synth` unit targets |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small, before the tap copy of the channel estimator (one 256 x 64 two-port macro) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the frame controller reached global routing (setup -0.015 ns slow after clock tree), the FFT was stopped in global placement of its second attempt (known issues) | `make pnr DESIGN=<unit>` |
 | Mutants, 67 one-line faults over the eight units | every one killed, at most two waived | 63 killed, 4 proved equivalent by eqy (rows 12, 34, 69 and 80), none waived, no survivor | `make mutants` |
@@ -240,15 +250,12 @@ yet built. The failing top-level runs are listed with their reasons in
 `dv/tb/known_failing.txt`. A mutant that still needs a test would be listed
 in `dv/mutants/known_survivors.tsv`, which holds no row.
 
-- Regressions of the first-window placement: `cfo_both_integer_2k`,
-  `cfo_data_half_2k` and `cfo_data_integer_2k` (about 13 dB against 24 dB)
-  passed before the first windows were placed from the prefix difference
-  and fail since. The prefix
-  difference |a - b|**2 is not invariant to the carrier offset left at the
-  time of the placement, which raises the bins of the ISI-free span (a
-  half-carrier offset inverts them). A phase-invariant measure, the bin
-  energy less twice the magnitude of the bin correlation or a difference
-  derotated by the phase of the guard decision, is the likely fix.
+- `cfo_both_integer_2k`, `cfo_data_half_2k` and `cfo_data_integer_2k`
+  (about 13 dB against 24 dB) passed before the first windows were placed
+  from the prefix correlation and fail since. With the placement measure
+  turned back by the carrier phase of the search, their first windows lie
+  in the middle of the zone (-127.5 samples of -256 to 0) and the MER is
+  unchanged, so the cause lies elsewhere and is not found.
 - Regressions on an earlier merged tree, causes not isolated:
   `track_ramp_8k` (5.07 dB against 8.78 dB), `window_move_mid_frame_1k`
   (one symbol after the forced move 0.8 dB low) and `p1_late_path_32k` (no
@@ -262,7 +269,6 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   placement symbols put the first window) and `miso_8k` (0.78753), and as
   a 0 dB recovery symbol in `signal_loss_1k_gi128` (the recovered frame is
   acquired at data symbol 21 of 24).
-- Window control maps to more cells than the unit budget of 80,000.
 - `sfn_late_lock_32k` (`make test-sfn-late-32k`) was not run again since the
   delay profile is read through the prefix mean; `sfn_late_lock_dx12`, which
   failed on the same aliased reading, now passes.
@@ -337,19 +343,26 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   the FFT (guards of 3,209 samples or more with a short FEF), the frame is
   windowed without a placement until its first job (R5-12).
 - The loop gate judges a symbol by the coherence of its own pilot sum. On
-  noise alone a symbol with 14 continual pilots passes in about 0.03
-  percent of symbols and one with 8 in about 2 percent, so a fade in a
-  mode with few continual pilots lets an update through now and then
-  (Pilot Tracking, section 6.5).
-- The channel estimator grew past the 80,000-cell target with the norm of
-  its differential sum, and window control grew by 7,915 cells with the
-  prefix mean of the reading.
-- The loop gate judges the halves of the continual pilot sum, and a
-  sampling drift turns the carriers inside each half, so the loops pull in
-  a sampling offset only up to about 0.7 / (N + G): 70 ppm at 8K guard 1/4,
-  35 ppm at 16K guard 1/4 and 22 ppm at 32K guard 1/128, less than the slope
-  itself measures (Pilot Tracking, section 6.5). Judging quarters of the
-  sum from 2K up would widen it.
+  noise alone a 1K symbol passes in about 0.011 percent of symbols (Pilot
+  Tracking, section 6.5), so a fade lets an update through now and then.
+- Window control grew with the prefix mean of the reading and the
+  carrier-invariant placement measure to 104,526 cells (94,812 before the
+  prefix mean, target 80,000), from the `make synth` unit target.
+- The slope of the halves of the continual pilot sum wraps at half a turn,
+  so the timing loop pulls in at most about 1.2 samples of drift per symbol:
+  59 ppm at 16K guard 1/4, but only 36 ppm at 32K guard 1/128 and 29 ppm at
+  32K guard 1/4, short of the 50 ppm of use case 1 at 32K. Beyond that it
+  can settle on a false slope of 2.4 samples per symbol. An unwrapped
+  slope from the band sums is the likely mend. The differential sums of P2,
+  first data and frame-closing symbols are still judged over the whole
+  band, so they are gated above about 0.3 turn across the band (19 ppm at
+  16K guard 1/4) until the loop has pulled the offset in.
+- `track_gate_16k_p50`, `_m50` and `track_gate_small_16k_p50`, `_m50`
+  (long): the design pulls the ratio in to 49.6 to 49.7 ppm and its cells
+  read 30 to 34 dB, but the float receiver settles slowly (16 to 29 dB per
+  symbol), so LLR signs agree on 0.933 to 0.938 of the cells only, and in
+  `track_gate_16k_m50` 3 of 10 symbols fall below the 30 dB floor (29.36 dB
+  worst, cause not found).
 - `fef_echo_1k_19_256_p90` and `fef_echo_cells_1k_19_256_p90`: the
   windows of the acquisition frame from symbol 14 and of frame 1 up to
   symbol 10, before any FEF and before the first placement, lie at -36.5
@@ -388,18 +401,46 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   of this round, and the flat top was not run again. The flat Small top was
   not run.
 - The equalizer maps to 151,290 cells against its budget of 60,000 and the
-  P1 detector to 123,403 against 80,000, after two attempts each.
-- P1 under a 0 dB echo inside the guard (`p1_echo_1k_gi4_188` and the
-  `echo_decode` sweep of `make test-p1`): the correlation is flat between
-  the two P1 ends, the peak decision falls anywhere on that span, and part A
-  is then read misaligned with both paths, so P1s fail their decode
-  threshold (7 of 11 TRACK P1s of `p1_echo_1k_gi4_188` are missing and lock
-  is lost once). Near 380 to 470 samples the frequency shift of C and B
-  turns the products of the second path by 2 pi D / 1024 against those of
-  the first, they cancel, and some P1s give no result. A decision on the
-  earlier path's edge and a threshold judged on two halves of the C-A
-  window were tried and left out, because the moved P1 end broke window
-  placement cases (design review, section 7).
+  P1 detector to 123,741 against 80,000, after two attempts each.
+- P1 under a 0 dB echo inside the guard: in the `echo_decode` sweep of
+  `make test-p1` (1,326 P1s) every P1 gives a result and none passes with a
+  wrong S1 or S2, but 22 results fail their decode threshold: 13 between
+  414 and 528 samples, where the peak sits on a shoulder 36 to 90 samples
+  outside the paths, 6 second results from the later path's own P1 at 864
+  to 2,048 samples (the first result of each is good), and 3 at exactly
+  1,024 samples, the correlator lag. The reported P1 end still floats
+  between the two paths, because only part A is read at a path end, so the
+  grid of a 2K guard 1/4 P1 under a 0 dB echo at 461 samples can start on
+  the later path's shoulder, up to 533 samples off, and its windows leave
+  the zone (`p1_decode_2k_gi4_461_*`). Reporting the path end as the P1
+  end, with the readers of the grid start, the P1 window and the profile
+  reference moved with it, is the likely mend.
+- `p1_frac_echo_2k_gi4_461`: P2 symbol 0 of the first frame after
+  acquisition reads 6.44 dB against 15.78 dB, because it is equalized with
+  the reset NOISE_VAR. The delivered symbols of the acquisition frame have
+  no pilot occurrence at Dy 4, so no error power is measured before it.
+- `window_echo_2k_1_4_d4` and `window_echo_small_2k_1_4_d4`: about 0.3
+  carrier of offset is never removed and no delay profile completes, so the
+  MER reads about -1 dB with every window in the zone. Cause not found.
+- `window_weak_small_2k_1_4_d1` to `_d3`: under a 10 dB echo at 461 samples
+  at 2K guard 1/4 the first windows of the searched grid lie at -78.5,
+  -47.5 and -126.5 samples against the zone of -51 to 0, and in d1 and d3
+  18 windows stay outside the zone until the first reading, against the
+  accuracy that Window Control section 5.3 states. The reading that cannot
+  take the alias of a weak echo near the end of the axis is not built.
+- `window_ppm_8k_1_4_*` (long): with the windows in the middle of the zone
+  a window a few hundred samples from the float model's costs about 0.13
+  percent of the LLR signs against it.
+- The integer carrier check declares about 3 percent of true slips a
+  symbol or more late, and under a sampling drift that the timing loop has
+  not yet removed its sums are incoherent, so a slip is then missed (none
+  is falsely declared). A continual pilot list needs at least three
+  entries.
+- The loss test's running averages are left part-updated when a window's
+  evaluation is aborted (Window Control, section 10.4), and no test covers
+  that. The six `loss_echo_1k_gi128_*` top-level draws, and 18 further
+  draws of that channel, raised no loss on the tree before the change, so
+  only the guard tracking bench shows the weak sums.
 - `frac_echo_2k_gi4` and `frac_echo_8k_gi4`: under a 0 dB echo at 2K
   (230.4 samples) and 8K (1,843.2 samples) with Dx 3 and Dy 4 the MER is
   10 and 11 dB below the float model, with every window in the ISI-free
