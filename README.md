@@ -230,8 +230,13 @@ run again on the tree as it stands.
 | Carrier step of one carrier part-way through a data symbol in TRACK (`int_slip_in_symbol_1k`, `int_slip_in_symbol_late_1k`) | LLR signs of the next frames at least 99.9 percent, next P1s within 64 LSB | 99.982 and 99.993 percent, FRAC at most 5 LSB | `make test` |
 | Fade of 4 or 5 symbol periods to the noise floor in TRACK, 1K guard 1/128 (`fade_1k_gi128_*`, five cases) | at most 8 cells per symbol off the float model where the estimate reads no faded pilot, next P1 within 64 LSB | at most 4 cells, FRAC -3 to +12 LSB | `make test` |
 | Timed FEFs under a 0 dB echo at 90 percent of the guard, 1K (`fef_echo_1k_*`, `fef_echo_cells_1k_*`) | every window ISI-free, P2 cells after each FEF as before it | guards 1/8 and 1/16 pass, 19/128 and 19/256 fail on frames before the first FEF (known issues) | `make test` |
+| 0 dB echo at 461 samples at 2K guard 1/4, four phases, both builds (`window_echo_2k_1_4_*`, `window_echo_small_2k_1_4_*`) | every window in the zone from the first, the first window of a searched grid within a quarter of the zone width of its middle | 8 of 8 pass | `make test` |
+| Integer carrier check under a 0 dB echo at 188 samples at 1K guard 1/4, five continual pilot tables and phases (`int_echo_1k_gi4_188_*`) | no slip, LLR signs at least 0.99 | 5 of 5 pass, 4 of them declared false slips before the coherent shift sums | `make test` |
+| Loss test under a 0 dB echo 4 samples late at 1K guard 1/128, 34 dB, 50 ppm, six phases (`loss_echo_1k_gi128_*`) | no loss, every symbol delivered | 6 of 6 pass | `make test` |
+| P1 decode under a 0 dB echo at the top level (`p1_decode_1k_gi4_188`, `p1_decode_2k_gi4_461_*`) | every P1 decoded, lock from the first P1, every window in the zone | the 1K case and 2 of 6 2K draws pass, 4 2K draws miss on windows (known issue) | `make test` |
+| FRAC of the first P1 of TRACK after acquisition under a 0 dB echo at 461 samples and about 0.35 carriers (`p1_frac_echo_2k_gi4_461`, `_neg_small`) | within 4,000 LSB, the first frame as later ones | FRAC +99 and -230 LSB, P2 symbol 0 of frame 1 low in the Large case (known issue) | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
-| Top level, cases and bench tests run, some cases also on the Small build | every run | 140 of 162 pass, 22 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`) | `make test` |
+| Top level, cases and bench tests run, some cases also on the Small build | every run | 169 of 204 pass, 35 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`) | `make test` |
 | Proofs at small sizes | every task proved | 8 of 8 tasks: FIFO at depths 2, 3 and 4, output stage, APB register file, FFT set ownership and unload, frame states with the restored frame-hold property (k-induction at depth 8) | `make formal` |
 | Line and branch coverage, top-level bench, short set of 35 cases and 6 bench tests | 90 percent | 96.8 percent of lines and 95.8 percent of branches, 90 of 138 covergroup bins, earlier tree | `make coverage COV_SET=short` |
 | Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | -1.466 ns slow (a CORDIC stage of the guard metric), 7.614 ns fast, 591,232 cells, on the tree before the frame sequencing and timing fixes of this round (known issue) | `make -C syn flat FLAT=large` |
@@ -284,14 +289,9 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   mean with the clipped mean that each reading would give is the mend, not
   built. Spans of 1.12 guards and below the guard (Window Control, section
   7.4) cannot hold every spread that fits the guard.
-- A timer run waits for sixteen tracking windows before its first reading,
-  so the first placement comes later than the first P2 profile: in
-  `fef_echo_1k_19_256_p90` and `fef_echo_cells_1k_19_256_p90` 18 windows of
-  frames 0 and 1 lie outside the zone (3 with a wait of four windows, MER
-  17.24 dB against 35.04 dB), and at 16K the first placement of
-  `profile_alias_16k_1_4_pre` falls in frame 3. Where the axis holds more
-  than twice the cap, only one reading can fit and the wait is not needed,
-  which is the likely mend.
+- Where two readings can fit the delay axis, a timer run still waits for
+  sixteen tracking windows before its first reading, so at 16K the first
+  placement of `profile_alias_16k_1_4_pre` falls in frame 3.
 - `profile_alias_2k_1_4_p90` (three phases): with every window in the zone
   and the paths read right, 0.3 to 1.4 percent of LLR signs differ from the
   float receiver (0.98554 to 0.99746), and in the first phase frame 1 is
@@ -364,11 +364,17 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   `track_gate_16k_m50` 3 of 10 symbols fall below the 30 dB floor (29.36 dB
   worst, cause not found).
 - `fef_echo_1k_19_256_p90` and `fef_echo_cells_1k_19_256_p90`: the
-  windows of the acquisition frame from symbol 14 and of frame 1 up to
-  symbol 10, before any FEF and before the first placement, lie at -36.5
-  samples against the zone of -7.6 to 0.0 (the searched placement), so 412
-  P2 cells of frame 1 differ in sign from the float receiver. The first
-  reading waits for sixteen tracking windows (see above).
+  windows of the acquisition frame at symbols 14 to 16, before the first
+  placement, lie at -36.5 samples against the zone of -7.6 to 0.0, and 13
+  P2 cells after the first FEF differ in sign from the float receiver
+  (0.99857). `fef_echo_1k_19_128_p90` passed before and now fails on 11
+  P2 cells of frame 1 (0.99879) with every window in the zone, since its
+  first move comes at frame 0 symbol 17 instead of frame 1 symbol 8.
+- Small regressions since only the acquisition fraction reaches the NCO,
+  at its P1 result: `miso_dx3_1k` is 0.52 dB below the float model
+  (0.46 dB before), and `window_move_mid_frame_1k`, `miso_window_move_1k`
+  and `cold_acq_2k_rot` moved by 0.01 dB or 0.0001 of the LLR signs beyond
+  their earlier figures. Causes not isolated further.
 - In `track_echo_1k_gi128` and `track_echo_2k_gi128_p90` the float
   model's windows do not follow the 50 ppm drift, so its MER lies 3 to 4.6
   dB below the design's and the MER clause of these cases is loose.
@@ -419,9 +425,6 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   acquisition reads 6.44 dB against 15.78 dB, because it is equalized with
   the reset NOISE_VAR. The delivered symbols of the acquisition frame have
   no pilot occurrence at Dy 4, so no error power is measured before it.
-- `window_echo_2k_1_4_d4` and `window_echo_small_2k_1_4_d4`: about 0.3
-  carrier of offset is never removed and no delay profile completes, so the
-  MER reads about -1 dB with every window in the zone. Cause not found.
 - `window_weak_small_2k_1_4_d1` to `_d3`: under a 10 dB echo at 461 samples
   at 2K guard 1/4 the first windows of the searched grid lie at -78.5,
   -47.5 and -126.5 samples against the zone of -51 to 0, and in d1 and d3
@@ -431,6 +434,13 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
 - `window_ppm_8k_1_4_*` (long): with the windows in the middle of the zone
   a window a few hundred samples from the float model's costs about 0.13
   percent of the LLR signs against it.
+- Findings of the seventh review, not mended (design review, section 8):
+  the shift sums of the integer check run over the whole band, so at 32K
+  under 50 ppm no slip can be declared and the loops stay gated (R7-1); the
+  run level of the first-window placement covers every bin at 32K under 50
+  ppm and can take echo-only bins at 10 dB SNR (R7-3); part A is read 16 to
+  29 samples early on a single path and between the paths under a 0 dB echo
+  near 470 samples (R7-4).
 - The integer carrier check declares about 3 percent of true slips a
   symbol or more late, and under a sampling drift that the timing loop has
   not yet removed its sums are incoherent, so a slip is then missed (none
