@@ -1432,8 +1432,10 @@ below, so the default L1-pre segment can span several P2 symbols.
 With a matching bank, the P1 detector is armed from the start of the last
 symbol of a frame. The P1 is predicted to end 2,048 samples after the start of
 the P1 slot. A detected P1 is in the window when its end lies within G + 32
-samples of that point, where G is the guard length. An echo inside the guard
-can move the correlation peak by up to G. The other 32 samples cover the
+samples of that point, where G is the guard length. The P1 end is that of
+the earliest path (P1 detector document, section 4.3), and an echo inside
+the guard can move it by up to G against a grid that follows a later path.
+The other 32 samples cover the
 timing error of the detector itself, for which the P1 detector document gives
 no figure. Off the flat part of the peak the correlation falls by two products
 per sample, while the noise on the difference grows only with the square root
@@ -1442,16 +1444,17 @@ bound of 32 doubles that. An accepted P1 never moves the symbol grid, which
 stays where the timer of window control carries it.
 
 The compute of the symbols after the P1 slot is held until the P1 is
-resolved. The search stays open until G + 112 samples after the predicted
-end, which is the window and the 80 samples that a peak decision can follow
-the P1 end. A peak decided with its P1 end in the window is awaited for 5,000
+resolved. The search stays open until G + 368 samples after the predicted
+end, which is the window and the 336 samples that a peak decision can follow
+the P1 end (up to 256 samples from that end to the best sample under an
+echo and 80 samples of hold). A peak decided with its P1 end in the window is awaited for 5,000
 clocks from its decision (the decode deadline), so a P1 that ends late on an
 echo path within the window is decided and confirmed. The P1 is missing when
 the search has closed and no decode of a peak in the window is awaited,
 because no such peak was decided, its result has come, or its deadline has
 passed. The hold then ends. A P1 that is never detected is therefore missing
-G + 112 samples after the predicted end, and the longest hold, for a P1 at
-the far edge of the window, ends about G + 1,140 samples after the predicted
+G + 368 samples after the predicted end, and the longest hold, for a P1 at
+the far edge of the window, ends about G + 1,396 samples after the predicted
 end at 5 clocks per sample. At 1K and the 8-sample guard that is before the
 second slot after the P1 slot ends, so the FFT never holds more symbols than
 its two sets. The close is counted in TD samples, so while the input stops
@@ -1514,9 +1517,10 @@ min(WIN_ADVANCE, G/2, 128).
 
 The FFT receives every TD sample 256 samples after window control (window
 control datapath, section 6.5), and a peak is decided about 75 samples after
-its P1 end. The window of P2 symbol 0 of a trial (trial P1 end + G - A) is
-therefore still ahead of the FFT at the anchor, at every guard and wherever
-the P1 lies. A trial snapped to a boundary b can anchor up to G + 32 samples
+its P1 end on one path, and at most about 75 samples plus the echo delay
+after it under an echo inside the guard. With A at most 128 the window of
+P2 symbol 0 of a trial (trial P1 end + G - A) is therefore still ahead of
+the FFT at the anchor, at every guard and wherever the P1 lies. A trial snapped to a boundary b can anchor up to G + 32 samples
 after b + 2,048, and the cap of 128 on A keeps that window at least 26
 samples ahead even then. The trial grid starts at P2 symbol 0. Window control starts
 it at P2 symbol 1 only when that window start lies 4 samples or less after

@@ -10,9 +10,10 @@ stream (TD), measures its fractional carrier offset and end position, and
 decodes its S1 and S2 fields. A delay correlator matched to the C-A-B
 structure runs on every TD sample. When its normalised output crosses the
 threshold, a peak search follows the correlation to its maximum and gives
-the P1 end and the fractional offset. Part A is then read back from a
-2K-sample history at a path end of the correlation (section 4.3),
-derotated by the fractional offset and transformed by a 1K aux transform. The integer carrier offset is found from the bin powers,
+the fractional offset. The P1 end is the end of the earliest path that the
+correlation shows (section 4.3). Part A is read back from a 2K-sample
+history at that end, derotated by the fractional offset and transformed by
+a 1K aux transform. The integer carrier offset is found from the bin powers,
 and S1 and S2 are decoded by DBPSK demodulation and correlation against the
 loaded patterns.
 
@@ -35,7 +36,7 @@ The submodules are listed below in data order.
    * - ``zb_p1_corr``
      - Products, moving sums, magnitude and phase, threshold test
    * - ``zb_p1_peak``
-     - Peak search, P1 end, fractional offset
+     - Peak search, fractional offset, P1 end
    * - ``zb_p1_aux``
      - Four-bank 1K transform with the FFT butterfly, address and twiddle
        modules, bin reads
@@ -93,7 +94,8 @@ reset and keep their contents through it.
    * - ``peak_valid_o``, ``peak_end_o``
      - out
      - logic ``[31:0]``
-     - P1 end index ``pk + 1``, one-cycle strobe at the peak decision
+     - P1 end index ``pa + 1`` (section 4.3), one-cycle strobe at the peak
+       decision
    * - ``p1_valid_o``, ``p1_o``
      - out
      - ``zb_p1_res_t``
@@ -473,8 +475,7 @@ NCO.
 4.2 Outputs of the decision
 ---------------------------
 
-The P1 end index is ``pk + 1``, the index of the first sample after B. The
-fractional offset comes from the angles of the best sample. With
+The fractional offset comes from the angles of the best sample. With
 ``phi = ((pk + 1) mod 1024) * 64``::
 
    a    = a1(pk) - phi                 mod 2^16
@@ -487,15 +488,18 @@ the NCO word that corrects it is ``frac << 6`` sign-extended. Its range is
 half a P1 carrier on either side. It is kept with the decode and leaves on
 ``frac_o``, with a ``frac_valid_o`` pulse, in the clock of the result.
 
-``peak_valid_o`` pulses in the same clock with ``peak_end_o = pk + 1``, so
-the frame controller can restart the symbol grid before the decode ends.
-The result of that decision carries the same value in ``end_idx``. The
-decision falls 70 samples after the P1 end in the unit test, because the
-search holds the peak for 64 correlator outputs and the correlator output
-lags its input by a few samples.
+``peak_valid_o`` pulses in the same clock with the P1 end ``peak_end_o =
+pa + 1`` of section 4.3, the index of the first sample after B, so the
+frame controller can restart the symbol grid before the decode ends. The
+result of that decision carries the same value in ``end_idx``. On one path
+the decision falls 70 samples after the P1 end in the unit test, because
+the search holds the peak for 64 correlator outputs and the correlator
+output lags its input by a few samples. Under an echo the best sample can
+lie up to 256 samples after the P1 end, and the decision follows it by the
+same 70 samples.
 
-4.3 Part A Alignment
---------------------
+4.3 P1 End and Part A Alignment
+-------------------------------
 
 Under two equal paths less than about 480 samples apart, ``c`` is flat
 between the two P1 ends, and near 380 to 470 samples it also has flat
@@ -504,8 +508,10 @@ second path cancel those of the first. The best sample ``pk`` can lie
 anywhere on those spans. Part A read between the two paths fails the
 decode, because the differential products of section 8 then turn against
 each other for some carrier spacings, while part A read at either P1 end
-decodes. Part A is therefore read at an alignment ``pa`` chosen from the
-early metric and the angles of the best sample.
+decodes. The P1 end is therefore taken at a path end ``pa`` chosen from
+the early metric and the angles of the best sample, and part A is read
+there. The grid, the P1 window of the frame controller and the delay
+profiles all follow that end.
 
 The level of a value ``v`` is ``lvl(v) = 4 t + f``, where ``t`` is the
 position of its leading one (0 for ``v`` of 0 or 1) and ``f`` the two bits
@@ -520,21 +526,25 @@ before it, and the samples between the two searches count as well. With
 ``d`` of section 4.2::
 
    lead = (pk - s - 48) mod 2048
-   pa   = pk - lead          when lead <= 200
+   pa   = pk                 when lead <= 48
    pa   = pk                 when lead >= 2032 in a first search
+   pa   = pk - lead          when 48 < lead <= 200
    pa   = pk - (d >>> 7)     otherwise
 
 The rising edge of ``e`` ends at the P1 end of the earliest path whatever
-the later paths add, so the first rule reads part A at that path when the
-edge lies up to 200 samples before the peak. In a first search, one
-that starts while no decode window is open and not from a held decision,
-an edge up to 16 samples after the peak means that the peak itself sits at
-the end of the first path. A later search lies past the peak of the decode
-that it abandons, so it takes the angle position instead. Otherwise
-``pk`` lies on a shoulder or on a peak of its own, and ``d`` places the P1
-end that dominates the angles ``d / 128`` samples before ``pk + 1``.
-``pa`` only moves the read-back of section 5. The P1 end, the fractional
-offset and the timing of the decision are those of sections 4.1 and 4.2.
+the later paths add. On one path ``s`` falls 43 to 88 samples before
+``pk`` in the unit test, because the 128 products of ``Qe`` differ in size
+and their sum grows unevenly, so a lead of up to 48 is taken as none and
+``pk`` itself is the P1 end. A longer lead of up to 200 samples places the
+end at the edge. In a first search, one that starts while no decode window
+is open and not from a held decision, an edge up to 16 samples after the
+peak also means that the peak sits at the end of the first path. A later
+search lies past the peak of the decode that it abandons, so it takes the
+angle position instead. Otherwise ``pk`` lies on a shoulder or on a peak of
+its own, and ``d`` places the P1 end that dominates the angles ``d / 128``
+samples before ``pk + 1``. ``pa`` lies between 256 samples before and 255
+samples after ``pk``. The fractional offset and the timing of the decision
+are those of sections 4.1 and 4.2.
 
 5 History and Part A
 ====================
@@ -646,7 +656,7 @@ abandons the decode before the result. The fields of ``p1_o`` are listed in the 
    * - Field
      - Value
    * - ``end_idx``
-     - ``pk + 1``
+     - ``pa + 1``
    * - ``s1``
      - Decoded S1 pattern, 0 to 7
    * - ``s2``
@@ -702,7 +712,8 @@ runs, because a decode would then mix old and new contents.
 ==========
 
 The figures below are in clocks at 5 clocks per TD sample, counted from the
-TD strobe of the last sample of B. The steps follow one another, and only
+TD strobe of the last sample of B of the latest path. Under an echo the
+P1 end given lies up to 256 samples before that sample. The steps follow one another, and only
 the peak decision depends on the sample rate.
 
 .. list-table::

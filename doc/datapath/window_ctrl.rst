@@ -455,9 +455,10 @@ compared symbols breaks the period.
 5.2 Placement Windows
 ---------------------
 
-Two equal paths make the P1 correlation flat between them, so the P1 end E
-can lie anywhere from the earliest to the latest path, and no fixed advance
-from it keeps the window inside the ISI-free zone. The first windows of a
+Two equal paths make the P1 correlation flat between them, and some echoes
+put its peak on a shoulder outside them, so the P1 end E, although taken at
+the earliest path, can still lie off it, and no fixed advance from it keeps
+the window inside the ISI-free zone. The first windows of a
 searched grid are therefore placed from the prefixes themselves.
 
 With the chosen guard G, its period P = N + G and the search stride s, the
@@ -755,10 +756,12 @@ The FFT takes its TD stream from ``fft_td_o`` rather than from the input
 conditioning, delayed by D = 256 samples. Sample k leaves three clocks after
 the strobe of sample k + D with its own index, so window starts keep their
 meaning. Nothing leaves during the first D strobes after the datapath reset.
-A P1 peak is decided about 75 samples after its P1 end, so the window of
-symbol 0 after an anchor (``E + G - A``, at least ``E + 4``) lies ahead of
-the FFT by more than the margin of section 6.4, at every guard and wherever
-the P1 lies. A trial snapped to an old boundary (interface specification,
+A P1 peak is decided about 75 samples after its P1 end on one path, and at
+most about 75 samples plus the echo delay after it under an echo inside the
+guard, because the P1 end is that of the earliest path. The window of
+symbol 0 after an anchor (``E + G - A``, at least ``E + 4``) therefore lies
+ahead of the FFT by more than the margin of section 6.4, at every guard and
+wherever the P1 lies. A trial snapped to an old boundary (interface specification,
 section 9.3) gives an E up to G + 32 samples before its own P1 end, and the
 cap of 128 on A keeps the window at least 26 samples ahead even then. First
 symbol 1 is therefore only taken by an anchor whose P1 end lies more than

@@ -143,7 +143,7 @@ module tb_frame;
   // figures from the interface specification
   localparam int DecodeDeadline = 5000;  // clocks from a peak decision in the window
   localparam int P1TimingErr = 32;  // samples beyond one guard
-  localparam int PeakLatency = 80;  // samples from a P1 end to the close of its search
+  localparam int PeakLatency = 336;  // samples from a P1 end to the close of its search
 
   function automatic void check(input bit cond, input string msg);
     tb_log::check(cond, msg);

@@ -302,7 +302,7 @@ def model_results(outdir):
     rows = []
     for pk in p1.peaks(corr, P1_THRESHOLD, None, strobes):
         result = p1.decode(corr, pk, table, P1_RANGE, S_THRESHOLD)
-        rows.append((pk + 1, result["s1"], result["s2"], result["metric"], result["ok"]))
+        rows.append((result["end_idx"], result["s1"], result["s2"], result["metric"], result["ok"]))
     return rows
 
 

@@ -431,10 +431,10 @@ def model_decisions(outdir, tables=None):
             decided = min(pk + model.HOLD, len(re_part) - 1)
             lost = cut and strobes[decided] + model.WINDOW_CLOCKS >= strobes[-1]
             if tables is None:
-                found.append((pk + 1, abandoned or lost))
+                found.append((model.end_index(corr, pk), abandoned or lost))
             else:
                 metric = model.decode(corr, pk, tables, P1_RANGE, S_THRESHOLD)["metric"]
-                found.append((pk + 1, abandoned or lost, metric))
+                found.append((model.end_index(corr, pk), abandoned or lost, metric))
     return found
 
 
@@ -470,6 +470,7 @@ def check(outdir):
     peak_ends = []
     plateau_file = outdir / "plateau.txt"
     plateau = int(plateau_file.read_text()) if plateau_file.exists() else 0
+    spacing = read_config(outdir)[0]
     for line in (outdir / "results.txt").read_text().splitlines():
         fields = line.split()
         if fields[0] == "P1":
@@ -510,6 +511,9 @@ def check(outdir):
         used.add(got_end)
         total = int_off + frac / 65536.0
         error = total - offset
+        # the latency counts from B of the latest path, while the end given
+        # is that of the earliest
+        latency -= spacing * max(end + plateau - got_end, 0)
         latencies.append(latency)
         status = "pass"
         if not ok or got_s1 != s1_value or got_s2 != s2_value or abs(error) > OFFSET_TOL:

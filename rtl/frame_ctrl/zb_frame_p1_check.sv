@@ -43,9 +43,10 @@ module zb_frame_p1_check
   localparam int DeadlineW = 13;
   localparam logic [DeadlineW-1:0] DecodeDeadline = 13'd5000;  // clocks after a peak decision
   // A peak is decided 64 samples after its best sample and reaches the state
-  // machine a few samples later.
+  // machine a few samples later. Under an echo the P1 end given with it can
+  // lie up to 256 samples before that best sample.
   localparam int OpenW = 15;
-  localparam logic [OpenW-1:0] PeakLatency = 15'd80;
+  localparam logic [OpenW-1:0] PeakLatency = 15'd336;
 
   // ===========================================================================
   // Detector results, registered once before they are judged

@@ -162,7 +162,6 @@ module zb_p1_detect
   logic [MetricSumW-2:0] corr_early;
   logic decide;
   logic [SidxW-1:0] peak_idx;
-  logic [HistoryIdxW-1:0] peak_align;
   logic signed [PhaseW-1:0] peak_frac;
   logic decode_done;
   logic decode_busy;
@@ -200,7 +199,6 @@ module zb_p1_detect
       .decode_busy_i(decode_busy),
       .decide_o     (decide),
       .peak_idx_o   (peak_idx),
-      .align_idx_o  (peak_align),
       .frac_o       (peak_frac)
   );
 
@@ -210,7 +208,6 @@ module zb_p1_detect
   p1_state_e state_q;
   logic [FlushW-1:0] flush_q;
   logic [SidxW-1:0] dec_idx_q;
-  logic [HistoryIdxW-1:0] dec_align_q;
   logic signed [PhaseW-1:0] dec_frac_q;
   logic aux_start;
   logic aux_done;
@@ -239,19 +236,17 @@ module zb_p1_detect
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= P1_IDLE;
-      flush_q     <= '0;
-      int_off_q   <= '0;
-      dec_idx_q   <= '0;
-      dec_align_q <= '0;
-      dec_frac_q  <= '0;
+      state_q    <= P1_IDLE;
+      flush_q    <= '0;
+      int_off_q  <= '0;
+      dec_idx_q  <= '0;
+      dec_frac_q <= '0;
     end else if (decide) begin
-      state_q     <= P1_FLUSH;
+      state_q    <= P1_FLUSH;
       // butterflies of a loan may still be in flight
-      flush_q     <= (decode_run || lent_q || lend_drain_q != '0) ? FlushW'(FlushClocks) : '0;
-      dec_idx_q   <= peak_idx;
-      dec_align_q <= peak_align;
-      dec_frac_q  <= peak_frac;
+      flush_q    <= (decode_run || lent_q || lend_drain_q != '0) ? FlushW'(FlushClocks) : '0;
+      dec_idx_q  <= peak_idx;
+      dec_frac_q <= peak_frac;
     end else begin
       case (state_q)
         P1_IDLE: begin
@@ -288,7 +283,7 @@ module zb_p1_detect
     end
   end
 
-  assign load_first = dec_align_q - HistoryIdxW'(PartABack);
+  assign load_first = dec_idx_q[HistoryIdxW-1:0] - HistoryIdxW'(PartABack);
   assign load_frac  = dec_frac_q;
 
   // ===========================================================================

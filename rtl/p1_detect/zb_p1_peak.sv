@@ -25,7 +25,6 @@ module zb_p1_peak
     // decision
     output logic                         decide_o,
     output logic        [     SidxW-1:0] peak_idx_o,
-    output logic        [     EdgeW-1:0] align_idx_o,
     output logic signed [    PhaseW-1:0] frac_o
 );
 
@@ -38,6 +37,7 @@ module zb_p1_peak
   localparam int LevelW = TopW + 2;
   localparam int EdgeSteps = 4;
   localparam int EdgeOffset = 48;
+  localparam int EdgeNear = 48;
   localparam int EdgeReach = 200;
   localparam int EdgeLate = 16;
   localparam int ShiftFracW = 7;
@@ -216,49 +216,51 @@ module zb_p1_peak
   assign angle_diff  = $signed(angle_ba - angle_ca);
   assign frac        = angle_ca + $unsigned(angle_diff >>> 1);
 
-  // Part A is read from the rising edge when that lies at most EdgeReach
-  // before the peak, from the peak when the edge lies just after it in a
-  // first search, and otherwise from the P1 end that the angles give.
-  logic [EdgeW-1:0] edge_lead;
-  logic [EdgeW-1:0] align_idx;
+  // The P1 end is taken at the peak when the rising edge lies near it, from
+  // the edge when that lies at most EdgeReach before the peak, and otherwise
+  // where the angles place it. Part A is read at the same end. On one path
+  // the edge falls 43 to 88 samples before the peak, because the early sum
+  // grows unevenly, so a lead up to EdgeNear is taken as no lead at all.
+  logic        [EdgeW-1:0] edge_lead;
+  logic signed [EdgeW-1:0] end_back;
+  logic        [SidxW-1:0] end_idx;
 
   assign edge_lead = best_idx_q[EdgeW-1:0] - edge_d[EdgeSteps] - EdgeW'(EdgeOffset);
 
   always_comb begin
-    if (edge_lead <= EdgeW'(EdgeReach)) begin
-      align_idx = best_idx_q[EdgeW-1:0] - edge_lead;
-    end else if (edge_lead >= EdgeW'((1 << EdgeW) - EdgeLate) && !restart_q) begin
-      align_idx = best_idx_q[EdgeW-1:0];
+    if (edge_lead <= EdgeW'(EdgeNear) ||
+        (edge_lead >= EdgeW'((1 << EdgeW) - EdgeLate) && !restart_q)) begin
+      end_back = '0;
+    end else if (edge_lead <= EdgeW'(EdgeReach)) begin
+      end_back = $signed(edge_lead);
     end else begin
-      align_idx = best_idx_q[EdgeW-1:0] - EdgeW'(angle_diff >>> ShiftFracW);
+      end_back = EdgeW'(angle_diff >>> ShiftFracW);
     end
   end
 
+  assign end_idx = best_idx_q - SidxW'(end_back);
+
   logic decide_q;
   logic [SidxW-1:0] peak_idx_q;
-  logic [EdgeW-1:0] align_idx_q;
   logic signed [PhaseW-1:0] frac_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      decide_q    <= 1'b0;
-      peak_idx_q  <= '0;
-      align_idx_q <= '0;
-      frac_q      <= '0;
+      decide_q   <= 1'b0;
+      peak_idx_q <= '0;
+      frac_q     <= '0;
     end else begin
       decide_q <= decide;
       if (decide) begin
-        peak_idx_q  <= best_idx_q;
-        align_idx_q <= align_idx;
-        frac_q      <= $signed(frac);
+        peak_idx_q <= end_idx;
+        frac_q     <= $signed(frac);
       end
     end
   end
 
-  assign decide_o    = decide_q;
-  assign peak_idx_o  = peak_idx_q;
-  assign align_idx_o = align_idx_q;
-  assign frac_o      = frac_q;
+  assign decide_o   = decide_q;
+  assign peak_idx_o = peak_idx_q;
+  assign frac_o     = frac_q;
 
   // ===========================================================================
   // Assertions

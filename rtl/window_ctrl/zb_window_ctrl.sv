@@ -208,8 +208,9 @@ module zb_window_ctrl
 
   // The first symbol is chosen in the clock after the anchor, from the
   // values taken with it, to keep the anchor inputs off the long compare.
-  // The anchor follows the P1 end by about 75 samples, well inside the FFT
-  // delay, so the window of symbol 0 is normally still ahead of the FFT.
+  // The anchor follows the P1 end by about 75 samples, and by the echo delay
+  // more under an echo, so the window of symbol 0 is normally still ahead of
+  // the FFT.
   assign anchor_plain_lead = anchor_gap_q + SidxW'(anchor_plain_off_q);
   assign anchor_keep_lead = anchor_gap_q + SidxW'(anchor_keep_off_q);
 

@@ -20,6 +20,7 @@ GAIN_Q14 = 26981
 EDGE_SPAN = 128  # section 3.2
 EDGE_STEPS = 4  # section 4.2
 EDGE_OFFSET = 48
+EDGE_NEAR = 48
 EDGE_REACH = 200
 EDGE_LATE = 16
 
@@ -111,16 +112,16 @@ def timing_shift(corr, pk):
 
 
 def edge_index(corr, first, last, pk, restart=False):
-    """Part A alignment of the search that peaked at pk, over the samples
-    from first to last."""
+    """Last P1 sample of the search that peaked at pk, over the samples from
+    first to last. Part A is read at the same end."""
     levels = [level(v) for v in corr["early"][first:last + 1]]
     top = max(levels)
     edge = first + next(n for n, v in enumerate(levels) if v >= top - EDGE_STEPS)
     lead = (pk - edge - EDGE_OFFSET) % 2048
+    if lead <= EDGE_NEAR or (lead >= 2048 - EDGE_LATE and not restart):
+        return pk
     if lead <= EDGE_REACH:
         return pk - lead
-    if lead >= 2048 - EDGE_LATE and not restart:
-        return pk
     return pk - timing_shift(corr, pk)
 
 
@@ -190,6 +191,11 @@ def decisions(corr, threshold, search_en=None, strobes=None):
         window_end = strobes[j - 1] + WINDOW_CLOCKS
         i = j
     return found
+
+
+def end_index(corr, pk):
+    """P1 end given by the decision that peaked at pk."""
+    return corr["align"].get(pk, pk) + 1
 
 
 def peaks(corr, threshold, search_en=None, strobes=None):
@@ -270,7 +276,7 @@ def decode(corr, pk, tables, p1_range=8, s_threshold=0x8000):
     s1, m1 = best_pattern(tables["s1"], s1_sel, s1_bit)
     s2, m2 = best_pattern(tables["s2"], s2_sel, s2_bit)
     metric = min(m1, m2)
-    return dict(end_idx=pk + 1, s1=s1, s2=s2, int_off=best_shift, frac_off=frac, metric=metric,
+    return dict(end_idx=align + 1, peak=pk, s1=s1, s2=s2, int_off=best_shift, frac_off=frac, metric=metric,
                 ok=int(m1 >= s_threshold and m2 >= s_threshold))
 
 

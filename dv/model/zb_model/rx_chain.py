@@ -100,10 +100,10 @@ def acquire(in_re, in_im, ratio, host_freq, spacing, p1_threshold, s_threshold, 
 
         # fraction of the acquisition result
         new_loads = {}
-        if acq is not None and acq["end_idx"] - 1 + p1.HOLD < len(source):
+        if acq is not None and acq["peak"] + p1.HOLD < len(source):
             word = (host_freq + (acq["frac_off"] << 6)) & 0xFFFFFFFF
             clocks = TD_LATENCY + SEARCH_LATENCY + RESULT_CLOCKS + 1
-            new_loads[later_strobe(source, acq["end_idx"] - 1 + p1.HOLD, clocks, spacing)] = word
+            new_loads[later_strobe(source, acq["peak"] + p1.HOLD, clocks, spacing)] = word
         if acq is not None and acq["int_off"]:
             n = 1 << FFT_LOG2[cfg.size]
             first_boundary = acq["end_idx"] + first_sym * (n + window.guard_len(cfg.size, guard_code))
