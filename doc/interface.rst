@@ -1447,9 +1447,10 @@ The compute of the symbols after the P1 slot is held until the P1 is
 resolved. The search stays open until G + 368 samples after the predicted
 end, which is the window and the 336 samples that a peak decision can follow
 the P1 end (up to 256 samples from that end to the best sample under an
-echo and 80 samples of hold). A peak decided with its P1 end in the window is awaited for 5,000
-clocks from its decision (the decode deadline), so a P1 that ends late on an
-echo path within the window is decided and confirmed. The P1 is missing when
+echo and 80 samples of hold). A peak decided with its P1 end in the window
+is awaited for 5,000 clocks from its decision (the decode deadline), so a
+P1 that ends late on an echo path within the window is decided and
+confirmed. The P1 is missing when
 the search has closed and no decode of a peak in the window is awaited,
 because no such peak was decided, its result has come, or its deadline has
 passed. The hold then ends. A P1 that is never detected is therefore missing

@@ -726,11 +726,11 @@ P2 symbol 0 of the frame after a timed FEF is always windowed. The anchor
 must carry the FFT size and guard of the grid that it continues.
 
 The kept window can only fail after a FEF that is short against the guard.
-The anchor comes when the FEF P1 is resolved, at most G + 1,140 samples
+The anchor comes when the FEF P1 is resolved, at most G + 1,396 samples
 after its predicted end (interface specification, section 9.3), and E lies
 BANK_FEF_LEN samples after that end, so the test holds whenever
-``A + Dt < BANK_FEF_LEN - 888``. With A + Dt at most G - 1 and BANK_FEF_LEN
-at least 4,096, it can fail only for guards of 3,209 samples or more (16K
+``A + Dt < BANK_FEF_LEN - 1144``. With A + Dt at most G - 1 and BANK_FEF_LEN
+at least 4,096, it can fail only for guards of 2,953 samples or more (16K
 guard 1/4, 32K guards 1/8, 19/128 and 1/4). The frame after such a FEF is
 then windowed as after a trial until its first job.
 
