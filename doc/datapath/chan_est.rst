@@ -261,15 +261,24 @@ own descriptor), using the stored values c of s and v of p:
 
   norm = usat32((sum(max(a(t), 32)) + 8) >> 4)
 
+  total = usat32((sum over b of a(B(b)) + 8) >> 4)
+
 where t is the exact product term of one carrier, with the components of
 the two lines above, and ``a(t) = max(|t.re|, |t.im|) + (min(|t.re|,
 |t.im|) >> 1)``. The floor of 32 is the product of two stored values of
 about 6 LSB, the level at which the terms of pilot tracking reach their own
-floor. Pilot tracking judges from the norm whether the sum is
-coherent (Pilot Tracking, section 6.5). The sums are accumulated exactly and
-saturated once to the full 32-bit range, signed for re and im and unsigned
-for the norm. Shared pilots lie at least three carriers apart, so a word of
-the cell store holds at most one, and one set of products serves each word.
+floor. B(b) is the exact sum of the terms t of the carriers from 512 b to
+512 b + 511, the band of the continual pilot groups of pilot tracking, and a
+band without a shared pilot adds nothing. Pilot tracking judges from the
+total and the norm whether the sum is coherent (Pilot Tracking, section
+6.5). A sampling drift turns the terms across the band by about 0.83 t
+turns for a drift of t samples per symbol, so a sum over the whole band
+loses its magnitude under drift, while the carriers of one band turn
+against each other by at most 512 t / N turns. The sums are accumulated
+exactly and saturated once to the full 32-bit range, signed for re and im
+and unsigned for the norm and the total. Shared pilots lie at least three
+carriers apart, so a word of the cell store holds at most one, and one set of
+products serves each word.
 ``diff_valid_o`` pulses once with ``diff_o.seq`` = ``s.seq`` a few clocks
 after the last carrier of s is written, in symbol order and before the first
 carrier of the next symbol is written.
@@ -964,6 +973,11 @@ at the time of writing.
        a SISO Dy 2 and a SISO Dy 4 data symbol alone after markers, then a
        whole frame
      - 8,255 cells, 7 sums, pass
+   * - ``drift_32k``
+     - 32K, Dx 3, Dy 4, two frames of 2 P2, 2 data and a frame-closing
+       symbol under a sampling offset of 50 ppm at guard 1/4, with the first
+       data symbol of the second frame replaced by noise
+     - 205,504 cells, 7 sums, pass
 
 Further runs take ``dy4_1k`` and ``dy4_8k`` with the source and sink always
 ready, where every symbol after the first must take no more than 4.00 clocks
@@ -985,4 +999,9 @@ designed for the delay band of the guard, and the case writer also compares
 H of the moved SISO symbols with the channel. It fails unless the error power
 of the centred estimate is 25 dB below the channel power and 10 dB below that
 of the same symbols estimated without the ramp (measured -30.9, -34.1 and -26.1 dB against
-1.5, -1.2 and 0.1 dB).
+1.5, -1.2 and 0.1 dB). In ``drift_32k`` the case writer also judges every
+sum by the test of Pilot Tracking, section 6.5, and fails unless the sums of
+two signal symbols pass it and the sum with the noise symbol does not. The
+totals of the six signal sums read 0.998 to 0.999 of their norms and the
+sum with noise 0.146, against 0.15 to 0.18 and 0.02 for the magnitude of
+the sum over the whole band.

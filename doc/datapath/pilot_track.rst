@@ -240,8 +240,10 @@ magnitude ``m`` of a sum is the ``out_mag`` result of the same run, about
 A ``diff_i`` must hold ``sum X_n[k] conj(X_(n-1)[k])`` with the pilot signs
 removed, in two 32-bit signed components at any scale, and in ``norm`` the
 sum of the amplitudes ``a(t)`` (4.2) of its terms at the same scale, each at
-least the floor that corresponds to 4 at the scale of 4.2, 32 bits unsigned
-(Channel Estimator, section 4.4). The unit keeps the
+least the floor that corresponds to 4 at the scale of 4.2, 32 bits unsigned.
+In ``total`` it holds the sum of the amplitudes a() of its group sums (6.5)
+at the same scale, 32 bits unsigned (Channel Estimator, section 4.4). The
+unit keeps the
 latest ``diff_i`` that has arrived. A symbol of kind differential waits after
 its ``eos`` beat until the kept sum has its ``seq``, which may already be the
 case, and then uses it. A kept sum whose ``seq`` differs from the waiting
@@ -455,9 +457,10 @@ symbols around it. A faded symbol therefore makes both its own sum and the
 sum of the symbol after it incoherent.
 
 A sampling drift of t samples per symbol also turns carrier k by -k t / N
-turns (5.4), so it spreads the terms of a CP sum over about 0.83 t turns,
-some 1.7 turns at 32K guard 1/4 and 50 ppm. A CP sum is therefore judged
-over groups of carriers. Group g holds the terms (4.2) of the CPs whose
+turns (5.4), so it spreads the terms of a sum over about 0.83 t turns,
+some 1.7 turns at 32K guard 1/4 and 50 ppm. Every sum is therefore judged
+over groups of carriers, a differential sum by the total that the channel
+estimator forms in the same way (Channel Estimator, section 4.4). Group g holds the terms (4.2) of the CPs whose
 carrier index lies from 512 g to 512 g + 511, and its sum G(g) is formed as
 S is, exact in 32 bits. The group total T adds up the amplitudes of the
 group sums, 32 bits unsigned::
@@ -479,17 +482,11 @@ with ``m`` of 5.1.
    * - Kind CP
      - ``T >= Q - (Q >> 3)``
    * - Kind differential
-     - ``m(diff_i) >= diff_i.norm + (diff_i.norm >> 2)``
+     - ``diff_i.total >= diff_i.norm - (diff_i.norm >> 3)``
 
 The amplitude a() is a norm, so T never exceeds Q, and terms at one angle
-give T = Q exactly. The differential test reads the CORDIC magnitude against
-the norm at 1.25 / 1.6468, about 0.76. A sum of terms at one angle reads
-0.89 to 1 there, because a(t) lies between 1 and 1.118 times the magnitude
-of a term. A differential sum runs over the pilots of the whole band, so a
-drift of more than about 0.3 turn across the band (19 ppm at 16K guard 1/4)
-gates the P2, first data and frame-closing symbols. The CP symbols of the
-frame still steer both loops, and once the timing loop has pulled the
-offset in, the differential sums pass again.
+give T = Q exactly. The same holds for the total and the norm of a
+differential sum, except where the floor of the norm lifts small terms.
 
 On noise alone each group sum reads about one over the root of its CP count
 against its norm. The table below gives, for the CP lists of the tests

@@ -5,7 +5,7 @@
 CHAN_EST_DIR   := $(BUILD)/chan_est
 CHAN_EST_CASES := dy4_1k dy2_fc_1k dy16_marker_1k unseeded_1k dy2_2k dy4_4k_fc dy4_8k \
                   dy4_16k_ext dy2_32k_ext amplitude_1k miso_dx3_1k miso_dx6_1k miso_dx12_2k \
-                  miso_dy16_1k miso_siso_1k miso_dx6_p2_1k miso_dx12_p2_1k \
+                  miso_dy16_1k miso_siso_1k miso_dx6_p2_1k miso_dx12_p2_1k drift_32k \
                   commit_1k centre_1k centre_2k_dx6 centre_4k_dx12 lone_1k
 CHAN_EST_RTL   := rtl/common/zb_pkg.sv rtl/common/zb_fifo.sv rtl/common/zb_ram_sp.sv \
                   rtl/common/zb_ram_2p.sv rtl/common/zb_cordic_rot.sv \

@@ -84,6 +84,7 @@ CASES = {
     "unseeded_1k": lambda: ([marker(MARK_DROP)] + frame(0, 0, 9, False, 3, 1, 0, 1, first=7)
                             + frame(0, 0, 20, False, 4, 0, 1, 2, first=3)),
     "dy2_32k_ext": lambda: frame(5, 1, 4, False, 0, 0, 3, 0, ext=True),
+    "drift_32k": lambda: frame(5, 2, 2, True, 0, 0, 0, 1) + frame(5, 2, 2, True, 1, 0, 0, 1),
     "amplitude_1k": lambda: (frame(0, 4, 8, True, 0, 0, 0, 1)
                              + frame(0, 2, 6, False, 1, 1, 1, 0)),
     # MISO: an odd P2 count with Dy 2 puts the first data symbol's pilots on
@@ -134,6 +135,13 @@ CENTRE_CHANNEL = {
 }
 
 # pilot amplitudes at both ends of the reciprocal range and below its floor
+# Sampling drift at guard 1/4, in ppm, and the symbols replaced by noise. The
+# sums of signal pairs must pass the band test of pilot tracking and the sums
+# with a noise symbol must fail it.
+DRIFT_CHANNEL = {
+    "drift_32k": dict(ppm=50.0, guard=0.25, noise=[7]),
+}
+
 BANK_OVERRIDE = {
     "amplitude_1k": [dict(boost_sp=12345, boost_p2=45000), dict(boost_sp=3000, boost_p2=60000)],
 }
@@ -214,6 +222,7 @@ def build_case(case):
     res = sorted(set(int(c) for c in rng.integers(1, k_max - 1, k_max // 90)))
     taps = make_taps(rng, spacing, miso)
     centre = CENTRE_CHANNEL.get(case)
+    drift = DRIFT_CHANNEL.get(case)
     if centre is not None:
         size = next(e["size"] for e in entries if "mark" not in e)
         taps = [tables.fi_table(spacing[b], size, centre["guard"], -3.5 if miso[b] else -3)
@@ -249,6 +258,10 @@ def build_case(case):
             entry["channel"] = h
         h2 = 0.5j + 0.3 * np.exp(-2j * np.pi * k * (delay + 0.7) / k_total - 0.11j * index)
         rotation = np.exp(2j * np.pi * phases[entry["seq"]] / 65536)
+        if drift is not None:
+            n_fft = 1 << (10 + FFT_CODE[entry["size"]])
+            slip = drift["ppm"] * 1e-6 * n_fft * (1 + drift["guard"]) * index
+            rotation = rotation * np.exp(-2j * np.pi * (k - k_total // 2) * slip / n_fft)
         bank = banks[entry["bank"]]
         qpsk = ((1 - 2 * rng.integers(0, 2, k_total))
                 + 1j * (1 - 2 * rng.integers(0, 2, k_total))) / np.sqrt(2)
@@ -263,15 +276,40 @@ def build_case(case):
                               x * (1 - 2 * miso_bits(dict(entry, cls=cls), bank)))
             y = (x * h + second * h2) / 1.6
         y = y * rotation * scale
+        if drift is not None and index in drift["noise"]:
+            y = (rng.standard_normal(k_total) + 1j * rng.standard_normal(k_total)) * np.sqrt(
+                np.mean(np.abs(y) ** 2) / 2)
         entry["re"] = np.clip(np.round(y.real), -32768, 32767).astype(np.int64)
         entry["im"] = np.clip(np.round(y.imag), -32768, 32767).astype(np.int64)
         entries[index] = chan_est.write_symbol(entry, bank)
 
     sums = chan_est.diff_sums(entries, banks)
+    norms = chan_est.diff_norms(entries, banks)
+    sums = {seq: sums[seq] + norms[seq] for seq in sums}
+    if drift is not None:
+        check_drift(entries, sums, drift["noise"])
     cells = chan_est.ChanEst(banks).read(entries, phases)
     if centre is not None:
         check_centring(entries, banks, phases, cells, scale)
     return entries, banks, phases, sums, cells
+
+
+def check_drift(entries, sums, noise):
+    """Band test of every sum, and the same test over the whole band."""
+    symbols = [(index, entry) for index, entry in enumerate(entries) if "mark" not in entry]
+    failed = 0
+    for (before, _), (index, entry) in zip(symbols, symbols[1:]):
+        if entry["seq"] not in sums:
+            continue
+        re, im, norm, total = sums[entry["seq"]]
+        signal = before not in noise and index not in noise
+        passes = norm > 0 and total >= norm - (norm >> 3)
+        whole = chan_est.term_amplitude(re, im)
+        print(f"sum {entry['seq']}: band total {total / norm:.3f}, whole band {whole / norm:.3f} "
+              f"of the norm, {'signal' if signal else 'noise'}")
+        failed += passes != signal
+    if failed:
+        raise SystemExit(f"{failed} sums judged wrongly under the drift")
 
 
 def estimate_error(cells, entries, scale):
@@ -362,8 +400,8 @@ def write_case(outdir, entries, banks, phases, sums, cells):
             if "mark" not in entry:
                 f.write(f"{entry['seq']} {phases[entry['seq']]}\n")
     with open(os.path.join(outdir, "diff.txt"), "w") as f:
-        for seq, (re, im) in sums.items():
-            f.write(f"{seq} {re} {im}\n")
+        for seq, (re, im, norm, total) in sums.items():
+            f.write(f"{seq} {re} {im} {norm} {total}\n")
     with open(os.path.join(outdir, "cells.txt"), "w") as f:
         for cell in cells:
             if "mark" in cell:

@@ -116,6 +116,8 @@ module zb_chan_est_tb;
     int seq;
     longint re;
     longint im;
+    longint norm;
+    longint total;
   } diff_exp_t;
 
   zb_fd_beat_t beats[$];
@@ -140,7 +142,7 @@ module zb_chan_est_tb;
     int count;
     int mark, sos, eos, car, re, im, slot, sym_idx, frame_idx, size, ext, dx, dy, last;
     int bank, seq, miso, bank_valid, move, h_re, h_im, phase, boost_sp, boost_p2, ti_weight;
-    longint diff_re, diff_im;
+    longint diff_re, diff_im, diff_norm, diff_total;
     zb_fd_beat_t beat;
     cell_exp_t   cell_exp;
 
@@ -218,9 +220,9 @@ module zb_chan_est_tb;
 
     handle = open_case("diff.txt");
     while ($fscanf(
-        handle, "%d %d %d\n", seq, diff_re, diff_im
-    ) == 3) begin
-      diffs_exp.push_back('{seq: seq, re: diff_re, im: diff_im});
+        handle, "%d %d %d %d %d\n", seq, diff_re, diff_im, diff_norm, diff_total
+    ) == 5) begin
+      diffs_exp.push_back('{seq: seq, re: diff_re, im: diff_im, norm: diff_norm, total: diff_total});
       diff_expected[seq] = 1'b1;
     end
     $fclose(handle);
@@ -385,9 +387,11 @@ module zb_chan_est_tb;
         errors++;
       end else begin
         if ((int'(diff.seq) != diffs_exp[0].seq) || (longint'(diff.re) != diffs_exp[0].re) ||
-            (longint'(diff.im) != diffs_exp[0].im)) begin
-          $display("ERROR sum seq %0d re %0d im %0d, expected seq %0d re %0d im %0d", diff.seq,
-                   diff.re, diff.im, diffs_exp[0].seq, diffs_exp[0].re, diffs_exp[0].im);
+            (longint'(diff.im) != diffs_exp[0].im) || (longint'(diff.norm) != diffs_exp[0].norm) ||
+            (longint'(diff.total) != diffs_exp[0].total)) begin
+          $display("ERROR sum seq %0d re %0d im %0d norm %0d total %0d, expected seq %0d re %0d im %0d norm %0d total %0d",
+                   diff.seq, diff.re, diff.im, diff.norm, diff.total, diffs_exp[0].seq,
+                   diffs_exp[0].re, diffs_exp[0].im, diffs_exp[0].norm, diffs_exp[0].total);
           errors++;
         end
         void'(diffs_exp.pop_front());

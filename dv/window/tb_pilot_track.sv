@@ -500,16 +500,6 @@ module tb_pilot_track;
     end
   endtask
 
-  // Coherence of a sum (section 6.5), with the CORDIC magnitude taken as
-  // its gain times the true magnitude. A stimulus within 1 percent of the
-  // bar fails, because the reference cannot decide it.
-  function automatic real cordic_gain();
-    real gain;
-    gain = 1.0;
-    for (int i = 0; i < 14; i++) gain = gain * $sqrt(1.0 + 1.0 / real'(longint'(1) << (2 * i)));
-    return gain;
-  endfunction
-
   // unit normal sample, Box-Muller on the seeded generator
   function automatic real gauss();
     real u1, u2;
@@ -538,20 +528,7 @@ module tb_pilot_track;
     return (a < 4) ? 4 : a;
   endfunction
 
-  function automatic real magnitude(input longint re, input longint im);
-    return $sqrt(real'(re) * real'(re) + real'(im) * real'(im));
-  endfunction
-
-  task automatic coherence_rule(input real mag, input longint norm, input string where);
-    real bar;
-    bar = real'(norm + (norm >>> 2));
-    if (mag * cordic_gain() > 0.99 * bar && mag * cordic_gain() < 1.01 * bar) begin
-      fail($sformatf("%s: sum within 1 percent of the coherence bar", where));
-    end
-    ref_coherent = mag * cordic_gain() >= bar;
-  endtask
-
-  // Group rule of a CP sum (section 6.5), exact in integers
+  // Band rule of a CP or differential sum (section 6.5), exact in integers
   localparam int GroupLog2 = 9;
 
   task automatic group_add(inout longint group_re[longint], inout longint group_im[longint],
@@ -630,7 +607,8 @@ module tb_pilot_track;
   // sum of a symbol without continual pilots, pilot signs removed
   // Its norm is formed as the channel estimator does, at the scale of the sum.
   task automatic send_loop_diff(input int sign_product, input string where);
-    longint sum_re, sum_im, norm;
+    longint sum_re, sum_im, norm, total;
+    longint group_re[longint], group_im[longint];
     sum_re = 0;
     sum_im = 0;
     norm   = 0;
@@ -644,15 +622,19 @@ module tb_pilot_track;
         sum_re += t_re;
         sum_im += t_im;
         norm += term_norm(t_re, t_im);
+        group_add(group_re, group_im, k, t_re, t_im);
       end
     end
-    coherence_rule(magnitude(sum_re, sum_im), norm, where);
+    total = 0;
+    foreach (group_re[g]) total += amplitude(group_re[g], group_im[g]);
+    ref_coherent = group_rule(group_re, group_im, norm);
     @(negedge clk);
     diff_valid <= 1'b1;
     diff.seq <= SeqW'(loop_seq);
     diff.re <= 32'(sum_re * sign_product);
     diff.im <= 32'(sum_im * sign_product);
     diff.norm <= 32'(norm);
+    diff.total <= 32'(total);
     @(negedge clk);
     diff_valid <= 1'b0;
   endtask

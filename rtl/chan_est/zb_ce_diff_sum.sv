@@ -41,6 +41,8 @@ module zb_ce_diff_sum
   localparam int ProdW = 2 * CsW;
   localparam int AccW = 40;
   localparam int DiffShift = 4;
+  localparam int BandW = WordW - 8;
+  localparam int BandSumW = ProdW + 9;
 
   // ===========================================================================
   // Previous symbol
@@ -286,6 +288,12 @@ module zb_ce_diff_sum
   logic amp_valid_q;
   logic [ProdW+1:0] amp_q;
   logic [AccW-1:0] acc_norm_q;
+  logic [BandW-1:0] cur_band_q;
+  logic [BandW-1:0] read_band_q;
+  logic [BandW-1:0] term_band_q;
+  logic [BandW-1:0] sum_band_q;
+  logic sum_used_q;
+  logic drained;
   logic sym_done_q;
   logic emit;
   logic issue;
@@ -435,7 +443,7 @@ module zb_ce_diff_sum
   assign pair_hold = pair_first_q || (rd_pend_q && pair_second_q);
   assign diff_busy = rd_pend_q || pair_gap_q || diff_rvalid_i || read_valid_q || prod_valid_q ||
       amp_valid_q || sym_done_q;
-  assign emit = sym_done_q && !rd_pend_q && !pair_gap_q && !diff_rvalid_i && !read_valid_q &&
+  assign drained = sym_done_q && !rd_pend_q && !pair_gap_q && !diff_rvalid_i && !read_valid_q &&
       !prod_valid_q && !amp_valid_q;
 
   // The macro clock-to-output leaves no room for the products, so the read
@@ -452,6 +460,7 @@ module zb_ce_diff_sum
       read_first_q    <= 1'b0;
       read_second_q   <= 1'b0;
       read_high_q_sel <= 1'b0;
+      read_band_q     <= '0;
       neighbour_q     <= '0;
     end else begin
       read_valid_q <= diff_rvalid_i;
@@ -464,6 +473,7 @@ module zb_ce_diff_sum
         read_first_q    <= pair_first_q;
         read_second_q   <= pair_second_q;
         read_high_q_sel <= pair_high_q;
+        read_band_q     <= cur_band_q;
       end
       if (read_valid_q && read_first_q) begin
         neighbour_q <= prev_neighbour;
@@ -484,6 +494,10 @@ module zb_ce_diff_sum
       pair_gap_q      <= 1'b0;
       pair_word_q     <= '0;
       pair_high_q     <= 1'b0;
+      cur_band_q      <= '0;
+      term_band_q     <= '0;
+      sum_band_q      <= '0;
+      sum_used_q      <= 1'b0;
       prod_valid_q    <= 1'b0;
       prod_re_q       <= '0;
       prod_im_q       <= '0;
@@ -507,6 +521,7 @@ module zb_ce_diff_sum
         use_high_q    <= defer_high_q;
         pair_first_q  <= 1'b0;
         pair_second_q <= 1'b0;
+        cur_band_q    <= defer_word_q[WordW-1:8];
       end else if (issue) begin
         rd_pend_q     <= 1'b1;
         rd_word_q     <= word_mean ? below_word : wr_word_i;
@@ -518,6 +533,7 @@ module zb_ce_diff_sum
         pair_second_q <= 1'b0;
         pair_word_q   <= above_word;
         pair_high_q   <= !mean_high;
+        cur_band_q    <= wr_word_i[WordW-1:8];
       end else if (pair_gap_q) begin
         rd_pend_q     <= 1'b1;
         rd_word_q     <= pair_word_q;
@@ -534,12 +550,15 @@ module zb_ce_diff_sum
         prod_used_q    <= read_used;
         prod_term_re_q <= term_re;
         prod_term_im_q <= term_im;
+        term_band_q    <= read_band_q;
       end
       amp_valid_q <= prod_valid_q;
       if (prod_valid_q) begin
         prod_re_q <= prod_term_re_q;
         prod_im_q <= prod_term_im_q;
         amp_q <= (ProdW + 2)'(carrier_norm(prod_used_q, prod_term_re_q, prod_term_im_q));
+        sum_band_q <= term_band_q;
+        sum_used_q <= prod_used_q;
       end
 
       if (sym_begin_i) begin
@@ -556,6 +575,82 @@ module zb_ce_diff_sum
         sym_done_q <= 1'b1;
       end else if (emit) begin
         sym_done_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Band sums
+  // ===========================================================================
+  // A sampling drift turns the terms across the band, so the sum is also
+  // formed in bands of 512 carriers, whose amplitudes add up to the total
+  // that pilot tracking judges against the norm.
+  logic band_open_q;
+  logic [BandW-1:0] band_index_q;
+  logic signed [BandSumW-1:0] band_re_q;
+  logic signed [BandSumW-1:0] band_im_q;
+  logic close_valid_q;
+  logic signed [BandSumW-1:0] close_re_q;
+  logic signed [BandSumW-1:0] close_im_q;
+  logic [AccW-1:0] acc_total_q;
+  logic band_term;
+  logic band_next;
+  logic final_close;
+
+  assign band_term = amp_valid_q && sum_used_q;
+  assign band_next = band_term && band_open_q && (sum_band_q != band_index_q);
+  assign final_close = drained && band_open_q;
+  assign emit = drained && !band_open_q && !close_valid_q;
+
+  function automatic logic [BandSumW:0] band_amplitude(input logic signed [BandSumW-1:0] re,
+                                                      input logic signed [BandSumW-1:0] im);
+    logic [BandSumW-1:0] mag_re;
+    logic [BandSumW-1:0] mag_im;
+    mag_re = re[BandSumW-1] ? -re : re;
+    mag_im = im[BandSumW-1] ? -im : im;
+    if (mag_re >= mag_im) begin
+      return (BandSumW + 1)'(mag_re) + (BandSumW + 1)'(mag_im >> 1);
+    end
+    return (BandSumW + 1)'(mag_im) + (BandSumW + 1)'(mag_re >> 1);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      band_open_q   <= 1'b0;
+      band_index_q  <= '0;
+      band_re_q     <= '0;
+      band_im_q     <= '0;
+      close_valid_q <= 1'b0;
+      close_re_q    <= '0;
+      close_im_q    <= '0;
+      acc_total_q   <= '0;
+    end else begin
+      close_valid_q <= band_next || final_close;
+      if (band_next || final_close) begin
+        close_re_q <= band_re_q;
+        close_im_q <= band_im_q;
+      end
+
+      if (sym_begin_i) begin
+        band_open_q <= 1'b0;
+      end else if (band_term) begin
+        band_open_q  <= 1'b1;
+        band_index_q <= sum_band_q;
+        if (band_open_q && !band_next) begin
+          band_re_q <= band_re_q + BandSumW'(prod_re_q);
+          band_im_q <= band_im_q + BandSumW'(prod_im_q);
+        end else begin
+          band_re_q <= BandSumW'(prod_re_q);
+          band_im_q <= BandSumW'(prod_im_q);
+        end
+      end else if (final_close) begin
+        band_open_q <= 1'b0;
+      end
+
+      if (sym_begin_i) begin
+        acc_total_q <= '0;
+      end else if (close_valid_q) begin
+        acc_total_q <= acc_total_q + AccW'(band_amplitude(close_re_q, close_im_q));
       end
     end
   end
@@ -601,6 +696,7 @@ module zb_ce_diff_sum
         diff_o.re   <= scale_sum(acc_re_q);
         diff_o.im   <= scale_sum(acc_im_q);
         diff_o.norm <= scale_norm(acc_norm_q);
+        diff_o.total <= scale_norm(acc_total_q);
         diff_o.seq  <= sym_seq_q;
       end
     end
@@ -619,5 +715,7 @@ module zb_ce_diff_sum
   `ZB_ASSERT_NEVER(wr_word_one_pilot, read_valid_q && read_use_low_q && read_use_high_q)
   `ZB_ASSERT(wr_fire_odd, carrier_go_i && defer_pending_q && (head_i.car_class == CAR_P2) |-> fire)
   `ZB_ASSERT_KNOWN(wr_diff_valid_known, diff_valid_o)
+  `ZB_ASSERT(wr_band_order, band_term && band_open_q |-> sum_band_q >= band_index_q)
+  `ZB_ASSERT_NEVER(wr_band_at_begin, sym_begin_i && (band_open_q || close_valid_q))
 
 endmodule

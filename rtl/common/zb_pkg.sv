@@ -250,7 +250,8 @@ package zb_pkg;
   typedef struct packed {
     logic signed [PowW-1:0] re;
     logic signed [PowW-1:0] im;
-    logic [PowW-1:0]        norm;  // sum of the term amplitudes
+    logic [PowW-1:0]        norm;   // sum of the term amplitudes
+    logic [PowW-1:0]        total;  // sum of the band sum amplitudes
     logic [SeqW-1:0]        seq;
   } zb_diff_t;
 

@@ -186,8 +186,8 @@ module zb_cpe_phase
     end
   end
 
-  // The group total of a CP sum is read against 0.875 times its norm, and the
-  // CORDIC magnitude of a differential sum against 1.25 times its norm.
+  // The group total of a CP or differential sum is read against 0.875 times
+  // its norm, and the CORDIC magnitude of any other sum against 1.25 times.
   assign norm = diff_go ? diff_q.norm : rec_norm_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,8 +207,8 @@ module zb_cpe_phase
       side_size_q <= diff_go ? wait_size_q : rec_size_i;
       side_adjacent_q <= diff_go ? wait_adjacent_q : rec_adjacent_i;
       side_slope_q <= slope_start;
-      side_group_q <= !diff_go && (rec_kind_i == KIND_CP);
-      if (!diff_go && (rec_kind_i == KIND_CP)) begin
+      side_group_q <= diff_go || (rec_kind_i == KIND_CP);
+      if (diff_go || (rec_kind_i == KIND_CP)) begin
         side_bar_q <= (SumW + 2)'(norm) - (SumW + 2)'(norm >> 3);
       end else begin
         side_bar_q <= (SumW + 2)'(norm) + (SumW + 2)'(norm >> 2);
@@ -223,7 +223,9 @@ module zb_cpe_phase
       side_coh_q <= '0;
     end else begin
       coh_take_q <= rec_valid_i && (rec_kind_i == KIND_CP);
-      if (coh_take_q) begin
+      if (go && diff_go) begin
+        side_coh_q <= diff_q.total;
+      end else if (coh_take_q) begin
         side_coh_q <= rec_coh_i;
       end
     end

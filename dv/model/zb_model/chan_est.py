@@ -112,8 +112,9 @@ def recombine(entry, carriers_k):
     return q_re, q_im
 
 
-def diff_sum(current, previous, banks=None):
-    """Differential sum of 4.4, with the MISO pilot rule of 10.4."""
+def diff_terms(current, previous, banks=None):
+    """Carriers and exact product terms of the sum of 4.4, with the MISO pilot
+    rule of 10.4."""
     both = estimation_pilot(current["cls"]) & estimation_pilot(previous["cls"])
     c_re = current["q_re"].astype(object)
     c_im = current["q_im"].astype(object)
@@ -133,9 +134,64 @@ def diff_sum(current, previous, banks=None):
     c_im = c_im[both]
     v_re = v_re[both]
     v_im = v_im[both]
-    re = sat32((int(np.sum(c_re * v_re + c_im * v_im)) + 8) >> 4)
-    im = sat32((int(np.sum(c_im * v_re - c_re * v_im)) + 8) >> 4)
+    return np.flatnonzero(both), c_re * v_re + c_im * v_im, c_im * v_re - c_re * v_im
+
+
+def diff_sum(current, previous, banks=None):
+    """Differential sum of 4.4."""
+    _, t_re, t_im = diff_terms(current, previous, banks)
+    re = sat32((int(np.sum(t_re)) + 8) >> 4)
+    im = sat32((int(np.sum(t_im)) + 8) >> 4)
     return re, im
+
+
+# smallest amplitude a shared carrier adds to the norm
+NORM_FLOOR = 32
+
+
+def term_amplitude(re, im):
+    re = abs(int(re))
+    im = abs(int(im))
+    return max(re, im) + (min(re, im) >> 1)
+
+
+def diff_norm(current, previous, banks=None):
+    """Norm and band total of the sum of 4.4."""
+    cars, t_re, t_im = diff_terms(current, previous, banks)
+    norm = sum(max(term_amplitude(re, im), NORM_FLOOR) for re, im in zip(t_re, t_im))
+    bands = {}
+    for car, re, im in zip(cars, t_re, t_im):
+        band = bands.setdefault(int(car) >> 9, [0, 0])
+        band[0] += int(re)
+        band[1] += int(im)
+    total = sum(term_amplitude(re, im) for re, im in bands.values())
+    return min((norm + 8) >> 4, 0xFFFFFFFF), min((total + 8) >> 4, 0xFFFFFFFF)
+
+
+def usable_pair(current, previous, distance):
+    return (distance < 4 and previous["size"] == current["size"]
+            and previous["ext"] == current["ext"])
+
+
+def diff_norms(entries, banks=None):
+    """Norm and band total per seq, for the sums of diff_sums."""
+    norms = {}
+    previous = None
+    previous_index = None
+    for index, entry in enumerate(entries):
+        if "mark" in entry:
+            continue
+        chained = previous is not None and previous["seq"] == (entry["seq"] - 1) % 256
+        cp_pair = (chained and entry["slot"] == "DATA" and previous["slot"] == "DATA"
+                   and previous["bank"] == entry["bank"])
+        if chained and not cp_pair:
+            if usable_pair(entry, previous, index - previous_index):
+                norms[entry["seq"]] = diff_norm(entry, previous, banks)
+            else:
+                norms[entry["seq"]] = (0, 0)
+        previous = entry
+        previous_index = index
+    return norms
 
 
 def diff_sums(entries, banks=None):
@@ -150,8 +206,7 @@ def diff_sums(entries, banks=None):
         cp_pair = (chained and entry["slot"] == "DATA" and previous["slot"] == "DATA"
                    and previous["bank"] == entry["bank"])
         if chained and not cp_pair:
-            if (index - previous_index < 4 and previous["size"] == entry["size"]
-                    and previous["ext"] == entry["ext"]):
+            if usable_pair(entry, previous, index - previous_index):
                 sums[entry["seq"]] = diff_sum(entry, previous, banks)
             else:
                 sums[entry["seq"]] = (0, 0)

@@ -254,11 +254,7 @@ def mer_db(received, reference):
 # measured one, which is where the design's FFT and tracking latency put them
 # at every FFT size.
 LOOP_DELAY = 2
-# gain of the vectoring CORDIC (14 iterations), whose magnitude the gate reads
-CORDIC_GAIN = float(np.prod(np.sqrt(1 + 2.0 ** (-2 * np.arange(14)))))
-# a sum is coherent at a magnitude of 1.25 / CORDIC_GAIN of its norm or more
-COHERENT_RATIO = 1.25 / CORDIC_GAIN
-# a CP sum is coherent where the amplitudes of its group sums reach 0.875 of
+# a sum is coherent where the amplitudes of its group sums reach 0.875 of
 # its norm, the groups holding the carriers of one band of 512
 GROUP_RATIO = 0.875
 GROUP_LOG2 = 9
@@ -273,16 +269,9 @@ def amplitude(terms):
     return high + 0.5 * low
 
 
-def coherent(parts, terms, floors):
-    """The magnitudes of the parts of a sum reach COHERENT_RATIO of the norm
-    of its terms, each counted at its floor or more."""
-    norm = float(np.sum(np.maximum(amplitude(terms), floors)))
-    return norm > 0 and sum(abs(part) for part in parts) >= COHERENT_RATIO * norm
-
-
 def coherent_groups(carriers, terms, floors):
-    """The amplitudes of the group sums of a CP sum reach GROUP_RATIO of
-    the norm of its terms."""
+    """The amplitudes of the group sums of a sum reach GROUP_RATIO of the
+    norm of its terms, each counted at its floor or more."""
     norm = float(np.sum(np.maximum(amplitude(terms), floors)))
     groups = np.asarray(carriers) >> GROUP_LOG2
     sums = np.zeros(int(groups.max()) + 1 if len(groups) else 0, complex)
@@ -298,7 +287,7 @@ class TrackedFrontEnd:
     R = clamp(R - e ratio / 4N, +-ratio / 2048), with delta and e in turns.
     A symbol updates the loops only when it is the next symbol of the same
     frame as the previous one and its own sum is coherent (section 6.5),
-    while the common phase chains across frames. A CP sum is judged by the
+    while the common phase chains across frames. Every sum is judged by the
     sums of its bands of 512 carriers. The model has no integer carrier
     check, so it keeps no checkpoint.
 
@@ -372,7 +361,7 @@ class TrackedFrontEnd:
             else:
                 used = (values[:size] != 0) & (p_values[:size] != 0)
                 total = np.sum(terms[used])
-                judged = coherent((total,), terms[used], floors[used])
+                judged = coherent_groups(np.flatnonzero(used), terms[used], floors[used])
             if total != 0:
                 delta = np.angle(total) / (2 * np.pi)
                 self.cpe += delta
