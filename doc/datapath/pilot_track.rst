@@ -859,11 +859,9 @@ and sampling offsets advance over the missing slots. A symbol that is not
 adjacent must report no error, and the word and ratio at the next tick must
 equal those at its own tick. Each adjacent symbol must report its phase step
 and, for kind CP, its slope within the 5.4 tolerance. The reference judges
-every CP sum it builds by the group test of section 6.5 in integers, as the
-unit forms it. It judges a differential sum in real numbers, with the
-CORDIC magnitude taken as its gain times the magnitude, and a differential
-sum within 1 percent of the bar fails the test. It sends the norm of each
-differential sum, keeps the two checkpoints of section 6.5 and restores them from the
+every sum it builds by the group test of section 6.5 in integers, as the
+unit forms it, and sends the norm and the total of each differential sum.
+It keeps the two checkpoints of section 6.5 and restores them from the
 symbols that the test moves by whole carriers. The results of
 ``make test-window`` are given in the table below.
 
