@@ -603,7 +603,7 @@ module zb_ce_diff_sum
   assign emit = drained && !band_open_q && !close_valid_q;
 
   function automatic logic [BandSumW:0] band_amplitude(input logic signed [BandSumW-1:0] re,
-                                                      input logic signed [BandSumW-1:0] im);
+                                                       input logic signed [BandSumW-1:0] im);
     logic [BandSumW-1:0] mag_re;
     logic [BandSumW-1:0] mag_im;
     mag_re = re[BandSumW-1] ? -re : re;
