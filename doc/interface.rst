@@ -762,8 +762,9 @@ it. With G the guard length, the window starts at slot start + G -
 min(WIN_ADVANCE, G/2, 128), rounded down. A grid from a guard search does not
 use WIN_ADVANCE: its windows are placed in the middle of the ISI-free zone
 measured from the cyclic prefixes of the placement symbols after the guard
-decision, within a quarter of the zone width under one path or a 0 dB echo
-at carrier offsets up to 0.4 carrier and sampling offsets up to 50 ppm
+decision, within a quarter of the zone width under one path, a 0 dB echo or
+an echo 10 dB down at carrier offsets up to 0.4 carrier and under one path
+or a 0 dB echo at sampling offsets up to 50 ppm
 (window control datapath section 5.3 gives the limits). No window is sent
 before that placement, so the first delivered symbol of an acquisition lies
 K or K + 1 symbols after first_sym, where K is the number of placement

@@ -507,12 +507,16 @@ rise to a share of the loud bins that grows with N. Under 50 ppm it is
 a few percent at 4K, a fifth at 8K, 0.6 at 16K and close to 1 at 32K. Each bin
 sums few terms, so the zone bins then scatter about that floor by up to
 half of it. The run level L below therefore holds twice the lowest bin.
+Its share of the range is kept small, a sixty-fourth, because a bin where
+only a weak echo fails to repeat its prefix lies a little above the zone. An
+echo 10 dB down raises such a bin to about a twentieth of the loud bins, and
+its few terms can bring it down to a third of that.
 
 After the last placement term is added to its bin:
 
 1. ``Dlo`` and ``Dhi`` are the smallest and the largest ``D(i)``, imin is
    the smallest i with ``D(i) = Dlo``, and
-   ``L = 2 Dlo + ((Dhi - Dlo) >> 4)`` (41 bits).
+   ``L = 2 Dlo + ((Dhi - Dlo) >> 6)`` (41 bits).
 2. The run is the longest span of consecutive bins that holds imin and in
    which every ``D(i)`` is below L. With ``H = Dlo + ((Dhi - Dlo) >> 1)``,
    each bin of the run and the one bin on each side of it (where it exists)
@@ -561,12 +565,17 @@ on the cases of the table, in both builds.
      - 2K guard 1/4 with the echo at 461 samples and carrier offsets of
        -0.27 and 0.37 carrier, 8K guard 1/4 with the echo at 1,843 samples
        at +50 ppm
+   * - Echo 10 dB down anywhere inside the guard
+     - 2K guard 1/4 with the echo at 461 samples, without a carrier offset
+       and at 0.37 carrier
 
-A path weaker than about a sixteenth of the strongest, noise at low SNR,
-or a path less than twice the drift floor above it under a sampling offset
+A path weaker than about a sixtieth of the strongest, noise at low SNR, or
+a path less than twice the drift floor above it under a sampling offset
 still leaves bins beside the zone below L, and moves the centre towards
 them. A 10 dB echo at 461 samples at 2K guard 1/4 puts the window start
-about 20 samples from the middle of the 51-sample zone.
+about 7 samples from the middle of the 51-sample zone. At 16K and 32K under
+50 ppm the drift floor reaches the loud bins, every bin can fall below L,
+and the weights alone then place the window.
 
 The end of the zone, y samples after ``B - G``, is the start of the useful
 part of the earliest path, and Az is the advance of a window that starts

@@ -172,10 +172,10 @@ def placement(samples, end, log2n, mode, depth, guard):
             bins[pos * count // (2 * g_len)] += max(0, scale * energy - 2 * corr) >> 8
     low, high = min(bins), max(bins)
     lowest = bins.index(low)
-    # bins below twice the lowest plus a sixteenth of the range that run on
+    # bins below twice the lowest plus a sixty-fourth of the range that run on
     # from the lowest one, then weights below half the range over that run
     # and one bin on each side
-    below = [v < 2 * low + ((high - low) >> 4) for v in bins]
+    below = [v < 2 * low + ((high - low) >> 6) for v in bins]
     inside = [all(below[min(i, lowest):max(i, lowest) + 1]) for i in range(count)]
     near = [inside[i] or (i > 0 and inside[i - 1]) or (i + 1 < count and inside[i + 1])
             for i in range(count)]
@@ -293,15 +293,18 @@ def write_guard_cases(outdir, rng, depth, small):
 # Placement against the ISI-free zone
 # =============================================================================
 # (mode, log2 N, guard, paths as (delay from the P1 end, gain), ppm, carrier
-# offset in carriers, seed). Sampling offsets of 50 ppm, and 0 dB echoes close
-# to the guard length with a carrier offset or a sampling offset.
+# offset in carriers, seed). Sampling offsets of 50 ppm, 0 dB echoes close to
+# the guard length with a carrier offset or a sampling offset, and an echo 10 dB
+# down close to the guard length.
 ZONE_CASES = ((1, 13, 6, ((0.0, 1.0),), 50, 0.05, 2),
               (1, 13, 6, ((0.0, 1.0),), -50, 0.05, 5),
               (4, 14, 6, ((0.0, 1.0),), 50, 0.05, 1),
               (2, 12, 1, ((0.0, 1.0),), 50, 0.3, 9),
               (0, 11, 6, ((-43.0, 1.0), (418.0, 1j)), 0, -0.27, 103),
               (0, 11, 6, ((-198.0, 1.0), (263.0, -0.6 + 0.8j)), 0, 0.37, 107),
-              (1, 13, 6, ((0.0, 1.0), (1843.0, 1j)), 50, 0.05, 300))
+              (1, 13, 6, ((0.0, 1.0), (1843.0, 1j)), 50, 0.05, 300),
+              (0, 11, 6, ((0.0, 1.0), (461.0, 0.316 * np.exp(2.618j))), 0, 0.37, 4501),
+              (0, 11, 6, ((0.0, 1.0), (461.0, 0.316 * np.exp(4.712j))), 0, 0.0, 4621))
 
 
 def zone_samples(log2n, mode, guard, paths, seed, ppm, offset, snr_db=35.0, lead=3000,

@@ -55,7 +55,7 @@ module zb_guard_place
   // The bins hold the prefix mismatch of the placement windows. Bins in the
   // span where every path repeats its own prefix hold noise and the drift of
   // a sampling offset alone, the others hold the power of at least one path.
-  // The run of bins below twice the lowest bin plus a sixteenth of the range,
+  // The run of bins below twice the lowest bin plus a sixty-fourth of the range,
   // around the lowest bin, marks the span. The doubled floor keeps a span
   // lifted by the drift in one piece, whose bins scatter with their few
   // terms, and the run keeps a single low bin of a path region, which a few
@@ -177,7 +177,7 @@ module zb_guard_place
           end
         end
         PLACE_LEVEL: begin
-          run_level_q    <= ((BinW + 1)'(low_q) << 1) + (BinW + 1)'((high_q - low_q) >> 4);
+          run_level_q    <= ((BinW + 1)'(low_q) << 1) + (BinW + 1)'((high_q - low_q) >> 6);
           weight_level_q <= low_q + ((high_q - low_q) >> 1);
           run_lo_q       <= low_bin_q;
           run_hi_q       <= low_bin_q;

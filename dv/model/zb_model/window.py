@@ -238,7 +238,7 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096):
         np.add.at(bins, (pos << log_bins) // length, np.where(weigh < 0, 0, weigh >> PHASE_BITS))
     low = int(bins.min())
     high = int(bins.max())
-    run_level = 2 * low + ((high - low) >> 4)
+    run_level = 2 * low + ((high - low) >> 6)
     weight_level = low + ((high - low) >> 1)
     # the run below run_level around the first lowest bin, one bin each side
     top = bottom = int(np.argmin(bins))
