@@ -573,7 +573,9 @@ A path weaker than about a sixtieth of the strongest, noise at low SNR, or
 a path less than twice the drift floor above it under a sampling offset
 still leaves bins beside the zone below L, and moves the centre towards
 them. A 10 dB echo at 461 samples at 2K guard 1/4 puts the window start
-about 7 samples from the middle of the 51-sample zone. At 16K and 32K under
+about 7 samples from the middle of the 51-sample zone, and an echo 7 dB
+down at the same delay at 10 dB SNR about 20 samples from it, still inside
+the zone. At 16K and 32K under
 50 ppm the drift floor reaches the loud bins, every bin can fall below L,
 and the weights alone then place the window.
 
