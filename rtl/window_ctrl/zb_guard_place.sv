@@ -178,7 +178,7 @@ module zb_guard_place
         end
         PLACE_LEVEL: begin
           run_level_q    <= ((BinW + 1)'(low_q) << 1) + (BinW + 1)'((high_q - low_q) >> 6);
-          weight_level_q <= low_q + ((high_q - low_q) >> 1);
+          weight_level_q <= BinW'(((BinW + 1)'(low_q) + (BinW + 1)'(high_q)) >> 1);
           run_lo_q       <= low_bin_q;
           run_hi_q       <= low_bin_q;
           edge_q         <= high_q;
