@@ -1275,6 +1275,8 @@ section 6), so loading the 285 values of a 1K P2 takes about 3,400 clocks.
      - 1,325
    * - First bin pass
      - 1,027
+   * - Hit threshold ``cfg_i.dp_threshold * Pmax``, one bit a clock
+     - 17
    * - Second bin pass, sums of the hits
      - 1,027
    * - Third bin pass, choice of the reading
@@ -1284,7 +1286,7 @@ section 6), so loading the 285 values of a 1K P2 takes about 3,400 clocks.
    * - Arc, conversion of xf, xl, their sum and xp, and placement
      - 11
 
-A job therefore ends at most about 4,950 clocks after its last value, and a
+A job therefore ends at most about 4,970 clocks after its last value, and a
 MISO job about 6,000 clocks, 1,200 samples at 5 clocks per sample. At 1K
 guard 1/128, the shortest symbol, the 285 values of a P2 grid and a MISO
 job take about 1,900 samples of the 2,064 of two symbols. Where two
@@ -1558,6 +1560,7 @@ CORDIC of section 4.5 (Width 46, Iter 12) on ``M(j)``. The peak
 - ``guard_metric``, the normalized correlation ``2 |M| / F`` at the peak in
   Q0.16, computed as below with ``m = m(j*)`` and
   ``d = (F(j*) * 843) >> 10``. The factor 843/1024 is half the CORDIC gain.
+  d is formed exactly in 10 clocks, one bit of 843 a clock.
 
 .. list-table::
    :header-rows: 1
@@ -1578,7 +1581,7 @@ Under a 0 dB echo of delay T the moving sum is nearly flat over T, so
 value for the host and for loss detection. It never moves the window, which
 is placed from the delay profile.
 
-The fields change together in one clock, at most 200 clocks after the term
+The fields change together in one clock, at most 270 clocks after the term
 at offset ``2G - s`` is formed, and hold their values until the next
 published window.
 
@@ -1619,7 +1622,9 @@ moving sum:
 
 - ``mw = 2 |sum M(c)| / sum F(c)`` in Q0.16, formed as ``guard_metric`` is,
   with the CORDIC on the sum and the same restoring divider,
-- the window is weak when ``mw**2 * w * n < (cfg_i.loss_threshold**2) << 8``.
+- the window is weak when ``mw**2 * w * n < (cfg_i.loss_threshold**2) << 8``,
+  with the three products formed exactly by one shift-and-add adder, a bit
+  a clock, in the 46 clocks after the divider.
 
 The test reads ``cfg_i.loss_threshold`` as Q4.12. ``mw * sqrt(w n)`` is the
 correlation in standard deviations of noise alone. The score of one window

@@ -49,6 +49,7 @@ module zb_delay_profile
   localparam int MomentW = SumW + PosW;
   localparam int CostW = MomentW + 1;
   localparam int LimitW = PowerW + MetricW;
+  localparam int LimitStepW = $clog2(MetricW + 1);
   localparam int ArcW = PosW + 2;
   localparam int CapW = 20;
   localparam logic [5:0] CapGuard = 6'd51;
@@ -211,66 +212,68 @@ module zb_delay_profile
   // ===========================================================================
   // Bin passes
   // ===========================================================================
-  logic        [ CountW-1:0] rd_cnt_q;
-  logic        [ CountW-1:0] ret_cnt_q;
-  logic        [   PosW-1:0] scan_base_q;
-  logic                      rd_issue;
-  logic        [   PosW-1:0] q_pipe_q         [PipeDepth];
-  logic                      sq_valid_q;
-  logic        [   PosW-1:0] sq_pos_q;
-  logic        [ PowerW-1:0] sq_re_q;
-  logic        [ PowerW-1:0] sq_im_q;
-  logic                      pw_valid_q;
-  logic        [   PosW-1:0] pw_pos_q;
-  logic        [ PowerW-1:0] pw_q;
-  logic        [ PowerW-1:0] pmax_q;
-  logic        [   SumW-1:0] sum_q;
-  logic                      strong_q;
-  logic        [   CapW-1:0] cap_full;
-  logic        [     PosW:0] cap_q;
-  logic        [     PosW:0] need_q;
-  logic        [   SumW+3:0] floor_scaled;
-  logic        [ LimitW-1:0] limit_q;
-  logic                      limit_ready_q;
-  logic signed [   RefW-1:0] ref_bin_q;
-  logic                      ref_ready_q;
-  logic                      lone;
-  logic signed [       17:0] reference;
-  logic signed [   RefW-1:0] reference_scaled;
-  logic        [        4:0] ref_shift;
-  logic                      hit;
-  logic                      seen_q;
-  logic        [   PosW-1:0] first_q;
-  logic        [   PosW-1:0] prev_q;
-  logic        [     PosW:0] gap;
-  logic        [   PosW-1:0] last_q;
-  logic        [   PosW-1:0] spread_out;
-  logic                      outer_fit;
-  logic        [   SumW-1:0] hit_sum_q;
-  logic        [   SumW-1:0] total_q;
-  logic        [   SumW-1:0] hit_sum_next;
-  logic        [MomentW-1:0] moment_q;
-  logic                      cand_valid_q;
-  logic signed [  CostW-1:0] cand_cost_q;
-  logic signed [   ArcW-1:0] cand_first_q;
-  logic signed [   ArcW-1:0] cand_last_q;
-  logic signed [  CostW-1:0] half_axis;
-  logic signed [  CostW-1:0] cost;
-  logic signed [   ArcW-1:0] cost_shift;
-  logic        [  CostW-1:0] cost_mag;
-  logic                      best_valid_q;
-  logic        [  CostW-1:0] best_mag_q;
-  logic signed [   ArcW-1:0] best_first_q;
-  logic signed [   ArcW-1:0] best_last_q;
-  logic                      outer_wait_q;
-  logic signed [   ArcW-1:0] arc_first_q;
-  logic signed [   ArcW-1:0] arc_last_q;
-  logic        [   PosW-1:0] peak_base_q;
-  logic                      climb_q;
-  logic                      climb_done_q;
-  logic        [   PosW-1:0] peak_off_q;
-  logic        [ PowerW-1:0] peak_pw_q;
-  logic                      peak_level;
+  logic        [    CountW-1:0] rd_cnt_q;
+  logic        [    CountW-1:0] ret_cnt_q;
+  logic        [      PosW-1:0] scan_base_q;
+  logic                         rd_issue;
+  logic        [      PosW-1:0] q_pipe_q         [PipeDepth];
+  logic                         sq_valid_q;
+  logic        [      PosW-1:0] sq_pos_q;
+  logic        [    PowerW-1:0] sq_re_q;
+  logic        [    PowerW-1:0] sq_im_q;
+  logic                         pw_valid_q;
+  logic        [      PosW-1:0] pw_pos_q;
+  logic        [    PowerW-1:0] pw_q;
+  logic        [    PowerW-1:0] pmax_q;
+  logic        [      SumW-1:0] sum_q;
+  logic                         strong_q;
+  logic        [      CapW-1:0] cap_full;
+  logic        [        PosW:0] cap_q;
+  logic        [        PosW:0] need_q;
+  logic        [      SumW+3:0] floor_scaled;
+  logic        [    LimitW-1:0] limit_q;
+  logic                         limit_ready_q;
+  logic        [LimitStepW-1:0] limit_step_q;
+  logic                         limit_bit;
+  logic signed [      RefW-1:0] ref_bin_q;
+  logic                         ref_ready_q;
+  logic                         lone;
+  logic signed [          17:0] reference;
+  logic signed [      RefW-1:0] reference_scaled;
+  logic        [           4:0] ref_shift;
+  logic                         hit;
+  logic                         seen_q;
+  logic        [      PosW-1:0] first_q;
+  logic        [      PosW-1:0] prev_q;
+  logic        [        PosW:0] gap;
+  logic        [      PosW-1:0] last_q;
+  logic        [      PosW-1:0] spread_out;
+  logic                         outer_fit;
+  logic        [      SumW-1:0] hit_sum_q;
+  logic        [      SumW-1:0] total_q;
+  logic        [      SumW-1:0] hit_sum_next;
+  logic        [   MomentW-1:0] moment_q;
+  logic                         cand_valid_q;
+  logic signed [     CostW-1:0] cand_cost_q;
+  logic signed [      ArcW-1:0] cand_first_q;
+  logic signed [      ArcW-1:0] cand_last_q;
+  logic signed [     CostW-1:0] half_axis;
+  logic signed [     CostW-1:0] cost;
+  logic signed [      ArcW-1:0] cost_shift;
+  logic        [     CostW-1:0] cost_mag;
+  logic                         best_valid_q;
+  logic        [     CostW-1:0] best_mag_q;
+  logic signed [      ArcW-1:0] best_first_q;
+  logic signed [      ArcW-1:0] best_last_q;
+  logic                         outer_wait_q;
+  logic signed [      ArcW-1:0] arc_first_q;
+  logic signed [      ArcW-1:0] arc_last_q;
+  logic        [      PosW-1:0] peak_base_q;
+  logic                         climb_q;
+  logic                         climb_done_q;
+  logic        [      PosW-1:0] peak_off_q;
+  logic        [    PowerW-1:0] peak_pw_q;
+  logic                         peak_level;
 
   assign rd_issue = (state_q inside {DP_PASS1, DP_PASS2, DP_CHOOSE, DP_PEAK}) && !rd_cnt_q[PosW];
 
@@ -284,6 +287,10 @@ module zb_delay_profile
   ) + 18'(ref_offset_i);
   assign reference_scaled = (RefW'(reference) <<< 7) + (RefW'(reference) <<< 6);
   assign ref_shift = {bin_log2_q[3], bin_log2_q} + 5'd6;
+
+  // The threshold product is formed a bit a clock, most significant first,
+  // while the scan reference is settled.
+  assign limit_bit = cfg_i.dp_threshold[4'(MetricW-1)-limit_step_q[3:0]];
 
   assign hit = pw_valid_q && ({pw_q, 16'h0} >= limit_q);
   assign gap = {1'b0, pw_pos_q} - {1'b0, prev_q};
@@ -379,6 +386,7 @@ module zb_delay_profile
       peak_pw_q     <= '0;
       limit_q       <= '0;
       limit_ready_q <= 1'b0;
+      limit_step_q  <= '0;
       ref_bin_q     <= '0;
       ref_ready_q   <= 1'b0;
       seen_q        <= 1'b0;
@@ -538,10 +546,12 @@ module zb_delay_profile
           state_q <= DP_XFORM;
         end
         DP_XFORM: begin
-          rd_cnt_q  <= '0;
-          ret_cnt_q <= '0;
-          pmax_q    <= '0;
-          sum_q     <= '0;
+          rd_cnt_q     <= '0;
+          ret_cnt_q    <= '0;
+          pmax_q       <= '0;
+          sum_q        <= '0;
+          limit_q      <= '0;
+          limit_step_q <= '0;
           if (aux_i.done) begin
             state_q <= DP_PASS1;
           end
@@ -553,21 +563,25 @@ module zb_delay_profile
           end
         end
         DP_LIMIT: begin
-          limit_q       <= LimitW'(pmax_q) * LimitW'(cfg_i.dp_threshold);
-          limit_ready_q <= 1'b1;
-          strong_q      <= ({4'b0, pmax_q, 10'b0} >= floor_scaled);
-          cap_q         <= (cap_full > CapW'(CapAxis)) ? CapAxis : (PosW + 1)'(cap_full);
-          need_q        <= 11'(Bins) - cap_q;
-          rd_cnt_q      <= '0;
-          ret_cnt_q     <= '0;
-          seen_q        <= 1'b0;
-          hit_sum_q     <= '0;
-          moment_q      <= '0;
-          best_valid_q  <= 1'b0;
-          climb_q       <= 1'b0;
-          climb_done_q  <= 1'b0;
-          peak_off_q    <= '0;
-          peak_pw_q     <= '0;
+          if (limit_step_q != LimitStepW'(MetricW)) begin
+            limit_q      <= (limit_q << 1) + (limit_bit ? LimitW'(pmax_q) : '0);
+            limit_step_q <= limit_step_q + 1'b1;
+          end else begin
+            limit_ready_q <= 1'b1;
+          end
+          strong_q     <= ({4'b0, pmax_q, 10'b0} >= floor_scaled);
+          cap_q        <= (cap_full > CapW'(CapAxis)) ? CapAxis : (PosW + 1)'(cap_full);
+          need_q       <= 11'(Bins) - cap_q;
+          rd_cnt_q     <= '0;
+          ret_cnt_q    <= '0;
+          seen_q       <= 1'b0;
+          hit_sum_q    <= '0;
+          moment_q     <= '0;
+          best_valid_q <= 1'b0;
+          climb_q      <= 1'b0;
+          climb_done_q <= 1'b0;
+          peak_off_q   <= '0;
+          peak_pw_q    <= '0;
           // A profile of noise places nothing. Otherwise the scan waits for
           // the prefix mean of sixteen windows where two readings can fit, and
           // its base and the reference of the conversion come from one

@@ -164,15 +164,29 @@ module zb_guard_pipe
   logic signed   [TermW-1:0] corr_re;
   logic signed   [TermW-1:0] corr_im;
   logic          [TermW-1:0] energy;
+  logic signed   [TermW-1:0] gauss_common;
+  logic signed   [TermW-1:0] gauss_re;
+  logic signed   [TermW-1:0] gauss_im;
+  logic signed   [TermW-1:0] diff_re;
+  logic signed   [TermW-1:0] diff_im;
 
   assign a_re = TermW'(signed'(buf_rdata_q[TdW-1:0]));
   assign a_im = TermW'(signed'(buf_rdata_q[SampleW-1:TdW]));
   assign b_re = TermW'(s6_re_q);
   assign b_im = TermW'(s6_im_q);
-  assign corr_re = a_re * b_re + a_im * b_im;
-  assign corr_im = a_im * b_re - a_re * b_im;
-  // the sum reaches 2**28 for full-scale negative samples, so it is unsigned
-  assign energy = a_re * a_re + a_im * a_im + b_re * b_re + b_im * b_im;
+
+  // a conj(b) from three products
+  assign gauss_common = b_re * (a_re + a_im);
+  assign gauss_re = a_im * (b_re - b_im);
+  assign gauss_im = a_re * (b_re + b_im);
+  assign corr_re = gauss_common - gauss_re;
+  assign corr_im = gauss_common - gauss_im;
+
+  // |a|^2 + |b|^2 = |a - b|^2 + 2 Re(a conj(b)), exact modulo 2**TermW.
+  // The sum reaches 2**28 for full-scale negative samples, so it is unsigned.
+  assign diff_re = a_re - b_re;
+  assign diff_im = a_im - b_im;
+  assign energy = diff_re * diff_re + diff_im * diff_im + (corr_re <<< 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -46,7 +46,7 @@ module zb_guard_track_eval
   localparam int PeakBins = 8;
   localparam int DivW = MoveSumW + 4;
   localparam int TrackMagW = DivW;
-  localparam int HalfGainNum = 843;
+  localparam logic [9:0] HalfGainNum = 10'd843;
   localparam int HalfGainShift = 10;
   localparam int DivSteps = 16;
   localparam int JW = 4;
@@ -56,6 +56,8 @@ module zb_guard_track_eval
   localparam int LossSumW = MoveSumW + 3;
   localparam int TermsW = 14;
   localparam int ScoreW = 2 * MetricW + TermsW;
+  localparam int SquareW = 2 * MetricW;
+  localparam int ScoreStepW = 6;
   // A magnitude stays below 2**39 (1,024 terms of 2**27.5 and the CORDIC
   // gain), so the average of its top 29 bits weighted 1/8 fits 32 bits.
   localparam int AvgDrop = 10;
@@ -69,10 +71,13 @@ module zb_guard_track_eval
     TRACK_WAIT,
     TRACK_NEXT,
     TRACK_ADD,
+    TRACK_GAIN,
     TRACK_DIV,
     TRACK_LOSS_FEED,
     TRACK_LOSS_WAIT,
+    TRACK_LOSS_GAIN,
     TRACK_LOSS_DIV,
+    TRACK_SCORE,
     TRACK_PUBLISH
   } track_state_e;
 
@@ -81,45 +86,80 @@ module zb_guard_track_eval
   // ===========================================================================
   // The first eight bins form M(0), and each later step drops bin j and adds
   // bin j + 8, one bin a clock through the read port.
-  track_state_e                              state_q;
-  logic         [                       3:0] count_q;
-  logic         [                    JW-1:0] j_q;
-  logic signed  [              MoveSumW-1:0] move_re_q;
-  logic signed  [              MoveSumW-1:0] move_im_q;
-  logic         [              MoveSumW-1:0] move_e_q;
-  logic         [             TrackMagW-1:0] best_mag_q;
-  logic         [                PhaseW-1:0] best_phase_q;
-  logic         [              MoveSumW-1:0] best_e_q;
-  logic signed  [              MoveSumW-1:0] ref_re_q;
-  logic signed  [              MoveSumW-1:0] ref_im_q;
-  logic         [              MoveSumW-1:0] ref_e_q;
-  logic         [             TrackMagW-1:0] ref_mag_q;
-  logic                                      ref_valid_q;
-  logic                                      take_ref;
-  logic         [                  AvgW-1:0] next_avg_q;
-  logic         [                  AvgW-1:0] floor_q;
-  logic         [                  AvgW-1:0] avg_q        [PeakBins+1];
-  logic         [                  AvgW-1:0] avg_next;
-  logic                                      avg_take;
-  logic signed  [              MoveSumW-1:0] hist_re_q    [LossWins-1];
-  logic signed  [              MoveSumW-1:0] hist_im_q    [LossWins-1];
-  logic         [              MoveSumW-1:0] hist_e_q     [LossWins-1];
-  logic         [                 HistW-1:0] hist_n_q;
-  logic signed  [              LossSumW-1:0] run_re_q;
-  logic signed  [              LossSumW-1:0] run_im_q;
-  logic         [              LossSumW-1:0] run_e_q;
-  logic                                      hist_full;
-  logic         [               MetricW-1:0] metric_q;
-  logic         [              LossSumW-1:0] gain_in;
-  logic         [LossSumW+HalfGainShift-1:0] gain_product;
-  logic         [              LossSumW-1:0] loss_e_q;
-  logic         [                    JW-1:0] best_j_q;
-  logic         [                  DivW-1:0] div_den_q;
-  logic         [                  DivW-1:0] div_rem_q;
-  logic         [               MetricW-1:0] div_quot_q;
-  logic         [                       4:0] div_step_q;
-  logic         [                  DivW-1:0] div_shift;
-  logic                                      take_peak;
+  track_state_e                 state_q;
+  logic         [          3:0] count_q;
+  logic         [       JW-1:0] j_q;
+  logic signed  [ MoveSumW-1:0] move_re_q;
+  logic signed  [ MoveSumW-1:0] move_im_q;
+  logic         [ MoveSumW-1:0] move_e_q;
+  logic         [TrackMagW-1:0] best_mag_q;
+  logic         [   PhaseW-1:0] best_phase_q;
+  logic         [ MoveSumW-1:0] best_e_q;
+  logic signed  [ MoveSumW-1:0] ref_re_q;
+  logic signed  [ MoveSumW-1:0] ref_im_q;
+  logic         [ MoveSumW-1:0] ref_e_q;
+  logic         [TrackMagW-1:0] ref_mag_q;
+  logic                         ref_valid_q;
+  logic                         take_ref;
+  logic         [     AvgW-1:0] next_avg_q;
+  logic         [     AvgW-1:0] floor_q;
+  logic         [     AvgW-1:0] avg_q        [PeakBins+1];
+  logic         [     AvgW-1:0] avg_next;
+  logic                         avg_take;
+  logic signed  [ MoveSumW-1:0] hist_re_q    [LossWins-1];
+  logic signed  [ MoveSumW-1:0] hist_im_q    [LossWins-1];
+  logic         [ MoveSumW-1:0] hist_e_q     [LossWins-1];
+  logic         [    HistW-1:0] hist_n_q;
+  logic signed  [ LossSumW-1:0] run_re_q;
+  logic signed  [ LossSumW-1:0] run_im_q;
+  logic         [ LossSumW-1:0] run_e_q;
+  logic                         hist_full;
+  logic         [  MetricW-1:0] metric_q;
+  logic         [ LossSumW-1:0] gain_in;
+  logic         [     DivW-1:0] gain_next;
+  logic         [ LossSumW-1:0] loss_e_q;
+  logic         [       JW-1:0] best_j_q;
+  logic         [     DivW-1:0] div_den_q;
+  logic         [     DivW-1:0] div_rem_q;
+  logic         [  MetricW-1:0] div_quot_q;
+  logic         [          4:0] div_step_q;
+  logic         [     DivW-1:0] div_shift;
+  logic                         take_peak;
+
+  // ===========================================================================
+  // Loss score
+  // ===========================================================================
+  // The products of the loss test, bar = THRESH^2 << 8 and score = metric^2
+  // terms, are formed by one shift-and-add adder, a bit a clock, most
+  // significant first: THRESH^2 for 16 clocks, metric^2 for 16 and the score
+  // for 14. Windows are thousands of clocks apart, so the 46 clocks are free.
+  localparam int SquareStart = MetricW;
+  localparam int ScoreStart = 2 * MetricW;
+  localparam int ScoreEnd = 2 * MetricW + TermsW;
+
+  logic [ScoreStepW-1:0] score_step_q;
+  logic [    ScoreW-1:0] score_acc_q;
+  logic [   SquareW-1:0] square_q;
+  logic [   SquareW-1:0] bar_q;
+  logic                  below_q;
+  logic [    TermsW-1:0] terms;
+  logic                  score_bit;
+  logic [    ScoreW-1:0] score_addend;
+  logic [    ScoreW-1:0] score_next;
+
+  always_comb begin
+    if (score_step_q < ScoreStepW'(SquareStart)) begin
+      score_bit    = loss_thresh_i[4'(MetricW - 1)-score_step_q[3:0]];
+      score_addend = ScoreW'(loss_thresh_i);
+    end else if (score_step_q < ScoreStepW'(ScoreStart)) begin
+      score_bit    = div_quot_q[4'(MetricW - 1)-score_step_q[3:0]];
+      score_addend = ScoreW'(div_quot_q);
+    end else begin
+      score_bit    = terms[4'(TermsW - 1)-4'(score_step_q-ScoreStepW'(ScoreStart))];
+      score_addend = ScoreW'(square_q);
+    end
+  end
+  assign score_next = (score_acc_q << 1) + (score_bit ? score_addend : '0);
 
   assign idle_o = state_q == TRACK_IDLE;
   logic signed [LossSumW-1:0] loss_re;
@@ -140,9 +180,11 @@ module zb_guard_track_eval
   end
 
   assign take_peak = (j_q == '0) || (cordic_mag_i > (CordicW + 1)'(best_mag_q));
-  // one gain multiply for the window divisor and the loss divisor
-  assign gain_in = (state_q == TRACK_LOSS_WAIT) ? loss_e_q : LossSumW'(best_e_q);
-  assign gain_product = (LossSumW+HalfGainShift)'(gain_in) * (LossSumW+HalfGainShift)'(HalfGainNum);
+  // The divisors (F 843) >> 10 are formed in the divisor register, a bit of
+  // 843 a clock from the least significant, halving after every add. The
+  // halvings drop only bits that the final shift drops.
+  assign gain_in = (state_q == TRACK_LOSS_GAIN) ? loss_e_q : LossSumW'(best_e_q);
+  assign gain_next = (div_den_q + (HalfGainNum[div_step_q[3:0]] ? DivW'(gain_in) : '0)) >> 1;
 
   // largest sum among the positions whose average reaches the floor
   assign take_ref = (avg_q[j_q] >= floor_q) &&
@@ -183,6 +225,11 @@ module zb_guard_track_eval
       div_rem_q    <= '0;
       div_quot_q   <= '0;
       div_step_q   <= '0;
+      score_step_q <= '0;
+      score_acc_q  <= '0;
+      square_q     <= '0;
+      bar_q        <= '0;
+      below_q      <= 1'b0;
     end else if (clear_i) begin
       state_q <= TRACK_IDLE;
     end else begin
@@ -234,8 +281,8 @@ module zb_guard_track_eval
             next_avg_q <= avg_q[j_q];
           end
           if (j_q == JW'(PeakBins)) begin
-            state_q    <= TRACK_DIV;
-            div_den_q  <= DivW'(gain_product >> HalfGainShift);
+            state_q    <= TRACK_GAIN;
+            div_den_q  <= '0;
             div_rem_q  <= best_mag_q;
             div_quot_q <= '0;
             div_step_q <= '0;
@@ -253,11 +300,19 @@ module zb_guard_track_eval
           move_im_q <= move_im_q + read_im_i;
           move_e_q  <= move_e_q + MoveSumW'(read_energy_i);
         end
+        TRACK_GAIN, TRACK_LOSS_GAIN: begin
+          div_den_q  <= gain_next;
+          div_step_q <= div_step_q + 1'b1;
+          if (div_step_q == 5'(HalfGainShift - 1)) begin
+            state_q    <= (state_q == TRACK_GAIN) ? TRACK_DIV : TRACK_LOSS_DIV;
+            div_step_q <= '0;
+          end
+        end
         TRACK_DIV, TRACK_LOSS_DIV: begin
           // restoring division of a magnitude below the divisor, one bit a clock
           if (div_step_q == '0 && (div_den_q == '0 || div_rem_q >= div_den_q)) begin
             div_quot_q <= (div_den_q == '0) ? '0 : '1;
-            state_q    <= (state_q == TRACK_DIV) ? TRACK_LOSS_FEED : TRACK_PUBLISH;
+            state_q    <= (state_q == TRACK_DIV) ? TRACK_LOSS_FEED : TRACK_SCORE;
           end else begin
             if (div_shift >= div_den_q) begin
               div_rem_q  <= div_shift - div_den_q;
@@ -268,7 +323,7 @@ module zb_guard_track_eval
             end
             div_step_q <= div_step_q + 1'b1;
             if (div_step_q == 5'(DivSteps - 1)) begin
-              state_q <= (state_q == TRACK_DIV) ? TRACK_LOSS_FEED : TRACK_PUBLISH;
+              state_q <= (state_q == TRACK_DIV) ? TRACK_LOSS_FEED : TRACK_SCORE;
             end
           end
         end
@@ -281,11 +336,29 @@ module zb_guard_track_eval
         end
         TRACK_LOSS_WAIT: begin
           if (cordic_valid_i) begin
-            state_q    <= TRACK_LOSS_DIV;
-            div_den_q  <= DivW'(gain_product >> HalfGainShift);
+            state_q    <= TRACK_LOSS_GAIN;
+            div_den_q  <= '0;
             div_rem_q  <= DivW'(cordic_mag_i);
             div_quot_q <= '0;
             div_step_q <= '0;
+          end
+          score_step_q <= '0;
+          score_acc_q  <= '0;
+        end
+        TRACK_SCORE: begin
+          score_step_q <= score_step_q + 1'b1;
+          score_acc_q  <= score_next;
+          if (score_step_q == ScoreStepW'(SquareStart - 1)) begin
+            bar_q       <= SquareW'(score_next);
+            score_acc_q <= '0;
+          end
+          if (score_step_q == ScoreStepW'(ScoreStart - 1)) begin
+            square_q    <= SquareW'(score_next);
+            score_acc_q <= '0;
+          end
+          if (score_step_q == ScoreStepW'(ScoreEnd - 1)) begin
+            state_q <= TRACK_PUBLISH;
+            below_q <= score_next < (ScoreW'(bar_q) << 8);
           end
         end
         default: begin
@@ -304,24 +377,19 @@ module zb_guard_track_eval
   // window picks its largest sum only among the positions whose average
   // reaches 3/4 of the largest, because a sum picked by its own noise where
   // the prefix seldom is takes a random phase and cancels the others.
-  logic                      publish;
-  zb_win_stat_t              stat_q;
-  logic         [       7:0] weak_count_q;
-  logic         [       7:0] weak_next;
-  logic         [TermsW-1:0] terms;
-  logic         [ScoreW-1:0] score;
-  logic         [ScoreW-1:0] bar;
-  logic                      below_threshold;
-  logic         [ JW+14-1:0] peak_pos;
-  logic signed  [ MoveW-1:0] fine_timing;
+  logic                     publish;
+  zb_win_stat_t             stat_q;
+  logic         [      7:0] weak_count_q;
+  logic         [      7:0] weak_next;
+  logic                     below_threshold;
+  logic         [JW+14-1:0] peak_pos;
+  logic signed  [MoveW-1:0] fine_timing;
 
   assign publish = (state_q == TRACK_PUBLISH) && !clear_i;
 
   // a sum of fewer windows is never weak, so a new run cannot fire at once
   assign terms = (glen_i >> stride_log_i) * TermsW'(LossWins);
-  assign score = ScoreW'(div_quot_q) * ScoreW'(div_quot_q) * ScoreW'(terms);
-  assign bar = (ScoreW'(loss_thresh_i) * ScoreW'(loss_thresh_i)) << 8;
-  assign below_threshold = (score < bar) && hist_full;
+  assign below_threshold = below_q && hist_full;
   assign weak_next = (weak_count_q == '1) ? weak_count_q : weak_count_q + 1'b1;
   assign peak_pos = (JW + 14)'(best_j_q) * (JW + 14)'(glen_i);
   assign fine_timing = MoveW'(peak_pos >> 3) - MoveW'(glen_i >> 1);
