@@ -384,9 +384,11 @@ def check_searched_middle(case, results, ticks, tick_index, schedule, report, co
     fresh, started, _ = timer_starts(results, ticks, tick_index, advance, continued)
     # An anchor that keeps the grid keeps the lead, so only a changed lead
     # after a possible timer start is a new grid.
+    # The grid of the acquisition comes from a guard search, so its first
+    # window counts even when its lead happens to equal the anchored advance.
     firsts = []
     for index, result in enumerate(results):
-        if not fresh[index] or started[index] or (index and result[5] == results[index - 1][5]):
+        if index and (not fresh[index] or started[index] or result[5] == results[index - 1][5]):
             continue
         middle = window.placement_target(schedule[result[8]], result[6])
         firsts.append((result[0], result[1], result[2], middle, share * (result[4] - result[3])))
