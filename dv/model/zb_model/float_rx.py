@@ -315,9 +315,13 @@ class TrackedFrontEnd:
         self.floor = float(floor)
         self.carrier = 0.0
         self.timing = 0.0
+        self.applied_carrier = 0.0
+        self.applied_timing = 0.0
         self.position = float(start)
         self.phase = 0.0
         self.td = np.zeros(0, complex)
+        # The integrators run ahead of the front end, which takes their
+        # values only at the slot boundary each update reaches.
         self.pending = []           # (TD index, carrier, timing)
         self.previous = None        # (cfg, frame_idx, slot, sym_idx, y)
         self.cpe = 0.0
@@ -328,11 +332,11 @@ class TrackedFrontEnd:
         count = len(self.td)
         while count < stop:
             while self.pending and self.pending[0][0] <= count:
-                _, self.carrier, self.timing = self.pending.pop(0)
+                _, self.applied_carrier, self.applied_timing = self.pending.pop(0)
             end = stop if not self.pending else min(stop, self.pending[0][0])
             length = end - count
-            step = self.ratio + self.timing
-            freq = self.cfo + self.carrier
+            step = self.ratio + self.applied_timing
+            freq = self.cfo + self.applied_carrier
             k = np.arange(length)
             samples = farrow_at(self.x, self.position + step * k)
             chunks.append(samples * np.exp(-2j * np.pi * (self.phase + freq * k)))

@@ -244,6 +244,23 @@ def test_loops():
     expect(gated == [0] + list(range(21, 26)),
            "a fade gates its symbols and the one after, whatever their power, and a 0 dB echo does not")
 
+    # updates applied at later slot boundaries, every one kept
+    cfg = tx.FrameConfig(size="1K", guard="1/8", l_data=12)
+    out = tx.transmit([cfg], seed=15, lead=500, tail=3000)
+    ordered = [(frame, sym) for frame in out.frames for sym in frame.symbols]
+    signal = channel.carrier_offset(out.samples, 0.05 / 1024)
+    front = float_rx.TrackedFrontEnd(signal, 1.0, 0.0)
+    for index, (frame, sym) in enumerate(ordered):
+        later = index + float_rx.LOOP_DELAY
+        ahead = ordered[later][1].useful - cfg.g if later < len(ordered) else None
+        front.symbol(frame.cfg, frame.frame_idx, sym.slot, sym.sym_idx, sym.useful, ahead)
+    kept = True
+    for entry, before in zip(front.history[1:], front.history[:-1]):
+        step = entry["delta"] / (4 * cfg.n) if entry["steer"] and not entry["gated"] else 0.0
+        kept &= abs(entry["carrier"] - before["carrier"] - step) < 1e-15
+    expect(kept and front.history[-1]["carrier"] > 0.02 / 1024,
+           "every loop update adds to the integrator while the front end takes it later")
+
 
 # =============================================================================
 # FFT model against numpy
