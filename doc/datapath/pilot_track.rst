@@ -22,9 +22,9 @@ symbols share and sends it on ``diff_valid_i``. The result is published on
 ``cpe_valid_o`` once the symbol has passed.
 
 The phase step of each symbol drives the carrier loop. For the slope, the CP
-sum is also formed over the upper half of the carriers, and the angle between
-the upper and the lower half is the phase that a sampling offset adds across
-the band from one symbol to the next. It drives the timing loop. Both loops
+sum is also formed over bands of 512 carriers, and the phase steps between
+adjacent bands give the turn that a sampling offset adds across the band from
+one symbol to the next. It drives the timing loop. Both loops
 are integrators whose outputs reach input conditioning only at slot
 boundaries of the window timer, and ``cfg_i.hold_loops`` freezes both. Only
 a symbol that directly follows the previous one on air updates the loops
@@ -206,10 +206,8 @@ amplitude of each term t added to S, but at least 4::
 The floor keeps a sum of noise terms that round to a few LSB from reading
 as coherent (section 6.5).
 
-The upper sum U is formed in the same way from the terms of the CPs whose
-carrier is at least h = K >> 1, with K from ``fft_carriers`` of the
-descriptor's FFT size and carrier set. The lower sum is L = S - U, exact in
-32 bits.
+The group sums G(g) of section 6.5 are formed in the same way from the terms
+of the CPs whose carrier index lies from 512 g to 512 g + 511.
 
 4.3 Pilot Sign
 --------------
@@ -281,16 +279,27 @@ The last 32 published phases are kept in a history addressed by ``seq mod
 5.4 Slope
 ---------
 
-For an adjacent symbol (6.3) of kind CP whose sums U and L are both
-nonzero, U enters the CORDIC one clock after S and L one clock after U. With
-``a(U)`` and ``a(L)`` their ``out_phase`` results, the slope is::
+For an adjacent symbol (6.3) of kind CP, each group sum G(g) is scaled to
+10 bits signed by an arithmetic right shift of both components by
+max(0, p - 8), where p is the position of the highest set bit of
+``|G.re| | |G.im|``. With V(g) the scaled sums, the step sum is::
 
-   e = a(U) - a(L)      mod 2^16, signed 16 bits, 2^-16 turn
+   P = sum over g of V(g) conj(V(g - 1))      groups g - 1 and g both hold CPs
+
+It is exact in 32 bits. Two groups with an empty group between them give no
+term. P enters the CORDIC two clocks after S, and with ``a(P)`` its
+``out_phase`` result and n = log2 N, the slope is::
+
+   e = a(P) << (n - 9)      signed 22 bits, 2^-16 sample per symbol
 
 A sampling offset that makes each symbol arrive t samples later than the
-previous one turns carrier k by -k t / N turns per symbol, so e is close to
--t D / N turns, where D is the distance between the mean carriers of the two
-halves of the CP list (about K / 2). No slope is formed for other symbols.
+previous one turns carrier k by -k t / N turns per symbol, so a(P) is close
+to -t d / N turns, where d is the mean distance between the CPs of adjacent
+groups (512 carriers, less where the last group is partial). e is then close
+to -t 2^16 d / 512. a(P) wraps only at a drift of N / 1024 samples per
+symbol, about 780 ppm at guard 1/4, beyond the clamp of the timing loop
+(6.3), so the loop has no false slope. No slope is formed when P is 0 or for
+other kinds of symbol.
 
 6 NCO and Resampler Steering
 ============================
@@ -376,24 +385,19 @@ for 32K) and r = ``cfg_i.ratio[31:16]``.
    * - Timing
      - e of 5.4, for every adjacent symbol of kind CP
      - p = e r (exact, signed) and
-       R = clamp(R - ((p + 2^(n+1)) >>> (n+2)), -m, m),
+       R = clamp(R - ((p + 2^(n+2)) >>> (n+3)), -m, m),
        with m = ``cfg_i.ratio >> 11``
 
 The NCO step that cancels a phase step delta per symbol of Ns samples is
 delta 2^16 / Ns, so the carrier loop corrects about a quarter of the
 measured error per symbol. The timing step that cancels a slope e is about
-2.4 r e 2^-n / (1 + G/N) with the CPs spread over the band, so the timing
-loop corrects about a tenth per symbol. The clamp keeps the ratio within
-about 490 ppm of the host value, so the resampler never interpolates while
-the host ratio is at least 1.001.
-
-The slope e is the angle between two sums and wraps at half a turn. The
-timing loop therefore pulls in a drift of at most about 1.2 samples per
-symbol, where the halves turn by half a turn against each other. That is
-117 ppm at 8K guard 1/4, 59 ppm at 16K guard 1/4, 36 ppm at 32K guard 1/128
-and 29 ppm at 32K guard 1/4. Beyond it the slope reads with the wrong sign,
-and the loop moves the ratio away from the offset until the halves turn by
-a whole turn against each other (about 2.4 samples per symbol).
+r e 2^-n / (1 + G/N) with groups 512 carriers apart, so the timing loop
+corrects about (1 + G/N) / 8 of the drift per symbol, less where the groups
+lie closer (about 0.83 of it for the 1K list of the tests). The clamp keeps
+the ratio within about 490 ppm of the host value, so the resampler never
+interpolates while the host ratio is at least 1.001. The slope does not wrap
+within the clamp (5.4), so the loop pulls in any offset inside it whose sums
+pass the gate of section 6.5.
 
 A positive delta means the carrier turns forward from symbol to symbol and
 raises the NCO word, with the sign convention of the P1 fraction. A negative
@@ -415,15 +419,14 @@ following slot boundaries are those that the loops already held.
 
 ``timing_settled_o`` reports that the sampling drift left by the timing loop
 is small. It uses the slopes e of section 5.4, which are noisy for single
-symbols (about 800 rms at 1K and 25 dB), so their mean M is kept in units of
-1/8 of a slope. The first slope after reset sets M = 8 e, and every later one
+symbols, so their mean M is kept in units of 1/8 of a slope. The first slope after reset sets M = 8 e, and every later one
 updates it to::
 
    M = M + ((8 e - M) >>> 3)
 
 ``timing_settled_o`` is high once 8 slopes have been taken since reset and
--8192 <= M <= 8192, a mean slope within 1024 (about 0.016 turn, or about
-0.04 samples of drift per symbol). Slopes measured while ``cfg_i.hold_loops``
+-20480 <= M <= 20480, a mean slope within 2560 (about 0.04 samples of drift
+per symbol). Slopes measured while ``cfg_i.hold_loops``
 is 1 count as well, because the output reports the drift of the symbols and
 not the state of the loop. Window control uses the output to decide when a
 time-interpolated grid can give a delay profile. At the limit the drift turns
@@ -815,7 +818,7 @@ The unit checks the properties below with concurrent assertions.
    * - ``group_order``
      - The CPs of a symbol reach the group sums in ascending groups
    * - ``slope_feed_clash``
-     - No sum enters the CORDIC while the halves of a CP sum are fed
+     - No sum enters the CORDIC while the step sum of a CP symbol is fed
    * - ``hold_moves_carrier``
      - C does not change in the clock after ``cfg_i.hold_loops`` is 1
    * - ``retract_after_record``
@@ -877,11 +880,12 @@ symbols that the test moves by whole carriers. The results of
    * - Step
      - Result
    * - Loops held, 150 ppm, carrier word offset 20,000
-     - Slope -4,110 against -4,110 from the rule and -4,109 from the
-       offset, which reads as 150.0 ppm (limit 3 percent)
+     - Turn over the group distance -4,237 against -4,237 from the rule
+       and -4,253 from the offset, which reads as 149.4 ppm (limit 3
+       percent)
    * - Loops released, carrier word offset 60,000, -300 ppm
-     - Carrier residual 60,000, 51,248 after 3 symbols, 592 after 47.
-       Ratio residual -80,845, -24,712 after 11 symbols, -519 after 47
+     - Carrier residual 60,000, 51,088 after 3 symbols, 496 after 47.
+       Ratio residual -80,845, -23,559 after 11 symbols, -408 after 47
        (limits 2 percent)
    * - Carrier word offset 30,000 and 200 ppm, 13 symbols with four that
        are not adjacent
@@ -891,32 +895,32 @@ symbols that the test moves by whole carriers. The results of
        replaced by noise 48 dB below them, whose products round to a few
        LSB
      - The four and the symbol after them are incoherent and make no
-       update. The words stay at 0xF670 and 0x100FADAA from the tick before
+       update. The words stay at 0xF330 and 0x100FB1BC from the tick before
        the first to the tick after the fifth
    * - The same offsets, the CPs of one symbol replaced by noise 6 dB above
        them
      - It and the symbol after it make no update, and the words stay at
-       0xAFE0 and 0x100F8E32
+       0xADC0 and 0x100F8FBA
    * - The same offsets, every carrier of eight symbols replaced by noise
        48 dB below the pilots
      - The eight and the symbol after them make no update, none has a
-       winner other than 0, and the words stay at 0xAB00 and 0x100F7EBF
+       winner other than 0, and the words stay at 0xA9E0 and 0x100F7F3F
    * - Carrier word offset 41,000 and +80 ppm, a P2 symbol of noise 26 dB
        below the pilots between P2 symbols, judged on differential sums
      - It and the P2 symbol after it make no update, and the words stay at
-       0xD150 and 0x100F792F
+       0xD0D0 and 0x100F7971
    * - Carrier word offset 45,000 and -150 ppm, a symbol whose pilots turn by
        0.2 turn and 0.3 samples on their positions, then two symbols moved
        by one carrier
      - The first symbol moves the word from 0xC1F0 to 0x42360 and the ratio
-       from 0x100F6E30 to 0x100F8B83. The words at the tick after the first
+       from 0x100F6E33 to 0x100F8C9C. The words at the tick after the first
        moved symbol equal those before it, one slip of +1 is declared, and
        the next tick raises the word by exactly 2^22
    * - The same offsets after the slip, the CPs of four symbols replaced by
        noise 52 dB below the pilots, so that nearly every product of two
        noise symbols rounds to 0
      - The four and the symbol after them make no update, and the words stay
-       at 0x40BC00 and 0x100F66AD
+       at 0x40BC20 and 0x100F6673
    * - Loops held again, carrier offset 90,000
      - Word and ratio unchanged
 
@@ -929,10 +933,12 @@ at +50 and -50 ppm in each size, in which the CPs of symbols 6 and 7 are
 replaced by noise 48 dB below the pilots and those of symbol 10 by noise 6
 dB above them. The test judges every sum by the group test in integers, and
 the unit must report the same judgement, a gate open exactly on the sums of
-two signal symbols, and a slope within 8 units of the rule of 5.4 on those
-sums (the rounding of 14 CORDIC steps in each of two angles). A fifth run
-sends 40 symbols at 16K and +50 ppm with the loops released. Its results
-are given in the table below.
+two signal symbols, and a turn a(P) within 8 units of the rule of 5.4 on
+those sums. Six runs of 40 symbols follow with the loops released, at 16K
+guard 1/4 and +50 ppm, at 32K guard 1/4 and +50 and +150 ppm, at 32K guard
+1/128 and -50 and +400 ppm, and at 1K guard 1/4 and -400 ppm. Each must
+bring the ratio residual within 5 percent of its start. The results are
+given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -943,15 +949,23 @@ are given in the table below.
    * - 16K and 32K, +50 and -50 ppm, loops held
      - In each run the gate opens on the 8 sums of two signal symbols of 13,
        and the noise symbols and the symbol after each run of them are
-       gated. The slopes read -27,866 and +27,856 at 16K, and +9,774 and
-       -9,706 at 32K, where the halves turn by about 0.85 turn and the
-       slope wraps (6.3)
-   * - 16K, +50 ppm, loops released
+       gated. The slopes read -66,464 and +66,592 at 16K and -132,416 and
+       +133,440 at 32K, against -67,109 and -134,218 for the drift
+   * - 16K guard 1/4, +50 ppm, loops released
      - The gate opens on 39 sums of 39, and the ratio residual falls from
-       13,474 to 68 in 40 symbols (limit 5 percent)
+       13,474 to 21
+   * - 32K guard 1/4, +50 and +150 ppm, loops released
+     - The gate opens on 39 sums of 39, and the ratio residual falls from
+       13,474 to 28 and from 40,423 to 75
+   * - 32K guard 1/128, -50 and +400 ppm, loops released
+     - The gate opens on 39 sums of 39, and the ratio residual falls from
+       -13,474 to -91 and from 107,794 to 689
+   * - 1K guard 1/4, -400 ppm, loops released
+     - The gate opens on 39 sums of 39, and the ratio residual falls from
+       -107,794 to -864
 
 With the halves test of the CP sum in place of the group test, the gate
-opens on none of the sums of these runs.
+opens on none of the sums of the held runs.
 
 The integer part sends runs of 1K data symbols built by
 ``dv/window/gen_int_vectors.py``, 600 symbols in all, each run with its own

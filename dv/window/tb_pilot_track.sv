@@ -445,7 +445,7 @@ module tb_pilot_track;
       if (u_dut.slope_valid) begin
         longint product, step, limit;
         int shift;
-        shift = LoopFftLog2 + 2;
+        shift = LoopFftLog2 + 3;
         product = longint'(u_dut.slope) * longint'(cfg.ratio[31:16]);
         step = (product + (longint'(1) << (shift - 1))) >>> shift;
         limit = longint'(cfg.ratio) >>> 11;
@@ -454,7 +454,7 @@ module tb_pilot_track;
           if (m_timing > limit) m_timing = limit;
           if (m_timing < -limit) m_timing = -limit;
         end
-        slope_last  = int'(u_dut.slope);
+        slope_last  = int'(u_dut.slope) >>> (LoopFftLog2 - 9);
         slope_fresh = 1'b1;
         slope_seen++;
       end
@@ -586,16 +586,54 @@ module tb_pilot_track;
     return (v >= 32768) ? v - 65536 : v;
   endfunction
 
-  // slope of the symbol just built, from the rule of the datasheet in reals
+  // group sum scaled to 10 bits signed (section 5.4)
+  function automatic longint group_scale(input longint value, input longint spread);
+    int shift;
+    shift = 0;
+    for (int b = 9; b < 40; b++) begin
+      if (spread[b]) shift = b - 8;
+    end
+    return value >>> shift;
+  endfunction
+
+  // turn over 512 carriers from the steps between adjacent groups (5.4), in
+  // 2^-16 turn, and whether any step was formed
+  function automatic bit step_reference(ref longint group_re[longint],
+                                        ref longint group_im[longint], output int turn);
+    longint step_re, step_im, below_re, below_im, below_g;
+    bit below_valid;
+    step_re = 0;
+    step_im = 0;
+    below_re = 0;
+    below_im = 0;
+    below_g = 0;
+    below_valid = 1'b0;
+    turn = 0;
+    foreach (group_re[g]) begin
+      longint n_re, n_im, spread;
+      spread = (group_re[g] < 0 ? -group_re[g] : group_re[g]) |
+               (group_im[g] < 0 ? -group_im[g] : group_im[g]);
+      n_re = group_scale(group_re[g], spread);
+      n_im = group_scale(group_im[g], spread);
+      if (below_valid && g == below_g + 1) begin
+        step_re += n_re * below_re + n_im * below_im;
+        step_im += n_im * below_re - n_re * below_im;
+      end
+      below_valid = 1'b1;
+      below_g = g;
+      below_re = n_re;
+      below_im = n_im;
+    end
+    if (step_re == 0 && step_im == 0) return 1'b0;
+    turn = turn_units($atan2(real'(step_im), real'(step_re)) / (2.0 * 3.14159265358979));
+    return 1'b1;
+  endfunction
+
+  // slope of the symbol just built, from the rule of the datasheet
   task automatic slope_reference(input int flip, input string where);
-    longint hi_re, hi_im, lo_re, lo_im, norm;
+    longint norm;
     longint group_re[longint], group_im[longint];
-    real angle_hi, angle_lo;
-    hi_re = 0;
-    hi_im = 0;
-    lo_re = 0;
-    lo_im = 0;
-    norm  = 0;
+    norm = 0;
     for (int k = 0; k < LoopCars; k++) begin
       if (cp_flag[0][k]) begin
         longint p_re, p_im, t_re, t_im;
@@ -605,25 +643,9 @@ module tb_pilot_track;
         t_im = (p_im + 1024) >>> 11;
         norm += term_norm(t_re, t_im);
         group_add(group_re, group_im, k, t_re, t_im);
-        if (k >= LoopCars / 2) begin
-          hi_re += t_re;
-          hi_im += t_im;
-        end else begin
-          lo_re += t_re;
-          lo_im += t_im;
-        end
       end
     end
-    if (flip != 0) begin
-      hi_re = -hi_re;
-      hi_im = -hi_im;
-      lo_re = -lo_re;
-      lo_im = -lo_im;
-    end
-    angle_hi = $atan2(real'(hi_im), real'(hi_re)) / (2.0 * 3.14159265358979);
-    angle_lo = $atan2(real'(lo_im), real'(lo_re)) / (2.0 * 3.14159265358979);
-    ref_slope = turn_units(angle_hi - angle_lo);
-    ref_slope_valid = 1'b1;
+    ref_slope_valid = step_reference(group_re, group_im, ref_slope);
     ref_coherent = group_rule(group_re, group_im, norm);
   endtask
 
@@ -790,7 +812,7 @@ module tb_pilot_track;
            cfg.nco_freq + NcoW'(m_carrier) + NcoW'(m_slip_word)
            ));
     end
-    if (settled !== (m_settle == 8 && m_mean >= -8192 && m_mean <= 8192 && !slip_unsettled)) begin
+    if (settled !== (m_settle == 8 && m_mean >= -20480 && m_mean <= 20480 && !slip_unsettled)) begin
       fail($sformatf(
            "%s: timing settled %0d after %0d slopes, mean %0d/8", where, settled, m_settle, m_mean
            ));
@@ -1031,14 +1053,14 @@ module tb_pilot_track;
     real true_carrier, true_ratio, ppm, est_ppm, distance, lo_sum, hi_sum;
     int lo_count, hi_count, phys, first_err, last_err, first_tim, last_tim;
 
-    // centre of each half of the continual pilot list
+    // centre of the CPs of each of the two groups at 1K
     lo_sum   = 0.0;
     hi_sum   = 0.0;
     lo_count = 0;
     hi_count = 0;
     for (int k = 0; k < LoopCars; k++) begin
       if (cp_flag[0][k]) begin
-        if (k >= LoopCars / 2) begin
+        if (k >= (1 << GroupLog2)) begin
           hi_sum += k;
           hi_count++;
         end else begin
@@ -1334,7 +1356,7 @@ module tb_pilot_track;
       drift_gate = u_dut.loop_gate;
     end
     if (rst_n && drift_phase && u_dut.slope_valid) begin
-      drift_slope = int'(u_dut.slope);
+      drift_slope = int'(u_dut.slope) >>> (fft_log2(u_dut.size) - 9);
       drift_slopes++;
     end
   end
@@ -1343,13 +1365,13 @@ module tb_pilot_track;
   // 6 dB above them, where with_noise is set.
   task automatic run_drift(input zb_fft_size_e size, input int log2n, input int cars,
                            input real ppm, input bit hold, input int symbols, input bit with_noise,
-                           input string where);
+                           input int guard_shift, input string where);
     real true_ratio, true_carrier, delay, carrier_turn, first_residual, residual;
     int ns, sign_now, updates_before, slopes_before, opened;
     bit noise_now, noise_prev, expect_coherent, ref_coh;
     zb_fd_beat_t beat;
 
-    ns = (1 << log2n) + (1 << (log2n - 2));
+    ns = (1 << log2n) + (1 << (log2n - guard_shift));
     cfg.hold_loops = hold;
     @(negedge clk);
     rst_n = 1'b0;
@@ -1385,7 +1407,7 @@ module tb_pilot_track;
 
     for (int n = 0; n < symbols; n++) begin
       real noise_rms;
-      longint hi_re, hi_im, lo_re, lo_im, norm;
+      longint norm;
       longint group_re[longint], group_im[longint];
       int ref_drift_slope;
 
@@ -1426,10 +1448,6 @@ module tb_pilot_track;
       end
 
       // judgement and slope of the sum in the test
-      hi_re = 0;
-      hi_im = 0;
-      lo_re = 0;
-      lo_im = 0;
       norm  = 0;
       for (int k = 0; k < cars; k++) begin
         if (cp_flag[1][k]) begin
@@ -1440,19 +1458,10 @@ module tb_pilot_track;
                   longint'(drift_cur_re[k]) * drift_prev_im[k] + 1024) >>> 11;
           norm += term_norm(t_re, t_im);
           group_add(group_re, group_im, k, t_re, t_im);
-          if (k >= cars / 2) begin
-            hi_re += t_re;
-            hi_im += t_im;
-          end else begin
-            lo_re += t_re;
-            lo_im += t_im;
-          end
         end
       end
       ref_coh = group_rule(group_re, group_im, norm);
-      ref_drift_slope = turn_units(($atan2(real'(hi_im), real'(hi_re)) -
-                                    $atan2(real'(lo_im), real'(lo_re))) /
-                                   (2.0 * 3.14159265358979));
+      void'(step_reference(group_re, group_im, ref_drift_slope));
       expect_coherent = !noise_now && !noise_prev;
 
       updates_before = drift_updates;
@@ -1511,7 +1520,8 @@ module tb_pilot_track;
     // released loops pull the ratio in
     if (!hold) begin
       checks++;
-      if (residual > 0.05 * first_residual || residual < -0.05 * first_residual) begin
+      if ((residual < 0.0 ? -residual : residual) >
+          0.05 * (first_residual < 0.0 ? -first_residual : first_residual)) begin
         fail($sformatf("%s: ratio residual %0.0f of %0.0f after %0d symbols", where, residual,
                        first_residual, symbols));
       end
@@ -1712,11 +1722,17 @@ module tb_pilot_track;
     loop_phase  = 1'b1;
     int_phase   = 1'b1;
     drift_phase = 1'b1;
-    run_drift(FFT_16K, 14, 13633, 50.0, 1'b1, 14, 1'b1, "16K +50 ppm");
-    run_drift(FFT_16K, 14, 13633, -50.0, 1'b1, 14, 1'b1, "16K -50 ppm");
-    run_drift(FFT_32K, 15, 27265, 50.0, 1'b1, 14, 1'b1, "32K +50 ppm");
-    run_drift(FFT_32K, 15, 27265, -50.0, 1'b1, 14, 1'b1, "32K -50 ppm");
-    run_drift(FFT_16K, 14, 13633, 50.0, 1'b0, 40, 1'b0, "16K +50 ppm released");
+    run_drift(FFT_16K, 14, 13633, 50.0, 1'b1, 14, 1'b1, 2, "16K +50 ppm");
+    run_drift(FFT_16K, 14, 13633, -50.0, 1'b1, 14, 1'b1, 2, "16K -50 ppm");
+    run_drift(FFT_32K, 15, 27265, 50.0, 1'b1, 14, 1'b1, 2, "32K +50 ppm");
+    run_drift(FFT_32K, 15, 27265, -50.0, 1'b1, 14, 1'b1, 2, "32K -50 ppm");
+    run_drift(FFT_16K, 14, 13633, 50.0, 1'b0, 40, 1'b0, 2, "16K +50 ppm released");
+    run_drift(FFT_32K, 15, 27265, 50.0, 1'b0, 40, 1'b0, 2, "32K guard 1/4 +50 ppm released");
+    run_drift(FFT_32K, 15, 27265, -50.0, 1'b0, 40, 1'b0, 7, "32K guard 1/128 -50 ppm released");
+    // beyond twice the old wrap of the halves, which settled on a false slope
+    run_drift(FFT_32K, 15, 27265, 150.0, 1'b0, 40, 1'b0, 2, "32K guard 1/4 +150 ppm released");
+    run_drift(FFT_1K, 10, 853, -400.0, 1'b0, 40, 1'b0, 2, "1K guard 1/4 -400 ppm released");
+    run_drift(FFT_32K, 15, 27265, 400.0, 1'b0, 40, 1'b0, 7, "32K guard 1/128 +400 ppm released");
     drift_phase = 1'b0;
     int_phase   = 1'b0;
     loop_phase  = 1'b0;

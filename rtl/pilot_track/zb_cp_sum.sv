@@ -24,8 +24,8 @@ module zb_cp_sum
     output logic         [SeqW-1:0] rec_seq_o,
     output logic signed  [SumW-1:0] rec_re_o,
     output logic signed  [SumW-1:0] rec_im_o,
-    output logic signed  [SumW-1:0] rec_hi_re_o,
-    output logic signed  [SumW-1:0] rec_hi_im_o,
+    output logic signed  [SumW-1:0] rec_step_re_o,
+    output logic signed  [SumW-1:0] rec_step_im_o,
     output logic         [SumW-1:0] rec_norm_o,
     output logic         [SumW-1:0] rec_coh_o,
     output zb_fft_size_e            rec_size_o
@@ -59,7 +59,6 @@ module zb_cp_sum
   logic                    t1_data_q;
   logic                    t1_bank_q;
   logic         [CarW-1:0] t1_car_q;
-  logic         [CarW-1:0] t1_half_q;
   zb_fft_size_e            t1_size_q;
   logic                    tap;
 
@@ -85,7 +84,6 @@ module zb_cp_sum
       t1_data_q <= fd_i.desc.slot == SLOT_DATA;
       t1_bank_q <= fd_i.desc.bank;
       t1_car_q <= fd_i.car;
-      t1_half_q <= CarW'(fft_carriers(fd_i.desc.fft_size, fd_i.desc.ext) >> 1);
       t1_size_q <= fd_i.desc.fft_size;
     end
   end
@@ -102,9 +100,7 @@ module zb_cp_sum
   zb_cpe_kind_e            cur_kind_q;
   logic                    cur_adjacent_q;
   logic         [SeqW-1:0] cur_seq_q;
-  logic         [CarW-1:0] cur_half_q;
   zb_fft_size_e            cur_size_q;
-  logic         [CarW-1:0] half;
   zb_fft_size_e            size;
   logic                    sos;
   logic                    chained;
@@ -134,7 +130,6 @@ module zb_cp_sum
   end
 
   assign seq  = sos ? t1_seq_q : cur_seq_q;
-  assign half = sos ? t1_half_q : cur_half_q;
   assign size = sos ? t1_size_q : cur_size_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -148,7 +143,6 @@ module zb_cp_sum
       cur_kind_q   <= KIND_FIRST;
       cur_adjacent_q <= 1'b0;
       cur_seq_q    <= '0;
-      cur_half_q   <= '0;
       cur_size_q   <= FFT_1K;
     end else if (sos) begin
       prev_valid_q <= 1'b1;
@@ -160,7 +154,6 @@ module zb_cp_sum
       cur_kind_q   <= kind;
       cur_adjacent_q <= adjacent;
       cur_seq_q    <= t1_seq_q;
-      cur_half_q   <= t1_half_q;
       cur_size_q   <= t1_size_q;
     end
   end
@@ -202,7 +195,6 @@ module zb_cp_sum
   logic                      t2_adjacent_q;
   logic         [  SeqW-1:0] t2_seq_q;
   logic                      t2_ref_q;
-  logic                      t2_hi_q;
   logic         [GroupW-1:0] t2_group_q;
   zb_fft_size_e              t2_size_q;
   logic                      store_rd      [2];
@@ -236,7 +228,6 @@ module zb_cp_sum
       t2_adjacent_q <= adjacent;
       t2_seq_q <= seq;
       t2_ref_q <= tag_i.sym_ref;
-      t2_hi_q <= t1_car_q >= half;
       t2_group_q <= t1_car_q[CarW-1:GroupLog2];
       t2_size_q <= size;
     end
@@ -295,7 +286,6 @@ module zb_cp_sum
   logic                      t2b_adjacent_q;
   logic         [  SeqW-1:0] t2b_seq_q;
   logic                      t2b_flip_q;
-  logic                      t2b_hi_q;
   logic         [GroupW-1:0] t2b_group_q;
   zb_fft_size_e              t2b_size_q;
   logic         [StoreW-1:0] t2b_prev_q;
@@ -320,7 +310,6 @@ module zb_cp_sum
       t2b_adjacent_q <= t2_adjacent_q;
       t2b_seq_q      <= t2_seq_q;
       t2b_flip_q     <= flip;
-      t2b_hi_q       <= t2_hi_q;
       t2b_group_q    <= t2_group_q;
       t2b_size_q     <= t2_size_q;
       t2b_prev_q     <= store_rdata[t2_odd_q];
@@ -336,7 +325,6 @@ module zb_cp_sum
   logic                      t3_adjacent_q;
   logic         [  SeqW-1:0] t3_seq_q;
   logic                      t3_flip_q;
-  logic                      t3_hi_q;
   logic         [GroupW-1:0] t3_group_q;
   zb_fft_size_e              t3_size_q;
   logic signed  [ ProdW-1:0] t3_re_q;
@@ -369,7 +357,6 @@ module zb_cp_sum
       t3_adjacent_q <= t2b_adjacent_q;
       t3_seq_q <= t2b_seq_q;
       t3_flip_q <= t2b_flip_q;
-      t3_hi_q <= t2b_hi_q;
       t3_group_q <= t2b_group_q;
       t3_size_q <= t2b_size_q;
       t3_re_q <= x_re * y_re + x_im * y_im;
@@ -394,11 +381,6 @@ module zb_cp_sum
   logic                     t4_flip_q;
   logic signed  [ SumW-1:0] base_re;
   logic signed  [ SumW-1:0] base_im;
-  logic signed  [ SumW-1:0] hi_re_q;
-  logic signed  [ SumW-1:0] hi_im_q;
-  logic signed  [ SumW-1:0] hi_base_re;
-  logic signed  [ SumW-1:0] hi_base_im;
-  logic                     hi_term;
   zb_fft_size_e             t4_size_q;
   logic         [TermW-1:0] term_mag_re;
   logic         [TermW-1:0] term_mag_im;
@@ -414,9 +396,6 @@ module zb_cp_sum
   // the close of one symbol and the first term of the next can meet
   assign base_re = t4_eos_q ? '0 : sum_re_q;
   assign base_im = t4_eos_q ? '0 : sum_im_q;
-  assign hi_base_re = t4_eos_q ? '0 : hi_re_q;
-  assign hi_base_im = t4_eos_q ? '0 : hi_im_q;
-  assign hi_term = t3_term_q && t3_hi_q;
 
   // The amplitude of a term is registered before it enters the norm, so the
   // norm of a symbol is complete one clock after its sums and is read at the
@@ -448,8 +427,6 @@ module zb_cp_sum
     if (!rst_ni) begin
       sum_re_q <= '0;
       sum_im_q <= '0;
-      hi_re_q <= '0;
-      hi_im_q <= '0;
       t4_size_q <= FFT_1K;
       t4_eos_q <= 1'b0;
       t4_kind_q <= KIND_FIRST;
@@ -459,8 +436,6 @@ module zb_cp_sum
     end else begin
       sum_re_q <= base_re + (t3_term_q ? SumW'(term_re) : '0);
       sum_im_q <= base_im + (t3_term_q ? SumW'(term_im) : '0);
-      hi_re_q  <= hi_base_re + (hi_term ? SumW'(term_re) : '0);
-      hi_im_q  <= hi_base_im + (hi_term ? SumW'(term_im) : '0);
       t4_eos_q <= t3_eos_q;
       if (t3_eos_q) begin
         t4_size_q <= t3_size_q;
@@ -538,6 +513,120 @@ module zb_cp_sum
   end
 
   // ===========================================================================
+  // Group steps
+  // ===========================================================================
+  // Each group sum is scaled to a short vector, and the product of a group
+  // with the conjugate of the group below it is added to the step sum. The
+  // angle of that sum is the turn over 512 carriers, which a drift within the
+  // clamp of the timing loop keeps well below half a turn. Groups with no CP
+  // between them give no step, because their distance is not 512 carriers.
+  localparam int NormW = 10;
+  localparam int StepW = 2 * NormW + 1;
+  localparam int ShiftW = $clog2(SumW);
+  logic        [  SumW-1:0] group_spread;
+  logic        [ShiftW-1:0] group_shift;
+  logic                     norm_valid_q;
+  logic                     norm_last_q;
+  logic        [GroupW-1:0] norm_group_q;
+  logic signed [ NormW-1:0] norm_re_q;
+  logic signed [ NormW-1:0] norm_im_q;
+  logic                     below_valid_q;
+  logic        [GroupW-1:0] below_group_q;
+  logic signed [ NormW-1:0] below_re_q;
+  logic signed [ NormW-1:0] below_im_q;
+  logic                     prod_valid_q;
+  logic                     prod_last_q;
+  logic signed [ StepW-1:0] prod_re_q;
+  logic signed [ StepW-1:0] prod_im_q;
+  logic signed [  SumW-1:0] step_re_q;
+  logic signed [  SumW-1:0] step_im_q;
+  logic signed [  SumW-1:0] step_re_total;
+  logic signed [  SumW-1:0] step_im_total;
+  logic signed [  SumW-1:0] rec_step_re_q;
+  logic signed [  SumW-1:0] rec_step_im_q;
+  logic                     step_pair;
+
+  assign group_spread = group_mag_re | group_mag_im;
+  always_comb begin
+    group_shift = '0;
+    for (int b = NormW - 1; b < SumW; b++) begin
+      if (group_spread[b]) begin
+        group_shift = ShiftW'(b - NormW + 2);
+      end
+    end
+  end
+
+  // scale
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      norm_valid_q <= 1'b0;
+      norm_last_q  <= 1'b0;
+      norm_group_q <= '0;
+      norm_re_q    <= '0;
+      norm_im_q    <= '0;
+    end else begin
+      norm_valid_q <= group_done;
+      norm_last_q  <= t4_eos_q;
+      if (group_done) begin
+        norm_group_q <= group_q;
+        norm_re_q    <= NormW'(group_re_q >>> group_shift);
+        norm_im_q    <= NormW'(group_im_q >>> group_shift);
+      end
+    end
+  end
+
+  // product with the group below
+  assign step_pair = norm_valid_q && below_valid_q && (norm_group_q == below_group_q + 1'b1);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      below_valid_q <= 1'b0;
+      below_group_q <= '0;
+      below_re_q    <= '0;
+      below_im_q    <= '0;
+      prod_valid_q  <= 1'b0;
+      prod_last_q   <= 1'b0;
+      prod_re_q     <= '0;
+      prod_im_q     <= '0;
+    end else begin
+      if (norm_last_q) begin
+        below_valid_q <= 1'b0;
+      end else if (norm_valid_q) begin
+        below_valid_q <= 1'b1;
+      end
+      if (norm_valid_q) begin
+        below_group_q <= norm_group_q;
+        below_re_q    <= norm_re_q;
+        below_im_q    <= norm_im_q;
+      end
+      prod_valid_q <= step_pair;
+      prod_last_q  <= norm_last_q;
+      if (step_pair) begin
+        prod_re_q <= StepW'(norm_re_q * below_re_q) + StepW'(norm_im_q * below_im_q);
+        prod_im_q <= StepW'(norm_im_q * below_re_q) - StepW'(norm_re_q * below_im_q);
+      end
+    end
+  end
+
+  // step sum
+  assign step_re_total = step_re_q + (prod_valid_q ? SumW'(prod_re_q) : '0);
+  assign step_im_total = step_im_q + (prod_valid_q ? SumW'(prod_im_q) : '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_re_q     <= '0;
+      step_im_q     <= '0;
+      rec_step_re_q <= '0;
+      rec_step_im_q <= '0;
+    end else begin
+      step_re_q <= prod_last_q ? '0 : step_re_total;
+      step_im_q <= prod_last_q ? '0 : step_im_total;
+      if (prod_last_q) begin
+        rec_step_re_q <= step_re_total;
+        rec_step_im_q <= step_im_total;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Symbol record
   // ===========================================================================
   logic                    rec_valid_q;
@@ -546,8 +635,6 @@ module zb_cp_sum
   logic         [SeqW-1:0] rec_seq_q;
   logic signed  [SumW-1:0] rec_re_q;
   logic signed  [SumW-1:0] rec_im_q;
-  logic signed  [SumW-1:0] rec_hi_re_q;
-  logic signed  [SumW-1:0] rec_hi_im_q;
   logic         [SumW-1:0] rec_norm_q;
   zb_fft_size_e            rec_size_q;
   logic         [SumW-1:0] rec_coh_q;
@@ -569,8 +656,6 @@ module zb_cp_sum
       rec_seq_q   <= '0;
       rec_re_q    <= '0;
       rec_im_q    <= '0;
-      rec_hi_re_q <= '0;
-      rec_hi_im_q <= '0;
       rec_norm_q  <= '0;
       rec_size_q  <= FFT_1K;
     end else begin
@@ -581,8 +666,6 @@ module zb_cp_sum
         rec_seq_q  <= t4_seq_q;
         rec_re_q   <= t4_flip_q ? -sum_re_q : sum_re_q;
         rec_im_q    <= t4_flip_q ? -sum_im_q : sum_im_q;
-        rec_hi_re_q <= t4_flip_q ? -hi_re_q : hi_re_q;
-        rec_hi_im_q <= t4_flip_q ? -hi_im_q : hi_im_q;
         rec_norm_q  <= norm_total;
         rec_size_q  <= t4_size_q;
       end
@@ -595,8 +678,8 @@ module zb_cp_sum
   assign rec_seq_o   = rec_seq_q;
   assign rec_re_o    = rec_re_q;
   assign rec_im_o    = rec_im_q;
-  assign rec_hi_re_o = rec_hi_re_q;
-  assign rec_hi_im_o = rec_hi_im_q;
+  assign rec_step_re_o = rec_step_re_q;
+  assign rec_step_im_o = rec_step_im_q;
   assign rec_norm_o  = rec_norm_q;
   assign rec_coh_o   = rec_coh_q;
   assign rec_size_o  = rec_size_q;

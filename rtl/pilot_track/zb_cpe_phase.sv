@@ -16,8 +16,8 @@ module zb_cpe_phase
     input  logic         [  SeqW-1:0] rec_seq_i,
     input  logic signed  [  SumW-1:0] rec_re_i,
     input  logic signed  [  SumW-1:0] rec_im_i,
-    input  logic signed  [  SumW-1:0] rec_hi_re_i,
-    input  logic signed  [  SumW-1:0] rec_hi_im_i,
+    input  logic signed  [  SumW-1:0] rec_step_re_i,
+    input  logic signed  [  SumW-1:0] rec_step_im_i,
     input  logic         [  SumW-1:0] rec_norm_i,
     input  logic         [  SumW-1:0] rec_coh_i,
     input  zb_fft_size_e              rec_size_i,
@@ -29,7 +29,7 @@ module zb_cpe_phase
     output logic                      delta_valid_o,
     output logic signed  [PhaseW-1:0] delta_o,
     output logic                      slope_valid_o,
-    output logic signed  [PhaseW-1:0] slope_o,
+    output logic signed  [SlopeW-1:0] slope_o,
     output logic                      coherent_o,
     output zb_fft_size_e              size_o
 );
@@ -103,55 +103,32 @@ module zb_cpe_phase
 
   assign go = diff_go || (rec_valid_i && rec_kind_i != KIND_DIFF);
 
-  // The two halves of a CP sum follow it into the CORDIC in the next two
-  // clocks. No other sum can enter then, because the next record is a
-  // symbol away and a differential sum waits only after a differential record.
-  logic signed [SumW-1:0] half_hi_re_q;
-  logic signed [SumW-1:0] half_hi_im_q;
-  logic signed [SumW-1:0] half_lo_re_q;
-  logic signed [SumW-1:0] half_lo_im_q;
-  logic                   feed_hi_q;
-  logic                   feed_lo_q;
-  logic        [     1:0] slope_due_q;
+  // The step sum of a CP symbol is complete two clocks after its record and
+  // enters the CORDIC then. No other sum can enter in that clock, because the
+  // next record is a symbol away and a differential sum waits only after a
+  // differential record.
+  logic                   step_wait_q;
+  logic                   feed_step_q;
+  logic                   step_zero_q;
+  logic                   slope_due_q;
   logic                   slope_start;
-  logic                   hi_zero;
-  logic                   lo_zero;
-  logic signed [SumW-1:0] lo_re;
-  logic signed [SumW-1:0] lo_im;
 
-  assign lo_re = rec_re_i - rec_hi_re_i;
-  assign lo_im = rec_im_i - rec_hi_im_i;
-  assign hi_zero = (rec_hi_re_i == '0) && (rec_hi_im_i == '0);
-  assign lo_zero = (lo_re == '0) && (lo_im == '0);
-  assign slope_start = rec_valid_i && (rec_kind_i == KIND_CP) && rec_adjacent_i &&
-                       !hi_zero && !lo_zero;
+  assign slope_start = rec_valid_i && (rec_kind_i == KIND_CP) && rec_adjacent_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      feed_hi_q <= 1'b0;
-      feed_lo_q <= 1'b0;
+      step_wait_q <= 1'b0;
+      feed_step_q <= 1'b0;
     end else begin
-      feed_hi_q <= slope_start;
-      feed_lo_q <= feed_hi_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (slope_start) begin
-      half_hi_re_q <= rec_hi_re_i;
-      half_hi_im_q <= rec_hi_im_i;
-      half_lo_re_q <= lo_re;
-      half_lo_im_q <= lo_im;
+      step_wait_q <= slope_start;
+      feed_step_q <= step_wait_q;
     end
   end
 
   always_comb begin
-    if (feed_hi_q) begin
-      in_re = half_hi_re_q;
-      in_im = half_hi_im_q;
-    end else if (feed_lo_q) begin
-      in_re = half_lo_re_q;
-      in_im = half_lo_im_q;
+    if (feed_step_q) begin
+      in_re = rec_step_re_i;
+      in_im = rec_step_im_i;
     end else if (diff_go) begin
       in_re = diff_q.re;
       in_im = diff_q.im;
@@ -167,7 +144,7 @@ module zb_cpe_phase
   ) u_cordic (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (go || feed_hi_q || feed_lo_q),
+      .in_valid_i (go || feed_step_q),
       .in_re_i    (in_re),
       .in_im_i    (in_im),
       .out_valid_o(cordic_valid),
@@ -282,28 +259,31 @@ module zb_cpe_phase
   logic                      delta_valid_q;
   logic signed  [PhaseW-1:0] delta_q;
   logic                      slope_valid_q;
-  logic signed  [PhaseW-1:0] slope_q;
-  logic         [PhaseW-1:0] angle_hi_q;
+  logic signed  [SlopeW-1:0] slope_q;
   logic                      coherent_q;
   logic                      delta_wait_q;
   logic                      delta_due;
-  logic                      hi_result;
-  logic                      lo_result;
+  logic                      step_result;
+  logic         [       3:0] step_log2;
   zb_fft_size_e              size_q;
 
   // The phase step of a symbol with a slope waits for the slope, so that
   // both loops take the updates of one symbol in one clock.
   assign delta_due  = main_valid && !side_first_q && !side_zero_q && side_adjacent_q;
-  assign hi_result  = cordic_valid && !inflight_q && (slope_due_q == 2'd2);
-  assign lo_result  = cordic_valid && !inflight_q && (slope_due_q == 2'd1);
+  assign step_result = cordic_valid && !inflight_q && slope_due_q;
+  assign step_log2   = 4'(fft_log2(size_q));
 
+  // A symbol whose groups hold no adjacent pair has a step sum of 0. It
+  // still releases its phase step, but it gives no slope.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slope_due_q <= '0;
-    end else if (slope_start) begin
-      slope_due_q <= 2'd2;
-    end else if (cordic_valid && !inflight_q && (slope_due_q != '0)) begin
-      slope_due_q <= slope_due_q - 1'b1;
+      slope_due_q <= 1'b0;
+      step_zero_q <= 1'b0;
+    end else if (feed_step_q) begin
+      slope_due_q <= 1'b1;
+      step_zero_q <= (rec_step_re_i == '0) && (rec_step_im_i == '0);
+    end else if (step_result) begin
+      slope_due_q <= 1'b0;
     end
   end
 
@@ -313,27 +293,24 @@ module zb_cpe_phase
       delta_q       <= '0;
       slope_valid_q <= 1'b0;
       slope_q       <= '0;
-      angle_hi_q    <= '0;
       coherent_q    <= 1'b0;
       delta_wait_q  <= 1'b0;
       size_q        <= FFT_1K;
     end else begin
-      delta_valid_q <= (delta_due && !side_slope_q) || (lo_result && delta_wait_q);
-      slope_valid_q <= lo_result;
+      delta_valid_q <= (delta_due && !side_slope_q) || (step_result && delta_wait_q);
+      slope_valid_q <= step_result && !step_zero_q;
       if (main_valid) begin
         delta_q      <= delta;
         size_q       <= side_size_q;
         delta_wait_q <= delta_due && side_slope_q;
         coherent_q   <= side_group_q ? (SumW + 2)'(side_coh_q) >= side_bar_q :
             (SumW + 2)'(cordic_mag) >= side_bar_q;
-      end else if (lo_result) begin
+      end else if (step_result) begin
         delta_wait_q <= 1'b0;
       end
-      if (hi_result) begin
-        angle_hi_q <= cordic_phase;
-      end
-      if (lo_result) begin
-        slope_q <= angle_hi_q - cordic_phase;
+      // turn over N carriers, from the turn over 512 of them
+      if (step_result) begin
+        slope_q <= (SlopeW'(signed'(cordic_phase)) <<< (step_log2 - 4'd9));
       end
     end
   end
@@ -350,7 +327,7 @@ module zb_cpe_phase
   // ===========================================================================
   `ZB_ASSERT_NEVER(wait_overrun, rec_valid_i && wait_q)
   `ZB_ASSERT_NEVER(cordic_overlap, go && inflight_q && !cordic_valid)
-  `ZB_ASSERT_NEVER(slope_feed_clash, (feed_hi_q || feed_lo_q) && go)
+  `ZB_ASSERT_NEVER(slope_feed_clash, feed_step_q && go)
   `ZB_ASSERT(hist_chain,
              main_valid && !side_first_q && last_valid_q |-> hist_q[last_seq_q] == phase_prev_q)
   `ZB_ASSERT_KNOWN(cpe_valid_known, cpe_valid_o)

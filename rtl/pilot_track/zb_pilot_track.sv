@@ -63,8 +63,8 @@ module zb_pilot_track
   logic         [SeqW-1:0] rec_seq;
   logic signed  [PowW-1:0] rec_re;
   logic signed  [PowW-1:0] rec_im;
-  logic signed  [PowW-1:0] rec_hi_re;
-  logic signed  [PowW-1:0] rec_hi_im;
+  logic signed  [PowW-1:0] rec_step_re;
+  logic signed  [PowW-1:0] rec_step_im;
   logic         [PowW-1:0] rec_norm;
   logic         [PowW-1:0] rec_coh;
   zb_fft_size_e            rec_size;
@@ -83,8 +83,8 @@ module zb_pilot_track
       .rec_seq_o     (rec_seq),
       .rec_re_o      (rec_re),
       .rec_im_o      (rec_im),
-      .rec_hi_re_o   (rec_hi_re),
-      .rec_hi_im_o   (rec_hi_im),
+      .rec_step_re_o (rec_step_re),
+      .rec_step_im_o (rec_step_im),
       .rec_norm_o    (rec_norm),
       .rec_coh_o     (rec_coh),
       .rec_size_o    (rec_size)
@@ -96,7 +96,7 @@ module zb_pilot_track
   logic                      delta_valid;
   logic signed  [PhaseW-1:0] delta;
   logic                      slope_valid;
-  logic signed  [PhaseW-1:0] slope;
+  logic signed  [SlopeW-1:0] slope;
   logic                      coherent;
   zb_fft_size_e              size;
 
@@ -109,8 +109,8 @@ module zb_pilot_track
       .rec_seq_i     (rec_seq),
       .rec_re_i      (rec_re),
       .rec_im_i      (rec_im),
-      .rec_hi_re_i   (rec_hi_re),
-      .rec_hi_im_i   (rec_hi_im),
+      .rec_step_re_i (rec_step_re),
+      .rec_step_im_i (rec_step_im),
       .rec_norm_i    (rec_norm),
       .rec_coh_i     (rec_coh),
       .rec_size_i    (rec_size),
@@ -263,10 +263,10 @@ module zb_pilot_track
   // Timing settled
   // ===========================================================================
   localparam int SettleShift = 3;
-  localparam int MeanW = PhaseW + SettleShift;
+  localparam int MeanW = SlopeW + SettleShift;
   localparam int SettleCountW = 4;
   localparam logic [SettleCountW-1:0] SettleSyms = 4'd8;
-  localparam logic signed [MeanW-1:0] SettleLimit = MeanW'(1024 << SettleShift);
+  localparam logic signed [MeanW-1:0] SettleLimit = MeanW'(2560 << SettleShift);
 
   logic signed [       MeanW-1:0] slope_mean_q;
   logic signed [         MeanW:0] slope_diff;

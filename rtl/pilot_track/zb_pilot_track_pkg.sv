@@ -9,6 +9,9 @@ package zb_pilot_track_pkg;
   localparam int CpBeatDrop = 4;
   localparam int CpLevelW = zb_pkg::FdW - CpBeatDrop + 10;
 
+  // slope in 2^-16 samples of drift per symbol, up to 32 samples
+  localparam int SlopeW = zb_pkg::PhaseW + 6;
+
   // how the common phase of a symbol is formed
   typedef enum logic [1:0] {
     KIND_FIRST = 2'd0,  // no previous symbol, phase 0

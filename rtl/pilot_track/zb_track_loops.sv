@@ -4,6 +4,7 @@
 
 module zb_track_loops
   import zb_pkg::*;
+  import zb_pilot_track_pkg::*;
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -17,7 +18,7 @@ module zb_track_loops
     input  logic                      delta_valid_i,
     input  logic signed  [PhaseW-1:0] delta_i,
     input  logic                      slope_valid_i,
-    input  logic signed  [PhaseW-1:0] slope_i,
+    input  logic signed  [SlopeW-1:0] slope_i,
     input  zb_fft_size_e              size_i,
     output logic signed  [  NcoW-1:0] carrier_o,
     output logic signed  [RatioW-1:0] timing_o
@@ -26,10 +27,10 @@ module zb_track_loops
   `include "zb_assert.svh"
 
   localparam int CarrierGainShift = 5;
-  localparam int TimingGainShift = 2;
+  localparam int TimingGainShift = 3;
   localparam int TimingLimitShift = 11;
   localparam int ScaleW = 16;
-  localparam int ProdW = PhaseW + ScaleW + 1;
+  localparam int ProdW = SlopeW + ScaleW + 1;
 
   localparam logic signed [NcoW-1:0] CarrierOne = 1;
 
@@ -137,7 +138,7 @@ module zb_track_loops
   assign timing_shift = 5'(product_log2_q) + 5'(TimingGainShift);
   assign timing_step  = (product_q + (ProdW'(1) <<< (timing_shift - 1'b1))) >>> timing_shift;
   assign timing_limit = signed'(cfg_ratio_i >> TimingLimitShift);
-  assign timing_sum   = (RatioW + 1)'(timing_q) - timing_step;
+  assign timing_sum   = (RatioW + 1)'(timing_q) - (RatioW + 1)'(timing_step);
 
   // a restore drops an update in the same clock and is limited as one
   assign timing_next  = restore ? (RatioW + 1)'(timing_back) : timing_sum;
