@@ -58,7 +58,7 @@ module zb_cp_sum
   logic         [FrmW-1:0] t1_frame_q;
   logic                    t1_data_q;
   logic                    t1_bank_q;
-  logic         [CarW-1:0] t1_car_q;
+  logic       [GroupW-1:0] t1_group_q;
   zb_fft_size_e            t1_size_q;
   logic                    tap;
 
@@ -83,7 +83,7 @@ module zb_cp_sum
       t1_frame_q <= fd_i.desc.frame_idx;
       t1_data_q <= fd_i.desc.slot == SLOT_DATA;
       t1_bank_q <= fd_i.desc.bank;
-      t1_car_q <= fd_i.car;
+      t1_group_q <= fd_i.car[CarW-1:GroupLog2];
       t1_size_q <= fd_i.desc.fft_size;
     end
   end
@@ -228,7 +228,7 @@ module zb_cp_sum
       t2_adjacent_q <= adjacent;
       t2_seq_q <= seq;
       t2_ref_q <= tag_i.sym_ref;
-      t2_group_q <= t1_car_q[CarW-1:GroupLog2];
+      t2_group_q <= t1_group_q;
       t2_size_q <= size;
     end
   end

@@ -114,7 +114,7 @@ module zb_track_loops
   logic                     product_valid_q;
   logic signed [ ProdW-1:0] product_q;
   logic        [       3:0] product_log2_q;
-  logic signed [ ProdW-1:0] timing_step;
+  logic signed [  RatioW:0] timing_step;
   logic        [       4:0] timing_shift;
   logic signed [RatioW-1:0] timing_limit;
   logic signed [  RatioW:0] timing_sum;
@@ -136,9 +136,10 @@ module zb_track_loops
   end
 
   assign timing_shift = 5'(product_log2_q) + 5'(TimingGainShift);
-  assign timing_step  = (product_q + (ProdW'(1) <<< (timing_shift - 1'b1))) >>> timing_shift;
+  assign timing_step  = (RatioW + 1)'((product_q + (ProdW'(1) <<< (timing_shift - 1'b1))) >>>
+                                      timing_shift);
   assign timing_limit = signed'(cfg_ratio_i >> TimingLimitShift);
-  assign timing_sum   = (RatioW + 1)'(timing_q) - (RatioW + 1)'(timing_step);
+  assign timing_sum   = (RatioW + 1)'(timing_q) - timing_step;
 
   // a restore drops an update in the same clock and is limited as one
   assign timing_next  = restore ? (RatioW + 1)'(timing_back) : timing_sum;
