@@ -1343,8 +1343,7 @@ The reviewer's cases on the loop gate and the reading are listed below.
        against the sum of their term amplitudes (Pilot Tracking, section
        6.5), so the drift inside a band stays small at every size.
      - ``tb_pilot_track`` drift part (fails on the halves test) and the
-       long ``track_gate_16k_*`` cases, where the ratio is pulled in. The
-       slope still wraps beyond about 1.2 samples per symbol (R7-2).
+       long ``track_gate_16k_*`` cases, where the ratio is pulled in.
    * - R6-6
      - The interface specification still said that LOSS_CFG.THRESH stops
        the loops.
@@ -1473,9 +1472,9 @@ The loop gate, the integer carrier check, the first-window placement, the
 reading of a short delay profile, the loss test and the P1 part A alignment
 were changed, and the changed sections were given to a reviewer who had no
 part in them, with the requirements and the architecture. The reviewer
-worked the cases by hand and did not run the models. The findings below are
-not mended except R7-5, and each stands in the known-issues list of the
-README.
+worked the cases by hand and did not run the models. R7-2 and R7-5 are
+mended and R7-3 and R7-4 in part, and what is left of each stands in the
+known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
@@ -1503,9 +1502,12 @@ README.
        beyond 1.2 samples per symbol, and the loop can settle where the
        wrapped error is zero, at about 2.4 samples per symbol.
      - Medium
-     - Proposed: take the slope from the products of adjacent band sums,
-       which wrap only at N/1024 samples per symbol.
-     - No case.
+     - The slope is taken from the products of adjacent band sums, which
+       wrap only at N/1024 samples per symbol (Pilot Tracking, sections 6.3
+       and 6.4).
+     - ``tb_pilot_track`` released-loop runs at 32K guard 1/4 with +50 and
+       +150 ppm (the false-slope case) and at 32K guard 1/128 with -50 and
+       +400 ppm, each within 1 percent of the offset after 40 symbols.
    * - R7-3
      - 32K with one path at +50 ppm: b slips by 1.64 samples against a, the
        zone bins reach about 0.79 of the loud bins, the run level of Window
@@ -1515,11 +1517,12 @@ README.
        run about half the time, moving the start by 16 samples or more
        against a half-zone of 25.
      - Medium
-     - Proposed: refuse the placement where twice the floor reaches the
-       largest bin and wait for a delay profile, and bound the doubled
-       floor by the drift that the prefix sums predict.
-     - No case. The unit placement cases of ``make test-window`` cover 4K
-       to 16K at 50 ppm only.
+     - The run level is now twice the floor plus 1/64 of the range (Window
+       Control, section 5.3), which brings the 7 dB echo at 10 dB SNR to 4.5
+       to 20.5 samples from the middle. The 32K case at 50 ppm is not
+       mended (refusing the placement there and waiting for a profile is
+       the proposal).
+     - Window bench zone cases 07 and 08 (10 dB echo). No 32K case.
    * - R7-4
      - Part A alignment of P1 Detector 4.3. On a clean single path the
        early metric crosses its level at 0.40 to 0.50 of its peak, so part
@@ -1528,10 +1531,10 @@ README.
        the reach of the edge rule and the angle rule places part A about
        169 samples before the second path end, between the paths.
      - Medium
-     - Proposed: take the edge at half of the first plateau of the early
-       metric, set the offset so that a single path gives no lead, and use
-       the angle rule only where one path clearly dominates.
-     - The ``echo_decode`` sweep fails 13 decodes between 414 and 528
+     - A lead of up to 48 samples now counts as none, so a single path
+       reads part A at its own end (P1 Detector, section 4.3). The case at
+       470 samples is not mended.
+     - The ``echo_decode`` sweep fails 6 decodes between 414 and 528
        samples (known issue).
    * - R7-5
      - The FI_TAPS row asked for taps that pass delays of 0 to G, but the

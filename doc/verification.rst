@@ -890,6 +890,12 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        and without a carrier offset of up to 0.4 carriers, on P1 carrier
        maps in runs and gaps of 1 to 6 carriers (``tables.p1_map``), with
        the checks of ``p1_decode_1k_gi4_188`` and every window in the zone
+   * - ``p1_decode_8k_gi4_1000``, ``p1_decode_8k_gi4_1843``,
+       ``p1_decode_1k_gi8_100``
+     - Metric
+     - A 0 dB echo at 1,000 and 1,843 samples at 8K guard 1/4 and at 100
+       samples at 1K guard 1/8, with carrier offsets, on run-and-gap P1
+       maps, with the checks of ``p1_decode_2k_gi4_461_*``
    * - ``p1_frac_echo_2k_gi4_461``, ``p1_frac_echo_2k_gi4_461_neg_small``
      - Metric
      - 2K, guard 1/4, a 0 dB echo at 461 samples, carrier offset +0.35 and
@@ -920,6 +926,16 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - Metric
      - Small, 2K, guard 1/4, the echo at 461 samples 10 dB down, five
        frames of readings, with the checks of ``window_echo_2k_1_4_d1``
+   * - ``window_weak_small_2k_1_8_d1``, ``_d2``,
+       ``window_weak_small_8k_1_4_d1``, ``_d2``
+     - Metric
+     - Small, the echo 10 dB down at 90 percent of the guard at 2K guard
+       1/8 and 8K guard 1/4, with the checks of
+       ``window_weak_small_2k_1_4_d1``
+   * - ``track_gate_2k_p50``, ``track_gate_8k_p50``
+     - Metric
+     - 2K and 8K, guard 1/4, +50 ppm, with the checks of the long
+       ``track_gate_16k_*`` cases
    * - ``<case>_small``
      - As the case
      - Fourteen Large cases run again on the Small build (``TB_ALSO_SMALL``
@@ -960,7 +976,10 @@ The long runs below sit outside ``make test`` (``dv/tb/long.mk``).
        ``track_gate_small_16k_p50``, ``_m50`` (16K, guard 1/4, +-50 ppm over
        four frames: the resampler ratio fitted from the slot ticks within
        10 ppm of the offset (``ratio_pull``), MER against the sent points
-       (``mer_floor``) and LLR signs of frames 2 and 3), and
+       (``mer_floor``) and LLR signs of frames 2 and 3),
+       ``track_gate_32k_p50``, ``_m50``, ``track_gate_32k_gi128_p50`` and
+       ``_m50`` (the same at 32K guard 1/4 and 1/128),
+       ``p1_decode_32k_gi128_230`` (use case 1's echo on the P1), and
        ``window_ppm_8k_1_4_p50``, ``_p50_d2`` and ``_m50`` (8K, guard 1/4,
        256QAM, +-50 ppm and a ramp over 200 symbols, with
        ``searched_middle`` and the cell checks)
@@ -1217,15 +1236,17 @@ matched ``expect.hex``. The failures group as listed below.
    * - ``p1_echo_1k_gi4_188``
      - One P1 of TRACK under a 0 dB echo at 188 samples still fails its
        decode (R6-3)
-   * - ``p1_decode_2k_gi4_461_*`` (four draws)
-     - The P1 end floats between the paths under a 0 dB echo at 461
-       samples, so the grid can start off and windows leave the zone
    * - ``p1_frac_echo_2k_gi4_461``
      - P2 symbol 0 of the first frame after acquisition is equalized with
        the reset NOISE_VAR
-   * - ``window_weak_small_2k_1_4_d1`` to ``_d3``
-     - First windows off the middle of the zone under a 10 dB echo at 461
-       samples (R7-3)
+   * - ``window_weak_small_8k_1_4_d1``, ``window_weak_small_2k_1_8_d2``
+     - A reading moves the window out of the zone under a 10 dB echo at
+       8K, and a first window lies off the middle at 2K guard 1/8
+   * - ``fef_echo_1k_19_256_p90``, ``int_echo_1k_gi4_188_p529``,
+       ``profile_alias_16k_1_4_pre``, ``profile_alias_2k_1_4_p90_phase2``,
+       ``p1_frac_echo_2k_gi4_461``
+     - Regressions of the P1 end, slope and window changes, causes not
+       analysed
    * - ``miso_dx3_1k``, ``window_move_mid_frame_1k``,
        ``miso_window_move_1k``, ``cold_acq_2k_rot``,
        ``fef_echo_1k_19_128_p90``

@@ -43,7 +43,9 @@ What the block does today, each item exercised by the tests named below:
   time after its peak decision, and in TRACK the search stays open over the
   whole acceptance range of a late P1. Part A is read at a path end, found
   from the rising edge of an early part of the C-A correlation, and that
-  early part also passes a P1 whose two paths cancel in the whole sum. Only
+  early part also passes a P1 whose two paths cancel in the whole sum. The
+  same path end is reported as the P1 end, so the grid start, the P1 window
+  and the delay-profile reference all read it. Only
   the fraction of the P1 result that starts acquisition reaches the NCO, at
   that result. The P1 tables sit in a RAM.
 - Guard detection by symbol period over the guards allowed by S2, which
@@ -82,10 +84,13 @@ What the block does today, each item exercised by the tests named below:
   carrier order with a phase ramp for window moves.
 - Common phase per symbol from continual pilots, and from differential sums
   over shared pilots for P2 and frame-closing symbols. Sampling offset from
-  the phase slope across carriers, and carrier and timing loops that steer
+  the phase steps between adjacent 512-carrier band sums of the continual
+  pilots, which do not wrap within the resampler's tracking range, and
+  carrier and timing loops that steer
   the NCO and the resampler at symbol boundaries, updated only from adjacent
-  symbols whose own pilot sum is coherent (the magnitudes of its sums over
-  bands of 512 carriers against the sum of its term amplitudes, so a
+  symbols whose own pilot sum or differential sum is coherent (the
+  magnitudes of its sums over bands of 512 carriers against the sum of its
+  term amplitudes, so a
   sampling drift passes and a symbol of noise at any power and the symbol
   after it are skipped), skipped while a carrier slip is held, and held by
   CTRL.HOLD_LOOPS. The first slipped symbol comes after the error of a
@@ -209,7 +214,7 @@ run again on the tree as it stands.
 | P1 decode after the P1 end | at most 5,000 clocks | every result 4,102 clocks after its peak decision, at most 4,462 clocks after the P1 end | `make test-p1` |
 | P1 peak decisions against the model | same position and count | 9 of 9 runs | `make test-p1` |
 | P1_LAST FRAC under a 0 dB echo, on the P1 bench with the echo swept from 1 to 8,192 samples in four or eight phases amid the data and P2 symbols of every FFT size, 30 dB SNR (9,104 P1s), and read in TRACK (`frac_echo_1k_gi4` at 190 samples, `frac_echo_2k_gi4` at 230.4, `frac_echo_8k_gi4` at 1,843.2) | within 1,000 LSB up to 256 samples and 4,000 LSB beyond, none within one sample of 1,024 (Interface section 6.5) | bench 790 LSB up to 256 samples, 2,996 from 257 to 1,023 and 1,917 from 1,025 to 8,192, and up to 31,429 within one sample of 1,024; TRACK 223, 290 and 517 LSB | `make p1-frac-echo` |
-| P1 detection and decode under a 0 dB echo, on the P1 bench with the echo swept from 2 to 8,192 samples in four to seventeen phases amid the data and P2 symbols of every FFT size, 35 dB SNR, reset thresholds, the team carrier map and three maps of runs and gaps of 1 to 6 carriers (1,326 P1s) | every P1 gives a result, every result decoded with the sent S1 and S2 | every P1 gives a result and no result has a wrong S1 or S2, but 22 results fail their decode threshold (414 to 528 samples, 864 to 2,048 and 1,024), missed (known issue) | `make test-p1` |
+| P1 detection and decode under a 0 dB echo, on the P1 bench with the echo swept from 2 to 8,192 samples in four to seventeen phases amid the data and P2 symbols of every FFT size, 35 dB SNR, reset thresholds, the team carrier map and three maps of runs and gaps of 1 to 6 carriers (1,326 P1s) | every P1 gives a result, every result decoded with the sent S1 and S2 | every P1 gives a result, but 16 results fail their decode threshold (414 to 528 samples, 864 to 2,048, 1,024 and one at 188), one of them with a wrong S1, missed (known issue) | `make test-p1` |
 | Highest P1 correlator metric of a data or P2 prefix, every size and guard | below the reset threshold 0.45 | 0.323 (1K, guard 1/4), earlier tree | `make p1-metric` |
 | Guard found under a 0 dB echo at 10, 50 and 90 percent of every guard of the S2 group, 1K, 8K and 32K, 25 dB SNR | every case | 60 of 60 with the share test, before the last merges | `make test-window-sweep` |
 | Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16, MISO at Dx 3, 6 and 12, delay centring | every cell, H1 and H2 | every run (32 runs, with delay centring at moves of -180 to +243 samples) | `make test-chan_est` |
@@ -231,18 +236,20 @@ run again on the tree as it stands.
 | Fade of 4 or 5 symbol periods to the noise floor in TRACK, 1K guard 1/128 (`fade_1k_gi128_*`, five cases) | at most 8 cells per symbol off the float model where the estimate reads no faded pilot, next P1 within 64 LSB | at most 4 cells, FRAC -3 to +12 LSB | `make test` |
 | Timed FEFs under a 0 dB echo at 90 percent of the guard, 1K (`fef_echo_1k_*`, `fef_echo_cells_1k_*`) | every window ISI-free, P2 cells after each FEF as before it | guards 1/8 and 1/16 pass, 19/128 and 19/256 fail on frames before the first FEF (known issues) | `make test` |
 | 0 dB echo at 461 samples at 2K guard 1/4, four phases, both builds (`window_echo_2k_1_4_*`, `window_echo_small_2k_1_4_*`) | every window in the zone from the first, the first window of a searched grid within a quarter of the zone width of its middle | 8 of 8 pass | `make test` |
+| 10 dB echo at 90 percent of the guard, Small, 2K guard 1/4 and 1/8, 8K guard 1/4 (`window_weak_small_*`) | as above, over five frames of readings | 5 of 7 pass; at 2K guard 1/8 one first window lies 10.8 samples off the middle (limit 6.5) and at 8K a reading moves the window out of the zone (known issues) | `make test` |
+| Timing loop under +-50 ppm, 2K and 8K guard 1/4 (`track_gate_2k_p50`, `track_gate_8k_p50`) | ratio within 10 ppm of the offset, MER floor, LLR signs of the later frames | both pass | `make test` |
 | Integer carrier check under a 0 dB echo at 188 samples at 1K guard 1/4, five continual pilot tables and phases (`int_echo_1k_gi4_188_*`) | no slip, LLR signs at least 0.99 | 5 of 5 pass, 4 of them declared false slips before the coherent shift sums | `make test` |
 | Loss test under a 0 dB echo 4 samples late at 1K guard 1/128, 34 dB, 50 ppm, six phases (`loss_echo_1k_gi128_*`) | no loss, every symbol delivered | 6 of 6 pass | `make test` |
-| P1 decode under a 0 dB echo at the top level (`p1_decode_1k_gi4_188`, `p1_decode_2k_gi4_461_*`) | every P1 decoded, lock from the first P1, every window in the zone | the 1K case and 2 of 6 2K draws pass, 4 2K draws miss on windows (known issue) | `make test` |
+| P1 decode under a 0 dB echo at the top level (`p1_decode_1k_gi4_188`, `p1_decode_2k_gi4_461_*`, and `p1_decode_8k_gi4_1000`, `_1843`, `p1_decode_1k_gi8_100`) | every P1 decoded, lock from the first P1, every window in the zone | every case passes | `make test` |
 | FRAC of the first P1 of TRACK after acquisition under a 0 dB echo at 461 samples and about 0.35 carriers (`p1_frac_echo_2k_gi4_461`, `_neg_small`) | within 4,000 LSB, the first frame as later ones | FRAC +99 and -230 LSB, P2 symbol 0 of frame 1 low in the Large case (known issue) | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
-| Top level, cases and bench tests run, some cases also on the Small build | every run | 169 of 204 pass, 35 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`) | `make test` |
+| Top level, cases and bench tests run, some cases also on the Small build | every run | 182 of 213 pass, 31 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`), on the merged tree before the last document changes | `make test` |
 | Proofs at small sizes | every task proved | 8 of 8 tasks: FIFO at depths 2, 3 and 4, output stage, APB register file, FFT set ownership and unload, frame states with the restored frame-hold property (k-induction at depth 8) | `make formal` |
 | Line and branch coverage, top-level bench, short set of 35 cases and 6 bench tests | 90 percent | 96.8 percent of lines and 95.8 percent of branches, 90 of 138 covergroup bins, earlier tree | `make coverage COV_SET=short` |
 | Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | -1.466 ns slow (a CORDIC stage of the guard metric), 7.614 ns fast, 591,232 cells, on the tree before the frame sequencing and timing fixes of this round (known issue) | `make -C syn flat FLAT=large` |
 | Soft reset paths through the clear arcs into hard-reset registers, flat Large top | no negative setup or hold slack | setup -2.479 ns slow and 7.843 ns fast, hold 1.384 and 0.445 ns, before every report of a soft-reset datapath was blocked by the hard-reset copy of CTRL.SOFT_RST (known issue) | `make -C syn flat FLAT=large` |
-| Timing at 64 MHz, units changed since | no negative setup slack | window control 1.444 ns slow, pilot tracking 2.374 ns, channel estimator 4.84 ns, P1 detector 0.617 ns, frame controller 3.587 ns (soft reset paths 0.270 ns, before its P1 fraction gate), equalizer 0.827 ns | `make synth` unit targets |
-| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 123,741 and window control 104,526 (94,812 before the prefix mean of the reading) miss; channel estimator 76,731, FFT 68,597, input conditioning 31,102, pilot tracking 38,509, frame controller 26,706 (before its P1 fraction gate) | `make synth` unit targets |
+| Timing at 64 MHz, units changed since | no negative setup slack | window control 1.395 ns slow, pilot tracking 2.374 ns (before the band-step slope), channel estimator 5.0 ns, P1 detector 0.239 ns, frame controller 3.587 ns (soft reset paths 0.270 ns, before its P1 fraction gate), equalizer 0.827 ns | `make synth` unit targets |
+| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 121,698 and window control 93,652 miss; channel estimator 78,795, FFT 68,597, input conditioning 31,102, pilot tracking 41,977, frame controller 26,706 (before its P1 fraction gate) | `make synth` unit targets |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small, before the tap copy of the channel estimator (one 256 x 64 two-port macro) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the frame controller reached global routing (setup -0.015 ns slow after clock tree), the FFT was stopped in global placement of its second attempt (known issues) | `make pnr DESIGN=<unit>` |
 | Mutants, 67 one-line faults over the eight units | every one killed, at most two waived | 63 killed, 4 proved equivalent by eqy (rows 12, 34, 69 and 80), none waived, no survivor | `make mutants` |
@@ -345,24 +352,23 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
 - The loop gate judges a symbol by the coherence of its own pilot sum. On
   noise alone a 1K symbol passes in about 0.011 percent of symbols (Pilot
   Tracking, section 6.5), so a fade lets an update through now and then.
-- Window control grew with the prefix mean of the reading and the
-  carrier-invariant placement measure to 104,526 cells (94,812 before the
-  prefix mean, target 80,000), from the `make synth` unit target.
-- The slope of the halves of the continual pilot sum wraps at half a turn,
-  so the timing loop pulls in at most about 1.2 samples of drift per symbol:
-  59 ppm at 16K guard 1/4, but only 36 ppm at 32K guard 1/128 and 29 ppm at
-  32K guard 1/4, short of the 50 ppm of use case 1 at 32K. Beyond that it
-  can settle on a false slope of 2.4 samples per symbol. An unwrapped
-  slope from the band sums is the likely mend. The differential sums of P2,
-  first data and frame-closing symbols are still judged over the whole
-  band, so they are gated above about 0.3 turn across the band (19 ppm at
-  16K guard 1/4) until the loop has pulled the offset in.
-- `track_gate_16k_p50`, `_m50` and `track_gate_small_16k_p50`, `_m50`
-  (long): the design pulls the ratio in to 49.6 to 49.7 ppm and its cells
-  read 30 to 34 dB, but the float receiver settles slowly (16 to 29 dB per
-  symbol), so LLR signs agree on 0.933 to 0.938 of the cells only, and in
-  `track_gate_16k_m50` 3 of 10 symbols fall below the 30 dB floor (29.36 dB
-  worst, cause not found).
+- Window control maps to 93,652 cells against the target of 80,000, from
+  the `make synth` unit target.
+- `track_gate_32k_p50` and `track_gate_32k_gi128_p50` (long): no symbol
+  is delivered at 32K under +50 ppm, while the same input at 0 ppm
+  delivers. The pilot tracking bench pulls 50 ppm in at 32K at both
+  guards, so the cause lies before the loops and is not found.
+  `track_gate_32k_m50` and `track_gate_32k_gi128_m50` were not run.
+- The float receiver still takes its timing slope from the halves of the
+  continual pilot sum, while Pilot Tracking section 6.3 now takes it from
+  the steps between adjacent band sums, so float comparisons under a
+  drift beyond about 1.2 samples per symbol are not meaningful.
+- `track_gate_16k_m50` (long, Large) reads 30.47 dB against 32.21 dB on
+  the Small build for the same input, because the Large build places the
+  window near the middle of the zone, where the 8-tap interpolation taps
+  of the case's table have their largest ripple (-33.8 dB at 2,048 samples
+  against -37.8 dB at 1,203). The long `track_gate_16k_*` cases were run
+  on the branches of this tree, not on the merged tree.
 - `fef_echo_1k_19_256_p90` and `fef_echo_cells_1k_19_256_p90`: the
   windows of the acquisition frame at symbols 14 to 16, before the first
   placement, lie at -36.5 samples against the zone of -7.6 to 0.0, and 13
@@ -375,9 +381,14 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   (0.46 dB before), and `window_move_mid_frame_1k`, `miso_window_move_1k`
   and `cold_acq_2k_rot` moved by 0.01 dB or 0.0001 of the LLR signs beyond
   their earlier figures. Causes not isolated further.
-- In `track_echo_1k_gi128` and `track_echo_2k_gi128_p90` the float
-  model's windows do not follow the 50 ppm drift, so its MER lies 3 to 4.6
-  dB below the design's and the MER clause of these cases is loose.
+- Regressions of the P1 end, slope and window changes of this tree:
+  `fef_echo_1k_19_256_p90` LLR signs 0.98895 over the run (the band-step
+  slope alone gives it), `int_echo_1k_gi4_188_p529` 0.98954 after
+  acquisition (the P1 end alone gives it), `profile_alias_16k_1_4_pre`
+  25.56 dB against 26.54 dB and its frame 2 symbol 2 at 19.78 dB,
+  `profile_alias_2k_1_4_p90_phase2` 0.99635, and four symbols of frame 1
+  of `p1_frac_echo_2k_gi4_461` below the later frames. Causes not
+  analysed.
 - The formal harness of the frame state machine proves that anchor_keep is
   raised only with an anchor, but not that it is raised only for the
   anchor of a timed FEF (that property failed induction at depth 8).
@@ -407,40 +418,43 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   of this round, and the flat top was not run again. The flat Small top was
   not run.
 - The equalizer maps to 151,290 cells against its budget of 60,000 and the
-  P1 detector to 123,741 against 80,000, after two attempts each.
+  P1 detector to 121,698 against 80,000, after two attempts each. Pilot
+  tracking grew from 38,509 to 41,977 cells with the band-step slope.
 - P1 under a 0 dB echo inside the guard: in the `echo_decode` sweep of
-  `make test-p1` (1,326 P1s) every P1 gives a result and none passes with a
-  wrong S1 or S2, but 22 results fail their decode threshold: 13 between
-  414 and 528 samples, where the peak sits on a shoulder 36 to 90 samples
-  outside the paths, 6 second results from the later path's own P1 at 864
-  to 2,048 samples (the first result of each is good), and 3 at exactly
-  1,024 samples, the correlator lag. The reported P1 end still floats
-  between the two paths, because only part A is read at a path end, so the
-  grid of a 2K guard 1/4 P1 under a 0 dB echo at 461 samples can start on
-  the later path's shoulder, up to 533 samples off, and its windows leave
-  the zone (`p1_decode_2k_gi4_461_*`). Reporting the path end as the P1
-  end, with the readers of the grid start, the P1 window and the profile
-  reference moved with it, is the likely mend.
+  `make test-p1` (1,326 P1s) every P1 gives a result, but 16 results fail
+  their decode threshold: 6 between 414 and 528 samples, where the peak
+  sits on a shoulder outside the paths, 5 second results from the later
+  path's own P1 at 864 to 2,048 samples (the first result of each is good),
+  4 at exactly 1,024 samples, the correlator lag (one, at 8K, with a wrong
+  S1 at metric 0.264), and one at 188 samples at metric 0.498. Where a
+  search is restarted on a stronger later peak, the reported P1 end lies on
+  the later path, and under a constructive echo of 110 to 176 samples the
+  edge comes up to 90 samples late, so in about a third of the sweep's P1s
+  with echoes of 380 to 1,023 samples the end is not on the earliest path.
+  The top-level `p1_decode_*` cases pass, and P1_LAST2 still moves by about
+  the echo delay from frame to frame within G + 32.
 - `p1_frac_echo_2k_gi4_461`: P2 symbol 0 of the first frame after
   acquisition reads 6.44 dB against 15.78 dB, because it is equalized with
   the reset NOISE_VAR. The delivered symbols of the acquisition frame have
   no pilot occurrence at Dy 4, so no error power is measured before it.
-- `window_weak_small_2k_1_4_d1` to `_d3`: under a 10 dB echo at 461 samples
-  at 2K guard 1/4 the first windows of the searched grid lie at -78.5,
-  -47.5 and -126.5 samples against the zone of -51 to 0, and in d1 and d3
-  18 windows stay outside the zone until the first reading, against the
-  accuracy that Window Control section 5.3 states. The reading that cannot
-  take the alias of a weak echo near the end of the axis is not built.
+- Weak echo, Small build: in `window_weak_small_8k_1_4_d1` (10 dB echo at
+  1,843 samples, 8K guard 1/4) a reading at frame 2 moves the window to
+  -1,466 samples, out of the zone for 14 windows (MER 13.32 dB against
+  26.36 dB), likely by taking the alias of the echo. In
+  `window_weak_small_2k_1_8_d2` the first window lies 10.8 samples from the
+  middle of the zone against the 6.5 that Window Control section 5.3
+  allows, inside the zone. The reading that cannot take the alias of a weak
+  echo near the end of the axis is not built.
 - `window_ppm_8k_1_4_*` (long): with the windows in the middle of the zone
   a window a few hundred samples from the float model's costs about 0.13
   percent of the LLR signs against it.
-- Findings of the seventh review, not mended (design review, section 8):
-  the shift sums of the integer check run over the whole band, so at 32K
-  under 50 ppm no slip can be declared and the loops stay gated (R7-1); the
-  run level of the first-window placement covers every bin at 32K under 50
-  ppm and can take echo-only bins at 10 dB SNR (R7-3); part A is read 16 to
-  29 samples early on a single path and between the paths under a 0 dB echo
-  near 470 samples (R7-4).
+- Findings of the seventh review, not or only in part mended (design
+  review, section 8): the shift sums of the integer check run over the
+  whole band, so at 32K under 50 ppm no slip can be declared (R7-1); the
+  run level of the first-window placement still covers every bin at 32K
+  under 50 ppm, and a 7 dB echo at 10 dB SNR still moves the first window
+  up to 20.5 samples from the middle, inside the zone (R7-3); part A is
+  still read between the paths under a 0 dB echo near 470 samples (R7-4).
 - The integer carrier check declares about 3 percent of true slips a
   symbol or more late, and under a sampling drift that the timing loop has
   not yet removed its sums are incoherent, so a slip is then missed (none
