@@ -1544,3 +1544,58 @@ known-issues list of the README.
      - Low
      - The row now states the band as 0 to G + min(WIN_ADVANCE, G/2, 128).
      - Documents only.
+
+9 Eighth Review Findings
+========================
+
+The reported P1 end, the placement run level, the timing slope from band
+steps and the banded differential sums were changed, and the changed
+sections were given to a reviewer who had no part in them, with the
+requirements and the architecture. The reviewer worked the cases by hand
+and did not run the models. None of the findings below is mended, and each
+stands in the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - R8-1
+     - 2K guard 1/8 (G = 256), WIN_ADVANCE capped at 128, a trial snapped
+       to boundary b, the earliest path's P1 ending G + 32 samples after
+       E = b + 2,048 and a 0 dB echo at 250 samples that puts the best
+       sample on the later path. The decision comes about 320 samples
+       after the reported end, at E + 608, while the window of symbol 0
+       starts at E + 128 and reaches the FFT at E + 384, so the anchor
+       arrives 224 samples late. The 26-sample margin of Interface 9.3 and
+       Window Control 6.5 assumed a decision about 75 samples after the
+       end.
+     - High
+     - Proposed: choose symbol 0 or symbol 1 of the trial from the
+       decision's own index rather than from the reported end.
+     - No case. A trial-snap case at 2K guard 1/8 with a 0 dB echo at 250
+       samples and the P1 at G + 32 would show it.
+   * - R8-2
+     - The decode budget of at most 5,000 clocks after the P1 end is
+       counted in P1 Detector section 9 from the end of B of the latest
+       path, which can lie up to 256 samples after the reported end, so a
+       result can come up to 6,280 clocks after the reported end.
+     - Medium
+     - Proposed: state the budget from the decision, or bound every user
+       of the end-relative figure.
+     - No case. The P1 bench with a 0 dB echo at 256 samples, measuring
+       the result against the reported end, would show it.
+   * - R8-3
+     - 32K guard 1/4 at 470 ppm drifts 19.3 samples per symbol, so a band
+       of 512 carriers turns by 0.30 turn and its sum keeps about 0.86 of
+       its norm against the 0.875 of the gate. Every sum is gated and the
+       offset is never pulled in, so the pull-in range at guard 1/4 is
+       about 437 ppm, not the 490 ppm of the clamp.
+     - Low
+     - Proposed: state the pull-in limit, or judge groups of 256
+       carriers.
+     - No case. A released-loop bench run at +470 ppm would show it.

@@ -455,6 +455,14 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   under 50 ppm, and a 7 dB echo at 10 dB SNR still moves the first window
   up to 20.5 samples from the middle, inside the zone (R7-3); part A is
   still read between the paths under a 0 dB echo near 470 samples (R7-4).
+- Findings of the eighth review, not mended (design review, section 9):
+  a trial grid snapped under a 0 dB echo of about 250 samples at 2K guard
+  1/8 can anchor after the window of P2 symbol 0 has reached the FFT,
+  because the decision now comes up to 256 samples later against the
+  reported P1 end than the margin of Interface 9.3 assumed (R8-1); a P1
+  result can come up to 6,280 clocks after the reported P1 end under such
+  an echo (R8-2); the gate closes every band sum beyond about 437 ppm at
+  guard 1/4, short of the 490 ppm clamp (R8-3).
 - The integer carrier check declares about 3 percent of true slips a
   symbol or more late, and under a sampling drift that the timing loop has
   not yet removed its sums are incoherent, so a slip is then missed (none
