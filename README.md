@@ -385,7 +385,8 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   `fef_echo_1k_19_256_p90` LLR signs 0.98895 over the run (the band-step
   slope alone gives it), `int_echo_1k_gi4_188_p529` 0.98954 after
   acquisition (the P1 end alone gives it), `profile_alias_16k_1_4_pre`
-  25.56 dB against 26.54 dB and its frame 2 symbol 2 at 19.78 dB,
+  25.56 dB against 26.54 dB and its frame 2 symbol 2 at 19.78 dB (the
+  placement run level alone gives it),
   `profile_alias_2k_1_4_p90_phase2` 0.99635, and four symbols of frame 1
   of `p1_frac_echo_2k_gi4_461` below the later frames. Causes not
   analysed.
