@@ -696,16 +696,18 @@ P1_LAST0 to P1_LAST2 capture every P1 result, whether or not it passed its
 thresholds, so after a detection that failed its decode they show that
 detection. FRAC is the angle that the P1 detector measured over 1,024 samples
 on samples that the NCO had already corrected, so it is the residual of the
-carrier offset at the time of that P1 and not the total offset, and 0xFFFF
-is -1. In TRACK it is the residual of the carrier loop. A P1 on a clean single
-path then reads within 64 LSB of 0, and under a 0 dB echo inside the guard
-within 1,000 LSB for an echo delay of up to 256 samples and within 4,000 LSB
-for a longer one, except for a delay within one sample of 1,024 (the lag of
-the P1 correlator), where FRAC follows the phase of the echo and can take any
-value. The same bounds hold in SEARCH once the offset is cancelled, by
-NCO_FREQ or by the P1 of an earlier acquisition. The total correction is
-NCO_FREQ plus the corrections applied since the datapath reset (section 9.1).
-The fields are listed below.
+carrier offset at the time of that P1 and not the total offset, and 0xFFFF is
+-1. In TRACK it is the residual of the carrier loop. A P1 on a clean single
+path then reads within 128 LSB of 0. The bound covers the detector's own
+timing error, because a decision a few samples off the P1 end moves some
+products of the correlation windows onto the samples next to the P1. Under a 0
+dB echo inside the guard FRAC reads within 1,000 LSB for an echo delay of up
+to 256 samples and within 4,000 LSB for a longer one, except for a delay
+within one sample of 1,024 (the lag of the P1 correlator), where FRAC follows
+the phase of the echo and can take any value. The same bounds hold in SEARCH
+once the offset is cancelled, by NCO_FREQ or by the P1 of an earlier
+acquisition. The total correction is NCO_FREQ plus the corrections applied
+since the datapath reset (section 9.1). The fields are listed below.
 
 .. list-table::
    :header-rows: 1
