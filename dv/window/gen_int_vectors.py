@@ -2,11 +2,11 @@
 # =============================================================================
 # gen_int_vectors.py : integer carrier check stimulus
 # =============================================================================
-"""Write the 1K data symbols and expected decisions of the integer check.
+"""Write the data symbols and expected decisions of the integer check.
 
 The expected values follow the Pilot Tracking datasheet, section 7, from the
-NumPy model in zb_model.pilot_track. Each run of symbols has its own CP list
-and channel, and a gap in seq starts it afresh.
+NumPy model in zb_model.pilot_track. Each run of symbols has its own FFT
+size, CP list, channel and sampling drift, and a gap in seq starts it afresh.
 
 Usage: gen_int_vectors.py OUTDIR
 """
@@ -20,8 +20,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from zb_model import pilot_track  # noqa: E402
 
 K_1K = 853
-LOG2N = 10
+K_32K = 27265
 NUM_CP = 14
+CP_STRATUM = 66
 BOOST = 4.0 / 3.0
 LEVEL = 4000.0
 ECHO_DELAY = 188
@@ -48,11 +49,18 @@ class Writer:
         self.slips = []
         self.false_slips = 0
 
-    def run(self, cp, channel, plan, snr_db=35.0, name=""):
-        """plan holds (carriers on air, hold, sym_idx step) per symbol."""
+    def run(self, cp, channel, plan, snr_db=35.0, name="", log2n=10, drift=0.0):
+        """plan holds (carriers on air, hold, sym_idx step) per symbol.
+
+        drift is the delay in samples that each symbol gains on the one
+        before it, which turns carrier k by -k drift / N turns per symbol.
+        """
         rng = self.rng
-        car_ref = rng.choice([-1, 1], K_1K)
+        cars = len(channel)
+        car_ref = rng.choice([-1, 1], cars)
         phase = rng.random() * 2 * np.pi
+        turn = -(np.arange(cars) - (cars - 1) / 2.0) / (1 << log2n)
+        delay = 0.0
         first = True
         noise = LEVEL * np.sqrt(np.mean(np.abs(channel) ** 2) / 2) * 10 ** (-snr_db / 20)
         for shift_air, hold, sym_step in plan:
@@ -62,41 +70,43 @@ class Writer:
             if step is not None:
                 self.pending = (tick_seq, (step + (1 << 31)) % (1 << 32) - (1 << 31))
             if self.pending is not None and ((seq - self.pending[0]) & 0xFF) < 128:
-                self.correction += self.pending[1] >> (32 - LOG2N)
+                self.correction += self.pending[1] >> (32 - log2n)
                 self.pending = None
             shift = self.air_base + shift_air - self.correction
 
-            cells = qam16(rng, K_1K)
+            cells = qam16(rng, cars)
             sym_ref = rng.choice([-1, 1])
             cells[cp] = BOOST * car_ref[cp] * sym_ref
             phase += 0.3 * rng.standard_normal()
             cells = cells * channel * np.exp(1j * phase)
-            air = np.zeros(K_1K, complex)
+            air = np.zeros(cars, complex)
             if shift >= 0:
-                air[shift:] = cells[:K_1K - shift]
+                air[shift:] = cells[:cars - shift]
             else:
                 air[:shift] = cells[-shift:]
-            air = air * LEVEL + noise * (rng.standard_normal(K_1K) +
-                                         1j * rng.standard_normal(K_1K))
+            air = air * np.exp(2j * np.pi * turn * delay)
+            delay += drift
+            air = air * LEVEL + noise * (rng.standard_normal(cars) +
+                                         1j * rng.standard_normal(cars))
             re = np.clip(np.round(air.real), -32768, 32767).astype(np.int64)
             im = np.clip(np.round(air.imag), -32768, 32767).astype(np.int64)
 
             floor = self.level_ref >> 1
-            sums, w, moved, slip = self.check.symbol(seq, self.sym, 0, 1, re, im, cp, LOG2N,
+            sums, w, moved, slip = self.check.symbol(seq, self.sym, 0, 1, re, im, cp, log2n,
                                                      hold, floor)
             if sums is not None:
                 # the floor never decides here, so its reference may be approximate
                 if pilot_track.int_decide(sums, 0) != w:
                     raise SystemExit("%s symbol %d: the floor decides" % (name, seq))
                 s, _, _, n = sums
-                if pilot_track.amplitude(*s) >= n[0] and n[0] != 0:
+                if s >= n[0] and n[0] != 0:
                     self.level_ref = n[0]
             if slip:
                 self.slips.append((name, seq, w))
                 if shift == 0:
                     self.false_slips += 1
             self.rows.append((seq, self.sym, hold, tick_seq, cp if first else None, int(moved),
-                              w, int(slip), re, im))
+                              w, int(slip), log2n, re, im))
             first = False
             print("int %s symbol %d: shift %d decision %d slip %d" % (name, seq, shift, w,
                                                                        int(slip)))
@@ -110,19 +120,19 @@ class Writer:
     def write(self, path, step_total):
         with open(path, "w") as f:
             f.write("%d %d\n" % (len(self.rows), step_total & 0xFFFFFFFF))
-            for seq, sym, hold, tick_seq, cp, moved, w, slip, re, im in self.rows:
+            for seq, sym, hold, tick_seq, cp, moved, w, slip, log2n, re, im in self.rows:
                 ncp = 0 if cp is None else len(cp)
-                f.write("%d %d %d %d %d %d %d %d\n" % (seq, sym, hold, tick_seq, ncp, moved, w,
-                                                       slip))
+                f.write("%d %d %d %d %d %d %d %d %d %d\n" % (seq, sym, hold, tick_seq, ncp, moved,
+                                                             w, slip, log2n, len(re)))
                 if cp is not None:
                     f.write(" ".join(str(int(k)) for k in cp) + "\n")
                 for r, q in zip(re, im):
                     f.write("%d %d\n" % (r, q))
 
 
-def echo(delay, phase):
-    k = np.arange(K_1K)
-    return 1.0 + np.exp(-1j * (2 * np.pi * k * delay / 1024 + phase))
+def echo(delay, phase, cars=K_1K, log2n=10):
+    k = np.arange(cars)
+    return 1.0 + np.exp(-1j * (2 * np.pi * k * delay / (1 << log2n) + phase))
 
 
 def main():
@@ -160,9 +170,33 @@ def main():
         if slips[0][1] != (out.rows[-14][0] + 9) & 0xFF:
             print("echo draw %d: slip declared late, at seq %d" % (draw, slips[0][1]))
         expected.append(("echo", w))
+
+    # 32K guard 1/4 at +50 and -50 ppm, where the drift turns the band edges
+    # 1.7 turns apart from symbol to symbol, the second run under a 0 dB
+    # echo at 4,096 samples. Each slip must be declared at the second moved
+    # symbol.
+    for ppm, w, channel_kind, snr_db in ((50.0, 1, "flat", 25.0), (-50.0, -1, "echo", 35.0)):
+        name = "drift32k%+d" % ppm
+        strata = np.arange(1, K_32K - CP_STRATUM, CP_STRATUM)
+        cp = np.sort(strata + rng.integers(0, CP_STRATUM, len(strata)))
+        if channel_kind == "flat":
+            channel = np.ones(K_32K)
+        else:
+            channel = echo(4096, rng.random() * 2 * np.pi, K_32K, 15)
+        drift = ppm * 1.0e-6 * (1 << 15) * 1.25
+        plan = [(0, 0, 1)] * 8 + [(w, 0, 1)] * 6
+        before = len(out.slips)
+        out.run(cp, channel, plan, snr_db, name, 15, drift)
+        slips = out.slips[before:]
+        if [s[2] for s in slips] != [w]:
+            raise SystemExit("%s: slips %s, expected one of %d" % (name, slips, w))
+        if slips[0][1] != (out.rows[-14][0] + 9) & 0xFF:
+            raise SystemExit("%s: slip declared late, at seq %d" % (name, slips[0][1]))
+        expected.append(("drift32k", w))
+
     if out.false_slips:
         raise SystemExit("%d slips on symbols that did not move" % out.false_slips)
-    got = [(s[0].rstrip("0123456789"), s[2]) for s in out.slips]
+    got = [(s[0].rstrip("+-0123456789"), s[2]) for s in out.slips]
     if got != expected:
         raise SystemExit("slips %s, expected %s" % (got, expected))
     print("integer check: %d symbols, %d slips, %d in the echo runs" % (

@@ -1182,12 +1182,10 @@ module tb_pilot_track;
   // ===========================================================================
   // Integer carrier check
   // ===========================================================================
-  // Runs of 1K data symbols from the generator, each with its own CP list
-  // and channel, some with every carrier moved by one or two places. The
-  // winner and slip of every symbol come from its NumPy model, and the NCO
-  // integer term must move by the applied steps only.
-  localparam int IntCars = 853;
-
+  // Runs of data symbols from the generator, each with its own FFT size, CP
+  // list, channel and sampling drift, some with every carrier moved by one
+  // or two places. The winner and slip of every symbol come from its NumPy
+  // model, and the NCO integer term must move by the applied steps only.
   int int_moved;
 
   always @(posedge clk) begin
@@ -1203,7 +1201,8 @@ module tb_pilot_track;
   task automatic run_int_check(input string dir);
     int fd_in;
     int num_syms, step_total, car, num_cp;
-    int seq, sym, hold, tick_seq, moved, w, slip, re, im;
+    int seq, sym, hold, tick_seq, moved, w, slip, log2n, cars, re, im;
+    zb_fft_size_e size;
     int slips_before;
     int moved_before;
     int slips_total;
@@ -1222,8 +1221,9 @@ module tb_pilot_track;
     int_moved   = 0;
     int_start   = u_dut.u_loop_steer.int_acc_q;
     for (int s = 0; s < num_syms; s++) begin
-      void'($fscanf(fd_in, "%d %d %d %d %d %d %d %d", seq, sym, hold, tick_seq, num_cp, moved, w,
-                    slip));
+      void'($fscanf(fd_in, "%d %d %d %d %d %d %d %d %d %d", seq, sym, hold, tick_seq, num_cp,
+                    moved, w, slip, log2n, cars));
+      size = zb_fft_size_e'(log2n - 10);
       cfg.hold_loops = hold[0];
       if (num_cp > 0) begin
         for (int k = 0; k < (1 << CarW); k++) begin
@@ -1245,20 +1245,20 @@ module tb_pilot_track;
 
       slips_before = slips_seen;
       moved_before = int_moved;
-      for (int k = 0; k < IntCars; k++) begin
+      for (int k = 0; k < cars; k++) begin
         void'($fscanf(fd_in, "%d %d", re, im));
         beat = '0;
         beat.re = FdW'(re);
         beat.im = FdW'(im);
         beat.car = CarW'(k);
         beat.sos = (k == 0);
-        beat.eos = (k == IntCars - 1);
+        beat.eos = (k == cars - 1);
         beat.mark = MARK_NONE;
         beat.desc.seq = SeqW'(seq);
         beat.desc.slot = SLOT_DATA;
         beat.desc.bank = 1'b1;
         beat.desc.sym_idx = SymW'(sym);
-        beat.desc.fft_size = FFT_1K;
+        beat.desc.fft_size = size;
         offer_beat(beat);
       end
       @(negedge clk);

@@ -48,6 +48,9 @@ module zb_int_check
   localparam int WordW = 2 * Span;
   localparam int NumCand = 9;
   localparam int OffW = 8;
+  localparam int BandLog2 = 9;
+  localparam int BandW = CarW - BandLog2;
+  localparam int NumDelays = 3;
 
   typedef struct packed {
     logic signed [SumW-1:0] re;
@@ -63,20 +66,29 @@ module zb_int_check
     return (abs_re >= abs_im) ? abs_re + (abs_im >> 1) : abs_im + (abs_re >> 1);
   endfunction
 
+  function automatic logic [MagW-1:0] magnitude(input sum_t value);
+    logic [SumW-1:0] abs_re;
+    logic [SumW-1:0] abs_im;
+    abs_re = value.re[SumW-1] ? unsigned'(-value.re) : unsigned'(value.re);
+    abs_im = value.im[SumW-1] ? unsigned'(-value.im) : unsigned'(value.im);
+    return (abs_re >= abs_im) ? abs_re + (abs_im >> 1) : abs_im + (abs_re >> 1);
+  endfunction
+
   // ===========================================================================
   // Tap register
   // ===========================================================================
-  logic                    tap;
-  logic                    t1_valid_q;
-  logic                    t1_sos_q;
-  logic                    t1_eos_q;
-  logic signed  [ FdW-1:0] t1_re_q;
-  logic signed  [ FdW-1:0] t1_im_q;
-  logic         [SeqW-1:0] t1_seq_q;
-  logic         [SymW-1:0] t1_sym_q;
-  logic         [FrmW-1:0] t1_frame_q;
-  logic                    t1_bank_q;
-  zb_fft_size_e            t1_size_q;
+  logic                     tap;
+  logic                     t1_valid_q;
+  logic                     t1_sos_q;
+  logic                     t1_eos_q;
+  logic signed  [  FdW-1:0] t1_re_q;
+  logic signed  [  FdW-1:0] t1_im_q;
+  logic         [BandW-1:0] t1_band_q;
+  logic         [ SeqW-1:0] t1_seq_q;
+  logic         [ SymW-1:0] t1_sym_q;
+  logic         [ FrmW-1:0] t1_frame_q;
+  logic                     t1_bank_q;
+  zb_fft_size_e             t1_size_q;
 
   assign tap = fd_valid_i && fd_ready_i && (fd_i.mark == MARK_NONE);
 
@@ -94,6 +106,7 @@ module zb_int_check
       t1_eos_q   <= fd_i.eos;
       t1_re_q    <= fd_i.re;
       t1_im_q    <= fd_i.im;
+      t1_band_q  <= fd_i.car[CarW-1:BandLog2];
       t1_seq_q   <= fd_i.desc.seq;
       t1_sym_q   <= fd_i.desc.sym_idx;
       t1_frame_q <= fd_i.desc.frame_idx;
@@ -216,6 +229,7 @@ module zb_int_check
   logic         [CpIdxW-1:0] t2_idx_q;
   logic signed  [ BeatW-1:0] t2_re_q;
   logic signed  [ BeatW-1:0] t2_im_q;
+  logic         [ BandW-1:0] t2_band_q;
   logic                      t2_paired_q;
   logic                      t2_adjacent_q;
   logic                      t2_sym_cp_q;
@@ -238,6 +252,7 @@ module zb_int_check
       t2_idx_q      <= idx;
       t2_re_q       <= BeatW'(t1_re_q >>> CpBeatDrop);
       t2_im_q       <= BeatW'(t1_im_q >>> CpBeatDrop);
+      t2_band_q     <= t1_band_q;
       t2_paired_q   <= sos ? paired : cur_paired_q;
       t2_adjacent_q <= sos ? adjacent : cur_adjacent_q;
       t2_sym_cp_q   <= sym_cp;
@@ -253,6 +268,7 @@ module zb_int_check
   logic        [  AmpW-1:0] x_amp      [       3];
   logic                     x_cp       [       3];
   logic        [CpIdxW-1:0] x_idx      [       3];
+  logic        [ BandW-1:0] x_band     [       3];
   logic        [ WordW-1:0] x_word     [       3];
   logic        [       1:0] quad       [    Span];
   logic signed [ BeatW-1:0] hist_re_q  [     1:2];
@@ -260,6 +276,7 @@ module zb_int_check
   logic        [  AmpW-1:0] hist_amp_q [     1:2];
   logic                     hist_cp_q  [     1:2];
   logic        [CpIdxW-1:0] hist_idx_q [     1:2];
+  logic        [ BandW-1:0] hist_band_q[     1:2];
   logic        [ WordW-1:0] hist_word_q[     1:2];
   logic        [       1:0] quad_q     [1:Span-1];
 
@@ -268,6 +285,7 @@ module zb_int_check
   assign x_amp[0]  = amplitude(t2_re_q, t2_im_q);
   assign x_cp[0]   = t2_cp_q;
   assign x_idx[0]  = t2_idx_q;
+  assign x_band[0] = t2_band_q;
   assign x_word[0] = store_rdata;
   assign quad[0]   = {t2_im_q[BeatW-1], t2_re_q[BeatW-1]};
 
@@ -277,6 +295,7 @@ module zb_int_check
     assign x_amp[h]  = t2_sos_q ? '0 : hist_amp_q[h];
     assign x_cp[h]   = !t2_sos_q && hist_cp_q[h];
     assign x_idx[h]  = hist_idx_q[h];
+    assign x_band[h] = hist_band_q[h];
     assign x_word[h] = hist_word_q[h];
   end
 
@@ -292,6 +311,7 @@ module zb_int_check
         hist_amp_q[h]  <= '0;
         hist_cp_q[h]   <= 1'b0;
         hist_idx_q[h]  <= '0;
+        hist_band_q[h] <= '0;
         hist_word_q[h] <= '0;
       end
       for (int h = 1; h < Span; h++) begin
@@ -304,6 +324,7 @@ module zb_int_check
         hist_amp_q[h]  <= x_amp[h-1];
         hist_cp_q[h]   <= x_cp[h-1];
         hist_idx_q[h]  <= x_idx[h-1];
+        hist_band_q[h] <= x_band[h-1];
         hist_word_q[h] <= x_word[h-1];
       end
       for (int h = 1; h < Span; h++) begin
@@ -366,13 +387,24 @@ module zb_int_check
   // each with the cross sum against the CP itself (the previous symbol
   // unshifted) and the sum against the same shift. Level l of shift k is
   // the amplitude sum of the current beats at the shifted positions.
+  //
+  // Every candidate is summed per band of 512 CP carriers and the band
+  // magnitudes are added up, because a sampling drift turns the band edges
+  // apart by more than a turn at 32K. A term arrives up to two beats after
+  // its CP, so each delay keeps the band of the CP it last summed.
   localparam int NumLevels = 5;
+  // beats from the CP to the current one, per candidate
+  localparam int TermDelay[NumCand] = '{0, 0, 0, 1, 1, 0, 0, 2, 2};
 
   logic signed [PairW-1:0] pair_sum [        3];
   logic signed [PairW-1:0] pair_diff[        3];
   logic        [      1:0] term_beat[  NumCand];
   logic        [      1:0] term_quad[  NumCand];
   logic                    term_en  [  NumCand];
+  logic        [BandW-1:0] band_q   [NumDelays];
+  logic                    band_new [NumDelays];
+  logic        [ MagW-1:0] total_q  [  NumCand];
+  logic        [ MagW-1:0] tfinal_q [  NumCand];
   logic        [ AmpW-1:0] level_add[NumLevels];
   logic                    level_en [NumLevels];
   sum_t                    sum_q    [  NumCand];
@@ -416,15 +448,22 @@ module zb_int_check
   assign term_beat[8] = 2'd0;
   assign term_quad[8] = word_quad(x_word[2], 4);
 
-  assign term_en[0]   = t2_valid_q && x_cp[0];
-  assign term_en[1]   = t2_valid_q && x_cp[0];
-  assign term_en[2]   = t2_valid_q && x_cp[0];
-  assign term_en[3]   = t2_valid_q && x_cp[1];
-  assign term_en[4]   = t2_valid_q && x_cp[1];
-  assign term_en[5]   = t2_valid_q && x_cp[0];
-  assign term_en[6]   = t2_valid_q && x_cp[0];
-  assign term_en[7]   = t2_valid_q && x_cp[2];
-  assign term_en[8]   = t2_valid_q && x_cp[2];
+  for (genvar c = 0; c < NumCand; c++) begin : g_term_en
+    assign term_en[c] = t2_valid_q && x_cp[TermDelay[c]];
+  end
+
+  // band of the CP a delay summed last
+  for (genvar d = 0; d < NumDelays; d++) begin : g_band
+    assign band_new[d] = x_band[d] != band_q[d];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        band_q[d] <= '0;
+      end else if (t2_valid_q && x_cp[d]) begin
+        band_q[d] <= x_band[d];
+      end
+    end
+  end
 
   // levels in the order -2, -1, 0, +1, +2
   assign level_add[0] = x_amp[2];
@@ -439,15 +478,20 @@ module zb_int_check
   assign level_en[4]  = t2_valid_q && x_cp[2];
 
   // The sums take every clock, adding 0 while no term is enabled, so they
-  // need no hold multiplexer.
+  // need no hold multiplexer. A term of a new band folds the magnitude of
+  // the band sum into the total and starts the band sum afresh.
   for (genvar c = 0; c < NumCand; c++) begin : g_sum
     logic                   same;
     logic                   neg_re;
     logic                   neg_im;
+    logic                   fold;
     logic signed [SumW-1:0] val_re;
     logic signed [SumW-1:0] val_im;
     sum_t                   base;
+    sum_t                   open;
     sum_t                   next;
+    logic        [MagW-1:0] total_base;
+    logic        [MagW-1:0] total_next;
 
     assign same = term_quad[c][0] == term_quad[c][1];
     assign neg_re = term_en[c] && term_quad[c][0];
@@ -457,17 +501,25 @@ module zb_int_check
     assign val_im = !term_en[c] ? '0 :
         SumW'(same ? pair_diff[term_beat[c]] : pair_sum[term_beat[c]]);
     assign base = restart ? '0 : sum_q[c];
-    assign next.re = base.re + (val_re ^ {SumW{neg_re}}) + SumW'(neg_re);
-    assign next.im = base.im + (val_im ^ {SumW{neg_im}}) + SumW'(neg_im);
+    assign fold = term_en[c] && band_new[TermDelay[c]];
+    assign open = fold ? '0 : base;
+    assign next.re = open.re + (val_re ^ {SumW{neg_re}}) + SumW'(neg_re);
+    assign next.im = open.im + (val_im ^ {SumW{neg_im}}) + SumW'(neg_im);
+    assign total_base = restart ? '0 : total_q[c];
+    assign total_next = total_base + (fold ? magnitude(base) : '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        sum_q[c]   <= '0;
-        final_q[c] <= '0;
+        sum_q[c]    <= '0;
+        final_q[c]  <= '0;
+        total_q[c]  <= '0;
+        tfinal_q[c] <= '0;
       end else begin
-        sum_q[c] <= next;
+        sum_q[c]   <= next;
+        total_q[c] <= total_next;
         if (close) begin
-          final_q[c] <= next;
+          final_q[c]  <= next;
+          tfinal_q[c] <= total_next;
         end
       end
     end
@@ -515,8 +567,7 @@ module zb_int_check
   logic                     cp_coherent_q;
   logic                     cp_holds;
   sum_t                     cand;
-  logic         [ SumW-1:0] cand_re_abs;
-  logic         [ SumW-1:0] cand_im_abs;
+  logic         [ MagW-1:0] cand_total;
   logic         [ MagW-1:0] cand_mag;
   logic         [      2:0] step_level;
   logic         [      2:0] best_level;
@@ -525,10 +576,8 @@ module zb_int_check
   logic                     win;
 
   assign cand = (step_q <= StepW'(NumCand)) ? final_q[step_q-1'b1] : final_q[0];
-  assign cand_re_abs = cand.re[SumW-1] ? unsigned'(-cand.re) : unsigned'(cand.re);
-  assign cand_im_abs = cand.im[SumW-1] ? unsigned'(-cand.im) : unsigned'(cand.im);
-  assign cand_mag = (cand_re_abs >= cand_im_abs) ? cand_re_abs + (cand_im_abs >> 1) :
-      cand_im_abs + (cand_re_abs >> 1);
+  assign cand_total = (step_q <= StepW'(NumCand)) ? tfinal_q[step_q-1'b1] : tfinal_q[0];
+  assign cand_mag = cand_total + magnitude(cand);
 
   // level index of the candidate registered in the step before
   always_comb begin

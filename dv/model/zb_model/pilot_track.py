@@ -85,6 +85,8 @@ def nco_word(host_freq, frac_events, int_events):
 # =============================================================================
 SHIFTS = (-2, -1, 1, 2)
 BEAT_DROP = 4
+# the shift sums are formed over bands of 512 carriers
+BAND_LOG2 = 9
 # shift and sum of each step of the decision after the CP sum
 ORDER = ((-1, "e"), (-1, "d"), (1, "e"), (1, "d"), (-2, "e"), (-2, "d"), (2, "e"), (2, "d"))
 
@@ -102,27 +104,39 @@ def sign_term(x_re, x_im, y_re, y_im):
     return a * x_re + b * x_im, a * x_im - b * x_re
 
 
+def band_sum(bands):
+    """Sum of the magnitudes of the band sums of one shift sum (7.2)."""
+    return sum(amplitude(re, im) for re, im in bands.values())
+
+
 def int_sums(re, im, prev_re, prev_im, cp):
     """CP sum, shift sums against the previous symbol and levels (7.2).
 
     re, im are the beats of a symbol, prev_re, prev_im those of the symbol
     before it, cp the CP positions in beats. Every beat drops its 4 LSBs.
-    Returns s, d, e and n, where d and e are keyed by shift and n by shift
-    including 0.
+    Each sum is formed per band of CP positions and returned as the sum of
+    the magnitudes of its band sums. Returns s, d, e and n, where d and e
+    are keyed by shift and n by shift including 0.
     """
     re = np.asarray(re, np.int64) >> BEAT_DROP
     im = np.asarray(im, np.int64) >> BEAT_DROP
     prev_re = np.asarray(prev_re, np.int64) >> BEAT_DROP
     prev_im = np.asarray(prev_im, np.int64) >> BEAT_DROP
     size = len(re)
-    s = [0, 0]
-    d = {k: [0, 0] for k in SHIFTS}
-    e = {k: [0, 0] for k in SHIFTS}
+    s = {}
+    d = {k: {} for k in SHIFTS}
+    e = {k: {} for k in SHIFTS}
     n = {k: 0 for k in (-2, -1, 0, 1, 2)}
+
+    def add(bands, band, t):
+        old = bands.get(band, (0, 0))
+        bands[band] = (old[0] + t[0], old[1] + t[1])
+
     for c in cp:
         c = int(c)
         if c >= size:
             continue
+        band = c >> BAND_LOG2
         y0 = (int(prev_re[c]), int(prev_im[c]))
         for k in (-2, -1, 0, 1, 2):
             b = c + k
@@ -132,28 +146,24 @@ def int_sums(re, im, prev_re, prev_im, cp):
             n[k] += amplitude(x_re, x_im)
             t = sign_term(x_re, x_im, int(prev_re[b]), int(prev_im[b]))
             if k == 0:
-                s[0] += t[0]
-                s[1] += t[1]
+                add(s, band, t)
                 continue
-            d[k][0] += t[0]
-            d[k][1] += t[1]
-            t = sign_term(x_re, x_im, *y0)
-            e[k][0] += t[0]
-            e[k][1] += t[1]
-    return s, d, e, n
+            add(d[k], band, t)
+            add(e[k], band, sign_term(x_re, x_im, *y0))
+    return (band_sum(s), {k: band_sum(v) for k, v in d.items()},
+            {k: band_sum(v) for k, v in e.items()}, n)
 
 
 def int_decide(sums, floor):
     """Winner of a checked symbol, section 7.3."""
     s, d, e, n = sums
-    cp_amp = amplitude(*s)
     best = None
     best_amp = -1
     for k, kind in ORDER:
-        value = amplitude(*(e[k] if kind == "e" else d[k]))
+        value = e[k] if kind == "e" else d[k]
         if value > best_amp:
             best, best_amp = k, value
-    if cp_amp >= n[0] and n[0] != 0 and 4 * cp_amp >= best_amp:
+    if s >= n[0] and n[0] != 0 and 4 * s >= best_amp:
         return 0
     if best_amp >= n[best] and n[best] >= floor and n[best] != 0:
         return best
