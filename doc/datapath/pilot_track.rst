@@ -683,13 +683,28 @@ the symbol:
      - ``a(X[k])`` with a() of 4.2
      - level of shift s, s from -2 to +2
 
-S, D(s) and E(s) are exact in 24 bits signed per component, and L(s) in 22
-bits unsigned. All start from 0 in every symbol, and a position before the
-first beat or after the ``eos`` beat adds nothing. A CP may be a neighbour of
-another CP, and a beat then enters the sums of both. The pilot sign product
-of section 4.3 is common to every term and the decision uses magnitudes
-only, so no sum is negated. The magnitude of a sum z is
-``m(z) = max(|z.re|, |z.im|) + (min(|z.re|, |z.im|) >> 1)``.
+S, D(s) and E(s) are each formed per band. Band b holds the terms of the
+CPs whose carrier index ``k_j`` lies from 512 b to 512 b + 511, the groups of
+section 6.5, whatever the shift s of the term, and its band sum ``z_b`` is
+exact in 24 bits signed per component. The magnitude of a sum z is the sum of
+the magnitudes of its band sums, exact in 24 bits unsigned::
+
+   m(v) = max(|v.re|, |v.im|) + (min(|v.re|, |v.im|) >> 1)
+   M(z) = sum over b of m(z_b)
+
+L(s) is exact in 22 bits unsigned. All sums start from 0 in every symbol,
+and a position before the first beat or after the ``eos`` beat adds nothing.
+A CP may be a neighbour of another CP, and a beat then enters the sums of
+both. The pilot sign product of section 4.3 is common to every term and the
+decision uses magnitudes only, so no sum is negated.
+
+A sampling drift of t samples per symbol turns the terms of carrier k by
+-k t / N turns (5.4), which spreads the terms of one sum over about 1.7
+turns at 32K guard 1/4 and 50 ppm. Within a band they turn against each
+other by at most 512 t / N turns, about 0.03 turn at 50 ppm and guard 1/4
+in every mode, so a sum of pilots keeps its level at any FFT size up to
+about the clamp of the timing loop. The band magnitudes add without the
+phase of each band, so the check needs no slope.
 
 7.3 Decision
 ------------
@@ -698,13 +713,13 @@ A paired symbol with at least one ``cont`` tag is checked unless it is muted
 (7.4). One comparator reads the sums in the order S, E(-1), D(-1), E(+1),
 D(+1), E(-2), D(-2), E(+2), D(+2), one per clock. Of the eight shift sums
 the first is kept, and a later one replaces it when its magnitude is
-strictly larger. With w the shift of the sum kept and M its magnitude, w
-stands when all of the following hold, and otherwise w is 0:
+strictly larger. With w the shift of the sum kept and M its magnitude M(z),
+w stands when all of the following hold, and otherwise w is 0:
 
 - the sum is coherent, ``M >= L(w)`` with ``L(w) != 0``,
 - the level passes the floor, ``L(w) >= P >> 1``,
 - the CP sum does not hold the pilots in place. It holds them when
-  ``m(S) >= L(0)``, ``L(0) != 0`` and ``4 m(S) >= M``.
+  ``M(S) >= L(0)``, ``L(0) != 0`` and ``4 M(S) >= M``.
 
 P is L(0) of the newest checked symbol whose slope (5.4) came from a
 coherent sum (6.5) while the check held no slip (6.5), and 0 after reset.
@@ -714,12 +729,13 @@ at one angle reads 1.26 to 1.58 times its level. The quadrant of a stored
 beat lies up to 45 degrees from its angle, which lowers a pilot sum to about
 0.9 of that when the channel phase differs from CP to CP. At the worst, with
 the pilot angles split across a quadrant boundary, it reads 0.89 to 1.12 of
-its level. A sum of J data terms at random phases reads about the square
-root of 1/J of its level. The CP sum of a symbol whose pilots sit on their
-positions therefore reads as coherent in nearly every symbol under any
-channel, and a shift sum of data passes its own test rarely. The factor of four lets a
-moved symbol win when neighbouring CPs give its CP sum a few coherent terms
-at a low level.
+its level. A band of J data terms at random phases reads about 1.2 times
+the square root of 1/J of its level, so a sum of data reads about 0.4 of its
+level with eight CPs in a band and about 0.6 with four. The CP sum of a
+symbol whose pilots sit on their positions therefore reads as coherent in
+nearly every symbol under any channel, and a shift sum of data passes its
+own test rarely. The factor of four lets a moved symbol win when
+neighbouring CPs give its CP sum a few coherent terms at a low level.
 
 The floor keeps symbols of noise from declaring a slip. Inside a fade every
 sum of a symbol holds noise alone, and a symbol that has really slipped
@@ -736,7 +752,7 @@ n + 1 through D(w), so it is declared at the second symbol that holds the
 moved pilots. An offset present from the first paired symbol on is declared
 at the second checked symbol.
 
-On a slip ``stat_o.int_slip`` is high for one clock, 14 clocks after the
+On a slip ``stat_o.int_slip`` is high for one clock, 15 clocks after the
 ``eos`` beat of the second symbol, and ``stat_o.int_off`` takes w (data
 carriers, signed 8 bits) in the same clock and holds it. Both reset to 0.
 The decision of a symbol falls after its record (6.5) and before its loop
@@ -756,18 +772,25 @@ The results are given in the table below.
    * - Result
      - Count
    * - Unmoved pairs with w other than 0
-     - 1 of 67,500
+     - 0 of 67,500
    * - Slips declared on unmoved symbols
      - 0
    * - Moved symbols with the right w
-     - 14,785 of 15,000
+     - 14,303 of 15,000
    * - Slips declared at the second moved symbol
-     - 7,292 of 7,500
+     - 6,857 of 7,500
 
-The same runs at 8K with 88 CPs (150 runs) and at 32K with 250 CPs (40
-runs), with 64QAM at 25 dB and a 0 dB echo anywhere in a guard of 1/4, gave
-no winner other than 0 on an unmoved pair, and every slip was declared at
-the second moved symbol.
+Every moved symbol with 25 CPs finds its w. The misses lie in the runs with
+8 CPs, about four in a band, where the CP sum of a moved symbol, a sum of
+data, reaches its level often enough to hold the pilots in place. Formed
+over the whole band, the sums of the same runs found 14,775 right winners
+and declared 7,283 slips at the second moved symbol, but they find no
+winner at 32K under a drift of 50 ppm.
+
+The same runs at 8K with 88 CPs (150 runs, at 0 and at +50 ppm) and at 32K
+with 250 CPs (40 runs, at 0, +50 and -50 ppm), with 64QAM at 25 dB, guard
+1/4 and a 0 dB echo anywhere in the guard, gave no winner other than 0 on
+an unmoved pair, and every slip was declared at the second moved symbol.
 
 7.4 Correction and Muting
 -------------------------
@@ -836,6 +859,12 @@ The unit checks the properties below with concurrent assertions.
      - The shift store is never read and written at one word in one clock
    * - ``flush_clash``
      - The words of the last CPs of a symbol never meet another store write
+   * - ``fold_overrun``
+     - A band fold of the integer check is never replaced before it is added
+   * - ``fold_crossing``
+     - No band fold is made while folds of an ended symbol are pending
+   * - ``fold_read_early``
+     - The decision never reads a total whose band fold is pending
 
 9 Unit Test
 ===========
@@ -962,24 +991,32 @@ given in the table below.
 With the halves test of the CP sum in place of the group test, the gate
 opens on none of the sums of the held runs.
 
-The integer part sends runs of 1K data symbols built by
-``dv/window/gen_int_vectors.py``, 600 symbols in all, each run with its own
-list of 14 CPs, pilots at 4/3 and 16QAM data. The winner other than 0 and
-the slip of every symbol, the offset of each slip and the movement of the
-integer term of the NCO word are compared with the NumPy model of section
-7. The first run has a flat channel at 25 dB and CPs on the first and last
-two carriers. It slips by +1 and, after the correction, by -1, both declared
-at the second moved symbol and removed at the next tick. Two symbols still
-moved after each slip are muted. A slip of -2 follows with
+The integer part sends runs of data symbols built by
+``dv/window/gen_int_vectors.py``, 652 symbols in all, each run with its own
+CP list, pilots at 4/3 and 16QAM data. The winner other than 0 and the slip
+of every symbol, the offset of each slip and the movement of the integer
+term of the NCO word are compared with the NumPy model of section 7. The
+first run (1K) has a flat channel at 25 dB and 14 CPs, among them the first
+and last two carriers. It slips by +1 and, after the correction, by -1, both
+declared at the second moved symbol and removed at the next tick. Two
+symbols still moved after each slip are muted. A slip of -2 follows with
 ``cfg_i.hold_loops`` set, which is declared twice and leaves the word alone,
 and a pair of shifted symbols with a gap in ``sym_idx`` must not slip. The
-other 41 runs have a 0 dB echo at 188 samples with a new echo phase at 35
-dB, eight unmoved symbols and then a slip of +1, -1, +2 or -2 in turn, which
-must be declared at the second moved symbol and removed. The generator
-fails if the model declares a slip on an unmoved symbol or misses one of
-the slips. On the power sums that the check used before, the same vectors
-gave winners on unmoved symbols under the echo and slips that the model does
-not declare.
+next 41 runs (1K, 14 CPs) have a 0 dB echo at 188 samples with a new echo
+phase at 35 dB, eight unmoved symbols and then a slip of +1, -1, +2 or -2 in
+turn, which must be declared at the second moved symbol and removed. Two
+flat 1K runs place the last one or two CPs alone in the upper band, so that
+the band changes on the last beat or the one before, and slip by +1 and
+-1. Two 32K runs of guard 1/4 follow, with one CP in each stratum of 66
+carriers (413 CPs) and the drift of +50 ppm (flat channel, 25 dB, slip of
++1) and of -50 ppm (0 dB echo at 4,096 samples, 35 dB, slip of -1). The
+generator fails if the model declares a slip on an unmoved symbol or misses
+one of the slips or declares it later than the second moved symbol where
+the run requires it. On the power sums that the check used before, the
+same vectors gave winners on unmoved symbols under the echo and slips that
+the model does not declare. With the sums formed over the whole band, the
+RTL found no winner on the moved symbols of either 32K run and declared
+neither slip.
 
 The last part was also run once by hand against the RTL without the
 adjacency rule, and it failed at each of the three chained symbols that are

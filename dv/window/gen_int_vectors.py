@@ -170,6 +170,21 @@ def main():
         if slips[0][1] != (out.rows[-14][0] + 9) & 0xFF:
             print("echo draw %d: slip declared late, at seq %d" % (draw, slips[0][1]))
         expected.append(("echo", w))
+    echo_slips = len(out.slips) - base
+
+    # The last CPs alone in the upper band, so that the band changes on the
+    # last beat or the one before it, just ahead of the decision
+    for edge, w in (([K_1K - 1], 1), ([K_1K - 2, K_1K - 1], -1)):
+        name = "edge%d" % len(edge)
+        cp = np.sort(np.concatenate((rng.choice(np.arange(1, 500), NUM_CP - len(edge),
+                                                replace=False), edge)))
+        plan = [(0, 0, 1)] * 6 + [(w, 0, 1)] * 6
+        before = len(out.slips)
+        out.run(cp, np.ones(K_1K), plan, 25.0, name)
+        slips = out.slips[before:]
+        if [s[2] for s in slips] != [w] or slips[0][1] != (out.rows[-12][0] + 7) & 0xFF:
+            raise SystemExit("%s: slips %s, expected one of %d" % (name, slips, w))
+        expected.append(("edge", w))
 
     # 32K guard 1/4 at +50 and -50 ppm, where the drift turns the band edges
     # 1.7 turns apart from symbol to symbol, the second run under a 0 dB
@@ -200,7 +215,7 @@ def main():
     if got != expected:
         raise SystemExit("slips %s, expected %s" % (got, expected))
     print("integer check: %d symbols, %d slips, %d in the echo runs" % (
-        len(out.rows), len(out.slips), len(out.slips) - base))
+        len(out.rows), len(out.slips), echo_slips))
     out.write(outdir / "int_check.txt", out.check.word)
 
 

@@ -477,14 +477,58 @@ module zb_int_check
   assign level_en[3]  = t2_valid_q && x_cp[1];
   assign level_en[4]  = t2_valid_q && x_cp[2];
 
+  // Band fold
+  // A term of a new band moves the band sum of its candidate into a fold
+  // register and starts the band sum afresh. The fold magnitudes are added
+  // to the totals one per clock, lowest candidate first, so candidate c is
+  // done c + 1 clocks after its band change at the latest, before the
+  // decision reads it. A band change lies at least 512 beats after the one
+  // before, and the first CP of a symbol folds nothing, so the folds left
+  // by an ended symbol are done before the next symbol makes one. Folds of
+  // a symbol cut short by a marker are dropped at the next sos beat.
+  sum_t               fold_q        [NumCand];
+  logic [NumCand-1:0] fold_pend_q;
+  logic               fold_closed_q;
+  logic [NumCand-1:0] fold_set;
+  logic [NumCand-1:0] fold_take;
+  logic [NumCand-1:0] fold_pend;
+  logic               fold_drop;
+  sum_t               fold_pick;
+  logic [   MagW-1:0] fold_mag;
+
+  assign fold_take = fold_pend_q & (~fold_pend_q + 1'b1);
+  assign fold_drop = restart && !fold_closed_q;
+  assign fold_pend = (fold_drop ? '0 : fold_pend_q & ~fold_take) | fold_set;
+
+  always_comb begin
+    fold_pick = '0;
+    for (int c = 0; c < NumCand; c++) begin
+      fold_pick.re = fold_pick.re | (fold_take[c] ? fold_q[c].re : '0);
+      fold_pick.im = fold_pick.im | (fold_take[c] ? fold_q[c].im : '0);
+    end
+  end
+
+  assign fold_mag = magnitude(fold_pick);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fold_pend_q   <= '0;
+      fold_closed_q <= 1'b0;
+    end else begin
+      fold_pend_q   <= fold_pend;
+      fold_closed_q <= (fold_pend != '0) && (close || fold_closed_q);
+    end
+  end
+
   // The sums take every clock, adding 0 while no term is enabled, so they
-  // need no hold multiplexer. A term of a new band folds the magnitude of
-  // the band sum into the total and starts the band sum afresh.
+  // need no hold multiplexer. A fold of an ended symbol goes to its final
+  // total.
   for (genvar c = 0; c < NumCand; c++) begin : g_sum
     logic                   same;
     logic                   neg_re;
     logic                   neg_im;
-    logic                   fold;
+    logic                   add_open;
+    logic                   add_final;
     logic signed [SumW-1:0] val_re;
     logic signed [SumW-1:0] val_im;
     sum_t                   base;
@@ -501,12 +545,14 @@ module zb_int_check
     assign val_im = !term_en[c] ? '0 :
         SumW'(same ? pair_diff[term_beat[c]] : pair_sum[term_beat[c]]);
     assign base = restart ? '0 : sum_q[c];
-    assign fold = term_en[c] && band_new[TermDelay[c]];
-    assign open = fold ? '0 : base;
+    assign fold_set[c] = term_en[c] && band_new[TermDelay[c]] && (base != '0);
+    assign open = fold_set[c] ? '0 : base;
     assign next.re = open.re + (val_re ^ {SumW{neg_re}}) + SumW'(neg_re);
     assign next.im = open.im + (val_im ^ {SumW{neg_im}}) + SumW'(neg_im);
+    assign add_open = fold_take[c] && !fold_closed_q && !fold_drop;
+    assign add_final = fold_take[c] && fold_closed_q;
     assign total_base = restart ? '0 : total_q[c];
-    assign total_next = total_base + (fold ? magnitude(base) : '0);
+    assign total_next = total_base + (add_open ? fold_mag : '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -514,12 +560,18 @@ module zb_int_check
         final_q[c]  <= '0;
         total_q[c]  <= '0;
         tfinal_q[c] <= '0;
+        fold_q[c]   <= '0;
       end else begin
         sum_q[c]   <= next;
         total_q[c] <= total_next;
+        if (fold_set[c]) begin
+          fold_q[c] <= base;
+        end
         if (close) begin
           final_q[c]  <= next;
           tfinal_q[c] <= total_next;
+        end else if (add_final) begin
+          tfinal_q[c] <= tfinal_q[c] + fold_mag;
         end
       end
     end
@@ -547,7 +599,8 @@ module zb_int_check
   // Decision
   // ===========================================================================
   // Step s registers the amplitude of candidate s - 1 and compares the one
-  // registered in the step before. Step 1 only reads the CP sum, step 2
+  // registered in the step before. Step 0 waits for the last band folds,
+  // step 1 only reads the CP sum, step 2
   // judges it, steps 3 to 10 keep the largest shift sum, and step 11 judges
   // the winner against the level of its shift and the floor.
   localparam int StepW = 4;
@@ -567,6 +620,7 @@ module zb_int_check
   logic                     cp_coherent_q;
   logic                     cp_holds;
   sum_t                     cand;
+  logic                     cand_pick;
   logic         [ MagW-1:0] cand_total;
   logic         [ MagW-1:0] cand_mag;
   logic         [      2:0] step_level;
@@ -575,8 +629,9 @@ module zb_int_check
   logic                     dec_last;
   logic                     win;
 
-  assign cand = (step_q <= StepW'(NumCand)) ? final_q[step_q-1'b1] : final_q[0];
-  assign cand_total = (step_q <= StepW'(NumCand)) ? tfinal_q[step_q-1'b1] : tfinal_q[0];
+  assign cand_pick = (step_q != '0) && (step_q <= StepW'(NumCand));
+  assign cand = cand_pick ? final_q[step_q-1'b1] : final_q[0];
+  assign cand_total = cand_pick ? tfinal_q[step_q-1'b1] : tfinal_q[0];
   assign cand_mag = cand_total + magnitude(cand);
 
   // level index of the candidate registered in the step before
@@ -615,7 +670,7 @@ module zb_int_check
       cp_coherent_q  <= 1'b0;
     end else if (t2_valid_q && t2_eos_q) begin
       dec_q          <= 1'b1;
-      step_q         <= 4'd1;
+      step_q         <= 4'd0;
       dec_cp_q       <= t2_sym_cp_q;
       dec_paired_q   <= t2_paired_q;
       dec_adjacent_q <= t2_adjacent_q;
@@ -727,6 +782,9 @@ module zb_int_check
   `ZB_ASSERT_NEVER(eos_during_decision, t2_valid_q && t2_eos_q && dec_q)
   `ZB_ASSERT_NEVER(store_same_word, store_rd && store_wr && (idx == store_waddr))
   `ZB_ASSERT_NEVER(flush_clash, t2_valid_q && x_cp[2] && flush_q[0])
+  `ZB_ASSERT_NEVER(fold_overrun, (fold_set & fold_pend_q & ~fold_take) != '0)
+  `ZB_ASSERT_NEVER(fold_crossing, fold_closed_q && (fold_set != '0))
+  `ZB_ASSERT_NEVER(fold_read_early, dec_q && cand_pick && fold_pend_q[step_q-1'b1])
   `ZB_ASSERT_KNOWN(slip_known, stat_o.int_slip)
 
 endmodule
