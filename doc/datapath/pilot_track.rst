@@ -623,8 +623,11 @@ pilots sit, the pilot terms add with the common phase step whatever the
 channel gain at each CP, while data terms add with random phases. An offset
 that has lasted since the previous symbol shows as a coherent sum against
 the same shift of the previous symbol, and a slip between the two symbols as
-a coherent sum against the CP positions of the previous symbol. The check
-corrects the NCO when a shift other than 0 wins in two adjacent symbols.
+a coherent sum against the CP positions of the previous symbol. Each sum is
+formed per band of 512 carriers and judged by the magnitudes of its band
+sums, so the drift of a sampling offset across the band cannot cancel it.
+The check corrects the NCO when a shift other than 0 wins in two adjacent
+symbols.
 
 Because the decision rests on the phase agreement of the terms and not on
 the power at each position, the nulls of a channel whose echoes lie inside
@@ -865,6 +868,8 @@ The unit checks the properties below with concurrent assertions.
      - No band fold is made while folds of an ended symbol are pending
    * - ``fold_read_early``
      - The decision never reads a total whose band fold is pending
+   * - ``fold_during_decision``
+     - No symbol makes a band fold while the decision of the one before runs
 
 9 Unit Test
 ===========

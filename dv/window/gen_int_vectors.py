@@ -174,7 +174,7 @@ def main():
 
     # The last CPs alone in the upper band, so that the band changes on the
     # last beat or the one before it, just ahead of the decision
-    for edge, w in (([K_1K - 1], 1), ([K_1K - 2, K_1K - 1], -1)):
+    for edge, w in (([K_1K - 1], -1), ([K_1K - 2, K_1K - 1], 1)):
         name = "edge%d" % len(edge)
         cp = np.sort(np.concatenate((rng.choice(np.arange(1, 500), NUM_CP - len(edge),
                                                 replace=False), edge)))

@@ -404,7 +404,7 @@ module zb_int_check
   logic        [BandW-1:0] band_q   [NumDelays];
   logic                    band_new [NumDelays];
   logic        [ MagW-1:0] total_q  [  NumCand];
-  logic        [ MagW-1:0] tfinal_q [  NumCand];
+  logic                    fresh_q  [  NumCand];
   logic        [ AmpW-1:0] level_add[NumLevels];
   logic                    level_en [NumLevels];
   sum_t                    sum_q    [  NumCand];
@@ -521,14 +521,16 @@ module zb_int_check
   end
 
   // The sums take every clock, adding 0 while no term is enabled, so they
-  // need no hold multiplexer. A fold of an ended symbol goes to its final
-  // total.
+  // need no hold multiplexer. A total is not cleared at the sos beat but
+  // marked fresh, because the decision of the symbol before still reads it.
+  // The first fold of the new symbol, or its eos beat, starts it afresh.
+  // Folds of an ended symbol still add to its total.
   for (genvar c = 0; c < NumCand; c++) begin : g_sum
     logic                   same;
     logic                   neg_re;
     logic                   neg_im;
-    logic                   add_open;
-    logic                   add_final;
+    logic                   add;
+    logic                   renew;
     logic signed [SumW-1:0] val_re;
     logic signed [SumW-1:0] val_im;
     sum_t                   base;
@@ -549,29 +551,31 @@ module zb_int_check
     assign open = fold_set[c] ? '0 : base;
     assign next.re = open.re + (val_re ^ {SumW{neg_re}}) + SumW'(neg_re);
     assign next.im = open.im + (val_im ^ {SumW{neg_im}}) + SumW'(neg_im);
-    assign add_open = fold_take[c] && !fold_closed_q && !fold_drop;
-    assign add_final = fold_take[c] && fold_closed_q;
-    assign total_base = restart ? '0 : total_q[c];
-    assign total_next = total_base + (add_open ? fold_mag : '0);
+    assign add = fold_take[c] && !fold_drop;
+    assign renew = fresh_q[c] && !fold_closed_q && (add || close);
+    assign total_base = renew ? '0 : total_q[c];
+    assign total_next = total_base + (add ? fold_mag : '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        sum_q[c]    <= '0;
-        final_q[c]  <= '0;
-        total_q[c]  <= '0;
-        tfinal_q[c] <= '0;
-        fold_q[c]   <= '0;
+        sum_q[c]   <= '0;
+        final_q[c] <= '0;
+        total_q[c] <= '0;
+        fresh_q[c] <= 1'b1;
+        fold_q[c]  <= '0;
       end else begin
         sum_q[c]   <= next;
         total_q[c] <= total_next;
+        if (restart) begin
+          fresh_q[c] <= 1'b1;
+        end else if (renew) begin
+          fresh_q[c] <= 1'b0;
+        end
         if (fold_set[c]) begin
           fold_q[c] <= base;
         end
         if (close) begin
-          final_q[c]  <= next;
-          tfinal_q[c] <= total_next;
-        end else if (add_final) begin
-          tfinal_q[c] <= tfinal_q[c] + fold_mag;
+          final_q[c] <= next;
         end
       end
     end
@@ -631,7 +635,7 @@ module zb_int_check
 
   assign cand_pick = (step_q != '0) && (step_q <= StepW'(NumCand));
   assign cand = cand_pick ? final_q[step_q-1'b1] : final_q[0];
-  assign cand_total = cand_pick ? tfinal_q[step_q-1'b1] : tfinal_q[0];
+  assign cand_total = cand_pick ? total_q[step_q-1'b1] : total_q[0];
   assign cand_mag = cand_total + magnitude(cand);
 
   // level index of the candidate registered in the step before
@@ -784,6 +788,7 @@ module zb_int_check
   `ZB_ASSERT_NEVER(flush_clash, t2_valid_q && x_cp[2] && flush_q[0])
   `ZB_ASSERT_NEVER(fold_overrun, (fold_set & fold_pend_q & ~fold_take) != '0)
   `ZB_ASSERT_NEVER(fold_crossing, fold_closed_q && (fold_set != '0))
+  `ZB_ASSERT_NEVER(fold_during_decision, dec_q && (fold_set != '0))
   `ZB_ASSERT_NEVER(fold_read_early, dec_q && cand_pick && fold_pend_q[step_q-1'b1])
   `ZB_ASSERT_KNOWN(slip_known, stat_o.int_slip)
 
