@@ -783,17 +783,39 @@ The results are given in the table below.
    * - Slips declared at the second moved symbol
      - 6,857 of 7,500
 
-Every moved symbol with 25 CPs finds its w. The misses lie in the runs with
-8 CPs, about four in a band, where the CP sum of a moved symbol, a sum of
-data, reaches its level often enough to hold the pilots in place. Formed
-over the whole band, the sums of the same runs found 14,775 right winners
-and declared 7,283 slips at the second moved symbol, but they find no
-winner at 32K under a drift of 50 ppm.
+The misses grow as the bands thin out, because the CP sum of a moved
+symbol, a sum of data, then reaches its level often enough to hold the
+pilots in place. The table below gives the moved symbols with the right w
+by the number of CPs, against the same runs with every sum formed over the
+whole band, which find no winner at 32K under a drift of 50 ppm.
 
-The same runs at 8K with 88 CPs (150 runs, at 0 and at +50 ppm) and at 32K
-with 250 CPs (40 runs, at 0, +50 and -50 ppm), with 64QAM at 25 dB, guard
-1/4 and a 0 dB echo anywhere in the guard, gave no winner other than 0 on
-an unmoved pair, and every slip was declared at the second moved symbol.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - CPs
+     - CPs per band
+     - Band sums
+     - Whole-band sums
+   * - 8
+     - about 4
+     - 4,358 of 5,000
+     - 4,791 of 5,000
+   * - 14
+     - about 7
+     - 4,945 of 5,000
+     - 4,984 of 5,000
+   * - 25
+     - about 12
+     - 5,000 of 5,000
+     - 5,000 of 5,000
+
+The same runs at 8K with 88 CPs (150 runs at each of 0 and +50 ppm) and at
+32K with 250 CPs (40 runs at each of 0, +50 and -50 ppm), with 64QAM at 25
+dB, guard 1/4 and a 0 dB echo anywhere in the guard, gave no winner other
+than 0 on an unmoved pair, and every slip was declared at the second moved
+symbol. With the whole-band sums, none of the 80 moved symbols at 32K and
++50 ppm found its w.
 
 7.4 Correction and Muting
 -------------------------
