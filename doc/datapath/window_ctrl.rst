@@ -1595,7 +1595,7 @@ Under a 0 dB echo of delay T the moving sum is nearly flat over T, so
 value for the host and for loss detection. It never moves the window, which
 is placed from the delay profile.
 
-The fields change together in one clock, at most 270 clocks after the term
+The fields change together in one clock, at most 380 clocks after the term
 at offset ``2G - s`` is formed, and hold their values until the next
 published window.
 
@@ -1605,31 +1605,39 @@ published window.
 The loss test sums one moving sum of the window and of up to seven
 published windows before it, coherently, so the common phase of the
 prefixes adds up while that of noise does not. Each window adds its moving
-sum ``M(c)`` and ``F(c)`` at its loss position c. The unit keeps a
-recursive average ``A(j)`` (32 bits unsigned) of the magnitudes ``m(j)`` of
-section 10.3 at each of the nine positions, and a floor L, both from the
-windows before. With ``A(j)`` and L as they stand before the window:
+sum ``M(c)`` and ``F(c)`` at its loss position c. The unit keeps a coherent
+recursive average ``A(j)`` of the moving sums ``M(j)`` of section 10.3 at
+each of the nine positions, 32 bits signed per component. With ``a(j)`` the
+``out_mag`` of the CORDIC of section 4.5 on ``A(j)`` as it stands before
+the window, and amax the largest ``a(j)``:
 
+- the floor is ``L = amax - (amax >> 2)``,
 - c is the smallest j with the largest ``m(j)`` among the positions with
-  ``A(j) >= L``,
-- then ``A(j) = A(j) - (A(j) >> 3) + (m(j) >> 10)`` for ``j = 0 .. 8``,
-- and ``L = Amax - (Amax >> 2)`` with Amax the largest new ``A(j)``.
+  ``a(j) >= L``,
+- then ``A(j) = A(j) - (A(j) >>> 3) + (M(j) >>> 10)`` for ``j = 0 .. 8``,
+  per component, with arithmetic shifts.
 
-Reset, ``acq_start_i`` and a loss set every ``A(j)`` and L to 0, so the
-first window after them takes its peak ``j*``. A window voided before its
-last term leaves the averages and L unchanged. An abort during the
-evaluation of a window voids it after the averages of the positions already
-evaluated have taken its magnitudes. The position of the largest average
-always reaches L, so every window has a loss position.
+Reset, ``acq_start_i`` and a loss set every ``A(j)`` to 0, so the first
+window after them takes its peak ``j*``. A window voided before its last
+term leaves the averages unchanged. An abort during the evaluation of a
+window voids it after the averages of the positions already evaluated have
+taken its moving sums. The position of the largest average always reaches
+L, so every window has a loss position. The unit forms every ``a(j)`` in a
+first pass for amax, and each again just before ``m(j)`` for the test
+against L, so the averages need no magnitude registers.
 
-Under a 0 dB echo the moving sums are nearly flat over the echo delay, so
-the peak ``j*`` of a window can fall at a position where only a short
-overlap holds the prefix, picked by the noise of the window. Such a sum
-takes its phase from that noise and cancels the sums of the other windows.
-The floor keeps the choice on the positions that hold the prefix in most
-windows, where every sum has the phase of its prefix, and still lets a
-window take the stronger of two prefix peaks, such as those of a direct
-path and an echo late in the guard.
+Under a 0 dB echo the moving sums are nearly flat over the echo delay, and
+at 1K with guard 1/128 their magnitudes come close to those of the prefix
+even at positions where a and b do not repeat each other and the terms are
+products of the signal with itself. A sum picked there takes its phase from
+that self-noise and cancels the sums of the other windows. The moving sums of a position that holds the prefix keep its
+phase from window to window, so their average grows to about eight times
+one sum, while at a position without the prefix the average of sums with
+random phases stays near twice one sum. The floor therefore keeps the
+choice on the positions that hold the prefix, which share one phase, and
+the choice can move between them from window to window without harm. It
+still lets a window take the stronger of two prefix peaks, such as those of
+a direct path and an echo late in the guard.
 
 With w the number of windows in the sum and ``n = G / s`` the terms of one
 moving sum:
@@ -1660,32 +1668,32 @@ guard 1/128, over 10,000 windows
      - At or above 2.25
      - Three in a row at or above 2.25
    * - 1
-     - 1.25
-     - 2.11
-     - 0.2 %
+     - 1.08
+     - 2.02
+     - 0.1 %
      - 0.00 %
    * - 2
-     - 1.23
-     - 2.40
-     - 2.4 %
-     - 0.01 %
+     - 1.04
+     - 2.26
+     - 1.1 %
+     - 0.00 %
    * - 4
-     - 1.16
-     - 2.63
-     - 5.0 %
-     - 0.57 %
+     - 1.02
+     - 2.41
+     - 2.0 %
+     - 0.11 %
    * - 8
-     - 1.14
-     - 2.79
-     - 5.7 %
-     - 1.54 %
+     - 1.01
+     - 2.51
+     - 2.5 %
+     - 0.81 %
 
 At 1K with guard 1/128 (8 terms), the hardest case, one window reaches at
 most ``sqrt(8)`` (2.83), so eight windows are summed. Under a 0 dB echo at
 half the guard at 34 dB, sampled 50 ppm fast so that the prefix drifts from
-3 to 5 samples late, the sum of eight stayed at 2.67 or more on every
-window of signal in the six echo phases of the unit test (10.7), where the
-peaks ``j*`` of the windows gave sums down to 1.47. The reset value 0x2400
+3 to 5 samples late, the sum of eight stayed at 3.01 or more on every
+window of signal in the seven echo draws of the unit test (10.7), where the
+peaks ``j*`` of the windows gave sums down to 0.97. The reset value 0x2400
 (2.25) lies between that and the median of noise, and two weak windows in
 a row are needed.
 
@@ -1829,6 +1837,9 @@ other window may be published.
        sampled 50 ppm fast, ticks 3 samples early, 0.07 carriers, forty
        symbols, then twelve of noise alone
      - 51 windows each, no loss on a window of signal, one loss after it
+   * - 1K, guard 1/128, echo at -2.92 rad and 50 ppm
+     - As the row above with the echo at -2.92 rad and -0.038 carriers
+     - 51 windows, no loss on a window of signal, one loss after it
 
 All cases pass in both builds. The tracking measurement was not checked
 against a delay profile, and no top-level case checks its fields. Printed

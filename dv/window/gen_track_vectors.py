@@ -27,7 +27,7 @@ SLOT_DATA = 2
 LOSS_SYMS = 2
 LOSS_THRESHOLD = 0x2400
 LOSS_WINDOWS = 8
-# recursive average of the moving-sum magnitudes that bounds the loss choice
+# coherent recursive average of the moving sums that bounds the loss choice
 AVG_DROP = 10
 AVG_SHIFT = 3
 
@@ -116,27 +116,29 @@ def sum_below(history, g_len, depth):
 
 class LossPosition:
     """Choice of the moving sum that enters the loss sum: the largest of the
-    window among the positions whose recursive average of the magnitudes of
-    the windows before reaches 3/4 of the largest average."""
+    window among the positions whose coherent recursive average of the
+    moving sums of the windows before reaches 3/4 of the largest in
+    magnitude."""
 
     def __init__(self):
         self.restart()
 
     def restart(self):
-        self.avg = [0] * 9
-        self.floor = 0
+        self.avg = [(0, 0)] * 9
 
     def take(self, moving):
         """The loss term of a published window, then the averages move on."""
+        size = [cordic.vector(re, im, 46, 12)[0] for re, im in self.avg]
+        top = max(size)
+        floor = top - (top >> 2)
         pick = None
         for j, (_, _, _, mag) in enumerate(moving):
-            if self.avg[j] >= self.floor and (pick is None or mag > moving[pick][3]):
+            if size[j] >= floor and (pick is None or mag > moving[pick][3]):
                 pick = j
-        top = 0
-        for j, (_, _, _, mag) in enumerate(moving):
-            self.avg[j] = self.avg[j] - (self.avg[j] >> AVG_SHIFT) + (mag >> AVG_DROP)
-            top = max(top, self.avg[j])
-        self.floor = top - (top >> 2)
+        for j, (m_re, m_im, _, _) in enumerate(moving):
+            re, im = self.avg[j]
+            self.avg[j] = (re - (re >> AVG_SHIFT) + (m_re >> AVG_DROP),
+                           im - (im >> AVG_SHIFT) + (m_im >> AVG_DROP))
         return moving[pick][:3]
 
 
@@ -474,6 +476,12 @@ def main():
                                       np.random.default_rng(13000 + turn), 10, 0,
                                       [True] * 40 + [False] * 12, -3, 0.07, 34.0, depth,
                                       echo=4, echo_turn=turn / 360.0, ppm=50.0))
+    # the same channel with the echo at -2.92 rad and -0.038 carriers, where
+    # averages of the magnitudes kept every position above the floor and the
+    # pick moved to position 0, which holds only the self-noise of the echo
+    names.append(write_guard_case(outdir, "1k_128_echo4_m292", np.random.default_rng(50100),
+                                  10, 0, [True] * 40 + [False] * 12, -3, -0.038, 34.0, depth,
+                                  echo=4, echo_turn=-2.92 / (2 * np.pi), ppm=50.0))
     # an ideal channel on the grid, where the first windows and their loss
     # sums saturate the metric, then noise alone
     ideal_rng = np.random.default_rng(20261225)

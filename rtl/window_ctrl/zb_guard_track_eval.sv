@@ -58,15 +58,20 @@ module zb_guard_track_eval
   localparam int ScoreW = 2 * MetricW + TermsW;
   localparam int SquareW = 2 * MetricW;
   localparam int ScoreStepW = 6;
-  // A magnitude stays below 2**39 (1,024 terms of 2**27.5 and the CORDIC
-  // gain), so the average of its top 29 bits weighted 1/8 fits 32 bits.
+  // A moving sum stays below 2**38 per component, so the average of its top
+  // 29 bits weighted 1/8 fits 32 bits signed.
   localparam int AvgDrop = 10;
   localparam int AvgShift = 3;
   localparam int AvgW = 32;
+  localparam int AvgMagW = AvgW + 2;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     TRACK_IDLE,
+    TRACK_TOP_FEED,
+    TRACK_TOP_WAIT,
     TRACK_SUM,
+    TRACK_FLOOR_FEED,
+    TRACK_FLOOR_WAIT,
     TRACK_FEED,
     TRACK_WAIT,
     TRACK_NEXT,
@@ -101,10 +106,14 @@ module zb_guard_track_eval
   logic         [TrackMagW-1:0] ref_mag_q;
   logic                         ref_valid_q;
   logic                         take_ref;
-  logic         [     AvgW-1:0] next_avg_q;
-  logic         [     AvgW-1:0] floor_q;
-  logic         [     AvgW-1:0] avg_q        [PeakBins+1];
-  logic         [     AvgW-1:0] avg_next;
+  logic                         reach_q;
+  logic         [  AvgMagW-1:0] top_q;
+  logic         [  AvgMagW-1:0] floor;
+  logic signed  [     AvgW-1:0] avg_re_q     [PeakBins+1];
+  logic signed  [     AvgW-1:0] avg_im_q     [PeakBins+1];
+  logic signed  [     AvgW-1:0] avg_re_next;
+  logic signed  [     AvgW-1:0] avg_im_next;
+  logic                         avg_feed;
   logic                         avg_take;
   logic signed  [ MoveSumW-1:0] hist_re_q    [LossWins-1];
   logic signed  [ MoveSumW-1:0] hist_im_q    [LossWins-1];
@@ -166,9 +175,21 @@ module zb_guard_track_eval
   logic signed [LossSumW-1:0] loss_im;
   logic        [LossSumW-1:0] loss_e;
 
-  assign feed_o = (state_q == TRACK_FEED) || (state_q == TRACK_LOSS_FEED);
-  assign feed_re_o = (state_q == TRACK_LOSS_FEED) ? CordicW'(loss_re) : CordicW'(move_re_q);
-  assign feed_im_o = (state_q == TRACK_LOSS_FEED) ? CordicW'(loss_im) : CordicW'(move_im_q);
+  assign avg_feed = (state_q == TRACK_TOP_FEED) || (state_q == TRACK_FLOOR_FEED);
+  assign feed_o   = (state_q == TRACK_FEED) || (state_q == TRACK_LOSS_FEED) || avg_feed;
+
+  always_comb begin
+    if (state_q == TRACK_LOSS_FEED) begin
+      feed_re_o = CordicW'(loss_re);
+      feed_im_o = CordicW'(loss_im);
+    end else if (avg_feed) begin
+      feed_re_o = CordicW'(avg_re_q[j_q]);
+      feed_im_o = CordicW'(avg_im_q[j_q]);
+    end else begin
+      feed_re_o = CordicW'(move_re_q);
+      feed_im_o = CordicW'(move_im_q);
+    end
+  end
 
   // bin read by the sum, drop and add steps
   always_comb begin
@@ -187,12 +208,13 @@ module zb_guard_track_eval
   assign gain_next = (div_den_q + (HalfGainNum[div_step_q[3:0]] ? DivW'(gain_in) : '0)) >> 1;
 
   // largest sum among the positions whose average reaches the floor
-  assign take_ref = (avg_q[j_q] >= floor_q) &&
-      (!ref_valid_q || (cordic_mag_i > (CordicW + 1)'(ref_mag_q)));
+  assign floor = top_q - (top_q >> 2);
+  assign take_ref = reach_q && (!ref_valid_q || (cordic_mag_i > (CordicW + 1)'(ref_mag_q)));
 
-  // average of the magnitudes at each position
+  // coherent average of the moving sums at each position
   assign avg_take = (state_q == TRACK_WAIT) && cordic_valid_i && !clear_i;
-  assign avg_next = avg_q[j_q] - (avg_q[j_q] >> AvgShift) + AvgW'(cordic_mag_i >> AvgDrop);
+  assign avg_re_next = avg_re_q[j_q] - (avg_re_q[j_q] >>> AvgShift) + AvgW'(move_re_q >>> AvgDrop);
+  assign avg_im_next = avg_im_q[j_q] - (avg_im_q[j_q] >>> AvgShift) + AvgW'(move_im_q >>> AvgDrop);
 
   // the window and up to seven before it, all of one acquisition
   assign hist_full = hist_n_q == HistW'(LossWins - 1);
@@ -217,7 +239,8 @@ module zb_guard_track_eval
       ref_e_q      <= '0;
       ref_mag_q    <= '0;
       ref_valid_q  <= 1'b0;
-      next_avg_q   <= '0;
+      reach_q      <= 1'b0;
+      top_q        <= '0;
       metric_q     <= '0;
       best_j_q     <= '0;
       div_den_q    <= '0;
@@ -236,7 +259,8 @@ module zb_guard_track_eval
       case (state_q)
         TRACK_IDLE: begin
           if (start_i) begin
-            state_q     <= TRACK_SUM;
+            state_q     <= TRACK_TOP_FEED;
+            top_q       <= '0;
             ref_valid_q <= 1'b0;
             count_q     <= '0;
             j_q         <= '0;
@@ -245,13 +269,40 @@ module zb_guard_track_eval
             move_e_q    <= '0;
           end
         end
+        // largest average before the window, one position a CORDIC pass
+        TRACK_TOP_FEED: begin
+          state_q <= TRACK_TOP_WAIT;
+        end
+        TRACK_TOP_WAIT: begin
+          if (cordic_valid_i) begin
+            if (cordic_mag_i > (CordicW + 1)'(top_q)) begin
+              top_q <= AvgMagW'(cordic_mag_i);
+            end
+            if (j_q == JW'(PeakBins)) begin
+              state_q <= TRACK_SUM;
+              j_q     <= '0;
+            end else begin
+              state_q <= TRACK_TOP_FEED;
+              j_q     <= j_q + 1'b1;
+            end
+          end
+        end
         TRACK_SUM: begin
           move_re_q <= move_re_q + read_re_i;
           move_im_q <= move_im_q + read_im_i;
           move_e_q  <= move_e_q + MoveSumW'(read_energy_i);
           count_q   <= count_q + 1'b1;
           if (count_q == 4'(PeakBins - 1)) begin
+            state_q <= TRACK_FLOOR_FEED;
+          end
+        end
+        TRACK_FLOOR_FEED: begin
+          state_q <= TRACK_FLOOR_WAIT;
+        end
+        TRACK_FLOOR_WAIT: begin
+          if (cordic_valid_i) begin
             state_q <= TRACK_FEED;
+            reach_q <= cordic_mag_i >= (CordicW + 1)'(floor);
           end
         end
         TRACK_FEED: begin
@@ -276,10 +327,6 @@ module zb_guard_track_eval
           end
         end
         TRACK_NEXT: begin
-          // the average was updated in the clock before
-          if (j_q == '0 || avg_q[j_q] > next_avg_q) begin
-            next_avg_q <= avg_q[j_q];
-          end
           if (j_q == JW'(PeakBins)) begin
             state_q    <= TRACK_GAIN;
             div_den_q  <= '0;
@@ -294,7 +341,7 @@ module zb_guard_track_eval
           end
         end
         TRACK_ADD: begin
-          state_q   <= TRACK_FEED;
+          state_q   <= TRACK_FLOOR_FEED;
           j_q       <= j_q + 1'b1;
           move_re_q <= move_re_q + read_re_i;
           move_im_q <= move_im_q + read_im_i;
@@ -374,9 +421,10 @@ module zb_guard_track_eval
   // A correlation is weak when it lies less than LOSS_CFG.THRESH (Q4.12) noise
   // standard deviations above zero: 2 |M| / F * sqrt(windows * G / s) below
   // it. The loss test sums the last eight published windows coherently. A
-  // window picks its largest sum only among the positions whose average
-  // reaches 3/4 of the largest, because a sum picked by its own noise where
-  // the prefix seldom is takes a random phase and cancels the others.
+  // window picks its largest sum only among the positions whose coherent
+  // average reaches 3/4 of the largest. Under a 0 dB echo averages of
+  // magnitudes do not separate a position that holds the prefix from one
+  // that holds only self-noise, and a sum picked there cancels the others.
   logic                     publish;
   zb_win_stat_t             stat_q;
   logic         [      7:0] weak_count_q;
@@ -402,9 +450,9 @@ module zb_guard_track_eval
       run_re_q     <= '0;
       run_im_q     <= '0;
       run_e_q      <= '0;
-      floor_q      <= '0;
       for (int k = 0; k <= PeakBins; k++) begin
-        avg_q[k] <= '0;
+        avg_re_q[k] <= '0;
+        avg_im_q[k] <= '0;
       end
       for (int k = 0; k < LossWins - 1; k++) begin
         hist_re_q[k] <= '0;
@@ -419,12 +467,13 @@ module zb_guard_track_eval
         run_re_q     <= '0;
         run_im_q     <= '0;
         run_e_q      <= '0;
-        floor_q      <= '0;
         for (int k = 0; k <= PeakBins; k++) begin
-          avg_q[k] <= '0;
+          avg_re_q[k] <= '0;
+          avg_im_q[k] <= '0;
         end
       end else if (avg_take) begin
-        avg_q[j_q] <= avg_next;
+        avg_re_q[j_q] <= avg_re_next;
+        avg_im_q[j_q] <= avg_im_next;
       end else if (publish) begin
         stat_q.fine_timing  <= fine_timing;
         stat_q.frac_off     <= -best_phase_q;
@@ -432,7 +481,6 @@ module zb_guard_track_eval
         hist_re_q[0]        <= ref_re_q;
         hist_im_q[0]        <= ref_im_q;
         hist_e_q[0]         <= ref_e_q;
-        floor_q             <= next_avg_q - (next_avg_q >> 2);
         for (int k = 1; k < LossWins - 1; k++) begin
           hist_re_q[k] <= hist_re_q[k-1];
           hist_im_q[k] <= hist_im_q[k-1];
@@ -459,9 +507,9 @@ module zb_guard_track_eval
           run_re_q     <= '0;
           run_im_q     <= '0;
           run_e_q      <= '0;
-          floor_q      <= '0;
           for (int k = 0; k <= PeakBins; k++) begin
-            avg_q[k] <= '0;
+            avg_re_q[k] <= '0;
+            avg_im_q[k] <= '0;
           end
         end else begin
           weak_count_q <= weak_next;
