@@ -3,8 +3,9 @@
 # p1_echo_decode.py : P1 detection and decode under a 0 dB echo
 # =============================================================================
 """Build P1 detector test streams of P1s under a 0 dB echo swept in delay
-and phase, at the reset thresholds, and count the P1s that give no result
-and the results that fail their decode."""
+and phase, at the reset thresholds, and count the P1s that give no result,
+the results that fail their decode, the P1s that give more than one result
+and the results whose P1 end lies off the earliest path."""
 
 import argparse
 import pathlib
@@ -30,6 +31,9 @@ LEAD = 256
 TAIL = 1024
 CONTEXT_FRAMES = 9
 P1_LENGTH = 2048
+
+# timing error of the detector itself (interface, section 9.3)
+END_ERROR = 16
 
 # Carrier maps of 384 active carriers in runs of RUN carriers with gaps of
 # GAP carriers. Table 0 is the team table, whose runs and gaps both lie in
@@ -228,9 +232,11 @@ def describe(segment):
 def report(outdirs):
     incomplete = [outdir.name for outdir in outdirs if not (outdir / "done").exists()]
     segments = [s for outdir in outdirs if (outdir / "done").exists() for s in read_chunk(outdir)]
-    totals = {label: [0, 0, 0, 0, None] for label, _ in RANGES}
+    totals = {label: [0, 0, 0, 0, None, 0, 0, None, None] for label, _ in RANGES}
     misses = []
     failures = []
+    repeats = []
+    off_path = []
     for segment in segments:
         label = next(label for label, inside in RANGES if inside(segment["delay"]))
         row = totals[label]
@@ -248,21 +254,43 @@ def report(outdirs):
         low = min(r[3] for r in segment["results"])
         row[4] = low if row[4] is None else min(row[4], low)
 
+        # one result, with its end on the earliest path
+        if len(segment["results"]) > 1:
+            row[5] += len(segment["results"]) - 1
+            repeats.append(describe(segment))
+        offsets = [r[0] for r in segment["results"]]
+        off = [o for o in offsets if abs(o) > END_ERROR]
+        row[6] += len(off)
+        if off:
+            off_path.append(describe(segment))
+        row[7] = min(offsets) if row[7] is None else min(row[7], min(offsets))
+        row[8] = max(offsets) if row[8] is None else max(row[8], max(offsets))
+
     print(f"P1 detector, 0 dB echo, {SNR_DB:g} dB SNR, thresholds {P1_THRESHOLD / 65536:.2f} "
           f"and {S_THRESHOLD / 65536:.2f}")
-    print(f"  {'echo delay':<24} {'P1s':>5} {'results':>8} {'missed':>7} {'failed':>7} {'lowest metric':>14}")
+    print(f"  {'echo delay':<24} {'P1s':>5} {'results':>8} {'missed':>7} {'failed':>7} "
+          f"{'lowest metric':>14} {'repeated':>9} {'off path':>9} {'end range':>13}")
     for label, _ in RANGES:
-        count, results, missed, failed, low = totals[label]
+        count, results, missed, failed, low, repeated, off, early, late = totals[label]
         low_text = "-" if low is None else f"{low / 65536:.3f}"
-        print(f"  {label:<24} {count:>5} {results:>8} {missed:>7} {failed:>7} {low_text:>14}")
+        span = "-" if early is None else f"{early:+d} {late:+d}"
+        print(f"  {label:<24} {count:>5} {results:>8} {missed:>7} {failed:>7} {low_text:>14} "
+              f"{repeated:>9} {off:>9} {span:>13}")
     missed = sum(row[2] for row in totals.values())
     failed = sum(row[3] for row in totals.values())
+    repeated = sum(row[5] for row in totals.values())
+    off = sum(row[6] for row in totals.values())
     print(f"  {len(segments)} P1s: {missed} gave no result, {failed} results failed the decode "
-          f"or gave a wrong S1 or S2")
+          f"or gave a wrong S1 or S2, {repeated} results followed the first of their P1, and "
+          f"{off} results had their end more than {END_ERROR} samples off the earliest path")
     for text in misses:
-        print(f"    missed  {text}")
+        print(f"    missed    {text}")
     for text in failures:
-        print(f"    failed  {text}")
+        print(f"    failed    {text}")
+    for text in repeats:
+        print(f"    repeated  {text}")
+    for text in off_path:
+        print(f"    off path  {text}")
     for name in incomplete:
         print(f"  {name}: run did not complete")
 
@@ -270,6 +298,8 @@ def report(outdirs):
     clauses = [f"run_incomplete {name}" for name in incomplete]
     clauses += [f"missed_P1s {missed}"] if missed else []
     clauses += [f"failed_decodes {failed}"] if failed else []
+    clauses += [f"repeated_results {repeated}"] if repeated else []
+    clauses += [f"ends_off_path {off}"] if off else []
     clauses += [] if segments else ["no_P1_swept"]
     print("failed: " + "; ".join(clauses) if clauses else "passed")
     return not clauses
