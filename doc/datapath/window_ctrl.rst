@@ -12,7 +12,10 @@ index (``td.idx``), and all index arithmetic is modulo 2^32.
 
 Acquisition starts on ``acq_start_i``. The guard correlator compares
 samples with the samples one FFT length later, in windows placed on the
-symbol grid that each guard length allowed by S2 predicts. A guard is chosen
+symbol grid that each guard length allowed by S2 predicts. At 16K and 32K a
+sampling offset moves the copy of a prefix by up to two samples from that
+partner, so a lag trial on the symbol before the search first picks the
+partner lag. A guard is chosen
 by the symbol period, not by the amount of correlation, because an echo
 inside the guard lengthens the correlated part of every prefix but leaves
 the period unchanged. The result is reported on ``guard_valid_o``, and the
@@ -182,8 +185,9 @@ below is a TD index minus E.
 
 The search reads the reference symbol 2 and the C compared symbols
 3 to 2 + C of every candidate's own grid. C is 7 when the candidate set
-holds all seven guards (S2 codes 0, 2, 3 and 4) and 3 otherwise. Symbols 0
-and 1 are never read, so a burst over the first prefix has no effect.
+holds all seven guards (S2 codes 0, 2, 3 and 4) and 3 otherwise. Symbol 0 is
+never read, so a burst over the first prefix has no effect. Symbol 1 is
+read only by the lag trial of section 4.7.
 
 3.2 Windows
 -----------
@@ -225,14 +229,16 @@ The table below lists the largest strides.
 The segment buffer is a single-port RAM of D words of 28 bits, each holding
 one TD sample (``re`` in bits 13:0, ``im`` in bits 27:14). It is used as one
 FIFO. A sample whose offset lies in the window of any candidate is written
-once, and it is read back when its partner, the sample N later, arrives.
+once, and it is read back when its partner, the sample ``N + lag`` later,
+arrives (section 4.7).
 The write of a sample is issued three clocks after its strobe and the read
 that it triggers one clock later, both from registers, so one port serves
 both. The read data is registered before the products are formed. At most
 ``2 G(g) / s`` samples of each candidate wait in the FIFO, so the stride
 rule keeps it from overflowing.
 
-The placement windows of section 5.2 pass through the same FIFO. Every
+The trial windows of section 4.7 pass through the same FIFO ahead of the
+search windows, and so do the placement windows of section 5.2. Every
 candidate writes them, because the choice is made only after their first
 samples are stored, and their number at any time stays within the bound
 above.
@@ -260,9 +266,11 @@ the balance between the pre and main halves.
 4.1 Correlation
 ---------------
 
-For every window offset m, when sample ``E + N + m`` arrives (its value is
-b), the stored sample at offset m (its value is a) is read, and the products
-below are formed exactly:
+For every window offset m, when sample ``E + N + lag + m`` arrives (its
+value is b), the stored sample at offset m (its value is a) is read, and the
+products below are formed exactly. The partner lag is the result of the lag
+trial (section 4.7) in the search and placement windows, and 0 in the
+tracking windows.
 
 - ``c = a * conj(b)``, so ``c.re = a.re b.re + a.im b.im`` and
   ``c.im = a.im b.re - a.re b.im`` (29 bits signed),
@@ -337,8 +345,9 @@ The unit measures each candidate in 36 clocks, six CORDIC operations for the
 balance angles and a seventh for S(g), and stores S(g) and d(g) in the
 candidate's reference pre-half sum, which is not read again. A pick pass of
 one clock per candidate then applies the tests. With seven candidates the
-result follows the last term by 260 clocks, inside the 64 samples of margin
-that section 5 leaves before the first slot, which last at least 320 clocks.
+result follows the last term by 260 clocks. The margin that section 5 leaves
+before the first slot is 64 samples less the partner lag, at least 62
+samples or 310 clocks.
 
 4.5 Vectoring CORDIC
 --------------------
@@ -369,7 +378,8 @@ clock in which the result is valid, never earlier.
 4.6 Performance
 ---------------
 
-The share test was measured with the model on 13,915 searches. They cover
+The share test was measured with the model on 13,915 searches, before the
+lag trial of section 4.7 was added, and has not been measured again since. They cover
 every S2 group of 1K to 16K at the strides of both builds and 16K and 32K at
 the Large stride, every guard of each group, pilot patterns Dx 3, 6 and 12
 with Dy 2 and 4, and four channels: one path, an echo of 0.45 at 10 samples
@@ -414,6 +424,94 @@ groups from the model transmitter through a 0 dB echo at 10, 50 and 90
 percent of the guard, with white noise at 25 dB SNR, and checks the guard
 found against the transmitted one. All 60 cases find the transmitted guard
 in the Large build. The sweep was not run on the Small build.
+
+Under a sampling offset, the model gives the share angles below for one
+path at 35 to 37 dB SNR. Without the lag trial, the transmitted guard at
+32K reads S = 1,463 to 2,245, below the gate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Mode
+     - Offset
+     - Lag
+     - S of the transmitted guard
+   * - 32K, guard 1/128
+     - +50 ppm
+     - -2
+     - 6,319
+   * - 32K, guard 1/128
+     - -50 ppm
+     - +2
+     - 6,133
+   * - 32K, guard 1/32
+     - +50 ppm
+     - -2
+     - 6,369
+   * - 32K, guard 1/32
+     - -50 ppm
+     - +2
+     - 6,287
+   * - 32K, guard 1/128
+     - 0
+     - 0
+     - 7,183
+   * - 16K, guard 1/4
+     - +50 ppm
+     - -1
+     - 6,991
+   * - 16K, guard 1/128
+     - -50 ppm
+     - +1
+     - 6,807
+
+Every wrong candidate of these searches reads S = 1,779 or less.
+
+4.7 Partner Lag
+---------------
+
+A sampling offset r moves the copy of every prefix by ``-N r`` samples from
+its partner, 1.64 samples at 32K and 50 ppm. The carriers fill about 0.83 of
+the sample rate, so a lag error of x samples keeps about
+``sin(0.83 pi x) / (0.83 pi x)`` of the correlation, 0.21 at 1.64 samples
+and 0.74 at half a sample. The search therefore pairs every sample with the
+sample ``N + lag`` later, with the lag chosen by a trial before the
+reference symbol.
+
+The trial tries the lags -L to L with ``L = N / 16384``, which is 1 at 16K,
+2 at 32K and 0 at the other sizes, where no trial is made and the lag is 0.
+A residual of at most half a sample then covers sampling offsets up to
+``(L + 0.5) / N``, 76 ppm at 32K and 92 ppm at 16K, and 61 ppm at 8K
+without a trial.
+
+The trial window of candidate g is the main half of its symbol 1, the
+offsets ``N + G(g) + j s`` below ``N + 2 G(g)``, one of which is the
+prefix of the transmitted guard. Each trial sample a is read when the
+sample ``N + L`` later arrives, and in step j (0 to 2L, one step a clock) it
+is multiplied as in section 4.1 with the sample j before that one, so step j
+tries the lag ``L - j``. The product c of step j is shifted right
+arithmetically by ``w = log2 N - t(g') - log2 s``, where g' is the shortest
+candidate whose trial window holds the offset and t is 7, 5, 4, 4, 3, 3
+and 2 for guards 1/128 to 1/4, so that ``2**w`` is the largest power of two
+not above ``G(g') / s``. Every window then weighs about the same, and the
+few terms of a short prefix are not lost in the data of the longer windows.
+The exact sums ``T(j)`` of the shifted c.re and c.im stay below 2**31.
+
+After the last trial term, the last sample of the longest candidate's trial
+window, the sums are read in order of j and each is measured as
+``max(h, h - (h >> 3) + (l >> 1))`` of the larger h and the smaller l of
+``|T(j).re|`` and ``|T(j).im|``. The first j with the largest measure is
+taken, and the lag is ``L - j``. The pick takes ``2 L + 2`` clocks, and the
+first read of symbol 2 follows at least ``N / 2`` samples later. The trial
+sums are held in the compared pre-half sums of guards 0 to 2L, which are
+cleared as they are read.
+
+A search whose first sample has an offset of N or more may have missed
+trial samples, so it makes no trial and keeps the lag 0. Noise gives a
+random lag and still fails the gate. Every candidate uses the same lag, so
+the share test compares the candidates as without an offset.
+
 ``make test-window`` runs seven of the cases in the Large build and the six
 without 32K in the Small build. The windows of 1/16 and 19/256 drift apart
 by only 12 samples per symbol at 1K, which is why the modes with all seven

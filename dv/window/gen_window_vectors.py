@@ -47,10 +47,39 @@ def cordic_vec(x_in, y_in, iters):
     return x, z & 0xFFFF
 
 
+def partner_lag(samples, end, log2n, mode, stride, first_offset):
+    """Lag of the partners, tried over the main halves of symbol 1."""
+    n = 1 << log2n
+    reach = n >> 14
+    if reach == 0 or first_offset >= n:
+        return 0
+    cands = [g for g in range(7) if guard_mask(mode) >> g & 1]
+    owner = {}
+    for g in reversed(cands):
+        length = guard_len(log2n, g)
+        for m in range(n + length, n + 2 * length, stride):
+            owner[m] = g
+    sums = [[0, 0] for _ in range(2 * reach + 1)]
+    for m, g in owner.items():
+        shift = log2n - (7, 5, 4, 4, 3, 3, 2)[g] - (stride.bit_length() - 1)
+        a = samples[end + m]
+        for step in range(2 * reach + 1):
+            b = samples[end + m + n + reach - step]
+            sums[step][0] += int(a[0] * b[0] + a[1] * b[1]) >> shift
+            sums[step][1] += int(a[1] * b[0] - a[0] * b[1]) >> shift
+    best = None
+    for step, (re, im) in enumerate(sums):
+        big, small = max(abs(re), abs(im)), min(abs(re), abs(im))
+        mag = max(big, big - (big >> 3) + (small >> 1))
+        if best is None or mag > best[0]:
+            best = (mag, step)
+    return reach - best[1]
+
+
 def guard_search(samples, end, log2n, mode, depth, first_offset):
     """Guard search of the window control document, sections 3 to 5.
 
-    Returns (found, guard, first symbol of the timer).
+    Returns (found, guard, first symbol of the timer, partner lag).
     """
     n = 1 << log2n
     mask = guard_mask(mode)
@@ -58,17 +87,18 @@ def guard_search(samples, end, log2n, mode, depth, first_offset):
     lens = {g: guard_len(log2n, g) for g in cands}
     gmax = lens[cands[-1]]
     if first_offset >= 2 * n:
-        return 0, 0, 0
+        return 0, 0, 0, 0
     compare = 7 if mask == 0b1111111 else 3
     span = sum(2 * length for length in lens.values())
     stride = 1
     while span > stride * depth and stride < 16:
         stride *= 2
+    lag = partner_lag(samples, end, log2n, mode, stride, first_offset)
 
     def window_sum(first, last):
         m = np.arange(first, last, stride)
         a = samples[end + m]
-        b = samples[end + n + m]
+        b = samples[end + n + lag + m]
         c_re = int(np.sum(a[:, 0] * b[:, 0] + a[:, 1] * b[:, 1]))
         c_im = int(np.sum(a[:, 1] * b[:, 0] - a[:, 0] * b[:, 1]))
         phi = int(np.sum(a[:, 0] ** 2 + a[:, 1] ** 2 + b[:, 0] ** 2 + b[:, 1] ** 2))
@@ -107,11 +137,11 @@ def guard_search(samples, end, log2n, mode, depth, first_offset):
         if gate and (best is None or distance < best_distance):
             best, best_distance = g, distance
     if best is None:
-        return 0, 0, 0
+        return 0, 0, 0, lag
     period = n + lens[best]
     freeze = (3 + compare) * (n + gmax) + 64
     first = max(2, -(-freeze // period))
-    return 1, best, first
+    return 1, best, first, lag
 
 
 def search_stride(log2n, mode, depth):
@@ -127,9 +157,10 @@ def extra_symbols(log2n, mode, depth, guard):
     return 3 if guard_len(log2n, guard) >= 32 * search_stride(log2n, mode, depth) else 10
 
 
-def placement(samples, end, log2n, mode, depth, guard):
+def placement(samples, end, log2n, mode, depth, guard, lag=0):
     """Advance of the first windows and the offset of the first windowed
-    boundary, from the prefix difference of the symbols after the search."""
+    boundary, from the prefix difference of the symbols after the search,
+    with the partner lag of the search."""
     n = 1 << log2n
     mask = guard_mask(mode)
     lens = [guard_len(log2n, g) for g in range(7) if mask >> g & 1]
@@ -155,7 +186,7 @@ def placement(samples, end, log2n, mode, depth, guard):
             if pos < g_len:
                 continue
             a = samples[end + k * period - g_len + pos]
-            b = samples[end + k * period - g_len + pos + n]
+            b = samples[end + k * period - g_len + pos + n + lag]
             s_re += int(a[0] * b[0] + a[1] * b[1])
             s_im += int(a[1] * b[0] - a[0] * b[1])
     while not (-128 <= s_re < 128 and -128 <= s_im < 128):
@@ -166,7 +197,7 @@ def placement(samples, end, log2n, mode, depth, guard):
     for k in range(first, first + windows):
         for pos in range(0, 2 * g_len, stride):
             a = samples[end + k * period - g_len + pos]
-            b = samples[end + k * period - g_len + pos + n]
+            b = samples[end + k * period - g_len + pos + n + lag]
             energy = int(a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
             corr = int(a[0] * b[0] + a[1] * b[1]) * s_re + int(a[1] * b[0] - a[0] * b[1]) * s_im
             bins[pos * count // (2 * g_len)] += max(0, scale * energy - 2 * corr) >> 8
@@ -278,8 +309,8 @@ def write_guard_cases(outdir, rng, depth, small):
             if echo < 0:
                 burst = rng.standard_normal((gmax, 2)) * 6000
                 samples[end:end + gmax] = np.clip(np.round(burst), -8192, 8191)
-            found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
-            advance, zone, ready = (placement(samples, end, log2n, mode, depth, model_guard)
+            found, model_guard, first, lag = guard_search(samples, end, log2n, mode, depth, delay + 1)
+            advance, zone, ready = (placement(samples, end, log2n, mode, depth, model_guard, lag)
                                     if found else (0, 0, 0))
             name = f"guard_{num:02d}.txt"
             with open(outdir / name, "w") as f:
@@ -304,7 +335,9 @@ ZONE_CASES = ((1, 13, 6, ((0.0, 1.0),), 50, 0.05, 2),
               (0, 11, 6, ((-198.0, 1.0), (263.0, -0.6 + 0.8j)), 0, 0.37, 107),
               (1, 13, 6, ((0.0, 1.0), (1843.0, 1j)), 50, 0.05, 300),
               (0, 11, 6, ((0.0, 1.0), (461.0, 0.316 * np.exp(2.618j))), 0, 0.37, 4501),
-              (0, 11, 6, ((0.0, 1.0), (461.0, 0.316 * np.exp(4.712j))), 0, 0.0, 4621))
+              (0, 11, 6, ((0.0, 1.0), (461.0, 0.316 * np.exp(4.712j))), 0, 0.0, 4621),
+              (7, 15, 0, ((0.0, 1.0),), 50, 0.05, 11),
+              (5, 15, 1, ((0.0, 1.0),), -50, 0.05, 14))
 
 
 def zone_samples(log2n, mode, guard, paths, seed, ppm, offset, snr_db=35.0, lead=3000,
@@ -337,11 +370,12 @@ def zone_samples(log2n, mode, guard, paths, seed, ppm, offset, snr_db=35.0, lead
     return np.clip(td, -8192, 8191).astype(np.int64), end
 
 
-def zone_band(log2n, mode, depth, guard, delays, ppm):
+def zone_band(log2n, mode, depth, guard, delays, ppm, lag=0):
     """Advances that put the window start in the middle half of the zone of
     the placement symbols. The zone of window starts runs from G + max(d) to
     2G + min(d) after the start of the placement window, moved by the drift
-    up to the middle of the placement symbols and by half the drift of b."""
+    up to the middle of the placement symbols and by half the drift of b
+    that the partner lag leaves."""
     n = 1 << log2n
     g_len = guard_len(log2n, guard)
     lens = [guard_len(log2n, g) for g in range(7) if guard_mask(mode) >> g & 1]
@@ -352,7 +386,7 @@ def zone_band(log2n, mode, depth, guard, delays, ppm):
     while (first + 1) * period - 2 * g_len < freeze:
         first += 1
     windows = 2 if g_len >= 32 * search_stride(log2n, mode, depth) else 8
-    drift = ppm * 1e-6 * ((first + (windows - 1) / 2) * period + n / 2)
+    drift = ppm * 1e-6 * (first + (windows - 1) / 2) * period + (ppm * 1e-6 * n + lag) / 2
     low = g_len + max(delays) - drift
     high = 2 * g_len + min(delays) - drift
     middle, quarter = (low + high) / 2, (high - low) / 4
@@ -362,12 +396,14 @@ def zone_band(log2n, mode, depth, guard, delays, ppm):
 def write_zone_cases(outdir, depth, small):
     with open(outdir / "zone_cases.txt", "w") as index:
         for num, (mode, log2n, guard, paths, ppm, offset, seed) in enumerate(ZONE_CASES):
+            if small and log2n == 15:
+                continue
             samples, end = zone_samples(log2n, mode, guard, paths, seed, ppm, offset)
             delay = 300 + 50 * num
-            found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
-            advance, zone, ready = (placement(samples, end, log2n, mode, depth, model_guard)
+            found, model_guard, first, lag = guard_search(samples, end, log2n, mode, depth, delay + 1)
+            advance, zone, ready = (placement(samples, end, log2n, mode, depth, model_guard, lag)
                                     if found else (0, 0, 0))
-            low, high = zone_band(log2n, mode, depth, guard, [d for d, _ in paths], ppm)
+            low, high = zone_band(log2n, mode, depth, guard, [d for d, _ in paths], ppm, lag)
             name = f"zone_{num:02d}.txt"
             with open(outdir / name, "w") as f:
                 for re, im in samples:
@@ -438,8 +474,8 @@ def write_echo_cases(outdir, depth, small, sweep):
             seed = 7000 + 97 * num + 13 * log2n + guard
             samples, end = two_path_samples(log2n, mode, guard, echo, seed)
             delay = 300 + 50 * (num % 12)
-            found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
-            advance, zone, ready = (placement(samples, end, log2n, mode, depth, model_guard)
+            found, model_guard, first, lag = guard_search(samples, end, log2n, mode, depth, delay + 1)
+            advance, zone, ready = (placement(samples, end, log2n, mode, depth, model_guard, lag)
                                     if found else (0, 0, 0))
             name = f"echo_{num:02d}.txt"
             with open(outdir / name, "w") as f:
@@ -458,8 +494,8 @@ def write_echo_cases(outdir, depth, small, sweep):
                                             dx=6, dy=2, cons="16QAM")
             end += error
             delay = 300 + 50 * num
-            found, model_guard, first = guard_search(samples, end, log2n, mode, depth, delay + 1)
-            advance, zone, ready = (placement(samples, end, log2n, mode, depth, model_guard)
+            found, model_guard, first, lag = guard_search(samples, end, log2n, mode, depth, delay + 1)
+            advance, zone, ready = (placement(samples, end, log2n, mode, depth, model_guard, lag)
                                     if found else (0, 0, 0))
             name = f"echo_{num:02d}.txt"
             with open(outdir / name, "w") as f:

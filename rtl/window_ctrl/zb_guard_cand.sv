@@ -27,6 +27,8 @@ module zb_guard_cand
     input  logic [    SidxW-1:0] start_base_i  [NumGuards],
     input  logic [    SidxW-1:0] start_grid_i  [NumGuards],
     input  logic [          2:0] longest_i,
+    // lag trial over the main halves of symbol 1
+    input  logic                 trial_en_i,
     // chosen guard, known from the decision on
     input  logic                 chosen_valid_i,
     input  logic [          2:0] chosen_i,
@@ -41,6 +43,9 @@ module zb_guard_cand
     output logic                 place_load_o,
     output logic                 place_last_o,
     output logic [PlaceBinW-1:0] place_bin_o,
+    output logic                 trial_o,
+    output logic                 trial_last_o,
+    output logic [          2:0] trial_guard_o,
     // next boundary of the chosen guard after the freeze
     output logic [    SidxW-1:0] pick_grid_o,
     output logic [     SymW-1:0] pick_sym_o
@@ -154,10 +159,56 @@ module zb_guard_cand
     end
   end
 
-  assign win_wr_o = active_i && !offset_i[SidxW-1] && (|wr_in);
-  assign win_rd_o = active_i && !partner_i[SidxW-1] && (|rd_in);
   assign add_o = rd_in & rd_search;
   assign last_o = rd_end[longest_i] && rd_search[longest_i] && (rd_sym_q[longest_i] == CountW'(last_sym_i));
+
+  // ===========================================================================
+  // Trial windows
+  // ===========================================================================
+  // The trial window of candidate g is the main half of its symbol 1, from
+  // N + G to N + 2 G. These samples come before every search window, so they
+  // pass through the buffer ahead of them.
+  localparam int TrialPosW = GuardLenW + 1;
+
+  logic [    SidxW-1:0] trial_wr_base;
+  logic [    SidxW-1:0] trial_rd_base;
+  logic                 trial_wr_near;
+  logic                 trial_rd_near;
+  logic [NumGuards-1:0] trial_wr_in;
+  logic [NumGuards-1:0] trial_rd_in;
+  logic [GuardLenW-1:0] trial_longest;
+
+  assign trial_wr_base = offset_i - fft_len_i;
+  assign trial_rd_base = partner_i - fft_len_i;
+  assign trial_wr_near = trial_en_i && aligned_wr && (trial_wr_base[SidxW-1:TrialPosW] == '0);
+  assign trial_rd_near = trial_en_i && aligned_rd && (trial_rd_base[SidxW-1:TrialPosW] == '0);
+
+  for (genvar g = 0; g < NumGuards; g++) begin : g_trial
+    assign trial_wr_in[g] = mask_i[g] && trial_wr_near
+        && (trial_wr_base[TrialPosW-1:0] >= TrialPosW'(glen_i[g]))
+        && (trial_wr_base[TrialPosW-1:0] < (TrialPosW'(glen_i[g]) << 1));
+    assign trial_rd_in[g] = mask_i[g] && trial_rd_near
+        && (trial_rd_base[TrialPosW-1:0] >= TrialPosW'(glen_i[g]))
+        && (trial_rd_base[TrialPosW-1:0] < (TrialPosW'(glen_i[g]) << 1));
+  end
+
+  // shortest candidate whose window holds the term
+  always_comb begin
+    trial_guard_o = '0;
+    for (int g = NumGuards - 1; g >= 0; g--) begin
+      if (trial_rd_in[g]) begin
+        trial_guard_o = 3'(g);
+      end
+    end
+  end
+
+  assign trial_longest = glen_i[longest_i];
+  assign trial_o = active_i && (|trial_rd_in);
+  assign trial_last_o = trial_rd_in[longest_i]
+      && (trial_rd_base[TrialPosW-1:0] == (TrialPosW'(trial_longest) << 1) - TrialPosW'(stride_i));
+
+  assign win_wr_o = active_i && !offset_i[SidxW-1] && (|wr_in || |trial_wr_in);
+  assign win_rd_o = active_i && !partner_i[SidxW-1] && (|rd_in || |trial_rd_in);
 
   // ===========================================================================
   // Placement bins of the chosen guard
@@ -246,5 +297,6 @@ module zb_guard_cand
   // placement terms follow the freeze, so the decision is known for all of them
   `ZB_ASSERT_NEVER(place_before_choice, active_i && |(rd_in & rd_place) && !chosen_valid_i)
   `ZB_ASSERT_NEVER(place_sym_wrap, busy_i && (wr_sym_q[chosen_i] == '1))
+  `ZB_ASSERT_NEVER(trial_in_search, |trial_rd_in && |rd_in)
 
 endmodule

@@ -83,15 +83,18 @@ module zb_guard_corr
   logic         [          2:0] start_longest;
   logic         [         17:0] start_span;
   logic         [   CountW-1:0] start_compare;
-  logic         [    SlotW-1:0] start_sym_len [NumGuards];
+  logic         [    SlotW-1:0] start_sym_len  [NumGuards];
   logic         [    SlotW-1:0] start_max_len;
   logic         [    SidxW-1:0] start_freeze;
+  logic         [ LagSpanW-1:0] start_lag_span;
 
   assign start_size = s2_fft(p1_i.s2[3:1]);
   assign start_mask = s2_guard_mask(p1_i.s2[3:1]);
   assign start_longest = longest_guard(start_mask);
   assign start_compare = (start_mask == '1) ? CountW'(CompareLong) : CountW'(CompareShort);
   assign start_max_len = start_sym_len[start_longest];
+  // one lag each side per 16K of FFT length
+  assign start_lag_span = LagSpanW'((32'd1 << fft_log2(start_size)) >> 14);
 
   always_comb begin
     start_span = '0;
@@ -127,6 +130,7 @@ module zb_guard_corr
   logic         [StrideLogW-1:0] stride_log_q;
   logic         [    CountW-1:0] last_sym_q;
   logic         [     SidxW-1:0] freeze_q;
+  logic         [  LagSpanW-1:0] lag_span_q;
   logic         [     SidxW-1:0] fft_len;
   logic         [ GuardLenW-1:0] stride;
   logic         [ GuardLenW-1:0] glen         [NumGuards];
@@ -149,6 +153,7 @@ module zb_guard_corr
       stride_log_q <= '0;
       last_sym_q   <= '0;
       freeze_q     <= '0;
+      lag_span_q   <= '0;
     end else if (start_i) begin
       size_q       <= start_size;
       mask_q       <= start_mask;
@@ -157,7 +162,33 @@ module zb_guard_corr
       stride_log_q <= stride_log2(start_span);
       last_sym_q   <= CountW'(FirstSym) + start_compare;
       freeze_q     <= start_freeze;
+      lag_span_q   <= start_lag_span;
     end
+  end
+
+  // ===========================================================================
+  // Lag trial term shift
+  // ===========================================================================
+  // 2**shift is the largest power of two not above G / s of the shortest
+  // candidate whose trial window holds the term, and floor(log2 G) is
+  // log2 N less guard_log.
+  function automatic logic [TrialShiftW-1:0] guard_log(int g);
+    case (g)
+      0:       return TrialShiftW'(7);
+      1:       return TrialShiftW'(5);
+      2, 3:    return TrialShiftW'(4);
+      4, 5:    return TrialShiftW'(3);
+      default: return TrialShiftW'(2);
+    endcase
+  endfunction
+
+  logic [TrialShiftW-1:0] window_log;
+  logic [TrialShiftW-1:0] trial_shift[NumGuards];
+
+  assign window_log = TrialShiftW'(fft_log2(size_q)) - TrialShiftW'(stride_log_q);
+
+  for (genvar g = 0; g < NumGuards; g++) begin : g_shift
+    assign trial_shift[g] = window_log - guard_log(g);
   end
 
   // ===========================================================================
@@ -173,6 +204,7 @@ module zb_guard_corr
   logic signed [  TdW-1:0] s2_im_q;
   logic        [SidxW-1:0] offset_q;
   logic        [SidxW-1:0] partner_q;
+  logic signed [      2:0] lag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,7 +226,7 @@ module zb_guard_corr
       s2_re_q   <= s1_re_q;
       s2_im_q   <= s1_im_q;
       offset_q  <= s1_idx_q - end_q;
-      partner_q <= s1_idx_q - end_q - fft_len;
+      partner_q <= s1_idx_q - end_q - fft_len - SidxW'(lag_q);
     end
   end
 
@@ -203,19 +235,22 @@ module zb_guard_corr
   // ===========================================================================
   // The search stays busy after the decision until the last placement term
   // of the chosen guard, or ends with it when no guard is found.
-  logic       metric_valid;
-  logic       metric_found;
-  logic [2:0] metric_guard;
-  logic       first_q;
-  logic       frozen_q;
-  logic       chosen_valid_q;
-  logic [2:0] chosen_q;
-  logic       offset_neg;
-  logic       late;
-  logic       decided;
-  logic       finish;
-  logic       place_done;
-  logic       active;
+  logic                 metric_valid;
+  logic                 metric_found;
+  logic [          2:0] metric_guard;
+  logic                 first_q;
+  logic                 frozen_q;
+  logic                 chosen_valid_q;
+  logic [          2:0] chosen_q;
+  logic                 offset_neg;
+  logic                 late;
+  logic                 decided;
+  logic                 finish;
+  logic                 place_done;
+  logic                 active;
+  logic                 trial_en_q;
+  logic                 lag_valid;
+  logic [LagIndexW-1:0] lag_index;
 
   assign offset_neg = offset_q[SidxW-1];
   // the windows of symbol 2 start at 2N + G(g) at the earliest
@@ -229,12 +264,25 @@ module zb_guard_corr
       frozen_q       <= 1'b0;
       chosen_valid_q <= 1'b0;
       chosen_q       <= '0;
+      trial_en_q     <= 1'b0;
+      lag_q          <= '0;
     end else if (abort_i || start_i) begin
       busy_q         <= start_i && !abort_i;
       first_q        <= 1'b1;
       frozen_q       <= 1'b0;
       chosen_valid_q <= 1'b0;
+      trial_en_q     <= start_i && (start_lag_span != '0);
+      lag_q          <= start_i ? 3'(start_lag_span) : '0;
     end else begin
+      // a search that starts at offset N or later may have missed trial
+      // samples, so it makes no trial and keeps the lag 0
+      if (s2_valid_q && first_q && !offset_neg && offset_q >= fft_len) begin
+        trial_en_q <= 1'b0;
+        lag_q      <= '0;
+      end
+      if (lag_valid) begin
+        lag_q <= 3'(lag_span_q) - lag_index;
+      end
       if (late || (decided && !metric_found) || place_done) begin
         busy_q <= 1'b0;
       end
@@ -254,8 +302,8 @@ module zb_guard_corr
   // ===========================================================================
   // Candidate and placement windows
   // ===========================================================================
-  logic [    SidxW-1:0] start_base [NumGuards];
-  logic [    SidxW-1:0] start_grid [NumGuards];
+  logic [    SidxW-1:0] start_base  [NumGuards];
+  logic [    SidxW-1:0] start_grid  [NumGuards];
   logic                 win_wr;
   logic                 win_rd;
   logic [NumGuards-1:0] cand_add;
@@ -268,6 +316,9 @@ module zb_guard_corr
   logic [PlaceBinW-1:0] place_bin;
   logic [    SidxW-1:0] pick_grid;
   logic [     SymW-1:0] pick_sym;
+  logic                 trial;
+  logic                 trial_last;
+  logic [          2:0] trial_guard;
 
   for (genvar g = 0; g < NumGuards; g++) begin : g_start
     assign start_base[g] = SidxW'(start_sym_len[g]) + (SidxW'(1'b1) << fft_log2(start_size));
@@ -292,6 +343,7 @@ module zb_guard_corr
       .start_base_i  (start_base),
       .start_grid_i  (start_grid),
       .longest_i     (longest_q),
+      .trial_en_i    (trial_en_q),
       .chosen_valid_i(chosen_valid_q),
       .chosen_i      (chosen_valid_q ? chosen_q : metric_guard),
       .win_wr_o      (win_wr),
@@ -304,6 +356,9 @@ module zb_guard_corr
       .place_load_o  (place_load),
       .place_last_o  (place_last),
       .place_bin_o   (place_bin),
+      .trial_o       (trial),
+      .trial_last_o  (trial_last),
+      .trial_guard_o (trial_guard),
       .pick_grid_o   (pick_grid),
       .pick_sym_o    (pick_sym)
   );
@@ -361,9 +416,12 @@ module zb_guard_corr
 
   always_comb begin
     tag             = '0;
-    tag.add         = s2_valid_q ? cand_add : '0;
-    tag.main        = cand_main;
-    tag.ref_sym     = cand_ref;
+    tag.add         = s2_valid_q ? (cand_add | NumGuards'(trial)) : '0;
+    tag.trial       = s2_valid_q && trial;
+    tag.trial_last  = trial_last;
+    tag.trial_shift = trial_shift[trial_guard];
+    tag.main        = trial ? '0 : cand_main;
+    tag.ref_sym     = trial ? '0 : cand_ref;
     tag.last        = s2_valid_q && cand_last;
     tag.track       = track_valid;
     tag.track_first = track_first;
@@ -381,6 +439,7 @@ module zb_guard_corr
       .rst_ni       (rst_ni),
       .flush_i      (flush),
       .ptr_reset_i  (track_ptr_reset),
+      .lag_span_i   (lag_span_q),
       .s2_valid_i   (s2_valid_q || track_valid),
       .wr_i         (win_wr || track_wr),
       .rd_i         (win_rd || track_rd),
@@ -402,6 +461,7 @@ module zb_guard_corr
       .rst_ni              (rst_ni),
       .clear_i             (flush),
       .mask_i              (mask_q),
+      .lag_span_i          (lag_span_q),
       .term_valid_i        (term_valid),
       .term_tag_i          (term_tag),
       .term_re_i           (term_re),
@@ -410,6 +470,8 @@ module zb_guard_corr
       .result_valid_o      (metric_valid),
       .result_found_o      (metric_found),
       .result_guard_o      (metric_guard),
+      .lag_valid_o         (lag_valid),
+      .lag_index_o         (lag_index),
       .place_glen_i        (glen[chosen_q]),
       .place_fine_i        ((stride << 4) <= glen[chosen_q]),
       .place_valid_o       (place_valid_o),

@@ -12,6 +12,7 @@ module zb_guard_metric
     input  logic                           rst_ni,
     input  logic                           clear_i,
     input  logic          [ NumGuards-1:0] mask_i,
+    input  logic          [  LagSpanW-1:0] lag_span_i,
     // one term, added to the sums, bins or placement bins its tag names
     input  logic                           term_valid_i,
     input  zb_guard_tag_t                  term_tag_i,
@@ -22,6 +23,9 @@ module zb_guard_metric
     output logic                           result_valid_o,
     output logic                           result_found_o,
     output logic          [           2:0] result_guard_o,
+    // lag whose trial sum is the largest, after the last trial term
+    output logic                           lag_valid_o,
+    output logic          [ LagIndexW-1:0] lag_index_o,
     // first window advance after the last placement term
     input  logic          [ GuardLenW-1:0] place_glen_i,
     input  logic                           place_fine_i,
@@ -58,6 +62,9 @@ module zb_guard_metric
   // and 3 those of the compared symbols. Each term goes to one sum of each
   // marked guard, so one complex adder per guard is enough.
   //
+  // Before the compared symbols, sum 2 of guard j holds the trial sum of
+  // lag step j, and the lag pick clears it after reading it.
+  //
   // The sums are idle once the guard is decided, so they also hold the
   // placement and tracking bins. Placement bin i keeps its prefix mismatch in
   // sum (i / 2) % 4 of guard i / 8. Tracking bin i keeps its c in sum i % 4 of
@@ -66,6 +73,7 @@ module zb_guard_metric
   // an odd i.
   localparam int NumSums = 4;
   localparam int RecordSum = 0;
+  localparam int TrialSum = 2;
   localparam int CorrGuards = 4;
   localparam int EnergyGuard = 4;
 
@@ -87,6 +95,12 @@ module zb_guard_metric
   logic signed [     SumW-1:0] base_im       [NumGuards];
   logic        [NumGuards-1:0] record_en;
   logic        [     SumW-1:0] record;
+  logic        [NumGuards-1:0] lag_clear;
+  logic signed [    TermW-1:0] trial_re;
+  logic signed [    TermW-1:0] trial_im;
+
+  assign trial_re = term_re_i >>> term_tag_i.trial_shift;
+  assign trial_im = term_im_i >>> term_tag_i.trial_shift;
 
   assign track_term = term_valid_i && term_tag_i.track && track_idle;
   assign track_new_bin = term_tag_i.track_first || (term_tag_i.track_bin != open_bin_q);
@@ -181,8 +195,8 @@ module zb_guard_metric
       sum_sel[g]   = {!term_tag_i.ref_sym[g], term_tag_i.main[g]};
       keep_re[g]   = 1'b1;
       keep_im[g]   = 1'b1;
-      addend_re[g] = SumW'(term_re_i);
-      addend_im[g] = SumW'(term_im_i);
+      addend_re[g] = term_tag_i.trial ? SumW'(trial_re) : SumW'(term_re_i);
+      addend_im[g] = term_tag_i.trial ? SumW'(trial_im) : SumW'(term_im_i);
       if (place_term) begin
         sum_en[g] = 1'b0;
       end else if (place_write) begin
@@ -227,6 +241,9 @@ module zb_guard_metric
         phi_q[g] <= '0;
       end else if (record_en[g]) begin
         sum_re_q[g][RecordSum] <= record;
+      end else if (lag_clear[g]) begin
+        sum_re_q[g][TrialSum] <= '0;
+        sum_im_q[g][TrialSum] <= '0;
       end else if (sum_en[g]) begin
         sum_re_q[g][sum_sel[g]] <= base_re[g] + addend_re[g];
         sum_im_q[g][sum_sel[g]] <= base_im[g] + addend_im[g];
@@ -239,6 +256,8 @@ module zb_guard_metric
 
   // one read port over the sums, shared by the decision, the placement and
   // the tracking bins, and one over the tracking bin energies
+  logic                           lag_seq_q;
+  logic        [   LagIndexW-1:0] lag_step_q;
   logic        [             2:0] read_guard;
   logic        [             1:0] read_sel;
   logic        [   TrackBinW-1:0] track_read_bin;
@@ -260,7 +279,10 @@ module zb_guard_metric
   logic signed [     CordicW-1:0] track_feed_im;
 
   always_comb begin
-    if (seq_q || pick_q) begin
+    if (lag_seq_q) begin
+      read_guard = lag_step_q;
+      read_sel   = 2'(TrialSum);
+    end else if (seq_q || pick_q) begin
       read_guard = cand_q;
       read_sel   = pick_q ? 2'(RecordSum) : feed_sum;
     end else if (result_valid_q) begin
@@ -281,6 +303,89 @@ module zb_guard_metric
   assign read_energy = TrackBinSumW'(track_read_bin[0] ?
       sum_im_q[EnergyGuard+int'(track_read_bin[3])][track_read_bin[2:1]] :
       sum_re_q[EnergyGuard+int'(track_read_bin[3])][track_read_bin[2:1]]);
+
+  // ===========================================================================
+  // Lag pick
+  // ===========================================================================
+  // One trial sum a clock through the read port, each measured as
+  // max(h, h - h/8 + l/2) of its larger and smaller part. The trial sums stay
+  // below 2**31, so the low LagMagW bits of a sum are exact.
+  localparam int LagMagW = 34;
+
+  logic                           lag_start;
+  logic                           lag_last;
+  logic signed [     LagMagW-1:0] lag_re;
+  logic signed [     LagMagW-1:0] lag_im;
+  logic        [     LagMagW-1:0] lag_re_abs;
+  logic        [     LagMagW-1:0] lag_im_abs;
+  logic        [     LagMagW-1:0] lag_high;
+  logic        [     LagMagW-1:0] lag_low;
+  logic        [       LagMagW:0] lag_blend;
+  logic        [       LagMagW:0] lag_mag;
+  logic        [       LagMagW:0] lag_best_q;
+  logic        [   LagIndexW-1:0] lag_best_index_q;
+  logic                           lag_take;
+  logic                           lag_valid_q;
+  logic        [   LagIndexW-1:0] lag_index_q;
+  logic        [SumW-LagMagW-1:0] unused_lag_re_top;
+  logic        [SumW-LagMagW-1:0] unused_lag_im_top;
+
+  assign lag_start = term_valid_i && term_tag_i.trial && term_tag_i.trial_last;
+  assign lag_last = lag_step_q == (LagIndexW'(lag_span_i) << 1);
+  assign lag_re = read_re[LagMagW-1:0];
+  assign lag_im = read_im[LagMagW-1:0];
+  assign unused_lag_re_top = read_re[SumW-1:LagMagW];
+  assign unused_lag_im_top = read_im[SumW-1:LagMagW];
+  assign lag_re_abs = lag_re[LagMagW-1] ? -lag_re : lag_re;
+  assign lag_im_abs = lag_im[LagMagW-1] ? -lag_im : lag_im;
+  assign lag_high = (lag_re_abs > lag_im_abs) ? lag_re_abs : lag_im_abs;
+  assign lag_low = (lag_re_abs > lag_im_abs) ? lag_im_abs : lag_re_abs;
+  assign lag_blend = (LagMagW + 1)'(lag_high) - (LagMagW + 1)'(lag_high >> 3)
+      + (LagMagW + 1)'(lag_low >> 1);
+  assign lag_mag = (lag_blend > (LagMagW + 1)'(lag_high)) ? lag_blend : (LagMagW + 1)'(lag_high);
+  // a tie keeps the earlier step, the later lag
+  assign lag_take = (lag_step_q == '0) || (lag_mag > lag_best_q);
+
+  always_comb begin
+    lag_clear = '0;
+    if (lag_seq_q) begin
+      lag_clear[lag_step_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lag_seq_q        <= 1'b0;
+      lag_step_q       <= '0;
+      lag_best_q       <= '0;
+      lag_best_index_q <= '0;
+      lag_valid_q      <= 1'b0;
+      lag_index_q      <= '0;
+    end else if (clear_i) begin
+      lag_seq_q   <= 1'b0;
+      lag_step_q  <= '0;
+      lag_valid_q <= 1'b0;
+    end else begin
+      lag_valid_q <= lag_seq_q && lag_last;
+      if (lag_seq_q) begin
+        if (lag_take) begin
+          lag_best_q       <= lag_mag;
+          lag_best_index_q <= lag_step_q;
+        end
+        lag_step_q <= lag_step_q + 1'b1;
+        if (lag_last) begin
+          lag_seq_q   <= 1'b0;
+          lag_index_q <= lag_take ? lag_step_q : lag_best_index_q;
+        end
+      end else if (lag_start) begin
+        lag_seq_q  <= 1'b1;
+        lag_step_q <= '0;
+      end
+    end
+  end
+
+  assign lag_valid_o = lag_valid_q;
+  assign lag_index_o = lag_index_q;
 
   // ===========================================================================
   // Decision sequence
@@ -633,6 +738,8 @@ module zb_guard_metric
   // Assertions
   // ===========================================================================
   `ZB_ASSERT_NEVER(term_during_decision, term_valid_i && (seq_q || pick_q))
+  `ZB_ASSERT_NEVER(term_during_lag_pick, term_valid_i && lag_seq_q)
+  `ZB_ASSERT_NEVER(lag_pick_clash, lag_seq_q && (seq_q || pick_q || !track_idle || !place_idle))
   logic cordic_due;
 
   assign cordic_due = seq_q && !cand_skip && (take_mag || step_q == StepW'(StepAngleOut)

@@ -10,23 +10,25 @@ module zb_guard_pipe
     localparam int BufAddrW = $clog2(BufDepth),
     localparam int SampleW  = 2 * TdW
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      flush_i,
-    input  logic                      ptr_reset_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         flush_i,
+    input  logic                         ptr_reset_i,
+    // partner lags of a trial read each side of its own
+    input  logic          [LagSpanW-1:0] lag_span_i,
     // s2: one sample with its write and read requests
-    input  logic                      s2_valid_i,
-    input  logic                      wr_i,
-    input  logic                      rd_i,
-    input  logic signed   [  TdW-1:0] s2_re_i,
-    input  logic signed   [  TdW-1:0] s2_im_i,
-    input  zb_guard_tag_t             tag_i,
+    input  logic                         s2_valid_i,
+    input  logic                         wr_i,
+    input  logic                         rd_i,
+    input  logic signed   [     TdW-1:0] s2_re_i,
+    input  logic signed   [     TdW-1:0] s2_im_i,
+    input  zb_guard_tag_t                tag_i,
     // s7: the term of the stored sample and its partner
-    output logic                      term_valid_o,
-    output zb_guard_tag_t             term_tag_o,
-    output logic signed   [TermW-1:0] term_re_o,
-    output logic signed   [TermW-1:0] term_im_o,
-    output logic          [TermW-1:0] term_energy_o
+    output logic                         term_valid_o,
+    output zb_guard_tag_t                term_tag_o,
+    output logic signed   [   TermW-1:0] term_re_o,
+    output logic signed   [   TermW-1:0] term_im_o,
+    output logic          [   TermW-1:0] term_energy_o
 );
 
   `include "zb_assert.svh"
@@ -79,6 +81,34 @@ module zb_guard_pipe
       s3_tag_q     <= tag_i;
       s3_re_q      <= s2_re_i;
       s3_im_q      <= s2_im_i;
+    end
+  end
+
+  // ===========================================================================
+  // Partner history of the lag trial
+  // ===========================================================================
+  // A trial read is issued by its latest partner. The earlier partners are
+  // copied from the history in the same clock, because the next sample can
+  // shift the history before the trial products are formed.
+  localparam int HistDepth = 2 * MaxLagSpan;
+
+  logic signed [TdW-1:0] hist_re_q [HistDepth];
+  logic signed [TdW-1:0] hist_im_q [HistDepth];
+  logic signed [TdW-1:0] trial_re_q[HistDepth];
+  logic signed [TdW-1:0] trial_im_q[HistDepth];
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_i) begin
+      hist_re_q[0] <= s2_re_i;
+      hist_im_q[0] <= s2_im_i;
+      for (int k = 1; k < HistDepth; k++) begin
+        hist_re_q[k] <= hist_re_q[k-1];
+        hist_im_q[k] <= hist_im_q[k-1];
+      end
+    end
+    if (s2_valid_i && rd_i && tag_i.trial) begin
+      trial_re_q <= hist_re_q;
+      trial_im_q <= hist_im_q;
     end
   end
 
@@ -152,28 +182,75 @@ module zb_guard_pipe
   // ===========================================================================
   // Products
   // ===========================================================================
-  logic                      s7_valid_q;
-  zb_guard_tag_t             s7_tag_q;
-  logic signed   [TermW-1:0] s7_corr_re_q;
-  logic signed   [TermW-1:0] s7_corr_im_q;
-  logic          [TermW-1:0] s7_energy_q;
-  logic signed   [TermW-1:0] a_re;
-  logic signed   [TermW-1:0] a_im;
-  logic signed   [TermW-1:0] b_re;
-  logic signed   [TermW-1:0] b_im;
-  logic signed   [TermW-1:0] corr_re;
-  logic signed   [TermW-1:0] corr_im;
-  logic          [TermW-1:0] energy;
-  logic signed   [TermW-1:0] gauss_common;
-  logic signed   [TermW-1:0] gauss_re;
-  logic signed   [TermW-1:0] gauss_im;
-  logic signed   [TermW-1:0] diff_re;
-  logic signed   [TermW-1:0] diff_im;
+  logic                                  s7_valid_q;
+  zb_guard_tag_t                         s7_tag_q;
+  logic signed   [            TermW-1:0] s7_corr_re_q;
+  logic signed   [            TermW-1:0] s7_corr_im_q;
+  logic          [            TermW-1:0] s7_energy_q;
+  logic signed   [            TermW-1:0] a_re;
+  logic signed   [            TermW-1:0] a_im;
+  logic signed   [            TermW-1:0] b_re;
+  logic signed   [            TermW-1:0] b_im;
+  logic signed   [            TermW-1:0] corr_re;
+  logic signed   [            TermW-1:0] corr_im;
+  logic          [            TermW-1:0] energy;
+  logic signed   [            TermW-1:0] gauss_common;
+  logic signed   [            TermW-1:0] gauss_re;
+  logic signed   [            TermW-1:0] gauss_im;
+  logic signed   [            TermW-1:0] diff_re;
+  logic signed   [            TermW-1:0] diff_im;
+
+  // ===========================================================================
+  // Trial steps
+  // ===========================================================================
+  // Step j pairs the stored sample of a trial read with the partner j
+  // samples before the one that issued it. The next read leaves the buffer
+  // at least five clocks after its own sample, so the steps never meet it.
+  logic          [        LagIndexW-1:0] trial_step_q;
+  zb_guard_tag_t                         trial_tag_q;
+  logic          [        LagIndexW-1:0] trial_count;
+  logic                                  trial_busy;
+  zb_guard_tag_t                         step_tag;
+  logic          [$clog2(HistDepth)-1:0] trial_slot;
+
+  assign trial_count = LagIndexW'(lag_span_i) << 1;
+  assign trial_busy  = trial_step_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trial_step_q <= '0;
+    end else if (flush_i) begin
+      trial_step_q <= '0;
+    end else if (s6_valid_q && s6_tag_q.trial && trial_count != '0) begin
+      trial_step_q <= LagIndexW'(1);
+    end else if (trial_busy) begin
+      trial_step_q <= (trial_step_q == trial_count) ? '0 : trial_step_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s6_valid_q) begin
+      trial_tag_q <= s6_tag_q;
+    end
+  end
+
+  // the last trial term of the search closes its last step
+  always_comb begin
+    step_tag = s6_tag_q;
+    if (trial_busy) begin
+      step_tag            = trial_tag_q;
+      step_tag.add        = NumGuards'(1) << trial_step_q;
+      step_tag.trial_last = trial_tag_q.trial_last && (trial_step_q == trial_count);
+    end else if (s6_tag_q.trial) begin
+      step_tag.trial_last = s6_tag_q.trial_last && (trial_count == '0);
+    end
+  end
 
   assign a_re = TermW'(signed'(buf_rdata_q[TdW-1:0]));
   assign a_im = TermW'(signed'(buf_rdata_q[SampleW-1:TdW]));
-  assign b_re = TermW'(s6_re_q);
-  assign b_im = TermW'(s6_im_q);
+  assign trial_slot = $clog2(HistDepth)'(trial_step_q - 1'b1);
+  assign b_re = trial_busy ? TermW'(trial_re_q[trial_slot]) : TermW'(s6_re_q);
+  assign b_im = trial_busy ? TermW'(trial_im_q[trial_slot]) : TermW'(s6_im_q);
 
   // a conj(b) from three products
   assign gauss_common = b_re * (a_re + a_im);
@@ -192,13 +269,13 @@ module zb_guard_pipe
     if (!rst_ni) begin
       s7_valid_q <= 1'b0;
     end else begin
-      s7_valid_q <= s6_valid_q && !flush_i;
+      s7_valid_q <= (s6_valid_q || trial_busy) && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s6_valid_q) begin
-      s7_tag_q     <= s6_tag_q;
+    if (s6_valid_q || trial_busy) begin
+      s7_tag_q     <= step_tag;
       s7_corr_re_q <= corr_re;
       s7_corr_im_q <= corr_im;
       s7_energy_q  <= energy;
@@ -215,6 +292,8 @@ module zb_guard_pipe
   // Assertions
   // ===========================================================================
   `ZB_ASSERT_NEVER(buf_port_clash, s3_wr_q && s4_rd_q)
+  `ZB_ASSERT_NEVER(trial_step_clash, trial_busy && s6_valid_q)
+  `ZB_ASSERT_NEVER(trial_span_range, lag_span_i > LagSpanW'(MaxLagSpan))
   `ZB_ASSERT_NEVER(fifo_overrun, wr_i && !ptr_reset_i && (fifo_wr_ptr_q + 1'b1 == fifo_rd_ptr_q))
 
 endmodule

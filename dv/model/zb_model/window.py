@@ -25,6 +25,8 @@ CORDIC_WIDTH = 46
 CORDIC_ITER = 12
 FIRST_SLOT_MARGIN = 64
 SHARE_GATE = 2862
+# floor(log2 G) = log2 N - GUARD_LOG[g]
+GUARD_LOG = (7, 5, 4, 4, 3, 3, 2)
 
 
 def guard_len(size, guard_code):
@@ -69,14 +71,15 @@ def first_symbol_for(s2, guard_code, depth=4096):
 # =============================================================================
 
 
-def window_sums(td_re, td_im, end, n, period, length, stride, symbol):
-    """(pre, main) complex sums and main-half energy of one candidate window."""
+def window_sums(td_re, td_im, end, n, period, length, stride, symbol, lag=0):
+    """(pre, main) complex sums and main-half energy of one candidate window,
+    each sample paired with the sample N + lag later."""
     offsets = np.arange(symbol * period - length, symbol * period + length, stride)
     index = end + offsets
     a_re = np.asarray(td_re[index], np.int64)
     a_im = np.asarray(td_im[index], np.int64)
-    b_re = np.asarray(td_re[index + n], np.int64)
-    b_im = np.asarray(td_im[index + n], np.int64)
+    b_re = np.asarray(td_re[index + n + lag], np.int64)
+    b_im = np.asarray(td_im[index + n + lag], np.int64)
     c_re = a_re * b_re + a_im * b_im
     c_im = a_im * b_re - a_re * b_im
     energy = a_re * a_re + a_im * a_im + b_re * b_re + b_im * b_im
@@ -85,6 +88,42 @@ def window_sums(td_re, td_im, end, n, period, length, stride, symbol):
     return (complex(int(np.sum(c_re[pre])), int(np.sum(c_im[pre]))),
             complex(int(np.sum(c_re[main])), int(np.sum(c_im[main]))),
             int(np.sum(energy[main])))
+
+
+def lag_trial(td_re, td_im, end, mode, start_offset):
+    """Partner lag of the search from the main halves of symbol 1.
+
+    Lags -L to L with L = N / 16384 are tried. Each term goes to the trial
+    sum of its lag, shifted right by floor(log2 G) - log2 s of the shortest
+    candidate whose window holds it, and the lag of the largest sum, measured
+    as max(h, h - h/8 + l/2), is taken. A tie keeps the later lag. A search
+    that starts at offset N or later keeps lag 0.
+    """
+    n = mode["n"]
+    span = n >> 14
+    if span == 0 or start_offset >= n:
+        return 0
+    stride = mode["stride"]
+    stride_log = stride.bit_length() - 1
+    log2n = FFT_LOG2[mode["size"]]
+    shift = {}
+    for g in sorted(mode["lengths"], reverse=True):
+        length = mode["lengths"][g]
+        for m in range(n + length, n + 2 * length, stride):
+            shift[m] = log2n - GUARD_LOG[g] - stride_log
+    offsets = np.array(sorted(shift), np.int64)
+    shifts = np.array([shift[m] for m in offsets], np.int64)
+    index = end + offsets
+    a_re = np.asarray(td_re[index], np.int64)
+    a_im = np.asarray(td_im[index], np.int64)
+    mags = []
+    for lag in range(span, -span - 1, -1):
+        b_re = np.asarray(td_re[index + n + lag], np.int64)
+        b_im = np.asarray(td_im[index + n + lag], np.int64)
+        c_re = int(np.sum((a_re * b_re + a_im * b_im) >> shifts))
+        c_im = int(np.sum((a_im * b_re - a_re * b_im) >> shifts))
+        mags.append(int(corr_magnitude(np.int64(c_re), np.int64(c_im))))
+    return span - int(np.argmax(mags))
 
 
 def magnitude(value):
@@ -101,8 +140,8 @@ def search(td_re, td_im, end, s2, start_offset, depth=4096):
     """Guard result for a P1 ending at index end.
 
     start_offset is the offset from end of the first TD sample strobed with
-    or after acq_start_i. Returns found, guard code, first_sym and the
-    per-candidate metrics (Ar, Aq, d, share angle, gate).
+    or after acq_start_i. Returns found, guard code, first_sym, the partner
+    lag and the per-candidate metrics (Ar, Aq, d, share angle, gate).
     """
     mode = search_mode(s2, depth)
     n = mode["n"]
@@ -112,17 +151,18 @@ def search(td_re, td_im, end, s2, start_offset, depth=4096):
     longest = max(lengths.values())
     if start_offset >= 2 * n:
         return dict(found=0, guard=0, first_sym=0, late=True, metrics={}, size=mode["size"],
-                    stride=stride, compared=compared)
+                    stride=stride, compared=compared, lag=0)
 
+    lag = lag_trial(td_re, td_im, end, mode, start_offset)
     metrics = {}
     for g in sorted(lengths, key=lambda code: lengths[code]):
         length = lengths[g]
         period = n + length
-        rp, rm, _ = window_sums(td_re, td_im, end, n, period, length, stride, 2)
+        rp, rm, _ = window_sums(td_re, td_im, end, n, period, length, stride, 2, lag)
         qp = qm = 0j
         energy = 0
         for k in range(3, 3 + compared):
-            pre, main, e = window_sums(td_re, td_im, end, n, period, length, stride, k)
+            pre, main, e = window_sums(td_re, td_im, end, n, period, length, stride, k, lag)
             qp += pre
             qm += main
             energy += e
@@ -144,9 +184,10 @@ def search(td_re, td_im, end, s2, start_offset, depth=4096):
 
     if best is None:
         return dict(found=0, guard=0, first_sym=0, late=False, metrics=metrics,
-                    size=mode["size"], stride=stride, compared=compared)
+                    size=mode["size"], stride=stride, compared=compared, lag=lag)
     return dict(found=1, guard=best, first_sym=first_symbol(n, lengths[best], longest, compared),
-                late=False, metrics=metrics, size=mode["size"], stride=stride, compared=compared)
+                late=False, metrics=metrics, size=mode["size"], stride=stride, compared=compared,
+                lag=lag)
 
 
 # =============================================================================
