@@ -237,8 +237,12 @@ both. The read data is registered before the products are formed. At most
 ``2 G(g) / s`` samples of each candidate wait in the FIFO, so the stride
 rule keeps it from overflowing.
 
-The trial windows of section 4.7 pass through the same FIFO ahead of the
-search windows, and so do the placement windows of section 5.2. Every
+The lag trial of section 4.7 writes every sample on the grid of offsets from
+``N + Gmin`` to ``N + 2 Gmax``, where Gmin is the length of the shortest
+candidate, and these samples leave the FIFO before the first search window
+sample is read. The placement windows of section 5.2 pass through the same
+FIFO. With the trial and every lag, the FIFO holds at most 3,776 samples at
+32K, 2,048 at 16K in the Large build and 1,024 at 16K in the Small build. Every
 candidate writes them, because the choice is made only after their first
 samples are stored, and their number at any time stays within the bound
 above.
@@ -486,9 +490,9 @@ A residual of at most half a sample then covers sampling offsets up to
 without a trial.
 
 The trial window of candidate g is the main half of its symbol 1, the
-offsets ``N + G(g) + j s`` below ``N + 2 G(g)``, one of which is the
-prefix of the transmitted guard. Each trial sample a is read when the
-sample ``N + L`` later arrives, and in step j (0 to 2L, one step a clock) it
+offsets ``N + G(g) + j s`` below ``N + 2 G(g)``, and the trial window of the
+transmitted guard is a prefix. Each sample of a trial window (value a) is
+read when the sample ``N + L`` later arrives, and in step j (0 to 2L, one step a clock) it
 is multiplied as in section 4.1 with the sample j before that one, so step j
 tries the lag ``L - j``. The product c of step j is shifted right
 arithmetically by ``w = log2 N - t(g') - log2 s``, where g' is the shortest

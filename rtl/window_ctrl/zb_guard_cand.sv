@@ -166,28 +166,43 @@ module zb_guard_cand
   // Trial windows
   // ===========================================================================
   // The trial window of candidate g is the main half of its symbol 1, from
-  // N + G to N + 2 G. These samples come before every search window, so they
-  // pass through the buffer ahead of them.
+  // N + G to N + 2 G. The buffer takes every sample from N + Gmin to
+  // N + 2 Gmax, which all come before the search windows, and only the
+  // samples of a trial window give a term.
   localparam int TrialPosW = GuardLenW + 1;
 
   logic [    SidxW-1:0] trial_wr_base;
   logic [    SidxW-1:0] trial_rd_base;
   logic                 trial_wr_near;
   logic                 trial_rd_near;
-  logic [NumGuards-1:0] trial_wr_in;
-  logic [NumGuards-1:0] trial_rd_in;
+  logic [GuardLenW-1:0] trial_shortest;
   logic [GuardLenW-1:0] trial_longest;
+  logic                 trial_wr;
+  logic                 trial_rd;
+  logic [NumGuards-1:0] trial_rd_in;
 
   assign trial_wr_base = offset_i - fft_len_i;
   assign trial_rd_base = partner_i - fft_len_i;
   assign trial_wr_near = trial_en_i && aligned_wr && (trial_wr_base[SidxW-1:TrialPosW] == '0);
   assign trial_rd_near = trial_en_i && aligned_rd && (trial_rd_base[SidxW-1:TrialPosW] == '0);
 
+  always_comb begin
+    trial_shortest = '0;
+    for (int g = NumGuards - 1; g >= 0; g--) begin
+      if (mask_i[g]) begin
+        trial_shortest = glen_i[g];
+      end
+    end
+  end
+
+  assign trial_longest = glen_i[longest_i];
+  assign trial_wr = trial_wr_near && (trial_wr_base[TrialPosW-1:0] >= TrialPosW'(trial_shortest))
+      && (trial_wr_base[TrialPosW-1:0] < (TrialPosW'(trial_longest) << 1));
+  assign trial_rd = trial_rd_near && (trial_rd_base[TrialPosW-1:0] >= TrialPosW'(trial_shortest))
+      && (trial_rd_base[TrialPosW-1:0] < (TrialPosW'(trial_longest) << 1));
+
   for (genvar g = 0; g < NumGuards; g++) begin : g_trial
-    assign trial_wr_in[g] = mask_i[g] && trial_wr_near
-        && (trial_wr_base[TrialPosW-1:0] >= TrialPosW'(glen_i[g]))
-        && (trial_wr_base[TrialPosW-1:0] < (TrialPosW'(glen_i[g]) << 1));
-    assign trial_rd_in[g] = mask_i[g] && trial_rd_near
+    assign trial_rd_in[g] = mask_i[g] && trial_rd
         && (trial_rd_base[TrialPosW-1:0] >= TrialPosW'(glen_i[g]))
         && (trial_rd_base[TrialPosW-1:0] < (TrialPosW'(glen_i[g]) << 1));
   end
@@ -202,13 +217,12 @@ module zb_guard_cand
     end
   end
 
-  assign trial_longest = glen_i[longest_i];
   assign trial_o = active_i && (|trial_rd_in);
   assign trial_last_o = trial_rd_in[longest_i]
       && (trial_rd_base[TrialPosW-1:0] == (TrialPosW'(trial_longest) << 1) - TrialPosW'(stride_i));
 
-  assign win_wr_o = active_i && !offset_i[SidxW-1] && (|wr_in || |trial_wr_in);
-  assign win_rd_o = active_i && !partner_i[SidxW-1] && (|rd_in || |trial_rd_in);
+  assign win_wr_o = active_i && !offset_i[SidxW-1] && (|wr_in || trial_wr);
+  assign win_rd_o = active_i && !partner_i[SidxW-1] && (|rd_in || trial_rd);
 
   // ===========================================================================
   // Placement bins of the chosen guard
@@ -297,6 +311,6 @@ module zb_guard_cand
   // placement terms follow the freeze, so the decision is known for all of them
   `ZB_ASSERT_NEVER(place_before_choice, active_i && |(rd_in & rd_place) && !chosen_valid_i)
   `ZB_ASSERT_NEVER(place_sym_wrap, busy_i && (wr_sym_q[chosen_i] == '1))
-  `ZB_ASSERT_NEVER(trial_in_search, |trial_rd_in && |rd_in)
+  `ZB_ASSERT_NEVER(trial_in_search, trial_rd && |rd_in)
 
 endmodule

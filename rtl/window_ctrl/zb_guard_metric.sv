@@ -310,7 +310,7 @@ module zb_guard_metric
   // One trial sum a clock through the read port, each measured as
   // max(h, h - h/8 + l/2) of its larger and smaller part. The trial sums stay
   // below 2**31, so the low LagMagW bits of a sum are exact.
-  localparam int LagMagW = 34;
+  localparam int LagMagW = 32;
 
   logic                           lag_start;
   logic                           lag_last;
@@ -348,8 +348,8 @@ module zb_guard_metric
 
   always_comb begin
     lag_clear = '0;
-    if (lag_seq_q) begin
-      lag_clear[lag_step_q] = 1'b1;
+    for (int g = 0; g <= 2 * MaxLagSpan; g++) begin
+      lag_clear[g] = lag_seq_q && (lag_step_q == LagIndexW'(g));
     end
   end
 

@@ -87,15 +87,16 @@ module zb_guard_pipe
   // ===========================================================================
   // Partner history of the lag trial
   // ===========================================================================
-  // A trial read is issued by its latest partner. The earlier partners are
-  // copied from the history in the same clock, because the next sample can
-  // shift the history before the trial products are formed.
-  localparam int HistDepth = 2 * MaxLagSpan;
+  // A trial read is issued by its latest partner, which enters the history in
+  // the same clock, so partner j of the read sits at history entry j. One more
+  // sample can arrive before the last trial step, and the steps then read one
+  // entry further back.
+  localparam int HistDepth = 2 * MaxLagSpan + 2;
+  localparam int HistIndexW = $clog2(HistDepth);
 
-  logic signed [TdW-1:0] hist_re_q [HistDepth];
-  logic signed [TdW-1:0] hist_im_q [HistDepth];
-  logic signed [TdW-1:0] trial_re_q[HistDepth];
-  logic signed [TdW-1:0] trial_im_q[HistDepth];
+  logic signed [TdW-1:0] hist_re_q    [HistDepth];
+  logic signed [TdW-1:0] hist_im_q    [HistDepth];
+  logic                  hist_moved_q;
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_i) begin
@@ -106,9 +107,13 @@ module zb_guard_pipe
         hist_im_q[k] <= hist_im_q[k-1];
       end
     end
-    if (s2_valid_i && rd_i && tag_i.trial) begin
-      trial_re_q <= hist_re_q;
-      trial_im_q <= hist_im_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_moved_q <= 1'b0;
+    end else if (s2_valid_i) begin
+      hist_moved_q <= !(rd_i && tag_i.trial);
     end
   end
 
@@ -182,36 +187,37 @@ module zb_guard_pipe
   // ===========================================================================
   // Products
   // ===========================================================================
-  logic                                  s7_valid_q;
-  zb_guard_tag_t                         s7_tag_q;
-  logic signed   [            TermW-1:0] s7_corr_re_q;
-  logic signed   [            TermW-1:0] s7_corr_im_q;
-  logic          [            TermW-1:0] s7_energy_q;
-  logic signed   [            TermW-1:0] a_re;
-  logic signed   [            TermW-1:0] a_im;
-  logic signed   [            TermW-1:0] b_re;
-  logic signed   [            TermW-1:0] b_im;
-  logic signed   [            TermW-1:0] corr_re;
-  logic signed   [            TermW-1:0] corr_im;
-  logic          [            TermW-1:0] energy;
-  logic signed   [            TermW-1:0] gauss_common;
-  logic signed   [            TermW-1:0] gauss_re;
-  logic signed   [            TermW-1:0] gauss_im;
-  logic signed   [            TermW-1:0] diff_re;
-  logic signed   [            TermW-1:0] diff_im;
+  logic                           s7_valid_q;
+  zb_guard_tag_t                  s7_tag_q;
+  logic signed   [     TermW-1:0] s7_corr_re_q;
+  logic signed   [     TermW-1:0] s7_corr_im_q;
+  logic          [     TermW-1:0] s7_energy_q;
+  logic signed   [     TermW-1:0] a_re;
+  logic signed   [     TermW-1:0] a_im;
+  logic signed   [     TermW-1:0] b_re;
+  logic signed   [     TermW-1:0] b_im;
+  logic signed   [     TermW-1:0] corr_re;
+  logic signed   [     TermW-1:0] corr_im;
+  logic          [     TermW-1:0] energy;
+  logic signed   [     TermW-1:0] gauss_common;
+  logic signed   [     TermW-1:0] gauss_re;
+  logic signed   [     TermW-1:0] gauss_im;
+  logic signed   [     TermW-1:0] diff_re;
+  logic signed   [     TermW-1:0] diff_im;
 
   // ===========================================================================
   // Trial steps
   // ===========================================================================
   // Step j pairs the stored sample of a trial read with the partner j
   // samples before the one that issued it. The next read leaves the buffer
-  // at least five clocks after its own sample, so the steps never meet it.
-  logic          [        LagIndexW-1:0] trial_step_q;
-  zb_guard_tag_t                         trial_tag_q;
-  logic          [        LagIndexW-1:0] trial_count;
-  logic                                  trial_busy;
-  zb_guard_tag_t                         step_tag;
-  logic          [$clog2(HistDepth)-1:0] trial_slot;
+  // at least five clocks after its own sample, so the steps never meet it,
+  // and at most one sample follows the trial read before the last step.
+  logic          [ LagIndexW-1:0] trial_step_q;
+  zb_guard_tag_t                  trial_tag_q;
+  logic          [ LagIndexW-1:0] trial_count;
+  logic                           trial_busy;
+  zb_guard_tag_t                  step_tag;
+  logic          [HistIndexW-1:0] trial_slot;
 
   assign trial_count = LagIndexW'(lag_span_i) << 1;
   assign trial_busy  = trial_step_q != '0;
@@ -248,9 +254,9 @@ module zb_guard_pipe
 
   assign a_re = TermW'(signed'(buf_rdata_q[TdW-1:0]));
   assign a_im = TermW'(signed'(buf_rdata_q[SampleW-1:TdW]));
-  assign trial_slot = $clog2(HistDepth)'(trial_step_q - 1'b1);
-  assign b_re = trial_busy ? TermW'(trial_re_q[trial_slot]) : TermW'(s6_re_q);
-  assign b_im = trial_busy ? TermW'(trial_im_q[trial_slot]) : TermW'(s6_im_q);
+  assign trial_slot = trial_step_q + HistIndexW'(hist_moved_q);
+  assign b_re = trial_busy ? TermW'(hist_re_q[trial_slot]) : TermW'(s6_re_q);
+  assign b_im = trial_busy ? TermW'(hist_im_q[trial_slot]) : TermW'(s6_im_q);
 
   // a conj(b) from three products
   assign gauss_common = b_re * (a_re + a_im);
