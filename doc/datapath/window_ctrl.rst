@@ -427,7 +427,13 @@ Small build, so it passes the gate but not the share test.
 groups from the model transmitter through a 0 dB echo at 10, 50 and 90
 percent of the guard, with white noise at 25 dB SNR, and checks the guard
 found against the transmitted one. All 60 cases find the transmitted guard
-in the Large build. The sweep was not run on the Small build.
+in the Large build with the lag trial of section 4.7. The sweep was not run
+on the Small build.
+
+``make test-window`` runs seven of the cases in the Large build and the six
+without 32K in the Small build. The windows of 1/16 and 19/256 drift apart
+by only 12 samples per symbol at 1K, which is why the modes with all seven
+guards compare seven symbols.
 
 Under a sampling offset, the model gives the share angles below for one
 path at 35 to 37 dB SNR. Without the lag trial, the transmitted guard at
@@ -470,7 +476,10 @@ path at 35 to 37 dB SNR. Without the lag trial, the transmitted guard at
      - +1
      - 6,807
 
-Every wrong candidate of these searches reads S = 1,779 or less.
+Every wrong candidate of these searches reads S = 1,779 or less. The unit
+test of window control finds the guard, bit-true with the model, at 32K
+guard 1/128 under +50 ppm and guard 1/32 under -50 ppm, and at 16K guard
+1/4 under +50 ppm.
 
 4.7 Partner Lag
 ---------------
@@ -492,9 +501,9 @@ without a trial.
 The trial window of candidate g is the main half of its symbol 1, the
 offsets ``N + G(g) + j s`` below ``N + 2 G(g)``, and the trial window of the
 transmitted guard is a prefix. Each sample of a trial window (value a) is
-read when the sample ``N + L`` later arrives, and in step j (0 to 2L, one step a clock) it
-is multiplied as in section 4.1 with the sample j before that one, so step j
-tries the lag ``L - j``. The product c of step j is shifted right
+read when the sample ``N + L`` later arrives, and in step j (0 to 2L, one
+step a clock) it is multiplied as in section 4.1 with the sample j before
+that one, so step j tries the lag ``L - j``. The product c of step j is shifted right
 arithmetically by ``w = log2 N - t(g') - log2 s``, where g' is the shortest
 candidate whose trial window holds the offset and t is 7, 5, 4, 4, 3, 3
 and 2 for guards 1/128 to 1/4, so that ``2**w`` is the largest power of two
@@ -515,11 +524,6 @@ A search whose first sample has an offset of N or more may have missed
 trial samples, so it makes no trial and keeps the lag 0. Noise gives a
 random lag and still fails the gate. Every candidate uses the same lag, so
 the share test compares the candidates as without an offset.
-
-``make test-window`` runs seven of the cases in the Large build and the six
-without 32K in the Small build. The windows of 1/16 and 19/256 drift apart
-by only 12 samples per symbol at 1K, which is why the modes with all seven
-guards compare seven symbols.
 
 5 Guard Result and Placement
 ============================
@@ -547,8 +551,8 @@ below.
        for the chosen guard g, 0 when ``found = 0``
 
 The last term of the search has the partner offset
-``(3 + C)(N + Gmax) - s``, so the first slot of the timer starts at least 64
-samples after it and the decision is known by then. This offset plus 64 is
+``(3 + C)(N + Gmax) - s + lag``, so the first slot of the timer starts at
+least ``64 - lag`` samples after it and the decision is known by then. This offset plus 64 is
 the freeze offset Fz. With ``found = 0`` the unit returns to idle. The
 search assumes that the frame holds at least ``first_sym`` symbols after its
 P1 (7 at 32K, 7 or 8 at 8K and 11 to 13 at the other sizes), because a P1 inside the
