@@ -436,7 +436,9 @@ module tb_window_ctrl;
         SLOT_P1,
         SLOT_FEF
     };
-    slots = (log2n == 10) ? 10 : 3;
+    // the plan outlasts the placement windows, which end up to K + 2 symbols
+    // after the first symbol
+    slots = (log2n == 10) ? 10 : 6;
     for (int k = 0; k < slots; k++) begin
       d = '0;
       d.slot = (log2n == 10) ? pattern[k] : (k == 1 ? SLOT_P1 : SLOT_DATA);
