@@ -232,10 +232,10 @@ both. The read data is registered before the products are formed. At most
 ``2 G(g) / s`` samples of each candidate wait in the FIFO, so the stride
 rule keeps it from overflowing.
 
-The placement windows of section 5.2 pass through the same FIFO. They
-start after the decision, so only the chosen guard writes them, and at most
-``(2 G + 64) / s`` of their samples wait in the FIFO, which is below D in
-every mode of both builds.
+The placement windows of section 5.2 pass through the same FIFO. Every
+candidate writes them, because the choice is made only after their first
+samples are stored, and their number at any time stays within the bound
+above.
 
 The search counts the TD samples strobed in the clock of ``acq_start_i`` or
 later. If the first of them has an offset of 2N or more, the windows of
@@ -463,25 +463,30 @@ searched grid are therefore placed from the prefixes themselves.
 
 With the chosen guard G, its period P = N + G and the search stride s, the
 placement windows are those of the K symbols from kp, where kp is the
-smallest k with ``k P - G >= Fz``. The decision is known before their first
-sample, so only the chosen guard writes them. K is 2 where ``G >= 32 s`` and
-8 otherwise, so that a bin below holds at least 4 terms. A window covers the
-offsets ``k P - G + j s`` below ``k P + G + 64``, the window starts from
-``B - G`` to ``B + G + 64`` of a slot that starts at B on the grid. The span
-W of the window is ``2 G + 64``.
+smallest k with ``(k + 1) P - 2 G + V >= Fz`` and ``V = G >> 2``. K is 2
+where ``G >= 32 s`` and 8 otherwise, so that a bin below holds at least 4
+terms. The windows cover the offsets ``k P - G + V + j s`` below
+``k P + G + V``, the window starts from ``B - G + V`` to ``B + G + V`` of a
+slot that starts at B on the grid, and their partners arrive after the
+decision. Every candidate continues its own windows at its own kp with its
+own K, and only the terms of the chosen guard are used.
 
-The 64 samples past the end of the guard are there for the error of the P1
-end. A P1 end that leads the earliest path by e samples moves the ISI-free
-zone e samples later in the span, so the whole zone and the loud bins after
-it stay inside the span for a lead of up to 64 samples less one bin. That
-is four times the timing error of the P1 detector that interface section
-9.3 gives (about 16 samples). A P1 end that lags moves
-the zone earlier, and the span holds it for a lag of up to G.
+The shift V is there for the error of the P1 end. A P1 end that leads the
+earliest path by e samples moves the ISI-free zone e samples later, to
+``G + d + e`` to ``2 G + e`` after ``B - G`` for a latest path delay d. The
+zone and one loud bin after it then stay inside the window for a lead of up
+to 3G/16 (G/8 where b = 3), which is 96 samples at guards of 512 samples,
+48 at 256 and 24 at 128, against the timing error of about 16 samples that interface section 9.3
+gives for the P1 detector. A lead of 16 samples is covered with margin from
+guards of 128 samples up. A P1 end that lags moves the zone earlier, and
+the window holds it for a lag of up to 3G/4. The shift is a whole number of
+bins, so the end of the guard stays on a bin edge, which keeps a narrow zone
+in one bin when the P1 end is exact.
 
 The window position ``pos = j s`` of a term goes to bin
-``i = floor(2**(b+1) pos / W)``, with b = 4 where ``16 s <= G`` and b = 3
-otherwise, so there are ``2**(b+1)`` bins of ``W / 2**(b+1)`` samples over
-the window. Each term adds
+``i = floor(2**b pos / G)``, with b = 4 where ``16 s <= G`` and b = 3
+otherwise, so there are ``2**(b+1)`` bins of G / 2**b samples over the
+window. Each term adds
 
   m = max(0, Ms e - 2 (c.re Sn.re + c.im Sn.im)) >> 8   (30 bits unsigned)
 
@@ -533,8 +538,8 @@ After the last placement term is added to its bin:
    is the sum of q(i) and ``Q1`` the sum of ``i q(i)``, both exact.
 3. ``u = floor(16 (2 Q1 + Q0) / Q0)`` by a restoring division of 10 steps,
    the weighted centre in half bins with 4 fraction bits.
-4. ``x = (u W + 2**(b+5)) >> (b + 6)``, the centre in samples from the start
-   of the window, rounded.
+4. ``x = V + ((u G + 2**(b+4)) >> (b + 5))``, the centre in samples from
+   ``B - G``, rounded.
 5. The advance is ``A = min(max(2 G - x, 0), G - 1)``. With ``Q0 = 0`` it is
    ``G >> 1``.
 6. With ihi the last bin of the run, ``De = D(ihi + 1)`` and
@@ -542,23 +547,23 @@ After the last placement term is added to its bin:
    of bin ihi + 1 below Dn is ``f = min(31, floor(32 (Dn - De) / (Dn - Dlo)))``
    by a restoring division of 5 steps, and f is 0 when ``Dn <= De`` or
    ``Dn <= Dlo``.
-7. ``y = ((32 (ihi + 1) + f) W + 2**(b+5)) >> (b + 6)``, the end of the
-   run in samples from the start of the window, and the zone advance is
+7. ``y = V + (((32 (ihi + 1) + f) G + 2**(b+4)) >> (b + 5))``, the end of
+   the run in samples from ``B - G``, and the zone advance is
    ``Az = min(max(2 G - y, 0), G - 1)``. A run that ends at the last bin
    gives ``Az = 0``, and ``Q0 = 0`` gives ``Az = G >> 1``.
 
 The window of a slot then starts x samples after ``B - G``, in the middle of
 the zone, wherever x lies from G + 1 to 2 G. The symbol timer takes
 advances of 0 to G - 1 only, so a zone whose middle lies past the end of
-the guard (a P1 end that leads by more than about half the zone width)
-gets its windows at ``B + G``. That start lies in the zone only while the
-lead is at most G - d for the latest path delay d, and it is not within
-the accuracy below. The resolution is a sixteenth of a bin (W/512 or W/256
-samples). Outside the zone a bin of a path region holds as few as 4 terms, whose sum can fall well below its mean, so
+the guard (a P1 end that leads by more than about half the zone width) gets
+its windows at ``B + G``. That start lies in the zone only while the lead is
+at most G - d, and it is not within the accuracy below. The resolution is a sixteenth of a bin, which is below one sample
+only at guards of 16 samples or less. Outside the zone a bin of a path
+region holds as few as 4 terms, whose sum can fall well below its mean, so
 only the run around the lowest bin is taken.
 
 The window start lies within a quarter of the zone width of the middle of
-the zone, or within half a bin (W/32 or W/16) of it where the zone is
+the zone, or within half a bin (G/32 or G/16) of it where the zone is
 narrower than two bins, at carrier offsets up to 0.4 carrier, for the
 channels of the table below and a P1 end that leads by less than half the
 zone width. The unit test of window control (``make test-window``) holds
@@ -566,8 +571,8 @@ the placement to the quarter of the zone width on the cases of the table,
 in both builds. It holds three more cases to the same limit, in which the
 P1 end leads the earliest path: 2K guard 1/4 with a 0 dB echo at 461
 samples and a lead of 38, 1K guard 1/4 with one at 214 and a lead of 41,
-and 2K guard 1/8 with one at 230 and a lead of 43. Their x lies within a
-quarter of the zone width of the middle in the model, but the advance is
+and 2K guard 1/8 with one at 230 and a lead of 43. In the model x lies
+within 1 sample of the middle of the zone in all three, but the advance is
 held at 0, so the first case passes at the edge of the band and the other
 two fail.
 
@@ -612,10 +617,11 @@ point, up to about the level of the next bin.
 
 A and Az are sent to the timer at most 200 clocks after the last placement
 term. The timer sends no window before then, and the first windowed boundary
-is the first one at an offset of at least ``R = (kp + K) P + 64 - s + 64``
-from E. That is symbol ``kp + K + 1``, with kp equal to ``first_sym`` or
-``first_sym + 1``, so it lies K + 1 or K + 2 symbols after ``first_sym`` (3
-or 4 where K = 2, and 9 or 10 where K = 8). The unit stays busy until the last
+is the first one at an offset of at least ``R = (kp + K) P + V - s + 64``
+from E.
+That is symbol ``kp + K + 1``, with kp equal to ``first_sym - 1`` or
+``first_sym``, so it lies K or K + 1 symbols after ``first_sym`` (2 or 3
+where K = 2, and 8 or 9 where K = 8). The unit stays busy until the last
 placement term and starts no tracking window before.
 
 6 Symbol Timer

@@ -122,21 +122,9 @@ def search_stride(log2n, mode, depth):
     return stride
 
 
-# window starts of a placement window past the end of the guard
-PLACE_LEAD = 64
-
-
 def extra_symbols(log2n, mode, depth, guard):
     """Symbols after the search that the placement windows need."""
-    return 4 if guard_len(log2n, guard) >= 32 * search_stride(log2n, mode, depth) else 11
-
-
-def placement_first(n, g_len, freeze, compare):
-    """First placement symbol: its window starts at or after the freeze."""
-    first = 3 + compare
-    while first * (n + g_len) - g_len < freeze:
-        first += 1
-    return first
+    return 3 if guard_len(log2n, guard) >= 32 * search_stride(log2n, mode, depth) else 10
 
 
 def placement(samples, end, log2n, mode, depth, guard):
@@ -153,8 +141,11 @@ def placement(samples, end, log2n, mode, depth, guard):
     g_len = guard_len(log2n, guard)
     period = n + g_len
     freeze = (3 + compare) * (n + gmax) + 64
-    first = placement_first(n, g_len, freeze, compare)
-    span = 2 * g_len + PLACE_LEAD
+    # a placement window starts a quarter guard after its search window
+    shift = g_len // 4
+    first = 3 + compare
+    while (first + 1) * period - 2 * g_len + shift < freeze:
+        first += 1
     count = 32 if 16 * stride <= g_len else 16
     bins = [0] * count
     windows = 2 if g_len >= 32 * stride else 8
@@ -175,12 +166,12 @@ def placement(samples, end, log2n, mode, depth, guard):
     big, small = max(abs(s_re), abs(s_im)), min(abs(s_re), abs(s_im))
     scale = max(big, big - big // 8 + small // 2)
     for k in range(first, first + windows):
-        for pos in range(0, span, stride):
-            a = samples[end + k * period - g_len + pos]
-            b = samples[end + k * period - g_len + pos + n]
+        for pos in range(0, 2 * g_len, stride):
+            a = samples[end + k * period - g_len + shift + pos]
+            b = samples[end + k * period - g_len + shift + pos + n]
             energy = int(a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
             corr = int(a[0] * b[0] + a[1] * b[1]) * s_re + int(a[1] * b[0] - a[0] * b[1]) * s_im
-            bins[pos * count // span] += max(0, scale * energy - 2 * corr) >> 8
+            bins[pos * count // (2 * g_len)] += max(0, scale * energy - 2 * corr) >> 8
     low, high = min(bins), max(bins)
     lowest = bins.index(low)
     # bins below twice the lowest plus a sixty-fourth of the range that run on
@@ -198,7 +189,7 @@ def placement(samples, end, log2n, mode, depth, guard):
     else:
         u = 16 * (2 * sum(i * q for i, q in enumerate(quiet)) + total) // total
         half_bins = 2 * count
-        middle = (u * span + 16 * half_bins // 2) // (16 * half_bins)
+        middle = shift + (u * g_len * 2 + 16 * half_bins // 2) // (16 * half_bins)
         advance = max(0, min(2 * g_len - middle, g_len - 1))
         # end of the run, to a thirty-second of the bin above it
         top = max(i for i in range(count) if inside[i])
@@ -208,9 +199,10 @@ def placement(samples, end, log2n, mode, depth, guard):
             edge = bins[top + 1]
             loud = bins[top + 2] if top + 2 < count else high
             frac = min(31, 32 * (loud - edge) // (loud - low)) if loud > edge and loud > low else 0
-            end_pos = ((32 * (top + 1) + frac) * span + 16 * half_bins // 2) // (16 * half_bins)
+            end_pos = shift + ((32 * (top + 1) + frac) * g_len * 2 + 16 * half_bins // 2) // (
+                16 * half_bins)
             zone = max(0, min(2 * g_len - end_pos, g_len - 1))
-    ready = (first + windows) * period + PLACE_LEAD - stride + 64
+    ready = (first + windows) * period + shift - stride + 64
     return advance, zone, ready
 
 
@@ -355,7 +347,7 @@ def zone_samples(log2n, mode, guard, paths, seed, ppm, offset, snr_db=35.0, lead
 def zone_band(log2n, mode, depth, guard, delays, ppm):
     """Advances that put the window start in the middle half of the zone of
     the placement symbols. The zone of window starts runs from G + max(d) to
-    2G + min(d) after the start of the placement window, moved by the drift
+    2G + min(d) after B - G, a guard before the slot start, moved by the drift
     up to the middle of the placement symbols and by half the drift of b."""
     n = 1 << log2n
     g_len = guard_len(log2n, guard)
@@ -363,7 +355,9 @@ def zone_band(log2n, mode, depth, guard, delays, ppm):
     compare = 7 if guard_mask(mode) == 0b1111111 else 3
     period = n + g_len
     freeze = (3 + compare) * (n + max(lens)) + 64
-    first = placement_first(n, g_len, freeze, compare)
+    first = 3 + compare
+    while (first + 1) * period - 2 * g_len + g_len // 4 < freeze:
+        first += 1
     windows = 2 if g_len >= 32 * search_stride(log2n, mode, depth) else 8
     drift = ppm * 1e-6 * ((first + (windows - 1) / 2) * period + n / 2)
     low = g_len + max(delays) - drift

@@ -436,8 +436,8 @@ module tb_window_ctrl;
         SLOT_P1,
         SLOT_FEF
     };
-    // the plan outlasts the placement windows, which end up to K + 2 symbols
-    // after the first symbol
+    // the plan outlasts the placement windows, whose last partner comes up to
+    // K symbols and a quarter guard after the first symbol
     slots = (log2n == 10) ? 10 : 6;
     for (int k = 0; k < slots; k++) begin
       d = '0;

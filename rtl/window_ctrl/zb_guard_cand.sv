@@ -18,10 +18,7 @@ module zb_guard_cand
     input  logic [    SidxW-1:0] partner_i,
     // search parameters
     input  logic [NumGuards-1:0] mask_i,
-    // not used by the window rules
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [    SidxW-1:0] fft_len_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [GuardLenW-1:0] stride_i,
     input  logic [GuardLenW-1:0] glen_i        [NumGuards],
     input  logic [    SlotW-1:0] sym_len_i     [NumGuards],
@@ -56,19 +53,18 @@ module zb_guard_cand
   // placement windows of a guard whose bins hold one term a window
   localparam int PlaceWinsFew = 8;
   localparam int PlaceWinsMany = 2;
-  // window starts of a placement window past the end of the guard
-  localparam int PlaceLead = 64;
 
   // ===========================================================================
   // Candidate windows
   // ===========================================================================
   // Candidate g has one window per symbol k = 2 .. 2 + C, from k (N + G) - G
-  // to k (N + G) + G. The chosen guard then has two or eight placement
-  // windows, 64 samples longer, from the first symbol whose window starts
-  // after the freeze. The decision is known by then, so no other candidate
-  // writes them and the longer windows keep within the buffer. The write
-  // trackers follow the sample offset and the read trackers the partner
-  // offset, so every window sample passes through the buffer as one FIFO.
+  // to k (N + G) + G, and two or eight placement windows from the first
+  // symbol whose partners arrive after the freeze, when the decision is
+  // known. A placement window starts a quarter guard later than a search
+  // window, so a P1 end that leads the earliest path still leaves the zone
+  // and the loud bins after it inside. The write trackers follow the sample
+  // offset and the read trackers the partner offset, so every window sample
+  // passes through the buffer as one FIFO.
   logic                 aligned_wr;
   logic                 aligned_rd;
   logic [          3:0] stride_mask;
@@ -86,15 +82,12 @@ module zb_guard_cand
   logic [NumGuards-1:0] rd_place;
   logic [NumGuards-1:0] wr_skip;
   logic [NumGuards-1:0] rd_skip;
-  logic [NumGuards-1:0] is_chosen;
-  logic [    SidxW-1:0] wr_len      [NumGuards];
-  logic [    SidxW-1:0] rd_len      [NumGuards];
-  logic [NumGuards-1:0] wr_hit;
   logic [NumGuards-1:0] wr_in;
   logic [NumGuards-1:0] wr_end;
   logic [NumGuards-1:0] rd_in;
   logic [NumGuards-1:0] rd_end;
   logic [    ProfW-1:0] wins        [NumGuards];
+  logic [    SidxW-1:0] shift       [NumGuards];
 
   assign stride_mask = 4'(stride_i - 1'b1);
   assign aligned_wr  = (offset_i[3:0] & stride_mask) == 4'b0000;
@@ -102,24 +95,24 @@ module zb_guard_cand
 
   for (genvar g = 0; g < NumGuards; g++) begin : g_win
     assign wins[g] = (glen_i[g] >= (stride_i << 5)) ? ProfW'(PlaceWinsMany) : ProfW'(PlaceWinsFew);
-    assign wr_pos[g] = offset_i - wr_start_q[g];
-    assign rd_pos[g] = partner_i - rd_start_q[g];
-    // a placement window starts at or after the freeze
+    assign shift[g] = SidxW'(glen_i[g] >> 2);
     assign wr_search[g] = wr_sym_q[g] <= CountW'(last_sym_i);
     assign rd_search[g] = rd_sym_q[g] <= CountW'(last_sym_i);
-    assign wr_place[g] = !wr_search[g] && (wr_prof_q[g] < wins[g]) && (wr_start_q[g] >= freeze_i);
-    assign rd_place[g] = !rd_search[g] && (rd_prof_q[g] < wins[g]) && (rd_start_q[g] >= freeze_i);
+    assign wr_pos[g] = offset_i - wr_start_q[g] - (wr_search[g] ? '0 : shift[g]);
+    assign rd_pos[g] = partner_i - rd_start_q[g] - (rd_search[g] ? '0 : shift[g]);
+    // a placement window starts where its partners follow the freeze
+    assign wr_place[g] = !wr_search[g] && (wr_prof_q[g] < wins[g])
+        && (wr_start_q[g] + shift[g] + fft_len_i >= freeze_i);
+    assign rd_place[g] = !rd_search[g] && (rd_prof_q[g] < wins[g])
+        && (rd_start_q[g] + shift[g] + fft_len_i >= freeze_i);
     assign wr_skip[g] = !wr_search[g] && (wr_prof_q[g] < wins[g]) && !wr_place[g];
     assign rd_skip[g] = !rd_search[g] && (rd_prof_q[g] < wins[g]) && !rd_place[g];
-    assign is_chosen[g] = chosen_valid_i && (chosen_i == 3'(g));
-    assign wr_len[g] = (SidxW'(glen_i[g]) << 1) + (wr_search[g] ? '0 : SidxW'(PlaceLead));
-    assign rd_len[g] = (SidxW'(glen_i[g]) << 1) + (rd_search[g] ? '0 : SidxW'(PlaceLead));
-    assign wr_hit[g] = mask_i[g] && aligned_wr && (wr_pos[g] < wr_len[g]);
-    assign wr_in[g] = wr_hit[g] && (wr_search[g] || (wr_place[g] && is_chosen[g]));
-    assign wr_end[g] = wr_in[g] && (wr_pos[g] == wr_len[g] - SidxW'(stride_i));
-    assign rd_in[g] = mask_i[g] && aligned_rd && (rd_search[g] || (rd_place[g] && is_chosen[g]))
-        && (rd_pos[g] < rd_len[g]);
-    assign rd_end[g] = rd_in[g] && (rd_pos[g] == rd_len[g] - SidxW'(stride_i));
+    assign wr_in[g] = mask_i[g] && aligned_wr && (wr_search[g] || wr_place[g])
+        && (wr_pos[g] < (SidxW'(glen_i[g]) << 1));
+    assign wr_end[g] = wr_in[g] && (wr_pos[g] == (SidxW'(glen_i[g]) << 1) - SidxW'(stride_i));
+    assign rd_in[g] = mask_i[g] && aligned_rd && (rd_search[g] || rd_place[g])
+        && (rd_pos[g] < (SidxW'(glen_i[g]) << 1));
+    assign rd_end[g] = rd_in[g] && (rd_pos[g] == (SidxW'(glen_i[g]) << 1) - SidxW'(stride_i));
     assign main_o[g] = rd_pos[g] >= SidxW'(glen_i[g]);
     assign ref_o[g] = rd_sym_q[g] == CountW'(FirstSym);
 
@@ -173,28 +166,26 @@ module zb_guard_cand
   // ===========================================================================
   // Placement bins of the chosen guard
   // ===========================================================================
-  // Bin of a term is floor(2**(b+1) pos / W) over the span W = 2 G + 64,
-  // stepped without a divider, with 2**b = 16 where 16 s <= G and 8 otherwise.
+  // Bin of a term is floor(2**b pos / G), stepped without a divider, with
+  // 2**b = 16 where 16 s <= G and 8 otherwise.
   logic                 chosen_in;
   logic [GuardLenW-1:0] chosen_len;
-  logic [  GuardLenW:0] span_len;
   logic                 fine;
   logic                 place_first;
-  logic [  GuardLenW:0] place_acc_q;
+  logic [GuardLenW-1:0] place_acc_q;
   logic [PlaceBinW-1:0] place_bin_q;
   logic                 place_stepped_q;
-  logic [  GuardLenW:0] place_acc;
+  logic [GuardLenW-1:0] place_acc;
   logic [PlaceBinW-1:0] place_bin;
-  logic [  GuardLenW:0] place_acc_next;
+  logic [GuardLenW-1:0] place_acc_next;
 
   assign chosen_in = chosen_valid_i && rd_in[chosen_i] && rd_place[chosen_i];
   assign chosen_len = glen_i[chosen_i];
-  assign span_len = ((GuardLenW + 1)'(chosen_len) << 1) + (GuardLenW + 1)'(PlaceLead);
   assign fine = (stride_i << 4) <= chosen_len;
   assign place_first = rd_pos[chosen_i] == '0;
   assign place_acc = place_first ? '0 : place_acc_q;
   assign place_bin = place_first ? '0 : place_bin_q;
-  assign place_acc_next = place_acc + ((GuardLenW + 1)'(stride_i) << (fine ? 5 : 4));
+  assign place_acc_next = place_acc + (fine ? (stride_i << 4) : (stride_i << 3));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,8 +193,8 @@ module zb_guard_cand
       place_bin_q     <= '0;
       place_stepped_q <= 1'b0;
     end else if (active_i && chosen_in) begin
-      if (place_acc_next >= span_len) begin
-        place_acc_q     <= place_acc_next - span_len;
+      if (place_acc_next >= chosen_len) begin
+        place_acc_q     <= place_acc_next - chosen_len;
         place_bin_q     <= place_bin + 1'b1;
         place_stepped_q <= 1'b1;
       end else begin
@@ -256,8 +247,8 @@ module zb_guard_cand
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  // placement windows start after the freeze, so the decision is known for all of them
-  `ZB_ASSERT_NEVER(place_before_choice, active_i && |(wr_hit & wr_place) && !chosen_valid_i)
+  // placement terms follow the freeze, so the decision is known for all of them
+  `ZB_ASSERT_NEVER(place_before_choice, active_i && |(rd_in & rd_place) && !chosen_valid_i)
   `ZB_ASSERT_NEVER(place_sym_wrap, busy_i && (wr_sym_q[chosen_i] == '1))
 
 endmodule

@@ -32,10 +32,8 @@ module zb_guard_place
   localparam int MomW = AccW + PlaceBinW;
   localparam int NumW = MomW + 6;
   localparam int PosW = 10;
-  localparam int ProdW = PosW + GuardLenW + 1;
+  localparam int ProdW = PosW + GuardLenW;
   localparam int FracW = 5;
-  // window starts of a placement window past the end of the guard
-  localparam int PlaceLead = 64;
 
   typedef enum logic [3:0] {
     PLACE_IDLE,
@@ -69,8 +67,8 @@ module zb_guard_place
   // tail sums. The end of the span is where the earliest path begins its
   // useful part. The bin above the run holds it, and the part of that bin
   // below the level of the next bin up places it to a thirty-second of a bin.
-  // The bins run 64 samples past the end of the guard, so a P1 end that leads
-  // the earliest path still leaves the span and its end inside them.
+  // The placement windows start a quarter guard after B - G, so both
+  // positions add that shift.
   place_state_e                 state_q;
   logic         [PlaceBinW-1:0] index_q;
   logic         [PlaceBinW-1:0] last_bin;
@@ -92,8 +90,7 @@ module zb_guard_place
   logic         [     PosW-1:0] pos_q;
   logic         [          3:0] step_q;
   logic         [  GuardLenW:0] centre;
-  logic         [  GuardLenW:0] span_len;
-  logic         [  GuardLenW:0] guard_end;
+  logic         [  GuardLenW:0] span_end;
   logic         [  GuardLenW:0] advance;
   logic         [GuardLenW-1:0] advance_q;
   logic         [  PlaceBinW:0] edge_bin;
@@ -112,16 +109,15 @@ module zb_guard_place
   assign quiet = (in_span && weight_level_q > read_value_i) ? weight_level_q - read_value_i : '0;
   assign tail_next = tail_q + AccW'(quiet);
 
-  // samples from the window start to the middle, rounded
-  assign guard_end = (GuardLenW + 1)'(glen_i) << 1;
-  assign span_len = guard_end + (GuardLenW + 1)'(PlaceLead);
-  assign centre = (GuardLenW + 1)'((ProdW'(pos_q) * ProdW'(span_len) + (ProdW'(1) << (fine_i ? 9 : 8)))
-      >> (fine_i ? 10 : 9));
+  // samples from B - G to the middle, rounded
+  assign centre = (GuardLenW + 1)'((ProdW'(pos_q) * ProdW'(glen_i) + (ProdW'(1) << (fine_i ? 8 : 7)))
+      >> (fine_i ? 9 : 8)) + (GuardLenW + 1)'(glen_i >> 2);
+  assign span_end = (GuardLenW + 1)'(glen_i) << 1;
 
   // The timer takes advances of 0 to G - 1 only, so a middle past the end of
   // the guard gives 0.
   always_comb begin
-    advance = (centre < guard_end) ? guard_end - centre : '0;
+    advance = (centre < span_end) ? span_end - centre : '0;
     if (advance > (GuardLenW + 1)'(glen_i - 1'b1)) begin
       advance = (GuardLenW + 1)'(glen_i - 1'b1);
     end
@@ -130,7 +126,7 @@ module zb_guard_place
   // the end of the span comes through the centre product in the last state
   assign edge_bin = (PlaceBinW + 1)'(run_hi_q) + 1'b1;
   always_comb begin
-    zone_advance = (run_hi_q == last_bin || centre >= guard_end) ? '0 : guard_end - centre;
+    zone_advance = (run_hi_q == last_bin || centre >= span_end) ? '0 : span_end - centre;
     if (zone_advance > (GuardLenW + 1)'(glen_i - 1'b1)) begin
       zone_advance = (GuardLenW + 1)'(glen_i - 1'b1);
     end

@@ -153,7 +153,6 @@ def search(td_re, td_im, end, s2, start_offset, depth=4096):
 # Acquisition placement
 # =============================================================================
 PLACE_MARGIN = 64
-PLACE_LEAD = 64
 
 
 def placement_windows(length, stride):
@@ -161,17 +160,16 @@ def placement_windows(length, stride):
     return 2 if length >= 32 * stride else 8
 
 
-def placement_span(length):
-    """Window starts covered by a placement window: 2G, and 64 more past the
-    end of the guard for a P1 end that leads the earliest path."""
-    return 2 * length + PLACE_LEAD
+def placement_shift(length):
+    """Samples by which a placement window starts after its search window."""
+    return length >> 2
 
 
 def placement_symbol(n, length, freeze):
-    """Smallest k whose window, from k (N + G) - G, starts at or after the
-    freeze, so only the chosen guard writes it."""
+    """Smallest k whose window partners, from (k + 1)(N + G) - 2G + G/4,
+    follow the freeze."""
     period = n + length
-    return -(-(freeze + length) // period)
+    return -(-(freeze + 2 * length - placement_shift(length)) // period) - 1
 
 
 PHASE_BITS = 8
@@ -184,31 +182,21 @@ def corr_magnitude(re, im):
     return np.maximum(high, high - (high >> 3) + (low >> 1))
 
 
-def span_position(pos, span, log_bins):
-    """Samples from the window start of a position in 32nds of a bin, rounded."""
-    return (pos * span + (1 << (log_bins + 5))) >> (log_bins + 6)
-
-
-def zone_end(bins, top, low, high, span, log_bins):
-    """End of the quiet span in samples from the window start: the start of
-    the useful part of the earliest path. The part of the bin above the run
-    that lies below the level of the next bin up gives the thirty-second of
-    a bin. None where the run ends at the last bin."""
+def zone_end(bins, top, low, high, length, log_bins):
+    """End of the quiet span in samples from the placement window start: the
+    start of the useful part of the earliest path. The part of the bin above
+    the run that lies below the level of the next bin up gives the
+    thirty-second of a bin."""
     count = len(bins)
     if top == count - 1:
-        return None
+        return 2 * length
     edge = int(bins[top + 1])
     loud = int(bins[top + 2]) if top + 2 < count else high
     rem = (loud - edge) << 5 if loud > edge else 0
     divisor = loud - low if loud > low else 0
     frac = min(rem // divisor, 31) if divisor else 0
-    return span_position(((top + 1) << 5) + frac, span, log_bins)
-
-
-def guard_advance(length, start):
-    """Advance of a window that starts this many samples after B - G, held
-    to 0 .. G - 1."""
-    return min(max(2 * length - start, 0), length - 1)
+    pos = ((top + 1) << 5) + frac
+    return (pos * length + (1 << (log_bins + 4))) >> (log_bins + 5)
 
 
 def placement(td_re, td_im, end, s2, guard_code, depth=4096, lag=None):
@@ -231,7 +219,7 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096, lag=None):
     longest = max(mode["lengths"].values())
     freeze = (3 + compared) * (n + longest) + FIRST_SLOT_MARGIN
     period = n + length
-    span = placement_span(length)
+    shift = placement_shift(length)
     first = max(3 + compared, placement_symbol(n, length, freeze))
     log_bins = 4 if 16 * stride <= length else 3
     count = 2 << log_bins
@@ -248,7 +236,7 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096, lag=None):
         phase_im >>= 1
     scale = int(corr_magnitude(np.int64(phase_re), np.int64(phase_im)))
     for k in range(first, first + windows):
-        offsets = np.arange(k * period - length, k * period - length + span, stride)
+        offsets = np.arange(k * period - length + shift, k * period + length + shift, stride)
         a_re = np.asarray(td_re[end + offsets], np.int64)
         a_im = np.asarray(td_im[end + offsets], np.int64)
         b_re = np.asarray(td_re[end + offsets + lag], np.int64)
@@ -256,8 +244,8 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096, lag=None):
         energy = a_re ** 2 + a_im ** 2 + b_re ** 2 + b_im ** 2
         corr = (a_re * b_re + a_im * b_im) * phase_re + (a_im * b_re - a_re * b_im) * phase_im
         weigh = energy * scale - 2 * corr
-        pos = offsets - (k * period - length)
-        np.add.at(bins, (pos << (log_bins + 1)) // span, np.where(weigh < 0, 0, weigh >> PHASE_BITS))
+        pos = offsets - (k * period - length + shift)
+        np.add.at(bins, (pos << log_bins) // length, np.where(weigh < 0, 0, weigh >> PHASE_BITS))
     low = int(bins.min())
     high = int(bins.max())
     run_level = 2 * low + ((high - low) >> 6)
@@ -268,8 +256,8 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096, lag=None):
         top += 1
     while bottom > 0 and bins[bottom - 1] < run_level:
         bottom -= 1
-    run = range(max(bottom - 1, 0), min(top + 1, count - 1) + 1)
-    quiet = [max(0, weight_level - int(bins[i])) if i in run else 0 for i in range(count)]
+    span = range(max(bottom - 1, 0), min(top + 1, count - 1) + 1)
+    quiet = [max(0, weight_level - int(bins[i])) if i in span else 0 for i in range(count)]
     q0 = sum(quiet)
     q1 = sum(i * v for i, v in enumerate(quiet))
     if q0 == 0:
@@ -277,13 +265,13 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096, lag=None):
         advance = zone_advance = length >> 1
     else:
         u = (16 * (2 * q1 + q0)) // q0
-        start = span_position(u, span, log_bins)
-        stop = zone_end(bins, top, low, high, span, log_bins)
-        advance = guard_advance(length, start)
-        zone_advance = 0 if stop is None else guard_advance(length, stop)
-    ready = (first + windows) * period + PLACE_LEAD - stride + PLACE_MARGIN
+        start = shift + ((u * length + (1 << (log_bins + 4))) >> (log_bins + 5))
+        stop = shift + zone_end(bins, top, low, high, length, log_bins)
+        advance = min(max(2 * length - start, 0), length - 1)
+        zone_advance = 0 if top == count - 1 else min(max(2 * length - stop, 0), length - 1)
+    ready = (first + windows) * period + shift - stride + PLACE_MARGIN
     return dict(advance=advance, zone_advance=zone_advance, start=start, stop=stop, ready=ready,
-                first=first, bins=bins, u=u, log_bins=log_bins, span=span)
+                first=first, bins=bins, u=u, log_bins=log_bins)
 
 
 # =============================================================================
