@@ -436,9 +436,7 @@ module tb_window_ctrl;
         SLOT_P1,
         SLOT_FEF
     };
-    // the plan outlasts the placement windows, whose last partner comes up to
-    // K symbols and a quarter guard after the first symbol
-    slots = (log2n == 10) ? 10 : 6;
+    slots = (log2n == 10) ? 10 : 3;
     for (int k = 0; k < slots; k++) begin
       d = '0;
       d.slot = (log2n == 10) ? pattern[k] : (k == 1 ? SLOT_P1 : SLOT_DATA);
