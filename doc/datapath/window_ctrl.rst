@@ -476,8 +476,8 @@ earliest path by e samples moves the ISI-free zone e samples later, to
 ``G + d + e`` to ``2 G + e`` after ``B - G`` for a latest path delay d. The
 zone and one loud bin after it then stay inside the window for a lead of up
 to 3G/16 (G/8 where b = 3), which is 96 samples at guards of 512 samples,
-48 at 256 and 24 at 128, against the timing error of about 16 samples that interface section 9.3
-gives for the P1 detector. A lead of 16 samples is covered with margin from
+48 at 256 and 24 at 128, against the timing error of about 16 samples that
+interface section 9.3 gives for the P1 detector. A lead of 16 samples is covered with margin from
 guards of 128 samples up. A P1 end that lags moves the zone earlier, and
 the window holds it for a lag of up to 3G/4. The shift is a whole number of
 bins, so the end of the guard stays on a bin edge, which keeps a narrow zone
@@ -557,10 +557,11 @@ the zone, wherever x lies from G + 1 to 2 G. The symbol timer takes
 advances of 0 to G - 1 only, so a zone whose middle lies past the end of
 the guard (a P1 end that leads by more than about half the zone width) gets
 its windows at ``B + G``. That start lies in the zone only while the lead is
-at most G - d, and it is not within the accuracy below. The resolution is a sixteenth of a bin, which is below one sample
-only at guards of 16 samples or less. Outside the zone a bin of a path
-region holds as few as 4 terms, whose sum can fall well below its mean, so
-only the run around the lowest bin is taken.
+at most G - d, and it is not within the accuracy below. The resolution is
+a sixteenth of a bin, which is below one sample only at guards of 16
+samples or less. Outside the zone a bin of a path region holds as few as 4
+terms, whose sum can fall well below its mean, so only the run around the
+lowest bin is taken.
 
 The window start lies within a quarter of the zone width of the middle of
 the zone, or within half a bin (G/32 or G/16) of it where the zone is
