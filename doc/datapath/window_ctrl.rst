@@ -1232,13 +1232,17 @@ Otherwise the window is moved to the middle of the ISI-free zone:
 
   Mn = (G >> 1) - pm,
   pm = ((2 br + xf + xl) * 21846 * 2^(e+6) + 2^22) >>> 23,
-  Dt = clamp(Dr + Mn, -(G >> 1), min(G - A - 1, Dt' + G)),
+  Dt = clamp(Dr + Mn, -(G >> 1) - A, min(G - A - 1, Dt' + G)),
 
 where pm is the mean of the two path delays of 7.5, rounded once from the
 bins, and Dt' is the offset before the job. Halving the sum of pf and pl
 would add the rounding of both, which at guard 1/128 with paths most of a
 guard apart moves the window out of a zone narrower than a sample. The lower limit keeps the window
-within half a guard after the end of the guard. The upper limit keeps its
+start within half a guard after the end of the guard, whatever the advance.
+The zone lies at most G/2 samples after the end of the guard whenever the
+grid boundary lies within half a guard of the start of the guard on the
+earliest path, so a job can then reach the middle of every zone within the
+guard. The upper limit keeps its
 start after the boundary, and no job moves the window earlier by more than
 a guard, so a window never starts before the previous one ends. A new Dt
 applies to every window command formed at least one clock after the job

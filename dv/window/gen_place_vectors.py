@@ -165,8 +165,8 @@ class Placer:
             half = (2 * ref_bin + first + last) * THIRD * (1 << (e + 6)) + (1 << 22) >> 23
             centre = (g_len >> 1) - half
             target = self.reference + centre
-            self.offset = max(-(g_len >> 1), min(g_len - self.advance - 1, self.offset + g_len,
-                                                 target))
+            self.offset = max(-(g_len >> 1) - self.advance,
+                              min(g_len - self.advance - 1, self.offset + g_len, target))
         # a MISO reference follows at the next P2 window, which the bench
         # does not send between jobs
         self.pending = self.pending or (not self.placed and miso)
@@ -255,6 +255,10 @@ CASES = [
     # first jobs without a prefix mean, on axes with room for one reading
     ("lone_k8", 512, "8K", "1/8", 0, [(212, 1.0), (912, 1.0)], 0x0800),
     ("lone_1k", 32, "1K", "1/16", 0, [(-10, 1.0), (40, 0.5j)], 0x0800),
+    # a zone more than half a guard past the window of a large advance, as
+    # after a P1 end reported early, reached at the first job and kept
+    ("late_zone", 114, "2K", "1/8", 1, [(156, 1.0), (389, 1j)], 0x0800),
+    ("late_again", None, "2K", "1/8", 1, [(156, 1.0), (389, 1j)], 0x0800),
 ]
 
 # cases read before the tracking windows give a prefix mean

@@ -196,7 +196,8 @@ module zb_win_place
       (last_delay_q + move_wide <= guard_wide - margin);
   assign centre = (guard_wide >>> 1) - mean_delay_q;
   assign target = DelayW'(ref_q) + centre;
-  assign low_limit = -(guard_wide >>> 1);
+  // never more than half a guard after the end of the guard, whatever the advance
+  assign low_limit = -(guard_wide >>> 1) - advance_wide;
   // never more than a guard earlier than the last window, so windows cannot overlap
   assign high_limit = (DelayW'(offset_q) + guard_wide < guard_wide - advance_wide - DelayW'(1)) ?
       DelayW'(offset_q) + guard_wide : guard_wide - advance_wide - DelayW'(1);
@@ -276,7 +277,7 @@ module zb_win_place
   // Assertions
   // ===========================================================================
   `ZB_ASSERT(place_offset_in_guard,
-             offset_q <= MoveW'(guard_wide) && offset_q >= -MoveW'(guard_wide))
+             offset_q <= MoveW'(guard_wide) && offset_q >= -MoveW'(guard_wide + (guard_wide >>> 1)))
   `ZB_ASSERT(place_arc_ordered, res_valid_i |-> res_i.arc_first <= res_i.arc_last)
   `ZB_ASSERT(place_peak_in_arc,
              res_valid_i |-> res_i.arc_peak >= res_i.arc_first && res_i.arc_peak <= res_i.arc_last)

@@ -598,7 +598,8 @@ def place(first, last, mean, guard, advance, offset, reference):
     if first + move >= margin and last + move <= guard - margin:
         return offset
     middle = (guard >> 1) - mean
-    return int(np.clip(reference + middle, -(guard >> 1), min(guard - advance - 1, offset + guard)))
+    return int(np.clip(reference + middle, -(guard >> 1) - advance,
+                       min(guard - advance - 1, offset + guard)))
 
 
 def placement_target(delays, guard):
