@@ -1225,8 +1225,9 @@ The margin of a sixteenth of the guard keeps the window off the edges of the
 zone, where the spread of the resampler and the side lobes of 7.5 would let
 a little of the next symbol in. A kept window is not moved back to the
 middle, so its paths can lie anywhere from G/16 to G - G/16 samples after
-its start, and the frequency-interpolation taps must pass the delays of 0
-to G of the whole zone (interface specification, section 7, FI_TAPS).
+its start. The band of the frequency-interpolation taps holds that span
+wherever the guard is at most three quarters of the grid period N/Dx
+(interface specification, section 7, FI_TAPS).
 
 Otherwise the window is moved to the middle of the ISI-free zone:
 

@@ -43,7 +43,7 @@ def test_tables():
     # interpolation taps against a pure delay, with the channel model's sign
     for dx, size, guard in ((3, "1K", "1/16"), (6, "8K", "1/8"), (12, "8K", "1/32"), (6, "32K", "1/128")):
         n_fft = fft_n(size)
-        low, high = tables.fi_delay_band(size, guard)
+        low, high = tables.fi_delay_band(size, guard, dx)
         taps = tables.fi_taps_float(dx, n_fft, low, high)
         worst = -np.inf
         for delay in np.linspace(low, high, 97):

@@ -273,15 +273,19 @@ def fi_taps_float(dx, n_fft, delay_low, delay_high, first_tap=-3, ridge=1e-4):
     return taps
 
 
-def fi_delay_band(size, guard):
+def fi_delay_band(size, guard, dx):
+    """Delays the taps pass, samples after the window start: the guard with
+    a margin of G/16 + 2 on each side, centred on G/2 and never wider than
+    three quarters of the grid period N/dx, the most that eight taps flatten
+    to about -26 dB."""
     guard_samples = guard_len(size, guard)
-    margin = guard_samples / 16 + 2
-    return -margin, guard_samples + margin
+    half = min(guard_samples / 2 + guard_samples / 16 + 2, 3 * fft_n(size) / (8 * dx))
+    return guard_samples / 2 - half, guard_samples / 2 + half
 
 
 def fi_taps(dx, size, guard, first_tap=-3):
     """Q1.14 taps (re, im) for echoes anywhere inside the guard."""
-    low, high = fi_delay_band(size, guard)
+    low, high = fi_delay_band(size, guard, dx)
     taps = fi_taps_float(dx, fft_n(size), low, high, first_tap)
     re = np.clip(np.round(taps.real * Q14), -32768, 32767).astype(np.int64)
     im = np.clip(np.round(taps.imag * Q14), -32768, 32767).astype(np.int64)
