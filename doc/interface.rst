@@ -1161,7 +1161,7 @@ number of words that each accepts.
      - Word 8p + t is tap t of interpolation phase p, {im 31:16, re 15:0},
        signed Q1.14. The taps of grid spacing Dx (3 for the P2 phases) must
        pass the path delays from G/2 - h to G/2 + h samples after the start
-       of the window, with ``h = min(9G/16 + 2, 3N / (8 Dx))`` and G the
+       of the window, with ``h = min(9G/16 + 2, 7N / (16 Dx))`` and G the
        guard of the mode (see below the table)
    * - 10
      - MISO_REF
@@ -1172,17 +1172,19 @@ A window in the ISI-free zone sees every path of the channel between 0 and G
 samples after its start, and a window placed by a delay profile keeps them
 between G/16 and G - G/16 (window control datapath, section 7.6). The FI_TAPS
 band holds that span with a margin of G/16 + 2 samples for the side lobes of
-the profile, but it never exceeds three quarters of the grid period N/Dx,
-because eight taps flatten no wider band to better than about -26 dB. At
-guard 1/4 with Dx 3, 1/8 with Dx 6, 1/16 with Dx 12 and 1/32 with Dx 24 the
-band is exactly 0 to G. Where the guard is longer than three quarters of
-N/Dx (guard 19/128 with Dx 6, 19/256 with Dx 12, and the pairings that the
-pilot patterns leave out), the band is narrower than the guard, and paths
-near the edges of the zone lie outside it. The windows of an anchored grid
-start up to ``min(WIN_ADVANCE, G/2, 128)`` samples early until the first
-delay profile (window control datapath, section 6.3), and a path more than
-G minus that advance after the earliest one then lies past both the band and
-the zone.
+the profile and for windows at the edge of the zone, but it never exceeds
+seven eighths of the grid period N/Dx. Eight taps flatten a band of three
+quarters of N/Dx to about -26 dB and one of seven eighths only to about
+-12 dB at its edges, so paths near the edges of a wide band are interpolated
+worst. At guard 1/4 with Dx 3, 1/8 with Dx 6, 1/16 with Dx 12 and 1/32 with
+Dx 24 the band is about 85 percent of N/Dx, and the cap shortens its
+margins for guards of 64 samples or less. At guard 19/128 with Dx 6 and 19/256 with Dx 12 the band is
+capped and slightly narrower than the guard. In the pairings that the pilot patterns leave out, where the guard
+exceeds seven eighths of N/Dx, paths near the edges of the zone lie outside
+the band. The windows of an anchored grid start up to
+``min(WIN_ADVANCE, G/2, 128)`` samples early until the first delay profile
+(window control datapath, section 6.3), and a path more than G minus that
+advance after the earliest one then lies past both the band and the zone.
 
 Software must wait 5,000 clocks after clearing CTRL.RUN before writing tables 1
 to 4, because a P1 decode that started before the clear can still read them.

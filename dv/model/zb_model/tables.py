@@ -276,10 +276,9 @@ def fi_taps_float(dx, n_fft, delay_low, delay_high, first_tap=-3, ridge=1e-4):
 def fi_delay_band(size, guard, dx):
     """Delays the taps pass, samples after the window start: the guard with
     a margin of G/16 + 2 on each side, centred on G/2 and never wider than
-    three quarters of the grid period N/dx, the most that eight taps flatten
-    to about -26 dB."""
+    seven eighths of the grid period N/dx."""
     guard_samples = guard_len(size, guard)
-    half = min(guard_samples / 2 + guard_samples / 16 + 2, 3 * fft_n(size) / (8 * dx))
+    half = min(guard_samples / 2 + guard_samples / 16 + 2, 7 * fft_n(size) / (16 * dx))
     return guard_samples / 2 - half, guard_samples / 2 + half
 
 
