@@ -953,7 +953,8 @@ where N is the FFT length of the profiled symbol. The exponent e lies between
 7.5 Bin Power and Paths
 -----------------------
 
-The job reads the bins three times, and a fourth time in a MISO symbol. The
+The job reads the bins three times, once more where it weighs two readings
+and once more in a MISO symbol. The
 first pass reads b = 0..1023 and forms
 
   P(b) = Y(b).re^2 + Y(b).im^2   (32 bits unsigned, exact),
@@ -1032,10 +1033,8 @@ prefix mean is formed from the sums and the guard G of that window:
 by a restoring division of 9 steps. dm is the power-weighted mean delay of
 the paths from the slot boundary, with a resolution of G / 256. A path more
 than G/2 from the boundary lies partly outside the window, which pulls its
-part of dm towards the boundary. dm therefore lies between the paths when
-the boundary does, but the margin between the readings shrinks, and it
-shrinks most for a weak path beyond G/2 from the boundary and for a
-boundary outside the paths (7.9).
+part of dm towards the boundary. The weighing pass below therefore compares
+dm with the mean that each reading would give under the same clipping.
 
 The second pass starts once n is 16, or at once where the cap C below is
 less than 512 bins. The axis then holds more than twice the cap, so only one
@@ -1081,15 +1080,45 @@ to q0, so that c / T0 is the power-weighted mean of its hits in bins from
 the reference. The mean is taken modulo the axis: when ``c >= 512 * T0`` it
 is lowered by ``1024 * T0`` and the arc is moved by -1024, and when
 ``c < -512 * T0`` it is raised by ``1024 * T0`` and the arc is moved by
-+1024. The third pass reads the bins again in the same order and takes the
-fitting reading with the smallest ``|c|``, the first in scan order on equal
-values, with the gap from q1 to q0 last. Its arc, after the move, runs from
-xf to xl. When no reading fits, the job ends without a placement, as for a
-profile below the quality factor.
++1024. The third pass reads the bins again in the same order and ranks the
+fitting readings by ``|c|``, the first in scan order on equal values, with
+the gap from q1 to q0 last. The first of them is taken unless the weighing
+pass below prefers the second, its runner-up, and the arc of the reading
+taken, after the move, runs from xf to xl. When no reading
+fits, the job ends without a placement, as for a profile below the quality
+factor.
 
-The true reading has the mean that the prefix measures, and a reading that
-moves paths holding a share f of the power by the axis has a mean f times
-the axis away. Under a 0 dB echo at 461 samples at 2K guard 1/4 with Dx 3
+The prefix mean dm is that of the paths as the tracking window clips them
+(see below), so where the cap C is at least 512 bins and a runner-up exists,
+a weighing pass weighs the two readings by the mean that the tracking windows
+would give for each. It reads the bins again in scan order. Each hit at
+scan position q is placed in the arc of each reading k (0 for the reading
+taken, 1 for the runner-up) at ``p = q + 1024 j``, with j the one integer
+that puts p in the arc. With the values below, fixed for the job,
+
+  b0 = (3 * (A + Dr) * 64) >>> (e + 6)   (the slot boundary in bins),
+  d0 = br - b0,
+  H  = (3 * G * 64) >> (e + 7)           (half the guard in bins),
+  sh = max(0, bit length of Pmax - 8),
+
+the hit adds ``w = P >> sh`` (8 bits) and, with ``y = p + d0``,
+
+  cover = max(0, 2H - max(0, y - H) - max(0, -H - y)),
+  z = 2p                    for -H <= y <= H,
+  z = y + H - 2 d0          for y > H,
+  z = y - H - 2 d0          for y < -H,
+
+to the sums ``D(k) = sum w * cover`` (31 bits) and ``N(k) = sum w * cover *
+z`` (47 bits signed). cover is the part of the tracking window that the
+prefix of the path covers, and z is twice the distance in bins of its
+clipped centre from the prefix mean, so ``N(k) / 2 D(k)`` is the clipped
+mean of reading k against dm. The runner-up is taken instead when
+``D(1) > 0`` and either ``D(0) = 0`` or ``|N(1)| * D(0) < |N(0)| * D(1)``.
+The products are formed a bit of D a clock after the pass.
+
+The true reading has the clipped mean that the prefix measures, and a reading that
+moves paths holding a share f of the power by the axis has an unclipped
+mean f times the axis away. Under a 0 dB echo at 461 samples at 2K guard 1/4 with Dx 3
 (axis 683 samples) the two readings lie 341 samples apart, and under a
 pre-echo 6 dB down 3,686 samples early at 16K guard 1/4 (axis 5,461) they
 lie 1,092 samples apart. A path 10 dB down at 218 samples on the 341-sample
@@ -1117,7 +1146,7 @@ spread by about 2 samples on each side, which keeps the placement symmetric
 and adds a margin of that size.
 
 The MISO phase reference must lie on the earliest path itself (7.6), so a
-MISO job reads the bins a fourth time, in scan order from ``xf``. It finds
+MISO job reads the bins once more, in scan order from ``xf``. It finds
 the first hit at or above ``Pmax / 8`` (within 9 dB of the strongest, above
 the -13 dB side lobes) and climbs from it while P does not fall. The last
 bin of the climb is the peak xp of the earliest path, and
@@ -1226,7 +1255,7 @@ zone, where the spread of the resampler and the side lobes of 7.5 would let
 a little of the next symbol in. A kept window is not moved back to the
 middle, so its paths can lie anywhere from G/16 to G - G/16 samples after
 its start. The band of the frequency-interpolation taps holds that span
-wherever the guard is at most three quarters of the grid period N/Dx
+wherever the guard is at most seven eighths of the grid period N/Dx
 (interface specification, section 7, FI_TAPS).
 
 Otherwise the window is moved to the middle of the ISI-free zone:
@@ -1300,15 +1329,21 @@ section 6), so loading the 285 values of a 1K P2 takes about 3,400 clocks.
      - 1,027
    * - Third bin pass, choice of the reading
      - 1,032
-   * - Fourth bin pass, MISO only
+   * - Weighing pass, where two readings can fit and a runner-up exists,
+       and the products of its sums
+     - 1,061
+   * - Peak pass, MISO only
      - 1,027
    * - Arc, conversion of xf, xl, their sum and xp, and placement
      - 11
 
-A job therefore ends at most about 4,970 clocks after its last value, and a
-MISO job about 6,000 clocks, 1,200 samples at 5 clocks per sample. At 1K
-guard 1/128, the shortest symbol, the 285 values of a P2 grid and a MISO
-job take about 1,900 samples of the 2,064 of two symbols. Where two
+A job therefore ends at most about 4,970 clocks after its last value, or
+6,030 with a weighing pass, and a MISO job about 7,060 clocks, 1,412
+samples at 5 clocks per sample. At 1K guard 1/128, the shortest symbol, the
+285 values of a P2 grid and a MISO job take about 1,900 samples of the
+2,064 of two symbols, because the axis there holds one reading. The
+shortest symbol with a weighing pass is that of 1K guard 1/32 with Dx 24,
+where a MISO job takes about 2,100 samples of the 2,112 of two symbols. Where two
 readings can fit the axis, the first jobs after a timer start can also wait
 before the second pass for the sixteenth tracking window (7.5), and a job
 whose symbol is held in the channel estimator by output backpressure can
@@ -1355,16 +1390,19 @@ the placement is only as good as the reading.
    is read with a spread of about 160 samples.
 2. The span holds the spread. On the spans below G of the table of 7.4, a
    spread above the span folds onto itself and no reading is true.
-3. The prefix mean lies nearer the mean of the true reading than of any
-   alias. The clipping of 7.5 and the noise of the sums decide this where
-   a path lies more than G/2 from the slot boundary. Under a 0 dB echo at
-   461 samples at 2K guard 1/4 with the boundary 149 samples before the
-   first path (paths at +149 and +610), the clipped mean is about 216
-   samples against 380 for the true reading and 38 for the alias, whose
-   midpoint is 209, so either reading can be taken. With the boundary on
-   either path the margin is about 74 samples. A path 10 dB down at 218
-   samples at 1K guard 1/4 with the boundary on the first path gives a
-   clipped mean of 10.5 samples against 19.8 and -11.2.
+3. The prefix mean lies nearer the clipped mean of the true reading than
+   of the other reading weighed with it. Where more than two readings fit,
+   the two with the nearest unclipped means are weighed, so the true
+   reading must be one of them. Under a 0 dB echo at 461 samples at 2K
+   guard 1/4 with the boundary 149 samples before the first path (paths at
+   +149 and +610), the prefix mean is about 216 samples, the clipped mean
+   of the true reading also 216 and that of the alias 38. A path 10 dB down
+   at 461 samples with the boundary on the first path gives a prefix mean
+   of about 20 samples against a clipped mean of -20 for the alias. With
+   noise-free tracking windows, the float model reads the true paths of
+   0 dB and 10 dB echoes near the guard length at 1K and 2K guard 1/4 and
+   2K guard 1/8, and of the channels of the model self-test, for every
+   boundary from 160 samples before the first path to the last path.
 
 8 Restart and Stop
 ==================
@@ -1459,6 +1497,8 @@ The unit checks the properties below with concurrent assertions.
      - Every completed job has at least one hit
    * - ``dp_arc_ordered``
      - The arc of a reading never starts after it ends
+   * - ``dp_weigh_two``
+     - A weighing pass runs only with a reading taken and a runner-up
    * - ``dp_peak_found``
      - Every completed MISO job found the peak of its earliest path
    * - ``dp_peak_in_arc``
@@ -1472,7 +1512,7 @@ The unit checks the properties below with concurrent assertions.
    * - ``place_one_result``
      - No result arrives while the previous one is converted
    * - ``place_limits_ordered``
-     - The placement limits ``-(G >> 1)`` and ``G - A - 1`` are ordered
+     - The placement limits ``-(G >> 1) - A`` and ``G - A - 1`` are ordered
    * - ``profile_done_and_abort``
      - A job never completes and aborts in one clock
 

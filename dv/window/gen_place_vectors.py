@@ -125,6 +125,7 @@ class Placer:
         if not readings:
             return False, None, None
         best = None
+        second = None
         for under, first, last in readings:
             cost = BINS * under - moment
             if cost >= 512 * total:
@@ -136,8 +137,33 @@ class Placer:
                 first += BINS
                 last += BINS
             if best is None or abs(cost) < best[0]:
-                best = (abs(cost), first, last)
+                best, second = (abs(cost), first, last), best
+            elif second is None or abs(cost) < second[0]:
+                second = (abs(cost), first, last)
         _, first, last = best
+
+        # clip pass: each reading weighed by the mean that the tracking
+        # windows would give for it
+        if second is not None and cap >= BINS // 2:
+            offset = ref_bin - ((3 * (self.advance + self.reference) * 64) >> (e + 6))
+            half = (3 * g_len * 64) >> (e + 7)
+            shift = max(0, strongest.bit_length() - 8)
+            sums = []
+            for _, _, arc_last in (best, second):
+                d_sum = n_sum = 0
+                for q in hits:
+                    p = q + BINS * ((arc_last - q) // BINS)
+                    y = p + offset
+                    cover = max(0, 2 * half - max(0, y - half) - max(0, -half - y))
+                    twice = (y + half - 2 * offset if y > half else
+                             y - half - 2 * offset if y < -half else 2 * p)
+                    weighted = (scan[q] >> shift) * cover
+                    d_sum += weighted
+                    n_sum += weighted * twice
+                sums.append((d_sum, n_sum))
+            (d_best, n_best), (d_next, n_next) = sums
+            if d_next > 0 and (d_best == 0 or abs(n_next) * d_best < abs(n_best) * d_next):
+                _, first, last = second
 
         # peak of the earliest path, from the first bin of the arc within
         # 9 dB of the strongest
@@ -259,6 +285,10 @@ CASES = [
     # after a P1 end reported early, reached at the first job and kept
     ("late_zone", 114, "2K", "1/8", 1, [(156, 1.0), (389, 1j)], 0x0800),
     ("late_again", None, "2K", "1/8", 1, [(156, 1.0), (389, 1j)], 0x0800),
+    # a weak echo with the slot boundary more than a hundred samples before
+    # the first path, where the tracking windows clip the echo
+    ("weak_clip_2k", 128, "2K", "1/4", 0, [(278, 1.0), (739, 0.316j)], 0x0800),
+    ("weak_clip_1k", 128, "1K", "1/4", 0, [(228, 1.0), (446, 0.316j)], 0x0800),
 ]
 
 # cases read before the tracking windows give a prefix mean
@@ -325,11 +355,20 @@ def prefix_stream(paths, advance, rng, size="1K", guard="1/4", symbols=8, rms=12
     return re, im
 
 
-def prefix_mean(paths, advance):
+def prefix_mean(paths, advance, g_len):
     """Power-weighted mean delay from the slot boundary, as the tracking
-    windows measure it (section 7.5)."""
-    weights = [abs(gain) ** 2 for _, gain in paths]
-    return int(round(sum(w * delay for w, (delay, _) in zip(weights, paths)) / sum(weights))) - advance
+    windows measure it (section 7.5): each path counts over the part of
+    its prefix inside the window, G/2 before to 3G/2 after the boundary."""
+    weight = 0.0
+    moment = 0.0
+    for delay, gain in paths:
+        x = delay - advance
+        low = max(-g_len, x - g_len / 2)
+        high = min(g_len, x + g_len / 2)
+        if high > low:
+            weight += abs(gain) ** 2 * (high - low)
+            moment += abs(gain) ** 2 * (high - low) * (low + high) / 2
+    return int(round(moment / weight))
 
 
 def main(outdir):
@@ -360,7 +399,8 @@ def main(outdir):
                 grid_last = GRID_LAST[name]
                 values = values[:grid_last + 1]
             if paths:
-                mean = prefix_mean(list(paths) + MISO_PATHS.get(name, []), placer.advance)
+                mean = prefix_mean(list(paths) + MISO_PATHS.get(name, []), placer.advance,
+                                   guard_len(size, guard))
             if name in NO_PREFIX_CASES:
                 mean = 0
             done, first, last = placer.job(values, size, guard, sl, grid_last, threshold, mean,

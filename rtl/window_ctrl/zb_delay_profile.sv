@@ -57,6 +57,15 @@ module zb_delay_profile
   localparam logic [PosW:0] CapAxis = 11'd896;
   localparam logic [CountW-1:0] QualityCount = 11'd128;
   localparam int RefW = 26;
+  // clip pass: positions in bins, hit powers on an 8-bit scale
+  localparam int ClipPosW = 16;
+  localparam int CoverW = 13;
+  localparam int WeightW = 8;
+  localparam int WeighW = WeightW + CoverW;
+  localparam int ClipDW = WeighW + PosW;
+  localparam int ClipNW = WeighW + ClipPosW + PosW;
+  localparam int CrossW = ClipNW + ClipDW;
+  localparam int WeighSteps = ClipDW + 3;
   localparam int ReadLatency = 2;
   // aux read, square, sum
   localparam int PipeDepth = ReadLatency + 2;
@@ -73,6 +82,8 @@ module zb_delay_profile
     DP_PASS2,
     DP_CHOOSE,
     DP_OUTER,
+    DP_CLIP,
+    DP_WEIGH,
     DP_ARC,
     DP_PEAK,
     DP_RESULT,
@@ -157,6 +168,8 @@ module zb_delay_profile
   logic        [ GridW-1:0] kept_last;
   logic        [CountW-1:0] count;
   logic        [      13:0] guard_samples;
+  logic        [       5:0] weigh_cnt_q;
+  logic                     take_next;
 
   assign guard_samples = guard_len(dp_i.desc.fft_size, dp_i.desc.guard);
 
@@ -274,8 +287,23 @@ module zb_delay_profile
   logic        [      PosW-1:0] peak_off_q;
   logic        [    PowerW-1:0] peak_pw_q;
   logic                         peak_level;
+  logic                         second_valid_q;
+  logic        [     CostW-1:0] second_mag_q;
+  logic signed [      ArcW-1:0] second_first_q;
+  logic signed [      ArcW-1:0] second_last_q;
+  logic signed [      RefW-1:0] bound_bin_q;
+  logic        [    CoverW-1:0] half_q;
+  logic        [           5:0] weight_shift_q;
+  logic                         clip_done_q;
+  logic                         clip_due;
+  logic signed [  ClipPosW-1:0] clip_offset_q;
+  logic signed [          17:0] boundary;
+  logic signed [      RefW-1:0] boundary_scaled;
+  logic        [          21:0] half_scaled;
+  logic        [           5:0] pmax_length;
 
-  assign rd_issue = (state_q inside {DP_PASS1, DP_PASS2, DP_CHOOSE, DP_PEAK}) && !rd_cnt_q[PosW];
+  assign rd_issue = (state_q inside {DP_PASS1, DP_PASS2, DP_CHOOSE, DP_CLIP, DP_PEAK}) &&
+      !rd_cnt_q[PosW];
 
   // reference that the paths are expected to surround, in samples
   // Without the prefix mean the slot boundary stands for it. That is only
@@ -287,6 +315,24 @@ module zb_delay_profile
   ) + 18'(ref_offset_i);
   assign reference_scaled = (RefW'(reference) <<< 7) + (RefW'(reference) <<< 6);
   assign ref_shift = {bin_log2_q[3], bin_log2_q} + 5'd6;
+
+  // slot boundary and half guard in bins, for the clip pass
+  assign boundary = $signed({4'b0, advance_i}) + 18'(ref_offset_i);
+  assign boundary_scaled = (RefW'(boundary) <<< 7) + (RefW'(boundary) <<< 6);
+  assign half_scaled = ({8'b0, guard_q} << 7) + ({8'b0, guard_q} << 6);
+
+  always_comb begin
+    pmax_length = '0;
+    for (int b = 0; b < PowerW; b++) begin
+      if (pmax_q[b]) begin
+        pmax_length = 6'(b + 1);
+      end
+    end
+  end
+
+  // Where two readings can fit, the runner-up is weighed against the reading
+  // taken, with the paths of each clipped as the tracking windows clip them.
+  assign clip_due = second_valid_q && !clip_done_q && (cap_q >= (PosW + 1)'(Bins / 2));
 
   // The threshold product is formed a bit a clock, most significant first,
   // while the scan reference is settled.
@@ -332,66 +378,177 @@ module zb_delay_profile
   assign peak_level = hit && ({pw_q, 3'b0} >= {3'b0, pmax_q});
 
   // ===========================================================================
+  // Clip pass
+  // ===========================================================================
+  // Each hit is placed in the arc of the reading taken (0) and of the
+  // runner-up (1), and weighted by the part of the tracking window that its
+  // path covers, with twice the distance of the clipped path centre from the
+  // prefix mean.
+  logic        [ WeightW-1:0] weight;
+  logic signed [ClipPosW-1:0] clip_pos    [2];
+  logic signed [ClipPosW-1:0] clip_y      [2];
+  logic signed [ClipPosW-1:0] over        [2];
+  logic signed [ClipPosW-1:0] under       [2];
+  logic signed [ClipPosW-1:0] cover_full  [2];
+  logic        [  CoverW-1:0] covered     [2];
+  logic signed [ClipPosW-1:0] twice       [2];
+  logic signed [    ArcW-1:0] arc_end     [2];
+  logic signed [      ArcW:0] arc_lap     [2];
+  logic signed [ClipPosW-1:0] half_wide;
+  logic                       cl_valid_q;
+  logic        [ WeightW-1:0] cl_weight_q;
+  logic        [  CoverW-1:0] cl_cover_q  [2];
+  logic signed [ClipPosW-1:0] cl_twice_q  [2];
+  logic                       wc_valid_q;
+  logic        [  WeighW-1:0] wc_q        [2];
+  logic signed [ClipPosW-1:0] wc_twice_q  [2];
+  logic        [  ClipDW-1:0] clip_d_q    [2];
+  logic signed [  ClipNW-1:0] clip_n_q    [2];
+  logic        [  ClipNW-1:0] clip_n_mag  [2];
+  logic        [  CrossW-1:0] cross_q     [2];
+  logic        [         5:0] weigh_bit;
+
+  assign weight = WeightW'(pw_q >> weight_shift_q);
+  assign half_wide = $signed({{(ClipPosW - CoverW) {1'b0}}, half_q});
+  assign arc_end[0] = best_last_q;
+  assign arc_end[1] = second_last_q;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      arc_lap[k] = (ArcW + 1)'(arc_end[k]) - $signed({3'b0, pw_pos_q});
+      clip_pos[k] = $signed({6'b0, pw_pos_q}) + ClipPosW'($signed({arc_lap[k][ArcW:PosW], 10'b0}));
+      clip_y[k] = clip_pos[k] + clip_offset_q;
+      over[k] = (clip_y[k] > half_wide) ? clip_y[k] - half_wide : '0;
+      under[k] = (clip_y[k] < -half_wide) ? -half_wide - clip_y[k] : '0;
+      cover_full[k] = (half_wide <<< 1) - over[k] - under[k];
+      covered[k] = cover_full[k][ClipPosW-1] ? '0 : CoverW'(cover_full[k]);
+      if (clip_y[k] > half_wide) begin
+        twice[k] = clip_y[k] + half_wide - (clip_offset_q <<< 1);
+      end else if (clip_y[k] < -half_wide) begin
+        twice[k] = clip_y[k] - half_wide - (clip_offset_q <<< 1);
+      end else begin
+        twice[k] = clip_pos[k] <<< 1;
+      end
+      clip_n_mag[k] = clip_n_q[k][ClipNW-1] ? ClipNW'(-clip_n_q[k]) : ClipNW'(clip_n_q[k]);
+    end
+  end
+
+  // |N(1)| D(0) against |N(0)| D(1), a bit of each D a clock, most
+  // significant first, after the three clocks that drain the pass
+  assign weigh_bit = 6'(WeighSteps) - 6'd1 - weigh_cnt_q;
+  assign take_next = (clip_d_q[1] != '0) && ((clip_d_q[0] == '0) || (cross_q[0] < cross_q[1]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cl_valid_q  <= 1'b0;
+      cl_weight_q <= '0;
+      wc_valid_q  <= 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        cl_cover_q[k] <= '0;
+        cl_twice_q[k] <= '0;
+        wc_q[k]       <= '0;
+        wc_twice_q[k] <= '0;
+        clip_d_q[k]   <= '0;
+        clip_n_q[k]   <= '0;
+        cross_q[k]    <= '0;
+      end
+    end else begin
+      cl_valid_q  <= (state_q == DP_CLIP) && hit;
+      cl_weight_q <= weight;
+      wc_valid_q  <= cl_valid_q;
+      for (int k = 0; k < 2; k++) begin
+        cl_cover_q[k] <= covered[k];
+        cl_twice_q[k] <= twice[k];
+        wc_q[k]       <= WeighW'(cl_weight_q) * WeighW'(cl_cover_q[k]);
+        wc_twice_q[k] <= cl_twice_q[k];
+        if (state_q == DP_ARC) begin
+          clip_d_q[k] <= '0;
+          clip_n_q[k] <= '0;
+        end else if (wc_valid_q) begin
+          clip_d_q[k] <= clip_d_q[k] + ClipDW'(wc_q[k]);
+          clip_n_q[k] <= clip_n_q[k] + ClipNW'($signed({1'b0, wc_q[k]}) * wc_twice_q[k]);
+        end
+        if (state_q != DP_WEIGH) begin
+          cross_q[k] <= '0;
+        end else if (weigh_cnt_q >= 6'd3 && weigh_cnt_q < 6'(WeighSteps)) begin
+          cross_q[k] <= (cross_q[k] << 1) +
+              (clip_d_q[k][weigh_bit[4:0]] ? CrossW'(clip_n_mag[1-k]) : '0);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // State
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= DP_IDLE;
-      done_any_q    <= 1'b0;
-      seq_last_q    <= '0;
-      ref_seq_q     <= '0;
-      decim_q       <= '0;
-      bin_log2_q    <= '0;
-      count_q       <= '0;
-      guard_q       <= '0;
-      miso_q        <= 1'b0;
-      seq_q         <= '0;
-      grid_q        <= '0;
-      pos_q         <= '0;
-      hold_re_q     <= '0;
-      hold_im_q     <= '0;
-      wr_valid_q    <= 1'b0;
-      wr_pos_q      <= '0;
-      wr_re_q       <= '0;
-      wr_im_q       <= '0;
-      clr_q         <= 1'b0;
-      loaded_q      <= 1'b0;
-      rd_cnt_q      <= '0;
-      ret_cnt_q     <= '0;
-      scan_base_q   <= '0;
-      pmax_q        <= '0;
-      sum_q         <= '0;
-      strong_q      <= 1'b0;
-      cap_q         <= '0;
-      need_q        <= '0;
-      last_q        <= '0;
-      hit_sum_q     <= '0;
-      total_q       <= '0;
-      moment_q      <= '0;
-      cand_valid_q  <= 1'b0;
-      cand_cost_q   <= '0;
-      cand_first_q  <= '0;
-      cand_last_q   <= '0;
-      best_valid_q  <= 1'b0;
-      best_mag_q    <= '0;
-      best_first_q  <= '0;
-      best_last_q   <= '0;
-      outer_wait_q  <= 1'b0;
-      arc_first_q   <= '0;
-      arc_last_q    <= '0;
-      peak_base_q   <= '0;
-      climb_q       <= 1'b0;
-      climb_done_q  <= 1'b0;
-      peak_off_q    <= '0;
-      peak_pw_q     <= '0;
-      limit_q       <= '0;
-      limit_ready_q <= 1'b0;
-      limit_step_q  <= '0;
-      ref_bin_q     <= '0;
-      ref_ready_q   <= 1'b0;
-      seen_q        <= 1'b0;
-      first_q       <= '0;
-      prev_q        <= '0;
+      state_q        <= DP_IDLE;
+      done_any_q     <= 1'b0;
+      seq_last_q     <= '0;
+      ref_seq_q      <= '0;
+      decim_q        <= '0;
+      bin_log2_q     <= '0;
+      count_q        <= '0;
+      guard_q        <= '0;
+      miso_q         <= 1'b0;
+      seq_q          <= '0;
+      grid_q         <= '0;
+      pos_q          <= '0;
+      hold_re_q      <= '0;
+      hold_im_q      <= '0;
+      wr_valid_q     <= 1'b0;
+      wr_pos_q       <= '0;
+      wr_re_q        <= '0;
+      wr_im_q        <= '0;
+      clr_q          <= 1'b0;
+      loaded_q       <= 1'b0;
+      rd_cnt_q       <= '0;
+      ret_cnt_q      <= '0;
+      scan_base_q    <= '0;
+      pmax_q         <= '0;
+      sum_q          <= '0;
+      strong_q       <= 1'b0;
+      cap_q          <= '0;
+      need_q         <= '0;
+      last_q         <= '0;
+      hit_sum_q      <= '0;
+      total_q        <= '0;
+      moment_q       <= '0;
+      cand_valid_q   <= 1'b0;
+      cand_cost_q    <= '0;
+      cand_first_q   <= '0;
+      cand_last_q    <= '0;
+      best_valid_q   <= 1'b0;
+      best_mag_q     <= '0;
+      best_first_q   <= '0;
+      best_last_q    <= '0;
+      second_valid_q <= 1'b0;
+      second_mag_q   <= '0;
+      second_first_q <= '0;
+      second_last_q  <= '0;
+      bound_bin_q    <= '0;
+      half_q         <= '0;
+      weight_shift_q <= '0;
+      clip_done_q    <= 1'b0;
+      clip_offset_q  <= '0;
+      weigh_cnt_q    <= '0;
+      outer_wait_q   <= 1'b0;
+      arc_first_q    <= '0;
+      arc_last_q     <= '0;
+      peak_base_q    <= '0;
+      climb_q        <= 1'b0;
+      climb_done_q   <= 1'b0;
+      peak_off_q     <= '0;
+      peak_pw_q      <= '0;
+      limit_q        <= '0;
+      limit_ready_q  <= 1'b0;
+      limit_step_q   <= '0;
+      ref_bin_q      <= '0;
+      ref_ready_q    <= 1'b0;
+      seen_q         <= 1'b0;
+      first_q        <= '0;
+      prev_q         <= '0;
     end else begin
       wr_valid_q    <= 1'b0;
       clr_q         <= 1'b0;
@@ -499,10 +656,22 @@ module zb_delay_profile
         cand_last_q  <= $signed({2'b0, last_q});
       end
       if (cand_valid_q && (!best_valid_q || cost_mag < best_mag_q)) begin
-        best_valid_q <= 1'b1;
-        best_mag_q   <= cost_mag;
-        best_first_q <= cand_first_q + cost_shift;
-        best_last_q  <= cand_last_q + cost_shift;
+        best_valid_q   <= 1'b1;
+        best_mag_q     <= cost_mag;
+        best_first_q   <= cand_first_q + cost_shift;
+        best_last_q    <= cand_last_q + cost_shift;
+        second_valid_q <= best_valid_q;
+        second_mag_q   <= best_mag_q;
+        second_first_q <= best_first_q;
+        second_last_q  <= best_last_q;
+      end else if (cand_valid_q && (!second_valid_q || cost_mag < second_mag_q)) begin
+        second_valid_q <= 1'b1;
+        second_mag_q   <= cost_mag;
+        second_first_q <= cand_first_q + cost_shift;
+        second_last_q  <= cand_last_q + cost_shift;
+      end
+      if (state_q == DP_PASS2) begin
+        clip_offset_q <= ClipPosW'(ref_bin_q - bound_bin_q);
       end
 
       // peak of the earliest path
@@ -569,19 +738,23 @@ module zb_delay_profile
           end else begin
             limit_ready_q <= 1'b1;
           end
-          strong_q     <= ({4'b0, pmax_q, 10'b0} >= floor_scaled);
-          cap_q        <= (cap_full > CapW'(CapAxis)) ? CapAxis : (PosW + 1)'(cap_full);
-          need_q       <= 11'(Bins) - cap_q;
-          rd_cnt_q     <= '0;
-          ret_cnt_q    <= '0;
-          seen_q       <= 1'b0;
-          hit_sum_q    <= '0;
-          moment_q     <= '0;
-          best_valid_q <= 1'b0;
-          climb_q      <= 1'b0;
-          climb_done_q <= 1'b0;
-          peak_off_q   <= '0;
-          peak_pw_q    <= '0;
+          strong_q       <= ({4'b0, pmax_q, 10'b0} >= floor_scaled);
+          cap_q          <= (cap_full > CapW'(CapAxis)) ? CapAxis : (PosW + 1)'(cap_full);
+          need_q         <= 11'(Bins) - cap_q;
+          rd_cnt_q       <= '0;
+          ret_cnt_q      <= '0;
+          seen_q         <= 1'b0;
+          hit_sum_q      <= '0;
+          moment_q       <= '0;
+          best_valid_q   <= 1'b0;
+          second_valid_q <= 1'b0;
+          clip_done_q    <= 1'b0;
+          half_q         <= CoverW'(half_scaled >> (ref_shift + 5'd1));
+          weight_shift_q <= (pmax_length > 6'(WeightW)) ? pmax_length - 6'(WeightW) : '0;
+          climb_q        <= 1'b0;
+          climb_done_q   <= 1'b0;
+          peak_off_q     <= '0;
+          peak_pw_q      <= '0;
           // A profile of noise places nothing. Otherwise the scan waits for
           // the prefix mean of sixteen windows where two readings can fit, and
           // its base and the reference of the conversion come from one
@@ -593,6 +766,7 @@ module zb_delay_profile
             state_q     <= DP_PASS2;
           end else begin
             ref_bin_q   <= reference_scaled >>> ref_shift;
+            bound_bin_q <= boundary_scaled >>> ref_shift;
             ref_ready_q <= prefix_valid_i || lone;
           end
         end
@@ -628,8 +802,27 @@ module zb_delay_profile
           ret_cnt_q   <= '0;
           if (!best_valid_q) begin
             state_q <= DP_CANCEL;
+          end else if (clip_due) begin
+            state_q <= DP_CLIP;
           end else begin
             state_q <= miso_q ? DP_PEAK : DP_RESULT;
+          end
+        end
+        DP_CLIP: begin
+          weigh_cnt_q <= '0;
+          if (ret_cnt_q == CountW'(Bins - 1) && pw_valid_q) begin
+            state_q <= DP_WEIGH;
+          end
+        end
+        DP_WEIGH: begin
+          weigh_cnt_q <= weigh_cnt_q + 1'b1;
+          if (weigh_cnt_q == 6'(WeighSteps)) begin
+            clip_done_q <= 1'b1;
+            state_q     <= DP_ARC;
+            if (take_next) begin
+              best_first_q <= second_first_q;
+              best_last_q  <= second_last_q;
+            end
           end
         end
         DP_PEAK: begin
@@ -666,7 +859,7 @@ module zb_delay_profile
 
   always_comb begin
     case (state_q)
-      DP_PASS2, DP_CHOOSE: rd_bin = scan_base_q + rd_cnt_q[PosW-1:0];
+      DP_PASS2, DP_CHOOSE, DP_CLIP: rd_bin = scan_base_q + rd_cnt_q[PosW-1:0];
       DP_PEAK: rd_bin = peak_base_q + rd_cnt_q[PosW-1:0];
       default: rd_bin = rd_cnt_q[PosW-1:0];
     endcase
@@ -689,13 +882,15 @@ module zb_delay_profile
       pw_pos_q   <= '0;
       pw_q       <= '0;
     end else begin
-      sq_valid_q <= aux_i.rd_valid && (state_q inside {DP_PASS1, DP_PASS2, DP_CHOOSE, DP_PEAK});
-      sq_pos_q   <= q_pipe_q[ReadLatency-1];
-      sq_re_q    <= PowerW'($signed(aux_i.rd_re) * $signed(aux_i.rd_re));
-      sq_im_q    <= PowerW'($signed(aux_i.rd_im) * $signed(aux_i.rd_im));
-      pw_valid_q <= sq_valid_q && (state_q inside {DP_PASS1, DP_PASS2, DP_CHOOSE, DP_PEAK});
-      pw_pos_q   <= sq_pos_q;
-      pw_q       <= sq_re_q + sq_im_q;
+      sq_valid_q <= aux_i.rd_valid &&
+          (state_q inside {DP_PASS1, DP_PASS2, DP_CHOOSE, DP_CLIP, DP_PEAK});
+      sq_pos_q <= q_pipe_q[ReadLatency-1];
+      sq_re_q <= PowerW'($signed(aux_i.rd_re) * $signed(aux_i.rd_re));
+      sq_im_q <= PowerW'($signed(aux_i.rd_im) * $signed(aux_i.rd_im));
+      pw_valid_q <= sq_valid_q &&
+          (state_q inside {DP_PASS1, DP_PASS2, DP_CHOOSE, DP_CLIP, DP_PEAK});
+      pw_pos_q <= sq_pos_q;
+      pw_q <= sq_re_q + sq_im_q;
     end
   end
 
@@ -741,6 +936,7 @@ module zb_delay_profile
   `ZB_ASSERT(dp_strongest_hits, state_q == DP_RESULT |-> seen_q)
   `ZB_ASSERT(dp_arc_ordered, state_q == DP_ARC && best_valid_q |-> best_first_q <= best_last_q)
   `ZB_ASSERT(dp_mean_in_axis, cand_valid_q |-> cost >= -half_axis && cost < half_axis)
+  `ZB_ASSERT(dp_weigh_two, state_q inside {DP_CLIP, DP_WEIGH} |-> best_valid_q && second_valid_q)
   `ZB_ASSERT(dp_peak_found, state_q == DP_RESULT && miso_q |-> climb_q)
   `ZB_ASSERT(dp_peak_in_arc, state_q == DP_RESULT |-> res_o.arc_peak <= arc_last_q)
   `ZB_ASSERT(dp_abort_only_lent, aux_i.recall |-> state_q != DP_IDLE)

@@ -139,7 +139,8 @@ def test_profile_reading():
             power = window.profile_power(grid, m)
             count = min(window.AUX_N, (len(grid) + (1 << m) - 1) >> m)
             br = window.reference_bin(window.scan_reference(prefix.delay(g), advance, 0), e)
-            read = window.scan_paths(power, br, threshold, e, g, count)
+            read = window.scan_paths(power, br, threshold, e, g, count,
+                                     boundary_bin=window.reference_bin(advance, e))
             error = np.inf if read is None else max(abs(read[0] - min(shown)), abs(read[1] - max(shown)))
             if error > worst:
                 worst = error

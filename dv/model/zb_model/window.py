@@ -522,7 +522,35 @@ def profile_strong(peak, total, count):
     return peak > 0 and peak * AUX_N >= factor * total
 
 
-def scan_arc(power, br, threshold, e, guard, count=AUX_N, miso=False):
+def clip_weight(power, peak):
+    """Power of a hit on the 8-bit scale of the clip pass."""
+    return int(power) >> max(0, int(peak).bit_length() - 8)
+
+
+def clipped_sums(hits, weights, first, last, offset, half):
+    """(D, N) of a reading whose arc runs from first to last: D sums the
+    weight of each hit times the part of the tracking window that its path
+    covers, and N that product times twice the distance of the clipped path
+    centre from the prefix mean. offset is the prefix mean in bins from the
+    slot boundary and half the half guard in bins."""
+    d_sum = 0
+    n_sum = 0
+    for q, w in zip(hits, weights):
+        p = q + AUX_N * ((last - q) // AUX_N)
+        y = p + offset
+        cover = max(0, 2 * half - max(0, y - half) - max(0, -half - y))
+        if y > half:
+            twice = y + half - 2 * offset
+        elif y < -half:
+            twice = y - half - 2 * offset
+        else:
+            twice = 2 * p
+        d_sum += w * cover
+        n_sum += w * cover * twice
+    return d_sum, n_sum
+
+
+def scan_arc(power, br, threshold, e, guard, count=AUX_N, miso=False, boundary_bin=None):
     """(first, last, peak) scan positions of the path arc, or None for a
     profile without power, below the quality factor or with no reading
     inside the cap.
@@ -531,9 +559,13 @@ def scan_arc(power, br, threshold, e, guard, count=AUX_N, miso=False):
     neighbouring hits. Of the readings within the cap, the one whose
     power-weighted mean of its hits, taken modulo the axis, lies nearest
     the reference is taken, the first in scan order on equal values and the
-    gap from the last hit round to the first one last. In a MISO profile
-    the peak of the earliest path is climbed to from the first bin of the
-    arc within 9 dB of the strongest.
+    gap from the last hit round to the first one last. Where two readings
+    can fit, boundary_bin is the slot boundary as the profile shows it, and
+    the runner-up replaces that reading when the mean that the tracking
+    windows would give for it, with its paths clipped to the window, lies
+    nearer the prefix mean. In a MISO profile the peak of the earliest path
+    is climbed to from the first bin of the arc within 9 dB of the
+    strongest.
     """
     power = np.asarray(power)
     peak = power.max()
@@ -561,15 +593,31 @@ def scan_arc(power, br, threshold, e, guard, count=AUX_N, miso=False):
     if not readings:
         return None
 
-    # mean of each reading modulo the axis, then the nearest to the reference
-    moved = []
+    # mean of each reading modulo the axis, then the nearest to the
+    # reference and the runner-up
+    best = None
+    second = None
     for centre, first, last in readings:
         if centre >= (AUX_N >> 1) * total:
             centre, first, last = centre - AUX_N * total, first - AUX_N, last - AUX_N
         elif centre < -(AUX_N >> 1) * total:
             centre, first, last = centre + AUX_N * total, first + AUX_N, last + AUX_N
-        moved.append((centre, first, last))
-    _, first, last = min(moved, key=lambda reading: abs(reading[0]))
+        reading = (abs(centre), first, last)
+        if best is None or reading[0] < best[0]:
+            best, second = reading, best
+        elif second is None or reading[0] < second[0]:
+            second = reading
+    _, first, last = best
+
+    # clip pass
+    if boundary_bin is not None and second is not None and cap >= AUX_N >> 1:
+        offset = br - boundary_bin
+        half = (3 * guard * 64) >> (e + 7)
+        scaled = [clip_weight(w, peak) for w in weights]
+        d_best, n_best = clipped_sums(hits, scaled, best[1], best[2], offset, half)
+        d_next, n_next = clipped_sums(hits, scaled, second[1], second[2], offset, half)
+        if d_next > 0 and (d_best == 0 or abs(n_next) * d_best < abs(n_best) * d_next):
+            _, first, last = second
 
     top = first
     if miso:
@@ -580,10 +628,10 @@ def scan_arc(power, br, threshold, e, guard, count=AUX_N, miso=False):
     return first, last, top
 
 
-def scan_paths(power, br, threshold, e, guard, count=AUX_N):
+def scan_paths(power, br, threshold, e, guard, count=AUX_N, boundary_bin=None):
     """(pf, pl, pm) in samples from the phase reference, or None (section
     7.5), where pm is the mean of the two, rounded once."""
-    arc = scan_arc(power, br, threshold, e, guard, count)
+    arc = scan_arc(power, br, threshold, e, guard, count, boundary_bin=boundary_bin)
     if arc is None:
         return None
     return (bin_delay(br + arc[0], e), bin_delay(br + arc[1], e),
