@@ -64,7 +64,7 @@ module zb_delay_profile
   localparam int WeighW = WeightW + CoverW;
   localparam int ClipDW = WeighW + PosW;
   localparam int ClipNW = WeighW + ClipPosW + PosW;
-  localparam int CrossW = ClipNW + ClipDW;
+  localparam int CrossW = ClipNW + ClipDW + 1;
   localparam int WeighSteps = ClipDW + 3;
   localparam int ReadLatency = 2;
   // aux read, square, sum
@@ -405,8 +405,8 @@ module zb_delay_profile
   logic        [  ClipDW-1:0] clip_d_q    [2];
   logic signed [  ClipNW-1:0] clip_n_q    [2];
   logic        [  ClipNW-1:0] clip_n_mag  [2];
-  logic        [  CrossW-1:0] cross_q     [2];
-  logic        [         5:0] weigh_bit;
+  logic signed [  CrossW-1:0] cross_q;
+  logic        [         4:0] weigh_bit;
 
   assign weight = WeightW'(pw_q >> weight_shift_q);
   assign half_wide = $signed({{(ClipPosW - CoverW) {1'b0}}, half_q});
@@ -433,10 +433,10 @@ module zb_delay_profile
     end
   end
 
-  // |N(1)| D(0) against |N(0)| D(1), a bit of each D a clock, most
-  // significant first, after the three clocks that drain the pass
-  assign weigh_bit = 6'(WeighSteps) - 6'd1 - weigh_cnt_q;
-  assign take_next = (clip_d_q[1] != '0) && ((clip_d_q[0] == '0) || (cross_q[0] < cross_q[1]));
+  // |N(1)| D(0) - |N(0)| D(1), a bit of each D a clock, most significant
+  // first, after the three clocks that drain the pass
+  assign weigh_bit = 5'(6'(WeighSteps) - 6'd1 - weigh_cnt_q);
+  assign take_next = (clip_d_q[1] != '0) && ((clip_d_q[0] == '0) || cross_q[CrossW-1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -450,8 +450,8 @@ module zb_delay_profile
         wc_twice_q[k] <= '0;
         clip_d_q[k]   <= '0;
         clip_n_q[k]   <= '0;
-        cross_q[k]    <= '0;
       end
+      cross_q <= '0;
     end else begin
       cl_valid_q  <= (state_q == DP_CLIP) && hit;
       cl_weight_q <= weight;
@@ -468,12 +468,13 @@ module zb_delay_profile
           clip_d_q[k] <= clip_d_q[k] + ClipDW'(wc_q[k]);
           clip_n_q[k] <= clip_n_q[k] + ClipNW'($signed({1'b0, wc_q[k]}) * wc_twice_q[k]);
         end
-        if (state_q != DP_WEIGH) begin
-          cross_q[k] <= '0;
-        end else if (weigh_cnt_q >= 6'd3 && weigh_cnt_q < 6'(WeighSteps)) begin
-          cross_q[k] <= (cross_q[k] << 1) +
-              (clip_d_q[k][weigh_bit[4:0]] ? CrossW'(clip_n_mag[1-k]) : '0);
-        end
+      end
+      if (state_q != DP_WEIGH) begin
+        cross_q <= '0;
+      end else if (weigh_cnt_q >= 6'd3 && weigh_cnt_q < 6'(WeighSteps)) begin
+        cross_q <= (cross_q <<< 1) +
+            (clip_d_q[0][weigh_bit] ? CrossW'($signed({1'b0, clip_n_mag[1]})) : '0) -
+            (clip_d_q[1][weigh_bit] ? CrossW'($signed({1'b0, clip_n_mag[0]})) : '0);
       end
     end
   end
