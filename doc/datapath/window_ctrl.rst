@@ -1116,9 +1116,10 @@ mean of reading k against dm. The runner-up is taken instead when
 ``D(1) > 0`` and either ``D(0) = 0`` or ``|N(1)| * D(0) < |N(0)| * D(1)``.
 The products are formed a bit of D a clock after the pass.
 
-The true reading has the clipped mean that the prefix measures, and a reading that
-moves paths holding a share f of the power by the axis has an unclipped
-mean f times the axis away. Under a 0 dB echo at 461 samples at 2K guard 1/4 with Dx 3
+The true reading has the clipped mean that the prefix measures, and a
+reading that moves paths holding a share f of the power by the axis has an
+unclipped mean f times the axis away. Under a 0 dB echo at 461 samples at
+2K guard 1/4 with Dx 3
 (axis 683 samples) the two readings lie 341 samples apart, and under a
 pre-echo 6 dB down 3,686 samples early at 16K guard 1/4 (axis 5,461) they
 lie 1,092 samples apart. A path 10 dB down at 218 samples on the 341-sample
@@ -1343,8 +1344,8 @@ samples at 5 clocks per sample. At 1K guard 1/128, the shortest symbol, the
 285 values of a P2 grid and a MISO job take about 1,900 samples of the
 2,064 of two symbols, because the axis there holds one reading. The
 shortest symbol with a weighing pass is that of 1K guard 1/32 with Dx 24,
-where a MISO job takes about 2,100 samples of the 2,112 of two symbols. Where two
-readings can fit the axis, the first jobs after a timer start can also wait
+where a MISO job takes about 2,100 samples of the 2,112 of two symbols.
+Where two readings can fit the axis, the first jobs after a timer start can also wait
 before the second pass for the sixteenth tracking window (7.5), and a job
 whose symbol is held in the channel estimator by output backpressure can
 run into the next P1. The abort rule of 7.3 then
