@@ -43,7 +43,7 @@ def test_tables():
     # interpolation taps against a pure delay, with the channel model's sign
     for dx, size, guard in ((3, "1K", "1/16"), (6, "8K", "1/8"), (12, "8K", "1/32"), (6, "32K", "1/128")):
         n_fft = fft_n(size)
-        low, high = tables.fi_delay_band(size, guard)
+        low, high = tables.fi_delay_band(size, guard, dx)
         taps = tables.fi_taps_float(dx, n_fft, low, high)
         worst = -np.inf
         for delay in np.linspace(low, high, 97):
@@ -139,7 +139,8 @@ def test_profile_reading():
             power = window.profile_power(grid, m)
             count = min(window.AUX_N, (len(grid) + (1 << m) - 1) >> m)
             br = window.reference_bin(window.scan_reference(prefix.delay(g), advance, 0), e)
-            read = window.scan_paths(power, br, threshold, e, g, count)
+            read = window.scan_paths(power, br, threshold, e, g, count,
+                                     boundary_bin=window.reference_bin(advance, e))
             error = np.inf if read is None else max(abs(read[0] - min(shown)), abs(read[1] - max(shown)))
             if error > worst:
                 worst = error
