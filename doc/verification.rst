@@ -932,6 +932,31 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - Small, the echo 10 dB down at 90 percent of the guard at 2K guard
        1/8 and 8K guard 1/4, with the checks of
        ``window_weak_small_2k_1_4_d1``
+   * - ``wzone_2k_1_4_461_p556_c229``, ``wzone_1k_1_4_214``,
+       ``wzone_small_2k_1_8_230_dy2``
+     - Metric
+     - A 0 dB echo near the guard length at RATIO 1.12 on run-and-gap P1
+       maps: 2K guard 1/4 at 461 samples, 5.56 rad and +0.229 carriers,
+       1K guard 1/4 at 214 samples, and Small 2K guard 1/8 with Dx 6 and Dy
+       2 at 230 samples. The map and seed of each give a P1 end that leads
+       or lags the earliest path. Every window in the zone from the first,
+       the first window of every searched grid within a quarter of the zone
+       width of its middle, LLR signs from frame 1
+   * - ``wzone_weak_small_2k_1_4_461_p035``
+     - Metric
+     - Small, 2K, guard 1/4, the echo at 461 samples 10 dB down, six frames
+       with at least 8 delay profiles that placed the window
+       (``profiles``), with the checks of ``wzone_1k_1_4_214``
+   * - ``p1_echo_top_small_2k_432``, ``p1_echo_top_2k_461_c229``
+     - Metric
+     - 2K, guard 1/4, a 0 dB echo at 432 samples and phase pi on the Small
+       build over eight frames, and at 461 samples, 5.56 rad and +0.229
+       carriers on the Large build over four. P1_LAST0 to P1_LAST2,
+       CNT_P1_LOW and CNT_P1_MISS read after every P1 and never cleared.
+       Every P1 decoded, both counters 0 at every read, and every P1 end
+       within 16 samples of the P1 end of the earliest path
+       (``p1_path_end``, Interface section 9.3), with the checks of
+       ``p1_decode_2k_gi4_461_*``
    * - ``track_gate_2k_p50``, ``track_gate_8k_p50``
      - Metric
      - 2K and 8K, guard 1/4, +50 ppm, with the checks of the long
@@ -983,6 +1008,10 @@ The long runs below sit outside ``make test`` (``dv/tb/long.mk``).
        ``window_ppm_8k_1_4_p50``, ``_p50_d2`` and ``_m50`` (8K, guard 1/4,
        256QAM, +-50 ppm and a ramp over 200 symbols, with
        ``searched_middle`` and the cell checks)
+   * - ``make test-wzone-long``
+     - Draws of the ``wzone_*`` cases over echo phase, carrier offset and P1
+       map, and ``wzone_weak_small_2k_1_4_461_*`` over eight more phases of
+       the echo 10 dB down
    * - ``make test-long``
      - All of the above
    * - ``make p1-frac-echo``

@@ -13,6 +13,7 @@ from .check_window import read_log, unwrap
 
 P1_LENGTH = 2048
 P1_TIMING_ERROR = 32  # samples, the detector's share of the P1 window
+P1_END_ERROR = 16     # samples, the detector's own timing error
 MATCH_MIN = 0.9       # sign agreement of the matching frame
 MATCH_OTHER = 0.75    # agreement that any other frame must stay below
 RLOG = re.compile(r"host: RLOG (\S+) ([0-9a-fA-F]+) ([0-9a-fA-F]+) at input sample (\d+)")
@@ -149,6 +150,121 @@ def p1_timing(checker, outdir, report):
     report.append("largest P1 end offset %d samples, stimulus target %d or more: %s" % (largest, reach, verdict))
     if verdict != "ok":
         raise Miss("the stimulus moved no P1 end by %d samples or more (largest %d)" % (reach, largest))
+
+
+# =============================================================================
+# P1 ends against the earliest path
+# =============================================================================
+
+
+def logged_in_order(outdir, labels):
+    """(label, value, input sample) of the RLOG lines with these labels, in
+    the order of the bench log."""
+    out = []
+    with open(os.path.join(outdir, "tb.log")) as handle:
+        for line in handle:
+            match = RLOG.search(line)
+            if match and match.group(1) in labels:
+                out.append((match.group(1), int(match.group(3), 16), int(match.group(4))))
+    return out
+
+
+def td_to_air(outdir, case):
+    """Map from a TD sample index to the transmitter timeline, through the
+    slot ticks of windows.txt."""
+    from . import window
+    ticks, _ = read_log(os.path.join(outdir, "windows.txt"))
+    if len(ticks) < 2:
+        raise Miss("fewer than two slot ticks in windows.txt")
+    dc = case.get("downconverter", {})
+    rate = dc.get("ratio", 1.4) * (1 + dc.get("ppm", 0.0) * 1e-6)
+    spacing = int(case.get("tb", {}).get("spacing", 5))
+    index = unwrap([t["start"] for t in ticks])
+    position = [window.input_sample(t["cycle"], t["strobes"], t["strobe_cycle"], spacing) for t in ticks]
+    position = window.late_ticks(index, position, dc.get("ratio", 1.4))
+
+    def convert(value):
+        order = min(range(len(ticks)),
+                    key=lambda k: abs(((value - ticks[k]["start"] + (1 << 31)) % (1 << 32)) - (1 << 31)))
+        td = index[order] + ((value - ticks[order]["start"] + (1 << 31)) % (1 << 32)) - (1 << 31)
+        slope = window.local_ratio(index, position, order)
+        return (position[order] + (td - index[order]) * slope) / rate
+    return convert, rate
+
+
+def p1_path_end(checker, outdir, report):
+    """P1_LAST2 of every P1 against the P1 end of the earliest path, and the
+    P1 counters printed with it.
+
+    Each P1_LAST2 read (label p1_end, or p1_first_end for the acquisition
+    P1, which has no P1 slot of a grid before it) is set against the last P1 whose
+    earliest-path end on air precedes the read. The end must lie within the
+    detector's own timing error of Interface section 9.3, unless the case
+    gives another limit, and every read must show a new result. The counter
+    reads named under zero must all give 0.
+    """
+    spec = checker.check["p1_path_end"] or {}
+    limit = spec.get("error", P1_END_ERROR)
+    zero = spec.get("zero", [])
+    reads = logged_in_order(outdir, ["p1_first_end", "p1_end"] + list(zero))
+    ends = [(value, sample) for label, value, sample in reads if label in ("p1_first_end", "p1_end")]
+    if not ends:
+        raise Miss("no P1_LAST2 value (p1_end) in tb.log")
+    convert, rate = td_to_air(outdir, checker.case)
+    table = checker.table
+    earliest = min(float(d) for d, _ in checker.case.get("channel", {}).get("paths", [[0, 1]]))
+    p1_ends = {}
+    for row in np.flatnonzero((table[:, 1] == SLOT_CODE["P2"]) & (table[:, 2] == 0)):
+        p1_ends[int(table[row, 0])] = checker.model["useful"][row] - checker.model["guard_len"][row] + earliest
+    misses = []
+    shown = []
+    previous = None
+    for value, sample in ends:
+        when = sample / rate
+        frames = [f for f, end in p1_ends.items() if end <= when]
+        if not frames:
+            misses.append("P1_LAST2 read at input sample %d precedes every P1" % sample)
+            continue
+        frame = max(frames, key=lambda f: p1_ends[f])
+        offset = convert(value) - p1_ends[frame]
+        shown.append("frame %d %+.1f" % (frame, offset))
+        if value == previous:
+            misses.append("P1_LAST2 read after the P1 of frame %d still shows the end before it, so that P1 "
+                          "gave no result" % frame)
+        elif abs(offset) > limit:
+            misses.append("P1 end of frame %d lies %+.1f samples from the earliest path" % (frame, offset))
+        previous = value
+    report.append("P1 ends against the earliest path: %s, target within %d samples and a new result every "
+                  "read: %s" % ("; ".join(shown), limit, "ok" if not misses else "MISS"))
+    for label in zero:
+        values = [(value, sample) for name, value, sample in reads if name == label]
+        if not values:
+            misses.append("no %s value in tb.log" % label)
+            continue
+        nonzero = [(v, s) for v, s in values if v]
+        report.append("%s over %d reads: %s, target 0 on every read: %s"
+                      % (label, len(values), " ".join("%d" % v for v, _ in values),
+                         "ok" if not nonzero else "MISS"))
+        if nonzero:
+            misses.append("%s reads %d at input sample %d (first nonzero of %d reads)"
+                          % (label, nonzero[0][0], nonzero[0][1], len(values)))
+    if misses:
+        raise Miss("P1 ends: %d misses, first %s" % (len(misses), misses[0]))
+
+
+def profiles(checker, outdir, report):
+    """The last CNT_PROFILES read (label profiles) shows at least the named
+    number of delay profiles that placed the window, so that the zone check
+    of the run covers that many readings."""
+    least = (checker.check["profiles"] or {}).get("min", 1)
+    counts = logged(outdir, "profiles")
+    if not counts:
+        raise Miss("no CNT_PROFILES value (profiles) in tb.log")
+    verdict = "ok" if counts[-1] >= least else "MISS"
+    report.append("delay profiles that placed the window: %d, target %d or more: %s"
+                  % (counts[-1], least, verdict))
+    if verdict != "ok":
+        raise Miss("only %d delay profiles placed the window, the case needs %d" % (counts[-1], least))
 
 
 # =============================================================================
@@ -311,8 +427,9 @@ def run(checker, outdir, failure):
     """Checks of this file named in the case's check section.
 
     The frame index and P1 timing checks stop at the first miss. The P1
-    decode and first-frame checks run after them whatever they gave, so that
-    a run also shows which P1 failed and how its cells came out.
+    decode, P1 end, profile count and first-frame checks run after them
+    whatever they gave, so that a run also shows which P1 failed and how its
+    cells came out.
     """
     steps = []
     if "frame_index" in checker.check:
@@ -325,7 +442,8 @@ def run(checker, outdir, failure):
             step(checker, outdir, checker.report)
     except Miss as miss:
         misses.append(str(miss))
-    for key, step in (("p1_decode", p1_decode), ("first_frame", first_frame)):
+    for key, step in (("p1_decode", p1_decode), ("p1_path_end", p1_path_end), ("profiles", profiles),
+                      ("first_frame", first_frame)):
         if key in checker.check:
             try:
                 step(checker, outdir, checker.report)
