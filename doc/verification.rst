@@ -942,7 +942,7 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
        or lags the earliest path. Every window in the zone from the first,
        the first window of every searched grid within a quarter of the zone
        width of its middle, LLR signs from frame 1
-   * - ``wzone_weak_small_2k_1_4_461_p035``
+   * - ``wzone_weak_small_2k_1_4_461_p245``
      - Metric
      - Small, 2K, guard 1/4, the echo at 461 samples 10 dB down, six frames
        with at least 8 delay profiles that placed the window
