@@ -197,9 +197,9 @@ def p1_path_end(checker, outdir, report):
     P1 counters printed with it.
 
     Each P1_LAST2 read (label p1_end, or p1_first_end for the acquisition
-    P1, which has no P1 slot of a grid before it) is set against the last P1 whose
-    earliest-path end on air precedes the read. The end must lie within the
-    detector's own timing error of Interface section 9.3, unless the case
+    P1, which has no P1 slot of a grid before it) is set against the last P1
+    whose earliest-path end on air precedes the read. The end must lie within
+    the detector's own timing error of Interface section 9.3, unless the case
     gives another limit, and every read must show a new result. The counter
     reads named under zero must all give 0.
     """
