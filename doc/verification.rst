@@ -915,6 +915,20 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - 1K, guard 1/128, Dx 24, a 0 dB echo 4 samples late in six phases, 34
        dB, +50 ppm and a carrier ramp. No LOSS or LOCK_LOST, CNT_LOSS 0,
        every symbol delivered and MER within 0.5 dB of the float model
+   * - ``loss_draw_1k_gi128_m292_s1``, ``_s2``
+     - Metric
+     - The channel of ``loss_echo_1k_gi128_d1`` with the carrier ramping
+       from -0.038 carriers and the echo at -2.92 rad, two noise seeds, with
+       its checks
+   * - ``drift_32k_gi32_p50``
+     - Metric
+     - 32K, guard 1/32, Dx 12, L_data 12, one path at 37 dB, +50 ppm and a
+       carrier ramp over four frames. Lock from the first P1 (a data symbol
+       of frame 0, STATUS in TRACK and CNT_GUARD_FAIL 0 at frame 1 symbol
+       0), every symbol of frames 1 to 3 delivered, and over frames 2 and 3
+       the ratio within 10 ppm of the offset (``ratio_pull``), every
+       equalized symbol at 27 dB or more (``mer_floor``) and MER and LLR
+       signs against the float model
    * - ``window_echo_2k_1_4_d1`` to ``_d4``, ``window_echo_small_2k_1_4_d1``
        to ``_d4``
      - Metric
@@ -965,6 +979,15 @@ The long runs below sit outside ``make test`` (``dv/tb/long.mk``).
        WIN_METRIC read before and after the last tracking window before the
        P1s of frames 1 and 2 must differ, so that window is published
        (R3-18)
+   * - ``make test-drift-32k``
+     - ``drift_32k_gi32_m50``, ``drift_32k_gi128_p50`` and ``_m50``: the
+       checks of ``drift_32k_gi32_p50`` at -50 ppm and at guard 1/128 with
+       Dx 24
+   * - ``make test-loss-draw``
+     - ``loss_draw_1k_gi128_m292_s3`` to ``_s8`` (six more noise seeds of
+       the echo at -2.92 rad) and ``loss_draw_1k_gi128_p01`` to ``_p12``
+       (the echo every 30 degrees from -165 degrees, one seed each), with
+       the checks of ``loss_echo_1k_gi128_d1``
    * - ``make test-acq-sweep``
      - Use case 2: cold acquisition over FFT size, guard, pilot geometry,
        constellation and ratio, with the share of cases within two frames

@@ -11,7 +11,7 @@ LONG_SMALL      := $(basename $(notdir $(shell grep -l -E '^build:[[:space:]]*sm
 LONG_CASES      := $(BUILD)/cases/long
 
 .PHONY: test-long test-sfn-echo-long test-track-200 test-acq-sweep test-sfn-late-32k \
-        test-profile-axis-32k test-track-edge-32k
+        test-profile-axis-32k test-track-edge-32k test-drift-32k test-loss-draw
 
 # =============================================================================
 # Long cases
@@ -34,6 +34,8 @@ test-track-200: tb-run-track_ramp_8k_200
 test-sfn-late-32k: tb-run-sfn_late_lock_32k
 test-profile-axis-32k: tb-run-weak_echo_axis_32k
 test-track-edge-32k: tb-run-track_window_before_p1_32k
+test-drift-32k: $(addprefix tb-run-,$(filter drift_32k_%,$(LONG_CASE_NAMES)))
+test-loss-draw: $(addprefix tb-run-,$(filter loss_draw_%,$(LONG_CASE_NAMES)))
 test-long: $(addprefix tb-run-,$(LONG_CASE_NAMES))
 
 # =============================================================================
