@@ -915,11 +915,11 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - 1K, guard 1/128, Dx 24, a 0 dB echo 4 samples late in six phases, 34
        dB, +50 ppm and a carrier ramp. No LOSS or LOCK_LOST, CNT_LOSS 0,
        every symbol delivered and MER within 0.5 dB of the float model
-   * - ``loss_draw_1k_gi128_m292_s1``, ``_s2``
+   * - ``loss_draw_1k_gi128_m292_s1``, ``_s2``, ``_s4``
      - Metric
      - The channel of ``loss_echo_1k_gi128_d1`` with the carrier ramping
-       from -0.038 carriers and the echo at -2.92 rad, two noise seeds, with
-       its checks
+       from -0.038 carriers and the echo at -2.92 rad, three noise seeds,
+       with its checks
    * - ``drift_32k_gi32_p50``
      - Metric
      - 32K, guard 1/32, Dx 12, L_data 12, one path at 37 dB, +50 ppm and a
@@ -984,8 +984,8 @@ The long runs below sit outside ``make test`` (``dv/tb/long.mk``).
        checks of ``drift_32k_gi32_p50`` at -50 ppm and at guard 1/128 with
        Dx 24
    * - ``make test-loss-draw``
-     - ``loss_draw_1k_gi128_m292_s3`` to ``_s8`` (six more noise seeds of
-       the echo at -2.92 rad) and ``loss_draw_1k_gi128_p01`` to ``_p12``
+     - ``loss_draw_1k_gi128_m292_s3`` and ``_s5`` to ``_s8`` (five more
+       noise seeds of the echo at -2.92 rad) and ``loss_draw_1k_gi128_p01`` to ``_p12``
        (the echo every 30 degrees from -165 degrees, one seed each), with
        the checks of ``loss_echo_1k_gi128_d1``
    * - ``make test-acq-sweep``
