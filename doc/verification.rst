@@ -925,10 +925,11 @@ directed tests of the bench run on the base case named by ``TB_BASE_CASE``.
      - 32K, guard 1/32, Dx 12, L_data 12, one path at 37 dB, +50 ppm and a
        carrier ramp over four frames. Lock from the first P1 (a data symbol
        of frame 0, STATUS in TRACK and CNT_GUARD_FAIL 0 at frame 1 symbol
-       0), every symbol of frames 1 to 3 delivered, and over frames 2 and 3
-       the ratio within 10 ppm of the offset (``ratio_pull``), every
-       equalized symbol at 27 dB or more (``mer_floor``) and MER and LLR
-       signs against the float model
+       0), every symbol of frames 1 to 3 delivered, and the ratio over
+       frames 2 and 3 within 10 ppm of the offset (``ratio_pull``). The
+       timing loop takes about 30 symbols to settle from 50 ppm, so the
+       cells are checked in frame 3: every equalized symbol at 27 dB or
+       more (``mer_floor``) and MER and LLR signs against the float model
    * - ``window_echo_2k_1_4_d1`` to ``_d4``, ``window_echo_small_2k_1_4_d1``
        to ``_d4``
      - Metric
