@@ -11,7 +11,8 @@ LONG_SMALL      := $(basename $(notdir $(shell grep -l -E '^build:[[:space:]]*sm
 LONG_CASES      := $(BUILD)/cases/long
 
 .PHONY: test-long test-sfn-echo-long test-track-200 test-acq-sweep test-sfn-late-32k \
-        test-profile-axis-32k test-track-edge-32k test-wzone-long
+        test-profile-axis-32k test-track-edge-32k test-wzone-long test-drift-32k \
+        test-loss-draw
 
 # =============================================================================
 # Long cases
@@ -35,6 +36,8 @@ test-sfn-late-32k: tb-run-sfn_late_lock_32k
 test-profile-axis-32k: tb-run-weak_echo_axis_32k
 test-track-edge-32k: tb-run-track_window_before_p1_32k
 test-wzone-long: $(addprefix tb-run-,$(filter wzone_%,$(LONG_CASE_NAMES)))
+test-drift-32k: $(addprefix tb-run-,$(filter drift_32k_%,$(LONG_CASE_NAMES)))
+test-loss-draw: $(addprefix tb-run-,$(filter loss_draw_%,$(LONG_CASE_NAMES)))
 test-long: $(addprefix tb-run-,$(LONG_CASE_NAMES))
 
 # =============================================================================
