@@ -429,7 +429,7 @@ module zb_delay_profile
       end else begin
         twice[k] = clip_pos[k] <<< 1;
       end
-      clip_n_mag[k] = clip_n_q[k][ClipNW-1] ? ClipNW'(-clip_n_q[k]) : ClipNW'(clip_n_q[k]);
+      clip_n_mag[k] = clip_n_q[k][ClipNW-1] ? -clip_n_q[k] : clip_n_q[k];
     end
   end
 
