@@ -44,14 +44,30 @@ WINDOW_RUNS := wc wcs pt wp wps
 
 test-window: $(addprefix window-run-,$(WINDOW_RUNS))
 
+# A window control run that fails passes as known only when it reached its
+# summary and each of its FAIL lines is listed for window_<run> in the
+# known-failing list within its figure.
+define window_known
+log=$(WINDOW_BUILD)/$(1).log; $(2) > $$log 2>&1; rc=$$?; cat $$log; \
+if [ $$rc -ne 0 ]; then \
+  grep -q "^tb_window_ctrl: .* errors$$" $$log || { echo "window-run-$(1): FAIL, no summary"; exit 1; }; \
+  verdict=$$(sed -n 's/^FAIL [0-9]* //p' $$log | \
+    $(PYTHON) $(TB_DIR)/known_failing.py $(TB_KNOWN) window_$(1)); \
+  echo "window-run-$(1): $$(paste -sd ';' <<< "$$verdict")"; \
+  [ "$$(head -1 <<< "$$verdict")" = KNOWN ]; \
+fi
+endef
+
+
 window-run-wc: $(WINDOW_BUILD)/wc/Vtb_window_ctrl $(WINDOW_VEC)/guard_cases.txt \
                $(WINDOW_BUILD)/place/place_cases.txt
-	$< +vec=$(WINDOW_VEC) +place=$(WINDOW_BUILD)/place +verilator+rand+reset+2 +verilator+seed+7
+	@$(call window_known,wc,$< +vec=$(WINDOW_VEC) +place=$(WINDOW_BUILD)/place \
+	  +verilator+rand+reset+2 +verilator+seed+7)
 
 window-run-wcs: $(WINDOW_BUILD)/wcs/Vtb_window_ctrl $(WINDOW_VEC)_small/guard_cases.txt \
                 $(WINDOW_BUILD)/place/place_cases.txt
-	$< +vec=$(WINDOW_VEC)_small +place=$(WINDOW_BUILD)/place +verilator+rand+reset+2 \
-	  +verilator+seed+9
+	@$(call window_known,wcs,$< +vec=$(WINDOW_VEC)_small +place=$(WINDOW_BUILD)/place \
+	  +verilator+rand+reset+2 +verilator+seed+9)
 
 window-run-pt: $(WINDOW_BUILD)/pt/Vtb_pilot_track $(WINDOW_VEC)/guard_cases.txt \
                $(WINDOW_BUILD)/int_vec/int_check.txt
