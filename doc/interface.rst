@@ -767,15 +767,12 @@ measured from the cyclic prefixes of the placement symbols after the guard
 decision, within a quarter of the zone width under one path, a 0 dB echo or
 an echo 10 dB down at carrier offsets up to 0.4 carrier and under one path
 or a 0 dB echo at sampling offsets up to 50 ppm
-(window control datapath section 5.3 gives the limits). The zone is measured
-over window starts from 3G/4 before the slot start to G/4 after the end of
-its guard, so a P1 end up to 3G/16 samples ahead of the earliest path still
-leaves it whole, but a window starts no later than the end of the guard. No
-window is sent before that placement, so the first delivered symbol of an
-acquisition lies K or K + 1 symbols after first_sym, where K is the number
-of placement symbols (2 or 3 symbols where K = 2, and 8 or 9 where K = 8).
-A constant advance only adds a phase slope across the carriers, which the
-channel estimate absorbs. The value is taken when the symbol timer starts. The grid
+(window control datapath section 5.3 gives the limits). No window is sent
+before that placement, so the first delivered symbol of an acquisition lies
+K or K + 1 symbols after first_sym, where K is the number of placement
+symbols (2 or 3 symbols where K = 2, and 8 or 9 where K = 8). A constant
+advance only adds a phase slope across the carriers, which the channel
+estimate absorbs. The value is taken when the symbol timer starts. The grid
 after a timed FEF interval does not use WIN_ADVANCE either, because it keeps
 the window position of the grid before the FEF (section 9.4), unless window
 control has to start it without the placement. The delay profile then moves

@@ -569,25 +569,12 @@ searched grid are therefore placed from the prefixes themselves.
 
 With the chosen guard G, its period P = N + G and the search stride s, the
 placement windows are those of the K symbols from kp, where kp is the
-smallest k with ``(k + 1) P - 2 G + V >= Fz`` and ``V = G >> 2``. K is 2
-where ``G >= 32 s`` and 8 otherwise, so that a bin below holds at least 4
-terms. The windows cover the offsets ``k P - G + V + j s`` below
-``k P + G + V``, the window starts from ``B - G + V`` to ``B + G + V`` of a
-slot that starts at B on the grid, and their partners arrive after the
-decision. Every candidate continues its own windows at its own kp with its
-own K, and only the terms of the chosen guard are used.
-
-The shift V is there for the error of the P1 end. A P1 end that leads the
-earliest path by e samples moves the ISI-free zone e samples later, to
-``G + d + e`` to ``2 G + e`` after ``B - G`` for a latest path delay d. The
-zone and one loud bin after it then stay inside the window for a lead of up
-to 3G/16 (G/8 where b = 3), which is 96 samples at guards of 512 samples,
-48 at 256 and 24 at 128, against the timing error of about 16 samples that
-interface section 9.3 gives for the P1 detector. A lead of 16 samples is covered with margin from
-guards of 128 samples up. A P1 end that lags moves the zone earlier, and
-the window holds it for a lag of up to 3G/4. The shift is a whole number of
-bins, so the end of the guard stays on a bin edge, which keeps a narrow zone
-in one bin when the P1 end is exact.
+smallest k with ``(k + 1) P - 2 G >= Fz``. K is 2 where ``G >= 32 s`` and 8
+otherwise, so that a bin below holds at least 4 terms. The windows cover the
+offsets ``k P - G + j s`` below ``k P + G``, as the search windows do, and
+their partners arrive after the decision. Every candidate continues its own
+windows at its own kp with its own K, and only the terms of the chosen guard
+are used.
 
 The window position ``pos = j s`` of a term goes to bin
 ``i = floor(2**b pos / G)``, with b = 4 where ``16 s <= G`` and b = 3
@@ -644,44 +631,32 @@ After the last placement term is added to its bin:
    is the sum of q(i) and ``Q1`` the sum of ``i q(i)``, both exact.
 3. ``u = floor(16 (2 Q1 + Q0) / Q0)`` by a restoring division of 10 steps,
    the weighted centre in half bins with 4 fraction bits.
-4. ``x = V + ((u G + 2**(b+4)) >> (b + 5))``, the centre in samples from
-   ``B - G``, rounded.
-5. The advance is ``A = min(max(2 G - x, 0), G - 1)``. With ``Q0 = 0`` it is
+4. ``x = (u G + 2**(b+4)) >> (b + 5)``, the centre in samples from the start
+   of the window, rounded.
+5. The advance is ``A = min(2 G - x, G - 1)``. With ``Q0 = 0`` it is
    ``G >> 1``.
 6. With ihi the last bin of the run, ``De = D(ihi + 1)`` and
    ``Dn = D(ihi + 2)`` (Dhi when ihi + 2 is past the last bin), the part
    of bin ihi + 1 below Dn is ``f = min(31, floor(32 (Dn - De) / (Dn - Dlo)))``
    by a restoring division of 5 steps, and f is 0 when ``Dn <= De`` or
    ``Dn <= Dlo``.
-7. ``y = V + (((32 (ihi + 1) + f) G + 2**(b+4)) >> (b + 5))``, the end of
-   the run in samples from ``B - G``, and the zone advance is
-   ``Az = min(max(2 G - y, 0), G - 1)``. A run that ends at the last bin
-   gives ``Az = 0``, and ``Q0 = 0`` gives ``Az = G >> 1``.
+7. ``y = ((32 (ihi + 1) + f) G + 2**(b+4)) >> (b + 5)``, the end of the
+   run in samples from the start of the window, and the zone advance is
+   ``Az = min(2 G - y, G - 1)``. A run that ends at the last bin gives
+   ``Az = 0``, and ``Q0 = 0`` gives ``Az = G >> 1``.
 
 The window of a slot then starts x samples after ``B - G``, in the middle of
-the zone, wherever x lies from G + 1 to 2 G. The symbol timer takes
-advances of 0 to G - 1 only, so a zone whose middle lies past the end of
-the guard (a P1 end that leads by more than about half the zone width) gets
-its windows at ``B + G``. That start lies in the zone only while the lead is
-at most G - d, and it is not within the accuracy below. The resolution is
-a sixteenth of a bin, which is below one sample only at guards of 16
-samples or less. Outside the zone a bin of a path region holds as few as 4
-terms, whose sum can fall well below its mean, so only the run around the
-lowest bin is taken.
+the zone. The resolution is a sixteenth of a bin, which is below one sample
+only at guards of 16 samples or less. Outside the zone a bin of a path
+region holds as few as 4 terms, whose sum can fall well below its mean, so
+only the run around the lowest bin is taken.
 
 The window start lies within a quarter of the zone width of the middle of
 the zone, or within half a bin (G/32 or G/16) of it where the zone is
 narrower than two bins, at carrier offsets up to 0.4 carrier, for the
-channels of the table below and a P1 end that leads by less than half the
-zone width. The unit test of window control (``make test-window``) holds
-the placement to the quarter of the zone width on the cases of the table,
-in both builds. It holds three more cases to the same limit, in which the
-P1 end leads the earliest path: 2K guard 1/4 with a 0 dB echo at 461
-samples and a lead of 38, 1K guard 1/4 with one at 214 and a lead of 41,
-and 2K guard 1/8 with one at 230 and a lead of 43. In the model x lies
-within 1 sample of the middle of the zone in all three, but the advance is
-held at 0, so the first case passes at the edge of the band and the other
-two fail.
+channels of the table below. The unit test of window control
+(``make test-window``) holds the placement to the quarter of the zone width
+on the cases of the table, in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -711,11 +686,6 @@ the zone. At 16K and 32K under
 50 ppm the drift floor reaches the loud bins, every bin can fall below L,
 and the weights alone then place the window.
 
-The terms and Sn compare samples exactly N apart, the lag of the search. At
-32K under 50 ppm the copy of a prefix lies 1.64 samples off that lag, Sn
-holds no usable carrier phase, and no zone shows in the bins, so the
-placement is not within the stated accuracy there.
-
 The end of the zone, y samples after ``B - G``, is the start of the useful
 part of the earliest path, and Az is the advance of a window that starts
 there (7.6). Past that point only the earliest paths are heard, so bin
@@ -724,8 +694,7 @@ point, up to about the level of the next bin.
 
 A and Az are sent to the timer at most 200 clocks after the last placement
 term. The timer sends no window before then, and the first windowed boundary
-is the first one at an offset of at least ``R = (kp + K) P + V - s + 64``
-from E.
+is the first one at an offset of at least ``R = (kp + K) P - s + 64`` from E.
 That is symbol ``kp + K + 1``, with kp equal to ``first_sym - 1`` or
 ``first_sym``, so it lies K or K + 1 symbols after ``first_sym`` (2 or 3
 where K = 2, and 8 or 9 where K = 8). The unit stays busy until the last

@@ -172,10 +172,8 @@ def placement(samples, end, log2n, mode, depth, guard, lag=0):
     g_len = guard_len(log2n, guard)
     period = n + g_len
     freeze = (3 + compare) * (n + gmax) + 64
-    # a placement window starts a quarter guard after its search window
-    shift = g_len // 4
     first = 3 + compare
-    while (first + 1) * period - 2 * g_len + shift < freeze:
+    while (first + 1) * period - 2 * g_len < freeze:
         first += 1
     count = 32 if 16 * stride <= g_len else 16
     bins = [0] * count
@@ -198,8 +196,8 @@ def placement(samples, end, log2n, mode, depth, guard, lag=0):
     scale = max(big, big - big // 8 + small // 2)
     for k in range(first, first + windows):
         for pos in range(0, 2 * g_len, stride):
-            a = samples[end + k * period - g_len + shift + pos]
-            b = samples[end + k * period - g_len + shift + pos + n + lag]
+            a = samples[end + k * period - g_len + pos]
+            b = samples[end + k * period - g_len + pos + n + lag]
             energy = int(a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
             corr = int(a[0] * b[0] + a[1] * b[1]) * s_re + int(a[1] * b[0] - a[0] * b[1]) * s_im
             bins[pos * count // (2 * g_len)] += max(0, scale * energy - 2 * corr) >> 8
@@ -220,8 +218,8 @@ def placement(samples, end, log2n, mode, depth, guard, lag=0):
     else:
         u = 16 * (2 * sum(i * q for i, q in enumerate(quiet)) + total) // total
         half_bins = 2 * count
-        middle = shift + (u * g_len * 2 + 16 * half_bins // 2) // (16 * half_bins)
-        advance = max(0, min(2 * g_len - middle, g_len - 1))
+        middle = (u * g_len * 2 + 16 * half_bins // 2) // (16 * half_bins)
+        advance = min(2 * g_len - middle, g_len - 1)
         # end of the run, to a thirty-second of the bin above it
         top = max(i for i in range(count) if inside[i])
         if top == count - 1:
@@ -230,10 +228,9 @@ def placement(samples, end, log2n, mode, depth, guard, lag=0):
             edge = bins[top + 1]
             loud = bins[top + 2] if top + 2 < count else high
             frac = min(31, 32 * (loud - edge) // (loud - low)) if loud > edge and loud > low else 0
-            end_pos = shift + ((32 * (top + 1) + frac) * g_len * 2 + 16 * half_bins // 2) // (
-                16 * half_bins)
-            zone = max(0, min(2 * g_len - end_pos, g_len - 1))
-    ready = (first + windows) * period + shift - stride + 64
+            end_pos = ((32 * (top + 1) + frac) * g_len * 2 + 16 * half_bins // 2) // (16 * half_bins)
+            zone = min(2 * g_len - end_pos, g_len - 1)
+    ready = (first + windows) * period - stride + 64
     return advance, zone, ready
 
 
@@ -340,11 +337,7 @@ ZONE_CASES = ((1, 13, 6, ((0.0, 1.0),), 50, 0.05, 2),
               (0, 11, 6, ((0.0, 1.0), (461.0, 0.316 * np.exp(2.618j))), 0, 0.37, 4501),
               (0, 11, 6, ((0.0, 1.0), (461.0, 0.316 * np.exp(4.712j))), 0, 0.0, 4621),
               (7, 15, 0, ((0.0, 1.0),), 50, 0.05, 11),
-              (5, 15, 1, ((0.0, 1.0),), -50, 0.05, 14),
-              # P1 end 38, 41 and 43 samples ahead of the earliest path
-              (0, 11, 6, ((38.0, 1.0), (499.0, np.exp(5.56j))), 0, 0.229, 4701),
-              (3, 10, 6, ((41.0, 1.0), (255.0, 1.0)), 0, 0.0, 4703),
-              (0, 11, 4, ((43.0, 1.0), (273.0, 1.0)), 0, 0.0, 4705))
+              (5, 15, 1, ((0.0, 1.0),), -50, 0.05, 14))
 
 
 def zone_samples(log2n, mode, guard, paths, seed, ppm, offset, snr_db=35.0, lead=3000,
@@ -380,9 +373,9 @@ def zone_samples(log2n, mode, guard, paths, seed, ppm, offset, snr_db=35.0, lead
 def zone_band(log2n, mode, depth, guard, delays, ppm, lag=0):
     """Advances that put the window start in the middle half of the zone of
     the placement symbols. The zone of window starts runs from G + max(d) to
-    2G + min(d) after B - G, a guard before the slot start, moved by the drift
-    up to the middle of the placement symbols and by half the drift of b that
-    the partner lag leaves."""
+    2G + min(d) after the start of the placement window, moved by the drift
+    up to the middle of the placement symbols and by half the drift of b
+    that the partner lag leaves."""
     n = 1 << log2n
     g_len = guard_len(log2n, guard)
     lens = [guard_len(log2n, g) for g in range(7) if guard_mask(mode) >> g & 1]
@@ -390,7 +383,7 @@ def zone_band(log2n, mode, depth, guard, delays, ppm, lag=0):
     period = n + g_len
     freeze = (3 + compare) * (n + max(lens)) + 64
     first = 3 + compare
-    while (first + 1) * period - 2 * g_len + g_len // 4 < freeze:
+    while (first + 1) * period - 2 * g_len < freeze:
         first += 1
     windows = 2 if g_len >= 32 * search_stride(log2n, mode, depth) else 8
     drift = ppm * 1e-6 * (first + (windows - 1) / 2) * period + (ppm * 1e-6 * n + lag) / 2

@@ -65,11 +65,9 @@ module zb_guard_cand
   // Candidate g has one window per symbol k = 2 .. 2 + C, from k (N + G) - G
   // to k (N + G) + G, and two or eight placement windows from the first
   // symbol whose partners arrive after the freeze, when the decision is
-  // known. A placement window starts a quarter guard later than a search
-  // window, so a P1 end that leads the earliest path still leaves the zone
-  // and the loud bins after it inside. The write trackers follow the sample
-  // offset and the read trackers the partner offset, so every window sample
-  // passes through the buffer as one FIFO.
+  // known. The write
+  // trackers follow the sample offset and the read trackers the partner
+  // offset, so every window sample passes through the buffer as one FIFO.
   logic                 aligned_wr;
   logic                 aligned_rd;
   logic [          3:0] stride_mask;
@@ -92,42 +90,24 @@ module zb_guard_cand
   logic [NumGuards-1:0] rd_in;
   logic [NumGuards-1:0] rd_end;
   logic [    ProfW-1:0] wins        [NumGuards];
-  logic [    SlotW-1:0] shift       [NumGuards];
-  logic [NumGuards-1:0] wr_shifted_q;
-  logic [NumGuards-1:0] rd_shifted_q;
-  logic [NumGuards-1:0] wr_shift_due;
-  logic [NumGuards-1:0] rd_shift_due;
-  logic [    SidxW-1:0] wr_next     [NumGuards];
-  logic [    SidxW-1:0] rd_next     [NumGuards];
-  logic [    SidxW-1:0] place_from;
 
   assign stride_mask = 4'(stride_i - 1'b1);
   assign aligned_wr  = (offset_i[3:0] & stride_mask) == 4'b0000;
   assign aligned_rd  = (partner_i[3:0] & stride_mask) == 4'b0000;
-  // window start of the first partner after the freeze
-  assign place_from  = freeze_i - fft_len_i;
 
   for (genvar g = 0; g < NumGuards; g++) begin : g_win
     assign wins[g] = (glen_i[g] >= (stride_i << 5)) ? ProfW'(PlaceWinsMany) : ProfW'(PlaceWinsFew);
     assign wr_pos[g] = offset_i - wr_start_q[g];
     assign rd_pos[g] = partner_i - rd_start_q[g];
+    // a placement window starts where its partners follow the freeze
     assign wr_search[g] = wr_sym_q[g] <= CountW'(last_sym_i);
     assign rd_search[g] = rd_sym_q[g] <= CountW'(last_sym_i);
-    // the trackers step once by the shift after the last search window
-    assign shift[g] = SlotW'(glen_i[g] >> 2);
-    assign wr_shift_due[g] = !wr_search[g] && !wr_shifted_q[g];
-    assign rd_shift_due[g] = !rd_search[g] && !rd_shifted_q[g];
-    assign wr_next[g] = wr_start_q[g] + SidxW'(wr_shift_due[g] ? shift[g] : sym_len_i[g]);
-    assign rd_next[g] = rd_start_q[g] + SidxW'(rd_shift_due[g] ? shift[g] : sym_len_i[g]);
-    // a placement window starts where its partners follow the freeze
-    assign wr_place[g] = !wr_search[g] && wr_shifted_q[g] && (wr_prof_q[g] < wins[g])
-        && (wr_start_q[g] >= place_from);
-    assign rd_place[g] = !rd_search[g] && rd_shifted_q[g] && (rd_prof_q[g] < wins[g])
-        && (rd_start_q[g] >= place_from);
-    assign wr_skip[g] = !wr_search[g] && wr_shifted_q[g] && (wr_prof_q[g] < wins[g])
-        && !wr_place[g];
-    assign rd_skip[g] = !rd_search[g] && rd_shifted_q[g] && (rd_prof_q[g] < wins[g])
-        && !rd_place[g];
+    assign wr_place[g] = !wr_search[g] && (wr_prof_q[g] < wins[g])
+        && (wr_start_q[g] + fft_len_i >= freeze_i);
+    assign rd_place[g] = !rd_search[g] && (rd_prof_q[g] < wins[g])
+        && (rd_start_q[g] + fft_len_i >= freeze_i);
+    assign wr_skip[g] = !wr_search[g] && (wr_prof_q[g] < wins[g]) && !wr_place[g];
+    assign rd_skip[g] = !rd_search[g] && (rd_prof_q[g] < wins[g]) && !rd_place[g];
     assign wr_in[g] = mask_i[g] && aligned_wr && (wr_search[g] || wr_place[g])
         && (wr_pos[g] < (SidxW'(glen_i[g]) << 1));
     assign wr_end[g] = wr_in[g] && (wr_pos[g] == (SidxW'(glen_i[g]) << 1) - SidxW'(stride_i));
@@ -145,8 +125,6 @@ module zb_guard_cand
         rd_sym_q[g]   <= '0;
         wr_prof_q[g]  <= '0;
         rd_prof_q[g]  <= '0;
-        wr_shifted_q[g] <= 1'b0;
-        rd_shifted_q[g] <= 1'b0;
       end else if (start_i) begin
         wr_start_q[g] <= start_base_i[g];
         rd_start_q[g] <= start_base_i[g];
@@ -154,32 +132,24 @@ module zb_guard_cand
         rd_sym_q[g]   <= CountW'(FirstSym);
         wr_prof_q[g]  <= '0;
         rd_prof_q[g]  <= '0;
-        wr_shifted_q[g] <= 1'b0;
-        rd_shifted_q[g] <= 1'b0;
       end else begin
-        // the shift and the symbols between the search and the placement
-        // windows pass one a clock, long before their samples arrive
-        if (busy_i && mask_i[g] && wr_shift_due[g]) begin
-          wr_start_q[g]   <= wr_next[g];
-          wr_shifted_q[g] <= 1'b1;
-        end else if (busy_i && mask_i[g] && wr_skip[g]) begin
-          wr_start_q[g] <= wr_next[g];
+        // the symbols between the search and the placement windows pass one a
+        // clock, long before their samples arrive
+        if (busy_i && mask_i[g] && wr_skip[g]) begin
+          wr_start_q[g] <= wr_start_q[g] + SidxW'(sym_len_i[g]);
           wr_sym_q[g]   <= wr_sym_q[g] + 1'b1;
         end else if (active_i && wr_end[g]) begin
-          wr_start_q[g] <= wr_next[g];
+          wr_start_q[g] <= wr_start_q[g] + SidxW'(sym_len_i[g]);
           wr_sym_q[g]   <= wr_sym_q[g] + 1'b1;
           if (wr_place[g]) begin
             wr_prof_q[g] <= wr_prof_q[g] + 1'b1;
           end
         end
-        if (busy_i && mask_i[g] && rd_shift_due[g]) begin
-          rd_start_q[g]   <= rd_next[g];
-          rd_shifted_q[g] <= 1'b1;
-        end else if (busy_i && mask_i[g] && rd_skip[g]) begin
-          rd_start_q[g] <= rd_next[g];
+        if (busy_i && mask_i[g] && rd_skip[g]) begin
+          rd_start_q[g] <= rd_start_q[g] + SidxW'(sym_len_i[g]);
           rd_sym_q[g]   <= rd_sym_q[g] + 1'b1;
         end else if (active_i && rd_end[g]) begin
-          rd_start_q[g] <= rd_next[g];
+          rd_start_q[g] <= rd_start_q[g] + SidxW'(sym_len_i[g]);
           rd_sym_q[g]   <= rd_sym_q[g] + 1'b1;
           if (rd_place[g]) begin
             rd_prof_q[g] <= rd_prof_q[g] + 1'b1;

@@ -67,8 +67,6 @@ module zb_guard_place
   // tail sums. The end of the span is where the earliest path begins its
   // useful part. The bin above the run holds it, and the part of that bin
   // below the level of the next bin up places it to a thirty-second of a bin.
-  // The placement windows start a quarter guard after B - G, so both
-  // positions add that shift.
   place_state_e                 state_q;
   logic         [PlaceBinW-1:0] index_q;
   logic         [PlaceBinW-1:0] last_bin;
@@ -109,15 +107,12 @@ module zb_guard_place
   assign quiet = (in_span && weight_level_q > read_value_i) ? weight_level_q - read_value_i : '0;
   assign tail_next = tail_q + AccW'(quiet);
 
-  // samples from B - G to the middle, rounded
+  // samples from the window start to the middle, rounded
   assign centre = (GuardLenW + 1)'((ProdW'(pos_q) * ProdW'(glen_i) + (ProdW'(1) << (fine_i ? 8 : 7)))
-      >> (fine_i ? 9 : 8)) + (GuardLenW + 1)'(glen_i >> 2);
+      >> (fine_i ? 9 : 8));
   assign span_end = (GuardLenW + 1)'(glen_i) << 1;
-
-  // The timer takes advances of 0 to G - 1 only, so a middle past the end of
-  // the guard gives 0.
   always_comb begin
-    advance = (centre < span_end) ? span_end - centre : '0;
+    advance = span_end - centre;
     if (advance > (GuardLenW + 1)'(glen_i - 1'b1)) begin
       advance = (GuardLenW + 1)'(glen_i - 1'b1);
     end
@@ -126,7 +121,7 @@ module zb_guard_place
   // the end of the span comes through the centre product in the last state
   assign edge_bin = (PlaceBinW + 1)'(run_hi_q) + 1'b1;
   always_comb begin
-    zone_advance = (run_hi_q == last_bin || centre >= span_end) ? '0 : span_end - centre;
+    zone_advance = (run_hi_q == last_bin) ? '0 : span_end - centre;
     if (zone_advance > (GuardLenW + 1)'(glen_i - 1'b1)) begin
       zone_advance = (GuardLenW + 1)'(glen_i - 1'b1);
     end

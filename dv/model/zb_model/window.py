@@ -201,16 +201,10 @@ def placement_windows(length, stride):
     return 2 if length >= 32 * stride else 8
 
 
-def placement_shift(length):
-    """Samples by which a placement window starts after its search window."""
-    return length >> 2
-
-
 def placement_symbol(n, length, freeze):
-    """Smallest k whose window partners, from (k + 1)(N + G) - 2G + G/4,
-    follow the freeze."""
+    """Smallest k whose window partners, from (k + 1)(N + G) - 2G, follow the freeze."""
     period = n + length
-    return -(-(freeze + 2 * length - placement_shift(length)) // period) - 1
+    return -(-(freeze + 2 * length) // period) - 1
 
 
 PHASE_BITS = 8
@@ -224,10 +218,10 @@ def corr_magnitude(re, im):
 
 
 def zone_end(bins, top, low, high, length, log_bins):
-    """End of the quiet span in samples from the placement window start: the
-    start of the useful part of the earliest path. The part of the bin above
-    the run that lies below the level of the next bin up gives the
-    thirty-second of a bin."""
+    """End of the quiet span in samples from the window start: the start of
+    the useful part of the earliest path. The part of the bin above the run
+    that lies below the level of the next bin up gives the thirty-second of
+    a bin."""
     count = len(bins)
     if top == count - 1:
         return 2 * length
@@ -240,27 +234,23 @@ def zone_end(bins, top, low, high, length, log_bins):
     return (pos * length + (1 << (log_bins + 4))) >> (log_bins + 5)
 
 
-def placement(td_re, td_im, end, s2, guard_code, depth=4096, lag=None):
+def placement(td_re, td_im, end, s2, guard_code, depth=4096):
     """Advance of the first windows from the prefix difference of the symbols
     after the search.
 
-    lag is the distance of the partner sample, N unless given. Returns the
-    advance A (samples before the end of the guard), the advance Az of the
-    end of the quiet span, both held to 0 .. G - 1, the window start x and
-    zone end y in samples from B - G before that limit, the offset from end
-    of the first boundary that may carry a window, the bins and the
-    quiet-span position u (half bins, 4 fraction bits).
+    Returns the advance A (samples before the end of the guard), the advance
+    Az of the end of the quiet span, the offset from end of the first
+    boundary that may carry a window, the bins and the quiet-span position u
+    (half bins, 4 fraction bits).
     """
     mode = search_mode(s2, depth)
     n = mode["n"]
-    lag = n if lag is None else lag
     stride = mode["stride"]
     compared = mode["compared"]
     length = mode["lengths"][guard_code]
     longest = max(mode["lengths"].values())
     freeze = (3 + compared) * (n + longest) + FIRST_SLOT_MARGIN
     period = n + length
-    shift = placement_shift(length)
     first = max(3 + compared, placement_symbol(n, length, freeze))
     log_bins = 4 if 16 * stride <= length else 3
     count = 2 << log_bins
@@ -269,7 +259,7 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096, lag=None):
     # compared main sum of the chosen guard, halved to 8 bits, and its magnitude
     phase = 0j
     for k in range(3, 3 + compared):
-        phase += window_sums(td_re, td_im, end, lag, period, length, stride, k)[1]
+        phase += window_sums(td_re, td_im, end, n, period, length, stride, k)[1]
     phase_re, phase_im = int(phase.real), int(phase.imag)
     limit = 1 << (PHASE_BITS - 1)
     while not (-limit <= phase_re < limit and -limit <= phase_im < limit):
@@ -277,15 +267,15 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096, lag=None):
         phase_im >>= 1
     scale = int(corr_magnitude(np.int64(phase_re), np.int64(phase_im)))
     for k in range(first, first + windows):
-        offsets = np.arange(k * period - length + shift, k * period + length + shift, stride)
+        offsets = np.arange(k * period - length, k * period + length, stride)
         a_re = np.asarray(td_re[end + offsets], np.int64)
         a_im = np.asarray(td_im[end + offsets], np.int64)
-        b_re = np.asarray(td_re[end + offsets + lag], np.int64)
-        b_im = np.asarray(td_im[end + offsets + lag], np.int64)
+        b_re = np.asarray(td_re[end + offsets + n], np.int64)
+        b_im = np.asarray(td_im[end + offsets + n], np.int64)
         energy = a_re ** 2 + a_im ** 2 + b_re ** 2 + b_im ** 2
         corr = (a_re * b_re + a_im * b_im) * phase_re + (a_im * b_re - a_re * b_im) * phase_im
         weigh = energy * scale - 2 * corr
-        pos = offsets - (k * period - length + shift)
+        pos = offsets - (k * period - length)
         np.add.at(bins, (pos << log_bins) // length, np.where(weigh < 0, 0, weigh >> PHASE_BITS))
     low = int(bins.min())
     high = int(bins.max())
@@ -302,17 +292,16 @@ def placement(td_re, td_im, end, s2, guard_code, depth=4096, lag=None):
     q0 = sum(quiet)
     q1 = sum(i * v for i, v in enumerate(quiet))
     if q0 == 0:
-        u = start = stop = None
+        u = None
         advance = zone_advance = length >> 1
     else:
         u = (16 * (2 * q1 + q0)) // q0
-        start = shift + ((u * length + (1 << (log_bins + 4))) >> (log_bins + 5))
-        stop = shift + zone_end(bins, top, low, high, length, log_bins)
-        advance = min(max(2 * length - start, 0), length - 1)
-        zone_advance = 0 if top == count - 1 else min(max(2 * length - stop, 0), length - 1)
-    ready = (first + windows) * period + shift - stride + PLACE_MARGIN
-    return dict(advance=advance, zone_advance=zone_advance, start=start, stop=stop, ready=ready,
-                first=first, bins=bins, u=u, log_bins=log_bins)
+        x = (u * length + (1 << (log_bins + 4))) >> (log_bins + 5)
+        advance = min(max(2 * length - x, 0), length - 1)
+        zone_advance = min(2 * length - zone_end(bins, top, low, high, length, log_bins), length - 1)
+    ready = (first + windows) * period - stride + PLACE_MARGIN
+    return dict(advance=advance, zone_advance=zone_advance, ready=ready, first=first, bins=bins,
+                u=u, log_bins=log_bins)
 
 
 # =============================================================================
