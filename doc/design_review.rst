@@ -1472,9 +1472,9 @@ The loop gate, the integer carrier check, the first-window placement, the
 reading of a short delay profile, the loss test and the P1 part A alignment
 were changed, and the changed sections were given to a reviewer who had no
 part in them, with the requirements and the architecture. The reviewer
-worked the cases by hand and did not run the models. R7-2 and R7-5 are
-mended and R7-3 and R7-4 in part, and what is left of each stands in the
-known-issues list of the README.
+worked the cases by hand and did not run the models. R7-1, R7-2 and R7-5
+are mended and R7-3 and R7-4 in part, and what is left of each stands in
+the known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
@@ -1492,10 +1492,12 @@ known-issues list of the README.
        the level of Pilot Tracking 7.3 and the offset is never declared.
        The CP sums then compare data cells and every loop update is gated.
      - High
-     - Proposed: form the shift sums per band of 512 carriers and compare
-       the sum of their magnitudes with the level, as the gate does.
-     - No case. 16K and 32K at 50 ppm with the loops released and a +1
-       offset from the first symbol would show it.
+     - The CP sum and the shift sums are formed per band of 512 carriers,
+       and each is judged by the sum of its band magnitudes (Pilot
+       Tracking, section 7.2).
+     - ``tb_pilot_track`` runs at 32K guard 1/4 with +50 ppm and a +1 slip
+       and with -50 ppm under a 0 dB echo and a -1 slip, both declared.
+       Mended.
    * - R7-2
      - 32K guard 1/4 at 40 ppm (1.6 samples per symbol), loops released.
        The gate now passes the symbols, but the slope of the halves wraps
@@ -1519,10 +1521,12 @@ known-issues list of the README.
      - Medium
      - The run level is now twice the floor plus 1/64 of the range (Window
        Control, section 5.3), which brings the 7 dB echo at 10 dB SNR to 4.5
-       to 20.5 samples from the middle. The 32K case at 50 ppm is not
-       mended (refusing the placement there and waiting for a profile is
-       the proposal).
-     - Window bench zone cases 07 and 08 (10 dB echo). No 32K case.
+       to 20.5 samples from the middle. At 32K the placement now pairs the
+       samples at the partner lag of the lag trial (Window Control, section
+       4.7), which leaves up to half a sample of slip.
+     - Window bench zone cases 07 and 08 (10 dB echo), and 09 and 10 (32K
+       at +50 and -50 ppm), of which 09 still places 15 samples past the
+       middle half of the zone (known issue).
    * - R7-4
      - Part A alignment of P1 Detector 4.3. On a clean single path the
        early metric crosses its level at 0.40 to 0.50 of its peak, so part

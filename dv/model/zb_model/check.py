@@ -788,7 +788,10 @@ def main(argv):
         try:
             if not check_flow.run(checker, cfg, Miss):
                 checker.run()
-            from . import check_seq
+        except Miss as miss:
+            problems.append(str(miss))
+        from . import check_seq
+        try:
             check_seq.run(checker, outdir, Miss)
         except Miss as miss:
             problems.append(str(miss))

@@ -50,7 +50,10 @@ What the block does today, each item exercised by the tests named below:
   that result. The P1 tables sit in a RAM.
 - Guard detection by symbol period over the guards allowed by S2, which
   holds under a 0 dB echo anywhere inside the guard and passes only
-  candidates whose share of the compared prefix energy is near the best, symbol timer carried
+  candidates whose share of the compared prefix energy is near the best.
+  At 16K and 32K a lag trial on the symbol before the search first picks
+  the partner lag of the prefix copy within N/16384 samples of N, so a
+  sampling offset of 50 ppm leaves the correlation above the gate. Symbol timer carried
   across P1, FFT window commands. The first windows of a searched grid are
   placed from a prefix mismatch after the guard decision that the carrier
   phase of the search turns back, so a carrier offset and a sampling drift
@@ -62,7 +65,11 @@ What the block does today, each item exercised by the tests named below:
   when the paths come near its edges. A P1 takes the transform back. Where
   the profile's delay axis is too short to tell a channel from its alias,
   the reading whose paths give the mean delay nearest the one that the
-  cyclic-prefix correlation of the tracking windows measures is taken.
+  cyclic-prefix correlation of the tracking windows measures is taken, and
+  where the axis holds 512 bins or more the best two readings are weighed
+  again by the mean that the tracking windows would give with their paths
+  clipped. A job can move the window up to half a guard plus the advance
+  before the grid boundary.
   Where the axis leaves room for one reading only, the slot boundary stands
   in for that mean, so the first reading waits for no tracking window, and
   a profile whose strongest path does not stand above the bin floor, or
@@ -76,8 +83,8 @@ What the block does today, each item exercised by the tests named below:
   phase reference again. Every other new grid starts without a placement.
 - Guard tracking of every symbol (fine timing, cyclic-prefix phase, guard
   metric) with loss of signal from a coherent sum of eight tracking windows,
-  each adding its largest moving sum among the positions that hold the
-  prefix on average, normalised so that the reset threshold serves every
+  each adding its largest moving sum among the positions whose coherent
+  running average of moving sums reaches 3/4 of the largest, normalised so that the reset threshold serves every
   guard.
 - Memory-based FFT from 1K to 32K: two sets of four single-port banks used
   ping-pong, one radix-4 butterfly per clock, block floating point, unload in
@@ -96,8 +103,9 @@ What the block does today, each item exercised by the tests named below:
   CTRL.HOLD_LOOPS. The first slipped symbol comes after the error of a
   part-slipped one, so it also removes that update. A residual integer
   carrier offset is found from coherent shift sums of the continual pilots
-  against the previous symbol, which the nulls of an echo inside the guard
-  do not move, and corrected at a symbol boundary.
+  against the previous symbol, formed per band of 512 carriers so that a
+  sampling drift does not spread them, which the nulls of an echo inside
+  the guard do not move, and corrected at a symbol boundary.
 - Channel estimation at every size and pilot geometry (Dx 3 to 24, Dy 2, 4
   and 16): one carrier classifier whose tag also serves pilot tracking,
   four-slot cell store, reader-side time interpolation with a pilot store,
