@@ -1603,3 +1603,80 @@ stands in the known-issues list of the README.
      - Proposed: state the pull-in limit, or judge groups of 256
        carriers.
      - No case. A released-loop bench run at +470 ppm would show it.
+
+10 Ninth Review Findings
+========================
+
+The partner lag of the guard search, the weighing of two readings of a short
+delay profile, the lower limit of a job move, the FI_TAPS band, the loss
+floor from coherent averages and the banded integer check were changed, and
+the changed sections were given to a reviewer who had no part in them, with
+the requirements and the architecture. The reviewer worked the cases by
+hand and ran one floating-point sketch of the lag trial outside the project.
+R9-2 is mended in the documents, and the others stand in the known-issues
+list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - R9-1
+     - 16K Small build (stride 16, all seven candidates), guard 1/128,
+       +50 ppm, one path, 35 dB. The trial window of the transmitted guard
+       holds only G/s = 8 terms, and the data windows and the terms at the
+       wrong lags add noise of about a third of the true sum. In 200
+       searches of the sketch the lag was wrong in 13.5 percent, and a lag
+       of +1 leaves 1.8 samples of slip, below the gate of section 4.4, so
+       about 7 percent of the searches find no guard on a clean channel.
+     - High
+     - Proposed: take the trial at its own stride ``min(s, G(g)/64)`` so
+       that every trial window holds at least 64 terms, and state the
+       trial statistics over at least 500 seeds at 16K and 32K guard
+       1/128 in section 4.6.
+     - No case. A Small 16K guard 1/128 case at +50 ppm over several seeds
+       would show it.
+   * - R9-2
+     - Sections 4.1 and 5.3 disagreed on the lag of the placement terms
+       (the trial lag, or exactly N), so a model written from the
+       specification could not tell whether a zone shows at 32K under
+       50 ppm.
+     - Medium
+     - The placement terms take the trial lag, as in the design, and
+       section 5.3 now states the drift floor for the slip that the lag
+       leaves.
+     - Window bench zone cases 09 and 10 (32K at +50 and -50 ppm), of
+       which 09 still places 15 samples past the middle half of the zone.
+   * - R9-3
+     - 1K, where the drift across the band is only 0.053 turn at 50 ppm,
+       the 853 carriers are cut into two bands of about seven CPs, and a
+       data sum then reads about 0.45 of its level instead of 0.32. The
+       right shift is found for 14,303 of 15,000 moved symbols against
+       14,785 with whole-band sums, and 4,358 of 5,000 with 8 CPs against
+       4,791.
+     - Medium
+     - Proposed: bands of 2,048 carriers, one at 1K and 2K and 14 at 32K,
+       with the partial last band merged into the one below.
+     - Pilot Tracking section 7.3 model runs.
+   * - R9-4
+     - The trial samples are defined twice: section 3.3 writes every
+       sample from N + Gmin to N + 2 Gmax, while the trial windows of
+       section 4.7 leave gaps (N + 512 to N + 2,432 at 32K S2 code 7), in
+       which the weight of a sample is undefined.
+     - Low
+     - Proposed: state that only offsets inside a trial window are written
+       and summed.
+     - Documents only, not mended.
+   * - R9-5
+     - 32K guard 1/128 at +50 ppm with a search whose first sample lies
+       between N and N + Gmin after a stall of the frame controller. The
+       search makes no trial, keeps lag 0 and fails the gate, and the late
+       search rule of section 3.3 does not say so.
+     - Low
+     - Proposed: compare the first offset with N + Gmin, and state that the
+       next P1 retries such a search.
+     - No case.

@@ -609,11 +609,12 @@ b differ by noise alone, and elsewhere m holds the power of at least one
 path. The quiet span of low bins is therefore the ISI-free zone of window
 starts, measured on the grid, whatever the P1 end and the path powers.
 
-A sampling offset of r moves b by N r samples against a, so the zone bins
-rise to a share of the loud bins that grows with N. Under 50 ppm it is
-a few percent at 4K, a fifth at 8K, 0.6 at 16K and close to 1 at 32K. Each bin
-sums few terms, so the zone bins then scatter about that floor by up to
-half of it. The run level L below therefore holds twice the lowest bin.
+A sampling offset of r moves b by N r samples against a, less the partner
+lag of the lag trial at 16K and 32K (section 4.1), so the zone bins rise to
+a share of the loud bins that grows with that slip. Under 50 ppm the slip is
+at most about 0.4 samples at every size, and the share is a few percent at
+4K and 16K and about a fifth at 8K and 32K. Each bin sums few terms, so the
+zone bins then scatter about that floor by up to half of it. The run level L below therefore holds twice the lowest bin.
 Its share of the range is kept small, a sixty-fourth, because a bin where
 only a weak echo fails to repeat its prefix lies a little above the zone. An
 echo 10 dB down raises such a bin to about a twentieth of the loud bins, and
@@ -666,7 +667,7 @@ on the cases of the table, in both builds.
      - Cases
    * - One path, every FFT size, sampling offsets up to 50 ppm
      - 8K guard 1/4 at +50 and -50 ppm, 16K guard 1/4 and 4K guard 1/32 at
-       +50 ppm
+       +50 ppm, 32K guard 1/32 at -50 ppm
    * - 0 dB echo anywhere inside the guard, with or without a sampling
        offset of 50 ppm
      - 2K guard 1/4 with the echo at 461 samples and carrier offsets of
@@ -682,9 +683,7 @@ still leaves bins beside the zone below L, and moves the centre towards
 them. A 10 dB echo at 461 samples at 2K guard 1/4 puts the window start
 about 7 samples from the middle of the 51-sample zone, and an echo 7 dB
 down at the same delay at 10 dB SNR about 20 samples from it, still inside
-the zone. At 16K and 32K under
-50 ppm the drift floor reaches the loud bins, every bin can fall below L,
-and the weights alone then place the window.
+the zone.
 
 The end of the zone, y samples after ``B - G``, is the start of the useful
 part of the earliest path, and Az is the advance of a window that starts
