@@ -292,18 +292,19 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
 - `sfn_late_lock_32k` (`make test-sfn-late-32k`) was not run again since the
   delay profile is read through the prefix mean; `sfn_late_lock_dx12`, which
   failed on the same aliased reading, now passes.
-- The reading of a short delay profile compares the mean path delay of
-  each reading with the prefix mean of the tracking windows (Window Control,
-  sections 7.5 and 7.9). The tracking window clips a path more than half a
-  guard from the slot boundary, which pulls that mean towards the boundary.
-  With the P1 end about 100 samples or more before the first path, as the
-  P1 detector gives under some 0 dB echoes of 390 to 470 samples, the clipped
-  mean of a 0 dB echo at 461 samples at 2K guard 1/4 lies near the midpoint
-  of the two readings, and a path 10 dB down at 461 samples with the P1 end
-  on the main path leaves a margin of about 7 samples. Comparing the prefix
-  mean with the clipped mean that each reading would give is the mend, not
-  built. Spans of 1.12 guards and below the guard (Window Control, section
-  7.4) cannot hold every spread that fits the guard.
+- Where more than two readings fit a short delay axis, only the two whose
+  unclipped mean delays lie nearest the prefix mean of the tracking windows
+  are weighed by their clipped means (Window Control, section 7.5). Spans
+  of 1.12 guards and below the guard (section 7.4) cannot hold every
+  spread that fits the guard.
+- A job reaches the middle of the zone only while the grid boundary lies
+  within half a guard of the guard start of the earliest path (Window
+  Control, section 7.6). The P1 end leads of 19 to 43 samples seen under a
+  0 dB echo exceed that at guards of 64 samples or less. The keep rule of
+  section 7.6 does not know the bank's Dx, so at guard 19/128 with Dx 6 and
+  19/256 with Dx 12 a kept path can lie slightly outside the FI_TAPS band
+  of interface section 7. At 1K guard 1/32 with Dx 24 a MISO job with a
+  weighing pass takes about 2,100 of the 2,112 samples of two symbols.
 - Where two readings can fit the delay axis, a timer run still waits for
   sixteen tracking windows before its first reading, so at 16K the first
   placement of `profile_alias_16k_1_4_pre` falls in frame 3.
@@ -360,13 +361,17 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
 - The loop gate judges a symbol by the coherence of its own pilot sum. On
   noise alone a 1K symbol passes in about 0.011 percent of symbols (Pilot
   Tracking, section 6.5), so a fade lets an update through now and then.
-- Window control maps to 93,652 cells against the target of 80,000, from
-  the `make synth` unit target.
-- `track_gate_32k_p50` and `track_gate_32k_gi128_p50` (long): no symbol
-  is delivered at 32K under +50 ppm, while the same input at 0 ppm
-  delivers. The pilot tracking bench pulls 50 ppm in at 32K at both
-  guards, so the cause lies before the loops and is not found.
-  `track_gate_32k_m50` and `track_gate_32k_gi128_m50` were not run.
+- Window control maps to 108,940 cells against the target of 80,000, from
+  the `make synth` unit target. The weighing of two readings adds about
+  10,300 cells, the lag trial about 3,100 and the coherent loss averages
+  about 1,600.
+- `track_gate_32k_p50` (long) transmits guard 1/4, which no 32K S2 group
+  holds, so its guard can never be found; the case, not the design, is
+  wrong and was left as it is. `track_gate_32k_gi128_p50` (long) was run
+  only on the lag-trial branch before the banded integer check joined it:
+  acquired at the first P1 with the ratio within 10 ppm, but LLR signs
+  0.445 and the MER floor missed. The `drift_32k_*` cases cover the same
+  channels.
 - The float receiver still takes its timing slope from the halves of the
   continual pilot sum, while Pilot Tracking section 6.3 now takes it from
   the steps between adjacent band sums, so float comparisons under a
@@ -428,7 +433,8 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   not run.
 - The equalizer maps to 151,290 cells against its budget of 60,000 and the
   P1 detector to 121,698 against 80,000, after two attempts each. Pilot
-  tracking grew from 38,509 to 41,977 cells with the band-step slope.
+  tracking grew from 38,509 to 47,725 cells with the band-step slope and
+  the banded integer check.
 - P1 under a 0 dB echo inside the guard: in the `echo_decode` sweep of
   `make test-p1` (1,326 P1s) every P1 gives a result, but 16 results fail
   their decode threshold: 6 between 414 and 528 samples, where the peak
@@ -441,7 +447,15 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   edge comes up to 90 samples late, so in about a third of the sweep's P1s
   with echoes of 380 to 1,023 samples the end is not on the earliest path.
   The top-level `p1_decode_*` cases pass, and P1_LAST2 still moves by about
-  the echo delay from frame to frame within G + 32.
+  the echo delay from frame to frame within G + 32. The sweep also checks
+  that each P1 gives one result and that its end lies within 16 samples of
+  the earliest path's P1 end (interface section 9.3): 349 results repeat a
+  P1 (the later path's own P1, from 704 samples on), and 917 of 1,675 ends
+  lie further off, from 276 samples early to 832 late. The half-level
+  crossing of the early metric moves with the first path's share of power,
+  so no fixed level on its 128 samples meets 16 samples both on a clean
+  path and under a 0 dB echo. The top-level `p1_echo_top_*` cases and the
+  first placements of the `wzone_*` cases fail from the same P1 ends.
 - `p1_frac_echo_2k_gi4_461`: P2 symbol 0 of the first frame after
   acquisition reads 6.44 dB against 15.78 dB, because it is equalized with
   the reset NOISE_VAR. The delivered symbols of the acquisition frame have
@@ -457,13 +471,20 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
 - `window_ppm_8k_1_4_*` (long): with the windows in the middle of the zone
   a window a few hundred samples from the float model's costs about 0.13
   percent of the LLR signs against it.
-- Findings of the seventh review, not or only in part mended (design
-  review, section 8): the shift sums of the integer check run over the
-  whole band, so at 32K under 50 ppm no slip can be declared (R7-1); the
-  run level of the first-window placement still covers every bin at 32K
-  under 50 ppm, and a 7 dB echo at 10 dB SNR still moves the first window
-  up to 20.5 samples from the middle, inside the zone (R7-3); part A is
-  still read between the paths under a 0 dB echo near 470 samples (R7-4).
+- Findings of the seventh review, only in part mended (design review,
+  section 8): a 7 dB echo at 10 dB SNR still moves the first window up to
+  20.5 samples from the middle, inside the zone, and at 32K guard 1/128
+  under +50 ppm the first advance lies 15 samples past the middle half of
+  the zone (window bench zone case 09, listed in `dv/tb/known_failing.txt`)
+  (R7-3); part A is still read between the paths under a 0 dB echo near
+  470 samples (R7-4).
+- Findings of the ninth review, not mended (design review, section 10):
+  the lag trial of a 16K Small search at guard 1/128 sums only 8 terms of
+  the transmitted guard and picks a wrong lag in about 13 percent of
+  searches, so about 7 percent find no guard at 50 ppm (R9-1); the
+  integer check bands also split 1K and 2K, where the drift does not need
+  them (R9-3); the trial samples between trial windows are not defined
+  (R9-4); a late 32K search makes no trial and fails at 50 ppm (R9-5).
 - Findings of the eighth review, not mended (design review, section 9):
   a trial grid snapped under a 0 dB echo of about 250 samples at 2K guard
   1/8 can anchor after the window of P2 symbol 0 has reached the FFT,
@@ -473,15 +494,13 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   an echo (R8-2); the gate closes every band sum beyond about 437 ppm at
   guard 1/4, short of the 490 ppm clamp (R8-3).
 - The integer carrier check declares about 3 percent of true slips a
-  symbol or more late, and under a sampling drift that the timing loop has
-  not yet removed its sums are incoherent, so a slip is then missed (none
-  is falsely declared). A continual pilot list needs at least three
-  entries.
+  symbol or more late. With its sums per band of 512 carriers it finds the
+  right shift at 1K with 8 continual pilots (about four a band) for 4,358
+  of 5,000 moved symbols, against 4,791 with sums over the whole band. A
+  continual pilot list needs at least three entries.
 - The loss test's running averages are left part-updated when a window's
   evaluation is aborted (Window Control, section 10.4), and no test covers
-  that. The six `loss_echo_1k_gi128_*` top-level draws, and 18 further
-  draws of that channel, raised no loss on the tree before the change, so
-  only the guard tracking bench shows the weak sums.
+  that.
 - `frac_echo_2k_gi4` and `frac_echo_8k_gi4`: under a 0 dB echo at 2K
   (230.4 samples) and 8K (1,843.2 samples) with Dx 3 and Dy 4 the MER is
   10 and 11 dB below the float model, with every window in the ISI-free
