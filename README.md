@@ -206,6 +206,7 @@ would exceed the CI time aim on its own or does not pass yet:
 | `make test-sfn-echo-long`, `make test-track-200` | use case 1 |
 | `make test-acq-sweep` | use case 2, 23 seeded modes |
 | `make test-sfn-late-32k`, `make test-profile-axis-32k`, `make test-track-edge-32k` | 32K late lock, profile axis and tracking window cases |
+| `make test-wzone-long`, `make test-drift-32k`, `make test-loss-draw` | further draws of the window zone and P1 end cases, the 32K cases at +-50 ppm, and the loss test under a 0 dB echo 4 samples late at 1K guard 1/128 |
 
 ## Measured results
 
