@@ -223,7 +223,7 @@ run again on the tree as it stands.
 | P1 decode after the P1 end | at most 5,000 clocks | every result 4,102 clocks after its peak decision, at most 4,462 clocks after the P1 end | `make test-p1` |
 | P1 peak decisions against the model | same position and count | 9 of 9 runs | `make test-p1` |
 | P1_LAST FRAC under a 0 dB echo, on the P1 bench with the echo swept from 1 to 8,192 samples in four or eight phases amid the data and P2 symbols of every FFT size, 30 dB SNR (9,104 P1s), and read in TRACK (`frac_echo_1k_gi4` at 190 samples, `frac_echo_2k_gi4` at 230.4, `frac_echo_8k_gi4` at 1,843.2) | within 1,000 LSB up to 256 samples and 4,000 LSB beyond, none within one sample of 1,024 (Interface section 6.5) | bench 790 LSB up to 256 samples, 2,996 from 257 to 1,023 and 1,917 from 1,025 to 8,192, and up to 31,429 within one sample of 1,024; TRACK 223, 290 and 517 LSB | `make p1-frac-echo` |
-| P1 detection and decode under a 0 dB echo, on the P1 bench with the echo swept from 2 to 8,192 samples in four to seventeen phases amid the data and P2 symbols of every FFT size, 35 dB SNR, reset thresholds, the team carrier map and three maps of runs and gaps of 1 to 6 carriers (1,326 P1s) | every P1 gives a result, every result decoded with the sent S1 and S2 | every P1 gives a result, but 16 results fail their decode threshold (414 to 528 samples, 864 to 2,048, 1,024 and one at 188), one of them with a wrong S1, missed (known issue) | `make test-p1` |
+| P1 detection and decode under a 0 dB echo, on the P1 bench with the echo swept from 2 to 8,192 samples in four to seventeen phases amid the data and P2 symbols of every FFT size, 35 dB SNR, reset thresholds, the team carrier map and three maps of runs and gaps of 1 to 6 carriers (1,326 P1s) | every P1 gives a result, every result decoded with the sent S1 and S2, one result per P1, its end within 16 samples of the earliest path | every P1 gives a result, but 16 results fail their decode threshold (414 to 528 samples, 864 to 2,048, 1,024 and one at 188), one of them with a wrong S1, 349 results repeat a P1 and 917 of 1,675 ends lie more than 16 samples off the earliest path, missed (known issue) | `make test-p1` |
 | Highest P1 correlator metric of a data or P2 prefix, every size and guard | below the reset threshold 0.45 | 0.323 (1K, guard 1/4), earlier tree | `make p1-metric` |
 | Guard found under a 0 dB echo at 10, 50 and 90 percent of every guard of the S2 group, 1K, 8K and 32K, 25 dB SNR | every case | 60 of 60 with the share test, before the last merges | `make test-window-sweep` |
 | Channel estimator bit-true, 1K to 32K, Dy 2, 4 and 16, MISO at Dx 3, 6 and 12, delay centring | every cell, H1 and H2 | every run (32 runs, with delay centring at moves of -180 to +243 samples) | `make test-chan_est` |
@@ -245,20 +245,24 @@ run again on the tree as it stands.
 | Fade of 4 or 5 symbol periods to the noise floor in TRACK, 1K guard 1/128 (`fade_1k_gi128_*`, five cases) | at most 8 cells per symbol off the float model where the estimate reads no faded pilot, next P1 within 64 LSB | at most 4 cells, FRAC -3 to +12 LSB | `make test` |
 | Timed FEFs under a 0 dB echo at 90 percent of the guard, 1K (`fef_echo_1k_*`, `fef_echo_cells_1k_*`) | every window ISI-free, P2 cells after each FEF as before it | guards 1/8 and 1/16 pass, 19/128 and 19/256 fail on frames before the first FEF (known issues) | `make test` |
 | 0 dB echo at 461 samples at 2K guard 1/4, four phases, both builds (`window_echo_2k_1_4_*`, `window_echo_small_2k_1_4_*`) | every window in the zone from the first, the first window of a searched grid within a quarter of the zone width of its middle | 8 of 8 pass | `make test` |
-| 10 dB echo at 90 percent of the guard, Small, 2K guard 1/4 and 1/8, 8K guard 1/4 (`window_weak_small_*`) | as above, over five frames of readings | 5 of 7 pass; at 2K guard 1/8 one first window lies 10.8 samples off the middle (limit 6.5) and at 8K a reading moves the window out of the zone (known issues) | `make test` |
+| 10 dB echo at 90 percent of the guard, Small, 2K guard 1/4 and 1/8, 8K guard 1/4 (`window_weak_small_*`) | as above, over five frames of readings | 6 of 7 pass; at 2K guard 1/8 one first window lies 10.8 samples off the middle (limit 6.5, known issue) | `make test` |
+| Windows under a 0 dB echo near the guard length with the first P1 end early, 2K guard 1/4 at 461 samples, 1K guard 1/4 at 214, Small 2K guard 1/8 at 230, and a 10 dB echo at 461 samples at 2K guard 1/4 (`wzone_*`) | every window in the zone from the first, the first within a quarter of the zone width of its middle | every case fails on its first placement, and the 2K guard 1/8 case also on 6 windows before its first job (known issues) | `make test` |
+| P1 ends under a 0 dB echo at 432 samples (Small) and 461 samples (Large) at 2K guard 1/4 (`p1_echo_top_*`) | every P1 decoded, none low or missing, every end within 16 samples of the earliest path | every P1 decoded with CNT_P1_LOW and CNT_P1_MISS at 0, but 3 and 4 ends lie off the earliest path, up to 468 samples (known issues) | `make test` |
+| 32K, guard 1/32 and 1/128, one path, +50 and -50 ppm (`drift_32k_gi32_p50` in CI, the others by `make test-drift-32k`) | acquisition at the first P1, ratio within 10 ppm, every symbol of frame 3 at 27 dB and with the float model | `drift_32k_gi32_p50` passes; the long three passed on the branches of this tree before the merge | `make test` |
 | Timing loop under +-50 ppm, 2K and 8K guard 1/4 (`track_gate_2k_p50`, `track_gate_8k_p50`) | ratio within 10 ppm of the offset, MER floor, LLR signs of the later frames | both pass | `make test` |
 | Integer carrier check under a 0 dB echo at 188 samples at 1K guard 1/4, five continual pilot tables and phases (`int_echo_1k_gi4_188_*`) | no slip, LLR signs at least 0.99 | 5 of 5 pass, 4 of them declared false slips before the coherent shift sums | `make test` |
-| Loss test under a 0 dB echo 4 samples late at 1K guard 1/128, 34 dB, 50 ppm, six phases (`loss_echo_1k_gi128_*`) | no loss, every symbol delivered | 6 of 6 pass | `make test` |
+| Integer carrier check at 32K guard 1/4 under +50 ppm with a +1 slip and under -50 ppm and a 0 dB echo with a -1 slip, on the pilot tracking bench | both slips declared | both declared, bit-true with the model | `make test-window` |
+| Loss test under a 0 dB echo 4 samples late at 1K guard 1/128, 34 dB, 50 ppm, six phases (`loss_echo_1k_gi128_*`) and three noise seeds at -2.92 rad (`loss_draw_1k_gi128_m292_*`) | no loss, every symbol delivered | 8 of 9 pass; in `_s4` no loss is raised, but the P1 of frame 4 is reported about 45 samples early, counted missing, and frame 4 is lost (known issue) | `make test` |
 | P1 decode under a 0 dB echo at the top level (`p1_decode_1k_gi4_188`, `p1_decode_2k_gi4_461_*`, and `p1_decode_8k_gi4_1000`, `_1843`, `p1_decode_1k_gi8_100`) | every P1 decoded, lock from the first P1, every window in the zone | every case passes | `make test` |
 | FRAC of the first P1 of TRACK after acquisition under a 0 dB echo at 461 samples and about 0.35 carriers (`p1_frac_echo_2k_gi4_461`, `_neg_small`) | within 4,000 LSB, the first frame as later ones | FRAC +99 and -230 LSB, P2 symbol 0 of frame 1 low in the Large case (known issue) | `make test` |
 | Sink stall of about ten symbols (`sink_stall_1k`, `rotated_sink_stall`, `rotated_stall_16k`) | one overflow, every accepted cell once and intact | as targeted, the cut rotated cell erased | `make test` |
-| Top level, cases and bench tests run, some cases also on the Small build | every run | 182 of 213 pass, 31 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`), on the merged tree before the last document changes | `make test` |
+| Top level, cases and bench tests run, some cases also on the Small build | every run | 186 of 223 pass, 37 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`), on the merged tree before its known-failing list was brought up to date | `make test` |
 | Proofs at small sizes | every task proved | 8 of 8 tasks: FIFO at depths 2, 3 and 4, output stage, APB register file, FFT set ownership and unload, frame states with the restored frame-hold property (k-induction at depth 8) | `make formal` |
 | Line and branch coverage, top-level bench, short set of 35 cases and 6 bench tests | 90 percent | 96.8 percent of lines and 95.8 percent of branches, 90 of 138 covergroup bins, earlier tree | `make coverage COV_SET=short` |
 | Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | -1.466 ns slow (a CORDIC stage of the guard metric), 7.614 ns fast, 591,232 cells, on the tree before the frame sequencing and timing fixes of this round (known issue) | `make -C syn flat FLAT=large` |
 | Soft reset paths through the clear arcs into hard-reset registers, flat Large top | no negative setup or hold slack | setup -2.479 ns slow and 7.843 ns fast, hold 1.384 and 0.445 ns, before every report of a soft-reset datapath was blocked by the hard-reset copy of CTRL.SOFT_RST (known issue) | `make -C syn flat FLAT=large` |
-| Timing at 64 MHz, units changed since | no negative setup slack | window control 1.395 ns slow, pilot tracking 2.374 ns (before the band-step slope), channel estimator 5.0 ns, P1 detector 0.239 ns, frame controller 3.587 ns (soft reset paths 0.270 ns, before its P1 fraction gate), equalizer 0.827 ns | `make synth` unit targets |
-| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 121,698 and window control 93,652 miss; channel estimator 78,795, FFT 68,597, input conditioning 31,102, pilot tracking 41,977, frame controller 26,706 (before its P1 fraction gate) | `make synth` unit targets |
+| Timing at 64 MHz, units changed since | no negative setup slack | window control 1.067 ns slow, pilot tracking 2.20 ns, channel estimator 5.0 ns, P1 detector 0.239 ns, frame controller 3.587 ns (soft reset paths 0.270 ns, before its P1 fraction gate), equalizer 0.827 ns | `make synth` unit targets |
+| Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 121,698 and window control 108,940 miss; channel estimator 78,795, FFT 68,597, input conditioning 31,102, pilot tracking 47,725, frame controller 26,706 (before its P1 fraction gate) | `make synth` unit targets |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small, before the tap copy of the channel estimator (one 256 x 64 two-port macro) | `make synth` |
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the frame controller reached global routing (setup -0.015 ns slow after clock tree), the FFT was stopped in global placement of its second attempt (known issues) | `make pnr DESIGN=<unit>` |
 | Mutants, 67 one-line faults over the eight units | every one killed, at most two waived | 63 killed, 4 proved equivalent by eqy (rows 12, 34, 69 and 80), none waived, no survivor | `make mutants` |
@@ -461,14 +465,9 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   acquisition reads 6.44 dB against 15.78 dB, because it is equalized with
   the reset NOISE_VAR. The delivered symbols of the acquisition frame have
   no pilot occurrence at Dy 4, so no error power is measured before it.
-- Weak echo, Small build: in `window_weak_small_8k_1_4_d1` (10 dB echo at
-  1,843 samples, 8K guard 1/4) a reading at frame 2 moves the window to
-  -1,466 samples, out of the zone for 14 windows (MER 13.32 dB against
-  26.36 dB), likely by taking the alias of the echo. In
-  `window_weak_small_2k_1_8_d2` the first window lies 10.8 samples from the
-  middle of the zone against the 6.5 that Window Control section 5.3
-  allows, inside the zone. The reading that cannot take the alias of a weak
-  echo near the end of the axis is not built.
+- Weak echo, Small build: in `window_weak_small_2k_1_8_d2` the first
+  window lies 10.8 samples from the middle of the zone against the 6.5
+  that Window Control section 5.3 allows, inside the zone.
 - `window_ppm_8k_1_4_*` (long): with the windows in the middle of the zone
   a window a few hundred samples from the float model's costs about 0.13
   percent of the LLR signs against it.
