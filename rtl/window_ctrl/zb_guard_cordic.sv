@@ -44,6 +44,39 @@ module zb_guard_cordic
       16'd5
   };
 
+  // Each micro-rotation adds through a Han-Carlson prefix adder. The generic
+  // mapping builds Brent-Kung carry trees, and three of those in a row miss
+  // the clock in the flat top.
+  function automatic logic signed [IntW-1:0] prefix_add(
+      input logic [IntW-1:0] a, input logic [IntW-1:0] b, input logic subtract);
+    logic [IntW-1:0] addend;
+    logic [IntW-1:0] propagate;
+    logic [IntW-1:0] group_generate;
+    logic [IntW-1:0] group_propagate;
+    addend = subtract ? ~b : b;
+    propagate = a ^ addend;
+    group_generate = a & addend;
+    group_propagate = propagate;
+    group_generate[0] = group_generate[0] | (propagate[0] & subtract);
+
+    // odd bits by Kogge-Stone
+    for (int span = 1; span < IntW; span = span * 2) begin
+      for (int i = IntW - 1; i >= span; i--) begin
+        if (i % 2 == 1) begin
+          group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
+          group_propagate[i] = group_propagate[i] & group_propagate[i-span];
+        end
+      end
+    end
+
+    // even bits from their odd neighbour
+    for (int i = IntW - 2; i >= 2; i -= 2) begin
+      group_generate[i] = group_generate[i] | (group_propagate[i] & group_generate[i-1]);
+    end
+
+    return signed'(propagate ^ {group_generate[IntW-2:0], subtract});
+  endfunction
+
   logic                     busy_q;
   logic                     valid_q;
   logic        [       1:0] pass_q;
@@ -76,12 +109,12 @@ module zb_guard_cordic
         end
       end
       if (y > 0) begin
-        x = x + y_shift;
-        y = y - x_shift;
+        x = prefix_add(x, y_shift, 1'b0);
+        y = prefix_add(y, x_shift, 1'b1);
         pass_z = pass_z + atan;
       end else begin
-        x = x - y_shift;
-        y = y + x_shift;
+        x = prefix_add(x, y_shift, 1'b1);
+        y = prefix_add(y, x_shift, 1'b0);
         pass_z = pass_z - atan;
       end
     end
