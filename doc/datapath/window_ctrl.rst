@@ -515,7 +515,7 @@ After the last trial term, the last sample of the longest candidate's trial
 window, the sums are read in order of j and each is measured as
 ``max(h, h - (h >> 3) + (l >> 1))`` of the larger h and the smaller l of
 ``|T(j).re|`` and ``|T(j).im|``. The first j with the largest measure is
-taken, and the lag is ``L - j``. The pick takes ``2 L + 2`` clocks, and the
+taken, and the lag is ``L - j``. The pick takes ``2 L + 3`` clocks, and the
 first read of symbol 2 follows at least ``N / 2`` samples later. The trial
 sums are held in the compared pre-half sums of guards 0 to 2L, which are
 cleared as they are read.

@@ -279,10 +279,7 @@ module zb_guard_metric
   logic signed [     CordicW-1:0] track_feed_im;
 
   always_comb begin
-    if (lag_seq_q) begin
-      read_guard = lag_step_q;
-      read_sel   = 2'(TrialSum);
-    end else if (seq_q || pick_q) begin
+    if (seq_q || pick_q) begin
       read_guard = cand_q;
       read_sel   = pick_q ? 2'(RecordSum) : feed_sum;
     end else if (result_valid_q) begin
@@ -307,44 +304,45 @@ module zb_guard_metric
   // ===========================================================================
   // Lag pick
   // ===========================================================================
-  // One trial sum a clock through the read port, each measured as
-  // max(h, h - h/8 + l/2) of its larger and smaller part. The trial sums stay
+  // One trial sum a clock through its own read, each measured in the next
+  // clock as max(h, h - h/8 + l/2) of its larger and smaller part. The
+  // measure is registered apart from the read, so the sum select and the
+  // comparisons of the measure do not share one clock. The trial sums stay
   // below 2**31, so the low LagMagW bits of a sum are exact.
   localparam int LagMagW = 32;
 
-  logic                           lag_start;
-  logic                           lag_last;
-  logic signed [     LagMagW-1:0] lag_re;
-  logic signed [     LagMagW-1:0] lag_im;
-  logic        [     LagMagW-1:0] lag_re_abs;
-  logic        [     LagMagW-1:0] lag_im_abs;
-  logic        [     LagMagW-1:0] lag_high;
-  logic        [     LagMagW-1:0] lag_low;
-  logic        [       LagMagW:0] lag_blend;
-  logic        [       LagMagW:0] lag_mag;
-  logic        [       LagMagW:0] lag_best_q;
-  logic        [   LagIndexW-1:0] lag_best_index_q;
-  logic                           lag_take;
-  logic                           lag_valid_q;
-  logic        [   LagIndexW-1:0] lag_index_q;
-  logic        [SumW-LagMagW-1:0] unused_lag_re_top;
-  logic        [SumW-LagMagW-1:0] unused_lag_im_top;
+  logic                        lag_start;
+  logic                        lag_last;
+  logic signed [  LagMagW-1:0] lag_re;
+  logic signed [  LagMagW-1:0] lag_im;
+  logic                        lag_measure_q;
+  logic                        lag_measure_last_q;
+  logic        [LagIndexW-1:0] lag_measure_step_q;
+  logic        [  LagMagW-1:0] lag_re_abs_q;
+  logic        [  LagMagW-1:0] lag_im_abs_q;
+  logic        [  LagMagW-1:0] lag_high;
+  logic        [  LagMagW-1:0] lag_low;
+  logic        [    LagMagW:0] lag_blend;
+  logic        [    LagMagW:0] lag_mag;
+  logic        [    LagMagW:0] lag_best_q;
+  logic        [LagIndexW-1:0] lag_best_index_q;
+  logic                        lag_take;
+  logic                        lag_valid_q;
+  logic        [LagIndexW-1:0] lag_index_q;
 
   assign lag_start = term_valid_i && term_tag_i.trial && term_tag_i.trial_last;
   assign lag_last = lag_step_q == (LagIndexW'(lag_span_i) << 1);
-  assign lag_re = read_re[LagMagW-1:0];
-  assign lag_im = read_im[LagMagW-1:0];
-  assign unused_lag_re_top = read_re[SumW-1:LagMagW];
-  assign unused_lag_im_top = read_im[SumW-1:LagMagW];
-  assign lag_re_abs = lag_re[LagMagW-1] ? -lag_re : lag_re;
-  assign lag_im_abs = lag_im[LagMagW-1] ? -lag_im : lag_im;
-  assign lag_high = (lag_re_abs > lag_im_abs) ? lag_re_abs : lag_im_abs;
-  assign lag_low = (lag_re_abs > lag_im_abs) ? lag_im_abs : lag_re_abs;
+  assign lag_re = LagMagW'(sum_re_q[lag_step_q][TrialSum]);
+  assign lag_im = LagMagW'(sum_im_q[lag_step_q][TrialSum]);
+
+  // measure of the sum read in the clock before
+  assign lag_high = (lag_re_abs_q > lag_im_abs_q) ? lag_re_abs_q : lag_im_abs_q;
+  assign lag_low = (lag_re_abs_q > lag_im_abs_q) ? lag_im_abs_q : lag_re_abs_q;
   assign lag_blend = (LagMagW + 1)'(lag_high) - (LagMagW + 1)'(lag_high >> 3)
       + (LagMagW + 1)'(lag_low >> 1);
   assign lag_mag = (lag_blend > (LagMagW + 1)'(lag_high)) ? lag_blend : (LagMagW + 1)'(lag_high);
   // a tie keeps the earlier step, the later lag
-  assign lag_take = (lag_step_q == '0) || (lag_mag > lag_best_q);
+  assign lag_take = (lag_measure_step_q == '0) || (lag_mag > lag_best_q);
 
   always_comb begin
     lag_clear = '0;
@@ -353,33 +351,54 @@ module zb_guard_metric
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (lag_seq_q) begin
+      lag_re_abs_q <= lag_re[LagMagW-1] ? -lag_re : lag_re;
+      lag_im_abs_q <= lag_im[LagMagW-1] ? -lag_im : lag_im;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lag_seq_q        <= 1'b0;
-      lag_step_q       <= '0;
-      lag_best_q       <= '0;
-      lag_best_index_q <= '0;
-      lag_valid_q      <= 1'b0;
-      lag_index_q      <= '0;
+      lag_seq_q          <= 1'b0;
+      lag_step_q         <= '0;
+      lag_measure_q      <= 1'b0;
+      lag_measure_last_q <= 1'b0;
+      lag_measure_step_q <= '0;
+      lag_best_q         <= '0;
+      lag_best_index_q   <= '0;
+      lag_valid_q        <= 1'b0;
+      lag_index_q        <= '0;
     end else if (clear_i) begin
-      lag_seq_q   <= 1'b0;
-      lag_step_q  <= '0;
-      lag_valid_q <= 1'b0;
+      lag_seq_q     <= 1'b0;
+      lag_step_q    <= '0;
+      lag_measure_q <= 1'b0;
+      lag_valid_q   <= 1'b0;
     end else begin
-      lag_valid_q <= lag_seq_q && lag_last;
+      // read
+      lag_measure_q      <= lag_seq_q;
+      lag_measure_last_q <= lag_seq_q && lag_last;
+      lag_measure_step_q <= lag_step_q;
       if (lag_seq_q) begin
-        if (lag_take) begin
-          lag_best_q       <= lag_mag;
-          lag_best_index_q <= lag_step_q;
-        end
         lag_step_q <= lag_step_q + 1'b1;
         if (lag_last) begin
-          lag_seq_q   <= 1'b0;
-          lag_index_q <= lag_take ? lag_step_q : lag_best_index_q;
+          lag_seq_q <= 1'b0;
         end
       end else if (lag_start) begin
         lag_seq_q  <= 1'b1;
         lag_step_q <= '0;
+      end
+
+      // measure
+      lag_valid_q <= lag_measure_q && lag_measure_last_q;
+      if (lag_measure_q) begin
+        if (lag_take) begin
+          lag_best_q       <= lag_mag;
+          lag_best_index_q <= lag_measure_step_q;
+        end
+        if (lag_measure_last_q) begin
+          lag_index_q <= lag_take ? lag_measure_step_q : lag_best_index_q;
+        end
       end
     end
   end
