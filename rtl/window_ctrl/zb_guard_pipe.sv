@@ -269,7 +269,7 @@ module zb_guard_pipe
   // The sum reaches 2**28 for full-scale negative samples, so it is unsigned.
   assign diff_re = a_re - b_re;
   assign diff_im = a_im - b_im;
-  assign energy = diff_re * diff_re + diff_im * diff_im + (corr_re <<< 1);
+  assign energy = diff_re * diff_re + diff_im * diff_im + (gauss_common <<< 1) - (gauss_re <<< 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
