@@ -65,15 +65,22 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(ZB_MACROS),$(ZB_SRAM)/lib/$(m)_fast_
 # Units with SRAM macros get a fixed die sized for their macros. The others
 # are sized from their cell area. The core sits 20 um inside the die for the
 # power ring.
-ZB_DIE_fft_large  := 0 0 4400 4000
-ZB_CORE_fft_large := 20 20 4380 3980
-ZB_DIE_fft_small  := 0 0 2600 2000
-ZB_CORE_fft_small := 20 20 2580 1980
+ZB_DIE_fft_large  := 0 0 6680 2060
+ZB_CORE_fft_large := 20 20 6660 2040
+ZB_ROWS_fft_large := 2
+ZB_DIE_fft_small  := 0 0 3380 2000
+ZB_CORE_fft_small := 20 20 3360 1980
+ZB_ROWS_fft_small := 2
 
 ZB_DIE := $(ZB_DIE_$(ZB_UNIT)_$(ZB_BUILD))
 ifneq ($(ZB_DIE),)
 export DIE_AREA  = $(ZB_DIE)
 export CORE_AREA = $(ZB_CORE_$(ZB_UNIT)_$(ZB_BUILD))
+export ZB_MACRO_ROWS = $(ZB_ROWS_$(ZB_UNIT)_$(ZB_BUILD))
+
+# The top and bottom edges lie behind the macro rows, so the pins go on the
+# left and right edges.
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 else
 export CORE_UTILIZATION = 40
 export CORE_MARGIN      = 20
