@@ -131,27 +131,71 @@ $(foreach b,$(BUILDS),$(eval $(call flat_rules,$(b))))
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
-# One unit is laid out at a time with the stock OpenROAD flow, selected with
-# DESIGN (unit name without prefix) and PNR_BUILD (large or small). The flow
-# is started outside the jobserver of this make, so its thread count is
-# exactly PNR_CORES.
-DESIGN     ?= fft
+# Every unit of the Large build is laid out, and of the Small build those
+# whose netlist differs from Large. PNR_RUNS names the runs as <unit>_<build>,
+# and DESIGN with PNR_BUILD selects one. PNR_JOBS runs go at once, each with
+# PNR_CORES threads. The flow is started outside the jobserver of this make,
+# and a run that fails does not stop the others, so that every run reaches
+# the summary with its figures.
+PNR_LARGE  := chan_est eq_demap p1_detect fft window_ctrl pilot_track input_cond \
+              frame_ctrl out_stage
+PNR_SMALL  := chan_est eq_demap fft window_ctrl frame_ctrl
+PNR_RUNS   ?= $(PNR_LARGE:%=%_large) $(PNR_SMALL:%=%_small)
 PNR_BUILD  ?= large
-PNR_CORES  ?= 3
+ifdef DESIGN
+PNR_RUNS   := $(DESIGN)_$(PNR_BUILD)
+endif
+PNR_JOBS   ?= 4
+PNR_CORES  ?= 2
 PNR_TARGET ?= finish
-PNR_OUT    := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/pnr/$(DESIGN)_$(PNR_BUILD)
-PNR_FLOW   := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) -j1 \
-              DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_OUT) \
-              NUM_CORES=$(PNR_CORES) ZB_UNIT=$(DESIGN) ZB_BUILD=$(PNR_BUILD)
+PNR_HOME   := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/pnr
+PLATFORM   := ihp-sg13g2
 
-pnr:
-	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@test -n "$(PDK_ROOT)" || { echo "pnr: PDK_ROOT is not set"; exit 1; }
-	$(PNR_FLOW) $(PNR_TARGET)
+# $(1) run, $(2) flow target and arguments
+run_build = $(lastword $(subst _, ,$(1)))
+pnr_flow  = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) -j1 \
+            DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_HOME)/$(1) \
+            NUM_CORES=$(PNR_CORES) ZB_UNIT=$(patsubst %_$(call run_build,$(1)),%,$(1)) \
+            ZB_BUILD=$(call run_build,$(1)) $(2)
+
+.PHONY: pnr-check pnr-runs pnr-report $(PNR_RUNS:%=pnr-%)
+
+pnr: pnr-check
+	$(MAKE) -j$(PNR_JOBS) pnr-runs
 	$(MAKE) pnr-report
 
-# The slacks are taken per corner from the last stage written, so a run that
-# stopped early still gives its figures before the report fails on its stage.
+pnr-check:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(PDK_ROOT)" || { echo "pnr: PDK_ROOT is not set"; exit 1; }
+	@for run in $(PNR_RUNS); do \
+	  case "$$run" in \
+	    *_large) unit=$${run%_large} ;; \
+	    *_small) unit=$${run%_small} ;; \
+	    *) echo "pnr: $$run is not <unit>_large or <unit>_small"; exit 1 ;; \
+	  esac; \
+	  case " $(UNITS) " in *" $$unit "*) ;; *) echo "pnr: no unit $$unit"; exit 1 ;; esac; \
+	done
+
+pnr-runs: $(PNR_RUNS:%=pnr-%)
+
+# The flow log of a run goes to flow.log in its folder. A rerun continues
+# from the last stage written, and the slacks are then taken per corner from
+# the last database, so a run that stopped early still gives its figures.
+$(PNR_RUNS:%=pnr-%): pnr-%:
+	@mkdir -p $(PNR_HOME)/$*
+	@echo "pnr: $* started, log in $(PNR_HOME)/$*/flow.log"
+	@$(call pnr_flow,$*,$(PNR_TARGET)) > $(PNR_HOME)/$*/flow.log 2>&1; \
+	  echo $$? > $(PNR_HOME)/$*/flow.status
+	@results=$(PNR_HOME)/$*/results/$(PLATFORM)/$*/base; \
+	  report=$(PNR_HOME)/$*/reports/$(PLATFORM)/$*/base/zb_corners.rpt; \
+	  last=$$(ls -t $$results/[1-6]_*.odb 2>/dev/null | head -1); \
+	  if [ -z "$$last" ]; then \
+	    echo "pnr: $* has no database to time"; \
+	  elif [ ! "$$report" -nt "$$last" ]; then \
+	    $(call pnr_flow,$*,run RUN_SCRIPT=$(CURDIR)/pnr/corners.tcl RUN_LOG_NAME_STEM=zb_corners) \
+	      > $(PNR_HOME)/$*/corners.log 2>&1 || echo "pnr: $* could not be timed"; \
+	  fi
+	@echo "pnr: $* ended with flow status $$(cat $(PNR_HOME)/$*/flow.status)"
+
 pnr-report:
-	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/pnr/corners.tcl RUN_LOG_NAME_STEM=zb_corners
-	$(PYTHON) zb_pnr_report.py $(PNR_OUT) ihp-sg13g2 $(DESIGN)_$(PNR_BUILD)
+	$(PYTHON) zb_pnr_report.py $(PNR_HOME) $(PLATFORM) $(PNR_RUNS)

@@ -14,9 +14,6 @@ BIT_INDEX = re.compile(r"\[\d+\]|_\d+_$")
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 PATHS_SHOWN = 3
-EXPECTED = Path(__file__).with_name("expected_misses.txt")
-FIGURES = ("setup_slow", "setup_fast", "hold_slow", "hold_fast", "soft_setup_slow",
-           "soft_setup_fast", "drc_count")
 
 
 def fail(message):
@@ -30,40 +27,17 @@ def read_text(path):
 
 
 # -----------------------------------------------------------------------------
-# Targets and expected misses
+# Targets
 # -----------------------------------------------------------------------------
-def read_expected(path=EXPECTED):
-    listed = {}
-    for number, line in enumerate(read_text(path).splitlines(), 1):
-        fields = line.split(maxsplit=3)
-        if not fields or fields[0].startswith("#"):
-            continue
-        if len(fields) < 4 or fields[1] not in FIGURES:
-            fail(f"{path}:{number}: unparsed line '{line}'")
-        try:
-            listed[(fields[0], fields[1])] = float(fields[2])
-        except ValueError:
-            fail(f"{path}:{number}: unparsed figure '{fields[2]}'")
-    return listed
+COUNTS = ("drc", "unrouted")
 
 
-def judge(run, figures, listed):
-    """Misses of one run beyond the expected ones, each as a line."""
+def judge(run, figures):
+    """Misses of one run, each as a line."""
     misses = []
     for figure, value in figures.items():
-        miss = value > 0 if figure == "drc_count" else value < 0
-        limit = listed.get((run, figure))
-        if limit is None:
-            if miss:
-                misses.append(f"{run} {figure} {value:g} misses its target")
-            continue
-        within = value <= limit if figure == "drc_count" else value >= limit
-        if not miss:
-            print(f"{run} {figure} {value:g} meets its target, listed as a miss of {limit:g}")
-        elif within:
-            print(f"{run} {figure} {value:g} expected miss, listed at {limit:g}")
-        else:
-            misses.append(f"{run} {figure} {value:g} beyond its listed miss of {limit:g}")
+        if (value > 0) if figure in COUNTS else (value < 0):
+            misses.append(f"{run} {figure} {value:g} misses its target")
     return misses
 
 
@@ -83,7 +57,7 @@ def finish(misses):
     for line in misses:
         print(f"MISS {line}")
     if misses:
-        sys.exit(f"{len(misses)} miss(es) not listed in {EXPECTED.name}")
+        sys.exit(f"{len(misses)} miss(es)")
 
 
 # -----------------------------------------------------------------------------
@@ -325,12 +299,11 @@ def main():
             fail("usage: zb_synth_report.py --flat OUT BUILD... -- UNIT...")
         split = args.index("--")
         out = Path(args[1])
-        listed = read_expected()
         lines = []
         misses = []
         for build in args[2:split]:
             lines += [f"Build {build}", ""] + flat_lines(out / build / "flat", args[split + 1:])
-            misses += judge(f"synth/{build}/flat", setup_figures(out / build / "flat"), listed)
+            misses += judge(f"synth/{build}/flat", setup_figures(out / build / "flat"))
         print("\n".join(lines))
         finish(misses)
         return
@@ -346,7 +319,6 @@ def main():
     part_units = args[second + 1:third]
     part_build = args[third + 1]
     flat_builds = args[third + 2:]
-    listed = read_expected()
     misses = []
     lines = []
     for build in builds:
@@ -360,7 +332,7 @@ def main():
             run = out / build / unit
             cells, flops, macros = cell_stats(run)
             slack = slacks(run)
-            misses += judge(f"synth/{build}/{unit}", setup_figures(run), listed)
+            misses += judge(f"synth/{build}/{unit}", setup_figures(run))
             synth_s, _ = runtime(run)
             macro_text = ", ".join(f"{n} {t}" for t, n in sorted(macros.items())) or "none"
             for name, count in macros.items():
@@ -386,7 +358,7 @@ def main():
                 lines += part_lines(out, build, unit)
         if build in flat_builds:
             lines += flat_lines(out / build / "flat", units)
-            misses += judge(f"synth/{build}/flat", setup_figures(out / build / "flat"), listed)
+            misses += judge(f"synth/{build}/flat", setup_figures(out / build / "flat"))
     text = "\n".join(lines)
     (out / "summary.txt").write_text(text + "\n")
     print(text)

@@ -32,10 +32,11 @@ export SDC_FILE             = $(ZB_ROOT)/syn/zb_ofdm.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
-# The FFT twiddle table is a constant case table of 8192 x 32 bits. Yosys
-# infers it as a ROM, which the memory check counts like a RAM, so the limit
-# is raised to its size for that unit only. It is mapped to gates.
-ifeq ($(ZB_UNIT),fft)
+# The FFT twiddle table is a constant case table of 8192 x 32 bits, used by
+# the FFT and by the aux transform of the P1 detector. Yosys infers it as a
+# ROM, which the memory check counts like a RAM, so the limit is raised to
+# its size for these two units only. It is mapped to gates.
+ifneq ($(filter fft p1_detect,$(ZB_UNIT)),)
 export SYNTH_MEMORY_MAX_BITS = 262144
 endif
 
@@ -65,12 +66,27 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(ZB_MACROS),$(ZB_SRAM)/lib/$(m)_fast_
 # Units with SRAM macros get a fixed die sized for their macros. The others
 # are sized from their cell area. The core sits 20 um inside the die for the
 # power ring.
-ZB_DIE_fft_large  := 0 0 6680 2060
-ZB_CORE_fft_large := 20 20 6660 2040
-ZB_ROWS_fft_large := 2
-ZB_DIE_fft_small  := 0 0 3380 2000
-ZB_CORE_fft_small := 20 20 3360 1980
-ZB_ROWS_fft_small := 2
+ZB_DIE_chan_est_large     := 0 0 6020 5480
+ZB_CORE_chan_est_large    := 20 20 6000 5460
+ZB_ROWS_chan_est_large    := 9
+ZB_DIE_chan_est_small     := 0 0 4330 4220
+ZB_CORE_chan_est_small    := 20 20 4310 4200
+ZB_ROWS_chan_est_small    := 7
+ZB_DIE_window_ctrl_large  := 0 0 2240 2240
+ZB_CORE_window_ctrl_large := 20 20 2220 2220
+ZB_ROWS_window_ctrl_large := 2
+ZB_DIE_window_ctrl_small  := 0 0 2240 2240
+ZB_CORE_window_ctrl_small := 20 20 2220 2220
+ZB_ROWS_window_ctrl_small := 2
+ZB_DIE_pilot_track_large  := 0 0 1740 1540
+ZB_CORE_pilot_track_large := 20 20 1720 1520
+ZB_ROWS_pilot_track_large := 2
+ZB_DIE_fft_large          := 0 0 6680 2060
+ZB_CORE_fft_large         := 20 20 6660 2040
+ZB_ROWS_fft_large         := 2
+ZB_DIE_fft_small          := 0 0 3380 2000
+ZB_CORE_fft_small         := 20 20 3360 1980
+ZB_ROWS_fft_small         := 2
 
 ZB_DIE := $(ZB_DIE_$(ZB_UNIT)_$(ZB_BUILD))
 ifneq ($(ZB_DIE),)
@@ -93,6 +109,7 @@ endif
 export REMOVE_ABC_BUFFERS = 1
 
 export PDN_TCL             = $(ZB_ROOT)/syn/pnr/pdn.tcl
+export POST_PDN_TCL        = $(ZB_ROOT)/syn/pnr/pdn_check.tcl
 export MACRO_PLACEMENT_TCL = $(ZB_ROOT)/syn/pnr/macros.tcl
 export MACRO_PLACE_HALO    = 20 20
 export PLACE_DENSITY       = 0.60

@@ -52,6 +52,25 @@ if {$stage in {6_final 5_route}} {
 }
 
 # -----------------------------------------------------------------------------
+# Unrouted nets
+# -----------------------------------------------------------------------------
+# A signal net with two pins or more and no wire is counted once the unit is
+# routed.
+set unrouted none
+if {$stage in {6_final 5_route}} {
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+    if {$pins >= 2 && [$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Results
 # -----------------------------------------------------------------------------
 set report [open $::env(REPORTS_DIR)/zb_corners.rpt w]
@@ -64,6 +83,7 @@ foreach corner $::env(CORNERS) {
 puts $report [format "area_um2 %.0f" [expr {[rsz::design_area] * 1e12}]]
 puts $report [format "utilization %.1f" [expr {[rsz::utilization] * 100}]]
 puts $report [format "instances %d" [llength [[ord::get_db_block] getInsts]]]
+puts $report "unrouted $unrouted"
 close $report
 
 set paths $::env(REPORTS_DIR)/zb_corners_paths.rpt
