@@ -59,7 +59,9 @@ $(GATE_OUT)/zb_ofdm_regs.svh: $(ROOT)/sw/zb_ofdm_regs.h
 # Each check writes its result line whether it passes or not, so that every
 # netlist is checked, and gate fails afterwards on any line that is not a
 # pass. The SRAM models run in their functional form, without timing checks.
-# $(1) check name, $(2) netlist, $(3) netlist to be made first
+# The compile of a flat top takes about 6 GB, so it waits on the lock of the
+# large synthesis runs, as does the Verilator build below.
+# $(1) check name, $(2) netlist, $(3) netlist to be made first, $(4) lock
 define gate_xcheck_rule
 gate-xcheck-$(1): $(3) $(GATE_OUT)/zb_ofdm_regs.svh
 	@rm -rf $(GATE_OUT)/xcheck_$(1) && mkdir -p $(GATE_OUT)/xcheck_$(1)
@@ -68,7 +70,8 @@ gate-xcheck-$(1): $(3) $(GATE_OUT)/zb_ofdm_regs.svh
 	elif ! awk -f $(GATE_PORTS) $(2) > zb_gate_ports.svh || \
 	     ! awk -v part=conn -f $(GATE_PORTS) $(2) > zb_gate_conn.svh || \
 	     ! sed -E '$(GATE_RENAME)' $(2) > zb_gate_netlist.v || \
-	     ! $(GATE_TIME) -o compile_time.txt $(IVERILOG) -g2012 -DFUNCTIONAL -s zb_gate_xcheck_tb \
+	     ! $(if $(4),flock $(LOCK)) $(GATE_TIME) -o compile_time.txt \
+	       $(IVERILOG) -g2012 -DFUNCTIONAL -s zb_gate_xcheck_tb \
 	       -I. -I$(GATE_OUT) -o xcheck.vvp $(GATE_DIR)/zb_gate_xcheck_tb.sv zb_gate_netlist.v \
 	       $(GATE_CELLS) $(GATE_SRAMS) > compile.log 2>&1; then \
 	  echo "FAIL xcheck $(1): compile error $$$$(grep -v -m1 sorry compile.log)" > result; \
@@ -83,7 +86,7 @@ gate-xcheck-$(1): $(3) $(GATE_OUT)/zb_ofdm_regs.svh
 
 endef
 
-$(foreach b,$(GATE_FLAT),$(eval $(call gate_xcheck_rule,flat_$(b),$(OUT)/$(b)/flat/netlist.v,$(OUT)/$(b)/flat/netlist.v)))
+$(foreach b,$(GATE_FLAT),$(eval $(call gate_xcheck_rule,flat_$(b),$(OUT)/$(b)/flat/netlist.v,$(OUT)/$(b)/flat/netlist.v,lock)))
 $(foreach l,$(GATE_LAYOUTS),$(eval $(call gate_xcheck_rule,$(l),$(call GATE_FINAL,$(l)))))
 
 # -----------------------------------------------------------------------------
@@ -96,7 +99,7 @@ GATE_TB_SOURCES := $(filter-out %/zb_tb_coverage.sv,$(wildcard $(ROOT)/dv/tb/*.s
                    $(GATE_DIR)/zb_gate_coverage.sv $(GATE_DIR)/zb_gate_top.sv \
                    $(GATE_DIR)/zb_gate_recrem.sv
 GATE_TB_FLAGS   := --cc --exe --main --timing --assert -Wall --top-module zb_tb_top \
-                   --x-initial unique --x-assign unique --timescale 1ns/100fs -DFUNCTIONAL \
+                   --x-initial unique --x-assign unique --timescale 1ns/100fs -DFUNCTIONAL --stats \
                    --build --build-jobs 2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
                    -MAKEFLAGS OPT_GLOBAL=-O1
 
@@ -107,7 +110,8 @@ $(GATE_OUT)/tb_$(1)/Vzb_tb_top: $(OUT)/$(1)/flat/netlist.v $(GATE_TB_SOURCES) $(
 	sed -E '$(GATE_RENAME)' $$< > $$(@D)/zb_gate_netlist.v
 	awk -v part=conn -f $(GATE_PORTS) $$< > $$(@D)/zb_gate_conn.svh
 	cd $(ROOT) && grep -E '^\+|/zb_pkg\.sv$$$$' rtl/zb_$(1).f > $$(@D)/packages.f
-	cd $(ROOT) && $(GATE_TIME) -o $$(@D)/build_time.txt $(VERILATOR) $(GATE_TB_FLAGS) -Mdir $$(@D) \
+	cd $(ROOT) && flock $(LOCK) $(GATE_TIME) -o $$(@D)/build_time.txt $(VERILATOR) $(GATE_TB_FLAGS) \
+	  -Mdir $$(@D) \
 	  dv/lint/zb_waivers.vlt dv/tb/tb.vlt dv/gate/gate.vlt -f $$(@D)/packages.f \
 	  +incdir+$$(@D) +incdir+$(GATE_OUT) $$(@D)/zb_gate_netlist.v $(GATE_CELLS) $(GATE_SRAMS) \
 	  $(GATE_TB_SOURCES) > $$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; exit 1; }
