@@ -160,9 +160,12 @@ pnr_flow  = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) -j1 
 
 .PHONY: pnr-check pnr-runs pnr-report $(PNR_RUNS:%=pnr-%)
 
+# The gate-level checks run after the report, so that both give their
+# figures before the target fails.
 pnr: pnr-check
 	$(MAKE) -j$(PNR_JOBS) pnr-runs
-	$(MAKE) pnr-report
+	$(MAKE) pnr-report; report=$$?; $(MAKE) gate; gate=$$?; \
+	  [ $$report -eq 0 ] && [ $$gate -eq 0 ]
 
 pnr-check:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -199,3 +202,5 @@ $(PNR_RUNS:%=pnr-%): pnr-%:
 
 pnr-report:
 	$(PYTHON) zb_pnr_report.py $(PNR_HOME) $(PLATFORM) $(PNR_RUNS)
+
+include gate.mk
