@@ -197,7 +197,7 @@ would exceed the CI time aim on its own or does not pass yet:
 | Target | What it runs |
 | --- | --- |
 | `make synth` | synthesis and timing of every unit of both builds and of the flat Large and Small tops, about an hour on eight cores (`make -C syn flat FLAT=large` runs one flat top) |
-| `make pnr DESIGN=<unit>` | the OpenROAD flow on one unit, `make -C syn pnr-report DESIGN=<unit>` reads its reports (`syn/README.rst`) |
+| `make pnr` | the OpenROAD flow on every unit (`DESIGN=<unit> PNR_BUILD=<build>` for one), then the gate-level checks (`syn/README.rst`) |
 | `make formal` | SymbiYosys proofs of the FIFO, the output stage, the APB register file, the FFT set ownership and unload, and the frame state machine |
 | `make coverage` | the top-level bench with line, branch and covergroup coverage; `COV_SET=short` runs the short set |
 | `make test-window-sweep` | the 60-case guard sweep at 1K, 8K and 32K |
@@ -259,12 +259,12 @@ run again on the tree as it stands.
 | Top level, cases and bench tests run, some cases also on the Small build | every run | 186 of 223 pass, 37 fail on exactly their listed checks and figures (`dv/tb/known_failing.txt`), on the merged tree before its known-failing list was brought up to date | `make test` |
 | Proofs at small sizes | every task proved | 8 of 8 tasks: FIFO at depths 2, 3 and 4, output stage, APB register file, FFT set ownership and unload, frame states with the restored frame-hold property (k-induction at depth 8) | `make formal` |
 | Line and branch coverage, top-level bench, short set of 35 cases and 6 bench tests | 90 percent | 96.8 percent of lines and 95.8 percent of branches, 90 of 138 covergroup bins, earlier tree | `make coverage COV_SET=short` |
-| Timing at 64 MHz, flat Large top, slow and fast corners | no negative setup slack | -1.466 ns slow (a CORDIC stage of the guard metric), 7.614 ns fast, 591,232 cells, on the tree before the frame sequencing and timing fixes of this round (known issue) | `make -C syn flat FLAT=large` |
-| Soft reset paths through the clear arcs into hard-reset registers, flat Large top | no negative setup or hold slack | setup -2.479 ns slow and 7.843 ns fast, hold 1.384 and 0.445 ns, before every report of a soft-reset datapath was blocked by the hard-reset copy of CTRL.SOFT_RST (known issue) | `make -C syn flat FLAT=large` |
+| Timing at 64 MHz, flat tops, slow and fast corners | no negative setup slack | Large +0.025 ns slow and 7.767 ns fast (627,737 cells), Small -0.236 ns slow (599,946 cells), before the last window control change (known issue) | `make -C syn flat FLAT="small large"` |
+| Soft reset paths through the clear arcs into hard-reset registers, flat tops | no negative setup or hold slack | setup -1.953 ns (Large) and -2.228 ns (Small) slow, at the event counters (known issue) | `make -C syn flat FLAT="small large"` |
 | Timing at 64 MHz, units changed since | no negative setup slack | window control 1.067 ns slow, pilot tracking 2.20 ns, channel estimator 5.0 ns, P1 detector 0.239 ns, frame controller 3.587 ns (soft reset paths 0.270 ns, before its P1 fraction gate), equalizer 0.827 ns | `make synth` unit targets |
 | Cells, Large | no unit above 80,000, the equalizer at most 60,000 | equalizer 151,290, P1 detector 121,698 and window control 108,940 miss; channel estimator 78,795, FFT 68,597, input conditioning 31,102, pilot tracking 47,725, frame controller 26,706 (before its P1 fraction gate) | `make synth` unit targets |
 | SRAM in the RAM wrappers | about half in Small | 5,604,332 bits Large, 2,893,292 bits Small, before the tap copy of the channel estimator (one 256 x 64 two-port macro) | `make synth` |
-| Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the frame controller reached global routing (setup -0.015 ns slow after clock tree), the FFT was stopped in global placement of its second attempt (known issues) | `make pnr DESIGN=<unit>` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack | no unit routed: the equalizer and input conditioning reached detailed routing (setup -1.031 and +0.515 ns slow after global routing), the channel estimator was stopped in detailed routing, the P1 detector and the FFT failed in global routing (known issues) | `make pnr DESIGN=<unit> PNR_BUILD=large` |
 | Mutants, 67 one-line faults over the eight units | every one killed, at most two waived | 63 killed, 4 proved equivalent by eqy (rows 12, 34, 69 and 80), none waived, no survivor | `make mutants` |
 | `make lint test elab` in a clean clone, 8 cores, Python packages installed first | about ten minutes | about 27 minutes for lint, test and elab on an otherwise idle machine, then about 45 minutes for `make mutants` (missed, known issue) | `bash .ci/run` |
 
@@ -424,18 +424,37 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
 - Coverage was measured on the short set and before the last merges. No
   case uses extended carriers, and 48 of 138 covergroup bins are unhit
   (reasons in the verification plan, section 10.3).
-- Layout: no unit was routed. The FFT was stopped in global placement of
-  its second attempt, and the frame controller reached routing with -0.015
-  ns of setup slack at the slow corner after clock tree synthesis. The full
-  top (591,232 cells) is not laid out, because about 30,000 cells route in
-  an hour here. `make pnr` now fails on any DRC error, negative slack or a
-  last stage short of the final one, so no unit passes it yet.
-- The flat Large top misses the slow corner by 1.466 ns on a CORDIC stage
-  of the guard metric, and the soft reset paths through the clear arcs by
-  2.479 ns (`syn/expected_misses.txt`). Both were measured before the frame
-  sequencing changes, the soft reset blocking and the registered loss sum
-  of this round, and the flat top was not run again. The flat Small top was
-  not run.
+- Layout: `make pnr` fails, because no unit has been routed to the end.
+  It lays out every unit of the Large build and the five Small units whose
+  netlist differs, from one config and SDC, and fails on any stage short of
+  the final one, an unrouted net, a router DRC violation or a negative
+  slack at either corner. The figures below come from runs of the unit
+  target (`make pnr DESIGN=<unit> PNR_BUILD=large`) started before the last
+  window control change; window control, pilot tracking, the frame
+  controller, the output stage and every Small run were not started. The
+  equalizer reached detailed routing with -1.031 ns setup slack at the slow
+  corner after global routing (-0.460 ns after clock tree) and about 80,000
+  open violations in the first router pass. Input conditioning reached
+  detailed routing with +0.515 ns setup and about 18,700 open violations.
+  The channel estimator (58 macros) was stopped in detailed routing with
+  about 62,000 open violations. The P1 detector failed global routing on
+  congestion (-1.598 ns setup slow after clock tree). The FFT (Large)
+  passed global routing with the macros in facing rows, where the old
+  regular array had failed on congestion, and then failed detailed
+  placement of seven buffers that the incremental repair inserted.
+- The gate-level checks of `make pnr` (reset from X in Icarus on the flat
+  netlists and on every final layout netlist, and one bit-true top-level
+  case on the flat netlists) were built but not run to the end.
+- `make synth` fails on the flat tops. Flat Large (main before the last
+  window control change): setup +0.025 ns slow, soft reset paths -1.953 ns
+  slow. Flat Small: setup -0.236 ns slow and soft reset paths -2.228 ns
+  slow. Every one of these paths ends at the event counters of the frame
+  controller (`cnt`), from the guard register of the top or through the
+  clear of a datapath register. A fix that registers the counter events was
+  made but not tested, so it is not in. The window control change that adds
+  margin to the guard CORDIC (+3.94 ns in the unit run, against +1.07 ns)
+  was not timed in a flat top. The synthesis report no longer accepts
+  listed misses.
 - The equalizer maps to 151,290 cells against its budget of 60,000 and the
   P1 detector to 121,698 against 80,000, after two attempts each. Pilot
   tracking grew from 38,509 to 47,725 cells with the band-step slope and
