@@ -1922,3 +1922,82 @@ listed below.
        fault on the LS limit
 
 No row is waived and none is listed as a known survivor.
+
+12 Gate-Level Checks
+====================
+
+The synthesized netlists are simulated with the standard-cell models of the
+PDK (``sg13g2_stdcell.v`` and its UDPs) and the SRAM macro models
+(``sg13g2_sram/verilog``, functional form with ``FUNCTIONAL`` defined), read
+where the PDK installs them. ``make -C syn gate`` runs the checks below and
+fails when any of them does not pass. The benches are in ``dv/gate/`` and the
+make rules in ``syn/gate.mk``.
+
+12.1 Reset From X
+-----------------
+
+``zb_gate_xcheck_tb`` runs one netlist in Icarus Verilog. No register or SRAM
+word has an initial value, so every state bit starts at X. The clock runs at
+64 MHz, every reset input falls 1 ns into the run and is released on a falling
+edge 8 cycles later, and every other input is held at 0. From 8 cycles after
+the release the bench checks for 64 cycles that every one-bit output and every
+status output is 0 or 1. Where the netlist has an APB port it then reads
+STATUS and checks that PREADY rises within 64 wait states and that PRDATA and
+PSLVERR are known. The ports, the idle values and the list of checked outputs
+are written from the netlist header by ``zb_gate_ports.awk``, which gathers
+the one-bit ports of a split Yosys bus back into a vector.
+
+The check runs on the flat top of each build (``build/synth/<build>/flat/
+netlist.v``, made by the flat synthesis when it is missing or older than the
+RTL) and on the final netlist of every unit layout
+(``build/pnr/<unit>_<build>/results/ihp-sg13g2/<unit>_<build>/base/6_final.v``)
+that exists. ``GATE_LAYOUTS`` can name the layouts that must be there, and a
+named layout without its final netlist fails. A compile error, a run past
+``GATE_TIMEOUT`` seconds (900 by default) and a run without a result line
+also fail. On the flat top the checked outputs are ``s_axis_tready_o``,
+``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``pready_o``, ``pslverr_o`` and
+``irq_o``.
+
+12.2 Top-Level Case on the Netlist
+----------------------------------
+
+The bench of section 1 is built in Verilator around the flat netlist of a
+build, with the case ``p1_to_llr_1k_ideal`` (``GATE_CASE``), the shortest
+bit-true case with an ideal channel that delivers cells (246,567 input
+samples, 1,802,685 cycles at most). ``zb_gate_top.sv`` places the renamed
+netlist behind the RTL ports of ``zb_ofdm_top``. The netlist keeps no
+internal names, so the window monitor is given constant zeros and the cover
+points are left out (``zb_gate_coverage.sv``), and the window check of the
+case is not run. The run passes when the bench prints its pass line, which
+needs every output beat equal to the model's. The ``$recrem`` checks of the
+flop models are ignored by Verilator, which would leave every flop held in
+reset, so ``zb_gate_recrem.sv`` binds the reset pin of each flop model to its
+delayed reset.
+
+The bench does not compile in Icarus, whose parser rejects the default
+clocking block of ``zb_tb_protocol`` and a task argument list of
+``zb_tb_reset``.
+
+12.3 Results
+------------
+
+The results below were measured with ``make -C syn gate`` on the flat
+netlists made before the last change to the guard CORDIC and lag pick of
+window control, on a shared machine. The top-level case on the netlist was
+not run to the end, and no unit layout had a final netlist. Compile and run times are wall-clock seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Check
+     - Result
+     - Figures
+   * - Flat Small, reset from X
+     - Pass
+     - 599,946 cells, 6 outputs known over 64 cycles and STATUS read,
+       compile 98 s (5.9 GB), run 59 s (2.2 GB)
+   * - Flat Large, reset from X
+     - Pass
+     - 627,737 cells, 6 outputs known over 64 cycles and STATUS read,
+       compile 67 s (6.1 GB), run 75 s (2.3 GB)
