@@ -442,9 +442,10 @@ in `dv/mutants/known_survivors.tsv`, which holds no row.
   passed global routing with the macros in facing rows, where the old
   regular array had failed on congestion, and then failed detailed
   placement of seven buffers that the incremental repair inserted.
-- The gate-level checks of `make pnr` (reset from X in Icarus on the flat
-  netlists and on every final layout netlist, and one bit-true top-level
-  case on the flat netlists) were built but not run to the end.
+- The gate-level checks that `make pnr` runs after the layouts: reset from X
+  in Icarus passed on both flat netlists (before the last window control
+  change), and the bit-true top-level case on a flat netlist in Verilator
+  was not run to the end. No layout has a final netlist to check.
 - `make synth` fails on the flat tops. Flat Large (main before the last
   window control change): setup +0.025 ns slow, soft reset paths -1.953 ns
   slow. Flat Small: setup -0.236 ns slow and soft reset paths -2.228 ns
